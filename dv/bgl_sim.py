@@ -1,0 +1,96 @@
+"""Verilator build and cocotb run used by every pytest entry point."""
+
+import os
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[1]
+BUILD = ROOT / "build"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+
+# warnings are lint's business; the simulator build only stops on errors
+VERILATOR_ARGS = [
+    "--assert",
+    "--timing",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-O2",
+]
+
+
+def file_list(name):
+    """Sources of an .f list under rtl/, paths relative to the repository."""
+    sources = []
+    for line in (ROOT / "rtl" / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            sources += file_list(line[3:].strip())
+        else:
+            sources.append(ROOT / line)
+    return sources
+
+
+def known_failures():
+    names = set()
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.split("#")[0].strip()
+            if line:
+                names.add(line)
+    return names
+
+
+def build(name, toplevel, sources, parameters=None, defines=None, extra_args=()):
+    runner = get_runner("verilator")
+    build_dir = BUILD / name
+    runner.build(
+        sources=[str(s) for s in sources],
+        includes=[str(ROOT / "rtl" / "common")],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=VERILATOR_ARGS + list(extra_args),
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    return runner, build_dir
+
+
+def run(name, toplevel, sources, test_module, testcase, parameters=None,
+        defines=None, seed=1, extra_env=None, extra_args=()):
+    """Build once per name, run one cocotb test, fail pytest on failure.
+
+    A test listed in dv/known_failures.txt that fails is reported as xfail,
+    so the failure stays visible without failing CI.
+    """
+    runner, build_dir = build(name, toplevel, sources, parameters, defines, extra_args)
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(Path(test_module).parent)])}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=Path(test_module).stem,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        build_dir=build_dir,
+        test_dir=build_dir / f"run_{testcase}",
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+        results_xml=f"results_{testcase}.xml",
+    )
+    total, failed = get_results(results)
+    known = f"{name}::{testcase}" in known_failures()
+    if failed or total == 0:
+        if known:
+            pytest.xfail(f"listed known failure {name}::{testcase}")
+        pytest.fail(f"{name}::{testcase}: {failed} of {total} cocotb tests failed")
+    if known:
+        print(f"{name}::{testcase} is listed as a known failure but passed")

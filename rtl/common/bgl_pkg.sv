@@ -1,0 +1,357 @@
+// Shared widths, interface structs and framing constants of the demodulator.
+package bgl_pkg;
+
+  // ---------------------------------------------------------------------------
+  // WIDTHS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ADC_WIDTH = 12;  // input sample rail
+  localparam int unsigned SAMPLE_WIDTH = 16;  // sample rail after ingest
+  localparam int unsigned PHASE_WIDTH = 16;  // 2*pi = 2**16
+  localparam int unsigned FCW_WIDTH = 32;  // cycles per sample * 2**32
+  localparam int unsigned SEQ_WIDTH = 16;  // symbol sequence number
+  localparam int unsigned REL_WIDTH = 8;  // symbol and byte reliability
+  localparam int unsigned ESN0_WIDTH = 16;  // signed dB * 256
+  localparam int unsigned COUNT_WIDTH = 32;  // statistics counters
+  localparam int unsigned MAX_PATHS = 2;
+
+  // AXI4-Stream sample beat: I in [11:0], Q in [27:16], other bits ignored
+  localparam int unsigned SAMPLE_TDATA_WIDTH = 32;
+  localparam int unsigned DATA_TUSER_WIDTH = 24;
+  localparam int unsigned REPORT_TDATA_WIDTH = 32;
+  localparam int unsigned REPORT_BEATS = 4;
+  localparam int unsigned AXIL_ADDR_WIDTH = 12;
+  localparam int unsigned AXIL_DATA_WIDTH = 32;
+
+  // ---------------------------------------------------------------------------
+  // SAMPLES AND SYMBOLS
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [ADC_WIDTH-1:0] im;
+    logic signed [ADC_WIDTH-1:0] re;
+  } adc_sample_t;
+
+  typedef struct packed {
+    logic signed [SAMPLE_WIDTH-1:0] im;
+    logic signed [SAMPLE_WIDTH-1:0] re;
+  } cplx_t;
+
+  // one sample beat between ingest, derotator, matched filter and the
+  // sample-rate consumers; qualified by a separate valid
+  typedef struct packed {
+    logic  blocked;
+    cplx_t iq;
+  } sample_t;
+
+  typedef logic [SEQ_WIDTH-1:0] seq_t;
+
+  // symbol instant within the four-sample symbol grid, unsigned Q2.16 in [0, 4)
+  typedef logic [17:0] timing_phase_t;
+
+  // interpolator output, one per symbol, valids at least three cycles apart
+  typedef struct packed {
+    seq_t  seq;
+    logic  blocked;
+    cplx_t iq;
+  } symbol_t;
+
+  // modulation; the value is also log2(M) - 1
+  typedef enum logic [1:0] {
+    MOD_BPSK = 2'd0,
+    MOD_QPSK = 2'd1,
+    MOD_8PSK = 2'd2,
+    MOD_RSVD = 2'd3
+  } mod_e;
+
+  // section kind carried by descriptors and by symbols behind carrier recovery
+  typedef enum logic [1:0] {
+    SEC_HUNT    = 2'd0,  // frame sync hunting, M from the acquisition controller
+    SEC_UW      = 2'd1,  // unique word, previous section's M
+    SEC_HEADER  = 2'd2,  // header, M = 2
+    SEC_PAYLOAD = 2'd3   // payload, M from the header
+  } section_e;
+
+  // section descriptor from frame sync back to carrier recovery and demapper;
+  // applied when the unit's own symbol reaches start_seq (half-range compare)
+  typedef struct packed {
+    seq_t       start_seq;
+    section_e   section;
+    mod_e       modulation;
+    logic [2:0] rotation;   // subtract rotation * pi/4 from here on
+    logic       confirm;    // UW accepted and rotation resolved
+  } section_desc_t;
+
+  // carrier recovery output
+  typedef struct packed {
+    seq_t                   seq;
+    logic                   blocked;
+    logic                   unconfirmed;
+    section_e               section;
+    mod_e                   modulation;
+    logic [PHASE_WIDTH-1:0] phase;      // corrected, 2*pi = 2**16
+    logic [SAMPLE_WIDTH-1:0] magnitude;
+  } carrier_symbol_t;
+
+  // demapper output
+  typedef struct packed {
+    seq_t                   seq;
+    logic                   blocked;
+    logic                   erased;
+    section_e               section;
+    mod_e                   modulation;
+    logic [2:0]             bits;        // Gray bits, MSB first, left-aligned
+    logic [REL_WIDTH-1:0]   reliability;
+    logic [PHASE_WIDTH-1:0] phase;
+    logic [SAMPLE_WIDTH-1:0] magnitude;
+  } demap_symbol_t;
+
+  // ---------------------------------------------------------------------------
+  // FRAMING
+  // ---------------------------------------------------------------------------
+  localparam int unsigned UW_LENGTH = 64;
+  localparam int unsigned HEADER_SYMBOLS = 96;
+  localparam int unsigned HEADER_BITS = 48;
+  localparam int unsigned GOLAY_WORDS = 4;
+  localparam int unsigned MAX_PAYLOAD_BYTES = 2040;
+  localparam int unsigned MAX_PARITY = 32;
+  localparam int unsigned MIN_PARITY = 2;
+  localparam int unsigned MAX_DEPTH = 16;
+  localparam int unsigned MAX_CW_PER_BURST = 8;
+
+  // UW bit k is sent as symbol k from the MSB down; bit 0 -> +1, bit 1 -> -1
+  localparam logic [UW_LENGTH-1:0] UW_PATTERN = 64'h49C5_E518_41FA_B377;
+
+  // extended Golay(24,12): info in [23:12], remainder of info*x^11 mod G in
+  // [11:1], even parity over [23:1] in [0]; sent MSB first
+  localparam logic [11:0] GOLAY_POLY = 12'hC75;
+
+  // CRC-8 over header bits [47:8], MSB first, init 0
+  localparam logic [7:0] HEADER_CRC_POLY = 8'h07;
+
+  // header bit positions (bit 47 is sent first)
+  localparam int unsigned HDR_MOD_MSB = 47;  // 2 bits
+  localparam int unsigned HDR_N_MSB = 45;  // 8 bits, n
+  localparam int unsigned HDR_P_MSB = 37;  // 6 bits, p
+  localparam int unsigned HDR_M_MSB = 31;  // 3 bits, m - 1
+  localparam int unsigned HDR_D_MSB = 28;  // 4 bits, D - 1
+  localparam int unsigned HDR_B_MSB = 24;  // 4 bits, b
+  localparam int unsigned HDR_FC_MSB = 20;  // 12 bits, frame counter
+  localparam int unsigned HDR_RSVD_BIT = 8;
+  localparam int unsigned HDR_CRC_MSB = 7;  // 8 bits
+
+  typedef struct packed {
+    mod_e        modulation;
+    logic [7:0]  n;
+    logic [5:0]  p;
+    logic [2:0]  m_minus1;
+    logic [3:0]  d_minus1;
+    logic [3:0]  b;
+    logic [11:0] frame_count;
+    logic        reserved;
+    logic [7:0]  crc;
+  } header_t;
+
+  // payload scrambler: x^15 + x^14 + 1, output s[14]^s[13], restarted per payload
+  localparam logic [14:0] SCRAMBLER_SEED = 15'h7FFF;
+
+  // ---------------------------------------------------------------------------
+  // BYTE TOKEN STREAM (frame sync / selector -> deinterleaver)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    TOK_START   = 3'd0,  // burst start, desc valid
+    TOK_BYTE    = 3'd1,  // payload byte, data valid
+    TOK_END     = 3'd2,  // all payload bytes of the burst sent
+    TOK_CLEAN   = 3'd3,  // verdict: next UW showed no slip
+    TOK_SLIPPED = 3'd4,  // verdict: slip found at the next UW, erase the burst
+    TOK_MISSING = 3'd5,  // burst lost (UW missed or header failed)
+    TOK_ABORT   = 3'd6   // burst cut short by a restart
+  } token_e;
+
+  typedef struct packed {
+    logic [11:0] frame_count;
+    logic [3:0]  b;
+    logic [7:0]  n;
+    logic [5:0]  p;
+    logic [2:0]  m_minus1;
+    logic [3:0]  d_minus1;
+    mod_e        modulation;
+  } burst_desc_t;
+
+  typedef struct packed {
+    token_e               kind;
+    burst_desc_t          desc;         // START, END, verdicts, MISSING, ABORT
+    logic [7:0]           data;         // BYTE
+    logic                 erased;       // BYTE
+    logic [REL_WIDTH-1:0] reliability;  // BYTE
+  } token_t;
+
+  // ---------------------------------------------------------------------------
+  // CODEWORD STREAM (deinterleaver -> RS decoder -> output)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [7:0] data;
+    logic       erased;
+    logic       cw_first;     // first byte of a codeword
+    logic       cw_last;      // last (parity) byte of a codeword
+    logic       frame_first;  // byte belongs to the first codeword of a frame
+    logic [7:0] n;
+    logic [5:0] p;
+  } cw_beat_t;
+
+  // TUSER of m_axis_data, valid on every data byte of a codeword
+  typedef struct packed {
+    logic [5:0] reserved;
+    logic       frame_first;
+    logic       failed;
+    logic [7:0] erasures;   // erasure flags in the codeword
+    logic [7:0] corrected;  // bytes changed by the decoder
+  } data_tuser_t;
+
+  // ---------------------------------------------------------------------------
+  // REPORTS AND EVENTS
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    burst_desc_t                   desc;
+    logic signed [ESN0_WIDTH-1:0]  esn0;        // dB * 256
+    logic signed [FCW_WIDTH-1:0]   frequency;   // FCW plus loop integrator
+  } burst_report_t;
+
+  // one-cycle event pulses of a path, counted in the register file
+  typedef struct packed {
+    logic burst;
+    logic uw_miss;
+    logic header_fail;
+    logic slip;
+    logic blockage;
+    logic cold_acq;
+    logic warm_acq;
+    logic warm_fail;
+  } path_events_t;
+
+  typedef struct packed {
+    logic cw_ok;
+    logic cw_corrected;
+    logic cw_failed;
+    logic [7:0] erasures;  // added when a codeword completes
+    logic frame_overflow;
+    logic burst_dropped;
+  } decode_events_t;
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ROLLOFF_005 = 2'd0,
+    ROLLOFF_010 = 2'd1,
+    ROLLOFF_020 = 2'd2,
+    ROLLOFF_035 = 2'd3
+  } rolloff_e;
+
+  typedef struct packed {
+    logic [3:0] mantissa;
+    logic [4:0] shift;
+  } loop_gain_t;
+
+  typedef struct packed {
+    logic [15:0] enter_threshold;  // energy/reference below this enters blocked, Q0.16
+    logic [15:0] exit_threshold;   // energy/reference above this leaves blocked, Q0.16
+    logic [15:0] agc_target;       // RMS target of the 16-bit output
+    logic [3:0]  agc_shift;        // AGC loop step
+    logic [3:0]  dc_shift;         // DC loop step
+    logic [3:0]  ref_shift;        // reference tracking step
+  } ingest_cfg_t;
+
+  typedef struct packed {
+    logic [1:0]  m_acq_log2;     // 1, 2 or 3 for M_acq of 2, 4 or 8
+    logic [5:0]  search_frames;  // 64-symbol frames accumulated per search
+    logic [15:0] peak_threshold; // peak over mean, Q8.8
+    logic [31:0] warm_window;    // +- window in FCW units
+  } search_cfg_t;
+
+  typedef struct packed {
+    logic [1:0] block_log2;  // L = 64 << block_log2
+    loop_gain_t acq_kp;
+    loop_gain_t acq_ki;
+    loop_gain_t track_kp;
+    loop_gain_t track_ki;
+  } timing_cfg_t;
+
+  typedef struct packed {
+    loop_gain_t acq_kp;
+    loop_gain_t acq_ki;
+    loop_gain_t track_kp;
+    loop_gain_t track_ki;
+    logic [4:0]  seed_log2;       // seed block of 1 << seed_log2 symbols, at most 32
+    logic [15:0] lock_threshold;  // lock detector threshold
+  } carrier_cfg_t;
+
+  typedef struct packed {
+    logic [REL_WIDTH-1:0] erase_threshold;
+  } demap_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] uw_threshold;  // correlation magnitude threshold
+    logic [3:0]  miss_limit;    // UW misses in lock before hunting
+  } frame_cfg_t;
+
+  typedef struct packed {
+    logic        enable;
+    logic        restart;          // one-cycle pulse
+    logic [3:0]  carrier_select;
+    rolloff_e    rolloff;
+    logic [31:0] base_fcw;
+    logic [15:0] short_gap_ticks;  // gaps up to this resume in the tracking gear
+    logic [23:0] stale_ticks;      // offset store entries older than this are stale
+    logic [15:0] retry_symbols;    // hunting without a valid UW before a new search
+  } acq_cfg_t;
+
+  // all configuration of one path
+  typedef struct packed {
+    ingest_cfg_t  ingest;
+    search_cfg_t  search;
+    timing_cfg_t  timing;
+    carrier_cfg_t carrier;
+    demap_cfg_t   demap;
+    frame_cfg_t   frame;
+    acq_cfg_t     acq;
+  } path_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // STATUS
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ACQ_IDLE     = 3'd0,
+    ACQ_COLD     = 3'd1,
+    ACQ_WARM     = 3'd2,
+    ACQ_SETTLE   = 3'd3,
+    ACQ_TRACK    = 3'd4,
+    ACQ_BLOCKED  = 3'd5
+  } acq_state_e;
+
+  typedef struct packed {
+    acq_state_e                  state;
+    logic                        timing_lock;
+    logic                        carrier_lock;
+    logic                        frame_lock;
+    logic                        blocked;
+    logic [2:0]                  rotation;
+    logic signed [FCW_WIDTH-1:0] fcw;
+    logic signed [FCW_WIDTH-1:0] integrator;  // carrier loop integrator, FCW units
+    logic [COUNT_WIDTH-1:0]      saturations;
+    logic [35:0]                 saturation_mask;  // sticky, four bits per unit
+  } path_status_t;
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  // sequence a has reached b (modular compare over half the range)
+  function automatic logic seq_reached(seq_t a, seq_t b);
+    seq_t diff;
+    diff = a - b;
+    return ~diff[SEQ_WIDTH-1];
+  endfunction
+
+  function automatic int unsigned mod_bits(mod_e modulation);
+    return int'(modulation) + 1;
+  endfunction
+
+endpackage
