@@ -236,6 +236,24 @@ package bgl_pkg;
     logic burst_dropped;
   } decode_events_t;
 
+  // counters of the register file
+  localparam int unsigned PATH_COUNTERS = 8;  // one per path_events_t bit, burst first
+
+  typedef enum int unsigned {
+    DECODE_CW_OK          = 0,
+    DECODE_CW_CORRECTED   = 1,
+    DECODE_CW_FAILED      = 2,
+    DECODE_ERASURES       = 3,
+    DECODE_FRAME_OVERFLOW = 4,
+    DECODE_BURST_DROPPED  = 5,
+    DECODE_REPORT_DROPPED = 6
+  } decode_counter_e;
+
+  localparam int unsigned DECODE_COUNTERS = 7;
+
+  // report packet: beat 3 codeword counts saturate at this width
+  localparam int unsigned REPORT_COUNT_WIDTH = 10;
+
   // ---------------------------------------------------------------------------
   // CONFIGURATION
   // ---------------------------------------------------------------------------

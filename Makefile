@@ -1,0 +1,52 @@
+# Bargello-BDM build and check targets.
+SHELL := /bin/bash
+ROOT := $(abspath .)
+VENV := $(ROOT)/.venv
+PYTHON := $(VENV)/bin/python
+BUILD := $(ROOT)/build
+BUILDS := 1 2
+JOBS ?= $(shell nproc)
+
+SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
+
+.PHONY: ci venv lint test elab mutants targets clean
+
+ci: lint test elab mutants
+
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: dv/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --upgrade pip
+	$(VENV)/bin/pip install --quiet -r dv/requirements.txt
+	touch $@
+
+lint: venv
+	@for n in $(BUILDS); do \
+	  echo "lint: verilator NUM_PATHS=$$n"; \
+	  verilator --lint-only -Wall -Irtl/common rtl/lint.vlt $(SOURCES) \
+	    --top-module bgl_bdm -GNUM_PATHS=$$n || exit 1; \
+	  echo "lint: slang NUM_PATHS=$$n"; \
+	  slang --top bgl_bdm -G NUM_PATHS=$$n $(SOURCES) || exit 1; \
+	done
+
+test: venv
+	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -m "not target" dv/tests
+
+elab: venv
+	@mkdir -p $(BUILD)/elab
+	@printf '%s\n' $(SOURCES) > $(BUILD)/elab/sources.txt
+	@for n in $(BUILDS); do \
+	  echo "elab: yosys NUM_PATHS=$$n"; \
+	  BGL_SOURCES=$(BUILD)/elab/sources.txt NUM_PATHS=$$n \
+	    yosys -q -l $(BUILD)/elab/elab_$$n.log -c syn/elab.tcl || exit 1; \
+	done
+
+mutants: venv
+	$(PYTHON) dv/mutants/run_mutants.py --ci
+
+targets: venv
+	$(PYTHON) -m pytest -m target dv/tests
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,582 @@
+Bargello-BDM interface specification
+=====================================
+
+Bargello-BDM demodulates a continuous forward carrier of PSK bursts, decodes the
+cross-burst Reed-Solomon code and delivers the data bytes with their codeword
+status. Everything here is visible at the ports and registers, and it is meant
+to be enough to build a reference model and a testbench without reading the
+RTL.
+
+The block runs on one clock (400 MHz in the target technology) and one
+active-low asynchronous reset. The single-path build has ``NUM_PATHS = 1``. The
+diversity build has ``NUM_PATHS = 2``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 14 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low asynchronous reset. It is released inside the block through
+       a two-flop synchronizer.
+   * - ``s_axis_sample_tvalid``
+     - in
+     - NUM_PATHS
+     - Sample valid, one bit per path.
+   * - ``s_axis_sample_tready``
+     - out
+     - NUM_PATHS
+     - Low during reset and in the first cycle after it, high otherwise.
+       Samples are never stalled.
+   * - ``s_axis_sample_tdata``
+     - in
+     - 32 x NUM_PATHS
+     - Per path, I in bits [11:0] and Q in bits [27:16], two's complement.
+       The other bits are ignored.
+   * - ``time_tick_i``
+     - in
+     - 1
+     - One-cycle pulse per microsecond of the time base.
+   * - ``m_axis_data_tvalid``, ``m_axis_data_tready``
+     - out, in
+     - 1
+     - Decoded data byte handshake. The consumer may hold ``tready`` low for
+       any time.
+   * - ``m_axis_data_tdata``
+     - out
+     - 8
+     - One data byte. Only the k = n - p data bytes of a codeword are sent.
+   * - ``m_axis_data_tuser``
+     - out
+     - 24
+     - Codeword status, valid and constant on every byte of a codeword
+       (see below).
+   * - ``m_axis_data_tlast``
+     - out
+     - 1
+     - Last data byte of a codeword.
+   * - ``m_axis_report_tvalid``, ``m_axis_report_tready``
+     - out, in
+     - 1
+     - Report packet handshake.
+   * - ``m_axis_report_tdata``
+     - out
+     - 32
+     - Report beat, four beats per packet.
+   * - ``m_axis_report_tlast``
+     - out
+     - 1
+     - Last beat of a report packet.
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave with a 12-bit address and 32-bit data. The channels are
+       ``aw`` (``awvalid``, ``awready``, ``awaddr``, ``awprot``), ``w``
+       (``wvalid``, ``wready``, ``wdata``, ``wstrb``), ``b`` (``bvalid``,
+       ``bready``, ``bresp``), ``ar`` (``arvalid``, ``arready``, ``araddr``,
+       ``arprot``) and ``r`` (``rvalid``, ``rready``, ``rdata``, ``rresp``).
+       The protection bits are ignored.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled interrupt status bits, one
+       cycle after the status.
+
+Samples and symbols
+-------------------
+
+The input carries four samples per symbol. A lower symbol rate only spaces the
+sample valids further apart, and the block holds no symbol rate setting. Symbol
+rates from 1 to 100 Msym/s are supported, so at least one sample in four
+cycles is valid and at most one per cycle.
+
+All constellations are subsets of one 8PSK grid. A symbol with label k is sent
+as A exp(j k pi/4), with k counted counter-clockwise. The first bit of a symbol
+is the most significant bit of its label.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Bits to k
+   * - BPSK
+     - 0 to 0, 1 to 4
+   * - QPSK
+     - 00 to 0, 01 to 2, 11 to 4, 10 to 6
+   * - 8PSK
+     - 000 to 0, 001 to 1, 011 to 2, 010 to 3, 110 to 4, 111 to 5, 101 to 6,
+       100 to 7
+
+Bursts
+------
+
+Bursts follow each other with no gap. Each burst is a 64-symbol unique word
+(UW), a 96-symbol header and a payload.
+
+Unique word
+   64 BPSK symbols. The pattern is ``0x49C5E51841FAB377``, sent from bit 63
+   down to bit 0, with a 0 bit sent as +1 and a 1 bit as -1.
+
+Header
+   48 bits h[47:0], sent as four extended Golay(24,12) codewords of BPSK
+   symbols, a 0 bit as +1 and a 1 bit as -1. Codeword g (0 to 3, in sending
+   order) carries the 12 information bits h[47-12g : 36-12g]. A codeword c is
+   the information in c[23:12], the remainder of info(x) x^11 divided by
+   x^11+x^10+x^6+x^5+x^4+x^2+1 in c[11:1], and the even parity of c[23:1] in
+   c[0]. Bit c[23] is sent first.
+
+.. list-table:: Header fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Coding
+   * - 47:46
+     - modulation
+     - 0 BPSK, 1 QPSK, 2 8PSK, 3 invalid
+   * - 45:38
+     - n
+     - RS codeword length in bytes
+   * - 37:32
+     - p
+     - parity bytes, 2 to 32
+   * - 31:29
+     - m
+     - codewords per burst, minus one
+   * - 28:25
+     - D
+     - interleaver depth in bursts, minus one
+   * - 24:21
+     - b
+     - burst index in the interleaver frame
+   * - 20:9
+     - frame counter
+     - increments per interleaver frame, wraps at 4096
+   * - 8
+     - reserved
+     - sent as 0 and ignored
+   * - 7:0
+     - CRC
+     - CRC-8, polynomial 0x07, initial value 0, over h[47:8] MSB first
+
+A header is valid only if all of the following hold:
+
+- every Golay codeword decodes (up to three bit errors each are corrected) and
+  the CRC matches;
+- no header symbol was received while the path was blocked;
+- the modulation is not 3, 2 <= p <= 32, p < n, D <= n, m n <= 2040 and b < D;
+- when its frame counter equals that of the open interleaver frame, its n, p,
+  m and D equal those of the open frame. A header with a new frame counter opens
+  a new frame with its own parameters, whatever its b.
+
+Payload
+   P = m n bytes, sent MSB first. The bits are scrambled by an exclusive-or with
+   the output of the PRBS x^15 + x^14 + 1, restarted at each payload with the
+   state s[14:0] all ones. For each payload bit the scrambler output is
+   s[14] xor s[13], and the state then shifts to {s[13:0], output}. The bits are
+   grouped into symbols of the header's modulation. The last 8PSK symbol is
+   padded with zero bits, which are not scrambled. A payload has
+   ceil(8P / bits per symbol) symbols.
+
+Interleaver frames
+------------------
+
+An interleaver frame is D bursts that carry C = m D codewords of n bytes. The
+transmitter writes the codewords as rows and sends columns. Byte j of the frame,
+with j = b P + (byte position in the payload), is byte j div C of codeword
+j mod C. The code parameters n, p, m and D may change only between frames.
+
+A lost burst costs every codeword of its frame ceil(n / D) erasures, so a frame
+survives one lost burst only when ceil(n / D) <= p.
+
+Reed-Solomon code
+-----------------
+
+The code is over GF(256) with primitive polynomial 0x11D, generator alpha = 2
+and first consecutive root alpha^0. It is systematic with the p parity bytes
+last and is shortened by leading zeros, so k = n - p. Byte 0 of a codeword is
+its highest-degree coefficient and is sent first. This is reedsolo's default
+(fcr = 0). The galois package must be given c = 0, because its default is 1.
+
+Decoded data stream
+-------------------
+
+Every codeword of every accepted frame is delivered, in codeword order 0 to
+C - 1 and frame by frame, as its k data bytes. ``tlast`` marks the last data
+byte of each codeword. ``tuser`` is constant over the codeword.
+
+.. list-table:: m_axis_data_tuser
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - corrected
+     - bytes of the codeword changed by the decoder
+   * - 15:8
+     - erasures
+     - bytes of the codeword received as erased
+   * - 16
+     - failed
+     - the decoder could not decode the codeword, the data bytes are as
+       received
+   * - 17
+     - frame_first
+     - the codeword is codeword 0 of its frame
+   * - 23:18
+     - reserved
+     - zero
+
+When 2 e + f <= p, for e byte errors and f erasures, the data bytes are those
+sent and ``failed`` is clear. Otherwise the output is a codeword with
+``failed`` clear, or the received bytes with ``failed`` set. It is never a
+non-codeword with ``failed`` clear. A byte is erased when any symbol under it
+was blocked, unreliable or received while the path was unconfirmed, or when its
+burst was missing, slipped or aborted.
+
+A frame that finds both deinterleaver banks busy is dropped whole and counted
+in ``FRAME_OVERFLOWS``, and nothing of it is delivered.
+
+Report stream
+-------------
+
+A report packet of four beats is sent for each burst once frame sync knows its
+verdict. Reports wait in an eight-packet FIFO. A report that finds the FIFO full
+is dropped and counted in ``REPORTS_DROPPED``. The codeword counts it carried
+stay in the block and are sent with the next accepted report.
+
+.. list-table:: Report packet
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0, 13:8, 16:14, 20:17, 24:21, 26:25, 27
+     - n, p, m - 1, D - 1, b, modulation, path
+   * - 1
+     - 11:0, 31:16
+     - frame counter, Es/N0 in dB times 256 (signed)
+   * - 2
+     - 31:0
+     - total carrier frequency (derotator FCW plus the carrier loop
+       integrator), cycles per sample times 2^32, signed
+   * - 3
+     - 9:0, 19:10, 29:20
+     - codewords decoded without change, corrected, failed, since the
+       previous accepted report, each saturating at 1023
+
+Registers
+---------
+
+The register space is 4 KiB with 32-bit registers on word addresses. A read or
+write of an address not listed below, or of an address that is not
+word-aligned, answers SLVERR. A read that answers SLVERR returns zero, and a
+write that answers SLVERR changes nothing. Byte strobes apply to every
+read-write register. Bits not listed read as zero and ignore writes.
+
+.. list-table:: Control and configuration
+   :header-rows: 1
+   :widths: 8 22 8 14 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x42474C01
+     - identification
+   * - 0x004
+     - BUILD
+     - RO
+     - 0x00000021 (single-path), 0x00000022 (diversity)
+     - [3:0] NUM_PATHS, [7:4] largest number of paths of any build
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x00002201
+     - [0] enable, [7:4] carrier select, [9:8] roll-off (0: 0.05, 1: 0.10,
+       2: 0.20, 3: 0.35), [13:12] log2 of M_acq (1, 2 or 3)
+   * - 0x00C
+     - COMMAND
+     - WO
+     - 0
+     - [0] restart acquisition, [1] clear statistics. Writing 1 starts the
+       action, reads return 0.
+   * - 0x010
+     - BLOCK_THRESHOLD
+     - RW
+     - 0x80002000
+     - [15:0] entry threshold, [31:16] exit threshold, each a ratio of the
+       short-window energy to the tracked reference, Q0.16
+   * - 0x014
+     - AGC
+     - RW
+     - 0x0A8A2000
+     - [15:0] AGC RMS target, [19:16] AGC loop shift, [23:20] DC loop shift,
+       [27:24] reference tracking shift
+   * - 0x018
+     - SEARCH
+     - RW
+     - 0x04000008
+     - [5:0] 64-symbol frames per search, [31:16] peak threshold over the
+       spectrum mean, Q8.8
+   * - 0x01C
+     - SEARCH_WINDOW
+     - RW
+     - 0x00800000
+     - warm search window, +- this many FCW units
+   * - 0x020
+     - TIMING
+     - RW
+     - 0x00000002
+     - [1:0] timing block L = 64 x 2^value symbols
+   * - 0x024
+     - TIMING_ACQ_GAIN
+     - RW
+     - 0x01080102
+     - [8:0] proportional gain, [24:16] integral gain, each as mantissa
+       [8:5] and right shift [4:0]
+   * - 0x028
+     - TIMING_TRACK_GAIN
+     - RW
+     - 0x010E0106
+     - as TIMING_ACQ_GAIN, tracking gear
+   * - 0x02C
+     - CARRIER_ACQ_GAIN
+     - RW
+     - 0x01080102
+     - as TIMING_ACQ_GAIN, carrier loop acquisition gear
+   * - 0x030
+     - CARRIER_TRACK_GAIN
+     - RW
+     - 0x010C0105
+     - as TIMING_ACQ_GAIN, carrier loop tracking gear
+   * - 0x034
+     - CARRIER_LOCK
+     - RW
+     - 0x20000004
+     - [4:0] log2 of the seed block in symbols (at most 5), [31:16] lock
+       detector threshold
+   * - 0x038
+     - DEMAP
+     - RW
+     - 0x00000000
+     - [7:0] reliability below which a symbol is erased
+   * - 0x03C
+     - FRAME
+     - RW
+     - 0x00040028
+     - [15:0] UW correlation threshold, [19:16] UW misses in lock before
+       hunting
+   * - 0x040
+     - BASE_FCW
+     - RW
+     - 0x00000000
+     - centre of the cold search, cycles per sample times 2^32
+   * - 0x044
+     - GAP
+     - RW
+     - 0x00000064
+     - [15:0] gaps up to this many ticks resume in the tracking gear
+   * - 0x048
+     - STALE
+     - RW
+     - 0x00989680
+     - [23:0] offset store entries older than this many ticks are stale
+   * - 0x04C
+     - RETRY
+     - RW
+     - 0x00002000
+     - [15:0] symbols of hunting without a valid UW before a new search
+
+.. list-table:: Interrupts
+   :header-rows: 1
+   :widths: 8 22 8 14 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x080
+     - IRQ_STATUS
+     - R/W1C
+     - 0
+     - reads IRQ_RAW AND IRQ_ENABLE. Writing 1 to a bit clears it in
+       IRQ_RAW.
+   * - 0x084
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per source
+   * - 0x088
+     - IRQ_RAW
+     - RO
+     - 0
+     - latched sources, whatever their enable
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - Bit
+     - Source
+   * - 0
+     - a frame was dropped because both deinterleaver banks were busy
+   * - 1
+     - a report was dropped
+   * - 2
+     - a codeword failed
+   * - 3
+     - a burst of an already closed frame was dropped
+   * - 4 + 4p
+     - path p gained frame lock
+   * - 5 + 4p
+     - path p lost frame lock
+   * - 6 + 4p
+     - path p entered blockage
+   * - 7 + 4p
+     - path p found a cycle slip
+
+.. list-table:: Path status, one block at 0x100 + 0x40 p
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - PATH_STATE
+     - RO
+     - [2:0] acquisition state (0 idle, 1 cold search, 2 warm search,
+       3 settling, 4 tracking, 5 blocked), [4] timing lock, [5] carrier lock,
+       [6] frame lock, [7] blocked, [10:8] last UW rotation in pi/4 steps,
+       [15] deinterleaver busy
+   * - 0x04
+     - PATH_FCW
+     - RO
+     - derotator FCW, signed
+   * - 0x08
+     - PATH_INTEGRATOR
+     - RO
+     - carrier loop integrator in FCW units, signed
+   * - 0x0C
+     - PATH_SATURATIONS
+     - RO
+     - requantization saturation events, saturating count
+   * - 0x10, 0x14
+     - PATH_SAT_MASK, PATH_SAT_MASK_HIGH
+     - RO
+     - sticky mask of the points that saturated, 36 bits, four per unit from
+       bit 0: ingest, derotator, matched filter, frequency search, timing,
+       interpolator, carrier recovery, demapper, frame sync
+   * - 0x20 to 0x3C
+     - PATH counters
+     - RO
+     - bursts, UW misses, header failures, slips, blockages, cold
+       acquisitions, warm acquisitions, warm search failures
+
+.. list-table:: Decoder counters
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Address
+     - Name
+     - Access
+     - Counts
+   * - 0x200
+     - CW_OK
+     - RO
+     - codewords decoded without change
+   * - 0x204
+     - CW_CORRECTED
+     - RO
+     - codewords corrected
+   * - 0x208
+     - CW_FAILED
+     - RO
+     - codewords that failed
+   * - 0x20C
+     - ERASURES
+     - RO
+     - erased bytes in decoded codewords
+   * - 0x210
+     - FRAME_OVERFLOWS
+     - RO
+     - frames dropped whole
+   * - 0x214
+     - BURSTS_DROPPED
+     - RO
+     - bursts of an already closed frame
+   * - 0x218
+     - REPORTS_DROPPED
+     - RO
+     - reports dropped on a full FIFO
+
+The path block of a path that the build does not have answers SLVERR. Every
+counter is 32 bits wide, saturates at its maximum and is cleared by
+``COMMAND[1]``.
+
+When a write takes effect
+-------------------------
+
+A write takes effect in the cycle after its B response is formed, and the
+units sample their configuration continuously. The point at which a field
+changes behaviour is:
+
+- thresholds (blockage, UW, erasure, lock, warm-search peak) apply to the next
+  comparison;
+- loop gains apply to the next loop update, so a change during acquisition
+  acts on the running loop;
+- the roll-off applies when the acquisition controller next loads the matched
+  filter set, which is at the end of a cold search, and M_acq, the search
+  frames and the window apply to the next search started;
+- the timing block length applies at the next timing restart;
+- BASE_FCW applies at the next cold search;
+- CTRL.enable cleared holds the path idle, and setting it starts a cold
+  search;
+- COMMAND[0] restarts acquisition of every path from a cold search. The open
+  burst is aborted, and the deinterleaver keeps its frames.
+
+Requests that meet
+------------------
+
+- A W1C write to IRQ_STATUS in the same cycle as a hardware set of the same bit
+  leaves the bit set, so no event is lost.
+- A counter read in the same cycle as its increment returns the value before
+  the increment, and the increment is kept.
+- A statistics clear in the same cycle as an increment leaves the counter at
+  zero.
+- A write and a read presented together are served independently. The read
+  returns the register value before the write.
+- Reports from two paths in the same cycle are queued, path 0 first.
+
+Reset
+-----
+
+While ``rst_ni`` is low, and in the first cycle after the synchronized reset
+is released, no channel accepts a transfer. ``s_axis_sample_tready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
+``m_axis_data_tvalid``, ``m_axis_report_tvalid``, ``s_axil_bvalid``,
+``s_axil_rvalid`` and ``irq_o`` are low, and every register returns to its
+reset value. The block has one reset, so a reset clears everything: frames in
+the deinterleaver, codewords in the decoder, queued reports, counters and the
+acquisition state. After reset each path starts a cold search as soon as
+samples arrive.

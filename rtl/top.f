@@ -1,0 +1,5 @@
+rtl/top/bgl_counter.sv
+rtl/top/bgl_stats.sv
+rtl/top/bgl_irq.sv
+rtl/top/bgl_report.sv
+rtl/top/bgl_regs.sv

@@ -1,0 +1,113 @@
+/* Register map of the Bargello-BDM burst demodulator (AXI4-Lite, 32-bit). */
+#ifndef BGL_BDM_REGS_H
+#define BGL_BDM_REGS_H
+
+#include <stdint.h>
+
+/* IDENTIFICATION */
+#define BGL_ID                      0x000u /* RO, 0x42474C01 */
+#define BGL_ID_VALUE                0x42474C01u
+#define BGL_BUILD                   0x004u /* RO */
+#define BGL_BUILD_NUM_PATHS_MASK    0x0000000Fu
+#define BGL_BUILD_MAX_PATHS_SHIFT   4u
+
+/* CONTROL */
+#define BGL_CTRL                    0x008u /* RW, reset 0x00002201 */
+#define BGL_CTRL_ENABLE             (1u << 0)
+#define BGL_CTRL_CARRIER_SHIFT      4u     /* [7:4] carrier select */
+#define BGL_CTRL_ROLLOFF_SHIFT      8u     /* [9:8] 0: 0.05, 1: 0.10, 2: 0.20, 3: 0.35 */
+#define BGL_CTRL_M_ACQ_SHIFT        12u    /* [13:12] log2(M_acq): 1, 2 or 3 */
+#define BGL_COMMAND                 0x00Cu /* WO, reads 0 */
+#define BGL_COMMAND_RESTART         (1u << 0)
+#define BGL_COMMAND_STAT_CLEAR      (1u << 1)
+
+/* THRESHOLDS AND LOOPS */
+#define BGL_BLOCK_THRESHOLD         0x010u /* RW, [15:0] enter, [31:16] exit, Q0.16 */
+#define BGL_AGC                     0x014u /* RW, [15:0] target, [19:16] agc, [23:20] dc, [27:24] reference shift */
+#define BGL_SEARCH                  0x018u /* RW, [5:0] frames, [31:16] peak threshold Q8.8 */
+#define BGL_SEARCH_WINDOW           0x01Cu /* RW, warm window, FCW units */
+#define BGL_TIMING                  0x020u /* RW, [1:0] log2(L / 64) */
+#define BGL_TIMING_ACQ_GAIN         0x024u /* RW, [8:0] kp, [24:16] ki */
+#define BGL_TIMING_TRACK_GAIN       0x028u /* RW, [8:0] kp, [24:16] ki */
+#define BGL_CARRIER_ACQ_GAIN        0x02Cu /* RW, [8:0] kp, [24:16] ki */
+#define BGL_CARRIER_TRACK_GAIN      0x030u /* RW, [8:0] kp, [24:16] ki */
+#define BGL_GAIN_MANTISSA_SHIFT     5u     /* gain field: [8:5] mantissa, [4:0] shift */
+#define BGL_CARRIER_LOCK            0x034u /* RW, [4:0] log2 seed block, [31:16] lock threshold */
+#define BGL_DEMAP                   0x038u /* RW, [7:0] erasure reliability threshold */
+#define BGL_FRAME                   0x03Cu /* RW, [15:0] UW threshold, [19:16] miss limit */
+#define BGL_BASE_FCW                0x040u /* RW */
+#define BGL_GAP                     0x044u /* RW, [15:0] short gap, ticks */
+#define BGL_STALE                   0x048u /* RW, [23:0] stale limit, ticks */
+#define BGL_RETRY                   0x04Cu /* RW, [15:0] hunting symbols before a new search */
+
+/* INTERRUPTS */
+#define BGL_IRQ_STATUS              0x080u /* RW1C, raw and enable */
+#define BGL_IRQ_ENABLE              0x084u /* RW, reset 0 */
+#define BGL_IRQ_RAW                 0x088u /* RO */
+#define BGL_IRQ_FRAME_OVERFLOW      (1u << 0)
+#define BGL_IRQ_REPORT_DROP         (1u << 1)
+#define BGL_IRQ_CW_FAILED           (1u << 2)
+#define BGL_IRQ_BURST_DROPPED       (1u << 3)
+#define BGL_IRQ_LOCK(p)             (1u << (4u + 4u * (p)))
+#define BGL_IRQ_UNLOCK(p)           (1u << (5u + 4u * (p)))
+#define BGL_IRQ_BLOCKAGE(p)         (1u << (6u + 4u * (p)))
+#define BGL_IRQ_SLIP(p)             (1u << (7u + 4u * (p)))
+
+/* PATH STATUS AND COUNTERS, one block of 0x40 per path */
+#define BGL_PATH(p)                 (0x100u + 0x40u * (p))
+#define BGL_PATH_STATE(p)           (BGL_PATH(p) + 0x00u) /* RO */
+#define BGL_PATH_STATE_MASK         0x7u
+#define BGL_PATH_TIMING_LOCK        (1u << 4)
+#define BGL_PATH_CARRIER_LOCK       (1u << 5)
+#define BGL_PATH_FRAME_LOCK         (1u << 6)
+#define BGL_PATH_BLOCKED            (1u << 7)
+#define BGL_PATH_ROTATION_SHIFT     8u
+#define BGL_PATH_DECODE_BUSY        (1u << 15)
+#define BGL_PATH_FCW(p)             (BGL_PATH(p) + 0x04u) /* RO */
+#define BGL_PATH_INTEGRATOR(p)      (BGL_PATH(p) + 0x08u) /* RO */
+#define BGL_PATH_SATURATIONS(p)     (BGL_PATH(p) + 0x0Cu) /* RO */
+#define BGL_PATH_SAT_MASK(p)        (BGL_PATH(p) + 0x10u) /* RO */
+#define BGL_PATH_SAT_MASK_HIGH(p)   (BGL_PATH(p) + 0x14u) /* RO */
+#define BGL_PATH_BURSTS(p)          (BGL_PATH(p) + 0x20u) /* RO */
+#define BGL_PATH_UW_MISSES(p)       (BGL_PATH(p) + 0x24u)
+#define BGL_PATH_HEADER_FAILS(p)    (BGL_PATH(p) + 0x28u)
+#define BGL_PATH_SLIPS(p)           (BGL_PATH(p) + 0x2Cu)
+#define BGL_PATH_BLOCKAGES(p)       (BGL_PATH(p) + 0x30u)
+#define BGL_PATH_COLD_ACQS(p)       (BGL_PATH(p) + 0x34u)
+#define BGL_PATH_WARM_ACQS(p)       (BGL_PATH(p) + 0x38u)
+#define BGL_PATH_WARM_FAILS(p)      (BGL_PATH(p) + 0x3Cu)
+
+enum bgl_acq_state {
+  BGL_ACQ_IDLE = 0,
+  BGL_ACQ_COLD = 1,
+  BGL_ACQ_WARM = 2,
+  BGL_ACQ_SETTLE = 3,
+  BGL_ACQ_TRACK = 4,
+  BGL_ACQ_BLOCKED = 5
+};
+
+/* DECODER COUNTERS */
+#define BGL_CW_OK                   0x200u /* RO */
+#define BGL_CW_CORRECTED            0x204u
+#define BGL_CW_FAILED               0x208u
+#define BGL_ERASURES                0x20Cu
+#define BGL_FRAME_OVERFLOWS         0x210u
+#define BGL_BURSTS_DROPPED          0x214u
+#define BGL_REPORTS_DROPPED         0x218u
+
+/* REPORT PACKET, four beats of 32 bits */
+#define BGL_REPORT_BEATS            4u
+struct bgl_report {
+  uint32_t code;      /* [7:0] n, [13:8] p, [16:14] m-1, [20:17] D-1, [24:21] b, [26:25] modulation, [27] path */
+  uint32_t frame;     /* [11:0] frame counter, [31:16] Es/N0 in dB * 256, signed */
+  int32_t frequency;  /* total frequency, cycles per sample * 2^32 */
+  uint32_t codewords; /* [9:0] ok, [19:10] corrected, [29:20] failed since the previous report */
+};
+
+/* DATA TUSER */
+#define BGL_TUSER_CORRECTED_MASK    0x0000FFu
+#define BGL_TUSER_ERASURES_SHIFT    8u
+#define BGL_TUSER_FAILED            (1u << 16)
+#define BGL_TUSER_FRAME_FIRST       (1u << 17)
+
+#endif
