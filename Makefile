@@ -11,7 +11,8 @@ SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl
 
 .PHONY: ci venv lint test elab mutants targets clean
 
-ci: lint test elab mutants
+# the test run goes last, so its summary closes the log
+ci: lint elab mutants test
 
 venv: $(VENV)/.installed
 

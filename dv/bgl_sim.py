@@ -26,9 +26,13 @@ VERILATOR_ARGS = [
 
 
 def file_list(name):
-    """Sources of an .f list under rtl/, paths relative to the repository."""
+    """Sources of an .f list; a bare name is under rtl/, a path is from the root.
+
+    Entries are paths relative to the repository root, and "-f name" nests.
+    """
+    path = ROOT / name if "/" in name else ROOT / "rtl" / name
     sources = []
-    for line in (ROOT / "rtl" / name).read_text().splitlines():
+    for line in path.read_text().splitlines():
         line = line.split("//")[0].strip()
         if not line:
             continue

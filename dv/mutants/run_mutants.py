@@ -1,0 +1,106 @@
+"""Apply each mutant of the enabled units to a copy of the tree and run its test.
+
+A mutant is killed when its test fails. A mutant that does not build is
+reported as such and is no kill. Survivors fail the run unless waived in
+waivers.tsv (at most two, each with a reason).
+"""
+
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).parent
+WORK = ROOT / "build" / "mutants"
+MAX_WAIVERS = 2
+
+
+def read_tsv(path):
+    if not path.exists():
+        return []
+    with path.open() as handle:
+        return [r for r in csv.DictReader(handle, delimiter="\t")]
+
+
+def enabled_units():
+    path = HERE / "enabled.txt"
+    units = set()
+    for line in path.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if line:
+            units.add(line)
+    return units
+
+
+def run_one(row):
+    work = WORK / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, work / folder,
+                        ignore=shutil.ignore_patterns("__pycache__", "mutants"))
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/common",
+         "--top-module", row["unit"]] + [str(p) for p in sorted((work / "rtl").rglob("*.sv"))
+                                          if p.name != "bgl_bdm.sv"],
+        cwd=work, capture_output=True, text=True)
+    if lint.returncode != 0 and "Error" in lint.stderr and "Cannot find" not in lint.stderr:
+        return row, "does not build", lint.stderr[-2000:]
+
+    test = subprocess.run(
+        [sys.executable, "-m", "pytest", "-x", "-q", row["test"]],
+        cwd=work, capture_output=True, text=True, timeout=1800)
+    status = "killed" if test.returncode != 0 else "survived"
+    return row, status, test.stdout[-2000:]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--ci", action="store_true", help="run the rows of the enabled units")
+    parser.add_argument("--all", action="store_true", help="run every row")
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    rows = read_tsv(HERE / "mutants.tsv")
+    if not rows:
+        print("mutants: table dv/mutants/mutants.tsv is missing or empty")
+        return 1
+    units = enabled_units()
+    selected = rows if args.all else [r for r in rows if r["unit"] in units]
+    waivers = {w["id"]: w["reason"] for w in read_tsv(HERE / "waivers.tsv")}
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+        return 1
+    print(f"mutants: {len(selected)} of {len(rows)} rows enabled ({', '.join(sorted(units)) or 'none'})")
+
+    failed = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status, log in pool.map(run_one, selected):
+            line = f"{row['id']} {row['unit']}:{row['line']} {status}"
+            if status == "survived" and row["id"] in waivers:
+                line += f" (waived: {waivers[row['id']]})"
+            elif status != "killed":
+                failed += 1
+                print(log)
+            print(line)
+    killed = len(selected) - failed
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

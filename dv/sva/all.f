@@ -1,0 +1,1 @@
+-f dv/sva/top.f

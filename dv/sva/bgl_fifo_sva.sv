@@ -1,0 +1,30 @@
+// FIFO occupancy and handshake checks.
+module bgl_fifo_sva #(
+    parameter int unsigned DEPTH = 4
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       in_valid_i,
+    input logic                       in_ready_o,
+    input logic                       out_valid_o,
+    input logic                       out_ready_i,
+    input logic [$clog2(DEPTH+1)-1:0] count_o
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // OCCUPANCY
+  assert property (count_o <= DEPTH);
+  assert property (out_valid_o == (count_o != 0));
+  assert property (in_ready_o == (count_o != DEPTH));
+
+  assert property ((in_valid_i && in_ready_o) && !(out_valid_o && out_ready_i)
+                   |=> count_o == $past(count_o) + 1);
+  assert property (!(in_valid_i && in_ready_o) && (out_valid_o && out_ready_i)
+                   |=> count_o == $past(count_o) - 1);
+
+endmodule
+
+bind bgl_fifo bgl_fifo_sva #(.DEPTH(DEPTH)) u_bgl_fifo_sva (.*);

@@ -1,0 +1,3 @@
+dv/sva/bgl_fifo_sva.sv
+dv/sva/bgl_regs_sva.sv
+dv/sva/bgl_bdm_sva.sv
