@@ -77,7 +77,11 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     so the failure stays visible without failing CI.
     """
     runner, build_dir = build(name, toplevel, sources, parameters, defines, extra_args)
-    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(Path(test_module).parent)])}
+    env = {
+        "PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(Path(test_module).parent)]),
+        # rewriting every imported file breaks galois's compiled functions
+        "COCOTB_REWRITE_ASSERTION_FILES": f"{Path(test_module).stem}.py",
+    }
     env.update(extra_env or {})
     results = runner.test(
         test_module=Path(test_module).stem,
@@ -88,7 +92,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
         test_dir=build_dir / f"run_{testcase}",
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=env,
-        results_xml=f"results_{testcase}.xml",
+        results_xml=str(build_dir / f"results_{testcase}.xml"),
     )
     total, failed = get_results(results)
     known = f"{name}::{testcase}" in known_failures()

@@ -1,0 +1,285 @@
+// Checker of the RS decoder handshakes, framing and buffer word ownership.
+module bgl_rs_decoder_sva
+  import bgl_pkg::*;
+(
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    // ports
+    input logic                                   cw_valid_i,
+    input logic                                   cw_ready_o,
+    input cw_beat_t                               cw_i,
+    input logic                                   out_valid_o,
+    input logic                                   out_ready_i,
+    input logic         [                    7:0] out_data_o,
+    input data_tuser_t                            out_user_o,
+    input logic                                   out_last_o,
+    // stage handshakes
+    input logic                                   syn_fney_valid,
+    input rs_syndrome_t                           syn_fney_result,
+    input logic                                   fney_syn_take,
+    input logic                                   fney_bm_valid,
+    input rs_forney_t                             fney_bm_result,
+    input logic                                   bm_fney_take,
+    input logic                                   bm_err_valid,
+    input rs_locator_t                            bm_err_result,
+    input logic                                   err_bm_take,
+    input logic                                   err_chien_valid,
+    input rs_errata_t                             err_chien_result,
+    input logic                                   chien_err_take,
+    // FIFOs
+    input logic                                   status_push,
+    input logic                                   status_ready,
+    input logic                                   beat_push,
+    input logic                                   beat_ready,
+    // data ring
+    input logic                                   data_allocate,
+    input logic         [ RS_DATA_ADDR_WIDTH-1:0] data_allocate_base,
+    input logic         [  RS_CW_WORDS_WIDTH-1:0] data_allocate_words,
+    input logic                                   data_write,
+    input logic         [ RS_DATA_ADDR_WIDTH-1:0] data_write_addr,
+    input logic                                   data_read,
+    input logic         [ RS_DATA_ADDR_WIDTH-1:0] data_read_addr,
+    input logic                                   data_release,
+    input logic         [  RS_CW_WORDS_WIDTH-1:0] data_release_words,
+    // error ring
+    input logic                                   error_allocate,
+    input logic         [RS_ERROR_ADDR_WIDTH-1:0] error_allocate_base,
+    input logic         [  RS_CW_WORDS_WIDTH-1:0] error_allocate_words,
+    input logic                                   error_write,
+    input logic         [RS_ERROR_ADDR_WIDTH-1:0] error_write_addr,
+    input logic                                   error_read,
+    input logic         [RS_ERROR_ADDR_WIDTH-1:0] error_read_addr,
+    input logic                                   error_release,
+    input logic         [  RS_CW_WORDS_WIDTH-1:0] error_release_words
+);
+
+  localparam int unsigned DATA_WORDS = 1 << RS_DATA_ADDR_WIDTH;
+  localparam int unsigned ERROR_WORDS = 1 << RS_ERROR_ADDR_WIDTH;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // RESET AND HANDSHAKES
+  // ---------------------------------------------------------------------------
+  // samples the reset as data on purpose, to see the port closed during reset
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_ready_in_reset :
+  assert property (!rst_ni |-> !cw_ready_o);
+  /* verilator lint_on SYNCASYNCNET */
+
+  a_input_held :
+  assert property (disable iff (!rst_ni) cw_valid_i && !cw_ready_o |=> cw_valid_i && $stable(cw_i));
+
+  a_output_held :
+  assert property (disable iff (!rst_ni) out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      {out_data_o, out_user_o, out_last_o}
+  ));
+
+  a_output_reserved_zero :
+  assert property (disable iff (!rst_ni) out_valid_o |-> out_user_o.reserved == '0);
+
+  a_syn_take_valid :
+  assert property (disable iff (!rst_ni) fney_syn_take |-> syn_fney_valid);
+  a_syn_result_held :
+  assert property (disable iff (!rst_ni)
+    syn_fney_valid && !fney_syn_take |=> syn_fney_valid && $stable(
+      syn_fney_result
+  ));
+
+  a_fney_take_valid :
+  assert property (disable iff (!rst_ni) bm_fney_take |-> fney_bm_valid);
+  a_fney_result_held :
+  assert property (disable iff (!rst_ni)
+    fney_bm_valid && !bm_fney_take |=> fney_bm_valid && $stable(
+      fney_bm_result
+  ));
+
+  a_bm_take_valid :
+  assert property (disable iff (!rst_ni) err_bm_take |-> bm_err_valid);
+  a_bm_result_held :
+  assert property (disable iff (!rst_ni) bm_err_valid && !err_bm_take |=> bm_err_valid && $stable(
+      bm_err_result
+  ));
+
+  a_errata_take_valid :
+  assert property (disable iff (!rst_ni) chien_err_take |-> err_chien_valid);
+  a_errata_result_held :
+  assert property (disable iff (!rst_ni)
+    err_chien_valid && !chien_err_take |=> err_chien_valid && $stable(
+      err_chien_result
+  ));
+
+  a_status_fifo_room :
+  assert property (disable iff (!rst_ni) status_push |-> status_ready);
+
+  a_output_fifo_room :
+  assert property (disable iff (!rst_ni) beat_push |-> beat_ready);
+
+  // ---------------------------------------------------------------------------
+  // INPUT FRAMING
+  // ---------------------------------------------------------------------------
+  logic       accept;
+  logic [7:0] in_count_q;
+  logic [7:0] in_first_n_q;
+  logic [5:0] in_first_p_q;
+  logic       in_first_frame_q;
+
+  assign accept = cw_valid_i && cw_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_count_q <= '0;
+    end else if (accept) begin
+      in_count_q <= cw_i.cw_last ? '0 : in_count_q + 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && cw_i.cw_first) begin
+      in_first_n_q     <= cw_i.n;
+      in_first_p_q     <= cw_i.p;
+      in_first_frame_q <= cw_i.frame_first;
+    end
+  end
+
+  a_input_code :
+  assert property (disable iff (!rst_ni)
+    accept |-> cw_i.p >= 6'(MIN_PARITY) && cw_i.p <= 6'(MAX_PARITY) && 8'(cw_i.p) < cw_i.n);
+
+  a_input_first :
+  assert property (disable iff (!rst_ni) accept |-> cw_i.cw_first == (in_count_q == '0));
+
+  a_input_last :
+  assert property (disable iff (!rst_ni)
+    accept && !cw_i.cw_first |-> cw_i.cw_last == (in_count_q == cw_i.n - 8'd1));
+
+  a_input_code_steady :
+  assert property (disable iff (!rst_ni)
+    accept && !cw_i.cw_first |->
+      cw_i.n == in_first_n_q && cw_i.p == in_first_p_q && cw_i.frame_first == in_first_frame_q);
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT FRAMING
+  // ---------------------------------------------------------------------------
+  logic        out_inside_q;
+  data_tuser_t out_user_q;
+  logic        out_fire;
+
+  assign out_fire = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_inside_q <= 1'b0;
+    end else if (out_fire) begin
+      out_inside_q <= !out_last_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_fire) begin
+      out_user_q <= out_user_o;
+    end
+  end
+
+  a_output_user_steady :
+  assert property (disable iff (!rst_ni) out_fire && out_inside_q |-> out_user_o == out_user_q);
+
+  a_output_corrected_not_failed :
+  assert property (disable iff (!rst_ni) out_valid_o && out_user_o.failed |-> out_user_o.corrected == '0);
+
+  // ---------------------------------------------------------------------------
+  // DATA RING OWNERSHIP
+  // ---------------------------------------------------------------------------
+  logic [        DATA_WORDS-1:0] data_owned_q;
+  logic [RS_DATA_ADDR_WIDTH-1:0] data_tail_q;
+  logic                          data_allocate_clash;
+  logic                          data_release_clash;
+  logic [        DATA_WORDS-1:0] data_allocate_mask;
+  logic [        DATA_WORDS-1:0] data_release_mask;
+
+  always_comb begin
+    data_allocate_mask = '0;
+    data_release_mask  = '0;
+    for (int w = 0; w < 32; w++) begin
+      if (w < int'(data_allocate_words)) begin
+        data_allocate_mask[RS_DATA_ADDR_WIDTH'(data_allocate_base+RS_DATA_ADDR_WIDTH'(w))] = 1'b1;
+      end
+      if (w < int'(data_release_words)) begin
+        data_release_mask[RS_DATA_ADDR_WIDTH'(data_tail_q+RS_DATA_ADDR_WIDTH'(w))] = 1'b1;
+      end
+    end
+    data_allocate_clash = |(data_allocate_mask & data_owned_q);
+    data_release_clash  = (data_release_mask & data_owned_q) != data_release_mask;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_owned_q <= '0;
+      data_tail_q  <= '0;
+    end else begin
+      data_owned_q <= (data_owned_q & ~(data_release ? data_release_mask : '0))
+                    | (data_allocate ? data_allocate_mask : '0);
+      if (data_release) begin
+        data_tail_q <= data_tail_q + RS_DATA_ADDR_WIDTH'(data_release_words);
+      end
+    end
+  end
+
+  a_data_allocate_free :
+  assert property (disable iff (!rst_ni) data_allocate |-> !data_allocate_clash && data_allocate_words != '0);
+  a_data_write_owned :
+  assert property (disable iff (!rst_ni) data_write |-> data_owned_q[data_write_addr]);
+  a_data_read_owned :
+  assert property (disable iff (!rst_ni) data_read |-> data_owned_q[data_read_addr]);
+  a_data_release_owned :
+  assert property (disable iff (!rst_ni) data_release |-> !data_release_clash);
+
+  // ---------------------------------------------------------------------------
+  // ERROR RING OWNERSHIP
+  // ---------------------------------------------------------------------------
+  logic [        ERROR_WORDS-1:0] error_owned_q;
+  logic [RS_ERROR_ADDR_WIDTH-1:0] error_tail_q;
+  logic                           error_allocate_clash;
+  logic                           error_release_clash;
+  logic [        ERROR_WORDS-1:0] error_allocate_mask;
+  logic [        ERROR_WORDS-1:0] error_release_mask;
+
+  always_comb begin
+    error_allocate_mask = '0;
+    error_release_mask  = '0;
+    for (int w = 0; w < 32; w++) begin
+      if (w < int'(error_allocate_words)) begin
+        error_allocate_mask[RS_ERROR_ADDR_WIDTH'(error_allocate_base + RS_ERROR_ADDR_WIDTH'(w))] = 1'b1;
+      end
+      if (w < int'(error_release_words)) begin
+        error_release_mask[RS_ERROR_ADDR_WIDTH'(error_tail_q+RS_ERROR_ADDR_WIDTH'(w))] = 1'b1;
+      end
+    end
+    error_allocate_clash = |(error_allocate_mask & error_owned_q);
+    error_release_clash  = (error_release_mask & error_owned_q) != error_release_mask;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_owned_q <= '0;
+      error_tail_q  <= '0;
+    end else begin
+      error_owned_q <= (error_owned_q & ~(error_release ? error_release_mask : '0))
+                     | (error_allocate ? error_allocate_mask : '0);
+      if (error_release) begin
+        error_tail_q <= error_tail_q + RS_ERROR_ADDR_WIDTH'(error_release_words);
+      end
+    end
+  end
+
+  a_error_allocate_free :
+  assert property (disable iff (!rst_ni) error_allocate |-> !error_allocate_clash && error_allocate_words != '0);
+  a_error_write_owned :
+  assert property (disable iff (!rst_ni) error_write |-> error_owned_q[error_write_addr]);
+  a_error_read_owned :
+  assert property (disable iff (!rst_ni) error_read |-> error_owned_q[error_read_addr]);
+  a_error_release_owned :
+  assert property (disable iff (!rst_ni) error_release |-> !error_release_clash);
+
+endmodule

@@ -1,0 +1,2 @@
+dv/sva/bgl_rs_decoder_sva.sv
+dv/sva/bgl_rs_decoder_bind.sv
