@@ -320,6 +320,10 @@ package bgl_pkg;
     logic [15:0] short_gap_ticks;  // gaps up to this resume in the tracking gear
     logic [23:0] stale_ticks;      // offset store entries older than this are stale
     logic [15:0] retry_symbols;    // hunting without a valid UW before a new search
+    // acquisition controller timers, all in ticks, 0 disables
+    logic [15:0] retry_ticks;         // no frame lock this long after carrier lock: retry
+    logic [23:0] trial_delay_ticks;   // blocked this long: start acquisition trials
+    logic [15:0] trial_period_ticks;  // one trial at most this long, then the next
   } acq_cfg_t;
 
   // all configuration of one path
@@ -357,6 +361,133 @@ package bgl_pkg;
     logic [COUNT_WIDTH-1:0]      saturations;
     logic [35:0]                 saturation_mask;  // sticky, four bits per unit
   } path_status_t;
+
+  // ---------------------------------------------------------------------------
+  // DEINTERLEAVER
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DIL_BANKS = 2;
+  localparam int unsigned DIL_MACROS = 4;  // per bank
+  localparam int unsigned DIL_MACRO_WORDS = 2048;
+  localparam int unsigned DIL_WORD_WIDTH = 39;
+  localparam int unsigned DIL_ADDR_WIDTH = 15;  // byte address in a bank
+  localparam int unsigned DIL_WORD_ADDR_WIDTH = 13;  // word address in a bank
+
+  // RAM word: four bytes, byte k in data[8k+7:8k] at byte address 4w + k
+  typedef struct packed {
+    logic [2:0]  spare;
+    logic [3:0]  erased;
+    logic [31:0] data;
+  } dil_word_t;
+
+  // frame parameters kept per bank
+  typedef struct packed {
+    logic [7:0]  n;
+    logic [5:0]  p;
+    logic [7:0]  codewords;      // C = m * D
+    logic [10:0] payload_bytes;  // P = m * n
+    logic [15:0] present;        // burst-present mask
+  } dil_frame_t;
+
+  typedef enum logic [1:0] {
+    DIL_BANK_FREE  = 2'd0,
+    DIL_BANK_FILL  = 2'd1,  // holds the open frame
+    DIL_BANK_READY = 2'd2,  // closed, waiting for the read side
+    DIL_BANK_READ  = 2'd3   // being drained
+  } dil_bank_e;
+
+  typedef enum logic [2:0] {
+    DIL_FRAME_NONE    = 3'd0,  // nothing seen since reset
+    DIL_FRAME_OPEN    = 3'd1,  // open, in a bank
+    DIL_FRAME_PENDING = 3'd2,  // opened by a missing-burst token, no bank yet
+    DIL_FRAME_DROPPED = 3'd3,  // open, dropped for lack of a bank
+    DIL_FRAME_CLOSED  = 3'd4   // last frame closed
+  } dil_frame_e;
+
+  // ---------------------------------------------------------------------------
+  // RS DECODER
+  // ---------------------------------------------------------------------------
+  localparam int unsigned GF_WIDTH = 8;
+  localparam logic [GF_WIDTH:0] GF_POLY = 9'h11D;
+  localparam int unsigned RS_SYNDROMES = MAX_PARITY;  // S_0 .. S_31
+  localparam int unsigned RS_ERRATA_TERMS = MAX_PARITY + 1;  // errata locator, degree <= p
+  localparam int unsigned RS_ERROR_TERMS = MAX_PARITY / 2 + 1;  // error locator, degree <= p/2
+  localparam int unsigned RS_WORD_BYTES = 8;  // codeword buffer word
+  localparam int unsigned RS_WORD_WIDTH = RS_WORD_BYTES * GF_WIDTH;
+  localparam int unsigned RS_DATA_ADDR_WIDTH = 8;  // 256-word data ring
+  localparam int unsigned RS_ERROR_ADDR_WIDTH = 7;  // 128-word error ring
+  localparam int unsigned RS_CW_WORDS_WIDTH = 6;  // up to 32 words per codeword
+
+  typedef logic [GF_WIDTH-1:0] gf_t;
+
+  // bookkeeping that travels with a codeword through the stages
+  typedef struct packed {
+    logic [7:0]                    n;
+    logic [5:0]                    p;
+    logic [7:0]                    erasures;
+    logic                          frame_first;
+    logic [RS_DATA_ADDR_WIDTH-1:0] data_base;  // first data ring word
+  } rs_cw_info_t;
+
+  typedef struct packed {
+    rs_cw_info_t                info;
+    gf_t [RS_SYNDROMES-1:0]    syndromes;
+    gf_t [RS_ERRATA_TERMS-1:0] erasure_locator;
+  } rs_syndrome_t;
+
+  typedef struct packed {
+    rs_cw_info_t                info;
+    gf_t [RS_SYNDROMES-1:0]    forney_syndromes;  // S * erasure locator mod x^p
+    gf_t [RS_ERRATA_TERMS-1:0] erasure_locator;
+  } rs_forney_t;
+
+  typedef struct packed {
+    rs_cw_info_t                info;
+    logic [5:0]                 length;  // Berlekamp-Massey register length L
+    gf_t [RS_ERROR_TERMS-1:0]  error_locator;
+    gf_t [RS_SYNDROMES-1:0]    forney_syndromes;
+    gf_t [RS_ERRATA_TERMS-1:0] erasure_locator;
+  } rs_locator_t;
+
+  typedef struct packed {
+    rs_cw_info_t                info;
+    logic                       over_capacity;  // 2L + f > p
+    logic [8:0]                 degree;         // L + f, roots expected
+    gf_t [RS_ERRATA_TERMS-1:0] errata_locator;
+    gf_t [RS_SYNDROMES-1:0]    errata_evaluator;
+  } rs_errata_t;
+
+  // final status, Chien search to output stage
+  typedef struct packed {
+    rs_cw_info_t                    info;
+    logic [RS_ERROR_ADDR_WIDTH-1:0] error_base;  // first error ring word
+    logic                           failed;
+    logic [7:0]                     corrected;
+  } rs_status_t;
+
+  // GF(256) product for constants and tables only; datapaths use bgl_gf256_mul
+  function automatic gf_t gf256_mul(gf_t a, gf_t b);
+    gf_t product;
+    gf_t shifted;
+    product = '0;
+    shifted = a;
+    for (int i = 0; i < GF_WIDTH; i++) begin
+      if (b[i]) begin
+        product = product ^ shifted;
+      end
+      shifted = {shifted[GF_WIDTH-2:0], 1'b0} ^ (shifted[GF_WIDTH-1] ? GF_POLY[GF_WIDTH-1:0] : '0);
+    end
+    return product;
+  endfunction
+
+  // alpha^k for k in 0..254, alpha = 2
+  function automatic gf_t gf256_alpha_power(int unsigned exponent);
+    gf_t value;
+    value = 8'h01;
+    for (int unsigned i = 0; i < exponent; i++) begin
+      value = gf256_mul(value, 8'h02);
+    end
+    return value;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // HELPERS
