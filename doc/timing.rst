@@ -1,0 +1,355 @@
+Blind timing and interpolator
+=============================
+
+Each path finds its symbol timing from the matched-filter output alone and
+interpolates one symbol per four samples at the tracked instant. Two units do
+this: ``bgl_timing_est`` estimates and tracks the timing phase, and
+``bgl_interpolator`` turns the phase into a symbol strobe and a cubic Farrow
+interpolation. Both count every matched-filter valid from reset, so they share
+one four-sample grid, and the timing phase (``timing_phase_t``, unsigned Q2.16
+in [0, 4)) is the symbol instant within that grid in samples. Neither unit
+knows the symbol rate.
+
+Estimator
+---------
+
+We use the Oerder-Meyr spectral line. The squared envelope ``|x|^2`` of the
+matched-filter output carries a line at the symbol rate whose phase is
+``-2*pi*tau/4`` for a symbol instant ``tau`` samples into the grid. Multiplying
+by ``exp(-j*pi*n/2)`` at four samples per symbol is a sign and a swap, so one
+symbol contributes ``(p0 - p2) + j*(p3 - p1)``, where ``p0`` to ``p3`` are
+``|x|^2`` of its four samples.
+
+- Symbol sums are added into segments of ``S = L/8`` symbols, with
+  ``L = 64 << block_log2`` (64, 128, 256 or 512).
+- The last eight segments are kept in a shift register and the window sum is
+  updated with one add and one subtract per segment, so the estimate over the
+  last ``L`` symbols is refreshed at the end of every segment.
+- The window angle is taken by a sequential vectoring CORDIC
+  (``bgl_timing_cordic``, 18 micro-rotations, one per cycle, 20-bit angle).
+  A segment lasts at least 32 cycles, so one CORDIC is enough, and a checker
+  asserts that it is never started while busy.
+- The estimate is ``tau = -angle``, in Q2.18 modulo four samples.
+
+A symbol with any blocked sample, any sample taken while
+``acq_timing_hold_i`` is high, or one cut by a restart is dropped whole. It
+adds nothing and does not count towards its segment, so a gap stretches the
+window rather than diluting it.
+
+Window expansion
+~~~~~~~~~~~~~~~~
+
+``acq_timing_restart_i`` empties the segments and the window and aborts an
+angle in progress. The window then grows by one segment at a time up to eight.
+The first estimate is taken once the window spans 64 symbols, and one follows
+every segment after that.
+
+===========  ==  ============================  =========================
+L (symbols)  S   first estimate after restart  window at later estimates
+===========  ==  ============================  =========================
+64           8   64 symbols (8 segments)       64
+128          16  64 symbols (4 segments)       80, 96, 112, then 128
+256          32  64 symbols (2 segments)       96, 128, ..., then 256
+512          64  64 symbols (1 segment)        128, 192, ..., then 512
+===========  ==  ============================  =========================
+
+``block_log2`` is sampled only while the window is empty, so a write takes
+effect at the next restart (or at once after reset, before the first segment
+ends) and never splits a window.
+
+Unwrap
+~~~~~~
+
+The tracker works on an unwrapped phase. Each estimate is unwrapped against
+the previous estimate, taking the difference modulo four samples into
+[-2, 2). The first estimate after a restart is unwrapped against the tracker
+phase instead, which is the extrapolated phase after a gap. The unwrapped
+phase is Q6.26 and wraps silently at 64 samples, because only differences of
+it are ever used.
+
+Tracker
+-------
+
+The tracker holds a phase and a rate (samples per symbol slot, both Q6.26).
+The phase advances by the rate once per grid symbol, also while the estimator
+is held, so a gap is bridged at the held rate. At every estimate ``z`` the
+error ``e = z - phase`` updates both:
+
+.. code-block:: text
+
+   phase += kp * e
+   rate  += ki * e / S
+
+A gain is ``mantissa * 2**-shift`` (``loop_gain_t``). The rate gain is divided
+by the segment length, so a gear keeps its loop shape (an alpha-beta filter
+with ``alpha = kp``, ``beta = ki`` per update) at every block length, and its
+noise bandwidth in symbols scales as ``1/S``. The error is rounded to Q4.12
+(+-8 samples, saturating) before the gains. ``acq_timing_gear_i`` selects the
+acquisition gains at 0 and the tracking gains at 1.
+
+The very first estimate after reset sets the phase directly. After that the
+acquisition gear jumps to each estimate (``kp`` = 1) and, with the values
+below, holds the rate, so a rate learned before a gap survives the
+reacquisition. The tracking gear follows the estimates with a narrow
+bandwidth.
+
+Recommended gains and design noise bandwidths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============  ===============  =====
+field         mantissa, shift  gain
+============  ===============  =====
+``acq_kp``    8, 3             1
+``acq_ki``    0, 0             0
+``track_kp``  8, 6             1/8
+``track_ki``  8, 11            1/256
+============  ===============  =====
+
+The one-sided noise bandwidth is ``B_L T = sum(h[n]**2) / (2 S)``, with ``h``
+the impulse response of the loop per update and ``T`` the symbol period.
+
+===========  ======================  ===================
+L (symbols)  acquisition gear B_L T  tracking gear B_L T
+===========  ======================  ===================
+64           6.25e-2                 5.02e-3
+128          3.13e-2                 2.51e-3
+256          1.56e-2                 1.25e-3
+512          7.81e-3                 6.27e-4
+===========  ======================  ===================
+
+The design bandwidths are stated at Es/N0 of 10 dB. The estimate is an
+absolute phase measurement outside the loop, so its slope does not enter the
+loop gain, and the bandwidths hold at any Es/N0. We measure the slope anyway
+(about 0.99 at 10 dB, below).
+
+At roll-off 0.20 and 10 dB one window estimate has a standard deviation of
+about 0.16, 0.10, 0.06 and 0.05 samples for L of 64 to 512 (0.09 to 0.03 at
+roll-off 0.35), from the floating-point model. We suggest L = 128 for roll-off
+0.35, 256 for 0.20 and 0.10, and 512 for 0.05.
+
+The window estimate describes the window centre, so in the tracking gear the
+phase trails a clock offset by ``rate * N/2`` for a window of ``N`` symbols.
+At 50 ppm that is 0.025 samples at L = 256 and 0.05 samples at L = 512. We
+measured a lead correction of the output by the tracked rate in the model and
+left it out, because the rate noise it adds cost as much as the lag it
+removed.
+
+Lock detector
+~~~~~~~~~~~~~
+
+``timing_acq_lock_o`` rises after two consecutive estimates with
+``|e| < 1/4`` sample and falls after two consecutive estimates with
+``|e| >= 1/2`` sample. A restart clears it (two cycles later at the port), and
+the estimate that sets the phase after reset never counts as agreeing. In the
+acquisition gear ``e`` is the difference between an estimate and the previous
+one carried forward at the held rate, so lock means that consecutive
+estimates agree.
+
+Interpolator
+------------
+
+Strobe
+~~~~~~
+
+The interpolator keeps its own applied phase. A symbol at sample position
+``m + mu`` is built from samples ``m-1`` to ``m+2`` and is strobed when sample
+``m+2`` arrives. At each strobe the step to the timing phase at the port is
+taken modulo four samples into [-2, 2) and clamped to +-1 sample, which is the
+slew limit. The interval to the next strobe is four samples plus the change of
+the whole part of the applied phase:
+
+- the phase wrapping up through four gives an interval of five samples, so one
+  grid slot has no symbol (skip);
+- the phase wrapping down through zero gives an interval of three samples, so
+  one grid slot has two symbols (insert);
+- any larger step, such as an acquisition jump, is spread over as many
+  symbols as needed at one sample each.
+
+Each output still belongs to the transmitted symbol nearest to it, so no
+symbol is lost or repeated, and symbol valids are at least three samples, and
+so three cycles, apart. The next applied phase is ready two cycles after a
+strobe, before the third sample can arrive, and a checker asserts the spacing.
+
+Farrow
+~~~~~~
+
+The interpolator is a cubic Lagrange Farrow structure in symmetric form. With
+the taps at -3/2, -1/2, +1/2 and +3/2 around the interval centre and
+``x = mu - 1/2`` (the fraction with its top bit inverted, Q0.16):
+
+.. code-block:: text
+
+   y  = E0/16 + (x/24) * (O1 + 2x * (3*E2 + 2x * O3))
+   E0 = 9*s_inner - s_outer        E2 = s_outer - s_inner
+   O1 = 27*d_inner - d_outer       O3 = d_outer - 3*d_inner
+
+where ``s`` and ``d`` are the sums and differences of the inner and outer tap
+pairs. The only constant multiply is ``x/24``. Each rail (``bgl_farrow_rail``)
+is a 12-stage pipeline with one 16x16 multiply or at most two adds per stage.
+Every operand of a multiply is rounded to 16 bits through ``bgl_round_sat``.
+
+====================  ===============  ======================================================
+value                 format           note
+====================  ===============  ======================================================
+``O3``                16 bit, LSB 8    saturates only for full-scale taps of alternating sign
+``Q = 3*E2 + 2x*O3``  16 bit, LSB 32   cannot saturate for 16-bit taps
+``R = O1 + 2x*Q``     16 bit, LSB 128  cannot saturate for 16-bit taps
+``x/24``              Q0.20            from ``x * 21845 / 2**15``
+output                16 bit           saturates on overshoot near full scale
+====================  ===============  ======================================================
+
+A symbol is tagged blocked when any of its four taps is blocked, which widens
+the tag by the Farrow span. ``seq`` counts output symbols from 0 after reset,
++1 per symbol, and is reset by nothing else.
+
+Numeric formats of the estimator
+--------------------------------
+
+===================  ====================================================
+value                format
+===================  ====================================================
+``|x|^2``            19 bit, ``|x|^2 / 2**14``, rounded (never saturates)
+symbol sum           20 bit
+segment sum          26 bit (64 symbols)
+window sum           29 bit, into a 32-bit CORDIC
+angle                20 bit, 2*pi = 2**20
+tracker phase, rate  Q6.26 samples
+error into gains     Q4.12, saturating at +-8 samples
+timing phase out     Q2.16, rounded modulo four samples
+===================  ====================================================
+
+The CORDIC micro-rotation shifts keep the 32-bit word and are part of the
+algorithm, so they do not go through ``bgl_round_sat``. Every other drop of
+LSBs and every narrowing does.
+
+The bench drives the matched-filter output at an RMS of 4,096 (about
+-18 dBFS). The power rounding leaves 10 bits of ``|x|^2`` at that level and
+the Farrow operands keep their headroom up to about 80% of full scale.
+
+Saturation flags
+~~~~~~~~~~~~~~~~
+
+============  ===  =======================================
+unit          bit  source
+============  ===  =======================================
+timing_est    0    ``|x|^2`` rounding
+timing_est    1    unused (0)
+timing_est    2    error, phase step or rate step rounding
+timing_est    3    rate, output phase rounding
+interpolator  0    Farrow operands, either rail
+interpolator  1    Farrow output, either rail
+interpolator  3:2  unused (0)
+============  ===  =======================================
+
+Latency
+-------
+
+=====================================================  ============================
+path                                                   cycles
+=====================================================  ============================
+strobe sample (``m+2``) to symbol valid                12
+last sample of a segment to ``timing_interp_phase_o``  34, of them 18 in the CORDIC
+``timing_interp_phase_o`` to the applied phase         next strobe, then 2
+=====================================================  ============================
+
+At one sample per cycle the symbol valid follows the sample nearest to the
+symbol instant by 13 to 14 cycles. Both figures are counted from the RTL, and
+the 12-cycle interpolator latency is checked by the bench, which pairs every
+symbol with the strobe 12 cycles earlier.
+
+Ports
+-----
+
+``bgl_timing_est``:
+
+=========================  ===  ==================  =====================================
+port                       dir  type                meaning
+=========================  ===  ==================  =====================================
+``cfg_i``                  in   ``timing_cfg_t``    block length and gains of both gears
+``sample_valid_i``         in   1 bit               matched-filter valid
+``sample_i``               in   ``sample_t``        matched-filter sample and blocked tag
+``acq_timing_restart_i``   in   1 bit               one-cycle pulse, empties the window
+``acq_timing_gear_i``      in   1 bit               0 acquisition, 1 tracking
+``acq_timing_hold_i``      in   1 bit               no accumulation, phase extrapolated
+``timing_interp_phase_o``  out  ``timing_phase_t``  registered timing phase
+``timing_acq_lock_o``      out  1 bit               registered lock
+``saturate_o``             out  4 bits              registered flags
+=========================  ===  ==================  =====================================
+
+``bgl_interpolator``:
+
+========================  ===  ==================  =====================================
+port                      dir  type                meaning
+========================  ===  ==================  =====================================
+``sample_valid_i``        in   1 bit               matched-filter valid
+``sample_i``              in   ``sample_t``        matched-filter sample and blocked tag
+``timing_phase_i``        in   ``timing_phase_t``  from ``bgl_timing_est``
+``interp_crec_valid_o``   out  1 bit               symbol valid, at least 3 cycles apart
+``interp_crec_symbol_o``  out  ``symbol_t``        symbol, ``seq`` and blocked tag
+``saturate_o``            out  4 bits              registered flags
+========================  ===  ==================  =====================================
+
+Gains and the gear take effect at the next estimate.
+
+Verification
+------------
+
+The bench (``dv/tests/timing``) joins both units as in the path and drives
+matched-filtered QPSK from the project channel model: random symbols, RRC
+pulse shaping evaluated at receiver sample times with a fractional delay and
+a 50 ppm clock offset, AWGN, and the RRC matched filter. It plays the
+acquisition controller: a restart at the start and on return from a gap, the
+acquisition gear after a restart and the tracking gear from lock on.
+Symbols are scored from 64 symbols after lock. Every test checks:
+
+- each output against the floating-point cubic of its own four input samples
+  at the applied ``mu`` (within 3 LSB);
+- the blocked tag against the four-sample span;
+- ``seq`` starting at 0 and stepping by 1;
+- no saturation flag;
+- the transmitted index of every scored symbol, which must step by exactly
+  one, and the hard decisions against the transmitted symbols;
+- the EVM against a genie receiver that interpolates the same samples at the
+  transmitted instants (within 0.5 dB), and its error count where it has
+  errors.
+
+The checkers in ``dv/sva`` assert the symbol spacing, the strobe spacing, the
+strobe interval range, ``seq``, the single CORDIC in use and the window fill.
+
+Results (``make test`` runs all but the last two rows, ``make targets`` runs
+those):
+
+=========================  =======================================  ==========================  =======================================================
+test                       conditions                               lock (symbols)              result
+=========================  =======================================  ==========================  =======================================================
+``acquire_r020``           0.20, L 256, 13 dB, +50 ppm, 70% valids  136                         0 errors in 3,779, EVM -13.05 dB (genie -13.07)
+``acquire_r035``           0.35, L 64, 13 dB, -50 ppm, no restart       88                          0 errors in 3,827, EVM -12.93 dB (genie -12.96)
+``acquire_r020_low_snr``   0.20, L 512, 10 dB, +50 ppm              201                         9 errors in 3,714 (genie 9), EVM -9.88 dB (genie -9.93)
+``strobe_skip``            0.35, L 128, 13 dB, -50 ppm              105                         one skip, 0 errors in 2,812
+``strobe_insert``          0.20, L 256, 13 dB, +50 ppm              137                         one insert, 0 errors in 2,779
+``gap_return``             0.20, L 256, 13 dB, 600-symbol dead gap  137, then 104 after return  0 errors, no symbol lost across the gap
+``bandwidth_acquisition``  0.20, L 256, 10 dB, acquisition gear                                 B_L T 1.562e-2 (design 1.562e-2)
+``bandwidth_tracking``     0.20, L 256, 10 dB, tracking gear                                    B_L T 1.257e-3 (design 1.255e-3)
+=========================  =======================================  ==========================  =======================================================
+
+The bandwidth targets fit a second-order model from the unwrapped estimate to
+the tracker phase after each update, so they show that the implemented loop
+is the designed one with its rounding. They do not exercise the window. Both
+also fit the estimates against the 50 ppm ramp of the transmitted timing and
+find a slope of 0.99.
+
+Limits and open points
+----------------------
+
+- Only roll-off 0.20 and 0.35 are run here. At 0.05 a 64-symbol estimate is
+  so noisy that the first estimates after a restart rarely agree within 1/4
+  sample, so lock will come later than the reacquisition budget allows with
+  these settings. The weighting of the extrapolated phase against the first
+  estimates (``acq_kp`` below 1) and the lock tolerance for 0.05 and 0.10 are
+  still to be set from reacquisition runs.
+- At L = 512 lock needs two agreeing estimates of an expanding window, which
+  come at 128 symbols at the earliest and took 201 symbols at 10 dB.
+- The tracking gear takes thousands of symbols to learn a 50 ppm rate from
+  zero, so a gap soon after a cold start is bridged with a partly learned rate.
+- Samples that never arrive during a gap (thinned valids) do not advance the
+  tracker, which extrapolates per sample, not per unit of time.

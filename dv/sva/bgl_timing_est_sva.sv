@@ -1,0 +1,49 @@
+// Timing estimator sequencing checks.
+module bgl_timing_est_sva (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        acq_timing_restart_i,
+    input logic        estimate_start_s5,
+    input logic        cordic_busy,
+    input logic        estimate_valid_q,
+    input logic [ 3:0] filled_q,
+    input logic [ 5:0] segment_count_q,
+    input logic [ 5:0] segment_last,
+    input logic        timing_acq_lock_o,
+    input logic [17:0] timing_interp_phase_o
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // one estimate at a time through the CORDIC and the tracker
+  assert property (estimate_start_s5 && !acq_timing_restart_i |-> !cordic_busy);
+  assert property (estimate_valid_q |=> !estimate_valid_q [* 16]);
+
+  // WINDOW
+  assert property (filled_q <= 4'd8);
+  assert property (segment_count_q <= segment_last);
+
+  // a restart drops lock
+  assert property (acq_timing_restart_i |-> ##2 !timing_acq_lock_o);
+
+  // KNOWN VALUES
+  assert property (!$isunknown(timing_interp_phase_o));
+  assert property (!$isunknown(timing_acq_lock_o));
+
+endmodule
+
+bind bgl_timing_est bgl_timing_est_sva u_bgl_timing_est_sva (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .acq_timing_restart_i (acq_timing_restart_i),
+    .estimate_start_s5    (estimate_start_s5),
+    .cordic_busy          (cordic_busy),
+    .estimate_valid_q     (estimate_valid_q),
+    .filled_q             (filled_q),
+    .segment_count_q      (segment_count_q),
+    .segment_last         (segment_last),
+    .timing_acq_lock_o    (timing_acq_lock_o),
+    .timing_interp_phase_o(timing_interp_phase_o)
+);

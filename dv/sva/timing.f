@@ -1,0 +1,2 @@
+dv/sva/bgl_timing_est_sva.sv
+dv/sva/bgl_interpolator_sva.sv

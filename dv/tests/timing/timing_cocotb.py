@@ -1,0 +1,441 @@
+"""cocotb tests of bgl_timing_est and bgl_interpolator on matched-filtered QPSK."""
+
+from dataclasses import dataclass, field
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import timing_model as tm
+from model.bglmodel.channel import Channel
+from model.bglmodel.receiver import matched_filter
+
+SPS = 4
+MF_RMS = 4096  # matched-filter output level driven into the bench
+MF_HALF_SPAN = 32  # samples, 65-tap matched filter
+RAIL_LATENCY = 12  # cycles from the strobe sample to the symbol valid
+SEGMENTS = 8
+FARROW_TOLERANCE = 3.0  # LSB against the floating-point cubic
+ACQUISITION_LIMIT = 256  # symbols from start or return to timing lock
+SETTLE = 64  # symbols after lock before symbols are scored
+EVM_MARGIN_DB = 0.5  # against the genie receiver on the same samples
+PHASE_SCALE = 1 << 16
+
+
+@dataclass
+class Scenario:
+    rolloff: float
+    esn0_db: float
+    symbols: int
+    block_log2: int = 2
+    ppm: float = 50.0
+    timing: float = 0.3  # transmitter time of sample 0, in symbols
+    valid_probability: float = 1.0
+    seed: int = 1
+    gains: tm.Gains = field(default_factory=tm.Gains)
+    gap: tuple | None = None  # (first symbol, symbols) blocked, dead input
+    start_restart: bool = True  # restart the window with the first sample
+
+
+def make_samples(scenario):
+    """Transmitted QPSK labels and 16-bit matched-filter samples."""
+    rng = np.random.default_rng(scenario.seed)
+    labels = rng.integers(0, 4, scenario.symbols)
+    symbols = np.exp(1j * np.pi / 2 * labels)
+    channel = Channel(rolloff=scenario.rolloff, esn0_db=scenario.esn0_db, clock_ppm=scenario.ppm,
+                      timing=scenario.timing, level=1.0, seed=scenario.seed + 1000)
+    blocked = None
+    count = channel.sample_count(scenario.symbols - 20)
+    if scenario.gap is not None:
+        first = int(channel.sample_of_symbol(scenario.gap[0]))
+        length = int(scenario.gap[1] * SPS)
+        channel.add_blockage(first, length)
+        # the matched filter widens the tag by its half-span
+        blocked = np.zeros(count, bool)
+        blocked[max(first - MF_HALF_SPAN, 0):first + length + MF_HALF_SPAN] = True
+    x = channel.run(symbols, count)
+    y = matched_filter(x, scenario.rolloff)
+    y = y / np.sqrt(np.mean(np.abs(y) ** 2)) * MF_RMS
+    re = np.clip(np.round(y.real), -32768, 32767).astype(int)
+    im = np.clip(np.round(y.imag), -32768, 32767).astype(int)
+    if blocked is None:
+        blocked = np.zeros(count, bool)
+    return labels, channel, re, im, blocked
+
+
+def gain_fields(dut, gains):
+    for name in ("acq_kp", "acq_ki", "track_kp", "track_ki"):
+        mantissa, shift = getattr(gains, name)
+        getattr(dut, f"{name}_mantissa_i").value = mantissa
+        getattr(dut, f"{name}_shift_i").value = shift
+
+
+@dataclass
+class Record:
+    symbols: list = field(default_factory=list)  # (cycle, re, im, seq, blocked)
+    strobes: dict = field(default_factory=dict)  # cycle -> (sample index, mu)
+    lock_cycle: list = field(default_factory=list)
+    lock_symbol: list = field(default_factory=list)
+    restarts: list = field(default_factory=list)
+    phase: list = field(default_factory=list)
+    saturations: int = 0
+    sample_cycles: list = field(default_factory=list)
+
+
+async def run_bench(dut, scenario, re, im, blocked, restart_at=(), hold=None, track_from=None, observe=None):
+    """Drive samples, act as the acquisition controller, record outputs.
+
+    The bench restarts the window at the start and at every entry of
+    restart_at (sample indices), selects the acquisition gear after a
+    restart and the tracking gear from timing lock on, and holds the
+    estimator while `hold` is set for the sample. With track_from the gear
+    is forced instead: acquisition before that sample, tracking from it.
+    observe(cycle, sample) is called once per cycle at the falling edge.
+    """
+    rng = np.random.default_rng(scenario.seed + 7)
+    cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
+    dut.rst_ni.value = 0
+    dut.sample_valid_i.value = 0
+    dut.sample_re_i.value = 0
+    dut.sample_im_i.value = 0
+    dut.sample_blocked_i.value = 0
+    dut.block_log2_i.value = scenario.block_log2
+    gain_fields(dut, scenario.gains)
+    dut.restart_i.value = 0
+    dut.gear_i.value = 0
+    dut.hold_i.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+
+    interp = dut.u_interpolator
+    record = Record()
+    count = len(re)
+    restart_at = set(restart_at)
+    cycle_limit = int(count / scenario.valid_probability * 1.5) + 1000
+    sample = 0
+    cycle = 0
+    gear = 0
+    pending_restart = scenario.start_restart
+    if not scenario.start_restart:
+        record.restarts.append(0)
+    armed = False  # lock seen low since the last restart
+    while sample < count or cycle < record.sample_cycles[-1] + RAIL_LATENCY + 4:
+        assert cycle < cycle_limit, "cycle watchdog"
+        drive = sample < count and rng.random() < scenario.valid_probability
+        if drive and sample in restart_at:
+            pending_restart = True
+            restart_at.discard(sample)
+        dut.restart_i.value = int(pending_restart)
+        if pending_restart:
+            gear = 0
+            armed = False
+            record.restarts.append(sample)
+        pending_restart = False
+        dut.gear_i.value = gear
+        dut.sample_valid_i.value = int(drive)
+        if drive:
+            dut.sample_re_i.value = int(re[sample])
+            dut.sample_im_i.value = int(im[sample])
+            dut.sample_blocked_i.value = int(blocked[sample])
+            dut.hold_i.value = int(hold[sample]) if hold is not None else 0
+            record.sample_cycles.append(cycle)
+        # everything read at the falling edge belongs to this cycle
+        await FallingEdge(dut.clk_i)
+        if drive:
+            if int(interp.emit.value):
+                applied = int(interp.applied_q.value)
+                record.strobes[cycle] = (sample, (applied % PHASE_SCALE) / PHASE_SCALE)
+            sample += 1
+        if int(dut.symbol_valid_o.value):
+            record.symbols.append((cycle, dut.symbol_re_o.value.to_signed(), dut.symbol_im_o.value.to_signed(),
+                                   int(dut.symbol_seq_o.value), int(dut.symbol_blocked_o.value)))
+        lock = int(dut.timing_lock_o.value)
+        armed = armed or not lock
+        if lock and armed and len(record.lock_symbol) < len(record.restarts):
+            record.lock_cycle.append(cycle)
+            record.lock_symbol.append(sample / SPS)
+        if track_from is None:
+            gear = 1 if lock and armed else gear
+        else:
+            gear = int(sample >= track_from)
+        if observe is not None:
+            observe(cycle, sample)
+        if int(dut.saturate_o.value):
+            record.saturations += 1
+        if cycle % 64 == 0:
+            record.phase.append((sample, int(dut.timing_phase_o.value) / PHASE_SCALE))
+        cycle += 1
+        await RisingEdge(dut.clk_i)
+    dut.sample_valid_i.value = 0
+    return record
+
+
+def analyse(record, labels, channel, re, im, blocked, score_from):
+    """Match every output symbol to its strobe and to a transmitted symbol.
+
+    Returns per-symbol arrays for symbols whose strobe sample is at or after
+    score_from.
+    """
+    y = re + 1j * im
+    out = []
+    for cycle, sre, sim, seq, sblocked in record.symbols:
+        strobe_cycle = cycle - RAIL_LATENCY
+        assert strobe_cycle in record.strobes, f"no strobe {RAIL_LATENCY} cycles before the symbol at {cycle}"
+        sample, mu = record.strobes[strobe_cycle]
+        out.append((sample, mu, complex(sre, sim), seq, sblocked))
+    last_cycle = record.symbols[-1][0] if record.symbols else 0
+    expected_count = sum(1 for c in record.strobes if c + RAIL_LATENCY <= last_cycle)
+    assert len(out) == expected_count, f"{expected_count} strobes but {len(out)} symbols"
+    samples = np.array([o[0] for o in out])
+    mu = np.array([o[1] for o in out])
+    values = np.array([o[2] for o in out])
+    seqs = np.array([o[3] for o in out])
+    sym_blocked = np.array([o[4] for o in out], bool)
+
+    # Farrow against the floating-point cubic on the same four samples
+    inside = samples >= 3
+    taps = np.stack([y[samples[inside] - 3 + i] for i in range(4)])
+    expected = tm.lagrange_cubic(taps, mu[inside])
+    farrow_error = np.max(np.abs(np.concatenate([(values[inside] - expected).real,
+                                                 (values[inside] - expected).imag])))
+    # blocked tag widened over the four samples
+    expected_blocked = np.array([blocked[max(s - 3, 0):s + 1].any() for s in samples])
+
+    # transmitted symbol nearest to each strobe position
+    position = samples - 2 + mu
+    k = np.round(channel.symbol_time(position)).astype(int)
+    timing_error = tm.wrap(position - channel.sample_of_symbol(k), SPS)
+    scored = samples >= score_from
+    return dict(samples=samples, mu=mu, values=values, seqs=seqs, blocked=sym_blocked,
+                expected_blocked=expected_blocked, farrow_error=farrow_error, k=k,
+                timing_error=timing_error, scored=scored)
+
+
+def decisions(values):
+    return np.round(np.angle(values) / (np.pi / 2)).astype(int) % 4
+
+
+def evm_db(values, labels):
+    ideal = np.exp(1j * np.pi / 2 * labels)
+    g = np.vdot(ideal, values) / np.vdot(ideal, ideal)
+    return 10 * np.log10(np.mean(np.abs(values / g - ideal) ** 2))
+
+
+def genie(re, im, channel, ks):
+    """Cubic interpolation of the same samples at the transmitted instants."""
+    y = re + 1j * im
+    position = channel.sample_of_symbol(ks)
+    base = np.floor(position).astype(int)
+    taps = np.stack([y[base - 1 + i] for i in range(4)])
+    return tm.lagrange_cubic(taps, position - base)
+
+
+def check_common(dut, record, result, labels):
+    log = dut._log
+    log.info("farrow error %.2f LSB, saturation cycles %d", result["farrow_error"], record.saturations)
+    assert result["farrow_error"] <= FARROW_TOLERANCE, f"Farrow off by {result['farrow_error']:.2f} LSB"
+    assert record.saturations == 0, "saturation flagged"
+    seqs = result["seqs"]
+    assert seqs[0] == 0 and np.all(np.diff(seqs) % 65536 == 1), "sequence numbers not +1"
+    assert np.array_equal(result["blocked"], result["expected_blocked"]), "blocked tag not widened over the span"
+
+
+def check_symbols(dut, result, labels, score, genie_values=None, max_errors=0):
+    """Contiguous transmitted indices and decisions over the scored symbols."""
+    k = result["k"][score]
+    values = result["values"][score]
+    steps = np.diff(k)
+    assert np.all(steps == 1), f"symbol lost or repeated: index steps {np.unique(steps)}"
+    # from the ports alone: one fixed offset maps every output to the sequence
+    offsets = k - np.arange(len(k))
+    assert np.all(offsets == offsets[0])
+    sent = labels[k]
+    errors = int(np.sum(decisions(values) != sent))
+    evm = evm_db(values, sent)
+    dut._log.info("scored %d symbols: %d errors, EVM %.2f dB, timing error mean %+.4f std %.4f samples",
+                  len(k), errors, evm, np.mean(result["timing_error"][score]),
+                  np.std(result["timing_error"][score]))
+    if genie_values is not None:
+        genie_evm = evm_db(genie_values, sent)
+        genie_errors = int(np.sum(decisions(genie_values) != sent))
+        dut._log.info("genie: %d errors, EVM %.2f dB", genie_errors, genie_evm)
+        assert evm <= genie_evm + EVM_MARGIN_DB, f"EVM {evm:.2f} dB against genie {genie_evm:.2f} dB"
+        max_errors = max(max_errors, int(np.ceil(1.5 * genie_errors)) + 2)
+    assert errors <= max_errors, f"{errors} symbol errors"
+    return errors, evm
+
+
+async def acquisition(dut, scenario, max_errors=0):
+    labels, channel, re, im, blocked = make_samples(scenario)
+    record = await run_bench(dut, scenario, re, im, blocked)
+    assert record.lock_symbol, "no timing lock"
+    lock_symbol = record.lock_symbol[0]
+    dut._log.info("timing lock %.0f symbols after start", lock_symbol)
+    assert lock_symbol <= ACQUISITION_LIMIT, f"lock after {lock_symbol:.0f} symbols"
+    result = analyse(record, labels, channel, re, im, blocked, (lock_symbol + SETTLE) * SPS)
+    check_common(dut, record, result, labels)
+    score = result["scored"]
+    genie_values = genie(re, im, channel, result["k"][score])
+    check_symbols(dut, result, labels, score, genie_values, max_errors)
+    return record, result, channel
+
+
+@cocotb.test()
+async def acquire_r020(dut):
+    """Roll-off 0.20, L = 256, 13 dB, +50 ppm, thinned sample valids."""
+    await acquisition(dut, Scenario(rolloff=0.20, esn0_db=13.0, symbols=4000, block_log2=2, ppm=50.0,
+                                    timing=0.3, valid_probability=0.7, seed=11))
+
+
+@cocotb.test()
+async def acquire_r035(dut):
+    """Roll-off 0.35, L = 64, 13 dB, -50 ppm, one sample per cycle, no restart after reset."""
+    await acquisition(dut, Scenario(rolloff=0.35, esn0_db=13.0, symbols=4000, block_log2=0, ppm=-50.0,
+                                    timing=0.55, seed=12, start_restart=False))
+
+
+@cocotb.test()
+async def acquire_r020_low_snr(dut):
+    """Roll-off 0.20, L = 512, 10 dB, +50 ppm: errors and EVM against the genie receiver."""
+    await acquisition(dut, Scenario(rolloff=0.20, esn0_db=10.0, symbols=4000, block_log2=3, ppm=50.0,
+                                    timing=0.8, seed=13))
+
+
+async def wrap_test(dut, scenario, direction):
+    """The timing phase wraps once after lock: one net skip (+1) or insert (-1)."""
+    _, result, _ = await acquisition(dut, scenario)
+    score = result["scored"]
+    samples = result["samples"][score]
+    intervals = np.diff(samples)
+    skips = int(np.sum(intervals == 5))
+    inserts = int(np.sum(intervals == 3))
+    dut._log.info("strobe intervals after lock: %d skips, %d inserts", skips, inserts)
+    assert np.all((intervals >= 3) & (intervals <= 5))
+    assert skips - inserts == direction, "phase wrap not seen as one net skip or insert"
+
+
+@cocotb.test()
+async def strobe_skip(dut):
+    """-50 ppm from a symbol instant just under four samples: a skip after lock."""
+    await wrap_test(dut, Scenario(rolloff=0.35, esn0_db=13.0, symbols=3000, block_log2=1, ppm=-50.0,
+                                  timing=-0.925, seed=21), +1)
+
+
+@cocotb.test()
+async def strobe_insert(dut):
+    """+50 ppm from a symbol instant just over zero samples: an insert after lock."""
+    await wrap_test(dut, Scenario(rolloff=0.20, esn0_db=13.0, symbols=3000, block_log2=2, ppm=50.0,
+                                  timing=-0.075, seed=22), -1)
+
+
+@cocotb.test()
+async def gap_return(dut):
+    """A dead-input gap with the estimator held, then a restart on return.
+
+    Symbols keep flowing at the held rate and are tagged blocked, the window
+    restarts, lock returns within the budget and no symbol is lost or
+    repeated across the gap.
+    """
+    scenario = Scenario(rolloff=0.20, esn0_db=13.0, symbols=4000, block_log2=2, ppm=50.0, timing=0.3,
+                        seed=31, gap=(1500, 600))
+    labels, channel, re, im, blocked = make_samples(scenario)
+    hold = blocked.copy()
+    back = int(np.flatnonzero(blocked)[-1]) + 1
+    record = await run_bench(dut, scenario, re, im, blocked, restart_at=(back,), hold=hold)
+    assert len(record.lock_symbol) == 2, f"lock events {record.lock_symbol}"
+    relock = record.lock_symbol[1] - back / SPS
+    dut._log.info("first lock %.0f symbols, relock %.0f symbols after return", record.lock_symbol[0], relock)
+    assert relock <= ACQUISITION_LIMIT
+    result = analyse(record, labels, channel, re, im, blocked, (record.lock_symbol[0] + SETTLE) * SPS)
+    check_common(dut, record, result, labels)
+    assert np.any(result["blocked"]), "no blocked symbols"
+    score = result["scored"] & ~result["blocked"]
+    k = result["k"][result["scored"]]
+    assert np.all(np.diff(k) == 1), "symbol lost or repeated across the gap"
+    after = result["scored"] & ~result["blocked"] & (result["samples"] >= back + 32 * SPS)
+    check_symbols(dut, result, labels, after)
+    errors = int(np.sum(decisions(result["values"][score & (result["samples"] < back)])
+                        != labels[result["k"][score & (result["samples"] < back)]]))
+    assert errors == 0, f"{errors} errors before the gap"
+
+
+def fit_loop(z, theta):
+    """Second-order ARX fit theta_n = a1 theta_n-1 + a2 theta_n-2 + b0 z_n + b1 z_n-1.
+
+    Returns the impulse response of the fitted closed loop.
+    """
+    rows = np.column_stack([theta[1:-1], theta[:-2], z[2:], z[1:-1]])
+    a1, a2, b0, b1 = np.linalg.lstsq(rows, theta[2:], rcond=None)[0]
+    h = np.zeros(4096)
+    for n in range(len(h)):
+        h[n] = (a1 * h[n - 1] if n >= 1 else 0.0) + (a2 * h[n - 2] if n >= 2 else 0.0) \
+            + (b0 if n == 0 else 0.0) + (b1 if n == 1 else 0.0)
+    return h
+
+
+async def loop_bandwidth(dut, gear):
+    """Noise bandwidth of the tracker in one gear at Es/N0 10 dB, roll-off 0.20, L = 256.
+
+    The loop input is the unwrapped block estimate and its output the tracker
+    phase right after each update. A second-order model is fitted to the two
+    sequences and B_L T = sum(h**2) / (2 S) is taken from its impulse
+    response. The estimator slope is measured against the transmitted timing.
+    """
+    scenario = Scenario(rolloff=0.20, esn0_db=10.0, symbols=9000, block_log2=2, ppm=50.0, timing=0.3, seed=41)
+    segment = 8 << scenario.block_log2
+    labels, channel, re, im, blocked = make_samples(scenario)
+    tracker = dut.u_timing_est.u_tracker
+    trace = dict(z=[], theta=[], sample=[])
+    pending = []
+
+    def observe(cycle, sample):
+        if pending and pending[0] == cycle:
+            pending.pop(0)
+            trace["theta"].append(int(tracker.phase_q.value))
+        if int(tracker.valid_s2.value):
+            trace["z"].append(int(tracker.unwrapped_s2.value))
+            trace["sample"].append(sample)
+        if int(tracker.valid_s6.value):
+            pending.append(cycle + 1)
+
+    track_from = 0 if gear else len(re) + 1
+    await run_bench(dut, scenario, re, im, blocked, track_from=track_from, observe=observe)
+    count = min(len(trace["z"]), len(trace["theta"]))
+    scale = 2.0 ** -26
+    z = np.array(trace["z"][:count], dtype=np.int64)
+    theta = np.array(trace["theta"][:count], dtype=np.int64)
+    # modular Q6.26 values relative to the first estimate
+    z = ((z - z[0] + (1 << 31)) % (1 << 32) - (1 << 31)) * scale
+    theta = ((theta - trace["z"][0] + (1 << 31)) % (1 << 32) - (1 << 31)) * scale
+    first = 4  # skip the jump of the very first estimate
+    h = fit_loop(z[first:], theta[first:])
+    measured = float(np.sum(h * h)) / (2 * segment)
+    kp = scenario.gains.track_kp if gear else scenario.gains.acq_kp
+    ki = scenario.gains.track_ki if gear else scenario.gains.acq_ki
+    design = tm.noise_bandwidth(tm.gain(*kp), tm.gain(*ki), segment)
+
+    # estimator slope: the 50 ppm ramp of the window-centre truth against the
+    # unwrapped estimates (a window of 8 segments ends about 30 cycles earlier)
+    centre = np.array(trace["sample"][:count]) - SEGMENTS * segment * SPS // 2 - 30
+    truth = np.unwrap(channel.sample_of_symbol(np.round(channel.symbol_time(centre))) % SPS, period=SPS)
+    slope, intercept = np.polyfit(truth[first:], z[first:], 1)
+    residual = z[first:] - (slope * truth[first:] + intercept)
+    dut._log.info("gear %d: B_L T measured %.3e, design %.3e (ratio %.3f), estimator slope %.3f "
+                  "over %.2f samples, residual std %.4f samples, %d updates",
+                  gear, measured, design, measured / design, slope, np.ptp(truth[first:]), np.std(residual), count)
+    assert abs(measured / design - 1) <= 0.10, "noise bandwidth off design by more than 10%"
+    assert abs(slope - 1) <= 0.10, "estimator slope off unity"
+
+
+@cocotb.test()
+async def bandwidth_acquisition(dut):
+    """Target: acquisition-gear noise bandwidth within 10% of design."""
+    await loop_bandwidth(dut, 0)
+
+
+@cocotb.test()
+async def bandwidth_tracking(dut):
+    """Target: tracking-gear noise bandwidth within 10% of design."""
+    await loop_bandwidth(dut, 1)

@@ -1,0 +1,358 @@
+// Second-order tracker of timing phase and rate driven by the block estimates.
+module bgl_timing_tracker
+  import bgl_pkg::*;
+#(
+    parameter int unsigned ESTIMATE_WIDTH = 20  // Q2.18 modulo four samples
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  loop_gain_t                         acq_kp_i,
+    input  loop_gain_t                         acq_ki_i,
+    input  loop_gain_t                         track_kp_i,
+    input  loop_gain_t                         track_ki_i,
+    input  logic          [               2:0] segment_log2_i,
+    input  logic                               gear_i,
+    input  logic                               restart_i,
+    input  logic                               symbol_i,
+    input  logic                               estimate_valid_i,
+    input  logic          [ESTIMATE_WIDTH-1:0] estimate_i,
+    output timing_phase_t                      phase_o,
+    output logic                               lock_o,
+    output logic          [               1:0] saturate_o
+);
+
+  // ---------------------------------------------------------------------------
+  // FORMATS
+  // ---------------------------------------------------------------------------
+  // Phase and rate are Q6.26 samples, so the unwrapped phase spans 64 samples
+  // and wraps silently beyond that; only differences of it are ever used.
+  localparam int unsigned TRACK_WIDTH = 32;
+  localparam int unsigned TRACK_FRACTION = 26;
+  localparam int unsigned ESTIMATE_SHIFT = TRACK_FRACTION - (ESTIMATE_WIDTH - 2);
+  localparam int unsigned ERROR_WIDTH = 16;  // Q4.12 samples
+  localparam int unsigned ERROR_SHIFT = TRACK_FRACTION - 12;
+  localparam int unsigned PRODUCT_WIDTH = ERROR_WIDTH + 5;
+  localparam int unsigned PHASE_SHIFT_MAX = 31;
+  localparam int unsigned RATE_SHIFT_MAX = 37;  // gain shift plus segment length
+  localparam int unsigned PHASE_STEP_WIDTH = PRODUCT_WIDTH + PHASE_SHIFT_MAX;
+  localparam int unsigned RATE_STEP_WIDTH = PRODUCT_WIDTH + RATE_SHIFT_MAX;
+  localparam int unsigned OUT_SHIFT = TRACK_FRACTION - 16;
+  localparam int unsigned OUT_IN_WIDTH = TRACK_FRACTION + 3;
+
+  // lock: LOCK_COUNT estimates within LOCK_TOLERANCE, lost after LOCK_COUNT
+  // estimates outside UNLOCK_TOLERANCE
+  localparam logic signed [TRACK_WIDTH-1:0] LOCK_TOLERANCE = 32'sd1 <<< (TRACK_FRACTION - 2);
+  localparam logic signed [TRACK_WIDTH-1:0] UNLOCK_TOLERANCE = 32'sd1 <<< (TRACK_FRACTION - 1);
+  localparam int unsigned LOCK_COUNT = 2;
+  localparam int unsigned LOCK_COUNT_WIDTH = $clog2(LOCK_COUNT + 1);
+
+  // ---------------------------------------------------------------------------
+  // SIGNALS
+  // ---------------------------------------------------------------------------
+  logic        [     TRACK_WIDTH-1:0] phase_q;
+  logic signed [     TRACK_WIDTH-1:0] rate_q;
+  logic        [     TRACK_WIDTH-1:0] reference_q;
+  logic                               reference_valid_q;
+  logic                               phase_valid_q;
+
+  logic                               valid_s1;
+  logic signed [  ESTIMATE_WIDTH-1:0] difference_s1;
+  logic        [     TRACK_WIDTH-1:0] reference_s1;
+  logic                               valid_s2;
+  logic        [     TRACK_WIDTH-1:0] unwrapped_s2;
+  logic                               jump_s2;
+  logic                               valid_s3;
+  logic signed [     TRACK_WIDTH-1:0] error_s3;
+  logic                               jump_s3;
+  logic                               valid_s4;
+  logic signed [     ERROR_WIDTH-1:0] error_s4;
+  logic                               inside_s4;
+  logic                               outside_s4;
+  logic                               jump_s4;
+  logic                               valid_s5;
+  logic signed [   PRODUCT_WIDTH-1:0] phase_product_s5;
+  logic signed [   PRODUCT_WIDTH-1:0] rate_product_s5;
+  logic        [                 4:0] phase_shift_s5;
+  logic        [                 5:0] rate_shift_s5;
+  logic                               valid_s6;
+  logic signed [     TRACK_WIDTH-1:0] phase_step_s6;
+  logic signed [     TRACK_WIDTH-1:0] rate_step_s6;
+  logic                               jump_s5;
+  logic                               jump_s6;
+  logic        [     TRACK_WIDTH-1:0] jump_phase_s3;
+  logic        [     TRACK_WIDTH-1:0] jump_phase_s4;
+  logic        [     TRACK_WIDTH-1:0] jump_phase_s5;
+  logic        [     TRACK_WIDTH-1:0] jump_phase_s6;
+
+  logic signed [     ERROR_WIDTH-1:0] error_rounded;
+  logic                               error_saturated;
+  loop_gain_t                         kp;
+  loop_gain_t                         ki;
+  logic signed [PHASE_STEP_WIDTH-1:0] phase_step_wide;
+  logic signed [ RATE_STEP_WIDTH-1:0] rate_step_wide;
+  logic signed [     TRACK_WIDTH-1:0] phase_step;
+  logic signed [     TRACK_WIDTH-1:0] rate_step;
+  logic                               phase_step_saturated;
+  logic                               rate_step_saturated;
+  logic signed [       TRACK_WIDTH:0] rate_sum;
+  logic signed [     TRACK_WIDTH-1:0] rate_next;
+  logic                               rate_saturated;
+  logic        [     TRACK_WIDTH-1:0] phase_advance;
+  logic signed [    OUT_IN_WIDTH-1:0] phase_out_wide;
+  logic                               phase_out_saturated;
+  /* verilator lint_off UNUSEDSIGNAL */  // bits above Q2.16 are the modulo carry
+  logic signed [                19:0] phase_out_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                               lock_q;
+  logic        [LOCK_COUNT_WIDTH-1:0] agree_count_q;
+  logic        [LOCK_COUNT_WIDTH-1:0] disagree_count_q;
+
+  // ---------------------------------------------------------------------------
+  // UNWRAP
+  // ---------------------------------------------------------------------------
+  // The first estimate after a restart is unwrapped against the tracker phase,
+  // later ones against the previous estimate.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      jump_s2  <= 1'b0;
+    end else begin
+      valid_s1 <= estimate_valid_i && !restart_i;
+      valid_s2 <= valid_s1 && !restart_i;
+      jump_s2  <= !phase_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (estimate_valid_i) begin
+      reference_s1 <= reference_valid_q ? reference_q : phase_q;
+      difference_s1 <= estimate_i - (reference_valid_q ? reference_q[TRACK_FRACTION+1-:ESTIMATE_WIDTH]
+                                                       : phase_q[TRACK_FRACTION+1-:ESTIMATE_WIDTH]);
+    end
+    if (valid_s1) begin
+      unwrapped_s2 <= reference_s1 + TRACK_WIDTH'(32'(difference_s1) <<< ESTIMATE_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reference_q       <= '0;
+      reference_valid_q <= 1'b0;
+    end else if (restart_i) begin
+      reference_valid_q <= 1'b0;
+    end else if (valid_s2) begin
+      reference_q       <= unwrapped_s2;
+      reference_valid_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ERROR
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s3 <= 1'b0;
+      jump_s3  <= 1'b0;
+      valid_s4 <= 1'b0;
+      jump_s4  <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2 && !restart_i;
+      jump_s3  <= jump_s2;
+      valid_s4 <= valid_s3 && !restart_i;
+      jump_s4  <= jump_s3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s2) begin
+      error_s3      <= unwrapped_s2 - phase_q;
+      jump_phase_s3 <= unwrapped_s2;
+    end
+    if (valid_s3) begin
+      error_s4      <= error_rounded;
+      inside_s4     <= (error_s3 < LOCK_TOLERANCE) && (error_s3 > -LOCK_TOLERANCE);
+      outside_s4    <= (error_s3 >= UNLOCK_TOLERANCE) || (error_s3 <= -UNLOCK_TOLERANCE);
+      jump_phase_s4 <= jump_phase_s3;
+    end
+  end
+
+  bgl_round_sat #(
+      .IN_WIDTH (TRACK_WIDTH),
+      .OUT_WIDTH(ERROR_WIDTH),
+      .SHIFT    (ERROR_SHIFT)
+  ) u_error_round (
+      .value_i    (error_s3),
+      .value_o    (error_rounded),
+      .saturated_o(error_saturated)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LOOP GAINS
+  // ---------------------------------------------------------------------------
+  // A gain is mantissa * 2**-shift. The rate gain is further divided by the
+  // segment length, so both gears keep their loop shape at every block length.
+  assign kp = gear_i ? track_kp_i : acq_kp_i;
+  assign ki = gear_i ? track_ki_i : acq_ki_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s5 <= 1'b0;
+      jump_s5  <= 1'b0;
+      valid_s6 <= 1'b0;
+      jump_s6  <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4 && !restart_i;
+      jump_s5  <= jump_s4;
+      valid_s6 <= valid_s5 && !restart_i;
+      jump_s6  <= jump_s5;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s4) begin
+      phase_product_s5 <= error_s4 * $signed({1'b0, kp.mantissa});
+      rate_product_s5  <= error_s4 * $signed({1'b0, ki.mantissa});
+      phase_shift_s5   <= kp.shift;
+      rate_shift_s5    <= 6'(ki.shift) + 6'(segment_log2_i);
+      jump_phase_s5    <= jump_phase_s4;
+    end
+    if (valid_s5) begin
+      phase_step_s6 <= phase_step;
+      rate_step_s6  <= rate_step;
+      jump_phase_s6 <= jump_phase_s5;
+    end
+  end
+
+  // left-align by the gain shift, then one rounding at a fixed position
+  assign phase_step_wide = PHASE_STEP_WIDTH'(phase_product_s5) <<< (6'(PHASE_SHIFT_MAX) - 6'(phase_shift_s5));
+  assign rate_step_wide = RATE_STEP_WIDTH'(rate_product_s5) <<< (6'(RATE_SHIFT_MAX) - rate_shift_s5);
+
+  bgl_round_sat #(
+      .IN_WIDTH (PHASE_STEP_WIDTH),
+      .OUT_WIDTH(TRACK_WIDTH),
+      .SHIFT    (PHASE_SHIFT_MAX - ERROR_SHIFT)
+  ) u_phase_step_round (
+      .value_i    (phase_step_wide),
+      .value_o    (phase_step),
+      .saturated_o(phase_step_saturated)
+  );
+
+  bgl_round_sat #(
+      .IN_WIDTH (RATE_STEP_WIDTH),
+      .OUT_WIDTH(TRACK_WIDTH),
+      .SHIFT    (RATE_SHIFT_MAX - ERROR_SHIFT)
+  ) u_rate_step_round (
+      .value_i    (rate_step_wide),
+      .value_o    (rate_step),
+      .saturated_o(rate_step_saturated)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PHASE AND RATE
+  // ---------------------------------------------------------------------------
+  // The phase advances by the rate once per symbol slot, also while the
+  // estimator is held, so a gap is bridged at the held rate.
+  assign rate_sum = {rate_q[TRACK_WIDTH-1], rate_q} + {rate_step_s6[TRACK_WIDTH-1], rate_step_s6};
+
+  bgl_round_sat #(
+      .IN_WIDTH (TRACK_WIDTH + 1),
+      .OUT_WIDTH(TRACK_WIDTH),
+      .SHIFT    (0)
+  ) u_rate_sat (
+      .value_i    (rate_sum),
+      .value_o    (rate_next),
+      .saturated_o(rate_saturated)
+  );
+
+  assign phase_advance = symbol_i ? rate_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q       <= '0;
+      rate_q        <= '0;
+      phase_valid_q <= 1'b0;
+    end else begin
+      if (valid_s6 && jump_s6) begin
+        phase_q       <= jump_phase_s6 + phase_advance;
+        phase_valid_q <= 1'b1;
+      end else if (valid_s6) begin
+        phase_q <= phase_q + phase_advance + phase_step_s6;
+        rate_q  <= rate_next;
+      end else if (symbol_i) begin
+        phase_q <= phase_q + phase_advance;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LOCK DETECTOR
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q           <= 1'b0;
+      agree_count_q    <= '0;
+      disagree_count_q <= '0;
+    end else if (restart_i) begin
+      lock_q           <= 1'b0;
+      agree_count_q    <= '0;
+      disagree_count_q <= '0;
+    end else if (valid_s4) begin
+      if (lock_q) begin
+        agree_count_q <= '0;
+        if (!outside_s4 && !jump_s4) begin
+          disagree_count_q <= '0;
+        end else if (disagree_count_q == LOCK_COUNT_WIDTH'(LOCK_COUNT - 1)) begin
+          lock_q           <= 1'b0;
+          disagree_count_q <= '0;
+        end else begin
+          disagree_count_q <= disagree_count_q + 1'b1;
+        end
+      end else begin
+        disagree_count_q <= '0;
+        if (!inside_s4 || jump_s4) begin
+          agree_count_q <= '0;
+        end else if (agree_count_q == LOCK_COUNT_WIDTH'(LOCK_COUNT - 1)) begin
+          lock_q        <= 1'b1;
+          agree_count_q <= '0;
+        end else begin
+          agree_count_q <= agree_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  // round the phase modulo four samples to Q2.16; the top bit of the rounded
+  // value is the carry out of the modulo and is dropped
+  assign phase_out_wide = {1'b0, phase_q[TRACK_FRACTION+1:0]};
+
+  bgl_round_sat #(
+      .IN_WIDTH (OUT_IN_WIDTH),
+      .OUT_WIDTH(20),
+      .SHIFT    (OUT_SHIFT)
+  ) u_phase_out_round (
+      .value_i    (phase_out_wide),
+      .value_o    (phase_out_rounded),
+      .saturated_o(phase_out_saturated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_o    <= '0;
+      lock_o     <= 1'b0;
+      saturate_o <= '0;
+    end else begin
+      phase_o <= phase_out_rounded[17:0];
+      lock_o <= lock_q;
+      saturate_o <= {
+        (valid_s6 && rate_saturated) || phase_out_saturated,
+        (valid_s3 && error_saturated) || (valid_s5 && (phase_step_saturated || rate_step_saturated))
+      };
+    end
+  end
+
+endmodule
