@@ -1,0 +1,425 @@
+Frame sync and header
+=====================
+
+Frame sync takes the demapped symbols of one path, finds the unique word
+(UW), decodes the header, tells carrier recovery which section each symbol
+belongs to, and turns the payload into the burst token stream for the
+deinterleaver. It is ``bgl_frame_sync`` with five submodules:
+
+- ``bgl_uw_corr``: non-coherent UW correlator, threshold and peak pick;
+- ``bgl_frame_header``: header collection, ``bgl_golay_dec``, CRC, validity and
+  the open frame;
+- ``bgl_frame_payload``: descrambler, byte packing and the start, byte, end and
+  abort tokens;
+- ``bgl_frame_tokens``: the queue that merges payload and control tokens.
+
+The lock control, the descriptor sender, the reports and the events sit in
+``bgl_frame_sync`` itself. Symbols arrive at least three cycles apart with
+sequence numbers that increase by one, and nothing in the unit stalls.
+
+.. list-table:: bgl_frame_sync ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``frame_cfg_t``
+     - UW threshold and miss limit (register ``FRAME``)
+   * - ``symbol_valid_i``, ``symbol_i``
+     - in
+     - ``demap_symbol_t``
+     - demapped symbols
+   * - ``esn0_valid_i``, ``esn0_i``
+     - in
+     - 16 bits
+     - Es/N0 of the payload section that just ended
+   * - ``acq_fs_restart_i``
+     - in
+     - 1
+     - restart pulse from the acquisition controller
+   * - ``fs_crec_desc_valid_o``, ``fs_crec_desc_o``
+     - out
+     - ``section_desc_t``
+     - section descriptors to carrier recovery
+   * - ``fs_tok_valid_o``, ``fs_tok_o``
+     - out
+     - ``token_t``
+     - token stream, one token a cycle at most, never stalled
+   * - ``fs_report_valid_o``, ``fs_report_o``
+     - out
+     - ``burst_report_t``
+     - one report per verdict, frequency left zero
+   * - ``fs_acq_locked_o``
+     - out
+     - 1
+     - in lock (a valid header has been seen since the last hunt)
+   * - ``fs_acq_uw_found_o``
+     - out
+     - 1
+     - pulse per valid header, in lock or from hunting
+   * - ``fs_stat_rotation_o``
+     - out
+     - 3
+     - rotation of the last accepted UW, pi/4 steps
+   * - ``fs_stat_events_o``
+     - out
+     - ``path_events_t``
+     - pulses: burst, uw_miss, header_fail, slip (other bits zero)
+   * - ``saturate_o``
+     - out
+     - 4
+     - always zero, see Requantization
+
+UW correlator
+-------------
+
+Each symbol's phase is sliced to the nearest 8PSK point k (phase bits
+[15:13] plus bit 12), so only the phase is used and the magnitude is ignored.
+A blocked symbol contributes nothing. The correlation over the last 64
+symbols is
+
+   C = sum over i of u_i exp(j k_i pi/4)
+
+with u_i = +1 or -1 from the UW pattern. A sign flip of a point is its MSB
+inverted, so every weighted point is a 3-bit index again. We write
+C = (a + b/sqrt 2) + j(c + d/sqrt 2), where each weighted point adds -1, 0
+or +1 to each of the four integers. A correlation against a sign pattern is
+not a moving sum (every weight moves with the window), so the four sums are
+formed by a 64-input adder tree of ternary terms, pipelined in three stages of
+four-input sums. 1/sqrt 2 is taken as 181/256, which gives the real and
+imaginary parts in Q8.8 symbols within +-16384.
+
+The metric is |C|^2 in Q16 and is compared with the square of the threshold.
+
+- ``FRAME[15:0]`` is the threshold on |C| in whole symbols. A clean UW gives 64.
+  A value above 64 never detects, and the hardware clamps 128 and above.
+- For random symbols |C|^2 is close to exponential with mean 64, so one
+  position crosses T with probability about exp(-T^2/64). The reset value 40
+  gives about 1e-11 per symbol.
+- With hard 8PSK slicing the expected |C| of a UW at Es/N0 of 6 dB is still
+  near 58, so 40 leaves a wide margin. Detection in noise is not measured by
+  the testbench.
+
+The rotation is the angle of C rounded to a multiple of pi/4. The sector test
+compares 256 |im| with 106 |re| (tan(pi/8) in Q8) and the reverse, then uses
+the signs. A pick is reported nine cycles after the symbol of its last
+position enters ``bgl_frame_sync``.
+
+Peak pick
+~~~~~~~~~
+
+- Hunting: the first position above the threshold opens a pick, and the
+  largest of it and the next two positions is reported.
+- Windows: frame sync loads a window (first and last position). The largest
+  position above the threshold inside it is reported at the last position, or
+  the window is reported as not found. Ties keep the earlier position.
+
+The UW sidelobes of the pattern are at most 6 of 64, so the pick lands on the
+UW end.
+
+Lock and flywheel
+-----------------
+
+Lock control has three states.
+
+HUNT
+   The correlator hunts. A reported peak is accepted only when no descriptor is
+   waiting to be sent or still ahead of the newest symbol (see Descriptors).
+   That costs at most the first 24 symbols after entering HUNT.
+
+HEADER
+   A UW has been accepted. The correlator is idle while the header is decoded.
+
+WINDOW
+   Lock. The correlator searches the candidate UW ends one window at a time,
+   each window the candidate +-2 symbols.
+
+After a valid header the next UW end is known exactly: the UW end plus
+160 plus the payload symbols of this header, so there is one window. When the
+burst length is unknown there are three candidates, one for each modulation,
+with P from the open frame. They are searched in time order (8PSK, QPSK,
+BPSK) and the first window with a peak wins. For P = 3 the 8PSK and QPSK
+windows touch, and the shared position belongs to the 8PSK window.
+
+.. list-table:: Lock decisions
+   :header-rows: 1
+
+   * - Event
+     - Tokens
+     - Next
+   * - UW found (HUNT)
+     - none
+     - HEADER
+   * - UW found (WINDOW)
+     - verdict of the previous burst if it ended, SLIPPED when the rotation is
+       not zero, else CLEAN; a non-zero rotation counts a slip
+     - HEADER
+   * - every window of a search empty
+     - CLEAN for the previous burst if it ended, MISSING for the expected
+       burst; counts a UW miss
+     - HUNT after ``miss_limit`` consecutive misses (0 acts as 1), else three
+       candidates from the assumed UW end
+   * - valid header
+     - START, then the payload tokens
+     - WINDOW, one window
+   * - failed header, from HUNT
+     - none
+     - HUNT
+   * - failed header in lock, expected b = 0
+     - MISSING
+     - HUNT
+   * - failed header in lock, expected b > 0
+     - MISSING
+     - WINDOW, three candidates from this UW end
+   * - restart
+     - ABORT if a payload is being read, CLEAN if a verdict is pending
+     - HUNT
+
+When all three candidates miss, the flywheel assumes the burst had the last
+known modulation and searches three candidates from there again. The miss
+counter is cleared by any UW found in lock. A header failure does not count as
+a miss.
+
+The expected burst (frame counter and b) advances by one for every valid or
+missing burst, with the open frame's D. It names the MISSING tokens, whose n,
+p, m and D come from the open frame and whose modulation is that of the last
+valid burst. The open frame is kept through hunting and restarts and is
+cleared only by reset. The deinterleaver decides frame identity, so a MISSING
+token named wrongly after a long flywheel run costs nothing worse than a
+burst it already treats as absent.
+
+Header
+------
+
+Frame sync keeps a delay line of the last 16 symbols. The header is read at
+tap 10 and the payload at tap 16. A UW accepted up to ten symbols after its
+last symbol therefore still sees its header from the first symbol, and the
+header result is known before the first payload symbol reaches the payload
+tap. Both margins are asserted by the checker.
+
+The header is decided from the phase, not from the demapper's bits, because
+carrier recovery still runs the previous section's M over its first symbols.
+Carrier recovery applies the new rotation from header symbol 32 on, so frame
+sync subtracts the rotation from header symbols 1 to 31 itself. A bit is 1
+when the rotated phase lies in (pi/2, 3 pi/2).
+
+Every 24 symbols one word goes to ``bgl_golay_dec``. The decoder is a
+five-stage pipeline with the syndrome s = info A + check, where A is the check
+part of the systematic generator. The code is self-dual, so A is orthogonal
+and the second syndrome is s A^T. The error patterns are searched in the usual
+four groups (weight of s at most 3, weight of s + row j at most 2, and the same
+for s A^T and the columns). No pattern of weight 3 or less means four or more
+errors, so four errors are always detected.
+
+The header is valid when all of these hold:
+
+- every word decodes, the CRC-8 matches and no header symbol is blocked;
+- modulation is not 3, 2 <= p <= 32, p < n, D <= n, m n <= 2040 and b < D;
+- when the frame counter equals the open frame's, n, p, m and D equal the
+  open frame's. A new frame counter opens a new frame, whatever its b.
+
+Note that m n <= 2040 cannot fail with 3-bit m and 8-bit n, and the check is
+kept for the record. A valid header updates the open frame with its P and the
+burst length in symbols for each modulation (160 plus 8P, 4P and
+ceil(8P/3), the last from a Q16 reciprocal of 3 that is exact for these
+sizes). The result is known ten cycles after the last header symbol reaches
+the header tap.
+
+Descriptors
+-----------
+
+Carrier recovery applies a descriptor when its own symbol reaches the start
+sequence. Frame sync sends them in start order, and a descriptor is only sent
+once frame sync's newest symbol has reached the previous descriptor's start.
+Carrier recovery therefore never holds more than one pending descriptor
+(besides the one it is applying).
+
+.. list-table:: Descriptors per burst
+   :header-rows: 1
+
+   * - Sent when
+     - Start
+     - Section, M
+     - Rotation, confirm
+   * - UW accepted
+     - UW end + 32
+     - SEC_HEADER, BPSK
+     - rotation at the UW, 0
+   * - first Golay word decoded
+     - UW end + 97 (first payload symbol)
+     - SEC_PAYLOAD, the word's modulation, or 8PSK when the word fails or
+       gives 3
+     - 0, 1 when the word decoded with a defined modulation
+   * - valid header
+     - next UW start, or 24 symbols ahead if later
+     - SEC_UW, the payload's modulation
+     - 0, 0
+   * - failed header in lock (b > 0), or a search that missed
+     - 24 symbols ahead
+     - SEC_PAYLOAD, 8PSK
+     - 0, 0
+   * - entering HUNT (failed header, miss limit, restart)
+     - 24 symbols ahead
+     - SEC_HUNT
+     - 0, 0
+
+The rotation is applied at the first UW as the ambiguity fix and at every
+later UW as the slip fix, always cumulative in carrier recovery. The payload
+descriptor clears the unconfirmed state, so the first good burst after a
+reacquisition is not erased. Carrier recovery keeps its old M on SEC_UW
+whatever the descriptor's M field says, so a burst of unknown modulation is
+run as SEC_PAYLOAD with M = 8 up to the next accepted UW.
+
+A payload descriptor with confirm set may still be pending in carrier
+recovery when a restart re-seeds it, and would then clear the unconfirmed
+state early. Frame sync emits no bytes between a restart and the next accepted
+UW and header, and that UW sends its own rotation and confirm, so no byte is
+affected.
+
+Lead and margin
+~~~~~~~~~~~~~~~
+
+The lead is the start sequence minus frame sync's newest symbol when the
+descriptor is chosen. At three cycles per symbol, the worst case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor
+     - Lead (symbols)
+   * - header, UW found at the early edge of its window
+     - 24
+   * - payload
+     - 60 or more
+   * - SEC_UW, SEC_PAYLOAD with M = 8, SEC_HUNT
+     - 24 or more
+
+A descriptor reaches carrier recovery in time when carrier recovery runs fewer
+than 24 symbols ahead of frame sync (23 symbols, 69 cycles at the top rate,
+covers carrier recovery, the demapper and the descriptor register). Carrier
+recovery's own pipeline is expected to take a third of that. The checker
+``bgl_frame_sync_sva`` asserts a lead of at least 24 on every descriptor and
+the start order. The testbench's carrier recovery stub runs a configurable
+number of symbols ahead and flags any descriptor that arrives after its start
+symbol. It passes at 20 symbols, and a run at 26 symbols was seen to flag the
+header descriptors.
+
+Payload and tokens
+------------------
+
+The payload unit starts at UW end + 97 with the scrambler at all ones, takes
+1, 2 or 3 bits per symbol by the header's modulation, descrambles them and
+packs bytes MSB first. A byte is erased when any symbol under it is erased,
+and its reliability is the lowest of those symbols. Pad bits of the last
+8PSK symbol are dropped.
+
+The token stream per burst is START, P bytes, END and then a verdict, or
+START, some bytes and ABORT, or MISSING alone. The verdict of a burst (CLEAN or
+SLIPPED) is sent when the next UW is decided, or CLEAN when that UW is missed
+or a restart comes first. A burst that ends in the restart cycle still gets
+END and CLEAN. A restart while a header is being decoded sends nothing for
+that burst. ``bgl_token_sva`` checks the grammar, the byte count and that END,
+ABORT and the verdict repeat START's descriptor.
+
+A report (descriptor, Es/N0, frequency zero) goes out with every verdict. The
+Es/N0 is the last value from the demapper, which reports a payload section
+when it ends. For a burst with a verdict that is its own payload, because the
+section ends at the next UW start and the verdict follows at least 64 symbols
+later.
+
+The queue in front of the token output holds four tokens and emits one a
+cycle. Payload tokens come at most two per symbol (the last byte and END), and
+control tokens at most two per UW decision, so it never fills.
+
+.. list-table:: Latency at three cycles per symbol
+   :header-rows: 1
+
+   * - From
+     - To
+     - Latency
+   * - last symbol of a byte at ``symbol_i``
+     - BYTE token
+     - 16 symbols + 4 cycles
+   * - last position of a pick at ``symbol_i``
+     - pick reported
+     - 9 cycles
+   * - UW end at ``symbol_i``, in lock
+     - verdict of the previous burst, header descriptor
+     - 2 symbols (window end) + 11 cycles
+   * - last header symbol at ``symbol_i``
+     - header result
+     - 10 symbols + 10 cycles, START 3 cycles later
+   * - header symbol 24 at ``symbol_i``
+     - payload descriptor
+     - 10 symbols + 9 cycles
+
+Requantization
+--------------
+
+Frame sync drops no LSBs of a measured value. The phase slice to the nearest
+8PSK point is a decision on a modular quantity, where saturation would be
+wrong, and all correlator and header arithmetic is exact. ``saturate_o`` is
+therefore tied to zero.
+
+Verification
+------------
+
+The benches are in ``dv/tests/framing`` (pytest ``test_framing.py``, part of
+``make test``). They use their own transaction model of the framing
+(``framing_model.py``: UW, Golay, CRC-8, scrambler, Gray maps, bursts, and a
+burst-level model of the lock rules above). A carrier recovery stub applies
+the design's descriptors (rotation, M, section, confirm), erases symbols while
+unconfirmed, demaps with the applied M and reports Es/N0 as the start of the
+payload section that ended, so the reports can be matched. Tokens, descriptor
+fields and starts, reports, events and the UW-found count are compared with
+the model.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - lock_clean
+     - hunting with a pi/2 rotation, mixed modulations, erased and blocked
+       payload symbols, sequence numbers wrapping, symbols 3 to 5 cycles apart
+   * - odd_ambiguity
+     - 3 pi/4 rotation with three errors in every header word (so a header
+       symbol rotated twice or not at all around symbol 32 fails the
+       header), a pi slip, short payloads (P = 3 and 6), 8PSK hunting
+   * - slip
+     - +pi/4 and -pi/4 slips in 8PSK payloads, SLIPPED verdicts
+   * - header_errors
+     - three errors per Golay word corrected, four detected, a blocked header
+       symbol
+   * - modulation_change_header_fail
+     - 8PSK to BPSK with the first word lost, a later word lost, and a lost
+       header at b = 0 that returns to hunting
+   * - invalid_fields
+     - modulation 3, p of 1, 30 (= n) and 33, D > n, b >= D, a changed n in
+       the open frame, a bad CRC
+   * - code_change_lost_first
+     - the last burst of a frame and b = 0 of the next frame with a new n lost;
+       the next frame's later bursts are accepted
+   * - missing_bursts
+     - one lost UW bridged, three lost in a row return to hunting
+   * - symbol_count_shift
+     - UWs one symbol late, two early and two late, inside the window
+   * - restart_mid_burst, restart_before_verdict, restart_at_last_byte,
+       restart_at_end
+     - ABORT, CLEAN for a pending verdict, and both outcomes at the end token
+   * - long_latency
+     - carrier recovery 20 symbols ahead, symbols 3 to 6 cycles apart
+   * - golay_words
+     - 400 codewords with 0 to 4 errors and 400 random words against a
+       nearest-codeword search
+   * - uw_hunt, uw_windows
+     - correlator picks, rotation and metric against the correlation formula
+       above, partial blockage and threshold
+
+Not covered here: detection and false-alarm rates in noise, the interplay
+with the real carrier recovery and demapper (top-level tests), and a cycle
+slip before a UW that is never seen, which stays undetected and is reported
+CLEAN.

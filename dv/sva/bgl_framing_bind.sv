@@ -1,0 +1,34 @@
+// Checker binds of frame sync.
+bind bgl_frame_sync bgl_frame_sync_sva u_sva (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .symbol_valid_i      (symbol_valid_i),
+    .symbol_i            (symbol_i),
+    .acq_fs_restart_i    (acq_fs_restart_i),
+    .fs_crec_desc_valid_o(fs_crec_desc_valid_o),
+    .fs_crec_desc_o      (fs_crec_desc_o),
+    .newest_seq          (newest_seq),
+    .have_symbol_q       (have_symbol_q),
+    .accept              (accept),
+    .miss                (miss),
+    .peak_seq            (peak_seq),
+    .payload_start       (payload_start),
+    .payload_done        (payload_done),
+    .payload_busy        (payload_busy),
+    .anchor_q            (anchor_q),
+    .window_valid        (window_valid),
+    .window_first        (window_first),
+    .state_q             (state_q),
+    .queue_count         (queue_count),
+    .push_valid          (push_valid),
+    .fs_report_valid_o   (fs_report_valid_o),
+    .fs_tok_valid_o      (fs_tok_valid_o),
+    .fs_tok_o            (fs_tok_o)
+);
+
+bind bgl_frame_sync bgl_token_sva u_token_sva (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .token_valid_i(fs_tok_valid_o),
+    .token_i      (fs_tok_o)
+);

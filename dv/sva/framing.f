@@ -1,0 +1,3 @@
+dv/sva/bgl_token_sva.sv
+dv/sva/bgl_frame_sync_sva.sv
+dv/sva/bgl_framing_bind.sv

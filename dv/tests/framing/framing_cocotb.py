@@ -1,0 +1,235 @@
+"""cocotb tests of bgl_frame_sync against the framing transaction model."""
+
+import random
+
+import cocotb
+
+import framing_model as fm
+from framing_bench import FrameSyncBench
+
+TIMEOUT_US = 400  # cycle watchdog, 160,000 cycles at 400 MHz
+
+
+def make_frame(rng, fc, depth, n, p, m, modulations, first_b=0):
+    bursts = []
+    for offset, modulation in enumerate(modulations):
+        header = fm.Header(modulation, n, p, m, depth, first_b + offset, fc)
+        data = bytes(rng.randrange(256) for _ in range(n * m))
+        bursts.append(fm.Burst(header, data))
+    return bursts
+
+
+def payload_range(burst):
+    return range(burst.payload_start, burst.payload_start + burst.payload_symbols())
+
+
+def sprinkle(rng, stream, bursts, erased=0.03, blocked=0.01):
+    """Low-reliability and blocked payload symbols."""
+    for burst in bursts:
+        for position in payload_range(burst):
+            draw = rng.random()
+            if draw < blocked:
+                stream.blocked[position] = True
+            elif draw < blocked + erased:
+                stream.erased[position] = True
+
+
+async def check(dut, stream, **options):
+    bench = FrameSyncBench(dut, stream, **options)
+    expected = fm.model_frame_sync(stream, bench.miss_limit, bench.restart_at, bench.restart_delay,
+                                   bench.threshold)
+    await bench.run()
+    bench.check(expected, dut._log)
+    return bench, expected
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def lock_clean(dut):
+    """Hunting, a pi/2 ambiguity resolved at the first UW, mixed modulations, erasures."""
+    rng = random.Random(1)
+    bursts = (make_frame(rng, 5, 4, 40, 8, 2, [fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_BPSK, fm.MOD_8PSK])
+              + make_frame(rng, 6, 4, 40, 8, 2, [fm.MOD_QPSK, fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_BPSK]))
+    stream = fm.Stream(rng, bursts)
+    stream.rotate_from(0, 2)
+    sprinkle(rng, stream, bursts)
+    bench, expected = await check(dut, stream, latency=8, seq0=65000, rng=rng, spacing=(3, 5))
+    assert expected.events["burst"] == 8
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def odd_ambiguity(dut):
+    """8PSK traffic hunted with a 3 pi/4 rotation, a pi slip and short payloads."""
+    rng = random.Random(2)
+    bursts = make_frame(rng, 100, 3, 6, 2, 1, [fm.MOD_8PSK, fm.MOD_8PSK, fm.MOD_QPSK]) + \
+        make_frame(rng, 101, 3, 3, 2, 1, [fm.MOD_8PSK, fm.MOD_BPSK, fm.MOD_8PSK])
+    # Three errors in every word leave no room for a header symbol rotated
+    # twice or not at all around symbol 32, where carrier recovery takes over.
+    for burst in bursts[:2]:
+        burst.flips = tuple(24 * g + i for g in range(4) for i in (2, 9, 20))
+    stream = fm.Stream(rng, bursts)
+    stream.rotate_from(0, 3)
+    stream.rotate_from(bursts[0].payload_start + 2, 4)
+    _, expected = await check(dut, stream, latency=4, spacing=(3, 3), hunt_modulation=fm.MOD_8PSK)
+    assert expected.events["header_fail"] == 0 and expected.events["slip"] == 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def slip(dut):
+    """Cycle slips of +pi/4 and -pi/4 inside 8PSK payloads give slipped verdicts."""
+    rng = random.Random(3)
+    bursts = make_frame(rng, 9, 6, 60, 16, 2, [fm.MOD_8PSK] * 6)
+    stream = fm.Stream(rng, bursts)
+    stream.rotate_from(bursts[1].payload_start + 50, 1)
+    stream.rotate_from(bursts[4].payload_start + 3, 7)
+    _, expected = await check(dut, stream, latency=10, spacing=(3, 4), rng=rng)
+    kinds = [t.kind for t in expected.tokens]
+    assert kinds.count(fm.TOK_SLIPPED) == 2 and expected.events["slip"] == 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def header_errors(dut):
+    """Three errors per Golay word are corrected, four are detected, a blocked header fails."""
+    rng = random.Random(4)
+    bursts = make_frame(rng, 20, 5, 50, 10, 1, [fm.MOD_QPSK] * 5)
+    for burst in bursts[:2]:
+        burst.flips = tuple(24 * g + i for g in range(4) for i in rng.sample(range(24), 3))
+    bursts[2].flips = tuple(24 + i for i in rng.sample(range(24), 4))
+    bursts[4].header_blocked = (70,)
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6)
+    assert expected.events["header_fail"] == 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def modulation_change_header_fail(dut):
+    """8PSK to BPSK with the changing header lost: M = 8, three candidates, then b = 0 lost."""
+    rng = random.Random(5)
+    bursts = (make_frame(rng, 30, 4, 60, 12, 1, [fm.MOD_8PSK, fm.MOD_BPSK, fm.MOD_BPSK, fm.MOD_QPSK])
+              + make_frame(rng, 31, 4, 60, 12, 1, [fm.MOD_8PSK, fm.MOD_8PSK, fm.MOD_QPSK, fm.MOD_BPSK]))
+    bursts[1].flips = tuple(rng.sample(range(24), 4))       # first word: modulation unknown
+    bursts[2].flips = tuple(48 + i for i in rng.sample(range(24), 5))
+    bursts[4].flips = tuple(72 + i for i in rng.sample(range(24), 4))  # b = 0: back to hunting
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=8, spacing=(3, 4), rng=rng)
+    # three lost headers, and the search after the last burst of the stream
+    assert [t.kind for t in expected.tokens].count(fm.TOK_MISSING) == 4
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def invalid_fields(dut):
+    """Headers with good Golay words but a bad CRC or fields outside the validity rules."""
+    rng = random.Random(6)
+    bursts = make_frame(rng, 40, 9, 30, 4, 2, [fm.MOD_QPSK] * 9)
+    # a new frame counter isolates the field rules from the open-frame rule
+    changes = [dict(fc=41, modulation=fm.MOD_RSVD), dict(fc=41, p=1), dict(fc=41, p=33),
+               dict(fc=41, p=30), dict(fc=41, n=10, d=16), dict(fc=41, b=9), dict(n=31)]
+    for burst, change in zip(bursts[1:8], changes):
+        burst.tx_modulation = burst.header.modulation
+        for name, value in change.items():
+            setattr(burst.header, name, value)
+    bursts[8].header.crc = (bursts[8].header.bits() & 0xFF) ^ 0x5A
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6, miss_limit=4)
+    assert expected.events["header_fail"] == 8
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def code_change_lost_first(dut):
+    """The last burst of one frame and b = 0 of the next, with a new code, are lost."""
+    rng = random.Random(7)
+    bursts = (make_frame(rng, 7, 4, 40, 8, 1, [fm.MOD_QPSK] * 4)
+              + make_frame(rng, 8, 4, 30, 8, 1, [fm.MOD_QPSK] * 4))
+    bursts[3].uw_blocked = True
+    bursts[3].header_blocked = tuple(range(96))
+    bursts[4].uw_blocked = True
+    bursts[4].header_blocked = tuple(range(96))
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6, miss_limit=2)
+    starts = [t.desc.fc for t in expected.tokens if t.kind == fm.TOK_START]
+    assert starts.count(8) == 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def missing_bursts(dut):
+    """One lost burst is bridged by the flywheel, three in a row return to hunting."""
+    rng = random.Random(8)
+    bursts = make_frame(rng, 50, 10, 80, 16, 1, [fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_8PSK, fm.MOD_QPSK,
+                                                  fm.MOD_QPSK, fm.MOD_QPSK, fm.MOD_QPSK, fm.MOD_BPSK,
+                                                  fm.MOD_QPSK, fm.MOD_QPSK])
+    for index in (2, 5, 6, 7):
+        bursts[index].uw_blocked = True
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6, miss_limit=3)
+    # four lost UWs, and the search after the last burst of the stream
+    assert expected.events["uw_miss"] == 5
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def restart_mid_burst(dut):
+    """A restart in mid-payload aborts the burst, and frame sync hunts and relocks."""
+    rng = random.Random(9)
+    bursts = make_frame(rng, 60, 4, 100, 20, 2, [fm.MOD_QPSK] * 4)
+    stream = fm.Stream(rng, bursts)
+    restart = bursts[1].payload_start + 150
+    _, expected = await check(dut, stream, latency=6, restart_at=restart)
+    assert fm.TOK_ABORT in [t.kind for t in expected.tokens]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def restart_before_verdict(dut):
+    """A restart between a burst's end and the next UW gives a clean verdict."""
+    rng = random.Random(10)
+    bursts = make_frame(rng, 61, 4, 100, 20, 2, [fm.MOD_QPSK] * 4)
+    stream = fm.Stream(rng, bursts)
+    restart = bursts[2].start + 30
+    await check(dut, stream, latency=6, restart_at=restart)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def long_latency(dut):
+    """Carrier recovery 20 symbols ahead of frame sync with symbols 3 to 6 cycles apart."""
+    rng = random.Random(11)
+    bursts = make_frame(rng, 70, 3, 20, 4, 1, [fm.MOD_8PSK, fm.MOD_QPSK, fm.MOD_8PSK])
+    stream = fm.Stream(rng, bursts)
+    stream.rotate_from(0, 6)
+    stream.rotate_from(bursts[1].payload_start + 10, 1)
+    await check(dut, stream, latency=20, spacing=(3, 6), rng=rng)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def symbol_count_shift(dut):
+    """A symbol gained and two lost in payloads move the UW inside the +-2 window."""
+    rng = random.Random(12)
+    bursts = make_frame(rng, 80, 5, 50, 10, 1, [fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_QPSK,
+                                                 fm.MOD_BPSK, fm.MOD_QPSK])
+    stream = fm.Stream(rng, bursts)
+    stream.shift(rng, bursts[1].payload_start + 20, 1)
+    stream.shift(rng, bursts[2].payload_start + 40, -2)
+    stream.shift(rng, bursts[3].payload_start + 5, 2)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 3))
+    assert expected.events["burst"] == 5
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def restart_at_last_byte(dut):
+    """A restart in the cycle before the end token aborts a burst that has all its bytes."""
+    rng = random.Random(13)
+    bursts = make_frame(rng, 62, 4, 90, 10, 1, [fm.MOD_8PSK] * 4)
+    stream = fm.Stream(rng, bursts)
+    restart = bursts[1].payload_start + bursts[1].payload_symbols() - 1 + 16
+    _, expected = await check(dut, stream, latency=6, restart_at=restart)
+    kinds = [t.kind for t in expected.tokens]
+    assert fm.TOK_ABORT in kinds and kinds.count(fm.TOK_BYTE) == 4 * 90
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def restart_at_end(dut):
+    """A restart in the cycle of the end token still gives that burst a clean verdict."""
+    rng = random.Random(13)
+    bursts = make_frame(rng, 62, 4, 90, 10, 1, [fm.MOD_8PSK] * 4)
+    stream = fm.Stream(rng, bursts)
+    restart = bursts[1].payload_start + bursts[1].payload_symbols() - 1 + 16
+    _, expected = await check(dut, stream, latency=6, restart_at=restart, restart_delay=1)
+    kinds = [t.kind for t in expected.tokens]
+    assert fm.TOK_ABORT not in kinds
+    assert any(t.kind == fm.TOK_CLEAN and t.desc.b == 1 for t in expected.tokens)

@@ -1,0 +1,172 @@
+// Payload descrambling, byte packing and the start, byte, end and abort tokens of a burst.
+module bgl_frame_payload
+  import bgl_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        abort_i,
+    // burst whose payload starts at start_seq_i
+    input  logic                        start_valid_i,
+    input  seq_t                        start_seq_i,
+    input  burst_desc_t                 start_desc_i,
+    input  logic        [         10:0] start_bytes_i,
+    // delayed symbols
+    input  logic                        symbol_valid_i,
+    input  seq_t                        symbol_seq_i,
+    input  logic        [          2:0] symbol_bits_i,
+    input  logic                        symbol_erased_i,
+    input  logic        [REL_WIDTH-1:0] symbol_reliability_i,
+    // tokens
+    output logic                        token_valid_o,
+    output token_t                      token_o,
+    output logic                        done_o,                // end token sent
+    output logic                        busy_o
+);
+
+  typedef enum logic [1:0] {
+    PAY_IDLE,
+    PAY_WAIT,
+    PAY_RUN,
+    PAY_END
+  } payload_state_e;
+
+  payload_state_e                 state_q;
+  seq_t                           first_q;
+  mod_e                           modulation_q;
+  logic           [         10:0] bytes_left_q;
+  logic           [         14:0] scrambler_q;
+  logic           [          7:0] byte_q;
+  logic           [          2:0] byte_bits_q;
+  logic                           byte_erased_q;
+  logic           [REL_WIDTH-1:0] byte_reliability_q;
+  logic                           symbol_take;
+
+  assign symbol_take = symbol_valid_i && ((state_q == PAY_RUN) ||
+                       ((state_q == PAY_WAIT) && (symbol_seq_i == first_q)));
+
+  // ---------------------------------------------------------------------------
+  // DESCRAMBLE AND PACK
+  // ---------------------------------------------------------------------------
+  logic [          1:0] symbol_bits;  // bits per symbol - 1
+  logic [         14:0] scrambler;
+  logic [          7:0] packed_byte;
+  logic [          2:0] packed_bits;
+  logic                 byte_done;
+  logic [          7:0] done_byte;
+  logic                 bits_after;  // symbol bits left over for the next byte
+  logic [REL_WIDTH-1:0] lowest_reliability;
+
+  assign symbol_bits = modulation_q == MOD_8PSK ? 2'd2 : modulation_q == MOD_QPSK ? 2'd1 : 2'd0;
+
+  always_comb begin
+    logic data_bit;
+    data_bit    = 1'b0;
+    scrambler   = scrambler_q;
+    packed_byte = byte_q;
+    packed_bits = byte_bits_q;
+    byte_done   = 1'b0;
+    done_byte   = '0;
+    bits_after  = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      if (i <= int'(symbol_bits)) begin
+        data_bit    = symbol_bits_i[2-i] ^ scrambler[14] ^ scrambler[13];
+        scrambler   = {scrambler[13:0], scrambler[14] ^ scrambler[13]};
+        packed_byte = {packed_byte[6:0], data_bit};
+        if (byte_done) begin
+          bits_after = 1'b1;
+        end
+        if (packed_bits == 3'd7) begin
+          byte_done = 1'b1;
+          done_byte = packed_byte;
+        end
+        packed_bits = packed_bits + 3'd1;
+      end
+    end
+  end
+
+  assign lowest_reliability = (symbol_reliability_i < byte_reliability_q) ? symbol_reliability_i
+                                                                          : byte_reliability_q;
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= PAY_IDLE;
+      token_valid_o <= 1'b0;
+      done_o        <= 1'b0;
+      bytes_left_q  <= '0;
+      byte_bits_q   <= '0;
+    end else begin
+      token_valid_o <= 1'b0;
+      done_o        <= 1'b0;
+      if (abort_i) begin
+        if (state_q != PAY_IDLE) begin
+          token_valid_o <= 1'b1;
+        end
+        state_q <= PAY_IDLE;
+      end else if (start_valid_i) begin
+        token_valid_o <= 1'b1;
+        state_q       <= PAY_WAIT;
+        bytes_left_q  <= start_bytes_i;
+        byte_bits_q   <= '0;
+      end else if (state_q == PAY_END) begin
+        token_valid_o <= 1'b1;
+        done_o        <= 1'b1;
+        state_q       <= PAY_IDLE;
+      end else if (symbol_take) begin
+        state_q     <= PAY_RUN;
+        byte_bits_q <= packed_bits;
+        if (byte_done) begin
+          token_valid_o <= 1'b1;
+          bytes_left_q  <= bytes_left_q - 11'd1;
+          if (bytes_left_q == 11'd1) begin
+            state_q <= PAY_END;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_valid_i) begin
+      first_q            <= start_seq_i;
+      modulation_q       <= start_desc_i.modulation;
+      scrambler_q        <= SCRAMBLER_SEED;
+      byte_erased_q      <= 1'b0;
+      byte_reliability_q <= '1;
+    end else if (symbol_take) begin
+      scrambler_q <= scrambler;
+      byte_q      <= packed_byte;
+      if (byte_done) begin
+        byte_erased_q      <= bits_after && symbol_erased_i;
+        byte_reliability_q <= bits_after ? symbol_reliability_i : '1;
+      end else begin
+        byte_erased_q      <= byte_erased_q || symbol_erased_i;
+        byte_reliability_q <= lowest_reliability;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TOKEN
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (abort_i) begin
+      token_o.kind <= TOK_ABORT;
+    end else if (start_valid_i) begin
+      token_o.kind <= TOK_START;
+      token_o.desc <= start_desc_i;
+    end else if (state_q == PAY_END) begin
+      token_o.kind <= TOK_END;
+    end else if (symbol_take && byte_done) begin
+      token_o.kind        <= TOK_BYTE;
+      token_o.data        <= done_byte;
+      token_o.erased      <= byte_erased_q || symbol_erased_i;
+      token_o.reliability <= lowest_reliability;
+    end
+  end
+
+  assign busy_o = state_q != PAY_IDLE;
+
+endmodule
