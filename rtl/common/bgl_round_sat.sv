@@ -22,13 +22,13 @@ module bgl_round_sat #(
     if (SHIFT == 0) begin : g_no_shift
       assign truncated = SUM_WIDTH'(value_i);
       assign round_up  = 1'b0;
+    end else if (SHIFT == 1) begin : g_shift_one
+      assign truncated = SUM_WIDTH'(value_i >>> 1);
+      assign round_up  = value_i[0] && truncated[0];
     end else begin : g_shift
-      logic [SHIFT-1:0] fraction;
-      localparam logic [SHIFT-1:0] HALF = SHIFT'(1) << (SHIFT - 1);
-
+      // above half, or exactly half with an odd result
       assign truncated = SUM_WIDTH'(value_i >>> SHIFT);
-      assign fraction  = value_i[SHIFT-1:0];
-      assign round_up  = (fraction > HALF) || ((fraction == HALF) && truncated[0]);
+      assign round_up  = value_i[SHIFT-1] && ((|value_i[SHIFT-2:0]) || truncated[0]);
     end
   endgenerate
 

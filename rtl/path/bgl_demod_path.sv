@@ -1,9 +1,7 @@
 // One antenna path from sample ingest through frame sync.
 module bgl_demod_path
   import bgl_pkg::*;
-#(
-    parameter int unsigned PATH_INDEX = 0
-) (
+(
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  path_cfg_t              cfg_i,

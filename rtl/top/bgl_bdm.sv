@@ -99,6 +99,13 @@ module bgl_bdm
     assign path_sample.re = s_axis_sample_tdata[p*SAMPLE_TDATA_WIDTH+:ADC_WIDTH];
     assign path_sample.im = s_axis_sample_tdata[p*SAMPLE_TDATA_WIDTH+16+:ADC_WIDTH];
 
+    // the upper bits of each rail are padding
+    logic unused_tdata;
+    assign unused_tdata = ^{
+      s_axis_sample_tdata[p*SAMPLE_TDATA_WIDTH+ADC_WIDTH+:16-ADC_WIDTH],
+      s_axis_sample_tdata[p*SAMPLE_TDATA_WIDTH+16+ADC_WIDTH+:16-ADC_WIDTH]
+    };
+
     // samples are never stalled; tready only drops in reset
     always_ff @(posedge clk_i or negedge rst_sync_n) begin
       if (!rst_sync_n) begin
@@ -108,9 +115,7 @@ module bgl_bdm
       end
     end
 
-    bgl_demod_path #(
-        .PATH_INDEX(p)
-    ) u_demod_path (
+    bgl_demod_path u_demod_path (
         .clk_i               (clk_i),
         .rst_ni              (rst_sync_n),
         .cfg_i               (regs_path_cfg),
@@ -134,6 +139,11 @@ module bgl_bdm
   // path 0 only; the second path still acquires and reports.
   assign sel_dil_tok_valid = path_dil_tok_valid[0];
   assign sel_dil_tok       = path_dil_tok[0];
+
+  if (NUM_PATHS > 1) begin : g_unused_tokens
+    logic unused_tokens;
+    assign unused_tokens = ^{path_dil_tok_valid[NUM_PATHS-1:1], path_dil_tok[NUM_PATHS-1:1]};
+  end
 
   // ---------------------------------------------------------------------------
   // DECODING
