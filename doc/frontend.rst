@@ -1,0 +1,321 @@
+Sample front end
+================
+
+The front end of a path is three sample-rate units in a row: ``bgl_ingest``
+removes DC, detects blockage and scales the samples to a fixed RMS,
+``bgl_derotator`` removes the carrier offset, and ``bgl_matched_filter``
+applies the root-raised-cosine filter. Each takes at most one sample per cycle
+with a valid and no ready, registers its outputs and reports its saturations
+on a 4-bit ``saturate_o``, one pulse per saturating sample.
+
+Ingest
+------
+
+Every register of the ingest sample path advances on ``sample_valid_i``. All
+delays and loop delays are therefore counted in samples, and the output
+stream is the same for any spacing of the input valids. Sample ``s`` leaves
+the unit one cycle after input sample ``s + 76`` arrives (``WINDOW + 12`` with
+the window of 64 samples), so the last 76 samples stay inside until more
+samples come.
+
+Window energy and blockage
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The energy of a sample is taken against the running DC estimate, rounded to
+whole ADC LSBs: ``p = re^2 + im^2``. The window energy ``E[j]`` is the sum of
+``p`` over samples ``j - 63 .. j``, kept as a running sum. The window RAM
+(``bgl_ram_1r1w``, 64 words of 48 bits) holds each raw sample together with
+its rounded DC-free value, so the sample leaving the window subtracts exactly
+what it added and the sum never drifts.
+
+The reference ``R`` tracks the unblocked level once per window:
+
+- the energy of the first full window (sample 63 after reset) becomes ``R``;
+- at every later window end ``j`` (``j mod 64 = 63``) that is judged
+  unblocked, ``R += round((E[j] - R) / 2^ref_shift)``, rounded half to even;
+- ``R`` is an integer, so it settles within ``2^(ref_shift-1)`` of a steady
+  window energy.
+
+Each sample's window is compared with both thresholds, and the state changes
+with hysteresis:
+
+- unblocked to blocked when ``E * 2^16 < enter_threshold * R``;
+- blocked to unblocked when ``E * 2^16 > exit_threshold * R``.
+
+There is no divide. ``ratio * R`` is formed exactly from two 16 x 15
+partial products, and the comparison uses ``floor(ratio * R / 2^15)`` with a
+flag for the remainder. Decisions start with sample 67 (counting from 0 after
+reset), and a new reference applies from the fourth sample after its window
+end.
+
+A sample is tagged blocked when any window that contains it was judged
+blocked. The last such window ends 63 samples after the sample, so the sample
+path waits for that decision. A counter of unblocked decisions in a row gives
+the tag (blocked while it is below 64). The tag therefore covers every sample
+of a gap and extends it by less than one window on each side. With the
+default ratios (entry 1/8, exit 1/2) and a step change of level, entry is
+decided 5/8 of a window into the gap and exit 1/3 of a window after the
+return, which ``ingest_hysteresis`` measures exactly.
+
+While the detector is blocked, ``R`` holds. The DC loop and the AGC sit behind
+the delay line and hold for exactly the tagged samples, so no blocked sample
+moves either loop.
+
+Reload
+~~~~~~
+
+A pulse on ``acq_ingest_reload_i`` loads ``R`` with the present window energy
+(the window ending six samples before the latest input sample), clears the
+blocked state and drops the two comparisons in flight, which used the old
+reference. The tag then clears as the windows judged blocked pass: the first
+untagged output is the sample that arrived eight samples before the pulse,
+and it leaves when the 69th sample after the pulse arrives. This is the
+exit for a return below the exit ratio, such as a weaker carrier after a
+tunnel (Design review, S1). A pulse in a cycle with a valid sample also forces
+that sample's decision to unblocked.
+
+DC removal
+~~~~~~~~~~
+
+The estimate ``D`` is Q12.20 in ADC LSBs. The aligned sample becomes
+``y = round((x * 2^20 - D) / 2^17)``, Q12.3 in 16 bits, and ``D`` then steps by
+``y * 2^(17 - dc_shift)`` unless the sample is tagged. No bit of the step is
+lost for any shift. ``dc_shift = 0`` stops the loop and holds ``D``.
+
+The loop is ``D[n+1] = D[n] + mu * (x[n-1] - D[n-1])`` with
+``mu = 2^-dc_shift``, a delay of two samples. Its characteristic
+``z^2 - z + mu`` is stable for every ``mu < 1``, so for every shift from 1 to
+15. The estimate carries noise of about ``RMS * sqrt(mu / 2)``, so a slow loop
+(a shift of 10 or more) is the normal setting.
+
+AGC
+~~~
+
+The gain is ``2^L`` with ``L`` in Q5.27, clamped to [-4, 12). ``L`` is rounded
+to Q5.15 and applied as a shift by its integer part and a multiply by the
+mantissa ``1 + f`` (Q1.15, ``f`` the fraction). The output is
+``round(y * (1 + f) * 2^int(L))`` in 16 bits, scaled so that its complex RMS
+settles at ``agc_target`` (values above 32767 act as 32767).
+
+The loop steps ``L`` by
+
+.. code-block:: text
+
+   step = (T^2 - re^2 - im^2) / 2^(2k) * 2^-(agc_shift + 7),   2^k <= T < 2^(k+1), k >= 8
+
+with ``T`` the target, using the output sample's power. The normalised error
+is Q3.14 in 17 bits and the step is 24 bits in LSBs of ``L``, each through
+``bgl_round_sat``. From ``L`` to ``L`` the loop passes eight registers (gain
+rounding, multiply, output, squares, error, normalise, step, update), so the
+step taken at sample ``n`` uses the output of sample ``n - 7``.
+
+Linearised, the loop is ``L[n+1] = L[n] - K * L[n-7]`` with
+``K = 2 * (T^2 / 2^(2k)) * mu / (1 + f)`` and ``mu = 2^-(agc_shift + 7)``.
+``T^2 / 2^(2k)`` lies in [1, 4) and ``1 / (1 + f)`` in (0.5, 1], so ``K`` lies
+between ``mu`` and ``8 mu``:
+
+- the characteristic ``z^8 - z^7 + K`` is stable for ``K < 2 sin(pi/30) = 0.209``;
+- it settles without ringing for ``K < 7^7 / 8^8 = 0.049``;
+- the largest ``K`` is 1/16, at ``agc_shift = 0`` with ``T`` just below a power
+  of two, which is stable with a margin of 3.3;
+- at a target of 8192 ``K`` lies between ``2^-(agc_shift+7)`` and
+  ``2^-(agc_shift+6)``, below the ringing bound for every shift, and the time
+  constant is 64 to 128 samples at ``agc_shift = 0``.
+
+Fixed-point formats and flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ==========================  ===============================
+Quantity               Format                      Note
+=====================  ==========================  ===============================
+input                  12-bit two's complement     ADC LSB
+DC estimate            Q12.20, 32 bits             saturated
+DC-free sample         Q12.3, 16 bits              into the AGC
+energy sample          12 bits, whole LSBs         against the running DC estimate
+window energy ``E``    30 bits unsigned            64 samples
+reference ``R``        30 bits unsigned            integer
+ratios                 Q0.16                       ``ingest_cfg_t``
+log2 gain ``L``        Q5.27                       clamped to [-4, 12)
+output                 16 bits                     RMS ``agc_target``
+=====================  ==========================  ===============================
+
+=========  =====================================================
+Flag bit   Saturation counted
+=========  =====================================================
+0          DC-free sample, DC estimate
+1          energy sample, reference step and sum (the last two cannot occur)
+2          AGC output
+3          gain rounding (cannot occur), AGC error, AGC step, gain clamp
+=========  =====================================================
+
+Bit 3 also counts the AGC error clipping at -4 in a large overload, which is
+expected while the loop pulls down a strong return.
+
+Limits
+~~~~~~
+
+- A DC offset more than about 2.6 times the signal RMS at start-up is learned
+  into the first reference. Once the DC loop removes it, the energy falls
+  below the entry ratio and the path reports blockage until a reload.
+- The detector sees only samples that arrive. A gap with no samples at all is
+  invisible to it, so a testbench must drive at least two windows of
+  low-level samples for a gap to be tagged.
+
+Derotator
+---------
+
+The NCO accumulates ``fcw_i`` once per sample in a 32-bit phase. Each sample
+is mixed with the phase it arrives at, and the FCW presented with it moves
+the phase of the next sample, so a new FCW applies from the next sample on.
+The first sample after reset has phase 0. The output is
+
+.. code-block:: text
+
+   out = in * exp(-j 2 pi phase / 2^32),
+   re = round((re * cos + im * sin) / 2^15),  im = round((im * cos - re * sin) / 2^15)
+
+so a carrier at ``+fcw / 2^32`` cycles per sample is moved to DC.
+
+The table phase is the top 20 bits of the accumulator: 2 quadrant, 8 address
+and 10 interpolation bits. Dropping the lower 12 bits is the usual NCO phase
+truncation, a modular quantity with nothing to saturate, and its effect is in
+the measured spur level.
+
+- The table (``bgl_derot_table``, generated by ``rtl/gen/gen_derot_table.py``)
+  holds ``round(32767 sin(pi k / 512))`` for ``k = 0 .. 256`` with the
+  difference to the next entry in 8 bits.
+- Quadrants 1 and 3 read the table at ``2^18 - position``, quadrants 2 and 3
+  negate, and the cosine is the sine a quadrant on.
+- The value is ``round((T[a] * 2^10 + D[a] * frac) / 2^10)`` in Q1.15, with
+  the sign applied before the rounding.
+
+The pipeline is eight cycles from input valid to output valid (accumulator,
+fold, table read, interpolation multiply, interpolation add, sign and
+rounding, mixer multiply, mixer add and rounding). The blocked tag travels
+with its sample. Flag bits 0 and 1 count the real and imaginary outputs, and
+bit 2 the sine and cosine rounding, which cannot saturate.
+
+Matched filter
+--------------
+
+Each rail (``bgl_fir_rail``) is a direct-form 65-tap FIR with symmetric
+folding. The delay line advances on ``sample_valid_i``. The pre-adders form
+``x[n-k] + x[n-64+k]`` (17 bits) at the valid, and a pipeline follows with one
+stage of 33 multipliers (17 x 15), three stages of three-input adds
+(33, 11, 4 and 2 partial sums) and a final add with the rounding. The output
+register is six cycles after the input valid, and the output of sample ``n``
+has its symbol peak at the centre tap, 32 samples back.
+
+Coefficients
+~~~~~~~~~~~~
+
+``rtl/gen/gen_mf_coeff.py`` writes ``bgl_mf_coeff_table`` with one set per
+``rolloff_e`` value. The 65 taps of the root-raised-cosine at four samples per
+symbol are scaled so that their squares sum to 1/4, then rounded to Q0.15
+(15 bits signed). The generator checks that the sum of ``|c|`` is below
+``2^16``, so every partial sum of a full-scale input fits in 32 bits.
+
+The output is ``round(sum(c[k] x[n-k]) / 2^15)`` in 16 bits, which gives:
+
+- a PSK signal shaped by the same pulse at input RMS ``A`` reaches magnitude
+  ``A`` at the symbol instants (unity gain at the symbol peak);
+- white noise loses 6.02 dB;
+- with the AGC target of 8192 the symbol instants are at 8192 and the largest
+  rail value seen for random QPSK is 17096 (roll-off 0.05); the worst case over
+  all symbol patterns is 2.63 times the symbol magnitude for BPSK at roll-off
+  0.05, so a noise-free signal never saturates for ``A`` up to 12450.
+
+The bank is loaded in one cycle, two cycles after ``rolloff_i`` changes, so
+every output is built from one set. The acquisition controller owns the
+roll-off. It uses the 0.35 set for the cold search and loads the configured
+set once the frequency is found (Design review, R22).
+
+Blocked tag
+~~~~~~~~~~~
+
+An output is blocked when any of the 65 samples under the filter was (Design
+review, R15). A counter of unblocked input samples in a row gives the tag,
+which travels in step with the rails. The counter starts from zero, so the
+first 64 outputs after reset, built on a stale delay line, are blocked too.
+Flag bits 0 and 1 count the real and imaginary outputs, and only once the
+delay line has filled.
+
+Latency
+-------
+
+======================  =========================  ==================================
+Unit                    Samples                    Cycles at one sample per cycle
+======================  =========================  ==================================
+ingest                  76                         77
+derotator               0                          8
+matched filter          32 to the symbol peak      38
+front end               108 to the symbol peak     123
+======================  =========================  ==================================
+
+Verification
+------------
+
+The benches are in ``dv/tests/frontend`` and run with ``make test``. The
+models are written from these notes: ``ingest_model.py`` follows the sample
+recurrences above, ``nco_model.py`` the table and mixer, and ``mf_model.py``
+derives the coefficients from the root-raised-cosine formula itself.
+Checkers in ``dv/sva`` assert the fixed latencies, the tag alignment, the holds
+while blocked, the effect of a reload and the ranges of the gain and
+reference.
+
+.. list-table:: Front-end benches
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Test
+     - Check
+     - Result
+   * - ingest_model_match
+     - every output and tag against the model over gaps, a weaker return and a reload, with sparse valids
+     - bit-exact, 13,000 samples
+   * - ingest_hysteresis
+     - levels 1, 1/4, 1/20, 1/4 and 1 of the reference
+     - one blocked run, entry and exit at the predicted samples
+   * - ingest_reload
+     - return 9 dB weaker, reload, then a fade
+     - blocked until the reload, clear within a window after it, fade entered and left
+   * - ingest_hold
+     - gap carrying another DC offset
+     - level within 0.5 dB and DC within 8 % of the RMS after the return
+   * - ingest_alignment
+     - exact zeros in a gap
+     - all tagged, tag within a window of them, latency 76 samples and one cycle
+   * - ingest_agc
+     - three input levels, each from reset
+     - RMS within 0.25 dB of 8192, no output saturation
+   * - ingest_dc
+     - offset twice the signal RMS
+     - removed by more than 30 dB
+   * - derot_exact
+     - random samples, tags and FCW changes, sparse valids
+     - bit-exact, 6,000 samples
+   * - derot_latency
+     - dense input
+     - 8 cycles
+   * - derot_spurs
+     - four FCWs, 8,192 samples each
+     - worst spur -107.8 dBc
+   * - derot_spurs_long
+     - eight FCWs, 65,536 samples each (``make targets``)
+     - worst spur -100.2 dBc
+   * - mf_rolloff_005 to mf_rolloff_035
+     - PSK with full-scale noise bursts and blocked bursts, sparse valids
+     - bit-exact, 6,000 samples each
+   * - mf_switch
+     - roll-off change between two samples
+     - bit-exact on both sides
+   * - mf_scaling
+     - QPSK at RMS 8192 for every roll-off, white noise at RMS 8192
+     - symbol instants 0.00 to +0.02 dB, noise -6.06 dB, no saturation
+
+The spur level is measured on the output after subtracting the exact carrier
+(least-squares amplitude on the ideal phase), so the window's own leakage,
+about -92 dB at seven bins, does not limit it. The target is -80 dBc.
+
+A reload is checked against the model only in an idle cycle. Its effect in a
+cycle with a valid sample is covered by the checkers alone.

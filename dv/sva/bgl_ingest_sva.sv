@@ -1,0 +1,86 @@
+// Checker of the ingest unit.
+module bgl_ingest_sva
+  import bgl_pkg::*;
+#(
+    parameter int unsigned ENERGY_WIDTH = 30
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           sample_valid_i,
+    input logic                           acq_ingest_reload_i,
+    input logic                           ingest_derot_valid_o,
+    input logic                           sample_blocked,
+    input logic                           ingest_acq_blocked_o,
+    input logic                           blocked_q,
+    input logic        [ENERGY_WIDTH-1:0] reference_q,
+    input logic                           reference_update_s9,
+    input logic signed [  ENERGY_WIDTH:0] reference_next,
+    input logic signed [            31:0] dc_re,
+    input logic signed [            31:0] dc_im,
+    input logic signed [            31:0] gain_q,
+    input logic                           gain_tag,
+    input logic                           tag_a0,
+    input logic                           dc_tag,
+    input logic        [ENERGY_WIDTH-1:0] energy_q
+);
+
+  localparam logic signed [31:0] GAIN_MIN = -(32'sd1 <<< 29);
+  localparam logic signed [31:0] GAIN_MAX = (32'sd12 <<< 27) - (32'sd1 <<< 12);
+
+  // Checks start with the first reset, because the simulator may see a clock
+  // edge on its random initial state before the testbench drives rst_ni.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_ni) begin
+    reset_seen <= 1'b1;
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni || !reset_seen);
+
+  // OUTPUTS
+  assert property (ingest_derot_valid_o |-> $past(sample_valid_i));
+  assert property (ingest_acq_blocked_o == sample_blocked);
+
+  // HOLD WHILE BLOCKED
+  assert property (blocked_q && !acq_ingest_reload_i |=> $stable(reference_q));
+  assert property (dc_tag |=> $stable(dc_re) && $stable(dc_im));
+  assert property (gain_tag |=> $stable(gain_q));
+
+  // RELOAD
+  assert property (acq_ingest_reload_i |=> !blocked_q && (reference_q == $past(energy_q)));
+
+  // RANGES
+  assert property (gain_q >= GAIN_MIN && gain_q <= GAIN_MAX);
+  assert property (reference_update_s9 |-> !reference_next[ENERGY_WIDTH]);
+
+  // a blocked decision tags the sample path
+  assert property (blocked_q && sample_valid_i |=> tag_a0);
+
+endmodule
+
+bind bgl_ingest bgl_ingest_sva #(
+    .ENERGY_WIDTH(ENERGY_WIDTH)
+) u_bgl_ingest_sva (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .sample_valid_i      (sample_valid_i),
+    .acq_ingest_reload_i (acq_ingest_reload_i),
+    .ingest_derot_valid_o(ingest_derot_valid_o),
+    .sample_blocked      (ingest_derot_sample_o.blocked),
+    .ingest_acq_blocked_o(ingest_acq_blocked_o),
+    .blocked_q           (blocked_q),
+    .reference_q         (reference_q),
+    .reference_update_s9 (reference_update_s9),
+    .reference_next      (reference_next),
+    .dc_re               (dc_q[0]),
+    .dc_im               (dc_q[1]),
+    .gain_q              (gain_q),
+    .gain_tag            (tag_g[7]),
+    .tag_a0              (tag_a0),
+    .dc_tag              (tag_a1),
+    .energy_q            (energy_q)
+);

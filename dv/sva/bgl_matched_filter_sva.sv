@@ -1,0 +1,70 @@
+// Checker of the matched filter.
+module bgl_matched_filter_sva
+  import bgl_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       sample_valid_i,
+    input logic       sample_blocked,
+    input logic       mf_valid_o,
+    input logic       out_blocked,
+    input logic       re_valid,
+    input logic       im_valid,
+    input logic [6:0] clear_q
+);
+
+  localparam int unsigned LATENCY = 6;
+  localparam int unsigned TAPS = 65;
+
+  // Checks start with the first reset, because the simulator may see a clock
+  // edge on its random initial state before the testbench drives rst_ni.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_ni) begin
+    reset_seen <= 1'b1;
+  end
+
+  // $past over the latency needs that many sampled cycles behind it
+  logic [3:0] history;
+
+  initial history = '0;
+
+  always @(posedge clk_i) begin
+    if (reset_seen && history != '1) begin
+      history <= history + 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni || !reset_seen);
+
+  // RAILS IN STEP
+  assert property (re_valid == im_valid);
+  assert property (disable iff (!rst_ni || history <= 4'(LATENCY)) mf_valid_o == $past(
+      sample_valid_i, LATENCY
+  ));
+
+  // WIDENED TAG
+  assert property (clear_q <= 7'(TAPS));
+  assert property (sample_valid_i && sample_blocked |-> ##LATENCY out_blocked);
+  assert property (disable iff (!rst_ni || history <= 4'(LATENCY))
+      mf_valid_o && !out_blocked |-> $past(
+      clear_q, LATENCY - 1
+  ) == 7'(TAPS));
+
+endmodule
+
+bind bgl_matched_filter bgl_matched_filter_sva u_bgl_matched_filter_sva (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .sample_valid_i(sample_valid_i),
+    .sample_blocked(sample_i.blocked),
+    .mf_valid_o    (mf_valid_o),
+    .out_blocked   (mf_sample_o.blocked),
+    .re_valid      (re_valid),
+    .im_valid      (im_valid),
+    .clear_q       (clear_q)
+);

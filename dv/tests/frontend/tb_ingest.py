@@ -1,0 +1,270 @@
+"""Ingest unit bench: DC removal, AGC and the blockage detector against the model."""
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from frontend_bench import (
+    constant_envelope,
+    noise,
+    pack_adc,
+    psk,
+    quantize,
+    reset,
+    rms_db,
+    start,
+    unpack_sample,
+    valid_pattern,
+)
+from ingest_model import IngestConfig, IngestModel
+
+WINDOW = 64
+LATENCY = WINDOW + 12  # samples from input to output register
+
+
+async def stream(dut, config, samples, rng, density=1.0, reloads=()):
+    """Drive samples and collect outputs; a reload is pulsed in an idle cycle
+    just before the input sample with the given index."""
+    dut.cfg_i.value = config.packed()
+    dut.acq_ingest_reload_i.value = 0
+    reloads = sorted(reloads)
+    outputs = []
+    input_cycles = []
+    output_cycles = []
+    saturations = np.zeros(4, dtype=int)
+    index = 0
+    cycle = 0
+    idle = 0
+    while idle < 8:
+        await FallingEdge(dut.clk_i)
+        cycle += 1
+        if dut.ingest_derot_valid_o.value:
+            re, im, blocked = unpack_sample(dut.ingest_derot_sample_o.value)
+            assert int(dut.ingest_acq_blocked_o.value) == blocked
+            outputs.append(((re, im), bool(blocked)))
+            output_cycles.append(cycle)
+        flags = int(dut.saturate_o.value)
+        saturations += [(flags >> bit) & 1 for bit in range(4)]
+        dut.acq_ingest_reload_i.value = 0
+        dut.sample_valid_i.value = 0
+        if reloads and reloads[0] == index:
+            dut.acq_ingest_reload_i.value = 1
+            reloads.pop(0)
+        elif index < len(samples) and valid_pattern(rng, density):
+            dut.sample_i.value = pack_adc(*samples[index])
+            dut.sample_valid_i.value = 1
+            input_cycles.append(cycle)
+            index += 1
+        if index == len(samples):
+            idle += 1
+    return outputs, input_cycles, output_cycles, saturations
+
+
+def compare(outputs, expected, label):
+    assert 0 < len(outputs) <= len(expected), f"{label}: {len(outputs)} outputs, model has {len(expected)}"
+    for index, (got, want) in enumerate(zip(outputs, expected)):
+        assert got == want, f"{label}: sample {index} got {got}, model {want}"
+
+
+def tag_runs(tags):
+    """[(first, last)] of each run of blocked tags."""
+    runs = []
+    start_index = None
+    for index, tag in enumerate(tags):
+        if tag and start_index is None:
+            start_index = index
+        if not tag and start_index is not None:
+            runs.append((start_index, index - 1))
+            start_index = None
+    if start_index is not None:
+        runs.append((start_index, len(tags) - 1))
+    return runs
+
+
+def with_dc(samples, dc):
+    return [(re + dc[0], im + dc[1]) for re, im in samples]
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def ingest_model_match(dut):
+    """Every output sample and tag equals the model over gaps, a weaker return
+    and a reload, with sparse valids and a DC offset."""
+    rng = np.random.default_rng(11)
+    await start(dut)
+    floor = 60
+    segments = [
+        psk(rng, 750, 600) + noise(rng, 3000, floor),
+        noise(rng, 1500, floor),
+        psk(rng, 625, 600) + noise(rng, 2500, floor),
+        noise(rng, 600, floor),
+        psk(rng, 1100, 213) + noise(rng, 4400, floor),
+        noise(rng, 800, floor),
+        psk(rng, 400, 213) + noise(rng, 1600, floor),
+    ]
+    samples = with_dc(quantize(np.concatenate(segments), 12), (37, -21))
+    config = IngestConfig(agc_shift=2, dc_shift=6, ref_shift=3)
+    reloads = [9500]
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.7, reloads=reloads)
+    expected = IngestModel(config).run(samples, reloads)
+    compare(outputs, expected, "model match")
+    assert len(outputs) == len(samples) - LATENCY
+    assert any(tag for _, tag in outputs) and not all(tag for _, tag in outputs)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def ingest_hysteresis(dut):
+    """Entry below the entry ratio, no exit between the ratios, exit above the
+    exit ratio, each within the window of the level change."""
+    rng = np.random.default_rng(12)
+    await start(dut)
+    amplitude = 800
+    levels = [1.0, 0.25, 0.05, 0.25, 1.0]  # power against the learned reference
+    length = 1000
+    signal = np.concatenate([constant_envelope(rng, length, amplitude * np.sqrt(level)) for level in levels])
+    samples = quantize(signal, 12)
+    config = IngestConfig(enter_threshold=0x2000, exit_threshold=0x8000, agc_shift=4, dc_shift=0, ref_shift=12)
+    outputs, *_ = await stream(dut, config, samples, rng, density=1.0)
+    expected = IngestModel(config).run(samples)
+    compare(outputs, expected, "hysteresis")
+
+    runs = tag_runs([tag for _, tag in outputs])
+    # the start-up windows have no reference yet and are never blocked
+    assert len(runs) == 1, f"blocked runs {runs}"
+    first, last = runs[0]
+    enter_level, exit_level = 2 * length, 4 * length
+    # entry once 5/8 of the window is at 0.05, exit once 1/3 is back at 1.0
+    assert abs(first - (enter_level + 40 - (WINDOW - 1))) <= 2, f"entry run starts at {first}"
+    assert abs(last - (exit_level + 21)) <= 2, f"exit run ends at {last}"
+    # the 0.25 level before entry never blocks, and after entry never releases
+    assert first > length * 2 - WINDOW and last > 3 * length + WINDOW
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def ingest_reload(dut):
+    """A return 9 dB weaker stays blocked until the reload pulse; after it the
+    reference follows the new level, so a later fade enters and leaves."""
+    rng = np.random.default_rng(13)
+    await start(dut)
+    floor = 50
+    clear = psk(rng, 750, 700) + noise(rng, 3000, floor)
+    tunnel = noise(rng, 2000, floor)
+    weak = psk(rng, 1500, 700 * 10 ** (-9 / 20)) + noise(rng, 6000, floor)
+    fade = noise(rng, 1000, floor)
+    after = psk(rng, 500, 700 * 10 ** (-9 / 20)) + noise(rng, 2000, floor)
+    samples = quantize(np.concatenate([clear, tunnel, weak, fade, after]), 12)
+    config = IngestConfig(agc_shift=2, dc_shift=6, ref_shift=4)
+    reload_at = 3000 + 2000 + 3000
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, reloads=[reload_at])
+    expected = IngestModel(config).run(samples, [reload_at])
+    compare(outputs, expected, "reload")
+
+    tags = [tag for _, tag in outputs]
+    # stuck from the tunnel up to the reload
+    assert all(tags[3100:reload_at - WINDOW]), "weak return left the blocked state without a reload"
+    # clear within two windows of the reload and up to the fade
+    release = next(index for index in range(reload_at - WINDOW, len(tags)) if not tags[index])
+    assert release <= reload_at + WINDOW, f"released at {release}"
+    fade_start = 3000 + 2000 + 6000
+    assert not any(tags[reload_at + 2 * WINDOW:fade_start - WINDOW])
+    # the fade blocks, and the weak level afterwards releases against the new reference
+    assert all(tags[fade_start + WINDOW:fade_start + 1000 - WINDOW])
+    assert not any(tags[fade_start + 1000 + 2 * WINDOW:])
+    # the AGC has pulled the weak signal to the target before the fade
+    settled = [value for value, _ in outputs[fade_start - 1000:fade_start - WINDOW]]
+    assert abs(rms_db(settled) - 20 * np.log10(config.agc_target)) < 0.5
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def ingest_hold(dut):
+    """DC estimate, reference and gain hold through a gap whose noise carries
+    another DC offset, so the samples after the return keep level and DC."""
+    rng = np.random.default_rng(14)
+    await start(dut)
+    signal = psk(rng, 1500, 500) + noise(rng, 6000, 20)
+    gap = noise(rng, 3000, 20) + 100
+    back = psk(rng, 500, 500) + noise(rng, 2000, 20)
+    samples = with_dc(quantize(np.concatenate([signal, gap, back]), 12), (-60, 45))
+    config = IngestConfig(agc_shift=1, dc_shift=10, ref_shift=3)
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.6)
+    expected = IngestModel(config).run(samples)
+    compare(outputs, expected, "hold")
+
+    tags = [tag for _, tag in outputs]
+    assert all(tags[6000 + WINDOW:9000 - WINDOW]), "the gap was not blocked"
+    release = next(index for index in range(6100, len(tags)) if not tags[index])
+    before = [value for value, _ in outputs[5000:6000 - WINDOW]]
+    after = [value for value, _ in outputs[release:release + 1000]]
+    assert abs(rms_db(after) - rms_db(before)) < 0.5, f"level moved by {rms_db(after) - rms_db(before):.2f} dB"
+    # A DC estimate that followed the gap would sit 100 LSB (20 % of the RMS)
+    # off; the sample mean of 1000 samples alone varies by about 3 %.
+    rms = 10 ** (rms_db(after) / 20)
+    mean = np.mean([complex(*value) for value in after])
+    assert abs(mean) < 0.08 * rms, f"DC after the gap {abs(mean) / rms:.3f} of the RMS"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def ingest_alignment(dut):
+    """Exact zeros in a gap reach the output tagged; the tag extends at most a
+    window past them on each side; latency is WINDOW + 12 samples and one cycle."""
+    rng = np.random.default_rng(15)
+    await start(dut)
+    gap_start, gap_length = 2000, 500
+    signal = constant_envelope(rng, 4000, 900)
+    signal[gap_start:gap_start + gap_length] = 0
+    samples = quantize(signal, 12)
+    config = IngestConfig(agc_shift=3, dc_shift=0, ref_shift=6)
+    outputs, input_cycles, output_cycles, _ = await stream(dut, config, samples, rng, density=1.0)
+    expected = IngestModel(config).run(samples)
+    compare(outputs, expected, "alignment")
+
+    assert len(outputs) == len(samples) - LATENCY
+    for index, cycle in enumerate(output_cycles):
+        assert cycle == input_cycles[index + LATENCY] + 1, f"output {index} at cycle {cycle}"
+    zeros = [index for index, (value, _) in enumerate(outputs) if value == (0, 0)]
+    assert zeros == list(range(gap_start, gap_start + gap_length))
+    runs = tag_runs([tag for _, tag in outputs])
+    first, last = runs[-1]
+    assert gap_start - WINDOW <= first <= gap_start
+    assert gap_start + gap_length - 1 <= last <= gap_start + gap_length + WINDOW
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def ingest_agc(dut):
+    """From reset at three input levels the output settles to the RMS target
+    with the DC offset removed, and nothing saturates."""
+    rng = np.random.default_rng(16)
+    await start(dut)
+    config = IngestConfig(agc_shift=0, dc_shift=10, ref_shift=4)
+    target_db = 20 * np.log10(config.agc_target)
+    for level in (30, 300, 1500):
+        samples = quantize(psk(rng, 1000, level) + noise(rng, 4000, level / 20), 12)
+        outputs, _, _, saturations = await stream(dut, config, samples, rng, density=1.0)
+        expected = IngestModel(config).run(samples)
+        compare(outputs, expected, f"agc level {level}")
+        settled = [value for value, _ in outputs[-1000:]]
+        error = rms_db(settled) - target_db
+        assert abs(error) < 0.25, f"level {level}: output {error:+.2f} dB from target"
+        assert saturations[2] == 0, f"level {level}: {saturations[2]} output saturations"
+        # reset in mid-stream, then the next level from a cold start
+        await reset(dut)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def ingest_dc(dut):
+    """A DC offset twice the signal RMS is removed to 30 dB below itself. The
+    estimate's own noise, RMS * sqrt(2^-dc_shift / 2), is 34 dB below the
+    offset here. An offset above about 2.6 times the RMS at start-up would
+    look like a blockage once removed (see the notes)."""
+    rng = np.random.default_rng(17)
+    await start(dut)
+    level, offset = 30, (50, -40)
+    samples = with_dc(quantize(constant_envelope(rng, 6000, level), 12), offset)
+    config = IngestConfig(agc_shift=2, dc_shift=8, ref_shift=4)
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.9)
+    expected = IngestModel(config).run(samples)
+    compare(outputs, expected, "dc")
+    settled = [complex(*value) for value, _ in outputs[-2000:]]
+    gain = np.sqrt(np.mean(np.abs(settled) ** 2)) / level
+    residual = abs(np.mean(settled)) / gain
+    suppression = 20 * np.log10(abs(complex(*offset)) / residual)
+    assert suppression > 30, f"DC suppressed by only {suppression:.1f} dB"

@@ -1,0 +1,46 @@
+"""Ingest, derotator and matched-filter benches (make test; the spur target by make targets)."""
+
+from pathlib import Path
+
+import pytest
+
+from bgl_sim import file_list, run
+
+HERE = Path(__file__).resolve().parent
+RTL = file_list("common.f") + file_list("frontend.f")
+SVA = {unit: [Path(__file__).resolve().parents[2] / "sva" / f"bgl_{unit}_sva.sv"]
+       for unit in ("ingest", "derotator", "matched_filter")}
+
+DEROTATOR_TESTS = ["derot_exact", "derot_latency", "derot_spurs"]
+MF_TESTS = ["mf_rolloff_005", "mf_rolloff_010", "mf_rolloff_020", "mf_rolloff_035", "mf_switch", "mf_scaling"]
+INGEST_TESTS = ["ingest_model_match", "ingest_hysteresis", "ingest_reload", "ingest_hold",
+                "ingest_alignment", "ingest_agc", "ingest_dc"]
+
+
+# The cocotb runner refuses a relative results file under pytest, so each
+# test hides the variable that tells it so.
+@pytest.mark.parametrize("testcase", INGEST_TESTS)
+def test_ingest(testcase, monkeypatch):
+    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+    run("frontend/ingest", "bgl_ingest", RTL + SVA["ingest"], HERE / "tb_ingest.py", testcase)
+
+
+@pytest.mark.parametrize("testcase", DEROTATOR_TESTS)
+def test_derotator(testcase, monkeypatch):
+    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+    run("frontend/derotator", "bgl_derotator", RTL + SVA["derotator"], HERE / "tb_derotator.py", testcase)
+
+
+@pytest.mark.target
+def test_derotator_spurs_long(monkeypatch):
+    """make targets: worst NCO spur over eight FCWs of 65536 samples."""
+    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+    run("frontend/derotator", "bgl_derotator", RTL + SVA["derotator"], HERE / "tb_derotator.py",
+        "derot_spurs_long")
+
+
+@pytest.mark.parametrize("testcase", MF_TESTS)
+def test_matched_filter(testcase, monkeypatch):
+    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+    run("frontend/matched_filter", "bgl_matched_filter", RTL + SVA["matched_filter"],
+        HERE / "tb_matched_filter.py", testcase)

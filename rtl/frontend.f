@@ -1,0 +1,6 @@
+rtl/path/bgl_ingest.sv
+rtl/path/bgl_derot_table.sv
+rtl/path/bgl_derotator.sv
+rtl/path/bgl_mf_coeff_table.sv
+rtl/path/bgl_fir_rail.sv
+rtl/path/bgl_matched_filter.sv
