@@ -1,0 +1,4 @@
+dv/sva/bgl_deinterleaver_sva.sv
+dv/sva/bgl_deinterleaver_read_sva.sv
+dv/sva/bgl_deinterleaver_write_sva.sv
+dv/sva/bgl_deinterleaver_bind.sv

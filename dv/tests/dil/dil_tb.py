@@ -1,0 +1,199 @@
+import os
+import random
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from dil_model import Beat, DeinterleaverModel
+
+CLOCK_PS = 2500
+EVENT_LATENCY = (3, 3)  # token cycle to its event pulse, low and high
+SETTLE_CYCLES = 6       # idle after a start whose bank is either free or not
+
+
+class Bench:
+    def __init__(self, dut, symbol_cycles, seed):
+        self.dut = dut
+        self.symbol_cycles = int(symbol_cycles)
+        self.rng = random.Random(seed)
+        self.model = DeinterleaverModel(self.symbol_cycles)
+        self.cycle = 0
+        self.overflow_seen = []
+        self.dropped_seen = []
+        self.beats = []         # (cycle, Beat) of every transfer
+        self.errors = []
+        self.settled = 0        # starts whose bank was settled from the pulse
+        self.stream = []
+        self.position = 0
+        self.idle_left = 0
+        self.wait_until = None
+        self.watchdog = None
+
+    # ------------------------------------------------------------------
+    async def start(self, watchdog):
+        self.watchdog = watchdog
+        self.dut.rst_ni.value = 0
+        self.drive_idle()
+        self.dut.cw_ready_i.value = 0
+        Clock(self.dut.clk_i, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False)
+        await self.reset(8)
+
+    async def reset(self, cycles):
+        self.dut.rst_ni.value = 0
+        self.drive_idle()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk_i)
+            self.cycle += 1
+            if int(self.dut.cw_valid_o.value):
+                self.fail("cw_valid_o high during reset")
+        self.dut.rst_ni.value = 1
+        self.model = DeinterleaverModel(self.symbol_cycles)
+        self.overflow_seen = []
+        self.dropped_seen = []
+        self.wait_until = None
+        # a loaded stream starts on the first clock edge out of reset
+        self.drive_token()
+
+    def drive_idle(self):
+        self.dut.tok_valid_i.value = 0
+        self.dut.tok_i.value = 0
+
+    def fail(self, message):
+        self.errors.append(f"cycle {self.cycle}: {message}")
+        raise AssertionError(self.errors[-1])
+
+    # ------------------------------------------------------------------
+    def load(self, items):
+        self.stream = list(items)
+        self.position = 0
+        self.idle_left = 0
+
+    def stream_done(self):
+        return self.position >= len(self.stream) and self.idle_left == 0 \
+            and self.wait_until is None
+
+    def next_token(self):
+        """Token for this cycle, or None for an idle cycle."""
+        cycle = self.cycle
+        if self.wait_until is not None:
+            if cycle < self.wait_until:
+                return None
+            start = self.wait_until - SETTLE_CYCLES
+            pulses = [c for c in self.overflow_seen if start < c <= self.wait_until]
+            self.model.settle(accepted=not pulses)
+            self.settled += 1
+            self.wait_until = None
+        if self.idle_left:
+            self.idle_left -= 1
+            return None
+        if self.position >= len(self.stream):
+            return None
+        item = self.stream[self.position]
+        if isinstance(item, int):
+            self.position += 1
+            self.idle_left = item - 1
+            return None
+        if self.model.backstop_window(cycle):
+            return None
+        self.position += 1
+        if self.model.process(item, cycle) == "either":
+            self.wait_until = cycle + SETTLE_CYCLES
+        return item
+
+    async def step(self, ready_fn):
+        await FallingEdge(self.dut.clk_i)
+        self.cycle += 1
+        if self.cycle > self.watchdog:
+            self.fail(f"watchdog: test ran past {self.watchdog} cycles")
+        dut = self.dut
+        valid = int(dut.cw_valid_o.value)
+        if int(dut.frame_overflow_o.value):
+            self.overflow_seen.append(self.cycle)
+        if int(dut.burst_dropped_o.value):
+            self.dropped_seen.append(self.cycle)
+        ready = ready_fn(self.cycle)
+        dut.cw_ready_i.value = ready
+        if valid and ready:
+            beat = Beat.unpack(int(dut.cw_o.value))
+            self.beats.append((self.cycle, beat))
+            error = self.model.take_beat(beat)
+            if error:
+                self.fail(error)
+        self.model.advance(self.cycle)
+        self.drive_token()
+
+    def drive_token(self):
+        token = self.next_token()
+        if token is None:
+            self.drive_idle()
+        else:
+            self.dut.tok_i.value = token.pack()
+            self.dut.tok_valid_i.value = 1
+
+    async def run(self, ready_fn, drain=True, cycles=None):
+        """Drive the loaded stream; then wait for the output to drain."""
+        if cycles is not None:
+            for _ in range(cycles):
+                await self.step(ready_fn)
+            return
+        while not self.stream_done():
+            await self.step(ready_fn)
+        if drain:
+            await self.drain(ready_fn)
+
+    async def drain(self, ready_fn):
+        quiet = 0
+        while quiet < 16:
+            await self.step(ready_fn)
+            idle = self.model.drained() and not int(self.dut.busy_o.value)
+            quiet = quiet + 1 if idle else 0
+
+    async def idle(self, cycles):
+        """Idle cycles with the output stalled, in one simulator call."""
+        self.drive_idle()
+        self.dut.cw_ready_i.value = 0
+        await Timer(cycles * CLOCK_PS, unit="ps")
+        self.cycle += cycles
+        if self.cycle > self.watchdog:
+            self.fail(f"watchdog: test ran past {self.watchdog} cycles")
+
+    # ------------------------------------------------------------------
+    def check_events(self):
+        self.match_events("frame_overflow_o", self.model.overflow_cycles, self.overflow_seen)
+        self.match_events("burst_dropped_o", self.model.dropped_cycles, self.dropped_seen)
+
+    def match_events(self, name, expected, seen):
+        if len(expected) != len(seen):
+            self.fail(f"{name}: {len(seen)} pulses, expected {len(expected)} "
+                      f"(expected at {expected[:8]}, seen at {seen[:8]})")
+        low, high = EVENT_LATENCY
+        for want, got in zip(expected, seen):
+            if not low <= got - want <= high:
+                self.fail(f"{name}: pulse at {got} for the token at {want}")
+
+    def check_drained(self):
+        if not self.model.drained():
+            frame = self.model.frames[0]
+            self.fail(f"frame {frame.fc} left {frame.out} of {frame.total} beats")
+        if int(self.dut.busy_o.value):
+            self.fail("busy_o high after the last beat")
+
+    def frame_spans(self):
+        """(first cycle, last cycle, beats) per output frame."""
+        spans = []
+        for cycle, beat in self.beats:
+            if beat.frame_first and beat.cw_first:
+                spans.append([cycle, cycle, 0])
+            spans[-1][1] = cycle
+            spans[-1][2] += 1
+        return spans
+
+
+def always(value):
+    return lambda cycle: value
+
+
+async def new_bench(dut, seed, watchdog):
+    bench = Bench(dut, os.environ["DIL_SYMBOL_CYCLES"], seed)
+    await bench.start(watchdog)
+    return bench

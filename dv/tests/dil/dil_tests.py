@@ -1,0 +1,283 @@
+import cocotb
+
+from dil_model import TOK_ABORT, TOK_CLEAN, TOK_MISSING, TOK_SLIPPED, BACKSTOP_MARGIN
+from dil_stim import Backpressure, Code, RandomStream, burst, desc, whole_frame
+from dil_tb import always, new_bench
+
+# ---------------------------------------------------------------------------
+# directed
+# ---------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def basic_frames(dut):
+    """Whole frames of three codes, output one byte per cycle with ready high."""
+    bench = await new_bench(dut, seed=1, watchdog=60_000)
+    rng = bench.rng
+    codes = [Code(20, 4, 2, 5), Code(255, 32, 1, 16), Code(7, 2, 8, 7)]
+    items = []
+    for index, code in enumerate(codes):
+        items += whole_frame(rng, 100 + index, code)
+    bench.load(items)
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    spans = bench.frame_spans()
+    assert len(spans) == len(codes)
+    for (first, last, beats), code in zip(spans, codes):
+        assert beats == code.n * code.m * code.d
+        assert last - first + 1 == beats, f"frame of {beats} beats took {last - first + 1} cycles"
+
+
+@cocotb.test()
+async def throughput_bank_swap(dut):
+    """Two closed frames of different codes leave back to back, one byte per cycle."""
+    bench = await new_bench(dut, seed=2, watchdog=40_000)
+    rng = bench.rng
+    first_code, second_code = Code(204, 16, 2, 12), Code(33, 32, 8, 3)
+    bench.load(whole_frame(rng, 5, first_code) + whole_frame(rng, 6, second_code))
+    await bench.run(always(0), drain=False)
+    await bench.run(always(0), cycles=20)
+    assert int(dut.busy_o.value) == 1
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    (first, last, beats), (second_first, second_last, second_beats) = bench.frame_spans()
+    total = beats + second_beats
+    assert second_last - first + 1 == total, \
+        f"{total} beats took {second_last - first + 1} cycles across the bank swap"
+
+
+@cocotb.test()
+async def burst_events(dut):
+    """Missing, slipped, aborted, repeated and late bursts, and a frame opened by a missing burst."""
+    bench = await new_bench(dut, seed=3, watchdog=80_000)
+    rng = bench.rng
+    code = Code(40, 8, 2, 6)
+    items = []
+    # frame 10: burst 1 missing, 2 slipped, 3 aborted, 4 repeated (closes the frame)
+    items += burst(rng, 10, 0, code) + [desc(TOK_CLEAN, 10, 0, code)]
+    items += [desc(TOK_MISSING, 10, 1, code)]
+    items += burst(rng, 10, 2, code) + [desc(TOK_SLIPPED, 10, 2, code)]
+    items += burst(rng, 10, 3, code, count=17) + [desc(TOK_ABORT, 10, 3, code)]
+    items += burst(rng, 10, 4, code) + [desc(TOK_CLEAN, 10, 4, code)]
+    items += burst(rng, 10, 4, code) + [desc(TOK_CLEAN, 10, 4, code)]
+    items += burst(rng, 10, 5, code) + [desc(TOK_CLEAN, 10, 5, code)]
+    # frame 11 opened at burst 2, then a late burst of frame 10
+    items.append(1500)
+    other = Code(9, 2, 3, 4)
+    items += burst(rng, 11, 2, other) + [desc(TOK_CLEAN, 11, 2, other)]
+    items += burst(rng, 10, 1, code) + [desc(TOK_CLEAN, 10, 1, code)]
+    items += burst(rng, 11, 3, other) + [desc(TOK_CLEAN, 11, 3, other)]
+    # frame 12 opened by its missing burst 0, carrying the old code
+    items.append(1500)
+    third = Code(30, 6, 1, 3)
+    items += [desc(TOK_MISSING, 12, 0, other)]
+    items += burst(rng, 12, 1, third) + [desc(TOK_CLEAN, 12, 1, third)]
+    items += burst(rng, 12, 2, third) + [desc(TOK_CLEAN, 12, 2, third)]
+    # frame 13 of one burst, then a start of frame 13 again
+    items.append(1500)
+    single = Code(5, 2, 1, 1)
+    items += whole_frame(rng, 13, single)
+    items += burst(rng, 13, 0, single) + [desc(TOK_CLEAN, 13, 0, single)]
+    bench.load(items)
+    await bench.run(Backpressure(rng, low=0.1, max_low=200))
+    bench.check_events()
+    bench.check_drained()
+    assert not bench.overflow_seen
+    assert len(bench.dropped_seen) == 4
+    assert len(bench.frame_spans()) == 4
+
+
+@cocotb.test()
+async def last_burst_verdict(dut):
+    """A slip in the last burst is reported after its end; the frame waits for it."""
+    bench = await new_bench(dut, seed=4, watchdog=120_000)
+    rng = bench.rng
+    code = Code(255, 16, 8, 16)
+    items = whole_frame(rng, 300, code, verdicts={15: TOK_SLIPPED}, erase_rate=0.0)
+    verdict = items.pop()
+    bench.load(items)
+    await bench.run(always(1), drain=False)
+    # 64 symbols at 1 Msym/s are 25,600 cycles; nothing may leave meanwhile
+    await bench.run(always(1), cycles=25_600)
+    assert not bench.beats, "frame read before the verdict of its last burst"
+    bench.load([verdict])
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    payload = code.m * code.n
+    codewords = code.m * code.d
+    erased = [0] * codewords
+    for index, (_, beat) in enumerate(bench.beats):
+        codeword, byte = divmod(index, code.n)
+        if (byte * codewords + codeword) // payload == 15:
+            assert beat.erased, "byte of the slipped burst left unerased"
+        erased[codeword] += beat.erased
+    assert max(erased) <= code.p, "slipped burst costs more erasures than parity"
+
+
+@cocotb.test()
+async def code_change_first_burst_lost(dut):
+    """Burst 15 of one frame and burst 0 of the next are lost at a code change."""
+    bench = await new_bench(dut, seed=5, watchdog=60_000)
+    rng = bench.rng
+    old, new = Code(255, 32, 1, 16), Code(204, 32, 1, 16)
+    items = whole_frame(rng, 7, old, verdicts={15: TOK_MISSING}, erase_rate=0.0)
+    items += [desc(TOK_MISSING, 8, 0, old)]
+    for b in range(1, new.d):
+        items += burst(rng, 8, b, new, erase_rate=0.0) + [desc(TOK_CLEAN, 8, b, new)]
+    bench.load(items)
+    # the second frame must become readable on its last verdict alone
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    spans = bench.frame_spans()
+    assert len(spans) == 2
+    second = [beat for _, beat in bench.beats[spans[0][2]:]]
+    assert all(beat.n == new.n for beat in second)
+    limit = -(-new.n // new.d)
+    for codeword in range(new.m * new.d):
+        count = sum(beat.erased for beat in second[codeword * new.n:(codeword + 1) * new.n])
+        assert 0 < count <= limit, f"codeword {codeword} has {count} erasures"
+
+
+@cocotb.test()
+async def code_change_while_draining(dut):
+    """A new code fills one bank while the other drains slowly under backpressure."""
+    bench = await new_bench(dut, seed=6, watchdog=200_000)
+    rng = bench.rng
+    codes = [Code(255, 32, 8, 4), Code(17, 4, 5, 9), Code(120, 10, 3, 16), Code(3, 2, 1, 2)]
+    items = []
+    for index, code in enumerate(codes):
+        items += whole_frame(rng, 40 + index, code)
+        items.append(rng.randint(500, 3000))
+    bench.load(items)
+    await bench.run(Backpressure(rng, high=0.1, low=0.3, max_low=800))
+    bench.check_events()
+    bench.check_drained()
+    assert len(bench.frame_spans()) == len(codes) - len(bench.overflow_seen)
+    assert bench.frame_spans(), "no frame left"
+
+
+@cocotb.test()
+async def overflow_drops_whole_frame(dut):
+    """With the output stalled, the third and fourth frames find no bank."""
+    bench = await new_bench(dut, seed=7, watchdog=60_000)
+    rng = bench.rng
+    code = Code(50, 10, 2, 8)
+    items = []
+    for index in range(4):
+        items += whole_frame(rng, 200 + index, code)
+    bench.load(items)
+    await bench.run(always(0), drain=False)
+    await bench.run(always(0), cycles=3000)
+    assert len(bench.overflow_seen) == 2
+    assert not bench.beats
+    await bench.drain(always(1))
+    bench.load(whole_frame(rng, 204, code))
+    await bench.run(Backpressure(rng))
+    bench.check_events()
+    bench.check_drained()
+    assert len(bench.overflow_seen) == 2
+    assert len(bench.frame_spans()) == 3
+
+
+@cocotb.test()
+async def backstop_closes_silent_frame(dut):
+    """A frame whose stream stops is closed by the backstop, and a late burst is dropped."""
+    bench = await new_bench(dut, seed=8, watchdog=400_000)
+    rng = bench.rng
+    code = Code(3, 2, 1, 2)
+    bench.load(burst(rng, 900, 0, code) + [desc(TOK_CLEAN, 900, 0, code)])
+    await bench.run(always(1), drain=False)
+    deadline = bench.model.deadline
+    # stall most of the wait in one simulator call, then watch the edge
+    await bench.idle(deadline - bench.cycle - 200)
+    await bench.run(always(1), cycles=200 - BACKSTOP_MARGIN)
+    assert not bench.beats, "frame closed before its backstop"
+    await bench.run(always(1), cycles=2 * BACKSTOP_MARGIN + 20)
+    assert bench.beats, "backstop did not close the frame"
+    bench.load(burst(rng, 900, 1, code) + [desc(TOK_CLEAN, 900, 1, code)] +
+               whole_frame(rng, 901, code))
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    assert len(bench.dropped_seen) == 1
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset while frames fill and drain, then a burst start in the first cycle after it."""
+    bench = await new_bench(dut, seed=9, watchdog=120_000)
+    rng = bench.rng
+    stream = RandomStream(rng, frames=6, max_frame_bytes=3000).items()
+    bench.load(stream)
+    await bench.run(Backpressure(rng, max_low=300), cycles=9000)
+    assert bench.beats and not bench.model.drained(), "reset not in mid-traffic"
+    bench.beats = []
+    bench.load(RandomStream(rng, frames=4, max_frame_bytes=3000).items())
+    await bench.reset(5)
+    assert bench.position == 1, "no token in the first cycle after reset"
+    assert not int(dut.cw_valid_o.value)
+    await bench.run(Backpressure(rng, max_low=300))
+    bench.check_events()
+    bench.check_drained()
+
+
+# ---------------------------------------------------------------------------
+# random
+# ---------------------------------------------------------------------------
+
+
+async def random_run(dut, seed, frames, watchdog, ready, **stream_options):
+    bench = await new_bench(dut, seed=seed, watchdog=watchdog)
+    rng = bench.rng
+    stream = RandomStream(rng, frames=frames, **stream_options)
+    bench.load(stream.items())
+    await bench.run(ready(rng))
+    bench.check_events()
+    bench.check_drained()
+    dut._log.info("%d frames out, %d dropped bursts, %d overflows, %d bank races, %d cycles",
+                  len(bench.frame_spans()), len(bench.dropped_seen), len(bench.overflow_seen),
+                  bench.settled, bench.cycle)
+    return bench
+
+
+@cocotb.test()
+async def random_events(dut):
+    """Short frames, every burst event, random backpressure."""
+    await random_run(dut, 11, 60, 400_000, lambda rng: Backpressure(rng, max_low=2000),
+                     max_frame_bytes=2500, event_rate=2.0, spacing=0.5)
+
+
+@cocotb.test()
+async def random_tiny_frames(dut):
+    """Frames of a few codewords, so new frames often meet a bank in its last bytes."""
+    await random_run(dut, 15, 300, 400_000, lambda rng: Backpressure(rng, max_low=100),
+                     max_frame_bytes=48, spacing=0.3)
+
+
+@cocotb.test()
+async def random_long_stalls(dut):
+    """Large frames and code changes with long output stalls, so frames overflow."""
+    await random_run(dut, 12, 10, 400_000,
+                     lambda rng: Backpressure(rng, high=0.4, low=0.3, max_low=10_000),
+                     max_frame_bytes=8000, spacing=0.5, large_codes=True)
+
+
+@cocotb.test()
+async def random_backstop(dut):
+    """Gaps past the backstop inside frames; later bursts of a closed frame are dropped."""
+    max_bytes = 1500
+    await random_run(dut, 13, 30, 600_000, lambda rng: Backpressure(rng, max_low=1000),
+                     max_frame_bytes=max_bytes, long_gap=16 * 160 + 8 * max_bytes + 256 + 100)
+
+
+@cocotb.test()
+async def random_ready_high(dut):
+    """With ready held high every frame leaves at one byte per cycle."""
+    bench = await random_run(dut, 14, 30, 400_000, lambda rng: always(1),
+                             max_frame_bytes=4000, spacing=0.5)
+    for first, last, beats in bench.frame_spans():
+        assert last - first + 1 == beats, f"frame of {beats} beats took {last - first + 1} cycles"
