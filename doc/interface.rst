@@ -403,8 +403,20 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x04C
      - RETRY
      - RW
-     - 0x00002000
-     - [15:0] symbols of hunting without a valid UW before a new search
+     - 0x00004E20
+     - [15:0] ticks after carrier lock without frame lock before the search
+       tries the other candidate line and then a new cold search, 0 disables
+   * - 0x050
+     - TRIAL_DELAY
+     - RW
+     - 0x00000000
+     - [23:0] ticks of blockage after which acquisition trials run regardless
+       of the blocked tag, 0 disables the trials
+   * - 0x054
+     - TRIAL_PERIOD
+     - RW
+     - 0x00002710
+     - [15:0] ticks given to each acquisition trial
 
 .. list-table:: Interrupts
    :header-rows: 1

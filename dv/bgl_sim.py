@@ -83,17 +83,25 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
         "COCOTB_REWRITE_ASSERTION_FILES": f"{Path(test_module).stem}.py",
     }
     env.update(extra_env or {})
-    results = runner.test(
-        test_module=Path(test_module).stem,
-        hdl_toplevel=toplevel,
-        testcase=testcase,
-        seed=seed,
-        build_dir=build_dir,
-        test_dir=build_dir / f"run_{testcase}",
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env=env,
-        results_xml=str(build_dir / f"results_{testcase}.xml"),
-    )
+    results = build_dir / f"results_{testcase}.xml"
+    results.unlink(missing_ok=True)
+    try:
+        runner.test(
+            test_module=Path(test_module).stem,
+            hdl_toplevel=toplevel,
+            testcase=testcase,
+            seed=seed,
+            build_dir=build_dir,
+            test_dir=build_dir / f"run_{testcase}",
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env=env,
+            results_xml=str(results),
+        )
+    except SystemExit:
+        # the runner exits on a failed test under pytest; the results file says which
+        pass
+    if not results.exists():
+        pytest.fail(f"{name}::{testcase}: the simulation left no results")
     total, failed = get_results(results)
     known = f"{name}::{testcase}" in known_failures()
     if failed or total == 0:

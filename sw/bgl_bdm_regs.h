@@ -38,7 +38,9 @@
 #define BGL_BASE_FCW                0x040u /* RW */
 #define BGL_GAP                     0x044u /* RW, [15:0] short gap, ticks */
 #define BGL_STALE                   0x048u /* RW, [23:0] stale limit, ticks */
-#define BGL_RETRY                   0x04Cu /* RW, [15:0] hunting symbols before a new search */
+#define BGL_RETRY                   0x04Cu /* RW, [15:0] ticks without frame lock after carrier lock before a retry, 0 off */
+#define BGL_TRIAL_DELAY             0x050u /* RW, [23:0] blocked ticks before acquisition trials, 0 off */
+#define BGL_TRIAL_PERIOD            0x054u /* RW, [15:0] ticks per acquisition trial */
 
 /* INTERRUPTS */
 #define BGL_IRQ_STATUS              0x080u /* RW1C, raw and enable */

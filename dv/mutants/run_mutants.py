@@ -46,9 +46,11 @@ def run_one(row):
                         ignore=shutil.ignore_patterns("__pycache__", "mutants"))
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # the drawn line may have moved since the draw; take the nearest exact match
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return row, "line gone", ""
+    index = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))

@@ -319,7 +319,6 @@ package bgl_pkg;
     logic [31:0] base_fcw;
     logic [15:0] short_gap_ticks;  // gaps up to this resume in the tracking gear
     logic [23:0] stale_ticks;      // offset store entries older than this are stale
-    logic [15:0] retry_symbols;    // hunting without a valid UW before a new search
     // acquisition controller timers, all in ticks, 0 disables
     logic [15:0] retry_ticks;         // no frame lock this long after carrier lock: retry
     logic [23:0] trial_delay_ticks;   // blocked this long: start acquisition trials

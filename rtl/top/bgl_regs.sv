@@ -61,6 +61,8 @@ module bgl_regs
   localparam logic [AXIL_ADDR_WIDTH-1:0] ADDR_GAP = 12'h044;
   localparam logic [AXIL_ADDR_WIDTH-1:0] ADDR_STALE = 12'h048;
   localparam logic [AXIL_ADDR_WIDTH-1:0] ADDR_RETRY = 12'h04C;
+  localparam logic [AXIL_ADDR_WIDTH-1:0] ADDR_TRIAL_DELAY = 12'h050;
+  localparam logic [AXIL_ADDR_WIDTH-1:0] ADDR_TRIAL_PERIOD = 12'h054;
   localparam logic [AXIL_ADDR_WIDTH-1:0] ADDR_IRQ_STATUS = 12'h080;
   localparam logic [AXIL_ADDR_WIDTH-1:0] ADDR_IRQ_ENABLE = 12'h084;
   localparam logic [AXIL_ADDR_WIDTH-1:0] ADDR_IRQ_RAW = 12'h088;
@@ -96,7 +98,9 @@ module bgl_regs
   localparam logic [31:0] FRAME_RESET = 32'h0004_0028;  // miss limit 4, UW threshold 40
   localparam logic [31:0] GAP_RESET = 32'h0000_0064;
   localparam logic [31:0] STALE_RESET = 32'h0098_9680;  // 10 s of ticks
-  localparam logic [31:0] RETRY_RESET = 32'h0000_2000;
+  localparam logic [31:0] RETRY_RESET = 32'h0000_4E20;  // 20 ms
+  localparam logic [31:0] TRIAL_DELAY_RESET = 32'h0000_0000;  // trials off
+  localparam logic [31:0] TRIAL_PERIOD_RESET = 32'h0000_2710;  // 10 ms
 
   localparam int unsigned IRQ_SOURCES = 4 + 4 * MAX_PATHS;
 
@@ -206,6 +210,8 @@ module bgl_regs
     RW_GAP,
     RW_STALE,
     RW_RETRY,
+    RW_TRIAL_DELAY,
+    RW_TRIAL_PERIOD,
     RW_COUNT
   } rw_index_e;
 
@@ -226,7 +232,9 @@ module bgl_regs
       ADDR_BASE_FCW,
       ADDR_GAP,
       ADDR_STALE,
-      ADDR_RETRY
+      ADDR_RETRY,
+      ADDR_TRIAL_DELAY,
+      ADDR_TRIAL_PERIOD
   };
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
@@ -246,7 +254,9 @@ module bgl_regs
       32'h0000_0000,
       GAP_RESET,
       STALE_RESET,
-      RETRY_RESET
+      RETRY_RESET,
+      TRIAL_DELAY_RESET,
+      TRIAL_PERIOD_RESET
   };
 
   // implemented bits; the others read as zero
@@ -265,6 +275,8 @@ module bgl_regs
       32'h0000_00FF,
       32'h000F_FFFF,
       32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'h00FF_FFFF,
       32'h0000_FFFF,
       32'h00FF_FFFF,
       32'h0000_FFFF
@@ -357,7 +369,9 @@ module bgl_regs
     path_cfg_o.acq.base_fcw            = rw_q[RW_BASE_FCW];
     path_cfg_o.acq.short_gap_ticks     = rw_q[RW_GAP][15:0];
     path_cfg_o.acq.stale_ticks         = rw_q[RW_STALE][23:0];
-    path_cfg_o.acq.retry_symbols       = rw_q[RW_RETRY][15:0];
+    path_cfg_o.acq.retry_ticks         = rw_q[RW_RETRY][15:0];
+    path_cfg_o.acq.trial_delay_ticks   = rw_q[RW_TRIAL_DELAY][23:0];
+    path_cfg_o.acq.trial_period_ticks  = rw_q[RW_TRIAL_PERIOD][15:0];
   end
 
   // ---------------------------------------------------------------------------
