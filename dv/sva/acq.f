@@ -1,0 +1,3 @@
+dv/sva/bgl_fft256_sva.sv
+dv/sva/bgl_freq_search_sva.sv
+dv/sva/bgl_acq_ctrl_sva.sv

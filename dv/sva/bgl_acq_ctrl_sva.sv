@@ -1,0 +1,94 @@
+// Acquisition controller invariants: FCW steps, holds, pulses and the roll-off.
+module bgl_acq_ctrl_sva
+  import bgl_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        acq_ingest_reload_o,
+    input logic signed [FCW_WIDTH-1:0] acq_derot_fcw_o,
+    input rolloff_e                    acq_mf_rolloff_o,
+    input logic                        acq_search_start_o,
+    input logic                        acq_search_warm_o,
+    input logic        [          1:0] acq_search_m_log2_o,
+    input logic                        acq_timing_restart_o,
+    input logic                        acq_timing_hold_o,
+    input logic                        acq_crec_reseed_o,
+    input logic                        acq_crec_hold_o,
+    input mod_e                        acq_crec_m_hunt_o,
+    input logic                        acq_crec_step_valid_o,
+    input logic signed [FCW_WIDTH-1:0] acq_crec_step_o,
+    input logic                        acq_fs_restart_o,
+    input acq_state_e                  acq_stat_state_o
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+  // the simulator settles random initial values at time 0, before any reset
+  default disable iff (!rst_ni || $time == 0);
+
+  // FCW AND STEP
+  assert property (!$stable(acq_derot_fcw_o) |-> acq_crec_step_valid_o);
+  assert property (acq_crec_step_valid_o |-> acq_derot_fcw_o == $past(
+      acq_derot_fcw_o
+  ) + acq_crec_step_o);
+  assert property (acq_stat_state_o == ACQ_TRACK |-> !acq_crec_step_valid_o);
+  assert property (acq_crec_step_valid_o |-> acq_crec_step_o != '0);
+
+  // HOLDS AND ROLL-OFF
+  assert property (acq_stat_state_o == ACQ_BLOCKED |-> acq_timing_hold_o && acq_crec_hold_o);
+  assert property (acq_stat_state_o == ACQ_COLD |-> acq_mf_rolloff_o == ROLLOFF_035);
+  assert property (acq_stat_state_o == ACQ_TRACK && $past(
+      acq_stat_state_o
+  ) == ACQ_TRACK |-> $stable(
+      acq_mf_rolloff_o
+  ));
+
+  // SEARCH REQUESTS
+  assert property (acq_search_start_o |->
+                   acq_stat_state_o == (acq_search_warm_o ? ACQ_WARM : ACQ_COLD));
+  assert property (acq_search_m_log2_o != 2'd0);
+  assert property (acq_crec_m_hunt_o == mod_e'(acq_search_m_log2_o - 2'd1));
+  assert property (acq_ingest_reload_o |-> acq_stat_state_o == ACQ_TRACK);
+
+  // ONE-CYCLE PULSES
+  assert property (acq_search_start_o |=> !acq_search_start_o);
+  assert property (acq_timing_restart_o |=> !acq_timing_restart_o);
+  assert property (acq_crec_reseed_o |=> !acq_crec_reseed_o);
+  assert property (acq_fs_restart_o |=> !acq_fs_restart_o);
+  assert property (acq_ingest_reload_o |=> !acq_ingest_reload_o);
+
+  // KNOWN VALUES
+  assert property (acq_stat_state_o <= ACQ_BLOCKED);
+  assert property (!$isunknown(
+      {
+        acq_derot_fcw_o,
+        acq_mf_rolloff_o,
+        acq_search_start_o,
+        acq_timing_hold_o,
+        acq_crec_hold_o,
+        acq_crec_step_valid_o,
+        acq_stat_state_o
+      }
+  ));
+
+endmodule
+
+bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .acq_ingest_reload_o  (acq_ingest_reload_o),
+    .acq_derot_fcw_o      (acq_derot_fcw_o),
+    .acq_mf_rolloff_o     (acq_mf_rolloff_o),
+    .acq_search_start_o   (acq_search_start_o),
+    .acq_search_warm_o    (acq_search_warm_o),
+    .acq_search_m_log2_o  (acq_search_m_log2_o),
+    .acq_timing_restart_o (acq_timing_restart_o),
+    .acq_timing_hold_o    (acq_timing_hold_o),
+    .acq_crec_reseed_o    (acq_crec_reseed_o),
+    .acq_crec_hold_o      (acq_crec_hold_o),
+    .acq_crec_m_hunt_o    (acq_crec_m_hunt_o),
+    .acq_crec_step_valid_o(acq_crec_step_valid_o),
+    .acq_crec_step_o      (acq_crec_step_o),
+    .acq_fs_restart_o     (acq_fs_restart_o),
+    .acq_stat_state_o     (acq_stat_state_o)
+);

@@ -1,0 +1,424 @@
+"""bgl_acq_ctrl sequencing against a behavioural stand-in of the search, loops and frame sync."""
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from acq_bench import start
+
+INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "blocked_i", "search_done_i", "search_found_i",
+          "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
+          "frame_locked_i", "frame_uw_found_i")
+
+# acq_state_e, rolloff_e, mod_e
+IDLE, COLD, WARM, SETTLE, TRACK, BLOCKED = range(6)
+ROLLOFF_005, ROLLOFF_010, ROLLOFF_020, ROLLOFF_035 = range(4)
+MOD_BPSK, MOD_QPSK, MOD_8PSK = range(3)
+
+# path_events_t bits
+EV_BLOCKAGE, EV_COLD, EV_WARM, EV_WARM_FAIL = 3, 2, 1, 0
+
+TICK_CYCLES = 10
+RS_8 = 1 << 27  # Rs/8 in FCW units
+
+# acq_cfg_t fields, least significant first: (name, width)
+CFG_FIELDS = [("trial_period_ticks", 16), ("trial_delay_ticks", 24), ("retry_ticks", 16),
+              ("retry_symbols", 16), ("stale_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
+              ("rolloff", 2), ("carrier_select", 4), ("restart", 1), ("enable", 1)]
+
+DEFAULT_CFG = dict(enable=1, restart=0, carrier_select=0, rolloff=ROLLOFF_010, base_fcw=0x0123_4567,
+                   short_gap_ticks=20, stale_ticks=200, retry_symbols=0, retry_ticks=100,
+                   trial_delay_ticks=0, trial_period_ticks=0)
+
+
+def pack_cfg(cfg):
+    word, shift = 0, 0
+    for name, width in CFG_FIELDS:
+        word |= (cfg[name] & ((1 << width) - 1)) << shift
+        shift += width
+    return word
+
+
+def wrap32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value & 0x80000000 else value
+
+
+class Bench:
+    def __init__(self, dut, **cfg):
+        self.dut = dut
+        self.cfg = dict(DEFAULT_CFG, **cfg)
+        self.cycle = 0
+        self.log = []          # one dict of outputs per cycle
+        self.errors = []
+
+    def out(self, name):
+        return self.dut._id(name, extended=False).value
+
+    async def begin(self, m_acq_log2=0):
+        await start(self.dut, 200_000, INPUTS)
+        self.dut.m_acq_log2_i.value = m_acq_log2
+        cocotb.start_soon(self.ticks())
+        cocotb.start_soon(self.monitor())
+        self.write_cfg()
+
+    def write_cfg(self, **changes):
+        self.cfg.update(changes)
+        self.dut.cfg_i.value = pack_cfg(self.cfg)
+
+    async def ticks(self):
+        while True:
+            for _ in range(TICK_CYCLES - 1):
+                await RisingEdge(self.dut.clk_i)
+            self.dut.tick_i.value = 1
+            await RisingEdge(self.dut.clk_i)
+            self.dut.tick_i.value = 0
+
+    async def monitor(self):
+        dut = self.dut
+        previous = None
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            self.cycle += 1
+            now = dict(
+                cycle=self.cycle,
+                state=int(dut.acq_stat_state_o.value),
+                fcw=dut.acq_derot_fcw_o.value.to_signed(),
+                step_valid=int(dut.acq_crec_step_valid_o.value),
+                step=dut.acq_crec_step_o.value.to_signed(),
+                start=int(dut.acq_search_start_o.value),
+                warm=int(dut.acq_search_warm_o.value),
+                m_log2=int(dut.acq_search_m_log2_o.value),
+                rolloff=int(dut.acq_mf_rolloff_o.value),
+                timing_restart=int(dut.acq_timing_restart_o.value),
+                timing_gear=int(dut.acq_timing_gear_o.value),
+                timing_hold=int(dut.acq_timing_hold_o.value),
+                reseed=int(dut.acq_crec_reseed_o.value),
+                crec_gear=int(dut.acq_crec_gear_o.value),
+                crec_hold=int(dut.acq_crec_hold_o.value),
+                m_hunt=int(dut.acq_crec_m_hunt_o.value),
+                fs_restart=int(dut.acq_fs_restart_o.value),
+                reload=int(dut.acq_ingest_reload_o.value),
+                events=int(dut.acq_stat_events_o.value),
+            )
+            if previous is not None:
+                # every FCW load carries its step in the same cycle, never while tracking
+                if now["fcw"] != previous["fcw"] and not now["step_valid"]:
+                    self.errors.append(f"cycle {self.cycle}: FCW moved without its step")
+                if now["step_valid"]:
+                    if now["step"] == 0:
+                        self.errors.append(f"cycle {self.cycle}: zero step sent")
+                    if wrap32(previous["fcw"] + now["step"]) != now["fcw"]:
+                        self.errors.append(f"cycle {self.cycle}: step does not match the FCW move")
+                    if now["state"] == TRACK:
+                        self.errors.append(f"cycle {self.cycle}: FCW loaded while tracking")
+                if now["state"] == BLOCKED and not (now["timing_hold"] and now["crec_hold"]):
+                    self.errors.append(f"cycle {self.cycle}: loops not held while blocked")
+                if now["state"] == TRACK and previous["state"] == TRACK and now["rolloff"] != previous["rolloff"]:
+                    self.errors.append(f"cycle {self.cycle}: roll-off changed while tracking")
+            self.log.append(now)
+            previous = now
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk_i)
+
+    async def until(self, predicate, limit, what):
+        """Wait for a cycle whose outputs satisfy predicate; return that cycle's outputs."""
+        first = len(self.log)
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk_i)
+            for entry in self.log[first:]:
+                if predicate(entry):
+                    return entry
+            first = len(self.log)
+        raise AssertionError(f"no {what} within {limit} cycles")
+
+    async def settle(self):
+        """Let the registered outputs follow the inputs just driven."""
+        await RisingEdge(self.dut.clk_i)
+        await RisingEdge(self.dut.clk_i)
+        await RisingEdge(self.dut.clk_i)
+        return self.log[-1]
+
+    async def search_result(self, found, offset, delay=50):
+        dut = self.dut
+        await self.cycles(delay)
+        dut.search_found_i.value = found
+        dut.search_offset_i.value = offset & 0xFFFFFFFF
+        dut.search_done_i.value = 1
+        await RisingEdge(dut.clk_i)
+        dut.search_done_i.value = 0
+
+    async def locks(self, timing=1, carrier=1):
+        self.dut.timing_lock_i.value = timing
+        self.dut.carrier_lock_i.value = carrier
+        return await self.settle()
+
+    async def acquire(self, offset, m_log2=2, started=False):
+        """Cold search through to tracking; returns the FCW found.
+
+        started says that the search start has been seen already.
+        """
+        if not started:
+            start_entry = await self.until(lambda e: e["start"], 100, "search start")
+            assert start_entry["state"] == COLD and not start_entry["warm"]
+            assert start_entry["m_log2"] == m_log2
+        await self.search_result(1, offset)
+        found = await self.until(lambda e: e["reseed"], 20, "carrier reseed")
+        assert found["state"] == SETTLE
+        await self.locks()
+        entry = await self.until(lambda e: e["state"] == TRACK, 20, "tracking")
+        return entry["fcw"]
+
+    def pulses(self, name, since):
+        return [e for e in self.log if e["cycle"] > since and e[name]]
+
+    def check(self):
+        assert not self.errors, "; ".join(self.errors[:5])
+
+
+@cocotb.test()
+async def ctrl_cold(dut):
+    """Enable, cold search, settling per loop, tracking with a still FCW."""
+    bench = Bench(dut)
+    await bench.begin()
+    entry = await bench.until(lambda e: e["start"], 100, "cold search start")
+    assert entry["state"] == COLD and entry["m_log2"] == 2 and not entry["warm"]
+    assert entry["rolloff"] == ROLLOFF_035, "cold search runs with the 0.35 filter"
+    assert entry["timing_restart"] and entry["fs_restart"] and not entry["events"]
+    assert entry["crec_hold"] and not entry["timing_hold"] and entry["m_hunt"] == MOD_QPSK
+    assert entry["fcw"] == DEFAULT_CFG["base_fcw"] and entry["step_valid"]
+
+    # no line: a new cold search, the FCW reloaded with the same value sends no step
+    await bench.search_result(0, 0)
+    again = await bench.until(lambda e: e["start"], 20, "second cold search")
+    assert again["state"] == COLD and again["fcw"] == DEFAULT_CFG["base_fcw"] and not again["step_valid"]
+
+    offset = -(RS_8 // 3)
+    await bench.search_result(1, offset)
+    found = await bench.until(lambda e: e["reseed"], 20, "carrier reseed")
+    assert found["state"] == SETTLE and found["step_valid"] and found["step"] == offset
+    assert found["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset)
+    assert found["rolloff"] == ROLLOFF_010 and not found["crec_hold"]
+    assert found["events"] >> EV_COLD & 1, "a found cold line counts one cold acquisition"
+    assert len([e for e in bench.log if e["events"] >> EV_COLD & 1]) == 1
+
+    # timing locks first and takes its tracking gear alone
+    entry = await bench.locks(timing=1, carrier=0)
+    assert entry["state"] == SETTLE and entry["timing_gear"] and not entry["crec_gear"]
+    entry = await bench.locks(timing=1, carrier=1)
+    assert entry["state"] == TRACK and entry["timing_gear"] and entry["crec_gear"]
+
+    # roll-off written while tracking waits for the next acquisition
+    bench.write_cfg(rolloff=ROLLOFF_020)
+    dut.frame_locked_i.value = 1
+    dut.carrier_integrator_i.value = 12345
+    await bench.cycles(3000)
+    assert bench.log[-1]["state"] == TRACK and bench.log[-1]["rolloff"] == ROLLOFF_010
+
+    # a lost lock goes back to settling in the acquisition gear of that loop
+    entry = await bench.locks(timing=1, carrier=0)
+    assert entry["state"] == SETTLE and not entry["crec_gear"] and entry["timing_gear"]
+    entry = await bench.locks()
+    assert entry["state"] == TRACK
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_blockage(dut):
+    """Short gap resumes, long gap runs a warm search, a failed warm search goes cold, a stale gap goes cold."""
+    bench = Bench(dut)
+    await bench.begin()
+    fcw = await bench.acquire(RS_8 // 5)
+    dut.frame_locked_i.value = 1
+
+    # short gap: held loops, then straight back to tracking
+    mark = bench.cycle
+    dut.blocked_i.value = 1
+    entry = await bench.settle()
+    assert entry["state"] == BLOCKED and entry["timing_hold"] and entry["crec_hold"]
+    assert len([e for e in bench.log if e["cycle"] > mark and e["events"] >> EV_BLOCKAGE & 1]) == 1
+    await bench.cycles(10 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    entry = await bench.settle()
+    assert entry["state"] == TRACK and entry["timing_gear"] and entry["crec_gear"]
+    assert not entry["timing_hold"] and not entry["crec_hold"] and entry["fcw"] == fcw
+    assert not bench.pulses("start", mark) and not bench.pulses("fs_restart", mark)
+
+    # long gap: warm search around FCW plus integrator, step moves the integrator to zero
+    integrator = 4321
+    dut.carrier_integrator_i.value = integrator
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(60 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    entry = await bench.until(lambda e: e["start"], 20, "warm search start")
+    assert entry["state"] == WARM and entry["warm"] and entry["m_log2"] == 2
+    assert entry["fcw"] == wrap32(fcw + integrator) and entry["step_valid"] and entry["step"] == integrator
+    assert entry["reseed"] and entry["timing_restart"] and entry["fs_restart"]
+    assert not entry["events"] and not entry["crec_hold"]
+    assert entry["m_hunt"] == MOD_QPSK, "hunting after a warm search uses the stored order, M_acq for now"
+    await bench.search_result(1, -777)
+    entry = await bench.until(lambda e: e["step_valid"], 60, "warm result step")
+    assert entry["state"] == SETTLE and entry["step"] == -777 and entry["events"] >> EV_WARM & 1
+    dut.carrier_integrator_i.value = 0
+    await bench.locks()
+    entry = await bench.until(lambda e: e["state"] == TRACK, 20, "tracking after warm search")
+    fcw = entry["fcw"]
+
+    # warm search fails: cold search from the base FCW
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(60 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    await bench.until(lambda e: e["start"] and e["warm"], 20, "warm search start")
+    await bench.search_result(0, 0)
+    entry = await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
+    assert entry["state"] == COLD and not entry["warm"] and entry["fcw"] == DEFAULT_CFG["base_fcw"]
+    assert entry["events"] == 1 << EV_WARM_FAIL
+    assert entry["rolloff"] == ROLLOFF_035
+    await bench.acquire(RS_8 // 7, started=True)
+
+    # stale gap: cold search on return
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(220 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    entry = await bench.until(lambda e: e["start"], 20, "cold search after a stale gap")
+    assert entry["state"] == COLD and not entry["warm"]
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_trials(dut):
+    """A blockage that never ends in energy still gets periodic acquisition trials."""
+    bench = Bench(dut, trial_delay_ticks=100, trial_period_ticks=50)
+    await bench.begin()
+    await bench.acquire(RS_8 // 4)
+    dut.frame_locked_i.value = 1
+    dut.blocked_i.value = 1
+    entry = await bench.settle()
+    assert entry["state"] == BLOCKED
+    blocked_at = bench.cycle
+
+    # first trial after the blocked time, though the tag stays set
+    entry = await bench.until(lambda e: e["start"], 140 * TICK_CYCLES, "first trial")
+    waited = entry["cycle"] - blocked_at
+    assert 100 * TICK_CYCLES - TICK_CYCLES <= waited <= 100 * TICK_CYCLES + 2 * TICK_CYCLES, waited
+    assert entry["state"] == COLD
+    first_trial = entry["cycle"]
+
+    # no line: back to waiting, the next trial one period after the first
+    await bench.search_result(0, 0)
+    entry = await bench.settle()
+    assert entry["state"] == BLOCKED and entry["timing_hold"] and entry["crec_hold"]
+    entry = await bench.until(lambda e: e["start"], 80 * TICK_CYCLES, "second trial")
+    assert abs(entry["cycle"] - first_trial - 50 * TICK_CYCLES) <= 2 * TICK_CYCLES
+    second_trial = entry["cycle"]
+
+    # a line but no lock: the trial is abandoned at the end of its period
+    dut.timing_lock_i.value = 0
+    dut.carrier_lock_i.value = 0
+    await bench.search_result(1, 1000)
+    await bench.until(lambda e: e["state"] == SETTLE, 20, "settling in a trial")
+    entry = await bench.until(lambda e: e["state"] == BLOCKED, 80 * TICK_CYCLES, "trial abandoned")
+    assert abs(entry["cycle"] - second_trial - 50 * TICK_CYCLES) <= 2 * TICK_CYCLES
+
+    # the third trial locks: reload the blockage reference, then track
+    entry = await bench.until(lambda e: e["start"], 80 * TICK_CYCLES, "third trial")
+    third_trial = entry["cycle"]
+    await bench.search_result(1, -2000)
+    await bench.until(lambda e: e["state"] == SETTLE, 20, "settling in a trial")
+    await bench.locks()
+    tracking = [e for e in bench.log if e["cycle"] > third_trial and e["state"] == TRACK]
+    assert tracking and tracking[0]["reload"], "no reload pulse when the trial locked"
+    assert len(bench.pulses("reload", 0)) == 1
+    dut.blocked_i.value = 0
+    await bench.cycles(200)
+    assert bench.log[-1]["state"] == TRACK
+    # the blocked tag clears, a later blockage behaves as usual
+    dut.blocked_i.value = 1
+    entry = await bench.settle()
+    assert entry["state"] == BLOCKED
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_retry_m8(dut):
+    """M = 8: no frame lock after carrier lock retries the other line, then searches cold."""
+    bench = Bench(dut)
+    await bench.begin(m_acq_log2=3)
+    offset = (RS_8 * 3) // 4
+    await bench.acquire(offset, m_log2=3)
+    assert bench.log[-1]["m_hunt"] == MOD_8PSK
+    tracked_at = bench.cycle
+    entry = await bench.until(lambda e: e["state"] == SETTLE, 120 * TICK_CYCLES, "retry")
+    assert abs(entry["cycle"] - tracked_at - 100 * TICK_CYCLES) <= 2 * TICK_CYCLES
+    other = offset - RS_8
+    assert entry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + other) and entry["step"] == other - offset
+    assert entry["reseed"] and entry["fs_restart"] and not entry["start"]
+    await bench.locks()
+    await bench.until(lambda e: e["state"] == TRACK, 20, "tracking the other line")
+    entry = await bench.until(lambda e: e["start"], 120 * TICK_CYCLES, "cold search after the retry")
+    assert entry["state"] == COLD and entry["fcw"] == DEFAULT_CFG["base_fcw"]
+
+    # frame lock in time: no retry
+    await bench.acquire(-offset, m_log2=3, started=True)
+    mark = bench.cycle
+    dut.frame_locked_i.value = 1
+    await bench.cycles(200 * TICK_CYCLES)
+    assert bench.log[-1]["state"] == TRACK and not bench.pulses("reseed", mark)
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_retry_m4(dut):
+    """M = 4: the other line is outside the window, so no frame lock goes straight to a cold search."""
+    bench = Bench(dut)
+    await bench.begin(m_acq_log2=2)
+    await bench.acquire(RS_8 // 2)
+    tracked_at = bench.cycle
+    entry = await bench.until(lambda e: e["start"], 120 * TICK_CYCLES, "cold search")
+    assert abs(entry["cycle"] - tracked_at - 100 * TICK_CYCLES) <= 2 * TICK_CYCLES
+    assert not bench.pulses("reseed", tracked_at)
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_restart_disable(dut):
+    """Restart from tracking loads the new base FCW; disable goes idle with both loops held."""
+    bench = Bench(dut)
+    await bench.begin()
+    await bench.acquire(5000)
+    dut.frame_locked_i.value = 1
+    bench.write_cfg(base_fcw=0x0200_0000, restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    entry = await bench.until(lambda e: e["start"], 20, "cold search after restart")
+    assert entry["state"] == COLD and entry["fcw"] == 0x0200_0000 and entry["fs_restart"]
+    bench.write_cfg(enable=0)
+    entry = await bench.settle()
+    assert entry["state"] == IDLE and entry["timing_hold"] and entry["crec_hold"]
+    # a search result arriving while idle is ignored
+    await bench.search_result(1, 99999, delay=1)
+    await bench.cycles(20)
+    assert bench.log[-1]["state"] == IDLE and bench.log[-1]["fcw"] == 0x0200_0000
+    bench.write_cfg(enable=1)
+    entry = await bench.until(lambda e: e["start"], 20, "cold search after enable")
+    assert entry["state"] == COLD
+
+    # results meeting a restart, or arriving while its start is out, are dropped
+    mark = bench.cycle
+    bench.write_cfg(restart=1)
+    dut.search_found_i.value = 1
+    dut.search_offset_i.value = 55555
+    dut.search_done_i.value = 1
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    await RisingEdge(dut.clk_i)
+    dut.search_done_i.value = 0
+    await bench.cycles(20)
+    assert all(e["state"] == COLD for e in bench.log if e["cycle"] > mark + 2), "a stale result was taken"
+    assert bench.log[-1]["fcw"] == 0x0200_0000
+    bench.check()

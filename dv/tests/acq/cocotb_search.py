@@ -1,0 +1,213 @@
+"""bgl_freq_search on synthetic matched-filter output against the true offset."""
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from acq_bench import SAMPLES_PER_SYMBOL, mf_output, pack_cplx, start
+
+INPUTS = ("cfg_i", "sample_valid_i", "sample_i", "acq_search_start_i", "acq_search_warm_i",
+          "acq_search_m_log2_i")
+
+FRAMES = 16
+THRESHOLD = 0x0200  # peak over mean 2.0, Q8.8
+LEVEL = 3000.0      # RMS of the matched-filter output
+EDGE_OFFSETS = [-0.125, -0.081, -0.029, 0.0, 0.047, 0.103, 0.125]  # of Rs
+# the three-point estimate must land within three quarters of a bin
+BIN_ERROR = 0.75
+# a search of 16 frames at one sample per cycle finishes within this many cycles
+SEARCH_CYCLES = 96 + 256 + FRAMES * 256 + 255 + 400
+
+
+def search_cfg(frames=FRAMES, threshold=THRESHOLD, warm_window=0):
+    """search_cfg_t: m_acq_log2[55:54], search_frames[53:48], peak_threshold[47:32], warm_window[31:0]."""
+    return (2 << 54) | (frames << 48) | (threshold << 32) | (warm_window & 0xFFFFFFFF)
+
+
+def fcw_of(offset_rs):
+    """Offset in FCW units, cycles per sample times 2**32."""
+    return offset_rs / SAMPLES_PER_SYMBOL * 2.0 ** 32
+
+
+def bin_fcw(m_log2):
+    return 2.0 ** 24 / (1 << m_log2)
+
+
+class Search:
+    """Feeds samples every cycle (or at a density) and runs searches."""
+
+    def __init__(self, dut, rng, density=1.0):
+        self.dut = dut
+        self.rng = rng
+        self.density = density
+        self.samples = np.zeros(1, complex)
+        self.position = 0
+        self.cycle = 0
+        self.done = []
+
+    async def feed(self):
+        dut = self.dut
+        while True:
+            if self.density >= 1.0 or self.rng.random() < self.density:
+                value = self.samples[self.position % len(self.samples)]
+                self.position += 1
+                dut.sample_i.value = pack_cplx(value.real, value.imag)
+                dut.sample_valid_i.value = 1
+            else:
+                dut.sample_valid_i.value = 0
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+
+    async def watch(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.search_acq_done_o.value):
+                self.done.append((self.cycle, int(dut.search_acq_found_o.value),
+                                  dut.search_acq_offset_o.value.to_signed()))
+
+    async def run(self, samples, m_log2, warm=False, timeout=None):
+        """Load new samples, pulse start, wait for done; returns (found, offset, cycles)."""
+        dut = self.dut
+        self.samples = samples
+        self.position = 0
+        count = len(self.done)
+        dut.acq_search_m_log2_i.value = m_log2
+        dut.acq_search_warm_i.value = int(warm)
+        dut.acq_search_start_i.value = 1
+        await RisingEdge(dut.clk_i)
+        started = self.cycle
+        dut.acq_search_start_i.value = 0
+        limit = timeout or int(SEARCH_CYCLES / self.density) + 1000
+        while len(self.done) == count:
+            await RisingEdge(dut.clk_i)
+            assert self.cycle - started < limit, f"no result within {limit} cycles"
+        cycle, found, offset = self.done[-1]
+        assert len(self.done) == count + 1, "more than one result for one start"
+        return found, offset, cycle - started
+
+
+async def setup(dut, seed, frames=FRAMES, threshold=THRESHOLD, warm_window=0, density=1.0,
+                watchdog=400_000):
+    await start(dut, watchdog, INPUTS)
+    dut.cfg_i.value = search_cfg(frames, threshold, warm_window)
+    rng = np.random.default_rng(seed)
+    search = Search(dut, rng, density)
+    cocotb.start_soon(search.feed())
+    cocotb.start_soon(search.watch())
+    return search, rng
+
+
+def signal(rng, bits, esn0_db, offset_rs, symbols=1600):
+    re, im = mf_output(rng, symbols, bits, esn0_db, offset_rs, LEVEL)
+    # drop the start-up of the synthetic filters
+    return (re + 1j * im)[256:]
+
+
+def bin_error(offset, offset_rs, m_log2):
+    return (offset - fcw_of(offset_rs)) / bin_fcw(m_log2)
+
+
+async def sweep(dut, seed, bits, esn0_db, m_log2, offsets, alias_ok=False):
+    """Cold searches at each offset; alias_ok accepts the line Rs away (M = 8)."""
+    search, rng = await setup(dut, seed)
+    failures = []
+    for offset_rs in offsets:
+        found, offset, cycles = await search.run(signal(rng, bits, esn0_db, offset_rs), m_log2)
+        error = bin_error(offset, offset_rs, m_log2)
+        if alias_ok:
+            # the lines at M df + k Rs are 64 bins apart in the M domain, so with
+            # M = 8 an estimate a multiple of Rs/8 off is the ambiguity that the
+            # controller resolves, not an error of the search
+            error -= 64 * round(error / 64)
+        dut._log.info(f"offset {offset_rs:+.3f} Rs: found {found}, error {error:+.3f} bin, {cycles} cycles")
+        if not found or abs(error) > BIN_ERROR:
+            failures.append((offset_rs, found, round(error, 3)))
+    assert not failures, f"missed or inaccurate searches (offset, found, bin error): {failures}"
+
+
+@cocotb.test()
+async def search_bpsk(dut):
+    """BPSK at Es/N0 6 dB, M = 4, offsets across +-Rs/8."""
+    await sweep(dut, 21, 1, 6.0, 2, EDGE_OFFSETS)
+
+
+@cocotb.test()
+async def search_qpsk(dut):
+    """QPSK at Es/N0 6 dB, M = 4, offsets across +-Rs/8."""
+    await sweep(dut, 22, 2, 6.0, 2, EDGE_OFFSETS)
+
+
+@cocotb.test()
+async def search_bpsk_m2(dut):
+    """BPSK at Es/N0 6 dB, M = 2."""
+    await sweep(dut, 23, 1, 6.0, 1, [-0.125, -0.05, 0.02, 0.125])
+
+
+@cocotb.test()
+async def search_8psk_6db(dut):
+    """8PSK at Es/N0 6 dB, M = 8: expected to miss, the eighth-power line is too weak there."""
+    await sweep(dut, 24, 3, 6.0, 3, [-0.125, -0.04, 0.06, 0.125], alias_ok=True)
+
+
+@cocotb.test()
+async def search_8psk_15db(dut):
+    """8PSK at Es/N0 15 dB, M = 8, either line of the M = 8 ambiguity accepted."""
+    await sweep(dut, 25, 3, 15.0, 3, [-0.125, -0.04, 0.06, 0.125], alias_ok=True)
+
+
+@cocotb.test()
+async def search_sparse(dut):
+    """QPSK at a third of the full sample rate."""
+    search, rng = await setup(dut, 26, density=0.35, watchdog=600_000)
+    for offset_rs in [-0.06, 0.09]:
+        found, offset, cycles = await search.run(signal(rng, 2, 6.0, offset_rs), 2)
+        error = bin_error(offset, offset_rs, 2)
+        dut._log.info(f"offset {offset_rs:+.3f} Rs: found {found}, error {error:+.3f} bin, {cycles} cycles")
+        assert found and abs(error) <= BIN_ERROR
+
+
+@cocotb.test()
+async def search_noise(dut):
+    """Noise alone finds nothing."""
+    search, rng = await setup(dut, 27)
+    for m_log2 in (1, 2, 3):
+        noise = np.round(rng.standard_normal(6000) * LEVEL / np.sqrt(2)) + \
+            1j * np.round(rng.standard_normal(6000) * LEVEL / np.sqrt(2))
+        found, offset, _ = await search.run(noise, m_log2)
+        assert not found, f"M = {1 << m_log2}: noise reported as a line at {offset}"
+
+
+@cocotb.test()
+async def search_warm(dut):
+    """Warm search: inside the window it finds the line, outside it reports failure."""
+    window_rs = 0.01
+    search, rng = await setup(dut, 28, warm_window=int(fcw_of(window_rs)))
+    found, offset, _ = await search.run(signal(rng, 2, 6.0, 0.006), 2, warm=True)
+    error = bin_error(offset, 0.006, 2)
+    assert found and abs(error) <= BIN_ERROR, f"inside the window: found {found}, error {error:+.3f} bin"
+    for offset_rs in (0.05, -0.1):
+        found, offset, _ = await search.run(signal(rng, 2, 6.0, offset_rs), 2, warm=True)
+        assert not found, f"offset {offset_rs} Rs outside a {window_rs} Rs window reported at {offset}"
+    # the same line is found cold
+    found, offset, _ = await search.run(signal(rng, 2, 6.0, 0.05), 2)
+    assert found and abs(bin_error(offset, 0.05, 2)) <= BIN_ERROR
+
+
+@cocotb.test()
+async def search_restart(dut):
+    """A start in mid-search abandons the first search and gives one result."""
+    search, rng = await setup(dut, 29)
+    dut.acq_search_m_log2_i.value = 2
+    search.samples = signal(rng, 1, 6.0, 0.11)
+    dut.acq_search_start_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.acq_search_start_i.value = 0
+    for _ in range(1700):
+        await RisingEdge(dut.clk_i)
+    found, offset, cycles = await search.run(signal(rng, 1, 6.0, -0.07), 2)
+    error = bin_error(offset, -0.07, 2)
+    assert found and abs(error) <= BIN_ERROR, f"after restart: found {found}, error {error:+.3f} bin"
+    assert len(search.done) == 1, "the abandoned search reported a result"
+    dut._log.info(f"search of {FRAMES} frames: {cycles} cycles from start to done")

@@ -1,0 +1,48 @@
+"""Unit benches of the FFT, the frequency search and the acquisition controller."""
+
+from pathlib import Path
+
+import pytest
+
+from bgl_sim import ROOT, file_list, run
+
+HERE = Path(__file__).parent
+
+
+def checkers():
+    sources = []
+    for line in (ROOT / "dv" / "sva" / "acq.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line:
+            sources.append(ROOT / line)
+    return sources
+
+
+def sources():
+    return file_list("common.f") + file_list("acq.f") + checkers()
+
+
+FFT_TESTS = ["fft_noise_dense", "fft_noise_sparse", "fft_tones", "fft_overload"]
+
+
+@pytest.mark.parametrize("testcase", FFT_TESTS)
+def test_fft(testcase):
+    run("acq_fft", "bgl_fft256", sources(), HERE / "cocotb_fft.py", testcase)
+
+
+SEARCH_TESTS = ["search_bpsk", "search_qpsk", "search_bpsk_m2", "search_8psk_6db", "search_8psk_15db",
+                "search_sparse", "search_noise", "search_warm", "search_restart"]
+
+
+@pytest.mark.parametrize("testcase", SEARCH_TESTS)
+def test_search(testcase):
+    run("acq_search", "bgl_freq_search", sources(), HERE / "cocotb_search.py", testcase)
+
+
+CTRL_TESTS = ["ctrl_cold", "ctrl_blockage", "ctrl_trials", "ctrl_retry_m8", "ctrl_retry_m4",
+              "ctrl_restart_disable"]
+
+
+@pytest.mark.parametrize("testcase", CTRL_TESTS)
+def test_ctrl(testcase):
+    run("acq_ctrl", "bgl_acq_ctrl", sources(), HERE / "cocotb_ctrl.py", testcase)

@@ -1,0 +1,11 @@
+rtl/path/bgl_fft256_twiddle_pkg.sv
+rtl/path/bgl_fft256_bf.sv
+rtl/path/bgl_fft256_twiddle_mul.sv
+rtl/path/bgl_fft256.sv
+rtl/path/bgl_freq_square.sv
+rtl/path/bgl_freq_power.sv
+rtl/path/bgl_seq_divider.sv
+rtl/path/bgl_seq_sqrt.sv
+rtl/path/bgl_freq_interp.sv
+rtl/path/bgl_freq_search.sv
+rtl/path/bgl_acq_ctrl.sv

@@ -1,0 +1,514 @@
+// Acquisition sequencer of one path: searches, FCW, loop gears, holds and restarts.
+module bgl_acq_ctrl
+  import bgl_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  acq_cfg_t                     cfg_i,
+    input  logic         [          1:0] m_acq_log2_i,
+    input  logic                         tick_i,
+    input  logic                         blocked_i,
+    input  logic                         search_done_i,
+    input  logic                         search_found_i,
+    input  logic signed  [FCW_WIDTH-1:0] search_offset_i,
+    input  logic                         timing_lock_i,
+    input  logic                         carrier_lock_i,
+    input  logic signed  [FCW_WIDTH-1:0] carrier_integrator_i,
+    input  logic                         frame_locked_i,
+    input  logic                         frame_uw_found_i,
+    output logic                         acq_ingest_reload_o,
+    output logic signed  [FCW_WIDTH-1:0] acq_derot_fcw_o,
+    output rolloff_e                     acq_mf_rolloff_o,
+    output logic                         acq_search_start_o,
+    output logic                         acq_search_warm_o,
+    output logic         [          1:0] acq_search_m_log2_o,
+    output logic                         acq_timing_restart_o,
+    output logic                         acq_timing_gear_o,      // 1 is the tracking gear
+    output logic                         acq_timing_hold_o,
+    output logic                         acq_crec_reseed_o,
+    output logic                         acq_crec_gear_o,        // 1 is the tracking gear
+    output logic                         acq_crec_hold_o,
+    output mod_e                         acq_crec_m_hunt_o,
+    output logic                         acq_crec_step_valid_o,
+    output logic signed  [FCW_WIDTH-1:0] acq_crec_step_o,
+    output logic                         acq_fs_restart_o,
+    output acq_state_e                   acq_stat_state_o,
+    output path_events_t                 acq_stat_events_o
+);
+
+  localparam int unsigned GAP_WIDTH = 24;
+  localparam int unsigned TIMER_WIDTH = 16;
+  localparam logic signed [FCW_WIDTH:0] WINDOW_FCW = (FCW_WIDTH + 1)'(1 << 27);  // Rs/8
+  localparam int unsigned LINE_SPACING_LOG2 = 30;  // Rs in the M domain is 2**30 / M
+
+  // ---------------------------------------------------------------------------
+  // INPUTS
+  // ---------------------------------------------------------------------------
+  logic [1:0] m_acq_log2;
+  logic [1:0] stored_m_log2;
+  logic       unused_cfg;
+  logic       unused_uw_found;
+
+  // an unset M_acq field acquires with the default of 4
+  assign m_acq_log2 = (m_acq_log2_i == 2'd0) ? 2'd2 : m_acq_log2_i;
+
+  // Warm searches and hunting after them use the order stored with the offset
+  // store entry. Until that store exists, M_acq is the only source.
+  assign stored_m_log2 = m_acq_log2;
+
+  // Frame sync reports success through its lock, and the retry window is
+  // counted in ticks because no symbol strobe reaches this unit.
+  assign unused_cfg = ^{cfg_i.carrier_select};
+  assign unused_uw_found = frame_uw_found_i;
+
+  // ---------------------------------------------------------------------------
+  // TIMERS
+  // ---------------------------------------------------------------------------
+  acq_state_e                    state_q;
+  logic        [  GAP_WIDTH-1:0] gap_ticks_q;  // length of the present blockage
+  logic        [TIMER_WIDTH-1:0] trial_ticks_q;  // since the last trial started
+  logic        [TIMER_WIDTH-1:0] retry_ticks_q;  // settling, or tracking without frame lock
+  logic                          trial_q;  // a trial runs through a blockage
+  logic                          trial_started_q;
+  logic                          resume_track_q;  // blocked while tracking
+  logic                          held_valid_q;
+  logic signed [  FCW_WIDTH-1:0] held_fcw_q;  // total frequency when blocked
+  logic                          enter_blocked;
+  logic                          trial_start;
+  logic                          retry_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_ticks_q   <= '0;
+      trial_ticks_q <= '0;
+      retry_ticks_q <= '0;
+    end else begin
+      if (enter_blocked) begin
+        gap_ticks_q <= '0;
+      end else if (tick_i && blocked_i && gap_ticks_q != '1) begin
+        gap_ticks_q <= gap_ticks_q + 1'b1;
+      end
+
+      if (enter_blocked || trial_start) begin
+        trial_ticks_q <= '0;
+      end else if (tick_i && trial_ticks_q != '1) begin
+        trial_ticks_q <= trial_ticks_q + 1'b1;
+      end
+
+      if (retry_clear) begin
+        retry_ticks_q <= '0;
+      end else if (tick_i && retry_ticks_q != '1) begin
+        retry_ticks_q <= retry_ticks_q + 1'b1;
+      end
+    end
+  end
+
+  // Limits are compared one cycle ahead of their use, and a flag is cleared
+  // with its counter, so no compare sits in front of the sequencer.
+  logic trial_due_q;
+  logic trial_over_q;  // the present trial has had its period
+  logic retry_expired_q;
+  logic short_gap_q;
+  logic warm_gap_q;
+  logic trial_expired;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trial_due_q     <= 1'b0;
+      trial_over_q    <= 1'b0;
+      retry_expired_q <= 1'b0;
+      short_gap_q     <= 1'b1;
+      warm_gap_q      <= 1'b0;
+    end else begin
+      trial_due_q <= !enter_blocked && !trial_start && (cfg_i.trial_delay_ticks != '0) &&
+          (gap_ticks_q >= cfg_i.trial_delay_ticks) &&
+          (!trial_started_q || trial_ticks_q >= cfg_i.trial_period_ticks);
+      trial_over_q <= !enter_blocked && !trial_start && (cfg_i.trial_period_ticks != '0) &&
+          (trial_ticks_q >= cfg_i.trial_period_ticks);
+      retry_expired_q <= !retry_clear && (cfg_i.retry_ticks != '0) &&
+          (retry_ticks_q >= cfg_i.retry_ticks);
+      short_gap_q <= enter_blocked || (gap_ticks_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
+      warm_gap_q <= enter_blocked ? (cfg_i.stale_ticks != '0) : (gap_ticks_q < cfg_i.stale_ticks);
+    end
+  end
+
+  assign trial_expired = trial_q && blocked_i && trial_over_q;
+
+  // ---------------------------------------------------------------------------
+  // ALTERNATIVE LINE
+  // ---------------------------------------------------------------------------
+  // The M-th power also has lines at M df +- Rs. With M = 8 one of them lies
+  // inside the window, so a search may take it and land Rs/8 off. The retry
+  // tries the other candidate, Rs/M nearer the window centre, if it is inside.
+  logic signed [FCW_WIDTH-1:0] base_q;
+  logic signed [FCW_WIDTH-1:0] cold_offset_q;
+  logic        [          1:0] cold_m_log2_q;
+  logic                        cold_result_q;  // the last FCW came from a cold search
+  logic                        retry_done_q;
+  logic signed [  FCW_WIDTH:0] line_step;
+  logic signed [  FCW_WIDTH:0] other_offset;
+  logic signed [FCW_WIDTH-1:0] other_fcw_q;
+  logic                        other_inside_q;
+  logic                        retry_possible;
+
+  assign line_step = (FCW_WIDTH + 1)'(1 << LINE_SPACING_LOG2) >>> cold_m_log2_q;
+  assign other_offset = cold_offset_q[FCW_WIDTH-1] ?
+      (FCW_WIDTH + 1)'(cold_offset_q) + line_step : (FCW_WIDTH + 1)'(cold_offset_q) - line_step;
+
+  // inputs are stable while tracking, where the retry is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_fcw_q    <= '0;
+      other_inside_q <= 1'b0;
+    end else begin
+      other_fcw_q    <= base_q + FCW_WIDTH'(other_offset);
+      other_inside_q <= (other_offset <= WINDOW_FCW) && (other_offset >= -WINDOW_FCW);
+    end
+  end
+
+  assign retry_possible = cold_result_q && !retry_done_q && other_inside_q;
+
+  // ---------------------------------------------------------------------------
+  // SEARCH RESULT
+  // ---------------------------------------------------------------------------
+  // The result is registered with its FCW sum. A result that meets a new
+  // search start, or arrives while the start is still out, belongs to the
+  // search just abandoned and is dropped.
+  logic                        search_done_q;
+  logic                        search_found_q;
+  logic signed [FCW_WIDTH-1:0] search_offset_q;
+  logic signed [FCW_WIDTH-1:0] found_fcw_q;
+  logic                        search_launch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_done_q   <= 1'b0;
+      search_found_q  <= 1'b0;
+      search_offset_q <= '0;
+      found_fcw_q     <= '0;
+    end else begin
+      search_done_q <= search_done_i && !acq_search_start_o && !search_launch;
+      if (search_done_i) begin
+        search_found_q  <= search_found_i;
+        search_offset_q <= search_offset_i;
+        found_fcw_q     <= acq_derot_fcw_o + search_offset_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TRANSITIONS
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    GO_NONE,
+    GO_IDLE,
+    GO_COLD,
+    GO_TRIAL,        // cold search through a blockage
+    GO_WARM,
+    GO_BLOCKED,
+    GO_ABANDON,      // trial over, back to waiting in the blockage
+    GO_RESUME,       // short gap, straight back to tracking
+    GO_COLD_FOUND,
+    GO_WARM_FOUND,
+    GO_WARM_FAILED,
+    GO_RETRY,
+    GO_TRACK,
+    GO_LOCK_LOST
+  } action_e;
+
+  action_e action;
+  logic    cold_entry;
+  logic    locked;
+
+  assign locked = timing_lock_i && carrier_lock_i;
+
+  always_comb begin
+    action = GO_NONE;
+    if (!cfg_i.enable) begin
+      action = (state_q == ACQ_IDLE) ? GO_NONE : GO_IDLE;
+    end else if (cfg_i.restart) begin
+      action = GO_COLD;
+    end else begin
+      unique case (state_q)
+        ACQ_IDLE: action = GO_COLD;
+        ACQ_COLD: begin
+          if (blocked_i && !trial_q) begin
+            action = GO_BLOCKED;
+          end else if (trial_expired) begin
+            action = GO_ABANDON;
+          end else if (search_done_q) begin
+            if (search_found_q) begin
+              action = GO_COLD_FOUND;
+            end else begin
+              action = (trial_q && blocked_i) ? GO_ABANDON : GO_COLD;
+            end
+          end
+        end
+        ACQ_WARM: begin
+          if (blocked_i) begin
+            action = GO_BLOCKED;
+          end else if (search_done_q) begin
+            action = search_found_q ? GO_WARM_FOUND : GO_WARM_FAILED;
+          end
+        end
+        ACQ_SETTLE: begin
+          if (blocked_i && !trial_q) begin
+            action = GO_BLOCKED;
+          end else if (trial_expired) begin
+            action = GO_ABANDON;
+          end else if (locked) begin
+            action = GO_TRACK;
+          end else if (retry_expired_q) begin
+            action = (trial_q && blocked_i) ? GO_ABANDON : GO_COLD;
+          end
+        end
+        ACQ_TRACK: begin
+          if (blocked_i && !trial_q) begin
+            action = GO_BLOCKED;
+          end else if (trial_expired) begin
+            action = GO_ABANDON;
+          end else if (!locked) begin
+            action = GO_LOCK_LOST;
+          end else if (!frame_locked_i && retry_expired_q) begin
+            action = retry_possible ? GO_RETRY : GO_COLD;
+          end
+        end
+        ACQ_BLOCKED: begin
+          if (!blocked_i) begin
+            if (!trial_started_q && resume_track_q && short_gap_q) begin
+              action = GO_RESUME;
+            end else if (held_valid_q && warm_gap_q) begin
+              action = GO_WARM;
+            end else begin
+              action = GO_COLD;
+            end
+          end else if (trial_due_q) begin
+            action = GO_TRIAL;
+          end
+        end
+        default:  action = GO_IDLE;
+      endcase
+    end
+  end
+
+  assign enter_blocked = (action == GO_BLOCKED);
+  assign trial_start = (action == GO_TRIAL);
+  assign retry_clear = (action != GO_NONE) || (frame_locked_i && state_q == ACQ_TRACK);
+  assign cold_entry = (action == GO_COLD) || (action == GO_TRIAL) || (action == GO_WARM_FAILED);
+  assign search_launch = cold_entry || (action == GO_WARM);
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCER
+  // ---------------------------------------------------------------------------
+  logic signed [FCW_WIDTH-1:0] next_fcw;
+
+  logic fcw_write;
+
+  always_comb begin
+    fcw_write = 1'b1;
+    next_fcw  = acq_derot_fcw_o;
+    unique case (action)
+      GO_COLD, GO_TRIAL, GO_WARM_FAILED: next_fcw = cfg_i.base_fcw;
+      GO_WARM:                           next_fcw = held_fcw_q;
+      GO_COLD_FOUND, GO_WARM_FOUND:      next_fcw = found_fcw_q;
+      GO_RETRY:                          next_fcw = other_fcw_q;
+      default:                           fcw_write = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q               <= ACQ_IDLE;
+      trial_q               <= 1'b0;
+      trial_started_q       <= 1'b0;
+      resume_track_q        <= 1'b0;
+      held_valid_q          <= 1'b0;
+      held_fcw_q            <= '0;
+      base_q                <= '0;
+      cold_offset_q         <= '0;
+      cold_m_log2_q         <= 2'd2;
+      cold_result_q         <= 1'b0;
+      retry_done_q          <= 1'b0;
+      acq_ingest_reload_o   <= 1'b0;
+      acq_derot_fcw_o       <= '0;
+      acq_mf_rolloff_o      <= ROLLOFF_035;
+      acq_search_start_o    <= 1'b0;
+      acq_search_warm_o     <= 1'b0;
+      acq_search_m_log2_o   <= 2'd2;
+      acq_timing_restart_o  <= 1'b0;
+      acq_timing_gear_o     <= 1'b0;
+      acq_timing_hold_o     <= 1'b1;
+      acq_crec_reseed_o     <= 1'b0;
+      acq_crec_gear_o       <= 1'b0;
+      acq_crec_hold_o       <= 1'b1;
+      acq_crec_m_hunt_o     <= MOD_QPSK;
+      acq_crec_step_valid_o <= 1'b0;
+      acq_crec_step_o       <= '0;
+      acq_fs_restart_o      <= 1'b0;
+      acq_stat_events_o     <= '0;
+    end else begin
+      // pulses
+      acq_ingest_reload_o   <= 1'b0;
+      acq_search_start_o    <= 1'b0;
+      acq_timing_restart_o  <= 1'b0;
+      acq_crec_reseed_o     <= 1'b0;
+      acq_crec_step_valid_o <= 1'b0;
+      acq_fs_restart_o      <= 1'b0;
+      acq_stat_events_o     <= '0;
+
+      // Every FCW move carries its step to the carrier loop in the same cycle.
+      // A load that leaves the FCW as it was sends no step, because carrier
+      // recovery takes one step at a time.
+      if (fcw_write) begin
+        acq_derot_fcw_o       <= next_fcw;
+        acq_crec_step_valid_o <= (next_fcw != acq_derot_fcw_o);
+        acq_crec_step_o       <= next_fcw - acq_derot_fcw_o;
+      end
+
+      if (!blocked_i) begin
+        trial_q <= 1'b0;
+      end
+
+      // the roll-off follows the register only while idle
+      if (state_q == ACQ_IDLE) begin
+        acq_mf_rolloff_o <= cfg_i.rolloff;
+      end
+
+      // per-loop gears while settling
+      if (state_q == ACQ_SETTLE && action == GO_NONE) begin
+        acq_timing_gear_o <= timing_lock_i;
+        acq_crec_gear_o   <= carrier_lock_i;
+      end
+
+      // cold search from the base FCW, also as a trial or after a failed warm search
+      if (cold_entry) begin
+        state_q                     <= ACQ_COLD;
+        base_q                      <= cfg_i.base_fcw;
+        cold_result_q               <= 1'b0;
+        retry_done_q                <= 1'b0;
+        resume_track_q              <= 1'b0;
+        trial_q                     <= trial_start;
+        acq_mf_rolloff_o            <= ROLLOFF_035;
+        acq_search_start_o          <= 1'b1;
+        acq_search_warm_o           <= 1'b0;
+        acq_search_m_log2_o         <= m_acq_log2;
+        acq_crec_m_hunt_o           <= mod_e'(m_acq_log2 - 2'd1);
+        acq_timing_restart_o        <= 1'b1;
+        acq_timing_gear_o           <= 1'b0;
+        acq_timing_hold_o           <= 1'b0;
+        acq_crec_gear_o             <= 1'b0;
+        acq_crec_hold_o             <= 1'b1;
+        acq_fs_restart_o            <= 1'b1;
+        acq_stat_events_o.warm_fail <= (action == GO_WARM_FAILED);
+        if (trial_start) begin
+          trial_started_q <= 1'b1;
+        end
+        if (cfg_i.restart) begin
+          held_valid_q <= 1'b0;
+        end
+      end
+
+      unique case (action)
+        GO_IDLE: begin
+          state_q           <= ACQ_IDLE;
+          trial_q           <= 1'b0;
+          held_valid_q      <= 1'b0;
+          cold_result_q     <= 1'b0;
+          acq_timing_hold_o <= 1'b1;
+          acq_crec_hold_o   <= 1'b1;
+        end
+
+        GO_WARM: begin
+          state_q              <= ACQ_WARM;
+          cold_result_q        <= 1'b0;
+          acq_search_start_o   <= 1'b1;
+          acq_search_warm_o    <= 1'b1;
+          acq_search_m_log2_o  <= stored_m_log2;
+          acq_crec_m_hunt_o    <= mod_e'(stored_m_log2 - 2'd1);
+          acq_mf_rolloff_o     <= cfg_i.rolloff;
+          acq_timing_restart_o <= 1'b1;
+          acq_timing_gear_o    <= 1'b0;
+          acq_timing_hold_o    <= 1'b0;
+          acq_crec_reseed_o    <= 1'b1;
+          acq_crec_gear_o      <= 1'b0;
+          acq_crec_hold_o      <= 1'b0;
+          acq_fs_restart_o     <= 1'b1;
+        end
+
+        GO_BLOCKED: begin
+          state_q                    <= ACQ_BLOCKED;
+          trial_q                    <= 1'b0;
+          trial_started_q            <= 1'b0;
+          resume_track_q             <= (state_q == ACQ_TRACK);
+          acq_timing_hold_o          <= 1'b1;
+          acq_crec_hold_o            <= 1'b1;
+          acq_stat_events_o.blockage <= 1'b1;
+          if (state_q == ACQ_TRACK || state_q == ACQ_SETTLE) begin
+            held_valid_q <= 1'b1;
+            held_fcw_q   <= acq_derot_fcw_o + carrier_integrator_i;
+          end else if (state_q == ACQ_COLD) begin
+            held_valid_q <= 1'b0;
+          end
+        end
+
+        GO_ABANDON: begin
+          state_q           <= ACQ_BLOCKED;
+          trial_q           <= 1'b0;
+          acq_timing_hold_o <= 1'b1;
+          acq_crec_hold_o   <= 1'b1;
+        end
+
+        GO_RESUME: begin
+          state_q           <= ACQ_TRACK;
+          acq_timing_gear_o <= 1'b1;
+          acq_timing_hold_o <= 1'b0;
+          acq_crec_gear_o   <= 1'b1;
+          acq_crec_hold_o   <= 1'b0;
+        end
+
+        GO_COLD_FOUND: begin
+          state_q                    <= ACQ_SETTLE;
+          acq_stat_events_o.cold_acq <= 1'b1;
+          cold_offset_q              <= search_offset_q;
+          cold_m_log2_q              <= acq_search_m_log2_o;
+          cold_result_q              <= 1'b1;
+          acq_mf_rolloff_o           <= cfg_i.rolloff;
+          acq_crec_reseed_o          <= 1'b1;
+          acq_crec_hold_o            <= 1'b0;
+        end
+
+        GO_WARM_FOUND: begin
+          state_q                    <= ACQ_SETTLE;
+          acq_stat_events_o.warm_acq <= 1'b1;
+        end
+
+        GO_RETRY: begin
+          state_q           <= ACQ_SETTLE;
+          retry_done_q      <= 1'b1;
+          acq_timing_gear_o <= 1'b1;
+          acq_crec_reseed_o <= 1'b1;
+          acq_crec_gear_o   <= 1'b0;
+          acq_fs_restart_o  <= 1'b1;
+        end
+
+        GO_TRACK: begin
+          state_q             <= ACQ_TRACK;
+          acq_timing_gear_o   <= 1'b1;
+          acq_crec_gear_o     <= 1'b1;
+          acq_ingest_reload_o <= trial_q && blocked_i;
+        end
+
+        GO_LOCK_LOST: begin
+          state_q           <= ACQ_SETTLE;
+          acq_timing_gear_o <= timing_lock_i;
+          acq_crec_gear_o   <= carrier_lock_i;
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  assign acq_stat_state_o = state_q;
+
+endmodule
