@@ -4,3 +4,4 @@
 -f dv/sva/framing.f
 -f dv/sva/rs.f
 -f dv/sva/dil.f
+-f dv/sva/acq.f
