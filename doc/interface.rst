@@ -334,7 +334,7 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x018
      - SEARCH
      - RW
-     - 0x04000008
+     - 0x02000010
      - [5:0] 64-symbol frames per search, [31:16] peak threshold over the
        spectrum mean, Q8.8
    * - 0x01C

@@ -86,7 +86,7 @@ module bgl_regs
   localparam logic [31:0] CTRL_RESET = 32'h0000_2201;  // enable, roll-off 0.20, M_acq 4
   localparam logic [31:0] BLOCK_THRESHOLD_RESET = 32'h8000_2000;  // exit 0.5, enter 0.125
   localparam logic [31:0] AGC_RESET = 32'h0A8A_2000;  // ref 10, dc 8, agc 10, target 8192
-  localparam logic [31:0] SEARCH_RESET = 32'h0400_0008;  // peak 4.0, 8 frames
+  localparam logic [31:0] SEARCH_RESET = 32'h0200_0010;  // peak 2.0, 16 frames
   localparam logic [31:0] SEARCH_WINDOW_RESET = 32'h0080_0000;
   localparam logic [31:0] TIMING_RESET = 32'h0000_0002;  // L = 256
   localparam logic [31:0] TIMING_ACQ_GAIN_RESET = 32'h0108_0102;
