@@ -5,3 +5,4 @@
 -f dv/sva/rs.f
 -f dv/sva/dil.f
 -f dv/sva/acq.f
+-f dv/sva/carrier.f

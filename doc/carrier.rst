@@ -1,0 +1,354 @@
+Carrier recovery and demapper
+=============================
+
+Each path turns interpolator symbols into corrected phases and then into Gray
+bits with a reliability. ``bgl_carrier_rec`` converts every symbol to polar form
+with a pipelined CORDIC and works in the phase domain from there on. A
+feedforward M-th power estimate seeds a second-order decision-directed loop.
+``bgl_demapper`` decides each symbol, forms its reliability and erasure, and
+estimates Es/N0 per payload section with M2M4. Phases are 16 bits with
+2*pi = 2^16 throughout.
+
+The loop follows the Costas-type decision-directed loop with in-loop filter
+and NCO of the reference receiver ("Recetor SDR para Comunicações DSRC",
+sections 3.3.2 and 4.4.6). Here the phase detector is the phase itself taken
+modulo 2*pi/M, and the NCO is a phase accumulator, so no sine table sits in the
+loop.
+
+CORDIC
+------
+
+``bgl_cordic`` is a vectoring CORDIC with one input per cycle and a latency of
+12 cycles. It carries a user field of ``USER_WIDTH`` bits alongside the data.
+
+- A vector in the left half plane is first turned by a quarter turn, so the
+  16 micro-rotations converge for every input.
+- Two micro-rotations share a pipeline stage, which is two adds in series on
+  24-bit x and y (6 fraction bits) and a 23-bit angle (2*pi = 2^22).
+- The gain 1/1.64676 is applied as the shift-add sum
+  2^-1 + 2^-3 - 2^-6 - 2^-9 - 2^-13 - 2^-14 + 2^-16 - 2^-20 (within 2.3e-7)
+  over two stages with 8 guard bits.
+- Magnitude and phase are rounded through ``bgl_round_sat``. The phase is
+  rounded to 17 bits and taken modulo 2^16.
+
+The shifts inside the micro-rotations and the gain sum truncate below the
+guard bits. These are internal to the algorithm and are not routed through
+``bgl_round_sat``. Only the two output roundings are. Their effect is part of
+the accuracy below, which the step-by-step model in the carrier testbench
+reproduces bit for bit.
+
+=========================  ===============================
+Quantity                   Limit
+=========================  ===============================
+magnitude                  within 1 LSB of ``|v|``
+phase, ``|v|`` >= 1024     within 1.5 LSB of ``atan2``
+phase, ``|v|`` >= 256      within 4 LSB of ``atan2``
+=========================  ===============================
+
+Carrier recovery
+----------------
+
+Symbol entry
+~~~~~~~~~~~~
+
+Every symbol is tagged as it enters, and the tag travels through the CORDIC
+with it. The tag holds the section, the modulation (M), the rotation step of
+this symbol, the unconfirmed flag, the gear, and a freeze flag that is set by
+``acq_crec_hold_i`` or by the symbol's own blocked bit.
+
+Section descriptors wait in a four-entry FIFO. The head is applied to the
+first symbol whose sequence number reaches its ``start_seq``
+(``bgl_pkg::seq_reached``). A descriptor must be in the FIFO one cycle before
+its start symbol arrives, descriptors must come in start order, and the FIFO
+must not overflow. The checker asserts all three. M follows the section:
+
+==============  ==================================================
+Section         M used by the seed, the loop and the lock detector
+==============  ==================================================
+SEC_HUNT        ``acq_crec_m_hunt_i``, read at every symbol
+SEC_UW          the M of the symbol before the descriptor
+SEC_HEADER      2
+SEC_PAYLOAD     the descriptor's modulation (MOD_RSVD runs as 8PSK)
+==============  ==================================================
+
+The UW therefore runs with the payload's M, and an 8PSK slip of pi/4 is not
+seen by an M = 8 loop, so it is still whole when frame sync measures the UW.
+The M is passed on to the demapper in ``carrier_symbol_t.modulation``.
+
+The descriptor's rotation is added to the NCO phase at its start symbol, so
+the corrected phase of this and every later symbol drops by rotation*pi/4 and
+rotations accumulate. Because the NCO itself moves, the loop error and the
+integrator see no step. A descriptor with ``confirm`` clears the unconfirmed
+flag from its start symbol on. ``acq_crec_reseed_i`` sets unconfirmed from the
+next symbol on, clears the integrator and restarts the seed. The flag is also
+set by reset.
+
+Loop
+~~~~
+
+The NCO phase ``phi`` is 30 bits (2*pi = 2^30) and the integrator ``I`` is 32
+bits in the same units per symbol. One symbol is four samples, so one LSB of
+``I`` is 2^-32 cycles per sample, which is exactly an FCW unit, and
+``crec_acq_integrator_o`` is the integrator register itself. For symbol n with
+phase ``theta``:
+
+.. code-block:: text
+
+   psi     = theta - round16(phi)            corrected phase, to the demapper
+   e       = psi modulo 2*pi/M, in [-pi/M, pi/M)  (the low 16 - log2 M bits)
+   phi    += I - step + Kp * e
+   I      += Ki * e - step
+
+``Kp`` and ``Ki`` are ``mantissa * 2^-shift`` from ``carrier_cfg_t``, the
+acquisition pair for ``acq_crec_gear_i`` = 0 and the tracking pair for 1. The
+scaled products are rounded to the NCO LSB and saturated to +-2^30 (one cycle
+per symbol), and so is the integrator. While a symbol is frozen (hold or
+blocked) ``Kp * e`` and ``Ki * e`` are zero, so the NCO runs on at the held
+integrator and the lock detector keeps its state.
+
+A step pulsed on ``acq_crec_step_valid_i`` is taken by the next symbol that
+enters. It is subtracted from that symbol's NCO increment and from the
+integrator, so the total frequency (FCW plus integrator) is the same before
+and after. The acquisition controller must pulse it so that this symbol is the
+first one whose samples were derotated with the new FCW. Only one step may be
+pending until its symbol reaches the loop, which the checker asserts.
+
+The loop closes in three cycles, which the symbol spacing of three cycles
+allows:
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+1      ``psi`` (16-bit subtract), wrap by M, error times the 4-bit mantissas;
+       in parallel ``phi + I - step`` and ``I - step``
+2      shift by the gain shifts, round and saturate (or the seed jump)
+3      ``phi`` update and its 16-bit rounding, integrator update and
+       saturation
+=====  =====================================================================
+
+Seed
+~~~~
+
+After a reseed the loop is idle and the NCO turns at the cleared integrator.
+From the first clean symbol on, two blocks of N = 2^seed_log2 symbols (N at
+most 32, larger settings act as 32) are averaged:
+
+- Each term is ``r * exp(j*M*psi)``. The multiply by M is a shift of ``psi``,
+  and cosine and sine come from a 256-entry quarter-wave table read at
+  midpoints, so a 10-bit phase is used.
+- The block sum is scaled to 16 bits and its angle is taken by the same CORDIC
+  in a cycle with no symbol. Symbols are three cycles apart, so the request
+  waits at most one cycle.
+- With block angles A0 and A1 of the M-th power, the block change is
+  ``D = wrap(A1 - A0) / M`` and the rate is ``d = D / N``.
+- Eight symbols after the last symbol of the second block, the NCO jumps by
+  ``A1/M + D/2 + 8.5*d`` and the integrator by ``d``. That moves the NCO from
+  the middle of the second block to the next symbol. The block angles are
+  ready at most 24 cycles after the last block symbol, and the eight symbols
+  take at least 24 cycles, which the checker asserts.
+
+Divisions by M and N are shifts of exact values, so the seed itself has no
+rounding. The unambiguous rate is +-1/(2*M*N) cycles per symbol, for example
++-3.9e-3 for 8PSK with N = 16. A frozen symbol inside a block restarts the
+seed with the next clean symbol. A seed attempt is numbered, so a block angle
+of an abandoned attempt is dropped when it returns.
+
+Gains and noise bandwidth
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector slope S falls with Es/N0, so each design bandwidth is stated at
+one operating point, QPSK at Es/N0 = 10 dB, where S = 0.974 and the detector
+output variance is 0.0524 rad^2. ``B_L*T`` is one-sided, per symbol, and is
+computed from the impulse response of the loop equations above with the
+gains multiplied by S.
+
+===========  ============  ============  ==================  ==============
+Gear         Kp            Ki            B_L*T at S = 0.974  B_L*T at S = 1
+===========  ============  ============  ==================  ==============
+acquisition  14 * 2^-8     12 * 2^-13    0.0206              0.0209
+tracking     14 * 2^-10    12 * 2^-17    0.00504             0.00513
+===========  ============  ============  ==================  ==============
+
+Both gears have a damping of 0.70 at the design point. Elsewhere the bandwidth
+moves with the slope:
+
+==============  =====  ==============  =============
+Point           S      acquisition     tracking
+==============  =====  ==============  =============
+BPSK, 6 dB      0.981  0.0207          0.00506
+QPSK, 6 dB      0.656  0.0160          0.00394
+8PSK, 13.5 dB   0.852  0.0188          0.00461
+8PSK, 15 dB     0.954  0.0203          0.00497
+==============  =====  ==============  =============
+
+As register values (mantissa in [8:5], shift in [4:0] of each 9-bit gain)
+these are 0x018D01C8 for the acquisition gear and 0x019101CA for the tracking
+gear.
+
+Lock detector
+~~~~~~~~~~~~~
+
+The detector works on ``cos(M*psi) = cos(M*e)``, read from the seed's
+cosine table, so one threshold serves every M. It sums 32 symbols (frozen
+symbols do not count) from the seed jump on and compares the sum with
+``lock_threshold * 32``, the threshold being signed Q1.15. ``crec_acq_lock_o``
+changes only at the end of a window, and a reseed clears it. We suggest 0x2000
+(0.25):
+
+=============  ===================  ======================
+Point          mean of cos(M*e)     windows below 0.25
+=============  ===================  ======================
+BPSK, 6 dB     0.75                 none seen
+QPSK, 6 dB     0.36                 17 %
+QPSK, 10 dB    0.66                 none seen
+8PSK, 13.5 dB  0.49                 1.1 %
+no carrier     0                    2.2 % above 0.25
+=============  ===================  ======================
+
+Demapper
+--------
+
+Decisions and reliability
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The point index is ``psi`` rounded to a multiple of 2*pi/M, because every
+constellation has a point at phase 0. Its Gray label is ``index ^ (index >>
+1)``, which gives the maps of the framing, and is left-aligned in ``bits``.
+The reliability is the euclidean distance to the nearest decision boundary,
+``r * sin(pi/M - |e|)``, with the sine from the same quarter-wave table
+indexed in pi/512 steps. One reliability step is 128 magnitude units, so the
+8-bit value covers magnitudes up to 32640 and saturates above, which counts as
+a saturation. A symbol is erased when it is blocked, unconfirmed, or its
+reliability is below ``erase_threshold``.
+
+M2M4 Es/N0
+~~~~~~~~~~
+
+Over the non-blocked symbols of each SEC_PAYLOAD section the demapper sums
+``p = round(r^2 / 2^15)`` (16 bits) and ``p^2``, and counts symbols up to
+32767. The first symbol of any other section ends the section. For a constant
+envelope with complex Gaussian noise
+
+.. code-block:: text
+
+   Es/N0 = Q / (S2 - Q),   Q = sqrt(2*S2^2 - N*S4)
+
+so the count cancels and no divide is needed. ``bgl_demap_esn0`` works it out
+serially:
+
+1. S2, S4 and ``N * b`` are normalized by a leading-zero count and a shift to
+   mantissas a, b and c in [2^14, 2^15] with exponents.
+2. ``X = 2*a^2 - c*2^u`` with u from the exponents; c*2^u is rounded when u is
+   negative and saturates for u above 16.
+3. A restoring square root, one bit per cycle for 18 cycles, gives
+   ``q = sqrt(X)`` rounded to 16 bits.
+4. ``log2(q) - log2(a - q)`` comes from the leading one and a 256-entry table
+   of ``log2(1 + (k + 0.5)/256)`` in Q0.11.
+5. The difference times 10*log10(2)*256 (12330 / 2^15 per Q.11 step) is
+   rounded to ``demap_fs_esn0_o`` in dB*256.
+
+A section with no symbols or with ``X <= 0`` gives -32768, and one with
+``a - q <= 0`` gives +32767. ``demap_fs_esn0_valid_o`` pulses 45 cycles after
+the first symbol of the next section enters the demapper, or earlier for the
+two limits, and the next section must not end before that (the checker
+asserts it). The chain is within 0.05
+dB of the floating-point M2M4 on the same magnitudes. The statistical spread
+of M2M4 itself is about 0.2 dB over 2,048 symbols.
+
+Latency and rates
+-----------------
+
+=============================================  ========
+Path                                           Cycles
+=============================================  ========
+CORDIC, input to output                        12
+``symbol_valid_i`` to ``crec_demap_valid_o``   14
+demapper, input to ``demap_fs_valid_o``        4
+symbol in to demapped symbol out               18
+loop closure                                   3
+next section's first symbol to the estimate    45 at most
+=============================================  ========
+
+Both units take one symbol every three cycles or slower.
+
+Saturation flags
+----------------
+
+=====  ======================================  ====================================
+Bit    ``bgl_carrier_rec``                     ``bgl_demapper``
+=====  ======================================  ====================================
+0      CORDIC output rounding                  reliability above 255
+1      gain products                           r^2 / 2^15 above 65535
+2      integrator or NCO rounding              Es/N0 sequence
+3      seed terms and block averages           unused
+=====  ======================================  ====================================
+
+Verification
+------------
+
+The testbench (``dv/tests/carrier``) drives symbol streams made with NumPy
+into ``bgl_carrier_rec`` and ``bgl_demapper`` joined as in the path, with the
+bench in the role of frame sync and the acquisition controller. Its
+floating-point and step-by-step models are in ``carrier_model.py``. Every run
+has the checkers bound, a fixed seed and a cycle watchdog.
+
+=======================  ===================================================
+Test                     Checks
+=======================  ===================================================
+cordic_accuracy          CORDIC bit exact against its model, limits above,
+                         latency and user field, at one vector per cycle
+lock_bpsk, lock_qpsk,    lock within 256 symbols at 10, 14 and 20 dB with
+lock_8psk                offsets of 2.5e-3, -3e-3 and 1.5e-3 cycles per
+                         symbol; decisions up to the M-fold ambiguity within
+                         four times the theoretical symbol errors; integrator
+                         within 2e-4 of the offset; bits and reliability
+                         against the model; latency 18
+hunt_order               8PSK locks with M = 8 and never with M = 4
+sections                 M and section per symbol across a sequence wrap
+rotation_exact           a rotation with confirm fixes QPSK and 8PSK exactly
+                         from its start symbol; erasure until then only
+step_compensation        integrator moves by the step within 0.2 %, no phase
+                         transient; without the step a transient is seen
+hold_and_blocked         integrator frozen, lock kept, decisions right after
+slip_through_uw          pi/4 slip stays whole through the UW (M = 8); with
+                         M = 2 it would be pulled back
+esn0_m2m4                6, 10 and 15 dB within 0.6 dB of the channel and
+                         0.05 dB of float M2M4, bit exact against the model,
+                         blocked symbols left out, empty section
+loop_response            noise-free phase steps follow the design response
+                         within 1 % in both gears
+reset_midstream          nothing of the symbols in flight comes out, relock
+=======================  ===================================================
+
+The noise bandwidths are measured by ``make targets``
+(``bandwidth_acquisition`` and ``bandwidth_tracking``). They run QPSK at 10 dB
+with a 1e-3 offset in one gear, take the variance of the NCO phase against the
+channel phase, and divide by ``2 * variance_e / S^2`` with S and the detector
+variance from a separate Monte-Carlo run of the detector. The target is within
+10 % of the design value.
+
+=============  =========  =========  =======  =======
+Gear           symbols    measured   design   ratio
+=============  =========  =========  =======  =======
+acquisition    150,000    0.02032    0.02055  0.989
+tracking       400,000    0.00504    0.00503  1.002
+=============  =========  =========  =======  =======
+
+Weaknesses
+----------
+
+- The reliability scale is fixed at 128 magnitude units, so its meaning
+  depends on the AGC target.
+- With a 32-symbol window the lock detector misses about one window in six
+  for QPSK at 6 dB, and a random phase passes the suggested threshold in about
+  one window in 45. The acquisition controller should not switch gears on a
+  single window.
+- A rotation descriptor during a seed block disturbs the seed, because the
+  seed works on the corrected phase.
+- The seed range is +-1/(2*M*N) cycles per symbol. A larger residual after
+  the frequency search leaves a frequency error that only the acquisition gear
+  can pull in.
+- The stage contents follow the budget of one multiply or two adds, but these
+  units have not been synthesized on their own. Loop stage 2 (gain shift,
+  rounding and saturation) is the longest and the first to check in
+  ``make synth``.

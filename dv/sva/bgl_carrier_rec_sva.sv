@@ -1,0 +1,106 @@
+// Carrier recovery symbol spacing, descriptor order and step handshake checks.
+module bgl_carrier_rec_sva
+  import bgl_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            symbol_valid_i,
+    input seq_t                            symbol_seq,
+    input logic                            fs_crec_desc_valid_i,
+    input seq_t                            desc_start_seq,
+    input logic                            desc_fifo_ready,
+    input logic                            acq_crec_step_valid_i,
+    input logic                            loop_symbol,
+    input logic                            loop_symbol_step,
+    input logic                            crec_demap_valid_o,
+    input carrier_symbol_t                 crec_demap_symbol_o,
+    input logic                            crec_acq_lock_o,
+    input logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o
+);
+
+  // Checks start at the first reset, because two-state simulation begins with random values.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni || !armed);
+
+  seq_t last_seq_q;
+  logic seen_symbol_q;
+  seq_t last_start_q;
+  logic seen_desc_q;
+  logic step_in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_seq_q       <= '0;
+      seen_symbol_q    <= 1'b0;
+      last_start_q     <= '0;
+      seen_desc_q      <= 1'b0;
+      step_in_flight_q <= 1'b0;
+    end else begin
+      if (symbol_valid_i) begin
+        last_seq_q    <= symbol_seq;
+        seen_symbol_q <= 1'b1;
+      end
+      if (fs_crec_desc_valid_i) begin
+        last_start_q <= desc_start_seq;
+        seen_desc_q  <= 1'b1;
+      end
+      if (acq_crec_step_valid_i) begin
+        step_in_flight_q <= 1'b1;
+      end else if (loop_symbol && loop_symbol_step) begin
+        step_in_flight_q <= 1'b0;
+      end
+    end
+  end
+
+  // SYMBOL SPACING
+  assert property (symbol_valid_i |-> ##1 !symbol_valid_i ##1 !symbol_valid_i);
+  assert property (crec_demap_valid_o |-> ##1 !crec_demap_valid_o ##1 !crec_demap_valid_o);
+
+  // DESCRIPTORS
+  // every descriptor arrives before its start symbol enters and in start order
+  assert property (fs_crec_desc_valid_i |-> desc_fifo_ready);
+  assert property (fs_crec_desc_valid_i && seen_symbol_q |-> !seq_reached(
+      last_seq_q, desc_start_seq
+  ));
+  assert property (fs_crec_desc_valid_i && symbol_valid_i |-> !seq_reached(
+      symbol_seq, desc_start_seq
+  ));
+  assert property (fs_crec_desc_valid_i && seen_desc_q |-> !seq_reached(
+      last_start_q, desc_start_seq
+  ));
+
+  // FCW STEP
+  // one step at a time until its symbol reaches the loop
+  assert property (acq_crec_step_valid_i |-> !step_in_flight_q);
+
+  // KNOWN VALUES
+  assert property (!$isunknown({crec_demap_valid_o, crec_acq_lock_o, crec_acq_integrator_o}));
+  assert property (crec_demap_valid_o |-> !$isunknown(crec_demap_symbol_o));
+
+endmodule
+
+bind bgl_carrier_rec bgl_carrier_rec_sva u_bgl_carrier_rec_sva (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .symbol_valid_i       (symbol_valid_i),
+    .symbol_seq           (symbol_i.seq),
+    .fs_crec_desc_valid_i (fs_crec_desc_valid_i),
+    .desc_start_seq       (fs_crec_desc_i.start_seq),
+    .desc_fifo_ready      (desc_fifo_ready),
+    .acq_crec_step_valid_i(acq_crec_step_valid_i),
+    .loop_symbol          (loop_symbol),
+    .loop_symbol_step     (cordic_out_tag.step),
+    .crec_demap_valid_o   (crec_demap_valid_o),
+    .crec_demap_symbol_o  (crec_demap_symbol_o),
+    .crec_acq_lock_o      (crec_acq_lock_o),
+    .crec_acq_integrator_o(crec_acq_integrator_o)
+);

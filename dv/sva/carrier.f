@@ -1,0 +1,4 @@
+dv/sva/bgl_cordic_sva.sv
+dv/sva/bgl_carrier_rec_sva.sv
+dv/sva/bgl_crec_seed_sva.sv
+dv/sva/bgl_demapper_sva.sv

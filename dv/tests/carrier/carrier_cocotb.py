@@ -1,0 +1,793 @@
+"""cocotb tests of bgl_carrier_rec and bgl_demapper fed with symbol streams."""
+
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+from scipy.stats import norm
+
+import carrier_model as cm
+
+LATENCY = 18  # cycles from a symbol valid to its demapped symbol
+ESN0_LATENCY = 45  # cycles from the demapper input of the next section's first symbol
+LOCK_LIMIT = 256  # symbols from a reseed to carrier lock
+LOCK_THRESHOLD = 0x2000  # mean cos(M * error) of 0.25, Q1.15
+AMPLITUDE = 8000
+UW_LENGTH = 64
+MIN_SPACING = 3
+
+SYMBOL_FIELDS = [("seq", 16), ("blocked", 1), ("im", 16), ("re", 16)]
+DESC_FIELDS = [("start_seq", 16), ("section", 2), ("modulation", 2), ("rotation", 3), ("confirm", 1)]
+CREC_FIELDS = [("seq", 16), ("blocked", 1), ("unconfirmed", 1), ("section", 2), ("modulation", 2),
+               ("phase", 16), ("magnitude", 16)]
+DEMAP_FIELDS = [("seq", 16), ("blocked", 1), ("erased", 1), ("section", 2), ("modulation", 2),
+                ("bits", 3), ("reliability", 8), ("phase", 16), ("magnitude", 16)]
+CARRIER_CFG_FIELDS = [("acq_kp_mantissa", 4), ("acq_kp_shift", 5), ("acq_ki_mantissa", 4),
+                      ("acq_ki_shift", 5), ("track_kp_mantissa", 4), ("track_kp_shift", 5),
+                      ("track_ki_mantissa", 4), ("track_ki_shift", 5), ("seed_log2", 5),
+                      ("lock_threshold", 16)]
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# ---------------------------------------------------------------------------
+# BENCH
+# ---------------------------------------------------------------------------
+CLOCKS = []  # one clock per simulation, however many benches a test starts
+
+@dataclass
+class Stream:
+    """Symbols and the control actions taken just before given symbols enter."""
+    re: np.ndarray
+    im: np.ndarray
+    blocked: np.ndarray = None
+    actions: dict = field(default_factory=dict)  # symbol index -> list of (kind, value)
+
+    def __post_init__(self):
+        if self.blocked is None:
+            self.blocked = np.zeros(len(self.re), bool)
+
+    def at(self, index, kind, value=None):
+        self.actions.setdefault(index, []).append((kind, value))
+
+
+@dataclass
+class Record:
+    crec: list = field(default_factory=list)
+    demap: list = field(default_factory=list)
+    esn0: list = field(default_factory=list)
+    input_cycle: dict = field(default_factory=dict)
+    saturations: int = 0
+
+
+class Bench:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.cycle = 0
+        self.seq = 0
+        self.record = Record()
+
+    async def start(self, gains=None, seed_log2=5, erase_threshold=0, lock_threshold=LOCK_THRESHOLD,
+                    start_seq=0):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        gains = gains or cm.DESIGN_GAINS
+        cfg = {"seed_log2": seed_log2, "lock_threshold": lock_threshold}
+        for name, (mantissa, shift) in gains.items():
+            cfg[f"{name}_mantissa"] = mantissa
+            cfg[f"{name}_shift"] = shift
+        dut.carrier_cfg_i.value = pack(CARRIER_CFG_FIELDS, cfg)
+        dut.demap_cfg_i.value = erase_threshold
+        self.idle_inputs()
+        dut.gear_i.value = 0
+        dut.hold_i.value = 0
+        dut.m_hunt_i.value = cm.MOD_QPSK
+        if not CLOCKS:
+            CLOCKS.append(cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start()))
+        for _ in range(4):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        self.seq = start_seq
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.symbol_valid_i.value = 0
+        dut.symbol_i.value = 0
+        dut.desc_valid_i.value = 0
+        dut.desc_i.value = 0
+        dut.reseed_i.value = 0
+        dut.step_valid_i.value = 0
+        dut.step_i.value = 0
+
+    def sample(self):
+        dut = self.dut
+        record = self.record
+        if int(dut.crec_valid_o.value):
+            values = unpack(CREC_FIELDS, int(dut.crec_symbol_o.value))
+            values["lock"] = int(dut.lock_o.value)
+            values["integrator"] = signed(int(dut.integrator_o.value), 32)
+            values["cycle"] = self.cycle
+            record.crec.append(values)
+        if int(dut.demap_valid_o.value):
+            values = unpack(DEMAP_FIELDS, int(dut.demap_symbol_o.value))
+            values["cycle"] = self.cycle
+            record.demap.append(values)
+        if int(dut.esn0_valid_o.value):
+            record.esn0.append((self.cycle, signed(int(dut.esn0_o.value), 16)))
+        if int(dut.saturate_o.value):
+            record.saturations += 1
+
+    async def tick(self):
+        await FallingEdge(self.dut.clk_i)
+        self.cycle += 1
+        self.sample()
+
+    def apply(self, kind, value):
+        dut = self.dut
+        if kind == "desc":
+            dut.desc_valid_i.value = 1
+            dut.desc_i.value = pack(DESC_FIELDS, value)
+        elif kind == "reseed":
+            dut.reseed_i.value = 1
+        elif kind == "step":
+            dut.step_valid_i.value = 1
+            dut.step_i.value = int(value) & 0xFFFFFFFF
+        elif kind == "hold":
+            dut.hold_i.value = value
+        elif kind == "gear":
+            dut.gear_i.value = value
+        elif kind == "m_hunt":
+            dut.m_hunt_i.value = value
+        else:
+            raise ValueError(kind)
+
+    async def run(self, stream, spacing=(MIN_SPACING, MIN_SPACING), drain=True, lead=True):
+        """Drive the stream, one symbol every spacing cycles (inclusive range, drawn per symbol).
+
+        Without lead, the first symbol goes in the first cycle. Returns the first sequence number.
+        """
+        dut = self.dut
+        first_seq = self.seq
+        count = len(stream.re)
+        limit = self.cycle + count * spacing[1] + 200
+        for index in range(count):
+            gap = int(self.rng.integers(spacing[0], spacing[1] + 1))
+            if index == 0 and not lead:
+                gap = 1
+                for kind, value in stream.actions.get(0, []):
+                    self.apply(kind, value)
+            for idle in range(gap - 1):
+                if idle == 0:
+                    for kind, value in stream.actions.get(index, []):
+                        self.apply(kind, value)
+                await self.tick()
+                self.idle_inputs()
+            dut.symbol_valid_i.value = 1
+            dut.symbol_i.value = pack(SYMBOL_FIELDS, {
+                "seq": self.seq, "blocked": stream.blocked[index],
+                "re": stream.re[index], "im": stream.im[index]})
+            self.record.input_cycle[self.seq] = self.cycle
+            self.seq = (self.seq + 1) & 0xFFFF
+            await self.tick()
+            self.idle_inputs()
+            assert self.cycle < limit, "cycle watchdog"
+        if drain:
+            for _ in range(LATENCY + 2):
+                await self.tick()
+        return first_seq
+
+    async def reset_pulse(self, cycles=3):
+        self.dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await self.tick()
+        self.dut.rst_ni.value = 1
+
+
+# ---------------------------------------------------------------------------
+# HELPERS
+# ---------------------------------------------------------------------------
+INVERSE_GRAY = {m: {label: k for k, label in table.items()} for m, table in cm.GRAY.items()}
+
+
+def decided_points(record, seq_first, count):
+    """Grid index and modulation of each demapped symbol by its position in the stream."""
+    points = np.full(count, -1)
+    modulations = np.full(count, -1)
+    for index, out in enumerate(by_index(record.demap, seq_first, count)):
+        modulation = out["modulation"]
+        label = out["bits"] >> (3 - cm.BITS[modulation])
+        points[index] = INVERSE_GRAY[modulation][label]
+        modulations[index] = modulation
+    return points, modulations
+
+
+def by_index(items, seq_first, count):
+    """Outputs of a stream in order, checking that each symbol came out once."""
+    table = [item for item in items if item["seq"] == seq_first][:1]
+    assert table, "first symbol of the stream missing"
+    start = items.index(table[0])
+    table = items[start:start + count]
+    assert len(table) == count, f"{len(table)} outputs for {count} symbols"
+    for index, item in enumerate(table):
+        assert item["seq"] == (seq_first + index) & 0xFFFF, f"output {index} out of order"
+    return table
+
+
+def symbol_error_rate(modulation, esn0_db):
+    order = cm.ORDER[modulation]
+    gamma = 10 ** (esn0_db / 10)
+    if order == 2:
+        return norm.sf(np.sqrt(2 * gamma))
+    return 2 * norm.sf(np.sqrt(2 * gamma) * np.sin(np.pi / order))
+
+
+def lock_index(record, seq_first):
+    for out in record.crec:
+        if out["lock"]:
+            return (out["seq"] - seq_first) & 0xFFFF
+    return None
+
+
+def rotation_and_errors(points, tx, order, start, stop):
+    """Most common grid rotation over a window and the symbols off it."""
+    diff = (points[start:stop] - tx[start:stop]) % 8
+    rotation = int(np.bincount(diff, minlength=8).argmax())
+    errors = int(np.count_nonzero(diff != rotation))
+    assert rotation % (8 // order) == 0, f"rotation {rotation} is not a multiple of 2*pi/{order}"
+    return rotation, errors
+
+
+def hunt_stream(modulation, count, esn0_db, frequency, phase, rng, slips=None):
+    tx = cm.random_points(modulation, count, rng)
+    re, im, carrier = cm.channel(tx, esn0_db, AMPLITUDE, frequency, phase, rng, slips)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", modulation)
+    stream.at(0, "reseed")
+    return stream, tx, carrier
+
+
+def check_demap_against_model(record, erase_threshold=0):
+    """Bits exactly and reliability within one step of the model, from the demapper's own inputs."""
+    mismatches = 0
+    for out in record.demap:
+        bits, reliability = cm.demap(out["phase"], out["magnitude"], out["modulation"])
+        expected = min(255, int(np.round(reliability)))
+        assert out["bits"] == bits, f"seq {out['seq']}: bits {out['bits']} != {bits}"
+        if abs(out["reliability"] - expected) > 1:
+            mismatches += 1
+        assert out["erased"] >= out["blocked"]
+    assert mismatches == 0, f"{mismatches} reliabilities off the model by more than one step"
+
+
+def check_latency(record):
+    for out in record.demap:
+        assert out["cycle"] - record.input_cycle[out["seq"]] == LATENCY, \
+            f"seq {out['seq']}: latency {out['cycle'] - record.input_cycle[out['seq']]}"
+
+
+# ---------------------------------------------------------------------------
+# LOCK AND DECISIONS
+# ---------------------------------------------------------------------------
+async def lock_and_decide(dut, modulation, esn0_db, frequency, seed_log2, spacing):
+    rng = np.random.default_rng(10 + modulation)
+    bench = Bench(dut, seed=modulation)
+    await bench.start(seed_log2=seed_log2, start_seq=65000)
+    count = 2500
+    stream, tx, _ = hunt_stream(modulation, count, esn0_db, frequency, 0.37, rng)
+    first = await bench.run(stream, spacing=spacing)
+    record = bench.record
+
+    found = lock_index(record, first)
+    assert found is not None and found < LOCK_LIMIT, f"lock at symbol {found}"
+    points, _ = decided_points(record, first, count)
+    order = cm.ORDER[modulation]
+    rotation, errors = rotation_and_errors(points, tx, order, LOCK_LIMIT, count)
+    expected = symbol_error_rate(modulation, esn0_db) * (count - LOCK_LIMIT)
+    dut._log.info(f"lock at {found}, rotation {rotation}, errors {errors}, theory {expected:.2f}")
+    assert errors <= max(2, 4 * expected)
+
+    tail = record.crec[-200:]
+    assert all(out["lock"] for out in tail), "lock dropped"
+    measured = tail[-1]["integrator"] / cm.FCW_PER_CYCLE_PER_SYMBOL
+    assert abs(measured - frequency) < 2e-4, f"integrator {measured} against {frequency}"
+    assert record.saturations == 0
+    check_demap_against_model(record)
+    check_latency(record)
+    for index, out in enumerate(by_index(record.crec, first, count)):
+        assert out["magnitude"] == cm.cordic(int(stream.re[index]), int(stream.im[index]))[0]
+
+
+@cocotb.test()
+async def lock_bpsk(dut):
+    await lock_and_decide(dut, cm.MOD_BPSK, 10.0, 2.5e-3, 5, (3, 3))
+
+
+@cocotb.test()
+async def lock_qpsk(dut):
+    await lock_and_decide(dut, cm.MOD_QPSK, 14.0, -3.0e-3, 5, (3, 6))
+
+
+@cocotb.test()
+async def lock_8psk(dut):
+    await lock_and_decide(dut, cm.MOD_8PSK, 20.0, 1.5e-3, 4, (3, 4))
+
+
+@cocotb.test()
+async def hunt_order(dut):
+    """Seed, loop and lock detector follow the hunting order: 8PSK locks with M = 8 only."""
+    for m_hunt, expect_lock in ((cm.MOD_QPSK, False), (cm.MOD_8PSK, True)):
+        rng = np.random.default_rng(40)
+        bench = Bench(dut, seed=4)
+        await bench.start(seed_log2=4)
+        count = 700
+        tx = cm.random_points(cm.MOD_8PSK, count, rng)
+        re, im, _ = cm.channel(tx, 15.0, AMPLITUDE, 1.0e-3, 0.1, rng)
+        stream = Stream(re, im)
+        stream.at(0, "m_hunt", m_hunt)
+        stream.at(0, "reseed")
+        first = await bench.run(stream)
+        found = lock_index(bench.record, first)
+        dut._log.info(f"hunting order {cm.ORDER[m_hunt]}: lock at {found}")
+        if expect_lock:
+            assert found is not None and found < LOCK_LIMIT
+            points, modulations = decided_points(bench.record, first, count)
+            assert np.all(modulations == cm.MOD_8PSK)
+            _, errors = rotation_and_errors(points, tx, 8, LOCK_LIMIT, count)
+            assert errors <= 2
+        else:
+            assert found is None, "QPSK hunting must not lock on 8PSK"
+
+
+# ---------------------------------------------------------------------------
+# SECTIONS, ROTATION AND CONFIRM
+# ---------------------------------------------------------------------------
+def expected_sections(schedule, count, first, m_hunt):
+    """Section and modulation per symbol from a descriptor schedule of (index, desc)."""
+    section, modulation = cm.SEC_HUNT, m_hunt
+    starts = {index: desc for index, desc in schedule}
+    out = []
+    for n in range(count):
+        if n in starts:
+            desc = starts[n]
+            section = desc["section"]
+            if section == cm.SEC_HUNT:
+                modulation = m_hunt
+            elif section == cm.SEC_HEADER:
+                modulation = cm.MOD_BPSK
+            elif section == cm.SEC_PAYLOAD:
+                modulation = desc["modulation"] if desc["modulation"] != 3 else cm.MOD_8PSK
+        out.append((section, modulation))
+    return out
+
+
+@cocotb.test()
+async def sections(dut):
+    """M per section (hunt, UW keeps the last M, header BPSK, payload) across a sequence wrap."""
+    rng = np.random.default_rng(50)
+    bench = Bench(dut, seed=6)
+    await bench.start(start_seq=65500)
+    count = 900
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, _ = cm.channel(tx, 20.0, AMPLITUDE, 0.0, 0.0, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    schedule = [
+        (30, {"section": cm.SEC_UW}),
+        (94, {"section": cm.SEC_HEADER}),
+        (190, {"section": cm.SEC_PAYLOAD, "modulation": cm.MOD_8PSK}),
+        (490, {"section": cm.SEC_UW}),
+        (554, {"section": cm.SEC_HEADER}),
+        (650, {"section": cm.SEC_PAYLOAD, "modulation": 3}),
+        (700, {"section": cm.SEC_UW}),
+        (764, {"section": cm.SEC_HUNT}),
+    ]
+    for index, desc in schedule:
+        desc = dict(desc, start_seq=(65500 + index) & 0xFFFF)
+        stream.at(index - 20, "desc", desc)
+    stream.at(820, "m_hunt", cm.MOD_BPSK)
+    first = await bench.run(stream)
+    expected = expected_sections(schedule, count, first, cm.MOD_QPSK)
+    for n in range(820, count):
+        expected[n] = (expected[n][0], cm.MOD_BPSK)
+    crec = by_index(bench.record.crec, first, count)
+    for n in range(count):
+        got = (crec[n]["section"], crec[n]["modulation"])
+        assert got == expected[n], f"symbol {n}: section, modulation {got} != {expected[n]}"
+
+
+@cocotb.test()
+async def rotation_exact(dut):
+    """A rotation descriptor with confirm fixes the ambiguity from its start symbol on, exactly."""
+    for modulation, phase in ((cm.MOD_QPSK, 0.30), (cm.MOD_8PSK, 0.16)):
+        rng = np.random.default_rng(30 + modulation)
+        bench = Bench(dut, seed=5)
+        erase_threshold = 4
+        await bench.start(seed_log2=4, erase_threshold=erase_threshold)
+        count = 1500
+        stream, tx, _ = hunt_stream(modulation, count, 20.0, -1.2e-3, phase, rng)
+        measure, start = 650, 700
+        # the bench plays frame sync: it measures the rotation on the outputs so far
+        first = bench.seq
+        head = Stream(stream.re[:measure], stream.im[:measure], actions=stream.actions)
+        await bench.run(head, drain=False)
+        points, _ = decided_points(bench.record, first, 600)
+        rotation, errors = rotation_and_errors(points, tx, cm.ORDER[modulation], 300, 600)
+        assert errors == 0
+        assert rotation != 0, "the phase must leave a rotation to fix"
+        rest = Stream(stream.re[measure:], stream.im[measure:])
+        rest.at(0, "desc", {"start_seq": (first + start) & 0xFFFF, "section": cm.SEC_PAYLOAD,
+                            "modulation": modulation, "rotation": rotation, "confirm": 1})
+        await bench.run(rest)
+
+        points, _ = decided_points(bench.record, first, count)
+        diff = (points - tx) % 8
+        assert np.all(diff[300:start] == rotation)
+        wrong = np.flatnonzero(diff[start:] != 0)
+        assert wrong.size == 0, f"first wrong symbol {start + wrong[0]}"
+        crec = by_index(bench.record.crec, first, count)
+        demapped = by_index(bench.record.demap, first, count)
+        assert all(c["unconfirmed"] for c in crec[:start])
+        assert not any(c["unconfirmed"] for c in crec[start:])
+        assert all(d["erased"] for d in demapped[:start]), "unconfirmed symbols are erased"
+        for d in demapped[start:]:
+            assert d["erased"] == (d["reliability"] < erase_threshold)
+        dut._log.info(f"order {cm.ORDER[modulation]}: rotation {rotation} fixed at {start}")
+
+
+# ---------------------------------------------------------------------------
+# FCW STEP, HOLD AND BLOCKED SYMBOLS
+# ---------------------------------------------------------------------------
+async def step_run(dut, compensate):
+    rng = np.random.default_rng(60)
+    bench = Bench(dut, seed=7)
+    await bench.start()
+    count = 1400
+    jump = 800
+    old, new = 2.0e-3, -6.0e-3
+    increments = np.full(count, old)
+    increments[jump + 1:] = new
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, carrier = cm.channel(tx, 15.0, AMPLITUDE, increments, 0.2, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(0, "reseed")
+    stream.at(400, "gear", 1)
+    step = int(round((old - new) * cm.FCW_PER_CYCLE_PER_SYMBOL))
+    if compensate:
+        stream.at(jump, "step", step)
+    first = await bench.run(stream)
+    crec = by_index(bench.record.crec, first, count)
+    angle = np.angle(re + 1j * im) / (2 * np.pi)
+    psi = np.array([c["phase"] for c in crec]) / 65536.0
+    error = cm.wrap(angle - psi - carrier - tx / 8.0, 0.25) * 360.0
+    return bench, crec, error, jump, step, first, tx
+
+
+@cocotb.test()
+async def step_compensation(dut):
+    """An FCW step taken with a symbol moves the integrator by the step and leaves no transient."""
+    bench, crec, error, jump, step, first, tx = await step_run(dut, True)
+    before = crec[jump]["integrator"]
+    after = crec[jump + 2]["integrator"]
+    change = after - before
+    dut._log.info(f"integrator change {change} for step {step}")
+    assert abs(change + step) < 0.002 * abs(step)
+    quiet = np.max(np.abs(error[jump - 200:jump]))
+    transient = np.max(np.abs(error[jump:jump + 200]))
+    dut._log.info(f"phase error peak before {quiet:.1f} deg, after {transient:.1f} deg")
+    assert transient < quiet + 3.0
+    points, _ = decided_points(bench.record, first, len(tx))
+    _, errors = rotation_and_errors(points, tx, 4, 400, len(tx))
+    assert errors == 0
+
+    # the same frequency jump without the step shows the transient the compensation removes
+    _, _, error, jump, _, _, _ = await step_run(dut, False)
+    assert np.max(np.abs(error[jump:jump + 200])) > 20.0
+
+
+@cocotb.test()
+async def hold_and_blocked(dut):
+    """Hold and blocked symbols freeze the loop while the NCO runs on at the held frequency."""
+    rng = np.random.default_rng(70)
+    bench = Bench(dut, seed=8)
+    await bench.start()
+    count = 1600
+    frequency = 1.5e-3
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, _ = cm.channel(tx, 15.0, AMPLITUDE, frequency, 0.6, rng)
+    # a gap of noise only, first under hold, then tagged blocked
+    gaps = [(600, 800, "hold"), (1000, 1200, "blocked")]
+    noise = rng.standard_normal((2, count)) * AMPLITUDE
+    blocked = np.zeros(count, bool)
+    for begin, end, _kind in gaps:
+        re[begin:end] = np.round(noise[0, begin:end]).astype(int)
+        im[begin:end] = np.round(noise[1, begin:end]).astype(int)
+    blocked[1000:1200] = True
+    stream = Stream(re, im, blocked)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(0, "reseed")
+    stream.at(400, "gear", 1)
+    stream.at(600, "hold", 1)
+    stream.at(800, "hold", 0)
+    first = await bench.run(stream)
+    crec = by_index(bench.record.crec, first, count)
+    for begin, end, kind in gaps:
+        held = {c["integrator"] for c in crec[begin + 1:end + 1]}
+        assert len(held) == 1, f"integrator moved under {kind}"
+        assert all(c["lock"] for c in crec[begin:end]), f"lock dropped under {kind}"
+    demapped = by_index(bench.record.demap, first, count)
+    assert all(d["erased"] for d in demapped[1000:1200]), "blocked symbols are erased"
+    points, _ = decided_points(bench.record, first, count)
+    rotation, errors = rotation_and_errors(points, tx, 4, 400, 600)
+    for begin, end, kind in gaps:
+        diff = (points[end:end + 200] - tx[end:end + 200]) % 8
+        assert np.all(diff == rotation), f"decisions off after the {kind} gap"
+
+
+# ---------------------------------------------------------------------------
+# CYCLE SLIP THROUGH THE UNIQUE WORD
+# ---------------------------------------------------------------------------
+async def slip_run(dut, uw_section):
+    """8PSK payload with a pi/4 slip, then a 64-symbol BPSK UW under the given section."""
+    rng = np.random.default_rng(80)
+    bench = Bench(dut, seed=9)
+    await bench.start(seed_log2=4)
+    payload_start, slip, uw_start = 300, 700, 900
+    header_start = uw_start + UW_LENGTH
+    count = header_start + 200
+    tx = cm.random_points(cm.MOD_8PSK, count, rng)
+    tx[uw_start:header_start] = 4 * rng.integers(0, 2, header_start - uw_start)
+    tx[header_start:] = 4 * rng.integers(0, 2, count - header_start)
+    re, im, _ = cm.channel(tx, 20.0, AMPLITUDE, 1.0e-3, 0.05, rng, jumps={slip: 1.0 / 8})
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_8PSK)
+    stream.at(0, "reseed")
+    stream.at(250, "gear", 1)
+    first = bench.seq
+    head = Stream(re[:280], im[:280], actions=stream.actions)
+    await bench.run(head, drain=False)
+    points, _ = decided_points(bench.record, first, 260)
+    rotation, _ = rotation_and_errors(points, tx, 8, 200, 260)
+    rest = Stream(re[280:], im[280:])
+    rest.at(payload_start - 280, "desc", {"start_seq": (first + payload_start) & 0xFFFF,
+                                          "section": cm.SEC_PAYLOAD, "modulation": cm.MOD_8PSK,
+                                          "rotation": rotation, "confirm": 1})
+    rest.at(uw_start - 280 - 50, "desc", {"start_seq": (first + uw_start) & 0xFFFF,
+                                          "section": uw_section})
+    rest.at(uw_start - 280 + 10, "desc", {"start_seq": (first + header_start) & 0xFFFF,
+                                          "section": cm.SEC_HEADER, "rotation": 1})
+    await bench.run(rest)
+    crec = by_index(bench.record.crec, first, count)
+    offset = np.array([cm.wrap(crec[n]["phase"] / 65536.0 - tx[n] / 8.0)
+                       for n in range(count)]) * 360.0
+    points, _ = decided_points(bench.record, first, count)
+    return offset, points, tx, slip, uw_start, header_start
+
+
+@cocotb.test()
+async def slip_through_uw(dut):
+    """The UW keeps the payload's M = 8, so a pi/4 slip is still whole when the UW ends (R14)."""
+    offset, points, tx, slip, uw_start, header_start = await slip_run(dut, cm.SEC_UW)
+    uw = offset[uw_start:header_start]
+    dut._log.info(f"UW offset mean {uw.mean():.1f} deg, last 16 {uw[-16:].mean():.1f} deg")
+    assert np.all(np.abs(uw - 45.0) < 15.0), "the slip was pulled back during the UW"
+    assert abs(uw[-16:].mean() - 45.0) < 4.0
+    uw_diff = (points[uw_start:header_start] - tx[uw_start:header_start]) % 8
+    assert np.all(uw_diff == 1)
+    header_diff = (points[header_start:] - tx[header_start:]) % 8
+    assert np.all(header_diff == 0), "the header rotation did not take the slip out"
+
+    # with M = 2 over the UW the loop would have pulled the slip back before it is measured
+    offset, _, _, _, uw_start, header_start = await slip_run(dut, cm.SEC_HEADER)
+    pulled = offset[header_start - 16:header_start].mean()
+    dut._log.info(f"with M = 2 the last 16 UW symbols sit at {pulled:.1f} deg")
+    assert pulled < 38.0
+
+
+# ---------------------------------------------------------------------------
+# ES/N0
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def esn0_m2m4(dut):
+    """M2M4 Es/N0 per payload section at 6, 10 and 15 dB, with blocked symbols left out."""
+    rng = np.random.default_rng(90)
+    bench = Bench(dut, seed=10)
+    await bench.start()
+    length = 4096
+    plan = [(cm.MOD_QPSK, 6.0), (cm.MOD_8PSK, 10.0), (cm.MOD_QPSK, 15.0), (cm.MOD_BPSK, 10.0)]
+    re_all, im_all, blocked_all, expected_float, truth = [], [], [], [], []
+    stream_actions = {}
+    position = 100
+    lead = cm.random_points(cm.MOD_QPSK, position, rng)
+    re, im, _ = cm.channel(lead, 15.0, AMPLITUDE, 0.0, 0.0, rng)
+    re_all.append(re), im_all.append(im), blocked_all.append(np.zeros(position, bool))
+    for number, (modulation, esn0_db) in enumerate(plan):
+        count = length if number < 3 else 50
+        tx = cm.random_points(modulation, count, rng)
+        re, im, _ = cm.channel(tx, esn0_db, AMPLITUDE, 1.0e-3, 0.3, rng)
+        blocked = np.zeros(count, bool)
+        if number == 1:
+            # blocked symbols carry a large level that would spoil the estimate
+            blocked[1000:1300] = True
+            re[1000:1300] = 30000
+            im[1000:1300] = 0
+        if number == 3:
+            blocked[:] = True
+        magnitudes = np.hypot(re, im)[~blocked]
+        expected_float.append(cm.m2m4_db(magnitudes) if magnitudes.size else None)
+        truth.append(esn0_db if number < 3 else None)
+        stream_actions.setdefault(position - 30, []).append(
+            ("desc", {"start_seq": position, "section": cm.SEC_PAYLOAD, "modulation": modulation}))
+        stream_actions.setdefault(position + count - 30, []).append(
+            ("desc", {"start_seq": position + count, "section": cm.SEC_UW}))
+        re_all.append(re), im_all.append(im), blocked_all.append(blocked)
+        position += count
+        tail = cm.random_points(cm.MOD_BPSK, 64, rng)
+        re, im, _ = cm.channel(tail, 15.0, AMPLITUDE, 0.0, 0.0, rng)
+        re_all.append(re), im_all.append(im), blocked_all.append(np.zeros(64, bool))
+        position += 64
+    stream = Stream(np.concatenate(re_all), np.concatenate(im_all), np.concatenate(blocked_all),
+                    actions=stream_actions)
+    await bench.run(stream)
+    results = [value for _cycle, value in bench.record.esn0]
+    assert len(results) == len(plan), f"{len(results)} estimates for {len(plan)} sections"
+    ends = [later["cycle"] for earlier, later in zip(bench.record.crec, bench.record.crec[1:])
+            if earlier["section"] == cm.SEC_PAYLOAD and later["section"] != cm.SEC_PAYLOAD]
+    delays = [cycle - end for (cycle, _value), end in zip(bench.record.esn0, ends)]
+    assert delays[:3] == [ESN0_LATENCY] * 3 and delays[3] <= ESN0_LATENCY, f"delays {delays}"
+
+    # the fixed-point sequence of the model on the demapper's own magnitudes is bit exact
+    sections_seen, current, previous = [], [], False
+    for out in bench.record.demap:
+        payload = out["section"] == cm.SEC_PAYLOAD
+        if payload and not out["blocked"]:
+            current.append(out["magnitude"])
+        if previous and not payload:
+            sections_seen.append(current)
+            current = []
+        previous = payload
+    assert len(sections_seen) == len(plan)
+    for value, magnitudes in zip(results, sections_seen):
+        assert value == cm.esn0_fixed(*cm.moment_sums(magnitudes))
+
+    for number, value in enumerate(results):
+        db = value / 256.0
+        dut._log.info(f"section {number}: {db:.3f} dB, float {expected_float[number]}, "
+                      f"true {truth[number]}")
+        if expected_float[number] is None:
+            assert value == -32768, "a section with no symbols gives the lowest value"
+            continue
+        assert abs(db - expected_float[number]) < 0.05
+        assert abs(db - truth[number]) < 0.6
+
+
+# ---------------------------------------------------------------------------
+# LOOP RESPONSE AND NOISE BANDWIDTH
+# ---------------------------------------------------------------------------
+def model_step_response(kp, ki, length):
+    phi, integrator, response = 0.0, 0.0, np.zeros(length)
+    for n in range(length):
+        response[n] = phi
+        error = 1.0 - phi
+        phi, integrator = phi + integrator + kp * error, integrator + ki * error
+    return response
+
+
+@cocotb.test()
+async def loop_response(dut):
+    """Noise-free phase steps: the loop follows the design response in both gears."""
+    rng = np.random.default_rng(100)
+    bench = Bench(dut, seed=11)
+    await bench.start()
+    count = 2600
+    size = 0.05
+    steps = {800: size, 2000: size}
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, carrier = cm.channel(tx, None, AMPLITUDE, 0.0, 0.1, rng, jumps=steps)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(0, "reseed")
+    stream.at(1200, "gear", 1)
+    first = await bench.run(stream)
+    crec = by_index(bench.record.crec, first, count)
+    angle = np.angle(re + 1j * im) / (2 * np.pi)
+    nco = np.array([cm.wrap(angle[n] - crec[n]["phase"] / 65536.0 - tx[n] / 8.0, 0.25)
+                    for n in range(count)])
+    for start, gear, length in ((800, 0, 400), (2000, 1, 600)):
+        kp = cm.gain(cm.DESIGN_GAINS["track_kp" if gear else "acq_kp"])
+        ki = cm.gain(cm.DESIGN_GAINS["track_ki" if gear else "acq_ki"])
+        base = nco[start - 1]
+        response = cm.wrap(nco[start:start + length] - base, 0.25) / size
+        model = model_step_response(kp, ki, length)
+        worst = np.max(np.abs(response - model))
+        bandwidth = 0.5 * np.sum(np.diff(np.concatenate(([0.0], response))) ** 2)
+        design = cm.noise_bandwidth(kp, ki, 1.0)
+        dut._log.info(f"gear {gear}: worst step deviation {worst:.4f}, "
+                      f"BL*T {bandwidth:.5f} against {design:.5f}")
+        assert worst < 0.01
+        assert abs(bandwidth / design - 1) < 0.02
+
+
+async def bandwidth_run(dut, gear, count):
+    rng = np.random.default_rng(110 + gear)
+    slope, variance = cm.detector_statistics(cm.DESIGN_MODULATION, cm.DESIGN_ESN0_DB, rng)
+    kp = cm.gain(cm.DESIGN_GAINS["track_kp" if gear else "acq_kp"])
+    ki = cm.gain(cm.DESIGN_GAINS["track_ki" if gear else "acq_ki"])
+    design = cm.noise_bandwidth(kp, ki, slope)
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    tx = cm.random_points(cm.DESIGN_MODULATION, count, rng)
+    re, im, carrier = cm.channel(tx, cm.DESIGN_ESN0_DB, AMPLITUDE, 1.0e-3, 0.1, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.DESIGN_MODULATION)
+    stream.at(0, "reseed")
+    stream.at(300, "gear", gear)
+    first = await bench.run(stream)
+    crec = by_index(bench.record.crec, first, count)
+    angle = np.angle(re + 1j * im) / (2 * np.pi)
+    settle = 2000
+    psi = np.array([c["phase"] for c in crec[settle:]]) / 65536.0
+    error = cm.wrap(angle[settle:] - psi - carrier[settle:] - tx[settle:] / 8.0, 0.25)
+    error_rad = 2 * np.pi * (error - error.mean())
+    measured = error_rad.var() * slope ** 2 / (2 * variance)
+    dut._log.info(f"gear {gear}: BL*T {measured:.5f}, design {design:.5f} at slope {slope:.3f}, "
+                  f"ratio {measured / design:.3f}")
+    assert abs(measured / design - 1) < 0.10
+
+
+@cocotb.test()
+async def bandwidth_acquisition(dut):
+    await bandwidth_run(dut, 0, 150_000)
+
+
+@cocotb.test()
+async def bandwidth_tracking(dut):
+    await bandwidth_run(dut, 1, 400_000)
+
+
+# ---------------------------------------------------------------------------
+# RESET
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def reset_midstream(dut):
+    """Reset with symbols in flight: nothing of them comes out, and the unit seeds and locks again."""
+    rng = np.random.default_rng(120)
+    bench = Bench(dut, seed=13)
+    await bench.start()
+    count = 400
+    stream, tx, _ = hunt_stream(cm.MOD_QPSK, count, 14.0, 1.0e-3, 0.2, rng)
+    first = await bench.run(stream, drain=False)
+    assert lock_index(bench.record, first) is not None
+    in_flight = {(first + n) & 0xFFFF for n in range(count - 6, count)}
+    await bench.reset_pulse()
+    bench.record = Record()
+    tx2 = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, _ = cm.channel(tx2, 14.0, AMPLITUDE, 1.0e-3, 0.2 + 1.0e-3 * count, rng)
+    first2 = await bench.run(Stream(re, im), lead=False)
+    seqs = [out["seq"] for out in bench.record.demap]
+    assert not in_flight & set(seqs), "symbols in flight at reset came out"
+    assert seqs[0] == first2 and len(seqs) == count
+    crec = by_index(bench.record.crec, first2, count)
+    assert crec[0]["unconfirmed"] == 1 and crec[0]["lock"] == 0
+    found = lock_index(bench.record, first2)
+    assert found is not None and found < LOCK_LIMIT

@@ -1,0 +1,34 @@
+"""Carrier recovery and demapper bench (make test; make targets for the bandwidths)."""
+
+from pathlib import Path
+
+import pytest
+
+from bgl_sim import file_list, run
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+SOURCES = (file_list("common.f") + file_list("carrier.f") + file_list("dv/sva/carrier.f")
+           + [HERE / "bgl_carrier_tb.sv"])
+TESTS = ["lock_bpsk", "lock_qpsk", "lock_8psk", "hunt_order", "sections", "rotation_exact",
+         "step_compensation", "hold_and_blocked", "slip_through_uw", "esn0_m2m4", "loop_response",
+         "reset_midstream"]
+TARGETS = ["bandwidth_acquisition", "bandwidth_tracking"]
+CORDIC_SOURCES = file_list("common.f") + [ROOT / "rtl" / "common" / "bgl_cordic.sv",
+                                           ROOT / "dv" / "sva" / "bgl_cordic_sva.sv"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_carrier(testcase):
+    run("carrier/bench", "bgl_carrier_tb", SOURCES, HERE / "carrier_cocotb.py", testcase)
+
+
+def test_cordic():
+    run("carrier/cordic", "bgl_cordic", CORDIC_SOURCES, HERE / "cordic_cocotb.py", "cordic_accuracy",
+        parameters={"USER_WIDTH": 16})
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("testcase", TARGETS)
+def test_carrier_bandwidth(testcase):
+    run("carrier/bench", "bgl_carrier_tb", SOURCES, HERE / "carrier_cocotb.py", testcase)

@@ -1,0 +1,7 @@
+rtl/common/bgl_cordic.sv
+rtl/path/bgl_cos_rom.sv
+rtl/path/bgl_crec_seed.sv
+rtl/path/bgl_carrier_rec.sv
+rtl/path/bgl_demap_log2_rom.sv
+rtl/path/bgl_demap_esn0.sv
+rtl/path/bgl_demapper.sv
