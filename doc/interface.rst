@@ -350,23 +350,23 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x024
      - TIMING_ACQ_GAIN
      - RW
-     - 0x01080102
+     - 0x00000103
      - [8:0] proportional gain, [24:16] integral gain, each as mantissa
        [8:5] and right shift [4:0]
    * - 0x028
      - TIMING_TRACK_GAIN
      - RW
-     - 0x010E0106
+     - 0x010B0106
      - as TIMING_ACQ_GAIN, tracking gear
    * - 0x02C
      - CARRIER_ACQ_GAIN
      - RW
-     - 0x01080102
+     - 0x018D01C8
      - as TIMING_ACQ_GAIN, carrier loop acquisition gear
    * - 0x030
      - CARRIER_TRACK_GAIN
      - RW
-     - 0x010C0105
+     - 0x019101CA
      - as TIMING_ACQ_GAIN, carrier loop tracking gear
    * - 0x034
      - CARRIER_LOCK

@@ -10,8 +10,9 @@ module bgl_round_sat #(
 );
 
   localparam int unsigned SUM_WIDTH = IN_WIDTH - SHIFT + 1;
-  localparam logic signed [SUM_WIDTH-1:0] MAX_OUT = SUM_WIDTH'((1 << (OUT_WIDTH - 1)) - 1);
-  localparam logic signed [SUM_WIDTH-1:0] MIN_OUT = -SUM_WIDTH'(1 << (OUT_WIDTH - 1));
+  localparam int unsigned WIDE_WIDTH = ((SUM_WIDTH > OUT_WIDTH) ? SUM_WIDTH : OUT_WIDTH) + 1;
+  localparam logic signed [WIDE_WIDTH-1:0] MAX_OUT = WIDE_WIDTH'({1'b0, {(OUT_WIDTH - 1) {1'b1}}});
+  localparam logic signed [WIDE_WIDTH-1:0] MIN_OUT = ~MAX_OUT;
 
   logic signed [SUM_WIDTH-1:0] truncated;
   logic                        round_up;
@@ -35,13 +36,17 @@ module bgl_round_sat #(
   assign rounded = truncated + SUM_WIDTH'(round_up);
 
   // SATURATE
+  logic signed [WIDE_WIDTH-1:0] rounded_wide;
+
+  assign rounded_wide = WIDE_WIDTH'(rounded);
+
   always_comb begin
     saturated_o = 1'b0;
     value_o     = OUT_WIDTH'(rounded);
-    if (rounded > MAX_OUT) begin
+    if (rounded_wide > MAX_OUT) begin
       saturated_o = 1'b1;
       value_o     = OUT_WIDTH'(MAX_OUT);
-    end else if (rounded < MIN_OUT) begin
+    end else if (rounded_wide < MIN_OUT) begin
       saturated_o = 1'b1;
       value_o     = OUT_WIDTH'(MIN_OUT);
     end

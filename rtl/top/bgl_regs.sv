@@ -89,10 +89,10 @@ module bgl_regs
   localparam logic [31:0] SEARCH_RESET = 32'h0200_0010;  // peak 2.0, 16 frames
   localparam logic [31:0] SEARCH_WINDOW_RESET = 32'h0080_0000;
   localparam logic [31:0] TIMING_RESET = 32'h0000_0002;  // L = 256
-  localparam logic [31:0] TIMING_ACQ_GAIN_RESET = 32'h0108_0102;
-  localparam logic [31:0] TIMING_TRACK_GAIN_RESET = 32'h010E_0106;
-  localparam logic [31:0] CARRIER_ACQ_GAIN_RESET = 32'h0108_0102;
-  localparam logic [31:0] CARRIER_TRACK_GAIN_RESET = 32'h010C_0105;
+  localparam logic [31:0] TIMING_ACQ_GAIN_RESET = 32'h0000_0103;
+  localparam logic [31:0] TIMING_TRACK_GAIN_RESET = 32'h010B_0106;
+  localparam logic [31:0] CARRIER_ACQ_GAIN_RESET = 32'h018D_01C8;
+  localparam logic [31:0] CARRIER_TRACK_GAIN_RESET = 32'h0191_01CA;
   localparam logic [31:0] CARRIER_LOCK_RESET = 32'h2000_0004;  // threshold, seed 16 symbols
   localparam logic [31:0] DEMAP_RESET = 32'h0000_0000;
   localparam logic [31:0] FRAME_RESET = 32'h0004_0028;  // miss limit 4, UW threshold 40
