@@ -69,7 +69,7 @@ def shuf(items, count, seed_file):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--units", required=True, help="unit:test pairs, test is a pytest node id")
+    parser.add_argument("--units", required=True, help="comma-separated unit=tests pairs; unit globs joined by +, tests are pytest node ids separated by spaces")
     parser.add_argument("--seed-file", default=str(Path(__file__)))
     args = parser.parse_args()
 

@@ -64,7 +64,7 @@ def run_one(row):
         return row, "does not build", lint.stderr[-2000:]
 
     test = subprocess.run(
-        [sys.executable, "-m", "pytest", "-x", "-q", row["test"]],
+        [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + row["test"].split(),
         cwd=work, capture_output=True, text=True, timeout=1800)
     status = "killed" if test.returncode != 0 else "survived"
     return row, status, test.stdout[-2000:]

@@ -22,11 +22,11 @@ RS_8 = 1 << 27  # Rs/8 in FCW units
 
 # acq_cfg_t fields, least significant first: (name, width)
 CFG_FIELDS = [("trial_period_ticks", 16), ("trial_delay_ticks", 24), ("retry_ticks", 16),
-              ("retry_symbols", 16), ("stale_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
+              ("stale_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
               ("rolloff", 2), ("carrier_select", 4), ("restart", 1), ("enable", 1)]
 
 DEFAULT_CFG = dict(enable=1, restart=0, carrier_select=0, rolloff=ROLLOFF_010, base_fcw=0x0123_4567,
-                   short_gap_ticks=20, stale_ticks=200, retry_symbols=0, retry_ticks=100,
+                   short_gap_ticks=20, stale_ticks=200, retry_ticks=100,
                    trial_delay_ticks=0, trial_period_ticks=0)
 
 

@@ -1,6 +1,5 @@
 """Frame sync, UW correlator and Golay decoder benches (make test)."""
 
-import os
 from pathlib import Path
 
 import pytest
@@ -19,22 +18,11 @@ UNIT_TESTS = [("bgl_golay_dec", "golay_cocotb", "golay_words"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_windows")]
 
 
-def run_plain(*args):
-    # The cocotb runner refuses the relative results file name that run()
-    # passes whenever it sees pytest's current-test variable.
-    name = os.environ.pop("PYTEST_CURRENT_TEST", None)
-    try:
-        run(*args)
-    finally:
-        if name is not None:
-            os.environ["PYTEST_CURRENT_TEST"] = name
-
-
 @pytest.mark.parametrize("testcase", FRAME_SYNC_TESTS)
 def test_frame_sync(testcase):
-    run_plain("framing/frame_sync", "bgl_frame_sync", SOURCES, HERE / "framing_cocotb.py", testcase)
+    run("framing/frame_sync", "bgl_frame_sync", SOURCES, HERE / "framing_cocotb.py", testcase)
 
 
 @pytest.mark.parametrize("toplevel,module,testcase", UNIT_TESTS)
 def test_framing_unit(toplevel, module, testcase):
-    run_plain(f"framing/{toplevel}", toplevel, SOURCES, HERE / f"{module}.py", testcase)
+    run(f"framing/{toplevel}", toplevel, SOURCES, HERE / f"{module}.py", testcase)

@@ -20,27 +20,23 @@ INGEST_TESTS = ["ingest_model_match", "ingest_hysteresis", "ingest_reload", "ing
 # The cocotb runner refuses a relative results file under pytest, so each
 # test hides the variable that tells it so.
 @pytest.mark.parametrize("testcase", INGEST_TESTS)
-def test_ingest(testcase, monkeypatch):
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_ingest(testcase):
     run("frontend/ingest", "bgl_ingest", RTL + SVA["ingest"], HERE / "tb_ingest.py", testcase)
 
 
 @pytest.mark.parametrize("testcase", DEROTATOR_TESTS)
-def test_derotator(testcase, monkeypatch):
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_derotator(testcase):
     run("frontend/derotator", "bgl_derotator", RTL + SVA["derotator"], HERE / "tb_derotator.py", testcase)
 
 
 @pytest.mark.target
-def test_derotator_spurs_long(monkeypatch):
+def test_derotator_spurs_long():
     """make targets: worst NCO spur over eight FCWs of 65536 samples."""
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
     run("frontend/derotator", "bgl_derotator", RTL + SVA["derotator"], HERE / "tb_derotator.py",
         "derot_spurs_long")
 
 
 @pytest.mark.parametrize("testcase", MF_TESTS)
-def test_matched_filter(testcase, monkeypatch):
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
+def test_matched_filter(testcase):
     run("frontend/matched_filter", "bgl_matched_filter", RTL + SVA["matched_filter"],
         HERE / "tb_matched_filter.py", testcase)

@@ -23,9 +23,5 @@ TESTS = [
 
 
 @pytest.mark.parametrize("testcase", TESTS)
-def test_rs(testcase, monkeypatch):
-    # the cocotb runner refuses the relative results file name under pytest
-    monkeypatch.delenv("PYTEST_CURRENT_TEST", raising=False)
-    # assertion rewriting of galois breaks its numba kernels, so only the bench is rewritten
-    run("rs/decoder", "bgl_rs_decoder", SOURCES, HERE / "rs_decoder_tb.py", testcase,
-        extra_env={"COCOTB_REWRITE_ASSERTION_FILES": "rs_decoder_tb.py"})
+def test_rs(testcase):
+    run("rs/decoder", "bgl_rs_decoder", SOURCES, HERE / "rs_decoder_tb.py", testcase)

@@ -1,6 +1,0 @@
-import sys
-from pathlib import Path
-
-DV = Path(__file__).resolve().parents[2]
-if str(DV) not in sys.path:
-    sys.path.insert(0, str(DV))
