@@ -3,14 +3,14 @@ module bgl_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             in_valid_i,
-    output logic             in_ready_o,
-    input  logic [WIDTH-1:0] in_data_i,
-    output logic             out_valid_o,
-    input  logic             out_ready_i,
-    output logic [WIDTH-1:0] out_data_o,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       in_valid_i,
+    output logic                       in_ready_o,
+    input  logic [          WIDTH-1:0] in_data_i,
+    output logic                       out_valid_o,
+    input  logic                       out_ready_i,
+    output logic [          WIDTH-1:0] out_data_o,
     output logic [$clog2(DEPTH+1)-1:0] count_o
 );
 

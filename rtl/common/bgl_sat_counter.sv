@@ -13,8 +13,9 @@ module bgl_sat_counter #(
 
   localparam int unsigned POP_WIDTH = $clog2(FLAGS + 1);
 
-  logic [  FLAGS-1:0] flags_q;
-  logic [POP_WIDTH:0] popcount_q;
+  logic [    FLAGS-1:0] flags_q;
+  logic [  POP_WIDTH:0] popcount;
+  logic [  POP_WIDTH:0] popcount_q;
   logic [COUNT_WIDTH:0] sum;
 
   // POPULATION COUNT
@@ -27,9 +28,17 @@ module bgl_sat_counter #(
   end
 
   always_comb begin
-    popcount_q = '0;
+    popcount = '0;
     for (int unsigned i = 0; i < FLAGS; i++) begin
-      popcount_q = popcount_q + (POP_WIDTH + 1)'(flags_q[i]);
+      popcount = popcount + (POP_WIDTH + 1)'(flags_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popcount_q <= '0;
+    end else begin
+      popcount_q <= popcount;
     end
   end
 
@@ -44,7 +53,7 @@ module bgl_sat_counter #(
       count_o  <= '0;
       sticky_o <= '0;
     end else begin
-      if (|flags_q) begin
+      if (popcount_q != '0) begin
         count_o <= sum[COUNT_WIDTH] ? '1 : sum[COUNT_WIDTH-1:0];
       end
       sticky_o <= sticky_o | flags_q;

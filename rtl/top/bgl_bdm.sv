@@ -4,82 +4,82 @@ module bgl_bdm
 #(
     parameter int unsigned NUM_PATHS = 1
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // samples, one stream per path
-    input  logic [                  NUM_PATHS-1:0] s_axis_sample_tvalid,
-    output logic [                  NUM_PATHS-1:0] s_axis_sample_tready,
+    input  logic [                   NUM_PATHS-1:0] s_axis_sample_tvalid,
+    output logic [                   NUM_PATHS-1:0] s_axis_sample_tready,
     input  logic [NUM_PATHS*SAMPLE_TDATA_WIDTH-1:0] s_axis_sample_tdata,
     // time base
-    input  logic                                   time_tick_i,
+    input  logic                                    time_tick_i,
     // decoded bytes
-    output logic                                   m_axis_data_tvalid,
-    input  logic                                   m_axis_data_tready,
-    output logic [                            7:0] m_axis_data_tdata,
-    output logic [           DATA_TUSER_WIDTH-1:0] m_axis_data_tuser,
-    output logic                                   m_axis_data_tlast,
+    output logic                                    m_axis_data_tvalid,
+    input  logic                                    m_axis_data_tready,
+    output logic [                             7:0] m_axis_data_tdata,
+    output logic [            DATA_TUSER_WIDTH-1:0] m_axis_data_tuser,
+    output logic                                    m_axis_data_tlast,
     // burst reports
-    output logic                                   m_axis_report_tvalid,
-    input  logic                                   m_axis_report_tready,
-    output logic [         REPORT_TDATA_WIDTH-1:0] m_axis_report_tdata,
-    output logic                                   m_axis_report_tlast,
+    output logic                                    m_axis_report_tvalid,
+    input  logic                                    m_axis_report_tready,
+    output logic [          REPORT_TDATA_WIDTH-1:0] m_axis_report_tdata,
+    output logic                                    m_axis_report_tlast,
     // registers
-    input  logic                                   s_axil_awvalid,
-    output logic                                   s_axil_awready,
-    input  logic [            AXIL_ADDR_WIDTH-1:0] s_axil_awaddr,
-    input  logic [                            2:0] s_axil_awprot,
-    input  logic                                   s_axil_wvalid,
-    output logic                                   s_axil_wready,
-    input  logic [            AXIL_DATA_WIDTH-1:0] s_axil_wdata,
-    input  logic [                            3:0] s_axil_wstrb,
-    output logic                                   s_axil_bvalid,
-    input  logic                                   s_axil_bready,
-    output logic [                            1:0] s_axil_bresp,
-    input  logic                                   s_axil_arvalid,
-    output logic                                   s_axil_arready,
-    input  logic [            AXIL_ADDR_WIDTH-1:0] s_axil_araddr,
-    input  logic [                            2:0] s_axil_arprot,
-    output logic                                   s_axil_rvalid,
-    input  logic                                   s_axil_rready,
-    output logic [            AXIL_DATA_WIDTH-1:0] s_axil_rdata,
-    output logic [                            1:0] s_axil_rresp,
+    input  logic                                    s_axil_awvalid,
+    output logic                                    s_axil_awready,
+    input  logic [             AXIL_ADDR_WIDTH-1:0] s_axil_awaddr,
+    input  logic [                             2:0] s_axil_awprot,
+    input  logic                                    s_axil_wvalid,
+    output logic                                    s_axil_wready,
+    input  logic [             AXIL_DATA_WIDTH-1:0] s_axil_wdata,
+    input  logic [                             3:0] s_axil_wstrb,
+    output logic                                    s_axil_bvalid,
+    input  logic                                    s_axil_bready,
+    output logic [                             1:0] s_axil_bresp,
+    input  logic                                    s_axil_arvalid,
+    output logic                                    s_axil_arready,
+    input  logic [             AXIL_ADDR_WIDTH-1:0] s_axil_araddr,
+    input  logic [                             2:0] s_axil_arprot,
+    output logic                                    s_axil_rvalid,
+    input  logic                                    s_axil_rready,
+    output logic [             AXIL_DATA_WIDTH-1:0] s_axil_rdata,
+    output logic [                             1:0] s_axil_rresp,
     // interrupt
-    output logic                                   irq_o
+    output logic                                    irq_o
 );
 
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic                          rst_sync_n;
+  logic                           rst_sync_n;
 
-  path_cfg_t                     regs_path_cfg;
-  logic                          regs_stat_clear;
+  path_cfg_t                      regs_path_cfg;
+  logic                           regs_stat_clear;
 
-  logic          [NUM_PATHS-1:0] path_dil_tok_valid;
-  token_t        [NUM_PATHS-1:0] path_dil_tok;
-  logic          [NUM_PATHS-1:0] path_report_valid;
-  burst_report_t [NUM_PATHS-1:0] path_report;
-  path_status_t  [NUM_PATHS-1:0] path_stat_status;
-  path_events_t  [NUM_PATHS-1:0] path_stat_events;
+  logic           [NUM_PATHS-1:0] path_dil_tok_valid;
+  token_t         [NUM_PATHS-1:0] path_dil_tok;
+  logic           [NUM_PATHS-1:0] path_report_valid;
+  burst_report_t  [NUM_PATHS-1:0] path_report;
+  path_status_t   [NUM_PATHS-1:0] path_stat_status;
+  path_events_t   [NUM_PATHS-1:0] path_stat_events;
 
-  logic                          sel_dil_tok_valid;
-  token_t                        sel_dil_tok;
+  logic                           sel_dil_tok_valid;
+  token_t                         sel_dil_tok;
 
-  logic                          dil_rs_valid;
-  logic                          dil_rs_ready;
-  cw_beat_t                      dil_rs_beat;
-  logic                          dil_stat_frame_overflow;
-  logic                          dil_stat_burst_dropped;
-  logic                          dil_busy;
+  logic                           dil_rs_valid;
+  logic                           dil_rs_ready;
+  cw_beat_t                       dil_rs_beat;
+  logic                           dil_stat_frame_overflow;
+  logic                           dil_stat_burst_dropped;
+  logic                           dil_busy;
 
-  data_tuser_t                   rs_out_user;
-  logic                          rs_stat_cw_done;
-  logic                          rs_stat_cw_failed;
-  logic                          rs_stat_cw_corrected;
-  logic          [          7:0] rs_stat_cw_erasures;
-  decode_events_t                decode_events;
+  data_tuser_t                    rs_out_user;
+  logic                           rs_stat_cw_done;
+  logic                           rs_stat_cw_failed;
+  logic                           rs_stat_cw_corrected;
+  logic           [          7:0] rs_stat_cw_erasures;
+  decode_events_t                 decode_events;
 
-  logic                          report_stat_drop;
+  logic                           report_stat_drop;
 
   // ---------------------------------------------------------------------------
   // RESET
@@ -196,16 +196,16 @@ module bgl_bdm
   bgl_report #(
       .NUM_PATHS(NUM_PATHS)
   ) u_report (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_sync_n),
-      .path_report_valid_i (path_report_valid),
-      .path_report_i       (path_report),
-      .decode_events_i     (decode_events),
-      .report_valid_o      (m_axis_report_tvalid),
-      .report_ready_i      (m_axis_report_tready),
-      .report_data_o       (m_axis_report_tdata),
-      .report_last_o       (m_axis_report_tlast),
-      .report_stat_drop_o  (report_stat_drop)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .path_report_valid_i(path_report_valid),
+      .path_report_i      (path_report),
+      .decode_events_i    (decode_events),
+      .report_valid_o     (m_axis_report_tvalid),
+      .report_ready_i     (m_axis_report_tready),
+      .report_data_o      (m_axis_report_tdata),
+      .report_last_o      (m_axis_report_tlast),
+      .report_stat_drop_o (report_stat_drop)
   );
 
   // ---------------------------------------------------------------------------
@@ -214,35 +214,35 @@ module bgl_bdm
   bgl_regs #(
       .NUM_PATHS(NUM_PATHS)
   ) u_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_sync_n),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awprot    (s_axil_awprot),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_arprot    (s_axil_arprot),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .path_status_i    (path_stat_status),
-      .path_events_i    (path_stat_events),
-      .decode_events_i  (decode_events),
-      .report_drop_i    (report_stat_drop),
-      .decode_busy_i    (dil_busy),
-      .path_cfg_o       (regs_path_cfg),
-      .stat_clear_o     (regs_stat_clear),
-      .irq_o            (irq_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .path_status_i  (path_stat_status),
+      .path_events_i  (path_stat_events),
+      .decode_events_i(decode_events),
+      .report_drop_i  (report_stat_drop),
+      .decode_busy_i  (dil_busy),
+      .path_cfg_o     (regs_path_cfg),
+      .stat_clear_o   (regs_stat_clear),
+      .irq_o          (irq_o)
   );
 
 endmodule

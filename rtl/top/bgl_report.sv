@@ -2,19 +2,19 @@
 module bgl_report
   import bgl_pkg::*;
 #(
-    parameter int unsigned NUM_PATHS = 1,
+    parameter int unsigned NUM_PATHS  = 1,
     parameter int unsigned FIFO_DEPTH = 8
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic          [NUM_PATHS-1:0]          path_report_valid_i,
-    input  burst_report_t [NUM_PATHS-1:0]          path_report_i,
-    input  decode_events_t                         decode_events_i,
-    output logic                                   report_valid_o,
-    input  logic                                   report_ready_i,
-    output logic          [REPORT_TDATA_WIDTH-1:0] report_data_o,
-    output logic                                   report_last_o,
-    output logic                                   report_stat_drop_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic           [         NUM_PATHS-1:0] path_report_valid_i,
+    input  burst_report_t  [         NUM_PATHS-1:0] path_report_i,
+    input  decode_events_t                          decode_events_i,
+    output logic                                    report_valid_o,
+    input  logic                                    report_ready_i,
+    output logic           [REPORT_TDATA_WIDTH-1:0] report_data_o,
+    output logic                                    report_last_o,
+    output logic                                    report_stat_drop_o
 );
 
   typedef logic [REPORT_COUNT_WIDTH-1:0] report_count_t;
@@ -111,10 +111,10 @@ module bgl_report
   // ---------------------------------------------------------------------------
   // PACKET FIFO
   // ---------------------------------------------------------------------------
-  packet_t                        fifo_in;
-  packet_t                        fifo_out;
-  logic                           fifo_out_valid;
-  logic                           fifo_out_ready;
+  packet_t                            fifo_in;
+  packet_t                            fifo_out;
+  logic                               fifo_out_valid;
+  logic                               fifo_out_ready;
   logic    [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
 
   always_comb begin
@@ -153,30 +153,49 @@ module bgl_report
   // ---------------------------------------------------------------------------
   // SERIALIZER
   // ---------------------------------------------------------------------------
-  logic [BEAT_WIDTH-1:0] beat_q;
-  burst_desc_t           desc;
+  // one registered output beat; the next beat loads when it is empty or taken
+  logic        [        BEAT_WIDTH-1:0] beat_q;
+  logic                                 beat_last;
+  logic                                 load;
+  logic        [REPORT_TDATA_WIDTH-1:0] beat_data;
+  burst_desc_t                          desc;
 
   assign desc           = fifo_out.report.desc;
-  assign report_valid_o = fifo_out_valid;
-  assign report_last_o  = (beat_q == BEAT_WIDTH'(REPORT_BEATS - 1));
-  assign fifo_out_ready = report_ready_i && report_last_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-    end else if (report_valid_o && report_ready_i) begin
-      beat_q <= report_last_o ? '0 : beat_q + 1'b1;
-    end
-  end
+  assign beat_last      = (beat_q == BEAT_WIDTH'(REPORT_BEATS - 1));
+  assign load           = fifo_out_valid && (!report_valid_o || report_ready_i);
+  assign fifo_out_ready = load && beat_last;
 
   always_comb begin
     unique case (beat_q)
-      2'd0: report_data_o = {4'd0, fifo_out.path, desc.modulation, desc.b, desc.d_minus1,
-                             desc.m_minus1, desc.p, desc.n};
-      2'd1: report_data_o = {fifo_out.report.esn0, 4'd0, desc.frame_count};
-      2'd2: report_data_o = fifo_out.report.frequency;
-      default: report_data_o = {2'd0, fifo_out.cw_failed, fifo_out.cw_corrected, fifo_out.cw_ok};
+      2'd0: begin
+        beat_data = {
+          4'd0, fifo_out.path, desc.modulation, desc.b, desc.d_minus1, desc.m_minus1, desc.p, desc.n
+        };
+      end
+      2'd1: beat_data = {fifo_out.report.esn0, 4'd0, desc.frame_count};
+      2'd2: beat_data = fifo_out.report.frequency;
+      default: beat_data = {2'd0, fifo_out.cw_failed, fifo_out.cw_corrected, fifo_out.cw_ok};
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q         <= '0;
+      report_valid_o <= 1'b0;
+      report_last_o  <= 1'b0;
+    end else if (load) begin
+      beat_q         <= beat_last ? '0 : beat_q + 1'b1;
+      report_valid_o <= 1'b1;
+      report_last_o  <= beat_last;
+    end else if (report_ready_i) begin
+      report_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      report_data_o <= beat_data;
+    end
   end
 
   // the other decode events are counted in the register file only

@@ -4,14 +4,14 @@ module bgl_stats
 #(
     parameter int unsigned NUM_PATHS = 1
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        clear_i,
-    input  path_events_t [NUM_PATHS-1:0]                path_events_i,
-    input  decode_events_t                              decode_events_i,
-    input  logic                                        report_drop_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input path_events_t [NUM_PATHS-1:0] path_events_i,
+    input decode_events_t decode_events_i,
+    input logic report_drop_i,
     output logic [NUM_PATHS-1:0][PATH_COUNTERS-1:0][COUNT_WIDTH-1:0] path_count_o,
-    output logic [DECODE_COUNTERS-1:0][COUNT_WIDTH-1:0]              decode_count_o
+    output logic [DECODE_COUNTERS-1:0][COUNT_WIDTH-1:0] decode_count_o
 );
 
   // PATH COUNTERS
