@@ -13,8 +13,13 @@ module bgl_ram_1r1w #(
 );
 
 `ifdef BGL_ASAP7_MACROS
-  // MACRO MAPPING
-  if (WIDTH == 64 && DEPTH == 128) begin : g_fakeregfile
+  localparam bit UseMacro = (WIDTH == 64) && (DEPTH == 128);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef BGL_ASAP7_MACROS
     fakeregfile_128x64 u_macro (
         .rclk     (clk_i),
         .wclk     (clk_i),
@@ -26,10 +31,8 @@ module bgl_ram_1r1w #(
         .wdata_in (write_data_i),
         .wmask_in ('1)
     );
-  end else begin : g_flops
 `endif
-
-    // BEHAVIOURAL MODEL
+  end else begin : g_model
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk_i) begin
@@ -38,15 +41,12 @@ module bgl_ram_1r1w #(
       end
     end
 
-    // read during write to the same address returns the old data
+    // a read of the address being written returns the old data
     always_ff @(posedge clk_i) begin
       if (read_i) begin
         read_data_o <= mem_q[read_addr_i];
       end
     end
-
-`ifdef BGL_ASAP7_MACROS
   end
-`endif
 
 endmodule

@@ -12,8 +12,13 @@ module bgl_ram_sp #(
 );
 
 `ifdef BGL_ASAP7_MACROS
-  // MACRO MAPPING
-  if (WIDTH == 39 && DEPTH == 2048) begin : g_fakeram
+  localparam bit UseMacro = (WIDTH == 39) && (DEPTH == 2048);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef BGL_ASAP7_MACROS
     fakeram7_2048x39 u_macro (
         .clk    (clk_i),
         .ce_in  (enable_i),
@@ -22,10 +27,8 @@ module bgl_ram_sp #(
         .wd_in  (wdata_i),
         .rd_out (rdata_o)
     );
-  end else begin : g_flops
 `endif
-
-    // BEHAVIOURAL MODEL
+  end else begin : g_model
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk_i) begin
@@ -37,9 +40,6 @@ module bgl_ram_sp #(
         end
       end
     end
-
-`ifdef BGL_ASAP7_MACROS
   end
-`endif
 
 endmodule
