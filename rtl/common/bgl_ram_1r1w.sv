@@ -13,12 +13,12 @@ module bgl_ram_1r1w #(
 );
 
 `ifdef BGL_ASAP7_MACROS
-  localparam bit UseMacro = (WIDTH == 64) && (DEPTH == 128);
+  localparam bit USE_MACRO = (WIDTH == 64) && (DEPTH == 128);
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit USE_MACRO = 1'b0;
 `endif
 
-  if (UseMacro) begin : g_macro
+  if (USE_MACRO) begin : g_macro
 `ifdef BGL_ASAP7_MACROS
     fakeregfile_128x64 u_macro (
         .rclk     (clk_i),

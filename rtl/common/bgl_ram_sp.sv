@@ -12,12 +12,12 @@ module bgl_ram_sp #(
 );
 
 `ifdef BGL_ASAP7_MACROS
-  localparam bit UseMacro = (WIDTH == 39) && (DEPTH == 2048);
+  localparam bit USE_MACRO = (WIDTH == 39) && (DEPTH == 2048);
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit USE_MACRO = 1'b0;
 `endif
 
-  if (UseMacro) begin : g_macro
+  if (USE_MACRO) begin : g_macro
 `ifdef BGL_ASAP7_MACROS
     fakeram7_2048x39 u_macro (
         .clk    (clk_i),
