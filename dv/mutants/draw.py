@@ -79,6 +79,9 @@ def main():
         unit, test = item.split("=", 1)
         for pattern in unit.split("+"):
             for path in sorted(ROOT.glob(f"rtl/**/{pattern}.sv")):
+                # generated constant tables are not hand-written logic
+                if re.search(r"(table|rom|twiddle_pkg)$", path.stem):
+                    continue
                 files.append(path)
                 tests[path] = test
 
