@@ -7,6 +7,7 @@ waivers.tsv (at most two, each with a reason).
 
 import argparse
 import csv
+import fnmatch
 import shutil
 import subprocess
 import sys
@@ -55,12 +56,14 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
+    sys.path.insert(0, str(ROOT / "dv"))
+    import bgl_sim
+    sources = [str(work / p.relative_to(ROOT)) for p in bgl_sim.file_list("bdm.f")]
     lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/common",
-         "--top-module", row["unit"]] + [str(p) for p in sorted((work / "rtl").rglob("*.sv"))
-                                          if p.name != "bgl_bdm.sv"],
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+         f"-I{work / 'rtl' / 'common'}", "--top-module", "bgl_bdm"] + sources,
         cwd=work, capture_output=True, text=True)
-    if lint.returncode != 0 and "Error" in lint.stderr and "Cannot find" not in lint.stderr:
+    if lint.returncode != 0:
         return row, "does not build", lint.stderr[-2000:]
 
     test = subprocess.run(
@@ -74,7 +77,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ci", action="store_true", help="run the rows of the enabled units")
     parser.add_argument("--all", action="store_true", help="run every row")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=6)
     args = parser.parse_args()
 
     rows = read_tsv(HERE / "mutants.tsv")
@@ -82,7 +85,8 @@ def main():
         print("mutants: table dv/mutants/mutants.tsv is missing or empty")
         return 1
     units = enabled_units()
-    selected = rows if args.all else [r for r in rows if r["unit"] in units]
+    selected = rows if args.all else [
+        r for r in rows if any(fnmatch.fnmatch(r["unit"], pattern) for pattern in units)]
     waivers = {w["id"]: w["reason"] for w in read_tsv(HERE / "waivers.tsv")}
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
