@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab mutants targets clean
+.PHONY: ci venv lint test elab mutants targets synth clean
 
 # the test run goes last, so its summary closes the log
 ci: lint elab mutants test
@@ -48,6 +48,10 @@ mutants: venv
 
 targets: venv
 	$(PYTHON) -m pytest -m target dv/tests
+
+# whole-design synthesis and static timing, about 70 minutes; needs FLOW_HOME
+synth:
+	syn/synth.sh
 
 clean:
 	rm -rf $(BUILD)

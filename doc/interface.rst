@@ -328,7 +328,7 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x014
      - AGC
      - RW
-     - 0x0A8A2000
+     - 0x0AE22000
      - [15:0] AGC RMS target, [19:16] AGC loop shift, [23:20] DC loop shift,
        [27:24] reference tracking shift
    * - 0x018

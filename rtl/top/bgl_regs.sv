@@ -85,7 +85,7 @@ module bgl_regs
   // ---------------------------------------------------------------------------
   localparam logic [31:0] CTRL_RESET = 32'h0000_2201;  // enable, roll-off 0.20, M_acq 4
   localparam logic [31:0] BLOCK_THRESHOLD_RESET = 32'h8000_2000;  // exit 0.5, enter 0.125
-  localparam logic [31:0] AGC_RESET = 32'h0A8A_2000;  // ref 10, dc 8, agc 10, target 8192
+  localparam logic [31:0] AGC_RESET = 32'h0AE2_2000;  // ref 10, dc 14, agc 2, target 8192
   localparam logic [31:0] SEARCH_RESET = 32'h0200_0010;  // peak 2.0, 16 frames
   localparam logic [31:0] SEARCH_WINDOW_RESET = 32'h0080_0000;
   localparam logic [31:0] TIMING_RESET = 32'h0000_0002;  // L = 256
@@ -102,7 +102,7 @@ module bgl_regs
   localparam logic [31:0] TRIAL_DELAY_RESET = 32'h0000_0000;  // trials off
   localparam logic [31:0] TRIAL_PERIOD_RESET = 32'h0000_2710;  // 10 ms
 
-  localparam int unsigned IRQ_SOURCES = 4 + 4 * MAX_PATHS;
+  localparam int unsigned IRQ_SOURCES = 4 + 4 * NUM_PATHS;
 
   // ---------------------------------------------------------------------------
   // AXI4-LITE HANDSHAKE
@@ -463,10 +463,12 @@ module bgl_regs
   logic [AXIL_ADDR_WIDTH-1:0] read_word;
   logic [                5:0] path_offset;
   logic [$clog2(MAX_PATHS)-1:0] path_index;
+  path_status_t                read_status;
 
   assign read_word   = {s_axil_araddr[AXIL_ADDR_WIDTH-1:2], 2'b00};
   assign path_offset = 6'(read_word[PATH_STRIDE_LOG2-1:2]);
   assign path_index  = read_word[PATH_STRIDE_LOG2+:$clog2(MAX_PATHS)];
+  assign read_status = path_status_i[path_index];
 
   always_comb begin
     read_error = 1'b0;
@@ -487,28 +489,26 @@ module bgl_regs
       read_data = 32'(irq_raw);
     end else if ((read_word & ~12'h0FF) == ADDR_PATH_BASE &&
                  32'(path_index) < NUM_PATHS && !read_word[7]) begin
-      path_status_t status;
-      status = path_status_i[path_index];
       unique case (int'(path_offset))
         PATH_STATE: begin
           read_data = {
             16'd0,
             decode_busy_i,
             4'd0,
-            status.rotation,
-            status.blocked,
-            status.frame_lock,
-            status.carrier_lock,
-            status.timing_lock,
+            read_status.rotation,
+            read_status.blocked,
+            read_status.frame_lock,
+            read_status.carrier_lock,
+            read_status.timing_lock,
             1'b0,
-            status.state
+            read_status.state
           };
         end
-        PATH_FCW:           read_data = status.fcw;
-        PATH_INTEGRATOR:    read_data = status.integrator;
-        PATH_SATURATIONS:   read_data = status.saturations;
-        PATH_SAT_MASK:      read_data = status.saturation_mask[31:0];
-        PATH_SAT_MASK_HIGH: read_data = 32'(status.saturation_mask[35:32]);
+        PATH_FCW:           read_data = read_status.fcw;
+        PATH_INTEGRATOR:    read_data = read_status.integrator;
+        PATH_SATURATIONS:   read_data = read_status.saturations;
+        PATH_SAT_MASK:      read_data = read_status.saturation_mask[31:0];
+        PATH_SAT_MASK_HIGH: read_data = 32'(read_status.saturation_mask[35:32]);
         default: begin
           if (int'(path_offset) >= PATH_COUNTER_BASE &&
               int'(path_offset) < PATH_COUNTER_BASE + PATH_COUNTERS) begin

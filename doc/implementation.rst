@@ -1,0 +1,294 @@
+Implementation
+==============
+
+The block is synthesized with Yosys to the ASAP7 RVT standard cells and timed
+with OpenSTA at the slow corner (SS, 0.63 V, 100 C) against one 400 MHz clock
+(2500 ps, ASAP7 units are picoseconds). ``make synth`` runs ``syn/synth.sh``
+with no argument, which synthesizes every path and decode unit as a top of its
+own and then ``bgl_bdm`` whole. The unit runs are there so that a critical path
+can be sent back to the designer of the unit that owns it, and the whole run is
+the full-size figure that the requirements ask for. Layout is a separate flow
+(``make pnr``) and is not covered here.
+
+Flow
+----
+
+``syn/synth.sh [top [NAME=VALUE ...]]`` runs one top, with optional top-level
+parameters (``syn/synth.sh bgl_bdm NUM_PATHS=2``). It needs ``FLOW_HOME`` to
+point at OpenROAD-flow-scripts, whose ASAP7 platform provides the libraries.
+Every top reads the whole ``rtl/bdm.f`` list, and the output goes to
+``build/synth/<top>/`` (``build/synth/bgl_bdm_NUM_PATHS=2/`` with a
+parameter). ``BGL_RTL_ROOT`` may point at a copy of the tree to
+synthesize a fixed snapshot.
+
+- ``syn/synth.tcl`` reads the sources with ``read_slang`` and
+  ``-D BGL_ASAP7_MACROS``, so ``bgl_ram_sp`` and ``bgl_ram_1r1w`` instantiate
+  ``fakeram7_2048x39`` and ``fakeregfile_128x64``. The macros are read from
+  their Liberty files as black boxes.
+- Generic synthesis is ``synth -flatten`` with the Kogge-Stone carry map that
+  the layout flow also uses. Flops are mapped with ``dfflibmap`` to the SEQ
+  library, and the logic with ``abc`` to the AO, OA, INVBUF and SIMPLE
+  libraries with a delay target of 2500 ps. The cells that the platform leaves
+  out (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are not used.
+- ``syn/sta.tcl`` reads the same libraries, the netlist and
+  ``syn/constraints.sdc``, and reports the setup paths.
+
+The Liberty files are the RVT SS set named in the platform ``config.mk``. They
+are unpacked once into ``build/synth/lib/`` because Yosys and abc take plain
+text.
+
+Each top writes these files:
+
+=====================  =========================================================
+File                   Contents
+=====================  =========================================================
+``<top>.v``            gate netlist, with source attributes
+``stat.rpt``           cell count and area per cell type
+``inference.rpt``      latches, and every memory or table with its size
+``check.rpt``          Yosys ``check`` of the mapped netlist
+``paths.rpt``          three worst setup paths per path group, full detail
+``endpoints.rpt``      fifty worst endpoints
+``summary.txt``        worst slack, its start and end point, run time
+``synth.log``          Yosys log
+``sta.log``            OpenSTA log with ``check_setup``, WNS and TNS
+=====================  =========================================================
+
+A top fails, and ``syn/synth.sh`` exits non-zero, when it has a latch, a
+problem in ``check.rpt`` (a loop, an undriven or multiply driven net), a
+memory or constant table over 4,096 bits, or negative slack. The memory limit
+is the one the layout flow enforces (``SYNTH_MEMORY_MAX_BITS``). That flow
+counts every inferred memory, so a constant table that Yosys turns into a ROM
+is refused as well as a RAM left outside the wrappers.
+
+Constraints
+-----------
+
+``syn/constraints.sdc`` serves every top. The path groups (in2reg, reg2reg,
+reg2out, in2out) are made in ``syn/sta.tcl`` so that each group reports its own
+worst paths.
+
+==========================  ====================================================
+Item                        Value
+==========================  ====================================================
+clock                       ``clk`` on ``clk_i``, 2500 ps, ideal
+input delay                 500 ps maximum, 0 minimum (a fifth of the period)
+output delay                500 ps maximum, 0 minimum
+input drive                 ``BUFx2_ASAP7_75t_R``
+output load                 3.898 fF, the load the platform gives abc
+reset                       false path from ``rst_ni``
+recovery and removal        not checked before layout
+==========================  ====================================================
+
+Every unit registers its outputs, so a unit input is driven by a flop of its
+neighbour. A fifth of the period on each side leaves room for that flop and
+the wire between the two units. The reset net has no buffer tree before
+placement, so only data pins are timed here. The reset is timed in layout,
+after the tree is built.
+
+The slack figures below are optimistic in three ways that the layout flow
+removes: there are no wire parasitics (ASAP7 has no wire-load model), the clock
+is ideal with no uncertainty, and nothing is placed. The macro Liberty files
+hold one corner only, so a macro has the same timing at every corner. A unit
+with less than about 500 ps of slack here should be watched in layout.
+
+Reading a path report
+---------------------
+
+A flop keeps the name of the register it implements, with a suffix for its
+Yosys cell type (``u_syndrome.free_words_q[7]$_DFFE_PN0P_`` is bit 7 of
+``free_words_q`` in the instance ``u_syndrome``). The Src Attr column gives
+the file and line of the ``always_ff`` block for each flop on the path. The
+gates in between are named by number and carry no source line, so the logic on
+a path is found from its two ends and the cell types between them.
+
+Results
+-------
+
+The runs below were made on a copy of ``rtl/`` taken at 11:31:57 UTC on
+2026-12-20 (machine clock), at commit ``89e3157`` with the unit sources that
+were in the tree but not yet committed. Several units were still being edited
+at the time, so the figures are those of that copy. Eight files in ``rtl/``
+had changed by 12:00 UTC (``bgl_pkg``, ``bgl_round_sat``, ``bgl_acq_ctrl``,
+``bgl_carrier_rec``, ``bgl_demod_path``, ``bgl_frame_sync``, ``bgl_regs`` and
+a table generator). Each unit is its own top with default parameters, so every
+port of the unit is a timed port with the delays above.
+
+Area is in square micrometres and includes the macros. Run time is the wall
+clock of Yosys and OpenSTA for that top, with two runs sharing a loaded
+machine.
+
+=====================  =======  ======  ======  ==========  =====  =======  =====
+Unit                   Cells    Flops   Area    Macros      Worst  Reg2reg  Run
+                                                            slack  slack    (s)
+                                                            (ps)   (ps)
+=====================  =======  ======  ======  ==========  =====  =======  =====
+``bgl_rs_decoder``     67,467   6,741   10,079  3 regfile   1,279  1,279    103
+``bgl_deinterleaver``  5,416    881     27,598  8 fakeram   1,104  1,104    9
+``bgl_frame_sync``     19,944   2,694   2,775               929    1,255    40
+``bgl_timing_est``     13,651   1,431   1,799               889    1,092    80
+``bgl_interpolator``   20,137   1,875   2,661               986    986      41
+``bgl_carrier_rec``    22,371   2,298   2,947               709    752      410
+``bgl_demapper``       12,661   942     1,580               838    971      27
+``bgl_fir_rail``       69,507   3,203   8,655               511    959      403
+``bgl_derotator``      11,955   683     1,472               918    986      30
+``bgl_ingest``         37,799   4,396   5,059               658    995      217
+``bgl_fft256``         45,001   6,354   6,646   1 regfile   924    924      101
+``bgl_freq_search``    90,752   12,250  12,876  1 regfile   919    919      330
+``bgl_acq_ctrl``       2,397    351     339                 615    967      8
+``bgl_regs``           4,974    929     751                 1,123  1,538    21
+``bgl_bdm``            420,600  42,729  84,294  8 fakeram,  673    673      2,471
+                                                4 regfile
+=====================  =======  ======  ======  ==========  =====  =======  =====
+
+``bgl_freq_search`` contains ``bgl_fft256``, so the two rows overlap. Every
+unit and the whole single-path build (``bgl_bdm`` with its default
+``NUM_PATHS=1``) meet 2500 ps at the slow corner before layout.
+``syn/synth.sh`` still fails ``bgl_derotator``, ``bgl_fft256``,
+``bgl_freq_search`` and ``bgl_bdm``, on the memory check below. The whole
+build took 41 minutes and 2 GB of memory, of which abc took 33 minutes, so
+``make synth`` with every unit and the whole build takes about 70 minutes on
+one core.
+
+The worst path of the whole build is the worst path of the rail run, with the
+coefficient port replaced by its register in ``bgl_matched_filter``. That
+register drives the taps of both rails through a buffer tree, and its net will
+be long after placement. A copy of the register for each rail would shorten it if the
+layout loses the margin. The worst slack of a unit
+is an input-to-register path wherever the two slack columns differ, and those
+paths carry the assumed 500 ps input delay.
+
+Four units are past 40,000 cells, which matters for the unit-by-unit layout.
+One matched-filter rail is 69,507 cells, so the whole filter is about 139,000,
+more than twice the estimate of about 60,000 in the architecture. A rail alone
+is then larger than the 60,000 cells that take 18 GB in layout, so its layout
+is likely to need close to the 24 GB of a machine. This was not tried. The RS
+decoder (67,467), the FFT (45,001) and the frequency search with its FFT
+(90,752) are past 40,000 as well.
+
+The worst path of each unit, and its worst register-to-register path where that
+is a different path:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Unit
+     - Worst path and its logic
+     - Worst register-to-register path
+   * - ``bgl_rs_decoder``
+     - ``err_chien_result[554]`` (``bgl_rs_errata.sv``) to
+       ``u_syndrome.free_words_q[7]`` (``bgl_rs_syndrome.sv``): from the
+       errata result register across the stage hand-over logic into the
+       subtract and add of the data-ring free-word count, 25 cells with a
+       carry chain
+     - same
+   * - ``bgl_deinterleaver``
+     - ``u_write.frame_count_q[2]`` (``bgl_deinterleaver_write.sv``) to
+       ``bank_frame_q[77]`` (``bgl_deinterleaver.sv``): frame depth and
+       close decision, then the select of the frame parameters written into
+       the bank, 32 cells
+     - same
+   * - ``bgl_frame_sync``
+     - ``acq_fs_restart_i`` to ``fallback_q[15]`` (``bgl_frame_sync.sv``):
+       restart and window decode selects ``three_base``, then a 16-bit add of
+       ``open_span``
+     - ``u_uw_corr.s5_im_magnitude_q[14]`` to
+       ``u_uw_corr.s6_im_square_q[28]`` (``bgl_uw_corr.sv``): one squarer
+   * - ``bgl_timing_est``
+     - ``acq_timing_gear_i`` to ``u_tracker.rate_product_s5[18]``
+       (``bgl_timing_tracker.sv``): gear select of the gain mantissa, then the
+       multiply ``error_s4 * ki.mantissa``
+     - ``u_cordic.step_q[0]`` to ``u_cordic.y_q[27]``
+       (``bgl_timing_cordic.sv``): step-indexed shift of x, then the add into
+       y of the sequential CORDIC
+   * - ``bgl_interpolator``
+     - ``u_rail_im.offset_q[0][98]`` to ``u_rail_im.product2_s7[31]``
+       (``bgl_farrow_rail.sv``): one Horner-step multiply
+     - same
+   * - ``bgl_carrier_rec``
+     - ``cfg_i[39]`` to ``stage2_q[20]`` (``bgl_carrier_rec.sv``, loop stage
+       2): gear select of the gain shift, variable shift of the product,
+       ``bgl_round_sat`` rounding add and saturation, then the seed or loop
+       select
+     - ``u_cordic.vector_q[0][622]`` to ``u_cordic.vector_q[0][741]``
+       (``bgl_cordic.sv``): two CORDIC micro-rotations in one stage
+   * - ``bgl_demapper``
+     - ``symbol_i[15]`` to ``square_q[30]`` (``bgl_demapper.sv``): the
+       magnitude squared straight from the input port
+     - ``boundary_q[2]`` to ``product_q[62]`` (``bgl_demapper.sv``): the
+       multiply ``magnitude * sine`` for the boundary distance
+   * - ``bgl_fir_rail``
+     - ``coeff_i[109]`` to ``product_s2[0][254]`` (``bgl_fir_rail.sv``): the
+       coefficient port straight into a tap multiply
+     - ``preadd_s1[0][123]`` to ``product_s2[0][254]``: the same tap multiply
+       from the pre-adder register
+   * - ``bgl_derotator``
+     - ``fcw_i[0]`` to ``phase_q[30]`` (``bgl_derotator.sv``): the 32-bit
+       phase accumulator add with the FCW port as one operand
+     - ``trig_s6[0][21]`` to ``im_cos_s7[31]``: the mixer multiply
+       ``im * cos``
+   * - ``bgl_ingest``
+     - ``cfg_i[46]`` to ``enter_high_s7[29]`` (``bgl_ingest.sv``): the
+       threshold multiply ``enter_threshold * reference_q`` with the register
+       port as one operand
+     - ``reference_q[4]`` to ``enter_low_s7[28]``: the same multiply on the
+       low half of the reference
+   * - ``bgl_fft256``
+     - ``g_stage[0].g_twiddle.u_twiddle.twiddle_q[24]`` to
+       ``g_stage[0].g_twiddle.u_twiddle.im_im_q[30]``
+       (``bgl_fft256_twiddle_mul.sv``): one twiddle multiply
+     - same
+   * - ``bgl_freq_search``
+     - ``u_fft.g_stage[1].g_twiddle.u_twiddle.data_s2_q[18]`` to
+       ``u_fft.g_stage[1].g_twiddle.u_twiddle.im_re_q[31]``: one twiddle
+       multiply
+     - same
+   * - ``bgl_acq_ctrl``
+     - ``blocked_i`` to ``acq_crec_step_o[30]`` (``bgl_acq_ctrl.sv``): state
+       and action decode, FCW select, then the 32-bit subtract
+       ``next_fcw - acq_derot_fcw_o``
+     - ``acq_stat_state_o[0]`` to ``acq_crec_step_o[30]``: the same decode,
+       select and subtract from the state register
+   * - ``bgl_regs``
+     - ``path_events_i[0]`` to ``path_count[239]`` (``bgl_counter.sv``):
+       event enable and the 32-bit saturating increment of a counter
+     - ``path_count[224]`` to ``path_count[239]``: the same increment
+   * - ``bgl_bdm``
+     - ``u_matched_filter.coeff_q[18]`` (``bgl_matched_filter.sv``) to
+       ``u_matched_filter.u_rail_re.product_s2[0][345]`` (``bgl_fir_rail.sv``),
+       both under ``g_path[0].u_demod_path``: five buffers (about 260 ps)
+       that spread the coefficient register to the taps of both rails, then
+       the tap multiply
+     - same
+
+Memories and tables
+-------------------
+
+No unit infers a latch, and no RAM over 4,096 bits sits outside the wrappers.
+The deinterleaver maps to eight ``fakeram7_2048x39``, and the RS decoder to
+three and the FFT to one ``fakeregfile_128x64``. Every other array is at most
+4,096 bits and is built from flops. Two constant tables are over the limit,
+so ``bgl_derotator``, ``bgl_fft256``, ``bgl_freq_search`` and ``bgl_bdm``
+fail the memory check:
+
+=========================  ==================================  ==========================
+Unit                       Table                               Size
+=========================  ==================================  ==========================
+``bgl_derotator``          ``bgl_derot_table``, two instances  512 x 23 = 11,776 bits each
+``bgl_fft256``             twiddle table of                    256 x 32 = 8,192 bits each
+                           ``bgl_fft256_twiddle_mul``, three
+                           instances
+=========================  ==================================  ==========================
+
+The layout flow would stop on these tables. They must be split into pieces of
+at most 4,096 bits, or be written so that they are not inferred as memories.
+
+Not run
+-------
+
+- The diversity build (``bgl_bdm`` with ``NUM_PATHS=2``) was not synthesized.
+- ``bgl_matched_filter``, ``bgl_demod_path`` and the other sub-blocks were not
+  run as tops of their own. They are inside the whole build.
+- Hold, the fast corner, recovery and removal were not checked. They belong to
+  the layout flow, after clock and reset trees are built.
+- The gate-level test of the netlist in Icarus was not run.
