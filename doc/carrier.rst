@@ -81,7 +81,8 @@ rotations accumulate. Because the NCO itself moves, the loop error and the
 integrator see no step. A descriptor with ``confirm`` clears the unconfirmed
 flag from its start symbol on. ``acq_crec_reseed_i`` sets unconfirmed from the
 next symbol on, clears the integrator and restarts the seed. The flag is also
-set by reset.
+set by reset. A reseed drops an FCW step that comes with it or still waits for
+its symbol, because the integrator that the step would correct is cleared.
 
 Loop
 ~~~~
@@ -130,8 +131,13 @@ Seed
 ~~~~
 
 After a reseed the loop is idle and the NCO turns at the cleared integrator.
-From the first clean symbol on, two blocks of N = 2^seed_log2 symbols (N at
-most 32, larger settings act as 32) are averaged:
+The seed then lets ``SEED_DELAY_SYMBOLS`` symbols pass (a parameter, 0 by
+default and 24 in ``bgl_demod_path``). The acquisition controller moves the FCW
+in the cycle of the reseed, and symbols built from samples derotated before the
+move reach carrier recovery for up to 93 cycles after it at one sample per
+cycle, so the delay keeps them out of the seed blocks. From the first clean
+symbol after the delay on, two blocks of N = 2^seed_log2 symbols (N at most 32,
+larger settings act as 32) are averaged:
 
 - Each term is ``r * exp(j*M*psi)``. The multiply by M is a shift of ``psi``,
   and cosine and sine come from a 256-entry quarter-wave table read at

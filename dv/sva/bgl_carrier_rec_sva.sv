@@ -10,6 +10,7 @@ module bgl_carrier_rec_sva
     input seq_t                            desc_start_seq,
     input logic                            desc_fifo_ready,
     input logic                            acq_crec_step_valid_i,
+    input logic                            acq_crec_reseed_i,
     input logic                            loop_symbol,
     input logic                            loop_symbol_step,
     input logic                            crec_demap_valid_o,
@@ -53,9 +54,9 @@ module bgl_carrier_rec_sva
         last_start_q <= desc_start_seq;
         seen_desc_q  <= 1'b1;
       end
-      if (acq_crec_step_valid_i) begin
+      if (acq_crec_step_valid_i && !acq_crec_reseed_i) begin
         step_in_flight_q <= 1'b1;
-      end else if (loop_symbol && loop_symbol_step) begin
+      end else if (acq_crec_reseed_i || (loop_symbol && loop_symbol_step)) begin
         step_in_flight_q <= 1'b0;
       end
     end
@@ -97,6 +98,7 @@ bind bgl_carrier_rec bgl_carrier_rec_sva u_bgl_carrier_rec_sva (
     .desc_start_seq       (fs_crec_desc_i.start_seq),
     .desc_fifo_ready      (desc_fifo_ready),
     .acq_crec_step_valid_i(acq_crec_step_valid_i),
+    .acq_crec_reseed_i    (acq_crec_reseed_i),
     .loop_symbol          (loop_symbol),
     .loop_symbol_step     (cordic_out_tag.step),
     .crec_demap_valid_o   (crec_demap_valid_o),

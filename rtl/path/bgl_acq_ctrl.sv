@@ -61,6 +61,21 @@ module bgl_acq_ctrl
   assign unused_cfg = ^{cfg_i.carrier_select};
   assign unused_uw_found = frame_uw_found_i;
 
+  // Ingest tags its first samples blocked until its detector has judged full windows. That is
+  // no blockage of the carrier, so the tag counts only once it has been clear.
+  logic signal_seen_q;
+  logic blocked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      signal_seen_q <= 1'b0;
+    end else if (!blocked_i) begin
+      signal_seen_q <= 1'b1;
+    end
+  end
+
+  assign blocked = blocked_i && signal_seen_q;
+
   // ---------------------------------------------------------------------------
   // TIMERS
   // ---------------------------------------------------------------------------
@@ -85,7 +100,7 @@ module bgl_acq_ctrl
     end else begin
       if (enter_blocked) begin
         gap_ticks_q <= '0;
-      end else if (tick_i && blocked_i && gap_ticks_q != '1) begin
+      end else if (tick_i && blocked && gap_ticks_q != '1) begin
         gap_ticks_q <= gap_ticks_q + 1'b1;
       end
 
@@ -132,7 +147,7 @@ module bgl_acq_ctrl
     end
   end
 
-  assign trial_expired = trial_q && blocked_i && trial_over_q;
+  assign trial_expired = trial_q && blocked && trial_over_q;
 
   // ---------------------------------------------------------------------------
   // ALTERNATIVE LINE
@@ -232,7 +247,7 @@ module bgl_acq_ctrl
       unique case (state_q)
         ACQ_IDLE: action = GO_COLD;
         ACQ_COLD: begin
-          if (blocked_i && !trial_q) begin
+          if (blocked && !trial_q) begin
             action = GO_BLOCKED;
           end else if (trial_expired) begin
             action = GO_ABANDON;
@@ -240,30 +255,30 @@ module bgl_acq_ctrl
             if (search_found_q) begin
               action = GO_COLD_FOUND;
             end else begin
-              action = (trial_q && blocked_i) ? GO_ABANDON : GO_COLD;
+              action = (trial_q && blocked) ? GO_ABANDON : GO_COLD;
             end
           end
         end
         ACQ_WARM: begin
-          if (blocked_i) begin
+          if (blocked) begin
             action = GO_BLOCKED;
           end else if (search_done_q) begin
             action = search_found_q ? GO_WARM_FOUND : GO_WARM_FAILED;
           end
         end
         ACQ_SETTLE: begin
-          if (blocked_i && !trial_q) begin
+          if (blocked && !trial_q) begin
             action = GO_BLOCKED;
           end else if (trial_expired) begin
             action = GO_ABANDON;
           end else if (locked) begin
             action = GO_TRACK;
           end else if (retry_expired_q) begin
-            action = (trial_q && blocked_i) ? GO_ABANDON : GO_COLD;
+            action = (trial_q && blocked) ? GO_ABANDON : GO_COLD;
           end
         end
         ACQ_TRACK: begin
-          if (blocked_i && !trial_q) begin
+          if (blocked && !trial_q) begin
             action = GO_BLOCKED;
           end else if (trial_expired) begin
             action = GO_ABANDON;
@@ -274,7 +289,7 @@ module bgl_acq_ctrl
           end
         end
         ACQ_BLOCKED: begin
-          if (!blocked_i) begin
+          if (!blocked) begin
             if (!trial_started_q && resume_track_q && short_gap_q) begin
               action = GO_RESUME;
             end else if (held_valid_q && warm_gap_q) begin
@@ -365,7 +380,7 @@ module bgl_acq_ctrl
         acq_crec_step_o       <= next_fcw - acq_derot_fcw_o;
       end
 
-      if (!blocked_i) begin
+      if (!blocked) begin
         trial_q <= 1'b0;
       end
 
@@ -495,7 +510,7 @@ module bgl_acq_ctrl
           state_q             <= ACQ_TRACK;
           acq_timing_gear_o   <= 1'b1;
           acq_crec_gear_o     <= 1'b1;
-          acq_ingest_reload_o <= trial_q && blocked_i;
+          acq_ingest_reload_o <= trial_q && blocked;
         end
 
         GO_LOCK_LOST: begin

@@ -1,7 +1,10 @@
 // Carrier recovery in the phase domain with a feedforward seed and a decision-directed loop.
 module bgl_carrier_rec
   import bgl_pkg::*;
-(
+#(
+    // symbols between a reseed and the first symbol the seed may use
+    parameter int unsigned SEED_DELAY_SYMBOLS = 0
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  carrier_cfg_t                    cfg_i,
@@ -39,6 +42,7 @@ module bgl_carrier_rec
   localparam int unsigned DESC_WIDTH = $bits(section_desc_t);
 
   localparam int unsigned SEED_GENERATION_WIDTH = 4;
+  localparam int unsigned SEED_DELAY_WIDTH = $clog2(SEED_DELAY_SYMBOLS + 1) + 1;
 
   typedef logic [NCO_WIDTH-1:0] nco_phase_t;
   typedef logic [SEED_GENERATION_WIDTH-1:0] generation_t;
@@ -104,6 +108,8 @@ module bgl_carrier_rec
   mod_e                                     modulation_q;
   logic                                     unconfirmed_q;
   logic                                     reseed_pending_q;
+  logic          [    SEED_DELAY_WIDTH-1:0] reseed_wait_q;
+  logic                                     reseed_due;
   logic                                     step_pending_q;
   logic signed   [           FCW_WIDTH-1:0] step_value_q;
   mod_e                                     hunt_modulation;
@@ -178,8 +184,8 @@ module bgl_carrier_rec
     entry_tag.gear       = acq_crec_gear_i;
     entry_tag.section    = section_q;
     entry_tag.modulation = (section_q == SEC_HUNT) ? hunt_modulation : modulation_q;
-    entry_tag.seed_start = reseed_pending_q || acq_crec_reseed_i;
-    entry_tag.step       = step_pending_q || acq_crec_step_valid_i;
+    entry_tag.seed_start = reseed_due;
+    entry_tag.step       = (step_pending_q || acq_crec_step_valid_i) && !acq_crec_reseed_i;
     entry_confirm        = 1'b0;
 
     if (desc_apply) begin
@@ -200,12 +206,18 @@ module bgl_carrier_rec
     entry_tag.unconfirmed = acq_crec_reseed_i || (unconfirmed_q && !entry_confirm);
   end
 
+  // The seed waits until the symbols derotated before the reseed have passed, so that an FCW
+  // moved together with the reseed does not reach the seed blocks.
+  assign reseed_due = (reseed_pending_q && reseed_wait_q == '0 && !acq_crec_reseed_i) ||
+      (acq_crec_reseed_i && SEED_DELAY_SYMBOLS == 0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       section_q        <= SEC_HUNT;
       modulation_q     <= MOD_BPSK;
       unconfirmed_q    <= 1'b1;
       reseed_pending_q <= 1'b1;
+      reseed_wait_q    <= '0;
       step_pending_q   <= 1'b0;
       step_value_q     <= '0;
     end else begin
@@ -220,13 +232,20 @@ module bgl_carrier_rec
         unconfirmed_q <= 1'b0;
       end
 
-      if (symbol_valid_i) begin
-        reseed_pending_q <= 1'b0;
-      end else if (acq_crec_reseed_i) begin
-        reseed_pending_q <= 1'b1;
+      if (acq_crec_reseed_i) begin
+        reseed_pending_q <= !(symbol_valid_i && SEED_DELAY_SYMBOLS == 0);
+        reseed_wait_q    <= (symbol_valid_i && SEED_DELAY_SYMBOLS != 0) ?
+            SEED_DELAY_WIDTH'(SEED_DELAY_SYMBOLS - 1) : SEED_DELAY_WIDTH'(SEED_DELAY_SYMBOLS);
+      end else if (symbol_valid_i && reseed_pending_q) begin
+        if (reseed_wait_q == '0) begin
+          reseed_pending_q <= 1'b0;
+        end else begin
+          reseed_wait_q <= reseed_wait_q - 1'b1;
+        end
       end
 
-      if (symbol_valid_i) begin
+      // a reseed clears the integrator, so a step not yet taken is dropped with it
+      if (symbol_valid_i || acq_crec_reseed_i) begin
         step_pending_q <= 1'b0;
       end else if (acq_crec_step_valid_i) begin
         step_pending_q <= 1'b1;

@@ -178,7 +178,12 @@ module bgl_demod_path
   // ---------------------------------------------------------------------------
   // SYMBOL RATE
   // ---------------------------------------------------------------------------
-  bgl_carrier_rec u_carrier_rec (
+  // A symbol built from any sample derotated before an FCW move reaches carrier recovery up to
+  // 93 cycles after the move at one sample per cycle (derotator 8, matched filter 6 and 64
+  // samples of span, interpolator 12 and 3 samples), which is 24 symbols.
+  bgl_carrier_rec #(
+      .SEED_DELAY_SYMBOLS(24)
+  ) u_carrier_rec (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cfg_i                 (cfg_i.carrier),

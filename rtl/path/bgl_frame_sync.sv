@@ -67,7 +67,10 @@ module bgl_frame_sync
     end
   end
 
-  assign newest_seq = in_symbol_q.seq;
+  // A restart can come before the first symbol, when the symbol register still holds its
+  // power-up value. Its request then starts at zero and is moved to the earliest start when
+  // sent, instead of a random start up to half the sequence range ahead.
+  assign newest_seq = have_symbol_q ? in_symbol_q.seq : '0;
 
   // nearest 8PSK point; the phase wraps, so this is a slice and not a requantization
   assign in_point   = in_symbol_q.phase[15:13] + {2'b00, in_symbol_q.phase[12]};

@@ -8,6 +8,7 @@ module bgl_freq_power
     input  cplx_t       sample_i,
     input  logic        latch_i,         // take the level and M for a new search
     input  logic  [1:0] m_log2_i,
+    output logic        gain_ready_o,    // the gain of the present search is set
     output logic        power_valid_o,
     output cplx_t       power_o,
     output logic  [1:0] saturate_o       // [0] normalizer, [1] squares
@@ -30,7 +31,9 @@ module bgl_freq_power
   // LEVEL
   // ---------------------------------------------------------------------------
   // The mean of |re|+|im| over 256 samples sets a power-of-two gain, which a
-  // search freezes at its start.
+  // search freezes at its start. The first block after reset holds the stale
+  // matched-filter outputs of the flush, so the level counts from the second
+  // block, and a search started before that takes its gain when it completes.
   logic                        abs_valid_q;
   logic [         ABS_WIDTH:0] abs_sum_q;
   logic [LEVEL_BLOCK_LOG2-1:0] level_count_q;
@@ -42,6 +45,9 @@ module bgl_freq_power
   logic [       EXP_WIDTH-1:0] level_exponent_q;
   logic [       EXP_WIDTH-1:0] norm_shift_q;
   logic [                 1:0] m_log2_q;
+  logic [                 1:0] level_blocks_q;  // blocks completed since reset, up to two
+  logic                        level_valid;
+  logic                        latch_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,18 +96,37 @@ module bgl_freq_power
     end
   end
 
+  assign level_valid = (level_blocks_q == 2'd2);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_exponent_q <= EXP_WIDTH'(TARGET_LOG2);
       norm_shift_q     <= EXP_WIDTH'(15 - TARGET_LOG2);
       m_log2_q         <= 2'd2;
+      level_blocks_q   <= '0;
+      latch_pending_q  <= 1'b0;
+      gain_ready_o     <= 1'b0;
     end else begin
       if (level_done_q) begin
         level_exponent_q <= level_exponent;
+        if (!level_valid) begin
+          level_blocks_q <= level_blocks_q + 1'b1;
+        end
       end
       if (latch_i) begin
-        norm_shift_q <= 4'd15 - level_exponent_q;
-        m_log2_q     <= (m_log2_i == 2'd0) ? 2'd2 : m_log2_i;
+        m_log2_q <= (m_log2_i == 2'd0) ? 2'd2 : m_log2_i;
+      end
+      if (latch_i && level_valid) begin
+        norm_shift_q    <= 4'd15 - level_exponent_q;
+        latch_pending_q <= 1'b0;
+        gain_ready_o    <= 1'b1;
+      end else if (latch_i) begin
+        latch_pending_q <= 1'b1;
+        gain_ready_o    <= 1'b0;
+      end else if (latch_pending_q && level_done_q && level_blocks_q != 2'd0) begin
+        norm_shift_q    <= 4'd15 - level_exponent;
+        latch_pending_q <= 1'b0;
+        gain_ready_o    <= 1'b1;
       end
     end
   end

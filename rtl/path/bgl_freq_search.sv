@@ -40,6 +40,7 @@ module bgl_freq_search
   logic        power_valid;
   cplx_t       power;
   logic  [1:0] power_saturate;
+  logic        power_gain_ready;
   logic        unused_blocked;
   logic  [1:0] unused_m_acq;
 
@@ -57,6 +58,7 @@ module bgl_freq_search
       .sample_i      (sample_i.iq),
       .latch_i       (acq_search_start_i),
       .m_log2_i      (acq_search_m_log2_i),
+      .gain_ready_o  (power_gain_ready),
       .power_valid_o (power_valid),
       .power_o       (power),
       .saturate_o    (power_saturate)
@@ -125,7 +127,10 @@ module bgl_freq_search
       end else begin
         unique case (state_q)
           S_GUARD: begin
-            if (power_valid && guard_count_q != 8'(GUARD_SAMPLES)) begin
+            // the guard counts only samples taken with this search's gain
+            if (!power_gain_ready) begin
+              guard_count_q <= '0;
+            end else if (power_valid && guard_count_q != 8'(GUARD_SAMPLES)) begin
               guard_count_q <= guard_count_q + 1'b1;
             end
             if (guard_count_q == 8'(GUARD_SAMPLES) && in_flight_q == '0) begin
