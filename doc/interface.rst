@@ -245,7 +245,9 @@ sent and ``failed`` is clear. Otherwise the output is a codeword with
 ``failed`` clear, or the received bytes with ``failed`` set. It is never a
 non-codeword with ``failed`` clear. A byte is erased when any symbol under it
 was blocked, unreliable or received while the path was unconfirmed, or when its
-burst was missing, slipped or aborted.
+burst was missing, slipped or aborted. A byte of a missing, slipped or aborted
+burst enters the decoder as 0x00, so a failed codeword delivers 0x00 in its
+place.
 
 A frame that finds both deinterleaver banks busy is dropped whole and counted
 in ``FRAME_OVERFLOWS``, and nothing of it is delivered.
@@ -253,8 +255,11 @@ in ``FRAME_OVERFLOWS``, and nothing of it is delivered.
 Report stream
 -------------
 
-A report packet of four beats is sent for each burst once frame sync knows its
-verdict. Reports wait in an eight-packet FIFO. A report that finds the FIFO full
+A report packet of four beats is sent for each burst whose header frame sync
+accepted, once it knows the burst's verdict. A burst that frame sync never saw,
+or whose header failed, gets no report. The Es/N0 field is the M2M4 estimate
+over the payload symbols of that burst, so its spread is that of the estimator
+over the burst length (about 1 dB for a 128-symbol payload). Reports wait in an eight-packet FIFO. A report that finds the FIFO full
 is dropped and counted in ``REPORTS_DROPPED``. The codeword counts it carried
 stay in the block and are sent with the next accepted report.
 
@@ -284,7 +289,7 @@ Registers
 
 The register space is 4 KiB with 32-bit registers on word addresses. A read or
 write of an address not listed below, or of an address that is not
-word-aligned, answers SLVERR. A read that answers SLVERR returns zero, and a
+word-aligned, answers SLVERR, and so does a write to a read-only register. A read that answers SLVERR returns zero, and a
 write that answers SLVERR changes nothing. Byte strobes apply to every
 read-write register. Bits not listed read as zero and ignore writes.
 
@@ -383,8 +388,8 @@ read-write register. Bits not listed read as zero and ignore writes.
      - FRAME
      - RW
      - 0x00040028
-     - [15:0] UW correlation threshold, [19:16] UW misses in lock before
-       hunting
+     - [15:0] UW correlation threshold as the correlation magnitude in
+       symbols (64 for a clean UW), [19:16] UW misses in lock before hunting
    * - 0x040
      - BASE_FCW
      - RW
