@@ -32,7 +32,7 @@ lint: venv
 	done
 
 test: venv
-	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -m "not target" dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) --dist load -m "not target" dv/tests
 
 elab: venv
 	@mkdir -p $(BUILD)/elab

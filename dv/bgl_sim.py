@@ -1,5 +1,6 @@
 """Verilator build and cocotb run used by every pytest entry point."""
 
+import fcntl
 import os
 from pathlib import Path
 
@@ -56,6 +57,15 @@ def known_failures():
 def build(name, toplevel, sources, parameters=None, defines=None, extra_args=()):
     runner = get_runner("verilator")
     build_dir = BUILD / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    # tests of one build may run in parallel workers; one of them builds at a time
+    with open(build_dir / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args)
+    return runner, build_dir
+
+
+def _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args):
     runner.build(
         sources=[str(s) for s in sources],
         includes=[str(ROOT / "rtl" / "common")],
@@ -66,7 +76,6 @@ def build(name, toplevel, sources, parameters=None, defines=None, extra_args=())
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
-    return runner, build_dir
 
 
 def run(name, toplevel, sources, test_module, testcase, parameters=None,
