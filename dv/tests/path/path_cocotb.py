@@ -1,0 +1,287 @@
+"""Path tests: cold acquisition through frame sync, tokens and reports against the sent bursts."""
+
+import math
+from dataclasses import dataclass
+
+import cocotb
+import numpy as np
+from scipy.special import erfc
+
+import pkg_layout
+from path_bench import PathBench, check_tokens, frames_covering, make_stimulus
+from model.bglmodel import receiver as rx
+from model.bglmodel import transaction as tx
+
+BPSK, QPSK, PSK8 = tx.MOD_BPSK, tx.MOD_QPSK, tx.MOD_8PSK
+MOD_NAMES = {BPSK: "BPSK", QPSK: "QPSK", PSK8: "8PSK"}
+ROLLOFF_CODES = {0.05: 0, 0.10: 1, 0.20: 2, 0.35: 3}
+FCW_PER_RS = 2.0**32 / 4  # FCW units per cycle per symbol
+
+CODE_SHORT = tx.Code(40, 8, 1, 2)
+CODE_LONG = tx.Code(120, 16, 2, 2)
+TARGET_SYMBOLS = 2048  # cold acquisition, requirements
+ESN0_TOLERANCE_DB = 1.0
+
+
+@dataclass
+class Case:
+    name: str
+    modulations: object  # one modulation or a tuple drawn per burst
+    offset: float  # carrier, fraction of Rs
+    ppm: float
+    esn0_db: float = 15.0
+    rolloff: float = 0.20
+    m_acq_log2: int = 2
+    symbols: int = 5000
+    gap_mean: float = 0.0
+    code: tx.Code = CODE_SHORT
+    seed: int = 1
+    lock_limit: int = TARGET_SYMBOLS  # symbols to both lock detectors
+
+
+def config(case, **registers):
+    regs = dict(registers)
+    ctrl = pkg_layout.register_resets()["CTRL"]
+    regs["CTRL"] = (ctrl & ~0x3300) | (ROLLOFF_CODES[case.rolloff] << 8) | (case.m_acq_log2 << 12)
+    return pkg_layout.path_config(**regs)
+
+
+def psk_symbol_error_rate(modulation, esn0_db):
+    """Nearest-neighbour approximation of the symbol error rate on AWGN."""
+    esn0 = 10 ** (esn0_db / 10)
+    q = lambda x: 0.5 * erfc(x / math.sqrt(2))  # noqa: E731
+    if modulation == BPSK:
+        return q(math.sqrt(2 * esn0))
+    if modulation == QPSK:
+        return 2 * q(math.sqrt(esn0))
+    return 2 * q(math.sqrt(2 * esn0) * math.sin(math.pi / 8))
+
+
+def stimulus_for(case):
+    rng = np.random.default_rng(case.seed)
+    specs = frames_covering(case.code, case.modulations, case.symbols, rng)
+    channel = dict(rolloff=case.rolloff, esn0_db=case.esn0_db, frequency=case.offset, clock_ppm=case.ppm,
+                   phase=0.3 + case.seed, timing=0.37, level=400.0)
+    return make_stimulus(specs, case.seed, channel)
+
+
+async def run_case(dut, case, **registers):
+    stimulus = stimulus_for(case)
+    bench = PathBench(dut, stimulus, config(case, **registers), seed=case.seed, gap_mean=case.gap_mean)
+    await bench.start()
+    limit = int(len(stimulus.re) * (1 + case.gap_mean) * 1.3) + 20000
+    await bench.run(limit)
+    return bench, stimulus
+
+
+def scale_errors(dut, bench, case):
+    """AGC level and the magnitude at carrier recovery against the register target."""
+    obs = bench.observed
+    target = bench.config["ingest"]["agc_target"]
+    errors = []
+    rms = math.sqrt(obs.ingest_power / max(obs.ingest_count, 1))
+    signal = target / math.sqrt(1 + 4 / 10 ** (case.esn0_db / 10))
+    magnitude = obs.magnitude_sum / max(obs.magnitude_count, 1)
+    dut._log.info("ingest RMS %.0f (target %d), symbol magnitude %.0f (signal part of the target %.0f)",
+                  rms, target, magnitude, signal)
+    if abs(20 * math.log10(rms / target)) > 0.5:
+        errors.append(f"ingest RMS {rms:.0f} against an AGC target of {target}")
+    if abs(20 * math.log10(magnitude / signal)) > 0.5:
+        errors.append(f"symbol magnitude {magnitude:.0f} against {signal:.0f} from the AGC target")
+    return errors
+
+
+SATURATION_UNITS = ("ingest", "derotator", "matched filter", "frequency search", "timing", "interpolator",
+                    "carrier recovery", "demapper", "frame sync")
+
+
+INGEST_AGC_ERROR = 0x8  # AGC error clipped on signal peaks, an expected saturation
+# The search's squaring stages saturate on the peaks of the M-th power by design
+# (clipping raises the line), in and between searches, so they are only logged.
+SEARCH_MASK = 0xF << 12
+
+
+def saturation_errors(dut, bench):
+    """Every point from the derotator on, apart from the search, stays in range at these levels."""
+    obs = bench.observed
+    mask = obs.saturations
+    seen = [f"{unit} {(mask >> (4 * i)) & 0xF:#x}" for i, unit in enumerate(SATURATION_UNITS) if (mask >> (4 * i)) & 0xF]
+    dut._log.info("saturation mask %#011x: %s, %d search saturations", mask, ", ".join(seen) or "none",
+                  obs.search_saturations)
+    if mask & ~(INGEST_AGC_ERROR | SEARCH_MASK):
+        return [f"saturations: {', '.join(seen)}"]
+    return []
+
+
+def token_errors(dut, bench, stimulus, case):
+    schedule = stimulus.schedule
+    result = check_tokens(bench.observed.tokens, schedule)
+    errors = list(result.errors)
+    if result.first_burst is None:
+        return errors or ["no burst delivered"]
+    first_symbol = schedule.burst_start[result.first_burst]
+    dut._log.info("first burst delivered: %d of %d, starting at symbol %d; %d bursts whole",
+                  result.first_burst, len(schedule.bursts), first_symbol, result.bursts)
+    lock = bench.observed.first_lock
+    if lock is None or lock / 4 > case.lock_limit:
+        errors.append(f"both locks at sample {lock}, limit {case.lock_limit} symbols")
+    # the first burst whose UW starts after both locks must be delivered
+    if lock is not None:
+        expected_first = next((i for i, start in enumerate(schedule.burst_start) if start > lock / 4), None)
+        if expected_first is not None and result.first_burst > expected_first + 1:
+            errors.append(f"first burst {result.first_burst}, but both loops locked before burst {expected_first}")
+    if result.bursts < len(schedule.bursts) - result.first_burst - 1:
+        errors.append(f"{result.bursts} bursts whole of {len(schedule.bursts) - result.first_burst - 1} expected")
+    if result.erased:
+        errors.append(f"{result.erased} bytes erased")
+    # Gray labels make almost every symbol error one bit error
+    for modulation, wrong in sorted(result.bit_errors.items()):
+        checked = result.bytes_checked[modulation]
+        symbols = checked * 8 / (modulation + 1)
+        expected = psk_symbol_error_rate(modulation, case.esn0_db) * symbols
+        allowed = math.ceil(4 * expected) + 3 if expected > 1e-3 else 0
+        dut._log.info("%s: %d wrong bits in %d bytes, %.1f symbol errors expected, %d allowed",
+                      MOD_NAMES[modulation], wrong, checked, expected, allowed)
+        if wrong > allowed:
+            errors.append(f"{MOD_NAMES[modulation]}: {wrong} wrong bits in {checked} bytes, at most {allowed}")
+    return errors
+
+
+def report_errors(dut, bench, stimulus, case):
+    """One report per burst verdict with the burst's descriptor, Es/N0 and total frequency.
+
+    The Es/N0 is compared with M2M4 on the floating-point model's symbols from
+    the same samples at the channel's own timing and carrier."""
+    schedule = stimulus.schedule
+    descs = {}
+    for frame_index, burst in schedule.bursts:
+        frame = schedule.frames[frame_index]
+        descs[(frame.frame_count, burst.header.b)] = (frame, burst)
+    verdicts = [t for _, t in bench.observed.tokens if t["kind"] in (3, 4)]
+    reports = [r for _, r in bench.observed.reports]
+    errors = []
+    if len(reports) != len(verdicts):
+        errors.append(f"{len(reports)} reports for {len(verdicts)} verdicts")
+    carrier_fcw = case.offset * FCW_PER_RS
+    positions = {(schedule.frames[f].frame_count, burst.header.b): i for i, (f, burst) in enumerate(schedule.bursts)}
+    genie = rx.genie_symbols(stimulus.re + 1j * stimulus.im, stimulus.channel, schedule.symbol_count() - 20)
+    for report, verdict in zip(reports, verdicts):
+        desc = report["desc"]
+        if desc != verdict["desc"]:
+            errors.append(f"report {desc} for verdict {verdict['desc']}")
+            continue
+        frame, burst = descs[(desc["frame_count"], desc["b"])]
+        esn0 = report["esn0"] - (1 << 16) if report["esn0"] & 0x8000 else report["esn0"]
+        frequency = report["frequency"] - (1 << 32) if report["frequency"] & (1 << 31) else report["frequency"]
+        symbols = tx.payload_symbol_count(len(burst.payload), burst.modulation)
+        start = schedule.burst_start[positions[(desc["frame_count"], desc["b"])]] + tx.UW_LENGTH + tx.HEADER_SYMBOLS
+        model = 10 * math.log10(rx.m2m4_esn0(genie[start:start + symbols]))
+        dut._log.info("report frame %d b %d %s: Es/N0 %.2f dB over %d symbols (model on the same samples %.2f dB), "
+                      "frequency error %.2e Rs", desc["frame_count"], desc["b"], MOD_NAMES[burst.modulation],
+                      esn0 / 256, symbols, model, (frequency - carrier_fcw) / FCW_PER_RS)
+        if abs(esn0 / 256 - model) > ESN0_TOLERANCE_DB:
+            errors.append(f"report Es/N0 {esn0 / 256:.2f} dB for {symbols} {MOD_NAMES[burst.modulation]} symbols, "
+                          f"model {model:.2f} dB")
+        if abs(frequency - carrier_fcw) / FCW_PER_RS > 1e-3:
+            errors.append(f"report frequency {frequency / FCW_PER_RS:+.5f} Rs, carrier {case.offset:+.5f} Rs")
+    return errors
+
+
+async def check_case(dut, case, **registers):
+    bench, stimulus = await run_case(dut, case, **registers)
+    errors = token_errors(dut, bench, stimulus, case)
+    errors += report_errors(dut, bench, stimulus, case)
+    errors += scale_errors(dut, bench, case)
+    errors += saturation_errors(dut, bench)
+    margins = [((desc["start_seq"] - crec) + 0x8000) % 0x10000 - 0x8000
+               for _, crec, desc in bench.observed.descriptors if crec is not None]
+    leads = [((crec - newest) + 0x8000) % 0x10000 - 0x8000
+             for newest, crec, _ in bench.observed.descriptors if crec is not None and newest is not None]
+    if margins and leads:
+        dut._log.info("descriptors: %d, smallest margin to carrier recovery %d symbols, carrier recovery "
+                      "at most %d symbols ahead of frame sync", len(margins), min(margins), max(leads))
+    late = bench.observed.late_descriptors
+    if late:
+        errors.append(f"{len(late)} descriptors after their start symbol, first {late[0]}")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+# COLD ACQUISITION AT 15 DB
+@cocotb.test()
+async def cold_bpsk(dut):
+    """BPSK bursts, carrier at +0.11 Rs, +50 ppm, one sample per cycle."""
+    await check_case(dut, Case("cold_bpsk", BPSK, 0.11, 50.0, seed=11))
+
+
+@cocotb.test()
+async def cold_qpsk(dut):
+    """QPSK bursts at the window edge, -0.125 Rs, -50 ppm."""
+    await check_case(dut, Case("cold_qpsk", QPSK, -0.125, -50.0, seed=12))
+
+
+@cocotb.test()
+async def cold_8psk(dut):
+    """8PSK bursts with M_acq = 8, carrier at +0.07 Rs, +50 ppm."""
+    await check_case(dut, Case("cold_8psk", PSK8, 0.07, 50.0, m_acq_log2=3, seed=13, code=CODE_LONG))
+
+
+@cocotb.test()
+async def mixed_20db(dut):
+    """Mixed modulations at Es/N0 20 dB, where the reported Es/N0 shows the chain's own distortion."""
+    await check_case(dut, Case("mixed_20db", (BPSK, QPSK, PSK8), 0.09, 50.0, esn0_db=20.0, seed=21, symbols=8000))
+
+
+@cocotb.test()
+async def cold_mixed_sparse(dut):
+    """Mixed modulations at about half a sample per cycle, roll-off 0.35, -0.09 Rs, -50 ppm."""
+    await check_case(dut, Case("cold_mixed_sparse", (BPSK, QPSK, PSK8), -0.09, -50.0, rolloff=0.35,
+                               gap_mean=1.0, seed=14))
+
+
+# COLD ACQUISITION TIME AT 6 DB (make targets)
+ACQ_OFFSETS = (-0.125, -0.06, 0.0, 0.07, 0.125)
+ACQ_LIMIT_SYMBOLS = 3 * TARGET_SYMBOLS
+
+
+async def acquisition_time(dut, modulation, m_acq_log2):
+    """Symbols from the first sample to both lock detectors, per offset, from reset each time."""
+    results = []
+    bench = None
+    for index, offset in enumerate(ACQ_OFFSETS):
+        case = Case(f"acq_{MOD_NAMES[modulation]}", modulation, offset, 50.0, esn0_db=6.0, m_acq_log2=m_acq_log2,
+                    symbols=ACQ_LIMIT_SYMBOLS + 256, seed=100 + index, lock_limit=TARGET_SYMBOLS)
+        stimulus = stimulus_for(case)
+        if bench is None:
+            bench = PathBench(dut, stimulus, config(case), seed=case.seed)
+            await bench.start()
+        else:
+            bench.set_config(config(case))
+            await bench.reset(stimulus)
+        await bench.run(ACQ_LIMIT_SYMBOLS * 4 + 4000, stop=lambda: bench.observed.first_lock is not None
+                        or bench.position >= ACQ_LIMIT_SYMBOLS * 4)
+        lock = bench.observed.first_lock
+        search = [f"{total / FCW_PER_RS:+.4f}" for _, found, total in bench.observed.search if found]
+        symbols = None if lock is None else lock / 4
+        dut._log.info("%s, M_acq %d, offset %+.3f Rs: %s (lines found at %s Rs)", MOD_NAMES[modulation],
+                      2 ** m_acq_log2, offset, "no lock" if symbols is None else f"{symbols:.0f} symbols",
+                      ", ".join(search) or "none")
+        results.append((offset, symbols))
+    misses = [(offset, symbols) for offset, symbols in results if symbols is None or symbols > TARGET_SYMBOLS]
+    assert not misses, f"over {TARGET_SYMBOLS} symbols at (offset, symbols) {misses}"
+
+
+@cocotb.test()
+async def acquisition_bpsk_6db(dut):
+    await acquisition_time(dut, BPSK, 2)
+
+
+@cocotb.test()
+async def acquisition_qpsk_6db(dut):
+    await acquisition_time(dut, QPSK, 2)
+
+
+@cocotb.test()
+async def acquisition_8psk_6db(dut):
+    await acquisition_time(dut, PSK8, 3)
