@@ -76,31 +76,31 @@ package bgl_pkg;
     seq_t       start_seq;
     section_e   section;
     mod_e       modulation;
-    logic [2:0] rotation;   // subtract rotation * pi/4 from here on
-    logic       confirm;    // UW accepted and rotation resolved
+    logic [2:0] rotation;    // subtract rotation * pi/4 from here on
+    logic       confirm;     // UW accepted and rotation resolved
   } section_desc_t;
 
   // carrier recovery output
   typedef struct packed {
-    seq_t                   seq;
-    logic                   blocked;
-    logic                   unconfirmed;
-    section_e               section;
-    mod_e                   modulation;
-    logic [PHASE_WIDTH-1:0] phase;      // corrected, 2*pi = 2**16
+    seq_t                    seq;
+    logic                    blocked;
+    logic                    unconfirmed;
+    section_e                section;
+    mod_e                    modulation;
+    logic [PHASE_WIDTH-1:0]  phase;        // corrected, 2*pi = 2**16
     logic [SAMPLE_WIDTH-1:0] magnitude;
   } carrier_symbol_t;
 
   // demapper output
   typedef struct packed {
-    seq_t                   seq;
-    logic                   blocked;
-    logic                   erased;
-    section_e               section;
-    mod_e                   modulation;
-    logic [2:0]             bits;        // Gray bits, MSB first, left-aligned
-    logic [REL_WIDTH-1:0]   reliability;
-    logic [PHASE_WIDTH-1:0] phase;
+    seq_t                    seq;
+    logic                    blocked;
+    logic                    erased;
+    section_e                section;
+    mod_e                    modulation;
+    logic [2:0]              bits;         // Gray bits, MSB first, left-aligned
+    logic [REL_WIDTH-1:0]    reliability;
+    logic [PHASE_WIDTH-1:0]  phase;
     logic [SAMPLE_WIDTH-1:0] magnitude;
   } demap_symbol_t;
 
@@ -110,12 +110,9 @@ package bgl_pkg;
   localparam int unsigned UW_LENGTH = 64;
   localparam int unsigned HEADER_SYMBOLS = 96;
   localparam int unsigned HEADER_BITS = 48;
-  localparam int unsigned GOLAY_WORDS = 4;
   localparam int unsigned MAX_PAYLOAD_BYTES = 2040;
   localparam int unsigned MAX_PARITY = 32;
   localparam int unsigned MIN_PARITY = 2;
-  localparam int unsigned MAX_DEPTH = 16;
-  localparam int unsigned MAX_CW_PER_BURST = 8;
 
   // UW bit k is sent as symbol k from the MSB down; bit 0 -> +1, bit 1 -> -1
   localparam logic [UW_LENGTH-1:0] UW_PATTERN = 64'h49C5_E518_41FA_B377;
@@ -127,17 +124,7 @@ package bgl_pkg;
   // CRC-8 over header bits [47:8], MSB first, init 0
   localparam logic [7:0] HEADER_CRC_POLY = 8'h07;
 
-  // header bit positions (bit 47 is sent first)
-  localparam int unsigned HDR_MOD_MSB = 47;  // 2 bits
-  localparam int unsigned HDR_N_MSB = 45;  // 8 bits, n
-  localparam int unsigned HDR_P_MSB = 37;  // 6 bits, p
-  localparam int unsigned HDR_M_MSB = 31;  // 3 bits, m - 1
-  localparam int unsigned HDR_D_MSB = 28;  // 4 bits, D - 1
-  localparam int unsigned HDR_B_MSB = 24;  // 4 bits, b
-  localparam int unsigned HDR_FC_MSB = 20;  // 12 bits, frame counter
-  localparam int unsigned HDR_RSVD_BIT = 8;
-  localparam int unsigned HDR_CRC_MSB = 7;  // 8 bits
-
+  // header fields in sending order, bit 47 first
   typedef struct packed {
     mod_e        modulation;
     logic [7:0]  n;
@@ -202,17 +189,17 @@ package bgl_pkg;
     logic [5:0] reserved;
     logic       frame_first;
     logic       failed;
-    logic [7:0] erasures;   // erasure flags in the codeword
-    logic [7:0] corrected;  // bytes changed by the decoder
+    logic [7:0] erasures;     // erasure flags in the codeword
+    logic [7:0] corrected;    // bytes changed by the decoder
   } data_tuser_t;
 
   // ---------------------------------------------------------------------------
   // REPORTS AND EVENTS
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    burst_desc_t                   desc;
-    logic signed [ESN0_WIDTH-1:0]  esn0;        // dB * 256
-    logic signed [FCW_WIDTH-1:0]   frequency;   // FCW plus loop integrator
+    burst_desc_t                  desc;
+    logic signed [ESN0_WIDTH-1:0] esn0;       // dB * 256
+    logic signed [FCW_WIDTH-1:0]  frequency;  // FCW plus loop integrator
   } burst_report_t;
 
   // one-cycle event pulses of a path, counted in the register file
@@ -294,17 +281,15 @@ package bgl_pkg;
   } timing_cfg_t;
 
   typedef struct packed {
-    loop_gain_t acq_kp;
-    loop_gain_t acq_ki;
-    loop_gain_t track_kp;
-    loop_gain_t track_ki;
+    loop_gain_t  acq_kp;
+    loop_gain_t  acq_ki;
+    loop_gain_t  track_kp;
+    loop_gain_t  track_ki;
     logic [4:0]  seed_log2;       // seed block of 1 << seed_log2 symbols, at most 32
     logic [15:0] lock_threshold;  // lock detector threshold
   } carrier_cfg_t;
 
-  typedef struct packed {
-    logic [REL_WIDTH-1:0] erase_threshold;
-  } demap_cfg_t;
+  typedef struct packed {logic [REL_WIDTH-1:0] erase_threshold;} demap_cfg_t;
 
   typedef struct packed {
     logic [15:0] uw_threshold;  // correlation magnitude threshold
@@ -313,12 +298,12 @@ package bgl_pkg;
 
   typedef struct packed {
     logic        enable;
-    logic        restart;          // one-cycle pulse
+    logic        restart;             // one-cycle pulse
     logic [3:0]  carrier_select;
     rolloff_e    rolloff;
     logic [31:0] base_fcw;
-    logic [15:0] short_gap_ticks;  // gaps up to this resume in the tracking gear
-    logic [23:0] stale_ticks;      // offset store entries older than this are stale
+    logic [15:0] short_gap_ticks;     // gaps up to this resume in the tracking gear
+    logic [23:0] stale_ticks;         // offset store entries older than this are stale
     // acquisition controller timers, all in ticks, 0 disables
     logic [15:0] retry_ticks;         // no frame lock this long after carrier lock: retry
     logic [23:0] trial_delay_ticks;   // blocked this long: start acquisition trials
@@ -340,12 +325,12 @@ package bgl_pkg;
   // STATUS
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    ACQ_IDLE     = 3'd0,
-    ACQ_COLD     = 3'd1,
-    ACQ_WARM     = 3'd2,
-    ACQ_SETTLE   = 3'd3,
-    ACQ_TRACK    = 3'd4,
-    ACQ_BLOCKED  = 3'd5
+    ACQ_IDLE    = 3'd0,
+    ACQ_COLD    = 3'd1,
+    ACQ_WARM    = 3'd2,
+    ACQ_SETTLE  = 3'd3,
+    ACQ_TRACK   = 3'd4,
+    ACQ_BLOCKED = 3'd5
   } acq_state_e;
 
   typedef struct packed {
@@ -356,7 +341,7 @@ package bgl_pkg;
     logic                        blocked;
     logic [2:0]                  rotation;
     logic signed [FCW_WIDTH-1:0] fcw;
-    logic signed [FCW_WIDTH-1:0] integrator;  // carrier loop integrator, FCW units
+    logic signed [FCW_WIDTH-1:0] integrator;       // carrier loop integrator, FCW units
     logic [COUNT_WIDTH-1:0]      saturations;
     logic [35:0]                 saturation_mask;  // sticky, four bits per unit
   } path_status_t;
@@ -424,33 +409,33 @@ package bgl_pkg;
     logic [5:0]                    p;
     logic [7:0]                    erasures;
     logic                          frame_first;
-    logic [RS_DATA_ADDR_WIDTH-1:0] data_base;  // first data ring word
+    logic [RS_DATA_ADDR_WIDTH-1:0] data_base;    // first data ring word
   } rs_cw_info_t;
 
   typedef struct packed {
-    rs_cw_info_t                info;
+    rs_cw_info_t               info;
     gf_t [RS_SYNDROMES-1:0]    syndromes;
     gf_t [RS_ERRATA_TERMS-1:0] erasure_locator;
   } rs_syndrome_t;
 
   typedef struct packed {
-    rs_cw_info_t                info;
+    rs_cw_info_t               info;
     gf_t [RS_SYNDROMES-1:0]    forney_syndromes;  // S * erasure locator mod x^p
     gf_t [RS_ERRATA_TERMS-1:0] erasure_locator;
   } rs_forney_t;
 
   typedef struct packed {
-    rs_cw_info_t                info;
-    logic [5:0]                 length;  // Berlekamp-Massey register length L
+    rs_cw_info_t               info;
+    logic [5:0]                length;            // Berlekamp-Massey register length L
     gf_t [RS_ERROR_TERMS-1:0]  error_locator;
     gf_t [RS_SYNDROMES-1:0]    forney_syndromes;
     gf_t [RS_ERRATA_TERMS-1:0] erasure_locator;
   } rs_locator_t;
 
   typedef struct packed {
-    rs_cw_info_t                info;
-    logic                       over_capacity;  // 2L + f > p
-    logic [8:0]                 degree;         // L + f, roots expected
+    rs_cw_info_t               info;
+    logic                      over_capacity;     // 2L + f > p
+    logic [8:0]                degree;            // L + f, roots expected
     gf_t [RS_ERRATA_TERMS-1:0] errata_locator;
     gf_t [RS_SYNDROMES-1:0]    errata_evaluator;
   } rs_errata_t;
@@ -496,10 +481,6 @@ package bgl_pkg;
     seq_t diff;
     diff = a - b;
     return ~diff[SEQ_WIDTH-1];
-  endfunction
-
-  function automatic int unsigned mod_bits(mod_e modulation);
-    return int'(modulation) + 1;
   endfunction
 
 endpackage
