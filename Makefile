@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab mutants targets synth clean
+.PHONY: ci venv lint test elab mutants targets acquisition evm implementation-loss synth clean
 
 # the test run goes last, so its summary closes the log
 ci: lint elab mutants test
@@ -46,8 +46,19 @@ elab: venv
 mutants: venv
 	$(PYTHON) dv/mutants/run_mutants.py --ci
 
+# every target measurement; the three below are subsets of it
 targets: venv
-	$(PYTHON) -m pytest -m target dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) --dist load -m target dv/tests
+
+# cold acquisition at Es/N0 6 dB per modulation, symbols to both lock detectors
+acquisition: venv
+	$(PYTHON) -m pytest -m target dv/tests/path/test_path.py -k acquisition
+
+evm: venv
+	$(PYTHON) -m pytest -m target dv/tests/perf -k evm
+
+implementation-loss: venv
+	$(PYTHON) -m pytest -m target dv/tests/perf -k loss
 
 # whole-design synthesis and static timing, about 70 minutes; needs FLOW_HOME
 synth:
