@@ -4,18 +4,19 @@ Frame sync and header
 Frame sync takes the demapped symbols of one path, finds the unique word
 (UW), decodes the header, tells carrier recovery which section each symbol
 belongs to, and turns the payload into the burst token stream for the
-deinterleaver. It is ``bgl_frame_sync`` with five submodules:
+deinterleaver. It is ``bgl_frame_sync`` with these submodules:
 
 - ``bgl_uw_corr``: non-coherent UW correlator, threshold and peak pick;
 - ``bgl_frame_header``: header collection, ``bgl_golay_dec``, CRC, validity and
   the open frame;
 - ``bgl_frame_payload``: descrambler, byte packing and the start, byte, end and
   abort tokens;
+- ``bgl_frame_desc``: descriptor requests and their sending in start order;
 - ``bgl_frame_tokens``: the queue that merges payload and control tokens.
 
-The lock control, the descriptor sender, the reports and the events sit in
-``bgl_frame_sync`` itself. Symbols arrive at least three cycles apart with
-sequence numbers that increase by one, and nothing in the unit stalls.
+The lock control, the reports and the events sit in ``bgl_frame_sync``
+itself. Symbols arrive at least three cycles apart with sequence numbers that
+increase by one, and nothing in the unit stalls.
 
 .. list-table:: bgl_frame_sync ports
    :header-rows: 1
@@ -115,7 +116,9 @@ Peak pick
   largest of it and the next two positions is reported.
 - Windows: frame sync loads a window (first and last position). The largest
   position above the threshold inside it is reported at the last position, or
-  the window is reported as not found. Ties keep the earlier position.
+  the window is reported as not found. Ties keep the earlier position. A
+  window loaded after its last position is reported as not found at the next
+  position, once.
 
 The UW sidelobes of the pattern are at most 6 of 64, so the pick lands on the
 UW end.
@@ -128,7 +131,12 @@ Lock control has three states.
 HUNT
    The correlator hunts. A reported peak is accepted only when no descriptor is
    waiting to be sent or still ahead of the newest symbol (see Descriptors).
-   That costs at most the first 24 symbols after entering HUNT.
+   That normally costs the first 24 symbols after entering HUNT. After a
+   restart in mid-payload the hunt descriptor waits for the SEC_UW start of
+   the next UW, so nothing is accepted before that start plus 24 symbols. The
+   next UW ends 63 symbols after its start and is still found. Carrier
+   recovery keeps the payload's M until that SEC_UW start, and the old M over
+   the UW, instead of the hunting M.
 
 HEADER
    A UW has been accepted. The correlator is idle while the header is decoded.
@@ -200,6 +208,13 @@ last symbol therefore still sees its header from the first symbol, and the
 header result is known before the first payload symbol reaches the payload
 tap. Both margins are asserted by the checker.
 
+Every start (header, payload, window end) is found with the half-range
+compare, never by equality. A start that has already passed at its tap fires
+at the next symbol, once. The header then ends 96 symbols later, so a header
+read late fails its checks instead of holding the lock control, and the
+payload takes the next symbol as its first. The margins above keep this from
+happening in operation.
+
 The header is decided from the phase, not from the demapper's bits, because
 carrier recovery still runs the previous section's M over its first symbols.
 Carrier recovery applies the new rotation from header symbol 32 on, so frame
@@ -235,7 +250,9 @@ Carrier recovery applies a descriptor when its own symbol reaches the start
 sequence. Frame sync sends them in start order, and a descriptor is only sent
 once frame sync's newest symbol has reached the previous descriptor's start.
 Carrier recovery therefore never holds more than one pending descriptor
-(besides the one it is applying).
+(besides the one it is applying). The previous start is forgotten once it is
+reached. A start kept longer would look ahead again after 32,768 symbols of
+hunting and hold every request and every UW back for the next 32,768.
 
 .. list-table:: Descriptors per burst
    :header-rows: 1
@@ -267,11 +284,33 @@ Carrier recovery therefore never holds more than one pending descriptor
      - 0, 0
 
 The rotation is applied at the first UW as the ambiguity fix and at every
-later UW as the slip fix, always cumulative in carrier recovery. The payload
-descriptor clears the unconfirmed state, so the first good burst after a
-reacquisition is not erased. Carrier recovery keeps its old M on SEC_UW
-whatever the descriptor's M field says, so a burst of unknown modulation is
-run as SEC_PAYLOAD with M = 8 up to the next accepted UW.
+later UW as the slip fix, always cumulative in carrier recovery. Carrier
+recovery keeps its old M on SEC_UW whatever the descriptor's M field says, so
+a burst of unknown modulation is run as SEC_PAYLOAD with M = 8 up to the next
+accepted UW.
+
+Confirm
+~~~~~~~
+
+The payload descriptor clears the unconfirmed state when the first Golay word
+decodes with a defined modulation. By then the UW has been accepted and its
+rotation has been applied from header symbol 32 on, so the first good burst
+after a reacquisition is not erased.
+
+We cannot wait for the CRC. The demapper erases while the path is
+unconfirmed, so the confirm must reach carrier recovery before the first
+payload symbol (UW end + 97) does. The CRC needs the last header symbol
+(UW end + 96), and carrier recovery handles the payload symbol after it up to
+23 symbols before frame sync sees it. In this design the header result is
+known when the newest symbol is UW end + 110 at three cycles per symbol (header
+tap 10, decoding 10 cycles). A confirm sent then would start at UW end + 134
+and the first 37 payload symbols of the burst would be erased.
+
+The early confirm costs nothing at the token output. Bytes leave only after a
+valid header, and a valid header has its first word decoded, so every byte
+comes from a burst that confirmed at its own payload start. A hunted UW whose
+header then fails leaves the path confirmed while it hunts, but no byte leaves
+before the next valid header.
 
 A payload descriptor with confirm set may still be pending in carrier
 recovery when a restart re-seeds it, and would then clear the unconfirmed
@@ -302,10 +341,13 @@ than 24 symbols ahead of frame sync (23 symbols, 69 cycles at the top rate,
 covers carrier recovery, the demapper and the descriptor register). Carrier
 recovery's own pipeline is expected to take a third of that. The checker
 ``bgl_frame_sync_sva`` asserts a lead of at least 24 on every descriptor and
-the start order. The testbench's carrier recovery stub runs a configurable
-number of symbols ahead and flags any descriptor that arrives after its start
-symbol. It passes at 20 symbols, and a run at 26 symbols was seen to flag the
-header descriptors.
+that each is sent only once the previous start has been reached, which puts
+the starts in order. ``bgl_frame_desc_sva`` asserts that a start holding
+requests back lies at most one longest burst (16,480 symbols) ahead, and that
+only a hunt request replaces one still waiting. The testbench's carrier
+recovery stub runs a configurable number of symbols ahead and flags any
+descriptor that arrives after its start symbol. It passes at 20 symbols, and
+a run at 26 symbols was seen to flag the header descriptors.
 
 Payload and tokens
 ------------------
@@ -412,12 +454,23 @@ the model.
      - ABORT, CLEAN for a pending verdict, and both outcomes at the end token
    * - long_latency
      - carrier recovery 20 symbols ahead, symbols 3 to 6 cycles apart
+   * - long_hunt
+     - a UW found 33,000 symbols after the hunt descriptor's start is accepted
+   * - crc_fail_after_hunt
+     - a hunted UW whose first word decodes and whose CRC fails sends a
+       confirm but no token, and the next burst is accepted unerased
    * - golay_words
      - 400 codewords with 0 to 4 errors and 400 random words against a
        nearest-codeword search
    * - uw_hunt, uw_windows
      - correlator picks, rotation and metric against the correlation formula
        above, partial blockage and threshold
+   * - uw_late_window
+     - a window loaded after its last position reports not found once, at
+       the next position, and a later window still finds its UW
+   * - header_late_start, payload_late_start
+     - a start already passed collects the header, or the payload, from the
+       next symbol, once
 
 Not covered here: detection and false-alarm rates in noise, the interplay
 with the real carrier recovery and demapper (top-level tests), and a cycle

@@ -64,8 +64,11 @@ module bgl_frame_sync_sva
 
   // DESCRIPTORS
   // Every descriptor starts at least DESC_LEAD_MIN symbols after the newest
-  // symbol of the cycle it was chosen in, and after the previous start.
-  logic last_valid_q;
+  // symbol of the cycle it was chosen in, and is sent only once the newest
+  // symbol has reached the previous start, which puts the starts in order.
+  // The previous start is tracked only until it is reached, because the
+  // half-range compare says nothing about a start 32,768 symbols back.
+  logic ahead_q;
   seq_t last_start_q;
   seq_t lead;
 
@@ -73,19 +76,18 @@ module bgl_frame_sync_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q <= 1'b0;
+      ahead_q <= 1'b0;
     end else if (fs_crec_desc_valid_o) begin
-      last_valid_q <= 1'b1;
+      ahead_q      <= 1'b1;
       last_start_q <= fs_crec_desc_o.start_seq;
+    end else if (seq_reached(newest_seq, last_start_q)) begin
+      ahead_q <= 1'b0;
     end
   end
 
   assert property (fs_crec_desc_valid_o |-> have_symbol_q && !lead[SEQ_WIDTH-1]
                    && (lead >= seq_t'(DESC_LEAD_MIN)));
-  assert property (fs_crec_desc_valid_o && last_valid_q |-> !seq_reached(
-      last_start_q, fs_crec_desc_o.start_seq
-  ));
-  assert property (fs_crec_desc_valid_o && last_valid_q |-> seq_reached(newest_seq, last_start_q));
+  assert property (fs_crec_desc_valid_o && ahead_q |-> seq_reached(newest_seq, last_start_q));
 
   // TAPS
   // The header tap must not have passed the symbol after an accepted UW, and

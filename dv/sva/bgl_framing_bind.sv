@@ -32,3 +32,15 @@ bind bgl_frame_sync bgl_token_sva u_token_sva (
     .token_valid_i(fs_tok_valid_o),
     .token_i      (fs_tok_o)
 );
+
+bind bgl_frame_desc bgl_frame_desc_sva u_sva (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .newest_seq_i     (newest_seq_i),
+    .hunt_i           (hunt_i),
+    .outstanding      (outstanding),
+    .last_start_q     (last_start_q),
+    .request_valid_q  (request_valid_q),
+    .new_request_valid(new_request_valid),
+    .send             (send)
+);

@@ -1,3 +1,4 @@
 dv/sva/bgl_token_sva.sv
+dv/sva/bgl_frame_desc_sva.sv
 dv/sva/bgl_frame_sync_sva.sv
 dv/sva/bgl_framing_bind.sv

@@ -52,6 +52,7 @@ module bgl_frame_header
   logic          [          2:0] rotation_q;
   logic          [WORD_BITS-1:0] word_q;
   logic          [          4:0] word_bits_q;
+  logic          [          6:0] taken_q;  // header symbols collected
   logic                          word_valid_q;
   logic                          blocked_q;
   seq_t                          offset;
@@ -61,12 +62,16 @@ module bgl_frame_header
   logic          [          2:0] sector;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          bit_value;
+  logic                          start_reached;
   logic                          symbol_take;
 
   assign offset = symbol_seq_i - anchor_q;
   assign index = offset[6:0];
+  // A start already passed collects from the next symbol, and the header
+  // ends on the symbol count, so a late start fails the header instead of hanging.
+  assign start_reached = seq_reached(offset, seq_t'(1));
   assign symbol_take = symbol_valid_i && ((state_q == HDR_COLLECT) ||
-                       ((state_q == HDR_WAIT) && (offset == seq_t'(1))));
+                       ((state_q == HDR_WAIT) && start_reached));
 
   // BPSK decision after removing the rotation carrier recovery has not applied yet
   assign sector = (index < 7'(ROTATE_SYMBOLS)) ? symbol_sector_i - rotation_q : symbol_sector_i;
@@ -77,6 +82,7 @@ module bgl_frame_header
       state_q      <= HDR_IDLE;
       word_valid_q <= 1'b0;
       word_bits_q  <= '0;
+      taken_q      <= '0;
       blocked_q    <= 1'b0;
     end else begin
       word_valid_q <= 1'b0;
@@ -85,6 +91,7 @@ module bgl_frame_header
       end else if (start_valid_i) begin
         state_q     <= HDR_WAIT;
         word_bits_q <= '0;
+        taken_q     <= '0;
         blocked_q   <= 1'b0;
       end else if (symbol_take) begin
         state_q   <= HDR_COLLECT;
@@ -95,7 +102,8 @@ module bgl_frame_header
         end else begin
           word_bits_q <= word_bits_q + 5'd1;
         end
-        if (index == 7'(HEADER_SYMBOLS)) begin
+        taken_q <= taken_q + 7'd1;
+        if (taken_q == 7'(HEADER_SYMBOLS - 1)) begin
           state_q <= HDR_DECODE;
         end
       end else if (result_valid_o) begin

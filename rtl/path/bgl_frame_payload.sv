@@ -39,10 +39,13 @@ module bgl_frame_payload
   logic           [          2:0] byte_bits_q;
   logic                           byte_erased_q;
   logic           [REL_WIDTH-1:0] byte_reliability_q;
+  logic                           first_reached;
   logic                           symbol_take;
 
+  // a start already passed takes the next symbol, so it is never missed
+  assign first_reached = seq_reached(symbol_seq_i, first_q);
   assign symbol_take = symbol_valid_i && ((state_q == PAY_RUN) ||
-                       ((state_q == PAY_WAIT) && (symbol_seq_i == first_q)));
+                       ((state_q == PAY_WAIT) && first_reached));
 
   // ---------------------------------------------------------------------------
   // DESCRAMBLE AND PACK

@@ -252,35 +252,28 @@ module bgl_frame_sync
   // ---------------------------------------------------------------------------
   // LOCK CONTROL
   // ---------------------------------------------------------------------------
-  logic                           locked_q;
-  logic                           from_hunt_q;
-  logic          [           3:0] miss_count_q;
-  logic          [          11:0] expect_fc_q;
-  logic          [           3:0] expect_b_q;
-  mod_e                           last_modulation_q;
-  logic                           verdict_pending_q;
-  burst_desc_t                    verdict_desc_q;
-  logic signed   [ESN0_WIDTH-1:0] esn0_q;
+  logic                         locked_q;
+  logic                         from_hunt_q;
+  logic        [           3:0] miss_count_q;
+  logic        [          11:0] expect_fc_q;
+  logic        [           3:0] expect_b_q;
+  mod_e                         last_modulation_q;
+  logic                         verdict_pending_q;
+  burst_desc_t                  verdict_desc_q;
+  logic signed [ESN0_WIDTH-1:0] esn0_q;
 
   // candidate UW ends: one when the burst length is known, otherwise one per
   // modulation in the order they arrive
-  logic          [           1:0] window_count_q;
-  logic          [           1:0] window_index_q;
-  logic                           window_setup_q;
-  seq_t          [           2:0] window_centre_q;
-  seq_t                           fallback_q;  // anchor assumed when every candidate misses
-  seq_t          [           2:0] bound_first_q;
-  seq_t          [           2:0] bound_last_q;
+  logic        [           1:0] window_count_q;
+  logic        [           1:0] window_index_q;
+  logic                         window_setup_q;
+  seq_t        [           2:0] window_centre_q;
+  seq_t                         fallback_q;  // anchor assumed when every candidate misses
+  seq_t        [           2:0] bound_first_q;
+  seq_t        [           2:0] bound_last_q;
 
-  // descriptor request, sent once the previous descriptor has started
-  logic                           request_valid_q;
-  section_desc_t                  request_q;
-  logic                           request_movable_q;
-  logic                           last_start_valid_q;
-  seq_t                           last_start_q;
-  logic                           outstanding;
+  logic                         desc_busy;  // a descriptor waits or starts ahead
 
-  assign outstanding  = last_start_valid_q && !seq_reached(newest_seq, last_start_q);
   assign window_valid = (state_q == CTRL_WINDOW) && !window_setup_q;
 
   // events of this cycle
@@ -327,7 +320,7 @@ module bgl_frame_sync
       unique case (state_q)
         CTRL_HUNT: begin
           // a peak is taken only when its header descriptor keeps the order
-          accept = peak_valid && peak_found && !request_valid_q && !outstanding;
+          accept = peak_valid && peak_found && !desc_busy;
         end
         CTRL_HEADER: begin
           header_good = result_valid && result_ok;
@@ -509,115 +502,36 @@ module bgl_frame_sync
   // ---------------------------------------------------------------------------
   // DESCRIPTORS
   // ---------------------------------------------------------------------------
-  section_desc_t new_request;
-  logic          new_request_valid;
-  logic          new_request_movable;
-  seq_t          earliest_start;
-  logic          send;
+  seq_t next_uw_start;
 
-  always_comb begin
-    new_request_valid = 1'b0;
-    new_request_movable = 1'b1;
-    new_request = '{
-        start_seq: newest_seq,
-        section: SEC_HUNT,
-        modulation: MOD_BPSK,
-        rotation: 3'd0,
-        confirm: 1'b0
-    };
-    if (restart || hunt_again) begin
-      new_request_valid = 1'b1;
-    end else if (accept) begin
-      // rotation and M = 2 for the header, after the few symbols rotated here
-      new_request_valid = 1'b1;
-      new_request_movable = 1'b0;
-      new_request = '{
-          start_seq: peak_seq + seq_t'(ROTATE_OFFSET),
-          section: SEC_HEADER,
-          modulation: MOD_BPSK,
-          rotation: peak_rotation,
-          confirm: 1'b0
-      };
-    end else if (first_valid && (state_q == CTRL_HEADER)) begin
-      // payload modulation from the first Golay word, 8PSK when it is unknown
-      new_request_valid = 1'b1;
-      new_request_movable = 1'b0;
-      new_request = '{
-          start_seq: anchor_q + seq_t'(PAYLOAD_OFFSET),
-          section: SEC_PAYLOAD,
-          modulation: first_ok ? first_modulation : MOD_8PSK,
-          rotation: 3'd0,
-          confirm: first_ok
-      };
-    end else if (header_good) begin
-      // next UW with the payload's M
-      new_request_valid = 1'b1;
-      new_request = '{
-          start_seq:
-          anchor_q
-          +
-          seq_t
-          '(
-          open_span[result_header.modulation]
-          ) -
-          seq_t
-          '(
-          UW_START_OFFSET
-          ),
-          section: SEC_UW,
-          modulation: result_header.modulation,
-          rotation: 3'd0,
-          confirm: 1'b0
-      };
-    end else if (three_windows) begin
-      // Unknown modulation, so the payload runs with M = 8 up to the UW that
-      // is found. SEC_UW would keep the old M in carrier recovery.
-      new_request_valid = 1'b1;
-      new_request = '{
-          start_seq: newest_seq,
-          section: SEC_PAYLOAD,
-          modulation: MOD_8PSK,
-          rotation: 3'd0,
-          confirm: 1'b0
-      };
-    end
-  end
+  assign next_uw_start = anchor_q + seq_t'(open_span[result_header.modulation])
+      - seq_t'(UW_START_OFFSET);
 
-  assign earliest_start = newest_seq + seq_t'(DESC_LEAD);
-  assign send = request_valid_q && !outstanding && have_symbol_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q      <= 1'b0;
-      last_start_valid_q   <= 1'b0;
-      fs_crec_desc_valid_o <= 1'b0;
-    end else begin
-      fs_crec_desc_valid_o <= send;
-      if (send) begin
-        last_start_valid_q <= 1'b1;
-        request_valid_q    <= 1'b0;
-      end
-      if (new_request_valid) begin
-        request_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (new_request_valid) begin
-      request_q         <= new_request;
-      request_movable_q <= new_request_movable;
-    end
-    if (send) begin
-      fs_crec_desc_o <= request_q;
-      if (request_movable_q && !seq_reached(request_q.start_seq, earliest_start)) begin
-        fs_crec_desc_o.start_seq <= earliest_start;
-        last_start_q             <= earliest_start;
-      end else begin
-        last_start_q <= request_q.start_seq;
-      end
-    end
-  end
+  bgl_frame_desc #(
+      .ROTATE_OFFSET (ROTATE_OFFSET),
+      .PAYLOAD_OFFSET(PAYLOAD_OFFSET),
+      .DESC_LEAD     (DESC_LEAD)
+  ) u_frame_desc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .newest_seq_i        (newest_seq),
+      .have_symbol_i       (have_symbol_q),
+      .hunt_i              (restart || hunt_again),
+      .accept_i            (accept),
+      .accept_anchor_i     (peak_seq),
+      .accept_rotation_i   (peak_rotation),
+      .first_valid_i       (first_valid && (state_q == CTRL_HEADER)),
+      .first_ok_i          (first_ok),
+      .first_modulation_i  (first_modulation),
+      .anchor_i            (anchor_q),
+      .header_good_i       (header_good),
+      .next_uw_start_i     (next_uw_start),
+      .header_modulation_i (result_header.modulation),
+      .unknown_burst_i     (three_windows),
+      .busy_o              (desc_busy),
+      .fs_crec_desc_valid_o(fs_crec_desc_valid_o),
+      .fs_crec_desc_o      (fs_crec_desc_o)
+  );
 
   // ---------------------------------------------------------------------------
   // TOKEN QUEUE

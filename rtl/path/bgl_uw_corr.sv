@@ -331,13 +331,20 @@ module bgl_uw_corr
   logic [ 1:0] hunt_left_q;
   logic        in_window;
   logic        window_end;
+  logic        window_done_q;  // the loaded window has reported
+  seq_t        window_done_last_q;
+  logic        last_reached;
+  logic        window_reported;
   logic        better;
   logic        take;
   logic        report;
 
-  assign in_window  = (s7_seq_q - window_first_i) <= (window_last_i - window_first_i);
-  assign window_end = s7_seq_q == window_last_i;
-  assign better     = s7_above_q && (!best_valid_q || (s7_power_q > best_power_q));
+  assign in_window       = (s7_seq_q - window_first_i) <= (window_last_i - window_first_i);
+  // A window loaded after its last position reports at the next one, once.
+  assign last_reached    = seq_reached(s7_seq_q, window_last_i);
+  assign window_reported = window_done_q && (window_done_last_q == window_last_i);
+  assign window_end      = last_reached && !window_reported;
+  assign better          = s7_above_q && (!best_valid_q || (s7_power_q > best_power_q));
 
   always_comb begin
     take   = 1'b0;
@@ -382,6 +389,22 @@ module bgl_uw_corr
           end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_done_q <= 1'b0;
+    end else if (clear_i || !window_valid_i) begin
+      window_done_q <= 1'b0;
+    end else if (report) begin
+      window_done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (report) begin
+      window_done_last_q <= window_last_i;
     end
   end
 

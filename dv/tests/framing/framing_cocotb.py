@@ -233,3 +233,32 @@ async def restart_at_end(dut):
     kinds = [t.kind for t in expected.tokens]
     assert fm.TOK_ABORT not in kinds
     assert any(t.kind == fm.TOK_CLEAN and t.desc.b == 1 for t in expected.tokens)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def long_hunt(dut):
+    """A UW found after more than half the sequence range of hunting is still accepted."""
+    rng = random.Random(14)
+    bursts = make_frame(rng, 90, 2, 20, 4, 1, [fm.MOD_QPSK, fm.MOD_BPSK])
+    # The restart's hunt descriptor starts 24 symbols after symbol 5, so the
+    # first UW ends about 33,000 symbols after that start.
+    stream = fm.Stream(rng, bursts, lead_in=33000)
+    _, expected = await check(dut, stream, latency=6, seq0=40000, restart_at=5)
+    assert expected.events["burst"] == 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def crc_fail_after_hunt(dut):
+    """A hunted UW whose first word decodes but whose CRC fails confirms the path and sends no byte."""
+    rng = random.Random(15)
+    bursts = make_frame(rng, 95, 3, 40, 8, 1, [fm.MOD_8PSK, fm.MOD_QPSK, fm.MOD_QPSK])
+    bursts[0].header.crc = (bursts[0].header.bits() & 0xFF) ^ 0x21
+    stream = fm.Stream(rng, bursts)
+    stream.rotate_from(0, 5)
+    bench, expected = await check(dut, stream, latency=8, spacing=(3, 4), rng=rng)
+    # The payload descriptor of the failed burst confirmed the path, yet the
+    # first byte out belongs to the next burst, and none is erased.
+    confirms = [d for d, _ in bench.descriptors if d["confirm"]]
+    assert len(confirms) == 3 and expected.events["header_fail"] == 1
+    assert expected.tokens[0].kind == fm.TOK_START and expected.tokens[0].desc.b == 1
+    assert not any(t.erased for t in bench.tokens if t.kind == fm.TOK_BYTE)

@@ -12,10 +12,14 @@ SOURCES = file_list("common.f") + file_list("framing.f") + file_list("dv/sva/fra
 FRAME_SYNC_TESTS = ["lock_clean", "odd_ambiguity", "slip", "header_errors",
                     "modulation_change_header_fail", "invalid_fields", "code_change_lost_first",
                     "missing_bursts", "restart_mid_burst", "restart_before_verdict", "long_latency",
-                    "symbol_count_shift", "restart_at_last_byte", "restart_at_end"]
+                    "symbol_count_shift", "restart_at_last_byte", "restart_at_end", "long_hunt",
+                    "crc_fail_after_hunt"]
 UNIT_TESTS = [("bgl_golay_dec", "golay_cocotb", "golay_words"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_hunt"),
-              ("bgl_uw_corr", "uw_corr_cocotb", "uw_windows")]
+              ("bgl_uw_corr", "uw_corr_cocotb", "uw_windows"),
+              ("bgl_uw_corr", "uw_corr_cocotb", "uw_late_window"),
+              ("bgl_frame_header", "header_cocotb", "header_late_start"),
+              ("bgl_frame_payload", "payload_cocotb", "payload_late_start")]
 
 
 @pytest.mark.parametrize("testcase", FRAME_SYNC_TESTS)

@@ -142,3 +142,41 @@ async def uw_windows(dut):
     dut._log.info("reports %s", got)
     assert got == expected
     assert [g[0] for g in got] == [True, False, True, True, False]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def uw_late_window(dut):
+    """A window loaded after its last position reports nothing found once, at the next position."""
+    rng = random.Random(33)
+    ends = [300]
+    bench = CorrBench(dut, rng, 420, ends, [1])
+    late_at = 150   # load a window whose last position is 140
+    await bench.start()
+    reported_at = []
+
+    def control(position):
+        if position == late_at:
+            dut.window_valid_i.value = 1
+            dut.window_first_i.value = late_at - 12
+            dut.window_last_i.value = late_at - 10
+        if position == late_at + 60:
+            # the late window stays loaded this long; then a timely one
+            dut.window_valid_i.value = 0
+        if position == late_at + 62:
+            dut.window_valid_i.value = 1
+            dut.window_first_i.value = 298
+            dut.window_last_i.value = 302
+
+    for position in range(len(bench.points)):
+        count = len(bench.reports)
+        await bench.drive(position, control)
+        if len(bench.reports) != count:
+            reported_at.append(position)
+    await ClockCycles(dut.clk_i, 20)
+
+    power, angle = correlation(bench.points, bench.valid, 300)
+    got = [report if report[0] else (False,) for report in bench.reports]
+    dut._log.info("reports %s at %s", got, reported_at)
+    assert got == [(False,), (True, 300, angle, power)]
+    # the pick lags the input by under three symbols at this spacing
+    assert late_at <= reported_at[0] <= late_at + 3
