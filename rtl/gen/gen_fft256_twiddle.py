@@ -7,6 +7,9 @@ from pathlib import Path
 
 POINTS = 256
 SCALE = 32767
+WORD_WIDTH = 32
+MEMORY_MAX_BITS = 4096  # largest table the layout flow accepts
+BANK_ENTRIES = POINTS // 2
 OUT = Path(__file__).resolve().parents[1] / "path" / "bgl_fft256_twiddle_pkg.sv"
 
 
@@ -14,7 +17,17 @@ def q15(value):
     return int(round(value * SCALE)) & 0xFFFF
 
 
+def bank(name, words):
+    lines = [f"  localparam logic [{WORD_WIDTH - 1}:0] {name}[TWIDDLE_BANK_ENTRIES] = '{{"]
+    for e, word in enumerate(words):
+        sep = "," if e < len(words) - 1 else ""
+        lines.append(f"      32'h{word:08X}{sep}")
+    lines.append("  };")
+    return lines
+
+
 def main():
+    assert BANK_ENTRIES * WORD_WIDTH <= MEMORY_MAX_BITS
     words = []
     for e in range(POINTS):
         angle = -2.0 * math.pi * e / POINTS
@@ -24,14 +37,15 @@ def main():
         "package bgl_fft256_twiddle_pkg;",
         "",
         f"  localparam int unsigned TWIDDLE_ENTRIES = {POINTS};",
+        f"  localparam int unsigned TWIDDLE_BANK_ENTRIES = TWIDDLE_ENTRIES / {POINTS // BANK_ENTRIES};",
         "",
-        "  // entry e is exp(-j*2*pi*e/256), {im, re} in Q1.15",
-        "  localparam logic [31:0] TWIDDLE[TWIDDLE_ENTRIES] = '{",
+        "  // Entry e is exp(-j*2*pi*e/256), {im, re} in Q1.15. The table is split",
+        f"  // at e = {BANK_ENTRIES} so that neither half is a table over {MEMORY_MAX_BITS} bits.",
     ]
-    for e, word in enumerate(words):
-        sep = "," if e < POINTS - 1 else ""
-        lines.append(f"      32'h{word:08X}{sep}")
-    lines += ["  };", "", "endpackage", ""]
+    lines += bank("TWIDDLE_LOW", words[:BANK_ENTRIES])
+    lines.append("")
+    lines += bank("TWIDDLE_HIGH", words[BANK_ENTRIES:])
+    lines += ["", "endpackage", ""]
     text = "\n".join(lines)
     if len(sys.argv) > 1 and sys.argv[1] == "--check":
         if OUT.read_text() != text:

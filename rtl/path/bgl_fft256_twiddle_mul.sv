@@ -77,13 +77,20 @@ module bgl_fft256_twiddle_mul
   // ---------------------------------------------------------------------------
   // TABLE READ
   // ---------------------------------------------------------------------------
-  cplx_t twiddle_q;
-  cplx_t data_s2_q;
-  side_t side_s2_q;
+  // Both halves are read and the top exponent bit picks one. A single 256-word
+  // table would be over the layout flow's memory limit.
+  localparam int unsigned BANK_ADDR_WIDTH = $clog2(TWIDDLE_BANK_ENTRIES);
+
+  logic  [BANK_ADDR_WIDTH-1:0] bank_addr;
+  cplx_t                       twiddle_q;
+  cplx_t                       data_s2_q;
+  side_t                       side_s2_q;
+
+  assign bank_addr = exponent_q[BANK_ADDR_WIDTH-1:0];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      twiddle_q <= TWIDDLE[exponent_q];
+      twiddle_q <= exponent_q[BANK_ADDR_WIDTH] ? TWIDDLE_HIGH[bank_addr] : TWIDDLE_LOW[bank_addr];
       data_s2_q <= data_s1_q;
       side_s2_q <= side_s1_q;
     end

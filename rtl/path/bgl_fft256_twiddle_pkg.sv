@@ -2,9 +2,11 @@
 package bgl_fft256_twiddle_pkg;
 
   localparam int unsigned TWIDDLE_ENTRIES = 256;
+  localparam int unsigned TWIDDLE_BANK_ENTRIES = TWIDDLE_ENTRIES / 2;
 
-  // entry e is exp(-j*2*pi*e/256), {im, re} in Q1.15
-  localparam logic [31:0] TWIDDLE[TWIDDLE_ENTRIES] = '{
+  // Entry e is exp(-j*2*pi*e/256), {im, re} in Q1.15. The table is split
+  // at e = 128 so that neither half is a table over 4096 bits.
+  localparam logic [31:0] TWIDDLE_LOW[TWIDDLE_BANK_ENTRIES] = '{
       32'h00007FFF,
       32'hFCDC7FF5,
       32'hF9B87FD8,
@@ -132,7 +134,10 @@ package bgl_fft256_twiddle_pkg;
       32'hF374809F,
       32'hF696805A,
       32'hF9B88028,
-      32'hFCDC800B,
+      32'hFCDC800B
+  };
+
+  localparam logic [31:0] TWIDDLE_HIGH[TWIDDLE_BANK_ENTRIES] = '{
       32'h00008001,
       32'h0324800B,
       32'h06488028,

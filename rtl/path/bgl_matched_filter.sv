@@ -26,7 +26,8 @@ module bgl_matched_filter
   rolloff_e                               rolloff_q;
   logic                                   coeff_load_q;
   logic     [FOLDED-1:0][COEFF_WIDTH-1:0] table_coeff;
-  logic     [FOLDED-1:0][COEFF_WIDTH-1:0] coeff_q;
+  logic     [FOLDED-1:0][COEFF_WIDTH-1:0] coeff_re_q;
+  logic     [FOLDED-1:0][COEFF_WIDTH-1:0] coeff_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,9 +44,20 @@ module bgl_matched_filter
       .coeff_o  (table_coeff)
   );
 
+  // Each rail gets its own copy of the bank, which halves the fan-out of a
+  // coefficient bit into the tap multipliers. The keep attribute stops
+  // synthesis from merging the two identical registers back into one.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (coeff_load_q) begin
-      coeff_q <= table_coeff;
+      coeff_re_q <= table_coeff;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (coeff_load_q) begin
+      coeff_im_q <= table_coeff;
     end
   end
 
@@ -67,7 +79,7 @@ module bgl_matched_filter
   ) u_rail_re (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .coeff_i         (coeff_q),
+      .coeff_i         (coeff_re_q),
       .sample_valid_i  (sample_valid_i),
       .sample_i        (sample_i.iq.re),
       .rail_mf_valid_o (re_valid),
@@ -81,7 +93,7 @@ module bgl_matched_filter
   ) u_rail_im (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .coeff_i         (coeff_q),
+      .coeff_i         (coeff_im_q),
       .sample_valid_i  (sample_valid_i),
       .sample_i        (sample_i.iq.im),
       .rail_mf_valid_o (im_valid),
