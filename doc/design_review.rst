@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults they could show with a failing case. Each finding below is stated
 in our words with the fix now in the design and the test or run that covers it.
-"not yet" means that no test or run covers it so far. No requirement was eased
+A test is named by its folder under ``dv/tests`` (or its build name) and its
+case, and "not yet" means that no test or run covers it so far. No requirement was eased
 by a fix.
 
 First review
@@ -24,82 +25,82 @@ First review
      - Cold start on QPSK at Es/N0 6 dB with the eighth power: the line is far below the noise after 2,048 symbols and the hunting slicer has no slope.
      - serious
      - M_acq is a register of 2, 4 or 8 with a default of 4; hunting uses M_acq, warm search the stored order; 8PSK cold acquisition is expected to need a higher Es/N0.
-     - not yet
+     - ``acq_search`` search_bpsk, search_qpsk and search_8psk_6db (listed known failure); ``make acquisition`` per modulation, the 8PSK figure misses and is listed
    * - R2
      - QPSK on odd multiples of pi/4 with the phase error taken modulo pi/2 settles on the decision boundaries.
      - serious
      - QPSK sits on multiples of pi/2, so every constellation is a subset of the 8PSK grid without an offset.
-     - not yet
+     - ``carrier`` lock_qpsk; ``top`` stream_dense
    * - R3
      - A lost header on a modulation change makes the flywheel expect the wrong burst length and miss the following bursts.
      - serious
      - After a failed header in lock the payload length comes from the open frame, the payload runs with M = 8 and the next UW is sought at the three candidate positions; a failed header at b = 0 returns to hunting.
-     - not yet
+     - ``framing`` modulation_change_header_fail; ``top`` header_fail_on_modulation_change
    * - R4
      - Closing frames on elapsed time either never closes a frame or opens it twice.
      - serious
      - The deinterleaver decides frame identity from frame counter and burst index; the all-BPSK length is only a backstop; bursts of closed frames are dropped and counted.
-     - not yet
+     - ``dil`` basic_frames, backstop_closes_silent_frame, random_events with the once-only checker
    * - R5
      - After a return or a slip, wrong bytes leave unerased and win selection in the diversity build.
      - serious
      - A path is unconfirmed from a re-seed or timing restart until a UW resolves the rotation, and its symbols are erased meanwhile; a slip erases the burst before it.
-     - not yet
+     - ``carrier`` sections; ``framing`` odd_ambiguity, slip; the diversity part is not built
    * - R6
      - The reacquisition timeline did not close in 256 symbols, and a late search result moved the FCW after the seed had set the integrator.
      - serious
      - A search result moves the loop integrator by the same step; seed blocks and the lock window are at most 32 symbols; the timing tracker extrapolates through the gap.
-     - not yet
+     - ``carrier`` step_compensation; the reacquisition timeline is not built (no offset store), so not yet
    * - R7
      - A partly blocked header passing the CRC with absurd fields (n = 3 with D = 16, or p > n) breaks the read walk and the decoder.
      - serious
      - Validity rules on every header and assertions at the deinterleaver input.
-     - not yet
+     - ``framing`` invalid_fields; ``top`` invalid_header_fields; entry assertions in the deinterleaver checker
    * - R8
      - With n = 33 and five stages a later codeword overwrites an earlier one in the RS buffer, or the decoder stalls.
      - serious
      - The buffer has one slot more than the codewords in flight and each stage spends at most one cycle of overhead per codeword.
-     - not yet
+     - ``rs`` throughput_33_32, throughput_255
    * - R9
      - The decision-directed detector slope changes with Es/N0, so one set of gains cannot meet a 10 % bandwidth tolerance everywhere.
      - serious
      - Each design noise bandwidth is stated at an Es/N0 together with the detector slope there, and measured there.
-     - not yet
+     - ``make targets``: carrier bandwidth_acquisition and bandwidth_tracking, timing bandwidth_acquisition and bandwidth_tracking
    * - R10
      - The full matched filter is about 60,000 cells, beyond what one layout run can take on the machines.
      - serious
      - One real FIR per rail is laid out alone; the frequency search is laid out as FFT and accumulator separately.
-     - not yet
+     - not yet: no layout was run; ``make synth`` times the units and the whole block
    * - R11
      - The carrier loop path needs three register stages, but symbols could come two cycles apart.
      - minor
      - The interpolator slews timing steps, so symbol valids are at least three cycles apart.
-     - not yet
+     - interpolator checker (symbol valids at least three cycles apart) in every test that builds the path
    * - R12
      - The AGC is a sample-rate recursion through two multiplies.
      - minor
      - The AGC has a stated loop delay and a step small enough for it.
-     - not yet
+     - ``frontend`` ingest_agc
    * - R13
      - FFT delay lines and the full bin accumulator exceed the flop budget for memories.
      - minor
      - Only the searched bins are accumulated and the longest delay line sits in a 1R1W macro.
-     - not yet
+     - ``make synth`` memory check; ``acq_fft`` tests
    * - R14
      - With M = 2 during the UW the loop pulls an 8PSK slip partly back before the correlator measures it.
      - minor
      - The UW is demodulated with the previous section's M until the rotation descriptor.
-     - not yet
+     - ``carrier`` slip_through_uw
    * - R15
      - Symbols at the edge of a blockage are built from blocked samples but kept.
      - minor
      - The matched filter and interpolator widen the blocked tag by their half-spans.
-     - not yet
+     - ``frontend`` ingest_alignment and mf_rolloff_*; ``timing`` tests check the widened tag
    * - R16
      - The tick age of an offset store entry wraps, so a very old entry looks fresh.
      - minor
      - The age saturates at the stale limit.
-     - not yet
+     - not yet: the offset store is not built
    * - R17
      - A dropped report lost its codeword counts.
      - minor
@@ -109,32 +110,32 @@ First review
      - A descriptor matched on sequence equality fires 65,536 symbols late when it arrives late.
      - minor
      - Descriptors use a half-range modular compare and a checker asserts they arrive early.
-     - not yet
+     - descriptor lead assertion in the frame sync checker; ``framing`` long_hunt, uw_late_window, header_late_start, payload_late_start
    * - R19
      - A burst cut short by a restart had its tail read from stale RAM.
      - minor
      - Frame sync sends burst abort and the present bit is set only at burst end.
-     - not yet
+     - ``framing`` restart_mid_burst; ``dil`` random_events
    * - R20
      - galois assumes the first consecutive root alpha^1.
      - minor
      - The model passes c = 0.
-     - not yet
+     - ``model`` tests of RS encoding against galois
    * - R21
      - A code with ceil(n/D) > p cannot survive a lost burst, and a test could expect it to.
      - minor
      - Test codes state which case they are.
-     - not yet
+     - test codes in ``top`` missing_burst state which case they are
    * - R22
      - At the edge of +-Rs/8 the 0.05 filter removes part of the signal during cold search.
      - minor
      - Cold search uses the 0.35 coefficients.
-     - not yet
+     - ``acq_ctrl`` ctrl_cold
    * - R23
      - A two-second gap at one tick per cycle is two million cycles of simulation.
      - minor
      - The testbench compresses the tick and sends no samples for most of a gap.
-     - not yet
+     - ``top`` blocked_burst (target)
 
 Second review
 -------------
@@ -155,29 +156,29 @@ Nothing was run for them by the reviewers.
      - The blockage reference is frozen at a clear-sky level; the signal returns 9 dB weaker but usable and never crosses the exit threshold.
      - serious
      - After a programmable blocked time the controller runs acquisition trials regardless of the tag; a trial that locks reloads the reference and leaves the blocked state.
-     - not yet
+     - ``frontend`` ingest_reload; ``acq_ctrl`` ctrl_trials
    * - S2
      - A slip in the last burst of a frame is found only at the next UW, after reading of the frame has begun with the burst marked good.
      - serious
      - Frame sync sends a verdict for each burst after the next UW; a frame becomes readable only when every burst has its verdict, or when it is closed.
-     - not yet
+     - ``dil`` last_burst_verdict; ``framing`` slip
    * - S3
      - Burst 0 of a frame with a new code is lost; the later bursts are rejected because their code differs from the open frame.
      - serious
      - The code is compared with the open frame only when the frame counters match; a new frame counter opens a new frame whatever its b.
-     - not yet
+     - ``framing`` code_change_lost_first; ``dil`` code_change_first_burst_lost; ``top`` lost_burst_zero_at_code_change (target)
    * - S4
      - After a warm return into 8PSK traffic the loop runs with M_acq = 4 and cannot lock.
      - serious
      - Until frame sync locks after a warm search, the seed, loop and lock detector use the order stored with the offset store entry; M_acq serves cold search only.
-     - not yet
+     - ``carrier`` hunt_order; the stored order needs the offset store, which is not built
    * - S5
      - The first good burst after a reacquisition is erased because the path stays unconfirmed until a second UW.
      - serious
      - The descriptor that applies the rotation of an accepted UW also clears the unconfirmed state.
-     - not yet
+     - ``framing`` lock_clean, crc_fail_after_hunt
    * - S6
      - With M_acq = 8 the search window holds two lines Rs apart in the eighth-power domain; the wrong one leaves an error of Rs/8 that no loop sees.
      - serious
      - Without a valid UW within the retry limit the controller retries Rs/8 away, then restarts cold search; the offset store learns only after a valid UW and header.
-     - not yet
+     - ``acq_ctrl`` ctrl_retry_m8, ctrl_retry_m4
