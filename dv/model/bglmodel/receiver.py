@@ -1,6 +1,7 @@
 from dataclasses import dataclass, field
 
 import numpy as np
+from scipy import integrate, optimize
 
 from . import transaction as tx
 from .channel import SAMPLES_PER_SYMBOL, rrc_taps
@@ -396,3 +397,383 @@ class Receiver:
         k += count
         return ReceivedBurst(first, header, payload, erased, rotation,
                              10 * np.log10(esn0) if np.isfinite(esn0) else None), k, order
+
+
+# PATH MIRROR
+# Floating-point copy of one path from the ingest to the carrier loop, with
+# the design's structure, gains and event timing but none of its word lengths,
+# the reference of the error-vector target. Samples are counted from reset at
+# the ingest output, which is also the matched-filter index, and symbols from
+# the first interpolator strobe, which is also the design's seq.
+MF_FLUSH_OUTPUTS = 64  # matched-filter outputs on the stale delay line, tagged blocked
+SEARCH_FFT = 256
+SEARCH_GUARD = 96
+SEARCH_CLIP = 1023
+SEARCH_DRAIN = 255 + 29 + 5 + 181  # last frame sample to done: FFT, peak, interpolation
+SEARCH_POWER_LATENCY = 13  # normalization and squaring stages ahead of the FFT
+FCW_LATENCY = 16  # done to the first derotator sample with the new FCW
+ROLLOFF_LATENCY = 9  # done to the first matched-filter output with the new set
+RESEED_LATENCY = 2  # done to the reseed pulse at carrier recovery
+TIMING_LATENCY = 34  # last sample of a segment to the phase seen by the interpolator
+ADVANCE_LATENCY = 7  # last sample of a symbol slot to its phase advance at the interpolator
+INTERP_LATENCY = 12  # strobe sample to the symbol at carrier recovery
+CARRIER_GEAR_LATENCY = 5  # symbols from the end of a lock window to the gear change
+SEED_DELAY_SYMBOLS = 24
+SEED_APPLY_SYMBOLS = 8
+LOCK_WINDOW = 32
+
+
+def gain_value(mantissa, shift):
+    return mantissa * 2.0 ** -shift
+
+
+def path_mf_taps(rolloff):
+    """Matched-filter taps before quantization: sum of squares 1/4, unity gain at the symbol peak."""
+    return rrc_taps(rolloff, MF_TAPS) / 2
+
+
+@dataclass
+class PathSettings:
+    """Register values that the mirror uses, as mantissa and shift pairs where they are gains."""
+
+    rolloff: float = 0.20
+    m_acq: int = 4
+    base_fcw: int = 0
+    search_frames: int = 16
+    peak_threshold: float = 2.0
+    agc_target: int = 8192
+    agc_shift: int = 2
+    dc_shift: int = 14
+    timing_block: int = 256
+    timing_acq_kp: tuple = (8, 3)
+    timing_acq_ki: tuple = (0, 0)
+    timing_track_kp: tuple = (8, 6)
+    timing_track_ki: tuple = (8, 11)
+    carrier_acq_kp: tuple = (14, 8)
+    carrier_acq_ki: tuple = (12, 13)
+    carrier_track_kp: tuple = (14, 10)
+    carrier_track_ki: tuple = (12, 17)
+    seed_symbols: int = 16
+    lock_threshold: float = 0.25
+
+
+def path_ingest(x, settings):
+    """DC loop and AGC on complex ADC samples; output in the AGC's units.
+
+    The DC estimate steps by 2^-dc_shift of the DC-free sample with a delay
+    of two samples. The AGC gain is 2^int(L) * (1 + frac(L)) and L steps by
+    the normalised power error of the output eight samples back, clipped to
+    [-4, 4) as in the design.
+    """
+    target = min(settings.agc_target, 32767)
+    msb = max(int(target).bit_length() - 1, 8)
+    scale = 2.0 ** (-2 * msb)
+    agc_mu = 2.0 ** -(settings.agc_shift + 7)
+    dc_mu = 2.0 ** -settings.dc_shift if settings.dc_shift else 0.0
+    x = np.asarray(x, dtype=complex)
+    free = np.empty(len(x), dtype=complex)
+    out = np.empty(len(x), dtype=complex)
+    dc = 0j
+    level = 0.0
+    target_power = float(target) ** 2
+    for s in range(len(x)):
+        free[s] = 8.0 * (x[s] - dc)
+        if s >= 1:
+            dc += dc_mu * free[s - 1] / 8.0
+        if s >= 8:
+            y = out[s - 8]
+            normal = min(max((target_power - (y.real * y.real + y.imag * y.imag)) * scale, -4.0), 4.0 - 2.0 ** -14)
+            level = min(max(level + normal * agc_mu, -4.0), 12.0 - 2.0 ** -15)
+        whole = np.floor(level)
+        out[s] = free[s] * (2.0 ** whole * (1.0 + level - whole))
+    return out
+
+
+def path_derotate(x, fcw_before, fcw_after, switch):
+    """NCO at fcw_before (FCW units) and fcw_after from sample switch on; sample 0 has phase 0."""
+    increments = np.full(len(x), float(fcw_before))
+    increments[switch:] = float(fcw_after)
+    cycles = np.concatenate([[0.0], np.cumsum(increments[:-1])]) / 2.0**32
+    return x * np.exp(-2j * np.pi * cycles)
+
+
+def path_filter(x, rolloff_before, rolloff_after, switch):
+    """Causal 65-tap matched filter, output n built from x[n-64..n]; the set changes at output switch."""
+    first = np.convolve(x, path_mf_taps(rolloff_before))[:len(x)]
+    second = np.convolve(x, path_mf_taps(rolloff_after))[:len(x)]
+    return np.concatenate([first[:switch], second[switch:]])
+
+
+@dataclass
+class PathSearch:
+    found: bool
+    offset: int  # FCW units
+    done: int  # matched-filter sample index of the done pulse
+    ratio: float
+
+
+def path_search(y, power, frames, threshold):
+    """Cold search as the design runs it after reset, on the 0.35-filtered output y.
+
+    The level exponent comes from the second block of 256 samples, the guard
+    follows, and the frames start at the next multiple of 256 samples.
+    """
+    block = y[SEARCH_FFT:2 * SEARCH_FFT]
+    total = float(np.sum(np.abs(block.real) + np.abs(block.imag)))
+    exponent = int(min(max(np.floor(np.log2(max(total, 1.0))) - 8, 0), 15))
+    first = -(-(2 * SEARCH_FFT + SEARCH_GUARD) // SEARCH_FFT) * SEARCH_FFT
+    z = y[first:first + frames * SEARCH_FFT] * 2.0 ** (10 - exponent)
+    # squaring stages drop 12, 8 and 8 LSBs: x^2/2^12, x^4/2^32, x^8/2^72
+    drops = {2: 12, 4: 32, 8: 72}
+    z = z ** power / 2.0 ** drops[power] * 4
+    z = np.clip(z.real, -SEARCH_CLIP, SEARCH_CLIP) + 1j * np.clip(z.imag, -SEARCH_CLIP, SEARCH_CLIP)
+    spectrum = np.zeros(SEARCH_FFT)
+    for frame in range(frames):
+        spectrum += np.abs(np.fft.fft(z[frame * SEARCH_FFT:(frame + 1) * SEARCH_FFT])) ** 2
+    bins = np.arange(-8 * power, 8 * power + 1)
+    values = spectrum[bins % SEARCH_FFT]
+    best = int(bins[int(np.argmax(values))])
+    mean = float(np.mean(values))
+    peak = float(spectrum[best % SEARCH_FFT])
+    done = first + frames * SEARCH_FFT - 1 + SEARCH_DRAIN + SEARCH_POWER_LATENCY
+    ratio = peak / mean if mean > 0 else 0.0
+    if ratio < threshold or peak <= 0:
+        return PathSearch(False, 0, done, ratio)
+    a, p, c = (np.sqrt(max(spectrum[(best + d) % SEARCH_FFT] - mean, 0.0)) for d in (-1, 0, 1))
+    if c >= a:
+        fraction = c / (p + c) if p + c > 0 else 0.0
+    else:
+        fraction = -a / (p + a) if p + a > 0 else 0.0
+    offset = int(round((best + fraction) * 2.0 ** 24 / power))
+    return PathSearch(True, offset, done, ratio)
+
+
+@dataclass
+class TimingTrace:
+    symbols: np.ndarray  # interpolated symbol n, n = design seq
+    strobes: np.ndarray  # matched-filter index of the strobe of symbol n
+    applied: np.ndarray  # applied phase in samples
+    estimates: list  # (segment end index, unwrapped estimate, error, gear)
+    lock: int | None  # matched-filter index at which the timing lock rose
+
+
+def path_timing(y, settings, tracking_from):
+    """Oerder-Meyr window, tracker and interpolator strobe over matched-filter output y.
+
+    tracking_from is the matched-filter index from which a locked tracker
+    runs its tracking gear (the acquisition controller's settling state).
+    """
+    spb = SAMPLES_PER_SYMBOL
+    segment = settings.timing_block // 8
+    needed = max(8 * 64 // settings.timing_block, 1)
+    kp = {0: gain_value(*settings.timing_acq_kp), 1: gain_value(*settings.timing_track_kp)}
+    ki = {0: gain_value(*settings.timing_acq_ki), 1: gain_value(*settings.timing_track_ki)}
+    power = np.abs(y) ** 2
+    count = len(y) // spb
+    p = power[:count * spb].reshape(count, spb)
+    terms = (p[:, 0] - p[:, 2]) + 1j * (p[:, 3] - p[:, 1])
+    first_symbol = MF_FLUSH_OUTPUTS // spb
+
+    # tracker events, at the matched-filter index from which the interpolator sees them
+    phase = 0.0
+    rate = 0.0
+    phase_valid = False
+    reference = None
+    locked = False
+    agree = disagree = 0
+    lock_index = None
+    ring = []
+    estimates = []
+    events = []
+    for k in range(first_symbol, count):
+        events.append((spb * k + spb - 1 + ADVANCE_LATENCY, 0, k))
+    for index, start in enumerate(range(first_symbol, count - segment + 1, segment)):
+        end = start + segment - 1
+        events.append((spb * end + spb - 1 + TIMING_LATENCY, 1, index))
+    events.sort()
+    segments = [np.sum(terms[start:start + segment])
+                for start in range(first_symbol, count - segment + 1, segment)]
+
+    # interpolator state
+    applied = 0.0
+    emit = 2
+    symbols, strobes, applied_trace = [], [], []
+    event_position = 0
+    while emit + 1 < len(y):
+        while event_position < len(events) and events[event_position][0] <= emit:
+            _, kind, index = events[event_position]
+            event_position += 1
+            if kind == 0:
+                phase += rate
+                continue
+            ring = ([segments[index]] + ring)[:8]
+            if len(ring) < needed:
+                continue
+            estimate = (-np.angle(np.sum(ring)) / (2 * np.pi) * spb) % spb
+            base = reference if reference is not None else phase
+            unwrapped = base + wrap(estimate - base % spb, spb)
+            reference = unwrapped
+            end_index = spb * (first_symbol + (index + 1) * segment) - 1
+            # the gains are picked six cycles before the phase reaches the interpolator
+            gear = int(locked and end_index + TIMING_LATENCY - 6 >= tracking_from)
+            if not phase_valid:
+                phase = unwrapped
+                phase_valid = True
+                estimates.append((end_index, unwrapped, None, gear))
+                continue
+            error = unwrapped - phase
+            phase += kp[gear] * error
+            rate += ki[gear] * error / segment
+            estimates.append((end_index, unwrapped, error, gear))
+            if locked:
+                disagree = disagree + 1 if abs(error) >= 0.5 else 0
+                if disagree == 2:
+                    locked, disagree = False, 0
+            else:
+                agree = agree + 1 if abs(error) < 0.25 else 0
+                if agree == 2:
+                    locked, agree = True, 0
+                    if lock_index is None:
+                        lock_index = end_index + TIMING_LATENCY
+        # symbol at m + mu from samples m-1 .. m+2, strobed with sample m+2
+        mu = applied % 1.0
+        base_sample = emit - 2
+        taps = y[base_sample - 1:base_sample + 3] if base_sample >= 1 else np.concatenate(
+            [np.zeros(1 - base_sample, dtype=complex), y[:base_sample + 3]])
+        symbols.append(_lagrange(taps, mu))
+        strobes.append(emit)
+        applied_trace.append(applied)
+        target = phase % spb
+        step = min(max(wrap(target - applied, spb), -1.0), 1.0)
+        slewed = applied + step
+        interval = spb + int(np.floor(slewed)) - int(np.floor(applied))
+        applied = slewed % spb
+        emit += interval
+    return TimingTrace(np.array(symbols), np.array(strobes), np.array(applied_trace), estimates, lock_index)
+
+
+def _lagrange(taps, mu):
+    p0, p1, p2, p3 = taps
+    return (-mu * (mu - 1) * (mu - 2) / 6 * p0 + (mu + 1) * (mu - 1) * (mu - 2) / 2 * p1
+            - (mu + 1) * mu * (mu - 2) / 2 * p2 + (mu + 1) * mu * (mu - 1) / 6 * p3)
+
+
+@dataclass
+class CarrierTrace:
+    corrected: np.ndarray  # r exp(j psi) per symbol, psi the corrected phase
+    seed_start: int
+    seed_apply: int
+    lock: int | None  # symbol that closed the first lock window
+    gear: np.ndarray  # gear of every symbol
+
+
+def path_carrier(r, strobes, settings, reseed_time, modulation_order=None):
+    """Seed and decision-directed loop of carrier recovery over symbols r.
+
+    The reseed reaches the loop at matched-filter time reseed_time. Symbols
+    before the seed start are frozen, so the NCO and the integrator stay at
+    zero until the seed jump, as after a cold search.
+    """
+    order = settings.m_acq if modulation_order is None else modulation_order
+    m = np.full(len(r), order) if np.isscalar(order) else np.asarray(order)
+    entries = np.asarray(strobes) + INTERP_LATENCY
+    after = np.flatnonzero(entries >= reseed_time)
+    seed_start = int(after[SEED_DELAY_SYMBOLS]) if len(after) > SEED_DELAY_SYMBOLS else len(r)
+    block = settings.seed_symbols
+    seed_apply = seed_start + 2 * block - 1 + SEED_APPLY_SYMBOLS
+    kp = {0: gain_value(*settings.carrier_acq_kp), 1: gain_value(*settings.carrier_track_kp)}
+    ki = {0: gain_value(*settings.carrier_acq_ki), 1: gain_value(*settings.carrier_track_ki)}
+    theta = np.angle(r)
+    magnitude = np.abs(r)
+    psi = np.zeros(len(r))
+    gear = np.zeros(len(r), dtype=int)
+    phi = 0.0
+    integrator = 0.0
+    lock = None
+    locked = False
+    gear_from = None
+    lock_sum = 0.0
+    lock_count = 0
+    sums = [0j, 0j]
+    for n in range(len(r)):
+        psi[n] = wrap(theta[n] - phi, 2 * np.pi)
+        if n < seed_start:
+            continue
+        order_n = int(m[n])
+        if n < seed_start + 2 * block:
+            sums[(n - seed_start) // block] += magnitude[n] * np.exp(1j * order_n * psi[n])
+            continue
+        if n < seed_apply:
+            continue
+        if n == seed_apply:
+            first, second = (np.angle(v) for v in sums)
+            change = wrap(second - first, 2 * np.pi) / order_n
+            step = change / block
+            phi += integrator + second / order_n + change / 2 + (SEED_APPLY_SYMBOLS + 0.5) * step
+            integrator += step
+            continue
+        if gear_from is not None and n >= gear_from:
+            gear[n] = 1 if locked else 0
+        error = wrap(psi[n], 2 * np.pi / order_n)
+        phi += integrator + kp[gear[n]] * error
+        integrator += ki[gear[n]] * error
+        lock_sum += np.cos(order_n * psi[n])
+        lock_count += 1
+        if lock_count == LOCK_WINDOW:
+            now = lock_sum >= settings.lock_threshold * LOCK_WINDOW
+            if now != locked:
+                locked = now
+                gear_from = n + CARRIER_GEAR_LATENCY
+                if locked and lock is None:
+                    lock = n
+            lock_sum, lock_count = 0.0, 0
+    return CarrierTrace(magnitude * np.exp(1j * psi), seed_start, seed_apply, lock, gear)
+
+
+@dataclass
+class PathMirror:
+    """Floating-point copy of one path from ADC samples to corrected symbols after a cold start.
+
+    The acquisition controller's cold start is followed: search with M_acq
+    and the 0.35 filter at the base FCW, then the FCW, the configured
+    roll-off and a carrier reseed, the timing tracking gear once locked and
+    settling, and the carrier tracking gear on its lock detector. Frame sync
+    is not copied, so the loop keeps M_acq (or a per-symbol order given by
+    the caller) and no UW rotation is applied.
+    """
+
+    settings: PathSettings = field(default_factory=PathSettings)
+    log: dict = field(default_factory=dict)
+
+    def run(self, re, im, modulation_order=None):
+        cfg = self.settings
+        x = path_ingest(np.asarray(re) + 1j * np.asarray(im), cfg)
+        coarse = path_filter(path_derotate(x, cfg.base_fcw, cfg.base_fcw, 0), 0.35, 0.35, 0)
+        search = path_search(coarse, cfg.m_acq, cfg.search_frames, cfg.peak_threshold)
+        if not search.found:
+            raise ValueError(f"mirror search found no line (peak over mean {search.ratio:.2f})")
+        fcw = cfg.base_fcw + search.offset
+        y = path_filter(path_derotate(x, cfg.base_fcw, fcw, search.done + FCW_LATENCY),
+                        0.35, cfg.rolloff, search.done + ROLLOFF_LATENCY)
+        timing = path_timing(y, cfg, search.done + RESEED_LATENCY)
+        carrier = path_carrier(timing.symbols, timing.strobes, cfg, search.done + RESEED_LATENCY, modulation_order)
+        self.log.update(search=search, fcw=fcw, timing=timing, carrier=carrier)
+        return carrier.corrected
+
+
+# THEORY
+def psk_ser(order, esn0_db):
+    """Symbol error rate of coherent M-PSK on AWGN, from Craig's integral."""
+    esn0 = 10 ** (np.asarray(esn0_db, dtype=float) / 10)
+    spread = np.sin(np.pi / order) ** 2
+
+    def one(value):
+        integrand = lambda t: np.exp(-value * spread / np.sin(t) ** 2)  # noqa: E731
+        return integrate.quad(integrand, 0, (order - 1) * np.pi / order)[0] / np.pi
+
+    return np.vectorize(one)(esn0)[()]
+
+
+def psk_esn0_at(order, ser):
+    """Es/N0 in dB at which coherent M-PSK reaches the given symbol error rate."""
+    return optimize.brentq(lambda db: np.log10(psk_ser(order, db)) - np.log10(ser), -10.0, 30.0, xtol=1e-6)
