@@ -414,7 +414,7 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x050
      - TRIAL_DELAY
      - RW
-     - 0x00000000
+     - 0x002DC6C0
      - [23:0] ticks of blockage after which acquisition trials run regardless
        of the blocked tag, 0 disables the trials
    * - 0x054
@@ -554,8 +554,12 @@ counter is 32 bits wide, saturates at its maximum and is cleared by
 When a write takes effect
 -------------------------
 
-A write takes effect in the cycle after its B response is formed, and the
-units sample their configuration continuously. The point at which a field
+A write takes effect at the clock edge that raises ``s_axil_bvalid``. The
+register holds its new value from the first cycle in which ``bvalid`` is high,
+and ``irq_o`` follows an IRQ_ENABLE or IRQ_STATUS write one cycle later. The
+actions of COMMAND start in that first ``bvalid`` cycle, so the counters read
+zero from the cycle after it. The units sample their configuration
+continuously. The point at which a field
 changes behaviour is:
 
 - thresholds (blockage, UW, erasure, lock, warm-search peak) apply to the next

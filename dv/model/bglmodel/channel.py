@@ -80,6 +80,18 @@ class Channel:
     def sample_count(self, symbols):
         return int(np.floor(self.sample_of_symbol(symbols)))
 
+    def grid_phase(self, k):
+        """Instant of symbol k within the receiver's four-sample grid, in samples [0, 4)."""
+        return np.mod(self.sample_of_symbol(k), SAMPLES_PER_SYMBOL)
+
+    def grid_wraps(self, symbols):
+        """Symbols k in 1..symbols-1 at which the grid phase wraps, with +1 for a wrap up
+        through four (one grid slot skipped) and -1 for a wrap down through zero (one inserted)."""
+        step = np.diff(self.grid_phase(np.arange(symbols)))
+        wraps = [(int(k) + 1, +1) for k in np.flatnonzero(step < -SAMPLES_PER_SYMBOL / 2)]
+        wraps += [(int(k) + 1, -1) for k in np.flatnonzero(step > SAMPLES_PER_SYMBOL / 2)]
+        return sorted(wraps)
+
     def add_blockage(self, start, length, attenuation_db=np.inf, zero_noise=False):
         self.blockages.append(Blockage(int(start), int(length), attenuation_db, zero_noise))
 

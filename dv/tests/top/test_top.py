@@ -2,7 +2,7 @@ from pathlib import Path
 
 import pytest
 
-from bgl_sim import ROOT, file_list, run
+from top_run import run_top
 
 CASES = Path(__file__).with_name("bdm_cases.py")
 
@@ -28,29 +28,16 @@ TARGET_TESTS = [
 ]
 
 
-def checker_sources(listing=ROOT / "dv" / "sva" / "all.f"):
-    """Checkers and bind files of every unit (paths from the repository root, -f nests)."""
-    sources = []
-    for line in listing.read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if line.startswith("-f "):
-            sources += checker_sources(ROOT / line[3:].strip())
-        elif line:
-            sources.append(ROOT / line)
-    return sources
-
-
-def run_top(testcase):
-    run("top", "bgl_bdm", file_list("bdm.f") + checker_sources(), CASES, testcase,
-        parameters={"NUM_PATHS": 1})
+def run_cases(testcase):
+    run_top(CASES, testcase)
 
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_top(testcase):
-    run_top(testcase)
+    run_cases(testcase)
 
 
 @pytest.mark.target
 @pytest.mark.parametrize("testcase", TARGET_TESTS)
 def test_top_long(testcase):
-    run_top(testcase)
+    run_cases(testcase)
