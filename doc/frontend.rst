@@ -74,6 +74,17 @@ exit for a return below the exit ratio, such as a weaker carrier after a
 tunnel (Design review, S1). A pulse in a cycle with a valid sample also forces
 that sample's decision to unblocked.
 
+Acquisition trials
+~~~~~~~~~~~~~~~~~~
+
+The acquisition controller runs trials through a long blockage, and while one
+runs it holds ``acq_ingest_trial_i`` high. Every sample passed on while it is
+high leaves with its blocked tag clear, so that the units behind ingest work on
+it as on any signal. Nothing else changes: the detector, the reference, the
+DC and AGC holds and ``ingest_acq_blocked_o`` still follow the detector's tag.
+A return 9 dB weaker therefore leaves at the level the AGC held, 9 dB under the
+target, until the reload that ends a locked trial lets the AGC pull it up.
+
 DC removal
 ~~~~~~~~~~
 
@@ -284,6 +295,9 @@ reference.
    * - ingest_reload
      - return 9 dB weaker, reload, then a fade
      - blocked until the reload, clear within a window after it, fade entered and left
+   * - ingest_trial
+     - return 9 dB weaker, a trial, a reload inside it
+     - samples and detector tag bit-exact with the model as without the trial, sample tags clear exactly for the samples passed on during the trial
    * - ingest_hold
      - gap carrying another DC offset
      - level within 0.5 dB and DC within 8 % of the RMS after the return

@@ -5,6 +5,7 @@ module bgl_acq_ctrl_sva
     input logic                        clk_i,
     input logic                        rst_ni,
     input logic                        acq_ingest_reload_o,
+    input logic                        acq_ingest_trial_o,
     input logic signed [FCW_WIDTH-1:0] acq_derot_fcw_o,
     input rolloff_e                    acq_mf_rolloff_o,
     input logic                        acq_search_start_o,
@@ -27,12 +28,27 @@ module bgl_acq_ctrl_sva
   default disable iff (!rst_ni || $time == 0);
 
   // FCW AND STEP
-  assert property (!$stable(acq_derot_fcw_o) |-> acq_crec_step_valid_o);
-  assert property (acq_crec_step_valid_o |-> acq_derot_fcw_o == $past(
+  // Steps trail the FCW by a delay, so the checker keeps the FCW that the sent
+  // steps add up to. A reseed clears the integrator and restarts the sum.
+  logic signed [FCW_WIDTH-1:0] credited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credited_q <= '0;
+    end else if (acq_crec_reseed_o) begin
+      credited_q <= acq_derot_fcw_o;
+    end else if (acq_crec_step_valid_o) begin
+      credited_q <= credited_q + acq_crec_step_o;
+    end
+  end
+
+  assert property (acq_crec_step_valid_o |-> acq_derot_fcw_o == credited_q + acq_crec_step_o);
+  assert property (acq_crec_step_valid_o |-> acq_crec_step_o != '0 && !acq_crec_reseed_o);
+  assert property (acq_stat_state_o == ACQ_TRACK && $past(
+      acq_stat_state_o
+  ) == ACQ_TRACK |-> $stable(
       acq_derot_fcw_o
-  ) + acq_crec_step_o);
-  assert property (acq_stat_state_o == ACQ_TRACK |-> !acq_crec_step_valid_o);
-  assert property (acq_crec_step_valid_o |-> acq_crec_step_o != '0);
+  ));
 
   // HOLDS AND ROLL-OFF
   assert property (acq_stat_state_o == ACQ_BLOCKED |-> acq_timing_hold_o && acq_crec_hold_o);
@@ -48,7 +64,9 @@ module bgl_acq_ctrl_sva
                    acq_stat_state_o == (acq_search_warm_o ? ACQ_WARM : ACQ_COLD));
   assert property (acq_search_m_log2_o != 2'd0);
   assert property (acq_crec_m_hunt_o == mod_e'(acq_search_m_log2_o - 2'd1));
-  assert property (acq_ingest_reload_o |-> acq_stat_state_o == ACQ_TRACK);
+  assert property (acq_ingest_reload_o |-> acq_stat_state_o == ACQ_TRACK && acq_ingest_trial_o);
+  assert property (acq_ingest_trial_o |->
+                   acq_stat_state_o inside {ACQ_COLD, ACQ_SETTLE, ACQ_TRACK});
 
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
@@ -64,6 +82,7 @@ module bgl_acq_ctrl_sva
         acq_derot_fcw_o,
         acq_mf_rolloff_o,
         acq_search_start_o,
+        acq_ingest_trial_o,
         acq_timing_hold_o,
         acq_crec_hold_o,
         acq_crec_step_valid_o,
@@ -77,6 +96,7 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .acq_ingest_reload_o  (acq_ingest_reload_o),
+    .acq_ingest_trial_o   (acq_ingest_trial_o),
     .acq_derot_fcw_o      (acq_derot_fcw_o),
     .acq_mf_rolloff_o     (acq_mf_rolloff_o),
     .acq_search_start_o   (acq_search_start_o),

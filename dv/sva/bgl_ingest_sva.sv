@@ -8,6 +8,7 @@ module bgl_ingest_sva
     input logic                           rst_ni,
     input logic                           sample_valid_i,
     input logic                           acq_ingest_reload_i,
+    input logic                           acq_ingest_trial_i,
     input logic                           ingest_derot_valid_o,
     input logic                           sample_blocked,
     input logic                           ingest_acq_blocked_o,
@@ -42,8 +43,19 @@ module bgl_ingest_sva
   default disable iff (!rst_ni || !reset_seen);
 
   // OUTPUTS
+  // a trial only clears the tag of the samples it passes on
+  logic trial_at_sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trial_at_sample_q <= 1'b0;
+    end else if (sample_valid_i) begin
+      trial_at_sample_q <= acq_ingest_trial_i;
+    end
+  end
+
   assert property (ingest_derot_valid_o |-> $past(sample_valid_i));
-  assert property (ingest_acq_blocked_o == sample_blocked);
+  assert property (sample_blocked == (ingest_acq_blocked_o && !trial_at_sample_q));
 
   // HOLD WHILE BLOCKED
   assert property (blocked_q && !acq_ingest_reload_i |=> $stable(reference_q));
@@ -69,6 +81,7 @@ bind bgl_ingest bgl_ingest_sva #(
     .rst_ni              (rst_ni),
     .sample_valid_i      (sample_valid_i),
     .acq_ingest_reload_i (acq_ingest_reload_i),
+    .acq_ingest_trial_i  (acq_ingest_trial_i),
     .ingest_derot_valid_o(ingest_derot_valid_o),
     .sample_blocked      (ingest_derot_sample_o.blocked),
     .ingest_acq_blocked_o(ingest_acq_blocked_o),

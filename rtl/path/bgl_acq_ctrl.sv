@@ -1,12 +1,17 @@
 // Acquisition sequencer of one path: searches, FCW, loop gears, holds and restarts.
 module bgl_acq_ctrl
   import bgl_pkg::*;
-(
+#(
+    // sample valids and then cycles from an FCW move to its step
+    parameter int unsigned STEP_DELAY_SAMPLES = 0,
+    parameter int unsigned STEP_DELAY_CYCLES  = 0
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  acq_cfg_t                     cfg_i,
     input  logic         [          1:0] m_acq_log2_i,
     input  logic                         tick_i,
+    input  logic                         sample_valid_i,         // samples entering the derotator
     input  logic                         blocked_i,
     input  logic                         search_done_i,
     input  logic                         search_found_i,
@@ -17,6 +22,7 @@ module bgl_acq_ctrl
     input  logic                         frame_locked_i,
     input  logic                         frame_uw_found_i,
     output logic                         acq_ingest_reload_o,
+    output logic                         acq_ingest_trial_o,
     output logic signed  [FCW_WIDTH-1:0] acq_derot_fcw_o,
     output rolloff_e                     acq_mf_rolloff_o,
     output logic                         acq_search_start_o,
@@ -40,6 +46,8 @@ module bgl_acq_ctrl
   localparam int unsigned TIMER_WIDTH = 16;
   localparam logic signed [FCW_WIDTH:0] WINDOW_FCW = (FCW_WIDTH + 1)'(1 << 27);  // Rs/8
   localparam int unsigned LINE_SPACING_LOG2 = 30;  // Rs in the M domain is 2**30 / M
+  localparam int unsigned STEP_SAMPLES_WIDTH = $clog2(STEP_DELAY_SAMPLES + 2);
+  localparam int unsigned STEP_CYCLES_WIDTH = $clog2(STEP_DELAY_CYCLES + 2);
 
   // ---------------------------------------------------------------------------
   // INPUTS
@@ -75,6 +83,25 @@ module bgl_acq_ctrl
   end
 
   assign blocked = blocked_i && signal_seen_q;
+
+  // Carrier recovery clears its lock two cycles after a reseed. A lock that
+  // has not been seen low since the last reseed belongs to the old seed, and
+  // taking it would end a trial with a reload before any real lock.
+  logic carrier_lock_stale_q;
+  logic carrier_locked;
+  logic reseed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_lock_stale_q <= 1'b0;
+    end else if (reseed) begin
+      carrier_lock_stale_q <= 1'b1;
+    end else if (!carrier_lock_i) begin
+      carrier_lock_stale_q <= 1'b0;
+    end
+  end
+
+  assign carrier_locked = carrier_lock_i && !carrier_lock_stale_q;
 
   // ---------------------------------------------------------------------------
   // TIMERS
@@ -235,7 +262,7 @@ module bgl_acq_ctrl
   logic    cold_entry;
   logic    locked;
 
-  assign locked = timing_lock_i && carrier_lock_i;
+  assign locked = timing_lock_i && carrier_locked;
 
   always_comb begin
     action = GO_NONE;
@@ -313,11 +340,11 @@ module bgl_acq_ctrl
   assign search_launch = cold_entry || (action == GO_WARM);
 
   // ---------------------------------------------------------------------------
-  // SEQUENCER
+  // FCW AND STEP
   // ---------------------------------------------------------------------------
   logic signed [FCW_WIDTH-1:0] next_fcw;
-
-  logic fcw_write;
+  logic                        fcw_write;
+  logic                        fcw_move;
 
   always_comb begin
     fcw_write = 1'b1;
@@ -331,53 +358,97 @@ module bgl_acq_ctrl
     endcase
   end
 
+  assign fcw_move = fcw_write && (next_fcw != acq_derot_fcw_o);
+  assign reseed   = (action == GO_WARM) || (action == GO_COLD_FOUND) || (action == GO_RETRY);
+
+  // The step must reach carrier recovery with the symbol centred on the first
+  // sample derotated with the new FCW, so it waits for a number of samples and
+  // then of pipeline cycles. A move in that time starts the wait again, and the
+  // step is then the FCW change since the last one sent, so one step is out at
+  // a time. A reseed clears the integrator, so its own move and any waiting
+  // step are dropped.
+  logic                                 step_pending_q;
+  logic signed [         FCW_WIDTH-1:0] credited_fcw_q;  // FCW already sent as steps
+  logic        [STEP_SAMPLES_WIDTH-1:0] step_samples_q;
+  logic        [ STEP_CYCLES_WIDTH-1:0] step_cycles_q;
+  logic                                 step_due;
+
+  assign step_due = step_pending_q && (step_samples_q == '0) && (step_cycles_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q               <= ACQ_IDLE;
-      trial_q               <= 1'b0;
-      trial_started_q       <= 1'b0;
-      resume_track_q        <= 1'b0;
-      held_valid_q          <= 1'b0;
-      held_fcw_q            <= '0;
-      base_q                <= '0;
-      cold_offset_q         <= '0;
-      cold_m_log2_q         <= 2'd2;
-      cold_result_q         <= 1'b0;
-      retry_done_q          <= 1'b0;
-      acq_ingest_reload_o   <= 1'b0;
-      acq_derot_fcw_o       <= '0;
-      acq_mf_rolloff_o      <= ROLLOFF_035;
-      acq_search_start_o    <= 1'b0;
-      acq_search_warm_o     <= 1'b0;
-      acq_search_m_log2_o   <= 2'd2;
-      acq_timing_restart_o  <= 1'b0;
-      acq_timing_gear_o     <= 1'b0;
-      acq_timing_hold_o     <= 1'b1;
-      acq_crec_reseed_o     <= 1'b0;
-      acq_crec_gear_o       <= 1'b0;
-      acq_crec_hold_o       <= 1'b1;
-      acq_crec_m_hunt_o     <= MOD_QPSK;
+      step_pending_q        <= 1'b0;
+      credited_fcw_q        <= '0;
+      step_samples_q        <= '0;
+      step_cycles_q         <= '0;
       acq_crec_step_valid_o <= 1'b0;
       acq_crec_step_o       <= '0;
-      acq_fs_restart_o      <= 1'b0;
-      acq_stat_events_o     <= '0;
+    end else begin
+      acq_crec_step_valid_o <= 1'b0;
+      if (reseed) begin
+        step_pending_q <= 1'b0;
+        credited_fcw_q <= next_fcw;
+      end else if (fcw_move) begin
+        step_pending_q <= 1'b1;
+        step_samples_q <= STEP_SAMPLES_WIDTH'(STEP_DELAY_SAMPLES);
+        step_cycles_q  <= STEP_CYCLES_WIDTH'(STEP_DELAY_CYCLES);
+      end else if (step_due) begin
+        step_pending_q        <= 1'b0;
+        credited_fcw_q        <= acq_derot_fcw_o;
+        acq_crec_step_valid_o <= (acq_derot_fcw_o != credited_fcw_q);
+        acq_crec_step_o       <= acq_derot_fcw_o - credited_fcw_q;
+      end else if (step_pending_q && step_samples_q != '0) begin
+        if (sample_valid_i) begin
+          step_samples_q <= step_samples_q - 1'b1;
+        end
+      end else if (step_pending_q) begin
+        step_cycles_q <= step_cycles_q - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCER
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q              <= ACQ_IDLE;
+      trial_q              <= 1'b0;
+      trial_started_q      <= 1'b0;
+      resume_track_q       <= 1'b0;
+      held_valid_q         <= 1'b0;
+      held_fcw_q           <= '0;
+      base_q               <= '0;
+      cold_offset_q        <= '0;
+      cold_m_log2_q        <= 2'd2;
+      cold_result_q        <= 1'b0;
+      retry_done_q         <= 1'b0;
+      acq_ingest_reload_o  <= 1'b0;
+      acq_derot_fcw_o      <= '0;
+      acq_mf_rolloff_o     <= ROLLOFF_035;
+      acq_search_start_o   <= 1'b0;
+      acq_search_warm_o    <= 1'b0;
+      acq_search_m_log2_o  <= 2'd2;
+      acq_timing_restart_o <= 1'b0;
+      acq_timing_gear_o    <= 1'b0;
+      acq_timing_hold_o    <= 1'b1;
+      acq_crec_reseed_o    <= 1'b0;
+      acq_crec_gear_o      <= 1'b0;
+      acq_crec_hold_o      <= 1'b1;
+      acq_crec_m_hunt_o    <= MOD_QPSK;
+      acq_fs_restart_o     <= 1'b0;
+      acq_stat_events_o    <= '0;
     end else begin
       // pulses
-      acq_ingest_reload_o   <= 1'b0;
-      acq_search_start_o    <= 1'b0;
-      acq_timing_restart_o  <= 1'b0;
-      acq_crec_reseed_o     <= 1'b0;
-      acq_crec_step_valid_o <= 1'b0;
-      acq_fs_restart_o      <= 1'b0;
-      acq_stat_events_o     <= '0;
+      acq_ingest_reload_o  <= 1'b0;
+      acq_search_start_o   <= 1'b0;
+      acq_timing_restart_o <= 1'b0;
+      acq_crec_reseed_o    <= 1'b0;
+      acq_fs_restart_o     <= 1'b0;
+      acq_stat_events_o    <= '0;
 
-      // Every FCW move carries its step to the carrier loop in the same cycle.
-      // A load that leaves the FCW as it was sends no step, because carrier
-      // recovery takes one step at a time.
       if (fcw_write) begin
-        acq_derot_fcw_o       <= next_fcw;
-        acq_crec_step_valid_o <= (next_fcw != acq_derot_fcw_o);
-        acq_crec_step_o       <= next_fcw - acq_derot_fcw_o;
+        acq_derot_fcw_o <= next_fcw;
       end
 
       if (!blocked) begin
@@ -392,7 +463,7 @@ module bgl_acq_ctrl
       // per-loop gears while settling
       if (state_q == ACQ_SETTLE && action == GO_NONE) begin
         acq_timing_gear_o <= timing_lock_i;
-        acq_crec_gear_o   <= carrier_lock_i;
+        acq_crec_gear_o   <= carrier_locked;
       end
 
       // cold search from the base FCW, also as a trial or after a failed warm search
@@ -516,7 +587,7 @@ module bgl_acq_ctrl
         GO_LOCK_LOST: begin
           state_q           <= ACQ_SETTLE;
           acq_timing_gear_o <= timing_lock_i;
-          acq_crec_gear_o   <= carrier_lock_i;
+          acq_crec_gear_o   <= carrier_locked;
         end
 
         default: ;
@@ -524,6 +595,8 @@ module bgl_acq_ctrl
     end
   end
 
-  assign acq_stat_state_o = state_q;
+  // while a trial runs, ingest passes its samples on as unblocked
+  assign acq_ingest_trial_o = trial_q;
+  assign acq_stat_state_o   = state_q;
 
 endmodule

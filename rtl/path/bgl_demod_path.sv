@@ -2,123 +2,125 @@
 module bgl_demod_path
   import bgl_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  path_cfg_t              cfg_i,
-    input  logic                   stat_clear_i,
-    input  logic                   tick_i,
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  path_cfg_t     cfg_i,
+    input  logic          stat_clear_i,
+    input  logic          tick_i,
     // samples
-    input  logic                   sample_valid_i,
-    input  adc_sample_t            sample_i,
+    input  logic          sample_valid_i,
+    input  adc_sample_t   sample_i,
     // token stream to the deinterleaver or selector
-    output logic                   path_dil_tok_valid_o,
-    output token_t                 path_dil_tok_o,
+    output logic          path_dil_tok_valid_o,
+    output token_t        path_dil_tok_o,
     // burst reports
-    output logic                   path_report_valid_o,
-    output burst_report_t          path_report_o,
+    output logic          path_report_valid_o,
+    output burst_report_t path_report_o,
     // status and events
-    output path_status_t           path_stat_status_o,
-    output path_events_t           path_stat_events_o
+    output path_status_t  path_stat_status_o,
+    output path_events_t  path_stat_events_o
 );
 
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic                        ingest_derot_valid;
-  sample_t                     ingest_derot_sample;
-  logic                        ingest_acq_blocked;
-  logic [3:0]                  ingest_saturate;
+  logic                              ingest_derot_valid;
+  sample_t                           ingest_derot_sample;
+  logic                              ingest_acq_blocked;
+  logic            [            3:0] ingest_saturate;
 
-  logic                        derot_mf_valid;
-  sample_t                     derot_mf_sample;
-  logic [3:0]                  derot_saturate;
+  logic                              derot_mf_valid;
+  sample_t                           derot_mf_sample;
+  logic            [            3:0] derot_saturate;
 
-  logic                        mf_valid;
-  sample_t                     mf_sample;
-  logic [3:0]                  mf_saturate;
+  logic                              mf_valid;
+  sample_t                           mf_sample;
+  logic            [            3:0] mf_saturate;
 
-  logic                        search_acq_done;
-  logic                        search_acq_found;
-  logic signed [FCW_WIDTH-1:0] search_acq_offset;
-  logic [3:0]                  search_saturate;
+  logic                              search_acq_done;
+  logic                              search_acq_found;
+  logic signed     [  FCW_WIDTH-1:0] search_acq_offset;
+  logic            [            3:0] search_saturate;
 
-  timing_phase_t               timing_interp_phase;
-  logic                        timing_acq_lock;
-  logic [3:0]                  timing_saturate;
+  timing_phase_t                     timing_interp_phase;
+  logic                              timing_acq_lock;
+  logic            [            3:0] timing_saturate;
 
-  logic                        interp_crec_valid;
-  symbol_t                     interp_crec_symbol;
-  logic [3:0]                  interp_saturate;
+  logic                              interp_crec_valid;
+  symbol_t                           interp_crec_symbol;
+  logic            [            3:0] interp_saturate;
 
-  logic                        crec_demap_valid;
-  carrier_symbol_t             crec_demap_symbol;
-  logic                        crec_acq_lock;
-  logic signed [FCW_WIDTH-1:0] crec_acq_integrator;
-  logic [3:0]                  crec_saturate;
+  logic                              crec_demap_valid;
+  carrier_symbol_t                   crec_demap_symbol;
+  logic                              crec_acq_lock;
+  logic signed     [  FCW_WIDTH-1:0] crec_acq_integrator;
+  logic            [            3:0] crec_saturate;
 
-  logic                        demap_fs_valid;
-  demap_symbol_t               demap_fs_symbol;
-  logic                        demap_fs_esn0_valid;
-  logic signed [ESN0_WIDTH-1:0] demap_fs_esn0;
-  logic [3:0]                  demap_saturate;
+  logic                              demap_fs_valid;
+  demap_symbol_t                     demap_fs_symbol;
+  logic                              demap_fs_esn0_valid;
+  logic signed     [ ESN0_WIDTH-1:0] demap_fs_esn0;
+  logic            [            3:0] demap_saturate;
 
-  logic                        fs_crec_desc_valid;
-  section_desc_t               fs_crec_desc;
-  logic                        fs_report_valid;
-  burst_report_t               fs_report;
-  logic                        fs_acq_locked;
-  logic                        fs_acq_uw_found;
-  logic [2:0]                  fs_stat_rotation;
-  path_events_t                fs_stat_events;
-  logic [3:0]                  fs_saturate;
+  logic                              fs_crec_desc_valid;
+  section_desc_t                     fs_crec_desc;
+  logic                              fs_report_valid;
+  burst_report_t                     fs_report;
+  logic                              fs_acq_locked;
+  logic                              fs_acq_uw_found;
+  logic            [            2:0] fs_stat_rotation;
+  path_events_t                      fs_stat_events;
+  logic            [            3:0] fs_saturate;
 
-  logic                        acq_ingest_reload;
-  logic signed [FCW_WIDTH-1:0] acq_derot_fcw;
-  rolloff_e                    acq_mf_rolloff;
-  logic                        acq_search_start;
-  logic                        acq_search_warm;
-  logic [1:0]                  acq_search_m_log2;
-  logic                        acq_timing_restart;
-  logic                        acq_timing_gear;
-  logic                        acq_timing_hold;
-  logic                        acq_crec_reseed;
-  logic                        acq_crec_gear;
-  logic                        acq_crec_hold;
-  mod_e                        acq_crec_m_hunt;
-  logic                        acq_crec_step_valid;
-  logic signed [FCW_WIDTH-1:0] acq_crec_step;
-  logic                        acq_fs_restart;
-  acq_state_e                  acq_stat_state;
-  path_events_t                acq_stat_events;
+  logic                              acq_ingest_reload;
+  logic                              acq_ingest_trial;
+  logic signed     [  FCW_WIDTH-1:0] acq_derot_fcw;
+  rolloff_e                          acq_mf_rolloff;
+  logic                              acq_search_start;
+  logic                              acq_search_warm;
+  logic            [            1:0] acq_search_m_log2;
+  logic                              acq_timing_restart;
+  logic                              acq_timing_gear;
+  logic                              acq_timing_hold;
+  logic                              acq_crec_reseed;
+  logic                              acq_crec_gear;
+  logic                              acq_crec_hold;
+  mod_e                              acq_crec_m_hunt;
+  logic                              acq_crec_step_valid;
+  logic signed     [  FCW_WIDTH-1:0] acq_crec_step;
+  logic                              acq_fs_restart;
+  acq_state_e                        acq_stat_state;
+  path_events_t                      acq_stat_events;
 
-  logic [COUNT_WIDTH-1:0]      stat_saturations;
-  logic [35:0]                 stat_saturation_mask;
+  logic            [COUNT_WIDTH-1:0] stat_saturations;
+  logic            [           35:0] stat_saturation_mask;
 
   // ---------------------------------------------------------------------------
   // SAMPLE RATE
   // ---------------------------------------------------------------------------
   bgl_ingest u_ingest (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cfg_i               (cfg_i.ingest),
-      .sample_valid_i      (sample_valid_i),
-      .sample_i            (sample_i),
-      .acq_ingest_reload_i (acq_ingest_reload),
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i.ingest),
+      .sample_valid_i       (sample_valid_i),
+      .sample_i             (sample_i),
+      .acq_ingest_reload_i  (acq_ingest_reload),
+      .acq_ingest_trial_i   (acq_ingest_trial),
       .ingest_derot_valid_o (ingest_derot_valid),
       .ingest_derot_sample_o(ingest_derot_sample),
       .ingest_acq_blocked_o (ingest_acq_blocked),
-      .saturate_o          (ingest_saturate)
+      .saturate_o           (ingest_saturate)
   );
 
   bgl_derotator u_derotator (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .fcw_i           (acq_derot_fcw),
-      .sample_valid_i  (ingest_derot_valid),
-      .sample_i        (ingest_derot_sample),
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fcw_i            (acq_derot_fcw),
+      .sample_valid_i   (ingest_derot_valid),
+      .sample_i         (ingest_derot_sample),
       .derot_mf_valid_o (derot_mf_valid),
       .derot_mf_sample_o(derot_mf_sample),
-      .saturate_o      (derot_saturate)
+      .saturate_o       (derot_saturate)
   );
 
   bgl_matched_filter u_matched_filter (
@@ -133,18 +135,18 @@ module bgl_demod_path
   );
 
   bgl_freq_search u_freq_search (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cfg_i               (cfg_i.search),
-      .sample_valid_i      (mf_valid),
-      .sample_i            (mf_sample),
-      .acq_search_start_i  (acq_search_start),
-      .acq_search_warm_i   (acq_search_warm),
-      .acq_search_m_log2_i (acq_search_m_log2),
-      .search_acq_done_o   (search_acq_done),
-      .search_acq_found_o  (search_acq_found),
-      .search_acq_offset_o (search_acq_offset),
-      .saturate_o          (search_saturate)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i.search),
+      .sample_valid_i     (mf_valid),
+      .sample_i           (mf_sample),
+      .acq_search_start_i (acq_search_start),
+      .acq_search_warm_i  (acq_search_warm),
+      .acq_search_m_log2_i(acq_search_m_log2),
+      .search_acq_done_o  (search_acq_done),
+      .search_acq_found_o (search_acq_found),
+      .search_acq_offset_o(search_acq_offset),
+      .saturate_o         (search_saturate)
   );
 
   // ---------------------------------------------------------------------------
@@ -184,24 +186,24 @@ module bgl_demod_path
   bgl_carrier_rec #(
       .SEED_DELAY_SYMBOLS(24)
   ) u_carrier_rec (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .cfg_i                 (cfg_i.carrier),
-      .symbol_valid_i        (interp_crec_valid),
-      .symbol_i              (interp_crec_symbol),
-      .fs_crec_desc_valid_i  (fs_crec_desc_valid),
-      .fs_crec_desc_i        (fs_crec_desc),
-      .acq_crec_reseed_i     (acq_crec_reseed),
-      .acq_crec_gear_i       (acq_crec_gear),
-      .acq_crec_hold_i       (acq_crec_hold),
-      .acq_crec_m_hunt_i     (acq_crec_m_hunt),
-      .acq_crec_step_valid_i (acq_crec_step_valid),
-      .acq_crec_step_i       (acq_crec_step),
-      .crec_demap_valid_o    (crec_demap_valid),
-      .crec_demap_symbol_o   (crec_demap_symbol),
-      .crec_acq_lock_o       (crec_acq_lock),
-      .crec_acq_integrator_o (crec_acq_integrator),
-      .saturate_o            (crec_saturate)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i.carrier),
+      .symbol_valid_i       (interp_crec_valid),
+      .symbol_i             (interp_crec_symbol),
+      .fs_crec_desc_valid_i (fs_crec_desc_valid),
+      .fs_crec_desc_i       (fs_crec_desc),
+      .acq_crec_reseed_i    (acq_crec_reseed),
+      .acq_crec_gear_i      (acq_crec_gear),
+      .acq_crec_hold_i      (acq_crec_hold),
+      .acq_crec_m_hunt_i    (acq_crec_m_hunt),
+      .acq_crec_step_valid_i(acq_crec_step_valid),
+      .acq_crec_step_i      (acq_crec_step),
+      .crec_demap_valid_o   (crec_demap_valid),
+      .crec_demap_symbol_o  (crec_demap_symbol),
+      .crec_acq_lock_o      (crec_acq_lock),
+      .crec_acq_integrator_o(crec_acq_integrator),
+      .saturate_o           (crec_saturate)
   );
 
   bgl_demapper u_demapper (
@@ -242,39 +244,49 @@ module bgl_demod_path
   // ---------------------------------------------------------------------------
   // ACQUISITION CONTROL
   // ---------------------------------------------------------------------------
-  bgl_acq_ctrl u_acq_ctrl (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .cfg_i                 (cfg_i.acq),
-      .m_acq_log2_i          (cfg_i.search.m_acq_log2),
-      .tick_i                (tick_i),
-      .blocked_i             (ingest_acq_blocked),
-      .search_done_i         (search_acq_done),
-      .search_found_i        (search_acq_found),
-      .search_offset_i       (search_acq_offset),
-      .timing_lock_i         (timing_acq_lock),
-      .carrier_lock_i        (crec_acq_lock),
-      .carrier_integrator_i  (crec_acq_integrator),
-      .frame_locked_i        (fs_acq_locked),
-      .frame_uw_found_i      (fs_acq_uw_found),
-      .acq_ingest_reload_o   (acq_ingest_reload),
-      .acq_derot_fcw_o       (acq_derot_fcw),
-      .acq_mf_rolloff_o      (acq_mf_rolloff),
-      .acq_search_start_o    (acq_search_start),
-      .acq_search_warm_o     (acq_search_warm),
-      .acq_search_m_log2_o   (acq_search_m_log2),
-      .acq_timing_restart_o  (acq_timing_restart),
-      .acq_timing_gear_o     (acq_timing_gear),
-      .acq_timing_hold_o     (acq_timing_hold),
-      .acq_crec_reseed_o     (acq_crec_reseed),
-      .acq_crec_gear_o       (acq_crec_gear),
-      .acq_crec_hold_o       (acq_crec_hold),
-      .acq_crec_m_hunt_o     (acq_crec_m_hunt),
-      .acq_crec_step_valid_o (acq_crec_step_valid),
-      .acq_crec_step_o       (acq_crec_step),
-      .acq_fs_restart_o      (acq_fs_restart),
-      .acq_stat_state_o      (acq_stat_state),
-      .acq_stat_events_o     (acq_stat_events)
+  // An FCW step belongs to the symbol centred on the first sample derotated with the new FCW.
+  // That symbol is strobed when the 35th sample from there enters the derotator (filter centre
+  // 32, interpolator 2) and reaches carrier recovery 26 cycles later (derotator 8, matched filter
+  // 6, interpolator 12). The step leaves the controller two cycles after its wait, so it arrives
+  // two cycles ahead of that symbol.
+  bgl_acq_ctrl #(
+      .STEP_DELAY_SAMPLES(35),
+      .STEP_DELAY_CYCLES (22)
+  ) u_acq_ctrl (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i.acq),
+      .m_acq_log2_i         (cfg_i.search.m_acq_log2),
+      .tick_i               (tick_i),
+      .sample_valid_i       (ingest_derot_valid),
+      .blocked_i            (ingest_acq_blocked),
+      .search_done_i        (search_acq_done),
+      .search_found_i       (search_acq_found),
+      .search_offset_i      (search_acq_offset),
+      .timing_lock_i        (timing_acq_lock),
+      .carrier_lock_i       (crec_acq_lock),
+      .carrier_integrator_i (crec_acq_integrator),
+      .frame_locked_i       (fs_acq_locked),
+      .frame_uw_found_i     (fs_acq_uw_found),
+      .acq_ingest_reload_o  (acq_ingest_reload),
+      .acq_ingest_trial_o   (acq_ingest_trial),
+      .acq_derot_fcw_o      (acq_derot_fcw),
+      .acq_mf_rolloff_o     (acq_mf_rolloff),
+      .acq_search_start_o   (acq_search_start),
+      .acq_search_warm_o    (acq_search_warm),
+      .acq_search_m_log2_o  (acq_search_m_log2),
+      .acq_timing_restart_o (acq_timing_restart),
+      .acq_timing_gear_o    (acq_timing_gear),
+      .acq_timing_hold_o    (acq_timing_hold),
+      .acq_crec_reseed_o    (acq_crec_reseed),
+      .acq_crec_gear_o      (acq_crec_gear),
+      .acq_crec_hold_o      (acq_crec_hold),
+      .acq_crec_m_hunt_o    (acq_crec_m_hunt),
+      .acq_crec_step_valid_o(acq_crec_step_valid),
+      .acq_crec_step_o      (acq_crec_step),
+      .acq_fs_restart_o     (acq_fs_restart),
+      .acq_stat_state_o     (acq_stat_state),
+      .acq_stat_events_o    (acq_stat_events)
   );
 
   // ---------------------------------------------------------------------------
@@ -301,10 +313,10 @@ module bgl_demod_path
       .FLAGS      (36),
       .COUNT_WIDTH(COUNT_WIDTH)
   ) u_sat_counter (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (stat_clear_i),
-      .flags_i ({
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(stat_clear_i),
+      .flags_i({
         fs_saturate,
         demap_saturate,
         crec_saturate,
@@ -315,7 +327,7 @@ module bgl_demod_path
         derot_saturate,
         ingest_saturate
       }),
-      .count_o (stat_saturations),
+      .count_o(stat_saturations),
       .sticky_o(stat_saturation_mask)
   );
 

@@ -30,10 +30,11 @@ module bgl_freq_power
   // ---------------------------------------------------------------------------
   // LEVEL
   // ---------------------------------------------------------------------------
-  // The mean of |re|+|im| over 256 samples sets a power-of-two gain, which a
-  // search freezes at its start. The first block after reset holds the stale
-  // matched-filter outputs of the flush, so the level counts from the second
-  // block, and a search started before that takes its gain when it completes.
+  // The mean of |re|+|im| over 256 samples sets a power-of-two gain. A search
+  // start begins a new block and takes its gain when that block completes, so
+  // that samples from before a return or an FCW move never set it. The first
+  // block after reset holds the stale matched-filter outputs of the flush and
+  // sets no gain.
   logic                        abs_valid_q;
   logic [         ABS_WIDTH:0] abs_sum_q;
   logic [LEVEL_BLOCK_LOG2-1:0] level_count_q;
@@ -42,11 +43,9 @@ module bgl_freq_power
   logic                        level_done_q;
   logic [     LEVEL_WIDTH-1:0] level_block_q;
   logic [       EXP_WIDTH-1:0] level_exponent;
-  logic [       EXP_WIDTH-1:0] level_exponent_q;
   logic [       EXP_WIDTH-1:0] norm_shift_q;
   logic [                 1:0] m_log2_q;
-  logic [                 1:0] level_blocks_q;  // blocks completed since reset, up to two
-  logic                        level_valid;
+  logic                        level_seen_q;  // a block has completed since reset
   logic                        latch_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,8 +74,11 @@ module bgl_freq_power
       level_done_q  <= 1'b0;
       level_block_q <= '0;
     end else begin
-      level_done_q <= abs_valid_q && (level_count_q == '1);
-      if (abs_valid_q) begin
+      level_done_q <= abs_valid_q && (level_count_q == '1) && !latch_i;
+      if (latch_i) begin
+        level_count_q <= '0;
+        level_sum_q   <= '0;
+      end else if (abs_valid_q) begin
         level_count_q <= level_count_q + 1'b1;
         level_sum_q   <= (level_count_q == '1) ? '0 : level_next;
         if (level_count_q == '1) begin
@@ -96,34 +98,22 @@ module bgl_freq_power
     end
   end
 
-  assign level_valid = (level_blocks_q == 2'd2);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_exponent_q <= EXP_WIDTH'(TARGET_LOG2);
-      norm_shift_q     <= EXP_WIDTH'(15 - TARGET_LOG2);
-      m_log2_q         <= 2'd2;
-      level_blocks_q   <= '0;
-      latch_pending_q  <= 1'b0;
-      gain_ready_o     <= 1'b0;
+      norm_shift_q    <= EXP_WIDTH'(15 - TARGET_LOG2);
+      m_log2_q        <= 2'd2;
+      level_seen_q    <= 1'b0;
+      latch_pending_q <= 1'b0;
+      gain_ready_o    <= 1'b0;
     end else begin
       if (level_done_q) begin
-        level_exponent_q <= level_exponent;
-        if (!level_valid) begin
-          level_blocks_q <= level_blocks_q + 1'b1;
-        end
+        level_seen_q <= 1'b1;
       end
       if (latch_i) begin
-        m_log2_q <= (m_log2_i == 2'd0) ? 2'd2 : m_log2_i;
-      end
-      if (latch_i && level_valid) begin
-        norm_shift_q    <= 4'd15 - level_exponent_q;
-        latch_pending_q <= 1'b0;
-        gain_ready_o    <= 1'b1;
-      end else if (latch_i) begin
+        m_log2_q        <= (m_log2_i == 2'd0) ? 2'd2 : m_log2_i;
         latch_pending_q <= 1'b1;
         gain_ready_o    <= 1'b0;
-      end else if (latch_pending_q && level_done_q && level_blocks_q != 2'd0) begin
+      end else if (latch_pending_q && level_done_q && level_seen_q) begin
         norm_shift_q    <= 4'd15 - level_exponent;
         latch_pending_q <= 1'b0;
         gain_ready_o    <= 1'b1;

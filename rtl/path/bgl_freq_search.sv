@@ -16,7 +16,9 @@ module bgl_freq_search
     output logic        [          3:0] saturate_o
 );
 
-  localparam int unsigned GUARD_SAMPLES = 96;  // derotator and filter flush
+  // The gain block that a start begins covers the derotator and filter flush,
+  // so the guard only clears the M-th power pipeline of the previous gain.
+  localparam int unsigned GUARD_SAMPLES = 16;
   localparam int unsigned ACC_WIDTH = 30;
   localparam int unsigned SUM_WIDTH = 38;
   localparam int unsigned POWER_SHIFT = 8;

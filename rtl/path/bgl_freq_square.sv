@@ -16,6 +16,12 @@ module bgl_freq_square
 
   localparam int unsigned PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
   localparam int unsigned SQUARE_WIDTH = PRODUCT_WIDTH + 1;
+  localparam int unsigned TOP_LOG2 = SAMPLE_WIDTH - 2;  // largest output rail
+  localparam int unsigned MAGNITUDE_WIDTH = SAMPLE_WIDTH - 1;
+  localparam int unsigned SQUARE_TOP_LOG2 = 2 * MAGNITUDE_WIDTH + 1;
+  localparam int unsigned SCALE_MAX = SQUARE_TOP_LOG2 - SHIFT - TOP_LOG2;
+  localparam int unsigned SCALE_WIDTH = $clog2(SCALE_MAX + 1);
+  localparam int unsigned WIDE_WIDTH = SQUARE_WIDTH + SCALE_MAX;
 
   logic [2:0] valid_q;
 
@@ -28,11 +34,34 @@ module bgl_freq_square
   end
 
   // ---------------------------------------------------------------------------
+  // SCALE
+  // ---------------------------------------------------------------------------
+  // A large input drops 2^scale more LSBs on both rails, which keeps the phase
+  // and holds every rail at 2^14 or below, so the stage never saturates. The
+  // scale comes from the top bit of |re| | |im| in ones' complement, and a
+  // scaled square keeps a magnitude of at least 2^11.
+  logic [MAGNITUDE_WIDTH-1:0] magnitude;
+  logic [    SCALE_WIDTH-1:0] scale;
+
+  assign magnitude = MAGNITUDE_WIDTH'(in_i.re ^ {SAMPLE_WIDTH{in_i.re[SAMPLE_WIDTH-1]}}) |
+      MAGNITUDE_WIDTH'(in_i.im ^ {SAMPLE_WIDTH{in_i.im[SAMPLE_WIDTH-1]}});
+
+  always_comb begin
+    scale = '0;
+    for (int bit_index = 0; bit_index < MAGNITUDE_WIDTH; bit_index++) begin
+      if (magnitude[bit_index] && (2 * bit_index + 3 > SHIFT + TOP_LOG2)) begin
+        scale = SCALE_WIDTH'(2 * bit_index + 3 - SHIFT - TOP_LOG2);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // PRODUCTS
   // ---------------------------------------------------------------------------
   logic signed [PRODUCT_WIDTH-1:0] re_re_q;
   logic signed [PRODUCT_WIDTH-1:0] im_im_q;
   logic signed [PRODUCT_WIDTH-1:0] re_im_q;
+  logic        [  SCALE_WIDTH-1:0] scale_s1_q;
   cplx_t                           bypass_s1_q;
   logic                            bypass_sel_s1_q;
 
@@ -41,6 +70,7 @@ module bgl_freq_square
       re_re_q         <= PRODUCT_WIDTH'(in_i.re * in_i.re);
       im_im_q         <= PRODUCT_WIDTH'(in_i.im * in_i.im);
       re_im_q         <= PRODUCT_WIDTH'(in_i.re * in_i.im);
+      scale_s1_q      <= scale;
       bypass_s1_q     <= in_i;
       bypass_sel_s1_q <= bypass_i;
     end
@@ -49,16 +79,19 @@ module bgl_freq_square
   // ---------------------------------------------------------------------------
   // SUMS
   // ---------------------------------------------------------------------------
-  logic signed [SQUARE_WIDTH-1:0] square_re_q;
-  logic signed [SQUARE_WIDTH-1:0] square_im_q;
-  cplx_t                          bypass_s2_q;
-  logic                           bypass_sel_s2_q;
+  // The scale is applied as a left shift by its complement, so that one
+  // rounding with a fixed shift drops every LSB.
+  logic signed [WIDE_WIDTH-1:0] square_re_q;
+  logic signed [WIDE_WIDTH-1:0] square_im_q;
+  cplx_t                        bypass_s2_q;
+  logic                         bypass_sel_s2_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      square_re_q     <= SQUARE_WIDTH'(re_re_q) - SQUARE_WIDTH'(im_im_q);
-      square_im_q     <= SQUARE_WIDTH'(re_im_q) <<< 1;
-      bypass_s2_q     <= bypass_s1_q;
+      square_re_q <= (WIDE_WIDTH'(re_re_q) - WIDE_WIDTH'(im_im_q)) <<<
+          (SCALE_WIDTH'(SCALE_MAX) - scale_s1_q);
+      square_im_q <= (WIDE_WIDTH'(re_im_q) <<< 1) <<< (SCALE_WIDTH'(SCALE_MAX) - scale_s1_q);
+      bypass_s2_q <= bypass_s1_q;
       bypass_sel_s2_q <= bypass_sel_s1_q;
     end
   end
@@ -71,9 +104,9 @@ module bgl_freq_square
   logic  saturated_im;
 
   bgl_round_sat #(
-      .IN_WIDTH (SQUARE_WIDTH),
+      .IN_WIDTH (WIDE_WIDTH),
       .OUT_WIDTH(SAMPLE_WIDTH),
-      .SHIFT    (SHIFT)
+      .SHIFT    (SHIFT + SCALE_MAX)
   ) u_round_re (
       .value_i    (square_re_q),
       .value_o    (rounded.re),
@@ -81,9 +114,9 @@ module bgl_freq_square
   );
 
   bgl_round_sat #(
-      .IN_WIDTH (SQUARE_WIDTH),
+      .IN_WIDTH (WIDE_WIDTH),
       .OUT_WIDTH(SAMPLE_WIDTH),
-      .SHIFT    (SHIFT)
+      .SHIFT    (SHIFT + SCALE_MAX)
   ) u_round_im (
       .value_i    (square_im_q),
       .value_o    (rounded.im),

@@ -10,6 +10,7 @@ module bgl_ingest
     input  logic              sample_valid_i,
     input  adc_sample_t       sample_i,
     input  logic              acq_ingest_reload_i,
+    input  logic              acq_ingest_trial_i,
     output logic              ingest_derot_valid_o,
     output sample_t           ingest_derot_sample_o,
     output logic              ingest_acq_blocked_o,
@@ -627,6 +628,10 @@ module bgl_ingest
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
+  // During an acquisition trial the samples go on untagged, so that timing,
+  // carrier recovery and frame sync can lock on a return below the exit
+  // threshold. The detector, its reference and the loop holds still follow
+  // the tag, and the controller still sees it, until a reload.
   assign output_live = (count_q >= SAMPLE_COUNT_WIDTH'(OUTPUT_OFFSET));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -639,7 +644,7 @@ module bgl_ingest
       ingest_derot_valid_o <= sample_valid_i && output_live;
       if (sample_valid_i) begin
         ingest_derot_sample_o.iq      <= scaled;
-        ingest_derot_sample_o.blocked <= tag_g[2];
+        ingest_derot_sample_o.blocked <= tag_g[2] && !acq_ingest_trial_i;
         ingest_acq_blocked_o          <= tag_g[2];
       end
     end

@@ -99,7 +99,7 @@ module bgl_regs
   localparam logic [31:0] GAP_RESET = 32'h0000_0064;
   localparam logic [31:0] STALE_RESET = 32'h0098_9680;  // 10 s of ticks
   localparam logic [31:0] RETRY_RESET = 32'h0000_4E20;  // 20 ms
-  localparam logic [31:0] TRIAL_DELAY_RESET = 32'h0000_0000;  // trials off
+  localparam logic [31:0] TRIAL_DELAY_RESET = 32'h002D_C6C0;  // 3 s, past the longest warm return
   localparam logic [31:0] TRIAL_PERIOD_RESET = 32'h0000_2710;  // 10 ms
 
   localparam int unsigned IRQ_SOURCES = 4 + 4 * NUM_PATHS;

@@ -1,13 +1,22 @@
 """bgl_acq_ctrl sequencing against a behavioural stand-in of the search, loops and frame sync."""
 
+import random
+
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from acq_bench import start
 
-INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "blocked_i", "search_done_i", "search_found_i",
-          "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
+INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "search_done_i",
+          "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
           "frame_locked_i", "frame_uw_found_i")
+
+# parameters of the bench build (test_acq.py): sample valids, then cycles, from an FCW move to its step
+STEP_DELAY_SAMPLES = 6
+STEP_DELAY_CYCLES = 3
+SAMPLE_DENSITY = 0.6
+# carrier recovery drops its lock two cycles after a reseed; the stand-in keeps it down this long
+RESEED_LOCK_CYCLES = 6
 
 # acq_state_e, rolloff_e, mod_e
 IDLE, COLD, WARM, SETTLE, TRACK, BLOCKED = range(6)
@@ -50,6 +59,9 @@ class Bench:
         self.cycle = 0
         self.log = []          # one dict of outputs per cycle
         self.errors = []
+        self.rng = random.Random(7)
+        self.samples_on = True
+        self.carrier_lock = 0  # lock that the stand-in of carrier recovery reports when not reseeding
 
     def out(self, name):
         return self.dut._id(name, extended=False).value
@@ -58,6 +70,8 @@ class Bench:
         await start(self.dut, 200_000, INPUTS)
         self.dut.m_acq_log2_i.value = m_acq_log2
         cocotb.start_soon(self.ticks())
+        cocotb.start_soon(self.samples())
+        cocotb.start_soon(self.carrier())
         cocotb.start_soon(self.monitor())
         self.write_cfg()
 
@@ -72,6 +86,22 @@ class Bench:
             self.dut.tick_i.value = 1
             await RisingEdge(self.dut.clk_i)
             self.dut.tick_i.value = 0
+
+    async def samples(self):
+        """Sample valids at the derotator input, which time the FCW steps."""
+        while True:
+            self.dut.sample_valid_i.value = int(self.samples_on and self.rng.random() < SAMPLE_DENSITY)
+            await RisingEdge(self.dut.clk_i)
+
+    async def carrier(self):
+        """Carrier lock as carrier recovery gives it: a reseed clears it from its third cycle on."""
+        down = []
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            if int(self.dut.acq_crec_reseed_o.value):
+                down = [False, False] + [True] * RESEED_LOCK_CYCLES
+            cleared = down.pop(0) if down else False
+            self.dut.carrier_lock_i.value = 0 if cleared else self.carrier_lock
 
     async def monitor(self):
         dut = self.dut
@@ -99,19 +129,13 @@ class Bench:
                 m_hunt=int(dut.acq_crec_m_hunt_o.value),
                 fs_restart=int(dut.acq_fs_restart_o.value),
                 reload=int(dut.acq_ingest_reload_o.value),
+                trial=int(dut.acq_ingest_trial_o.value),
                 events=int(dut.acq_stat_events_o.value),
+                sample=int(dut.sample_valid_i.value),
             )
             if previous is not None:
-                # every FCW load carries its step in the same cycle, never while tracking
-                if now["fcw"] != previous["fcw"] and not now["step_valid"]:
-                    self.errors.append(f"cycle {self.cycle}: FCW moved without its step")
-                if now["step_valid"]:
-                    if now["step"] == 0:
-                        self.errors.append(f"cycle {self.cycle}: zero step sent")
-                    if wrap32(previous["fcw"] + now["step"]) != now["fcw"]:
-                        self.errors.append(f"cycle {self.cycle}: step does not match the FCW move")
-                    if now["state"] == TRACK:
-                        self.errors.append(f"cycle {self.cycle}: FCW loaded while tracking")
+                if now["fcw"] != previous["fcw"] and now["state"] == TRACK and previous["state"] == TRACK:
+                    self.errors.append(f"cycle {self.cycle}: FCW moved while tracking")
                 if now["state"] == BLOCKED and not (now["timing_hold"] and now["crec_hold"]):
                     self.errors.append(f"cycle {self.cycle}: loops not held while blocked")
                 if now["state"] == TRACK and previous["state"] == TRACK and now["rolloff"] != previous["rolloff"]:
@@ -152,7 +176,7 @@ class Bench:
 
     async def locks(self, timing=1, carrier=1):
         self.dut.timing_lock_i.value = timing
-        self.dut.carrier_lock_i.value = carrier
+        self.carrier_lock = carrier
         return await self.settle()
 
     async def acquire(self, offset, m_log2=2, started=False):
@@ -168,14 +192,52 @@ class Bench:
         found = await self.until(lambda e: e["reseed"], 20, "carrier reseed")
         assert found["state"] == SETTLE
         await self.locks()
-        entry = await self.until(lambda e: e["state"] == TRACK, 20, "tracking")
+        entry = await self.until(lambda e: e["state"] == TRACK, 40, "tracking")
         return entry["fcw"]
 
     def pulses(self, name, since):
         return [e for e in self.log if e["cycle"] > since and e[name]]
 
+    def step_errors(self):
+        """FCW steps against the rule: a move without a reseed is sent as the change since the last
+        step, after STEP_DELAY_SAMPLES sample valids from the move and then STEP_DELAY_CYCLES cycles
+        (two more for the count and the output register); a later move starts the wait again, and a
+        reseed drops the step."""
+        errors = []
+        credited = 0
+        due = None  # log index at which the waiting step must appear
+        previous = dict(fcw=0)  # reset value
+        for index, now in enumerate(self.log):
+            cycle = now["cycle"]
+            if now["step_valid"]:
+                if due != index:
+                    errors.append(f"cycle {cycle}: step sent, expected at "
+                                  f"{'none' if due is None else self.log[due]['cycle'] if due < len(self.log) else due}")
+                if wrap32(credited + now["step"]) != now["fcw"] or now["step"] == 0:
+                    errors.append(f"cycle {cycle}: step {now['step']} for an FCW change of {wrap32(now['fcw'] - credited)}")
+                credited = now["fcw"]
+                due = None
+            elif due == index:
+                if now["fcw"] != credited:
+                    errors.append(f"cycle {cycle}: the step of an FCW move is missing")
+                due = None
+            if now["reseed"]:
+                credited = now["fcw"]
+                due = None
+            elif now["fcw"] != previous["fcw"]:
+                counted, last = 0, index - 1
+                for later in range(index, len(self.log)):
+                    if counted == STEP_DELAY_SAMPLES:
+                        break
+                    counted += self.log[later]["sample"]
+                    last = later
+                due = last + STEP_DELAY_CYCLES + 2 if counted == STEP_DELAY_SAMPLES else len(self.log) + 1
+            previous = now
+        return errors
+
     def check(self):
-        assert not self.errors, "; ".join(self.errors[:5])
+        errors = self.errors + self.step_errors()
+        assert not errors, "; ".join(errors[:5])
 
 
 @cocotb.test()
@@ -188,17 +250,17 @@ async def ctrl_cold(dut):
     assert entry["rolloff"] == ROLLOFF_035, "cold search runs with the 0.35 filter"
     assert entry["timing_restart"] and entry["fs_restart"] and not entry["events"]
     assert entry["crec_hold"] and not entry["timing_hold"] and entry["m_hunt"] == MOD_QPSK
-    assert entry["fcw"] == DEFAULT_CFG["base_fcw"] and entry["step_valid"]
+    assert entry["fcw"] == DEFAULT_CFG["base_fcw"]
 
     # no line: a new cold search, the FCW reloaded with the same value sends no step
     await bench.search_result(0, 0)
     again = await bench.until(lambda e: e["start"], 20, "second cold search")
-    assert again["state"] == COLD and again["fcw"] == DEFAULT_CFG["base_fcw"] and not again["step_valid"]
+    assert again["state"] == COLD and again["fcw"] == DEFAULT_CFG["base_fcw"]
 
     offset = -(RS_8 // 3)
     await bench.search_result(1, offset)
     found = await bench.until(lambda e: e["reseed"], 20, "carrier reseed")
-    assert found["state"] == SETTLE and found["step_valid"] and found["step"] == offset
+    assert found["state"] == SETTLE and not found["step_valid"], "a move with a reseed sends no step"
     assert found["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset)
     assert found["rolloff"] == ROLLOFF_010 and not found["crec_hold"]
     assert found["events"] >> EV_COLD & 1, "a found cold line counts one cold acquisition"
@@ -207,8 +269,10 @@ async def ctrl_cold(dut):
     # timing locks first and takes its tracking gear alone
     entry = await bench.locks(timing=1, carrier=0)
     assert entry["state"] == SETTLE and entry["timing_gear"] and not entry["crec_gear"]
-    entry = await bench.locks(timing=1, carrier=1)
-    assert entry["state"] == TRACK and entry["timing_gear"] and entry["crec_gear"]
+    await bench.locks(timing=1, carrier=1)
+    entry = await bench.until(lambda e: e["state"] == TRACK, 20, "tracking")
+    assert entry["cycle"] > found["cycle"] + 2 + RESEED_LOCK_CYCLES
+    assert entry["timing_gear"] and entry["crec_gear"]
 
     # roll-off written while tracking waits for the next acquisition
     bench.write_cfg(rolloff=ROLLOFF_020)
@@ -255,13 +319,15 @@ async def ctrl_blockage(dut):
     dut.blocked_i.value = 0
     entry = await bench.until(lambda e: e["start"], 20, "warm search start")
     assert entry["state"] == WARM and entry["warm"] and entry["m_log2"] == 2
-    assert entry["fcw"] == wrap32(fcw + integrator) and entry["step_valid"] and entry["step"] == integrator
+    assert entry["fcw"] == wrap32(fcw + integrator) and not entry["step_valid"]
     assert entry["reseed"] and entry["timing_restart"] and entry["fs_restart"]
     assert not entry["events"] and not entry["crec_hold"]
     assert entry["m_hunt"] == MOD_QPSK, "hunting after a warm search uses the stored order, M_acq for now"
     await bench.search_result(1, -777)
+    entry = await bench.until(lambda e: e["state"] == SETTLE, 20, "warm result")
+    assert entry["events"] >> EV_WARM & 1 and not entry["step_valid"] and not entry["reseed"]
     entry = await bench.until(lambda e: e["step_valid"], 60, "warm result step")
-    assert entry["state"] == SETTLE and entry["step"] == -777 and entry["events"] >> EV_WARM & 1
+    assert entry["step"] == -777
     dut.carrier_integrator_i.value = 0
     await bench.locks()
     entry = await bench.until(lambda e: e["state"] == TRACK, 20, "tracking after warm search")
@@ -306,37 +372,41 @@ async def ctrl_trials(dut):
     entry = await bench.until(lambda e: e["start"], 140 * TICK_CYCLES, "first trial")
     waited = entry["cycle"] - blocked_at
     assert 100 * TICK_CYCLES - TICK_CYCLES <= waited <= 100 * TICK_CYCLES + 2 * TICK_CYCLES, waited
-    assert entry["state"] == COLD
+    assert entry["state"] == COLD and entry["trial"], "ingest is not told that a trial runs"
+    assert not any(e["trial"] for e in bench.log if blocked_at < e["cycle"] < entry["cycle"])
     first_trial = entry["cycle"]
 
     # no line: back to waiting, the next trial one period after the first
     await bench.search_result(0, 0)
     entry = await bench.settle()
-    assert entry["state"] == BLOCKED and entry["timing_hold"] and entry["crec_hold"]
+    assert entry["state"] == BLOCKED and entry["timing_hold"] and entry["crec_hold"] and not entry["trial"]
     entry = await bench.until(lambda e: e["start"], 80 * TICK_CYCLES, "second trial")
     assert abs(entry["cycle"] - first_trial - 50 * TICK_CYCLES) <= 2 * TICK_CYCLES
     second_trial = entry["cycle"]
 
     # a line but no lock: the trial is abandoned at the end of its period
-    dut.timing_lock_i.value = 0
-    dut.carrier_lock_i.value = 0
+    await bench.locks(0, 0)
     await bench.search_result(1, 1000)
     await bench.until(lambda e: e["state"] == SETTLE, 20, "settling in a trial")
     entry = await bench.until(lambda e: e["state"] == BLOCKED, 80 * TICK_CYCLES, "trial abandoned")
     assert abs(entry["cycle"] - second_trial - 50 * TICK_CYCLES) <= 2 * TICK_CYCLES
 
-    # the third trial locks: reload the blockage reference, then track
+    # the third trial locks: reload the blockage reference, then track. Both locks are still up
+    # from before the line is found, and only the carrier lock after the reseed counts.
     entry = await bench.until(lambda e: e["start"], 80 * TICK_CYCLES, "third trial")
     third_trial = entry["cycle"]
-    await bench.search_result(1, -2000)
-    await bench.until(lambda e: e["state"] == SETTLE, 20, "settling in a trial")
     await bench.locks()
+    await bench.search_result(1, -2000)
+    reseed = await bench.until(lambda e: e["reseed"], 20, "reseed in a trial")
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the trial")
     tracking = [e for e in bench.log if e["cycle"] > third_trial and e["state"] == TRACK]
+    assert tracking[0]["cycle"] > reseed["cycle"] + 2 + RESEED_LOCK_CYCLES, "a stale carrier lock ended the trial"
     assert tracking and tracking[0]["reload"], "no reload pulse when the trial locked"
     assert len(bench.pulses("reload", 0)) == 1
+    assert all(e["trial"] for e in bench.log if e["cycle"] >= third_trial), "trial dropped before the tag cleared"
     dut.blocked_i.value = 0
     await bench.cycles(200)
-    assert bench.log[-1]["state"] == TRACK
+    assert bench.log[-1]["state"] == TRACK and not bench.log[-1]["trial"]
     # the blocked tag clears, a later blockage behaves as usual
     dut.blocked_i.value = 1
     entry = await bench.settle()
@@ -356,10 +426,10 @@ async def ctrl_retry_m8(dut):
     entry = await bench.until(lambda e: e["state"] == SETTLE, 120 * TICK_CYCLES, "retry")
     assert abs(entry["cycle"] - tracked_at - 100 * TICK_CYCLES) <= 2 * TICK_CYCLES
     other = offset - RS_8
-    assert entry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + other) and entry["step"] == other - offset
+    assert entry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + other) and not entry["step_valid"]
     assert entry["reseed"] and entry["fs_restart"] and not entry["start"]
     await bench.locks()
-    await bench.until(lambda e: e["state"] == TRACK, 20, "tracking the other line")
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking the other line")
     entry = await bench.until(lambda e: e["start"], 120 * TICK_CYCLES, "cold search after the retry")
     assert entry["state"] == COLD and entry["fcw"] == DEFAULT_CFG["base_fcw"]
 
@@ -421,4 +491,48 @@ async def ctrl_restart_disable(dut):
     await bench.cycles(20)
     assert all(e["state"] == COLD for e in bench.log if e["cycle"] > mark + 2), "a stale result was taken"
     assert bench.log[-1]["fcw"] == 0x0200_0000
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_step_delay(dut):
+    """A warm result's step waits for its samples; a restart within the wait adds to it; a reseed drops it."""
+    bench = Bench(dut)
+    await bench.begin()
+    fcw = await bench.acquire(RS_8 // 5)
+    dut.frame_locked_i.value = 1
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(60 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    await bench.until(lambda e: e["start"] and e["warm"], 20, "warm search start")
+
+    # no samples: the step of the warm result waits
+    bench.samples_on = False
+    await bench.search_result(1, 4096)
+    moved = await bench.until(lambda e: e["fcw"] == wrap32(fcw + 4096), 20, "warm result")
+    await bench.cycles(200)
+    assert not bench.pulses("step_valid", moved["cycle"] - 1), "step sent before its samples"
+
+    # a restart during the wait moves the FCW again; one step carries both moves
+    bench.samples_on = True
+    await bench.cycles(3)
+    bench.write_cfg(restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    entry = await bench.until(lambda e: e["step_valid"], 200, "combined step")
+    assert entry["step"] == wrap32(DEFAULT_CFG["base_fcw"] - fcw), entry["step"]
+    assert len(bench.pulses("step_valid", moved["cycle"] - 1)) == 1
+
+    # a cold line comes with a reseed, which drops the step of the move before it
+    bench.samples_on = False
+    bench.write_cfg(base_fcw=0x0100_0000, restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    await bench.until(lambda e: e["start"], 20, "cold search from the new base")
+    await bench.search_result(1, 3333, delay=5)
+    mark = (await bench.until(lambda e: e["reseed"], 20, "reseed"))["cycle"]
+    bench.samples_on = True
+    await bench.cycles(300)
+    assert not bench.pulses("step_valid", mark - 1), "a step survived the reseed"
     bench.check()

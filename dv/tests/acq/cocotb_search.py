@@ -44,6 +44,7 @@ class Search:
         self.position = 0
         self.cycle = 0
         self.done = []
+        self.saturations = [0, 0, 0, 0]  # cycles with each saturate_o bit set
 
     async def feed(self):
         dut = self.dut
@@ -63,6 +64,9 @@ class Search:
         while True:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
+            flags = int(dut.saturate_o.value)
+            for bit in range(4):
+                self.saturations[bit] += (flags >> bit) & 1
             if int(dut.search_acq_done_o.value):
                 self.done.append((self.cycle, int(dut.search_acq_found_o.value),
                                   dut.search_acq_offset_o.value.to_signed()))
@@ -99,8 +103,8 @@ async def setup(dut, seed, frames=FRAMES, threshold=THRESHOLD, warm_window=0, de
     return search, rng
 
 
-def signal(rng, bits, esn0_db, offset_rs, symbols=1600):
-    re, im = mf_output(rng, symbols, bits, esn0_db, offset_rs, LEVEL)
+def signal(rng, bits, esn0_db, offset_rs, symbols=1600, level=LEVEL):
+    re, im = mf_output(rng, symbols, bits, esn0_db, offset_rs, level)
     # drop the start-up of the synthetic filters
     return (re + 1j * im)[256:]
 
@@ -211,3 +215,44 @@ async def search_restart(dut):
     assert found and abs(error) <= BIN_ERROR, f"after restart: found {found}, error {error:+.3f} bin"
     assert len(search.done) == 1, "the abandoned search reported a result"
     dut._log.info(f"search of {FRAMES} frames: {cycles} cycles from start to done")
+
+
+@cocotb.test()
+async def search_in_range(dut):
+    """Normal signals at the level of the AGC target saturate nothing, for every M and from reset on."""
+    search, rng = await setup(dut, 30)
+    cases = [(1, 6.0, 1), (2, 6.0, 2), (2, 15.0, 2), (3, 15.0, 3), (3, 25.0, 3)]
+    for level in (5800.0, 8192.0, 11600.0):
+        for bits, esn0_db, m_log2 in cases:
+            offset_rs = float(rng.uniform(-0.12, 0.12))
+            found, offset, _ = await search.run(signal(rng, bits, esn0_db, offset_rs, level=level), m_log2)
+            error = bin_error(offset, offset_rs, m_log2)
+            error -= 64 * round(error / 64)
+            dut._log.info(f"level {level:.0f}, {1 << bits}PSK at {esn0_db} dB, M = {1 << m_log2}: found {found}, "
+                          f"error {error:+.3f} bin, saturations per bit {search.saturations}")
+            assert found and abs(error) <= BIN_ERROR, f"missed: found {found}, error {error:+.3f} bin"
+    assert search.saturations == [0, 0, 0, 0], f"saturations per flag bit {search.saturations}"
+
+
+@cocotb.test()
+async def search_after_gap(dut):
+    """A search started as the signal comes back from a quiet gap takes its gain from the signal."""
+    search, rng = await setup(dut, 31)
+    found, offset, _ = await search.run(signal(rng, 2, 6.0, -0.03), 2)
+    assert found and abs(bin_error(offset, -0.03, 2)) <= BIN_ERROR
+    quiet = np.round(rng.standard_normal(3000) * 20) + 1j * np.round(rng.standard_normal(3000) * 20)
+    search.samples = quiet
+    search.position = 0
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+    for offset_rs in (0.07, -0.11):
+        found, offset, cycles = await search.run(signal(rng, 2, 6.0, offset_rs), 2, warm=False)
+        error = bin_error(offset, offset_rs, 2)
+        dut._log.info(f"after the gap, offset {offset_rs:+.3f} Rs: found {found}, error {error:+.3f} bin, "
+                      f"{cycles} cycles, saturations per bit {search.saturations}")
+        assert found and abs(error) <= BIN_ERROR, f"found {found}, error {error:+.3f} bin"
+        search.samples = quiet
+        search.position = 0
+        for _ in range(2000):
+            await RisingEdge(dut.clk_i)
+    assert search.saturations == [0, 0, 0, 0], f"saturations per flag bit {search.saturations}"

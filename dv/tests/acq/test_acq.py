@@ -31,7 +31,8 @@ def test_fft(testcase):
 
 
 SEARCH_TESTS = ["search_bpsk", "search_qpsk", "search_bpsk_m2", "search_8psk_6db", "search_8psk_15db",
-                "search_sparse", "search_noise", "search_warm", "search_restart"]
+                "search_sparse", "search_noise", "search_warm", "search_restart", "search_in_range",
+                "search_after_gap"]
 
 
 @pytest.mark.parametrize("testcase", SEARCH_TESTS)
@@ -40,9 +41,11 @@ def test_search(testcase):
 
 
 CTRL_TESTS = ["ctrl_cold", "ctrl_blockage", "ctrl_trials", "ctrl_retry_m8", "ctrl_retry_m4",
-              "ctrl_restart_disable"]
+              "ctrl_restart_disable", "ctrl_step_delay"]
+# cocotb_ctrl.py states the same delays
+CTRL_PARAMETERS = {"STEP_DELAY_SAMPLES": 6, "STEP_DELAY_CYCLES": 3}
 
 
 @pytest.mark.parametrize("testcase", CTRL_TESTS)
 def test_ctrl(testcase):
-    run("acq_ctrl", "bgl_acq_ctrl", sources(), HERE / "cocotb_ctrl.py", testcase)
+    run("acq_ctrl", "bgl_acq_ctrl", sources(), HERE / "cocotb_ctrl.py", testcase, parameters=CTRL_PARAMETERS)

@@ -22,11 +22,14 @@ WINDOW = 64
 LATENCY = WINDOW + 12  # samples from input to output register
 
 
-async def stream(dut, config, samples, rng, density=1.0, reloads=()):
-    """Drive samples and collect outputs; a reload is pulsed in an idle cycle
-    just before the input sample with the given index."""
+async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range(0), sample_tags=None):
+    """Drive samples and collect outputs with the detector's tag; a reload is pulsed in an idle
+    cycle just before the input sample with the given index. The trial input is high from the
+    cycle of the first sample in trial to that of the last, and sample_tags gets the tag that
+    travels with each output sample."""
     dut.cfg_i.value = config.packed()
     dut.acq_ingest_reload_i.value = 0
+    dut.acq_ingest_trial_i.value = 0
     reloads = sorted(reloads)
     outputs = []
     input_cycles = []
@@ -40,8 +43,12 @@ async def stream(dut, config, samples, rng, density=1.0, reloads=()):
         cycle += 1
         if dut.ingest_derot_valid_o.value:
             re, im, blocked = unpack_sample(dut.ingest_derot_sample_o.value)
-            assert int(dut.ingest_acq_blocked_o.value) == blocked
-            outputs.append(((re, im), bool(blocked)))
+            detector = int(dut.ingest_acq_blocked_o.value)
+            if len(outputs) + LATENCY not in trial:
+                assert detector == blocked, f"output {len(outputs)}: tag {blocked}, detector {detector}"
+            outputs.append(((re, im), bool(detector)))
+            if sample_tags is not None:
+                sample_tags.append(bool(blocked))
             output_cycles.append(cycle)
         flags = int(dut.saturate_o.value)
         saturations += [(flags >> bit) & 1 for bit in range(4)]
@@ -53,6 +60,7 @@ async def stream(dut, config, samples, rng, density=1.0, reloads=()):
         elif index < len(samples) and valid_pattern(rng, density):
             dut.sample_i.value = pack_adc(*samples[index])
             dut.sample_valid_i.value = 1
+            dut.acq_ingest_trial_i.value = int(index in trial)
             input_cycles.append(cycle)
             index += 1
         if index == len(samples):
@@ -172,6 +180,37 @@ async def ingest_reload(dut):
     # the AGC has pulled the weak signal to the target before the fade
     settled = [value for value, _ in outputs[fade_start - 1000:fade_start - WINDOW]]
     assert abs(rms_db(settled) - 20 * np.log10(config.agc_target)) < 0.5
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def ingest_trial(dut):
+    """While a trial runs, the samples of a return 9 dB weaker leave untagged, but the detector,
+    its reference, the AGC and DC holds and the tag to the controller go on as without it, until
+    the reload."""
+    rng = np.random.default_rng(17)
+    await start(dut)
+    floor = 50
+    clear = psk(rng, 750, 700) + noise(rng, 3000, floor)
+    tunnel = noise(rng, 2000, floor)
+    weak = psk(rng, 1500, 700 * 10 ** (-9 / 20)) + noise(rng, 6000, floor)
+    samples = quantize(np.concatenate([clear, tunnel, weak]), 12)
+    config = IngestConfig(agc_shift=2, dc_shift=6, ref_shift=4)
+    trial = range(6000, 8300)
+    reload_at = 8000
+    tags = []
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, reloads=[reload_at], trial=trial,
+                               sample_tags=tags)
+    expected = IngestModel(config).run(samples, [reload_at])
+    compare(outputs, expected, "trial")
+
+    detector = [tag for _, tag in outputs]
+    for index, (tag, blocked) in enumerate(zip(tags, detector)):
+        masked = index + LATENCY in trial
+        assert tag == (blocked and not masked), f"output {index}: tag {tag}, detector {blocked}, trial {masked}"
+    # the detector stays blocked through the trial up to the reload
+    assert all(detector[3100:reload_at - WINDOW]), "the trial moved the detector"
+    assert not any(tags[6000 - LATENCY:reload_at - WINDOW]), "samples tagged during the trial"
+    assert all(tags[3100:6000 - LATENCY]), "samples untagged before the trial"
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")

@@ -82,6 +82,10 @@ class Observed:
     ingest_power: float = 0.0
     ingest_count: int = 0
     late_descriptors: list = field(default_factory=list)
+    steps: list = field(default_factory=list)  # (sample, FCW step, sequence number of the symbol taking it)
+    carrier: list = field(default_factory=list)  # (sequence number, corrected phase, M) when recorded
+    blocked: list = field(default_factory=list)  # (sample, detector tag) at each change
+    reloads: list = field(default_factory=list)  # sample of each reference reload
 
 
 class PathBench:
@@ -106,6 +110,7 @@ class PathBench:
         self.observed = Observed()
         self.done = False
         self.holding = False
+        self.record_carrier = False  # keep every carrier recovery output symbol
 
     async def start(self):
         dut = self.dut
@@ -171,12 +176,14 @@ class PathBench:
         state = locks = None
         newest_seq = None
         crec_seq = None
+        step = None
+        blocked = None
         while True:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
             obs = self.observed
             if self.holding:
-                state = locks = newest_seq = crec_seq = None
+                state = locks = newest_seq = crec_seq = step = blocked = None
                 continue
             now_state = int(dut.acq_stat_state.value)
             now_locks = (int(dut.timing_acq_lock.value), int(dut.crec_acq_lock.value), int(dut.fs_acq_locked.value))
@@ -197,11 +204,29 @@ class PathBench:
                 iq = self.sample_layout.unpack(int(dut.ingest_derot_sample.value))["iq"]
                 obs.ingest_power += signed16(iq["re"]) ** 2 + signed16(iq["im"]) ** 2
                 obs.ingest_count += 1
+            # carrier recovery takes a step with the symbol entering in its cycle or the next one
+            if int(dut.acq_crec_step_valid.value):
+                step = dut.acq_crec_step.value.to_signed()
             if int(dut.interp_crec_valid.value):
                 crec_seq = self.symbol_layout.unpack(int(dut.interp_crec_symbol.value))["seq"]
+                if step is not None:
+                    obs.steps.append((self.position, step, crec_seq))
+                    self.note(f"FCW step {step} taken by symbol {crec_seq}")
+                    step = None
             if int(dut.crec_demap_valid.value):
-                obs.magnitude_sum += self.carrier_layout.unpack(int(dut.crec_demap_symbol.value))["magnitude"]
+                symbol = self.carrier_layout.unpack(int(dut.crec_demap_symbol.value))
+                obs.magnitude_sum += symbol["magnitude"]
                 obs.magnitude_count += 1
+                if self.record_carrier:
+                    obs.carrier.append((symbol["seq"], symbol["phase"], 1 << (symbol["modulation"] + 1)))
+            now_blocked = int(dut.ingest_acq_blocked.value)
+            if now_blocked != blocked:
+                obs.blocked.append((self.position, now_blocked))
+                self.note(f"detector tag {now_blocked}")
+                blocked = now_blocked
+            if int(dut.acq_ingest_reload.value):
+                obs.reloads.append(self.position)
+                self.note("blockage reference reloaded")
             if int(dut.demap_fs_valid.value):
                 newest_seq = self.demap_layout.unpack(int(dut.demap_fs_symbol.value))["seq"]
             if int(dut.fs_crec_desc_valid.value):

@@ -8,7 +8,9 @@ import numpy as np
 from scipy.special import erfc
 
 import pkg_layout
-from path_bench import PathBench, check_tokens, frames_covering, make_stimulus
+from path_bench import TOK_BYTE, TOK_END, TOK_SLIPPED, TOK_START, PathBench, Stimulus, check_tokens, \
+    frames_covering, make_stimulus
+from model.bglmodel import channel as chm
 from model.bglmodel import receiver as rx
 from model.bglmodel import transaction as tx
 
@@ -65,8 +67,45 @@ def stimulus_for(case):
     return make_stimulus(specs, case.seed, channel)
 
 
-async def run_case(dut, case, **registers):
-    stimulus = stimulus_for(case)
+def edited_stimulus(case, edit):
+    """As stimulus_for, with edit(channel, schedule) adding blockages before the channel runs; edit
+    may return a tick count per sample for the channel's frequency drift."""
+    rng = np.random.default_rng(case.seed)
+    specs = frames_covering(case.code, case.modulations, case.symbols, rng)
+    schedule = tx.build_schedule(list(specs), np.random.default_rng(case.seed), 0)
+    channel = chm.Channel(seed=case.seed, rolloff=case.rolloff, esn0_db=case.esn0_db, frequency=case.offset,
+                          clock_ppm=case.ppm, phase=0.3 + case.seed, timing=0.37, level=400.0)
+    ticks = edit(channel, schedule)
+    symbols = tx.k_to_complex(schedule.symbols_k())
+    x = channel.run(symbols, channel.sample_count(len(symbols)), ticks)
+    re, im, clipped = chm.quantize(x)
+    return Stimulus(schedule, channel, re, im, clipped)
+
+
+def delivered_bursts(tokens):
+    """{(frame counter, b): (bytes, erased count, sample at END)} of every burst from START to END."""
+    bursts = {}
+    burst = None
+    for sample, token in tokens:
+        kind = token["kind"]
+        if kind == TOK_START:
+            burst = dict(desc=token["desc"], data=[], erased=0)
+        elif burst is None:
+            continue
+        elif kind == TOK_BYTE:
+            burst["data"].append(token["data"])
+            burst["erased"] += token["erased"]
+        elif kind == TOK_END:
+            bursts[(burst["desc"]["frame_count"], burst["desc"]["b"])] = (bytes(burst["data"]), burst["erased"],
+                                                                         sample)
+            burst = None
+        else:
+            burst = None
+    return bursts
+
+
+async def run_case(dut, case, stimulus=None, **registers):
+    stimulus = stimulus or stimulus_for(case)
     bench = PathBench(dut, stimulus, config(case, **registers), seed=case.seed, gap_mean=case.gap_mean)
     await bench.start()
     limit = int(len(stimulus.re) * (1 + case.gap_mean) * 1.3) + 20000
@@ -96,19 +135,16 @@ SATURATION_UNITS = ("ingest", "derotator", "matched filter", "frequency search",
 
 
 INGEST_AGC_ERROR = 0x8  # AGC error clipped on signal peaks, an expected saturation
-# The search's squaring stages saturate on the peaks of the M-th power by design
-# (clipping raises the line), in and between searches, so they are only logged.
-SEARCH_MASK = 0xF << 12
 
 
 def saturation_errors(dut, bench):
-    """Every point from the derotator on, apart from the search, stays in range at these levels."""
+    """Every point from the derotator on stays in range at these levels."""
     obs = bench.observed
     mask = obs.saturations
     seen = [f"{unit} {(mask >> (4 * i)) & 0xF:#x}" for i, unit in enumerate(SATURATION_UNITS) if (mask >> (4 * i)) & 0xF]
     dut._log.info("saturation mask %#011x: %s, %d search saturations", mask, ", ".join(seen) or "none",
                   obs.search_saturations)
-    if mask & ~(INGEST_AGC_ERROR | SEARCH_MASK):
+    if mask & ~INGEST_AGC_ERROR:
         return [f"saturations: {', '.join(seen)}"]
     return []
 
@@ -285,3 +321,139 @@ async def acquisition_qpsk_6db(dut):
 @cocotb.test()
 async def acquisition_8psk_6db(dut):
     await acquisition_time(dut, PSK8, 3)
+
+
+# RETURNS FROM BLOCKAGE
+TICK_SYMBOLS = 16  # the bench ticks every 64 cycles, 16 symbols at one sample per cycle
+
+
+@cocotb.test()
+async def weak_return_trial(dut):
+    """Reference learned at Es/N0 16 dB, 1,000 symbols of tunnel, then the signal 9 dB weaker (7 dB).
+    The exit threshold is never crossed, so only an acquisition trial can lock, reload the detector
+    and bring the bursts back."""
+    tunnel_symbol, tunnel_symbols, trial_delay, trial_period = 3000, 1000, 80, 200
+    case = Case("weak_return_trial", QPSK, 0.05, 50.0, esn0_db=16.0, symbols=9500, seed=31)
+    marks = {}
+
+    def tunnel(channel, schedule):
+        start = channel.sample_count(tunnel_symbol)
+        back = channel.sample_count(tunnel_symbol + tunnel_symbols)
+        channel.add_blockage(start, back - start)
+        channel.add_blockage(back, 1 << 24, attenuation_db=9.0)
+        marks["back"] = back
+
+    stimulus = edited_stimulus(case, tunnel)
+    bench, _ = await run_case(dut, case, stimulus, TRIAL_DELAY=trial_delay, TRIAL_PERIOD=trial_period)
+    obs = bench.observed
+    errors = []
+    entered = [sample for sample, tag in obs.blocked if tag and sample > 4 * tunnel_symbol]
+    left = [sample for sample, tag in obs.blocked if not tag and entered and sample > entered[0]]
+    dut._log.info("detector tag set at sample %s, cleared at %s, reloads at %s, return at sample %d",
+                  entered[:1], left[-1:], obs.reloads, marks["back"])
+    if not entered:
+        errors.append("the tunnel was not detected")
+    if not left or obs.blocked[-1][1]:
+        errors.append("the path never left the blocked state after the weaker return")
+    if not obs.reloads:
+        errors.append("no reload of the blockage reference")
+
+    # every burst from the first trial's cold-acquisition budget on is delivered
+    schedule = stimulus.schedule
+    burst_symbols = max(b - a for a, b in zip(schedule.burst_start, schedule.burst_start[1:]))
+    allowed = tunnel_symbol + trial_delay * TICK_SYMBOLS + TICK_SYMBOLS + TARGET_SYMBOLS + 2 * burst_symbols
+    delivered = delivered_bursts(obs.tokens)
+    expected = expected_after(schedule, allowed, schedule.symbol_count() - 2 * burst_symbols)
+    dut._log.info("%d bursts sent from symbol %d on, %d bursts delivered in all", len(expected), allowed,
+                  len(delivered))
+    if len(expected) < 3:
+        errors.append(f"stimulus: only {len(expected)} bursts after the allowance")
+    wrong = symbols = 0
+    for key, payload, modulation in expected:
+        if key not in delivered:
+            errors.append(f"burst {key} after the return not delivered")
+            continue
+        data, erased, _ = delivered[key]
+        wrong += sum(bin(a ^ b).count("1") for a, b in zip(data, payload))
+        symbols += len(payload) * 8 / (modulation + 1)
+        if erased:
+            errors.append(f"burst {key}: {erased} bytes erased")
+    limit = math.ceil(4 * psk_symbol_error_rate(QPSK, 7.0) * symbols) + 3
+    dut._log.info("%d wrong bits in %d QPSK symbols at Es/N0 7 dB, at most %d", wrong, symbols, limit)
+    if wrong > limit:
+        errors.append(f"{wrong} wrong bits in {symbols:.0f} symbols, at most {limit}")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+def expected_after(schedule, first_symbol, last_symbol):
+    """((frame counter, b), payload, modulation) of the bursts that start and end inside the span."""
+    out = []
+    for index, (frame_index, burst) in enumerate(schedule.bursts):
+        start = schedule.burst_start[index]
+        end = schedule.burst_start[index + 1] if index + 1 < len(schedule.bursts) else schedule.symbol_count()
+        if start >= first_symbol and end <= last_symbol:
+            out.append(((schedule.frames[frame_index].frame_count, burst.header.b), burst.payload, burst.modulation))
+    return out
+
+
+STEP_PHASE_LIMIT_DEG = 8.0  # 16-symbol mean of the carrier phase error around the step
+
+
+@cocotb.test()
+async def warm_step_tracking(dut):
+    """The carrier moves by 0.006 Rs during a 300-symbol gap. The warm search after it moves the
+    FCW while the carrier loop runs, and the loop takes the step with the first symbol built on
+    the new FCW, so its phase error shows no transient and frame sync sees no slip."""
+    gap_symbol, gap_symbols, jump = 2600, 300, 0.006
+    case = Case("warm_step_tracking", QPSK, 0.04, 50.0, esn0_db=16.0, symbols=5200, seed=32)
+    marks = {}
+
+    def gap(channel, schedule):
+        start = channel.sample_count(gap_symbol)
+        back = channel.sample_count(gap_symbol + gap_symbols)
+        channel.add_blockage(start, back - start, zero_noise=True)
+        channel.drift = jump  # one tick, in the middle of the gap
+        marks["back"] = back
+        ticks = np.zeros(channel.sample_count(schedule.symbol_count()))
+        ticks[(start + back) // 2:] = 1.0
+        return ticks
+
+    stimulus = edited_stimulus(case, gap)
+    bench = PathBench(dut, stimulus, config(case, GAP=5), seed=case.seed)
+    bench.record_carrier = True
+    await bench.start()
+    await bench.run(len(stimulus.re) + 20000)
+    obs = bench.observed
+    errors = []
+    steps = [(sample, step, seq) for sample, step, seq in obs.steps if sample > marks["back"]]
+    dut._log.info("steps after the return: %s", steps)
+    if len(steps) != 1:
+        errors.append(f"{len(steps)} FCW steps after the return, expected the warm result's one")
+    else:
+        _, step, step_seq = steps[0]
+        bin_fcw = 2.0**24 / 4
+        if abs(step - jump * FCW_PER_RS) > 0.5 * bin_fcw:
+            errors.append(f"warm step {step / FCW_PER_RS:+.5f} Rs for a move of {jump} Rs")
+        # carrier phase error modulo pi/2 by symbol, in degrees
+        quarter = 1 << 14
+        error = {seq: (((phase + quarter // 2) % quarter) - quarter // 2) * 360.0 / 65536
+                 for seq, phase, _ in obs.carrier}
+        span = [((step_seq + k) & 0xFFFF) for k in range(-48, 200)]
+        values = np.array([error.get(seq, np.nan) for seq in span])
+        means = np.convolve(values, np.ones(16) / 16, "valid")
+        before = np.nanmax(np.abs(means[:16]))
+        worst = np.nanmax(np.abs(means[16:]))
+        dut._log.info("16-symbol mean phase error: at most %.1f deg before the step, %.1f deg from 16 symbols "
+                      "before it on (limit %.1f)", before, worst, STEP_PHASE_LIMIT_DEG)
+        if not worst < STEP_PHASE_LIMIT_DEG:
+            errors.append(f"phase error transient of {worst:.1f} deg at the FCW step")
+    slipped = [t for _, t in obs.tokens if t["kind"] == TOK_SLIPPED]
+    if slipped:
+        errors.append(f"{len(slipped)} slipped verdicts")
+    if not int(dut.fs_acq_locked.value):
+        errors.append("frame sync not locked at the end")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"

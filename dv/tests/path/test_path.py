@@ -12,7 +12,8 @@ SOURCES = (file_list("common.f") + [s for name in UNITS for s in file_list(name)
            + [ROOT / "rtl" / "path" / "bgl_demod_path.sv", ROOT / "dv" / "sva" / "bgl_fifo_sva.sv"]
            + [s for name in UNITS for s in file_list(f"dv/sva/{name}")])
 
-TESTS = ["cold_bpsk", "cold_qpsk", "cold_8psk", "cold_mixed_sparse", "mixed_20db"]
+TESTS = ["cold_bpsk", "cold_qpsk", "cold_8psk", "cold_mixed_sparse", "mixed_20db", "weak_return_trial",
+         "warm_step_tracking"]
 TARGETS = ["acquisition_bpsk_6db", "acquisition_qpsk_6db", "acquisition_8psk_6db"]
 
 
