@@ -96,7 +96,7 @@ def main():
     data = [c for c in pool if c[0] == "data"]
     picked = shuf(control, args.count // 2, args.seed_file) + shuf(data, args.count - args.count // 2, args.seed_file)
 
-    next_id = len(rows) + 1
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for kind, path, number, text, pattern, replacement in picked:
         old = text.strip()
         new = re.sub(pattern, replacement, old, count=1)

@@ -78,13 +78,14 @@ def main():
     parser.add_argument("--ci", action="store_true", help="run the rows of the enabled units")
     parser.add_argument("--all", action="store_true", help="run every row")
     parser.add_argument("--jobs", type=int, default=6)
+    parser.add_argument("--only", help="comma-separated unit globs to run instead of enabled.txt")
     args = parser.parse_args()
 
     rows = read_tsv(HERE / "mutants.tsv")
     if not rows:
         print("mutants: table dv/mutants/mutants.tsv is missing or empty")
         return 1
-    units = enabled_units()
+    units = set(args.only.split(",")) if args.only else enabled_units()
     selected = rows if args.all else [
         r for r in rows if any(fnmatch.fnmatch(r["unit"], pattern) for pattern in units)]
     waivers = {w["id"]: w["reason"] for w in read_tsv(HERE / "waivers.tsv")}
