@@ -561,6 +561,9 @@ module bgl_acq_ctrl
           acq_mf_rolloff_o           <= cfg_i.rolloff;
           acq_crec_reseed_o          <= 1'b1;
           acq_crec_hold_o            <= 1'b0;
+          // frame sync may have locked on the held carrier during the search; the re-seed
+          // loses the ambiguity, so the next UW must be hunted, not counted as a slip
+          acq_fs_restart_o           <= 1'b1;
         end
 
         GO_WARM_FOUND: begin

@@ -115,6 +115,29 @@ async def modulation_change_header_fail(dut):
     assert [t.kind for t in expected.tokens].count(fm.TOK_MISSING) == 4
 
 
+async def lost_header_windows(dut, modulations, seed):
+    """A lost header in lock with the sequence numbers in the upper half of their range."""
+    rng = random.Random(seed)
+    bursts = (make_frame(rng, 30, 4, 60, 12, 1, modulations)
+              + make_frame(rng, 31, 4, 60, 12, 1, [fm.MOD_QPSK] * 4))
+    bursts[1].flips = tuple(rng.sample(range(24), 4))
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=8, seq0=40000, spacing=(3, 4), rng=rng)
+    assert [t.kind for t in expected.tokens].count(fm.TOK_MISSING) >= 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def lost_header_high_seq_bpsk(dut):
+    """The UW after a lost BPSK header is found in its candidate window at high sequence numbers."""
+    await lost_header_windows(dut, [fm.MOD_8PSK, fm.MOD_BPSK, fm.MOD_BPSK, fm.MOD_QPSK], 51)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def lost_header_high_seq_8psk(dut):
+    """The UW after a lost 8PSK header is found in its candidate window at high sequence numbers."""
+    await lost_header_windows(dut, [fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_BPSK, fm.MOD_QPSK], 52)
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def invalid_fields(dut):
     """Headers with good Golay words but a bad CRC or fields outside the validity rules."""

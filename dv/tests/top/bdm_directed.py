@@ -702,6 +702,7 @@ async def reacquire_after_restart(dut, seed):
     bench, registers = await open_bench(dut, CLEAN["rolloff"], seed=seed)
     bench.load(stimulus.words)
     await wait_for_sample(bench, restart_sample, 2 * restart_sample, "restart point")
+    slips_before, _ = await registers.read(PATH_SLIPS)
     assert await registers.write(COMMAND, COMMAND_RESTART) == 0, "COMMAND write refused"
     dut._log.info("restart at sample %d, symbol %d (frame %d)", bench.position, restart_symbol, aborted)
 
@@ -736,6 +737,10 @@ async def reacquire_after_restart(dut, seed):
                   reseed["sample"], reseed_symbol, reseed_symbol - restart_symbol)
     delivered = dict(scoreboard.matched)
     errors += check_after(schedule, delivered, aborted + 1, tail_index - 1, reseed_symbol, reseed_symbol + 128)
+    # the channel has no slip; the rotation found at the first UW after a re-seed resolves the ambiguity
+    slips_after, _ = await registers.read(PATH_SLIPS)
+    if slips_after != slips_before:
+        errors.append(f"PATH_SLIPS went from {slips_before} to {slips_after} across the restart, no slip was sent")
     dut._log.info("frames delivered after the restart: %s", sorted(i for i in delivered if i > aborted))
     report(dut, errors)
 
