@@ -50,7 +50,7 @@ First review
      - The reacquisition timeline did not close in 256 symbols, and a late search result moved the FCW after the seed had set the integrator.
      - serious
      - A search result moves the loop integrator by the same step; seed blocks and the lock window are at most 32 symbols; the timing tracker extrapolates through the gap.
-     - ``carrier`` step_compensation; the reacquisition timeline is not built (no offset store), so not yet
+     - ``carrier`` step_compensation; ``acq_ctrl`` ctrl_step_delay; ``path`` warm_step_tracking; the 256-symbol reacquisition timeline is not measured because the offset store is not built
    * - R7
      - A partly blocked header passing the CRC with absurd fields (n = 3 with D = 16, or p > n) breaks the read walk and the decoder.
      - serious
@@ -120,7 +120,7 @@ First review
      - galois assumes the first consecutive root alpha^1.
      - minor
      - The model passes c = 0.
-     - ``model`` tests of RS encoding against galois
+     - ``model`` test_rs_encode_matches_galois
    * - R21
      - A code with ceil(n/D) > p cannot survive a lost burst, and a test could expect it to.
      - minor
@@ -156,12 +156,12 @@ Nothing was run for them by the reviewers.
      - The blockage reference is frozen at a clear-sky level; the signal returns 9 dB weaker but usable and never crosses the exit threshold.
      - serious
      - After a programmable blocked time the controller runs acquisition trials regardless of the tag; a trial that locks reloads the reference and leaves the blocked state.
-     - ``frontend`` ingest_reload; ``acq_ctrl`` ctrl_trials
+     - ``frontend`` ingest_reload and ingest_trial; ``acq_ctrl`` ctrl_trials; ``path`` weak_return_trial; ``top`` weaker_return_after_blockage (target)
    * - S2
      - A slip in the last burst of a frame is found only at the next UW, after reading of the frame has begun with the burst marked good.
      - serious
      - Frame sync sends a verdict for each burst after the next UW; a frame becomes readable only when every burst has its verdict, or when it is closed.
-     - ``dil`` last_burst_verdict; ``framing`` slip
+     - ``dil`` last_burst_verdict; ``framing`` slip; ``top`` cycle_slips
    * - S3
      - Burst 0 of a frame with a new code is lost; the later bursts are rejected because their code differs from the open frame.
      - serious
@@ -171,14 +171,14 @@ Nothing was run for them by the reviewers.
      - After a warm return into 8PSK traffic the loop runs with M_acq = 4 and cannot lock.
      - serious
      - Until frame sync locks after a warm search, the seed, loop and lock detector use the order stored with the offset store entry; M_acq serves cold search only.
-     - ``carrier`` hunt_order; the stored order needs the offset store, which is not built
+     - ``carrier`` hunt_order; ``top`` warm_return_into_8psk (target) with M_acq = 8; the stored order needs the offset store, which is not built, so not yet
    * - S5
      - The first good burst after a reacquisition is erased because the path stays unconfirmed until a second UW.
      - serious
      - The descriptor that applies the rotation of an accepted UW also clears the unconfirmed state.
-     - ``framing`` lock_clean, crc_fail_after_hunt
+     - ``framing`` lock_clean, crc_fail_after_hunt; ``top`` first_burst_after_restart, first_burst_after_blockage (target)
    * - S6
      - With M_acq = 8 the search window holds two lines Rs apart in the eighth-power domain; the wrong one leaves an error of Rs/8 that no loop sees.
      - serious
      - Without a valid UW within the retry limit the controller retries Rs/8 away, then restarts cold search; the offset store learns only after a valid UW and header.
-     - ``acq_ctrl`` ctrl_retry_m8, ctrl_retry_m4
+     - ``acq_ctrl`` ctrl_retry_m8, ctrl_retry_m4; ``perf`` wrong_line_retry_8psk fails (listed): a flickering false lock keeps restarting the retry timer

@@ -74,8 +74,9 @@ at the slow corner. It needs `FLOW_HOME` and takes about 70 minutes.
 | RS errors-and-erasures decoder at one byte per cycle | built, own bench |
 | registers, counters, interrupts, report stream | built, top-level tests |
 | single-path build from samples to decoded bytes | runs end to end in the top-level tests |
-| acquisition trials during long blockages | built, unit tests |
-| offset store, warm search and stored-offset reacquisition | not built |
+| acquisition trials during long blockages | built, unit and path tests |
+| warm search around the frequency held at the start of a blockage | built with one held entry, path and top-level tests |
+| 16-carrier offset store with drift extrapolation | not built |
 | diversity selector | not built |
 
 ## Measured results
@@ -98,7 +99,8 @@ at the slow corner. It needs `FLOW_HOME` and takes about 70 minutes.
 | issue | reason |
 |---|---|
 | 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `acq_target::cold_8psk` and `path::acquisition_8psk_6db` are listed failures |
-| offset store, warm search and reacquisition within 256 symbols | not built, so the reacquisition target is not measured and the acquisition controller uses M_acq only |
+| offset store with drift and stored modulation order | not built: the controller keeps one held frequency, extrapolates no drift and hunts with M_acq after a warm return, and the 256-symbol reacquisition target is not measured |
+| dropped report keeps its codeword counts | built, but no test covers it yet |
 | diversity selector | not built: the diversity build decodes path 0 only |
 | layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
 | roll-off 0.05 and 0.10 | timing acquisition was run at 0.20 and 0.35 only |
