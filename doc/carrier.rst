@@ -110,8 +110,8 @@ integrator and the lock detector keeps its state.
 A step pulsed on ``acq_crec_step_valid_i`` is taken by the next symbol that
 enters. It is subtracted from that symbol's NCO increment and from the
 integrator, so the total frequency (FCW plus integrator) is the same before
-and after. The acquisition controller must pulse it so that this symbol is the
-first one whose samples were derotated with the new FCW. Only one step may be
+and after. The acquisition controller pulses it so that this symbol is the one
+centred on the first sample derotated with the new FCW. Only one step may be
 pending until its symbol reaches the loop, which the checker asserts.
 
 The loop closes in three cycles, which the symbol spacing of three cycles
