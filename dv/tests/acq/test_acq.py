@@ -40,6 +40,10 @@ def test_search(testcase):
     run("acq_search", "bgl_freq_search", sources(), HERE / "cocotb_search.py", testcase)
 
 
+def test_seq_sqrt():
+    run("acq_sqrt", "bgl_seq_sqrt", sources(), HERE / "cocotb_sqrt.py", "sqrt_values")
+
+
 CTRL_TESTS = ["ctrl_cold", "ctrl_blockage", "ctrl_trials", "ctrl_retry_m8", "ctrl_retry_m4",
               "ctrl_restart_disable", "ctrl_step_delay"]
 # cocotb_ctrl.py states the same delays
