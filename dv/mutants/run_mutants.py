@@ -89,6 +89,7 @@ def main():
     selected = rows if args.all else [
         r for r in rows if any(fnmatch.fnmatch(r["unit"], pattern) for pattern in units)]
     waivers = {w["id"]: w["reason"] for w in read_tsv(HERE / "waivers.tsv")}
+    proved = {p["id"]: p["proof"] for p in read_tsv(HERE / "proved.tsv")}
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         return 1
@@ -100,6 +101,8 @@ def main():
             line = f"{row['id']} {row['unit']}:{row['line']} {status}"
             if status == "survived" and row["id"] in waivers:
                 line += f" (waived: {waivers[row['id']]})"
+            elif status == "survived" and row["id"] in proved:
+                line += f" (proved equivalent: {proved[row['id']]})"
             elif status != "killed":
                 failed += 1
                 print(log)
