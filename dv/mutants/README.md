@@ -9,7 +9,9 @@ applied to a copy of the tree in `build/mutants/`, never to the product.
 against the test named in the row. A mutant is killed when that test fails. A
 mutant that does not build is no kill; its row leaves the table, as does a row
 whose line is gone. A survivor needs a new test or a proof of equivalence, and
-at most two may be waived in `waivers.tsv`, each with a reason.
+at most two may be waived in `waivers.tsv`, each with a reason. A survivor
+proved equivalent by `prove_equivalent.py` (eqy) is listed in `proved.tsv`;
+the proof is run by hand, not in CI.
 
 The register file, report and interrupt units are tested only at the top
 level, whose build takes minutes per mutant, so they are not in the draw.
