@@ -143,8 +143,14 @@ Unit                   Cells    Flops   Area    Macros      Worst  Reg2reg  Run
 ``bgl_freq_search`` contains ``bgl_fft256``, so the two rows overlap. Every
 unit and the whole single-path build (``bgl_bdm`` with its default
 ``NUM_PATHS=1``) meet 2500 ps at the slow corner before layout.
-``syn/synth.sh`` still fails ``bgl_derotator``, ``bgl_fft256``,
-``bgl_freq_search`` and ``bgl_bdm``, on the memory check below. The whole
+The table above was measured on the tree before the constant tables were
+split. The whole single-path build was then run again on the tree with the
+split tables and the per-rail coefficient registers (before the later
+acquisition fixes): 437,437 cells, 86,310 um2, worst slack +746.8 ps (inside
+the carrier recovery CORDIC), no latch, no memory over 4,096 bits and no
+check problem, so ``syn/synth.sh bgl_bdm`` passes. ``bgl_derotator`` and
+``bgl_fft256`` pass the memory check alone too. ``bgl_freq_search`` was not
+run again. The first whole
 build took 41 minutes and 2 GB of memory, of which abc took 33 minutes, so
 ``make synth`` with every unit and the whole build takes about 70 minutes on
 one core.
@@ -267,9 +273,8 @@ Memories and tables
 No unit infers a latch, and no RAM over 4,096 bits sits outside the wrappers.
 The deinterleaver maps to eight ``fakeram7_2048x39``, and the RS decoder to
 three and the FFT to one ``fakeregfile_128x64``. Every other array is at most
-4,096 bits and is built from flops. Two constant tables are over the limit,
-so ``bgl_derotator``, ``bgl_fft256``, ``bgl_freq_search`` and ``bgl_bdm``
-fail the memory check:
+4,096 bits and is built from flops. Two constant tables were over the limit
+in the first run:
 
 =========================  ==================================  ==========================
 Unit                       Table                               Size
@@ -280,8 +285,9 @@ Unit                       Table                               Size
                            instances
 =========================  ==================================  ==========================
 
-The layout flow would stop on these tables. They must be split into pieces of
-at most 4,096 bits, or be written so that they are not inferred as memories.
+The layout flow would stop on such tables, so both are now split into banks
+of at most 4,096 bits (128 words each) with the same outputs and latency.
+Yosys proved the old and new tables equal over every address.
 
 Not run
 -------

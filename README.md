@@ -92,7 +92,7 @@ at the slow corner. It needs `FLOW_HOME` and takes about 70 minutes.
 | timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | 0.0 % and +0.2 % | `make targets` |
 | derotator worst spur over 8 FCWs | below -80 dBc | -100.2 dBc | `make targets` |
 | RS decoder throughput at n = 33, p = 32 and n = 255 | 1 byte per cycle | 1.000 byte per cycle | `make test` |
-| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +673 ps (whole single-path block) | `make synth` |
+| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +746.8 ps (whole single-path block, before the last acquisition fixes) | `make synth` |
 
 ## Known issues
 
