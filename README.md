@@ -100,7 +100,7 @@ at the slow corner. It needs `FLOW_HOME` and takes about 70 minutes.
 |---|---|
 | 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `acq_target::cold_8psk` and `path::acquisition_8psk_6db` are listed failures |
 | offset store with drift and stored modulation order | not built: the controller keeps one held frequency, extrapolates no drift and hunts with M_acq after a warm return, and the 256-symbol reacquisition target is not measured |
-| dropped report keeps its codeword counts | built, but no test covers it yet |
+| dropped report keeps its codeword counts | built, but no test covers it yet (design review R17) |
 | diversity selector | not built: the diversity build decodes path 0 only |
 | layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
 | roll-off 0.05 and 0.10 | timing acquisition was run at 0.20 and 0.35 only |
@@ -108,4 +108,4 @@ at the slow corner. It needs `FLOW_HOME` and takes about 70 minutes.
 | deinterleaver backstop | counts cycles for 1 Msym/s, so a silent frame holds its bank up to about 0.26 s at 100 Msym/s and could close early below 1 Msym/s |
 | 8PSK cold start at Es/N0 13.8 dB with M_acq = 8 | the search can take the line Rs/8 away, and a false carrier lock that drops and returns keeps restarting the retry timer, so no frame lock follows (`perf::wrong_line_retry_8psk`, listed) |
 | CTRL carrier select | has no effect until the offset store exists |
-| mutants | only the decoder and deinterleaver rows run in CI; two equivalent rows are waived by reading, not proved |
+| mutants | the register file, report and interrupt units are not in the draw because their only tests are top-level; two surviving rows (M24, M25) are waived as equivalent by reading, not proved, and M16 is proved equivalent with eqy by hand, not in CI |
