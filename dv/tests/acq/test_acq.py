@@ -4,22 +4,13 @@ from pathlib import Path
 
 import pytest
 
-from bgl_sim import ROOT, file_list, run
+from bgl_sim import file_list, run
 
 HERE = Path(__file__).parent
 
 
-def checkers():
-    sources = []
-    for line in (ROOT / "dv" / "sva" / "acq.f").read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if line:
-            sources.append(ROOT / line)
-    return sources
-
-
 def sources():
-    return file_list("common.f") + file_list("acq.f") + checkers()
+    return file_list("common.f") + file_list("acq.f") + file_list("dv/sva/acq.f")
 
 
 FFT_TESTS = ["fft_noise_dense", "fft_noise_sparse", "fft_tones", "fft_overload"]
