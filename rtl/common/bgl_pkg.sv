@@ -287,6 +287,8 @@ package bgl_pkg;
     loop_gain_t  track_ki;
     logic [4:0]  seed_log2;       // seed block of 1 << seed_log2 symbols, at most 32
     logic [15:0] lock_threshold;  // lock detector threshold
+    logic [3:0]  lock_enter;      // windows above threshold to enter lock, 0 acts as 1
+    logic [3:0]  lock_leave;      // windows below threshold to leave lock, 0 acts as 1
   } carrier_cfg_t;
 
   typedef struct packed {logic [REL_WIDTH-1:0] erase_threshold;} demap_cfg_t;
@@ -308,6 +310,10 @@ package bgl_pkg;
     logic [15:0] retry_ticks;         // no frame lock this long after carrier lock: retry
     logic [23:0] trial_delay_ticks;   // blocked this long: start acquisition trials
     logic [15:0] trial_period_ticks;  // one trial at most this long, then the next
+    // offset store tracker
+    logic [3:0]  store_update_log2;   // update every 2**value ticks
+    logic [3:0]  store_alpha_shift;   // frequency gain 2**-value
+    logic [3:0]  store_beta_shift;    // drift gain 2**-value per update interval
   } acq_cfg_t;
 
   // all configuration of one path
@@ -345,6 +351,61 @@ package bgl_pkg;
     logic [COUNT_WIDTH-1:0]      saturations;
     logic [35:0]                 saturation_mask;  // sticky, four bits per unit
   } path_status_t;
+
+  // ---------------------------------------------------------------------------
+  // OFFSET STORE
+  // ---------------------------------------------------------------------------
+  localparam int unsigned STORE_ENTRIES = 16;
+  localparam int unsigned STORE_INDEX_WIDTH = 4;
+  localparam int unsigned TICK_WIDTH = 32;  // tick counter and stamps
+  localparam int unsigned DRIFT_FRAC_BITS = 16;  // drift is FCW per tick * 2**16
+
+  typedef struct packed {
+    logic                        valid;
+    mod_e                        order;  // highest modulation seen on the carrier
+    logic [TICK_WIDTH-1:0]       stamp;  // tick count at the last write
+    logic signed [FCW_WIDTH-1:0] drift;  // FCW per tick * 2**DRIFT_FRAC_BITS
+    logic signed [FCW_WIDTH-1:0] fcw;    // total frequency
+  } store_entry_t;
+
+  // software access: entry in [5:2], word in [1:0]
+  typedef enum logic [1:0] {
+    STORE_WORD_FCW   = 2'd0,
+    STORE_WORD_DRIFT = 2'd1,
+    STORE_WORD_STAMP = 2'd2,
+    STORE_WORD_INFO  = 2'd3
+  } store_word_e;
+
+  // ---------------------------------------------------------------------------
+  // DIVERSITY SELECTOR
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SEL_FIFO_BITS = 4096;  // limit per skew FIFO
+
+  typedef struct packed {logic [8:0] timeout_bytes;} div_cfg_t;
+
+  typedef enum logic [1:0] {
+    SEL_COPY_NONE  = 2'd0,  // missing on both paths
+    SEL_COPY_PATH0 = 2'd1,
+    SEL_COPY_PATH1 = 2'd2,
+    SEL_COPY_MIXED = 2'd3
+  } sel_copy_e;
+
+  // one per burst leaving the selector
+  typedef struct packed {
+    burst_desc_t desc;
+    sel_copy_e   copy;
+    logic [10:0] path0_bytes;  // bytes taken from path 0
+    logic [10:0] path1_bytes;  // bytes taken from path 1
+    logic [10:0] late_bytes;   // late bytes of this burst dropped
+  } sel_report_t;
+
+  // one-cycle event pulses of the selector
+  typedef struct packed {
+    logic late_byte;        // a late byte was dropped
+    logic header_mismatch;  // the paths' descriptors of one burst disagreed
+    logic overflow;         // a skew FIFO was full and a path's burst was cut
+    logic absent;           // a path was absent for a burst the other supplied
+  } sel_events_t;
 
   // ---------------------------------------------------------------------------
   // DEINTERLEAVER
