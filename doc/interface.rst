@@ -270,8 +270,8 @@ stay in the block and are sent with the next accepted report.
      - Bits
      - Field
    * - 0
-     - 7:0, 13:8, 16:14, 20:17, 24:21, 26:25, 27
-     - n, p, m - 1, D - 1, b, modulation, path
+     - 7:0, 13:8, 16:14, 20:17, 24:21, 26:25, 27, 29:28
+     - n, p, m - 1, D - 1, b, modulation, path, packet kind (0)
    * - 1
      - 11:0, 31:16
      - frame counter, Es/N0 in dB times 256 (signed)
@@ -283,6 +283,34 @@ stay in the block and are sent with the next accepted report.
      - 9:0, 19:10, 29:20
      - codewords decoded without change, corrected, failed, since the
        previous accepted report, each saturating at 1023
+
+In the diversity build the selector adds a selection report for each burst
+that leaves it (at its verdict, or as a missing or aborted burst). It has
+packet kind 1 and shares the FIFO, the drop rule and REPORTS_DROPPED with the
+path reports. It carries no codeword counts, so a dropped selection report
+loses nothing that a later report would carry, and the codeword counts are
+cleared only when a path report is accepted. The single-path build sends
+packet kind 0 only.
+
+.. list-table:: Selection report packet
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0, 13:8, 16:14, 20:17, 24:21, 26:25, 27, 29:28, 31:30
+     - n, p, m - 1, D - 1, b, modulation of the selected burst, 0, packet
+       kind (1), copy used (0 none, 1 path 0, 2 path 1, 3 mixed)
+   * - 1
+     - 11:0, 31:16
+     - frame counter, 0
+   * - 2
+     - 10:0, 26:16
+     - bytes taken from path 0, bytes taken from path 1
+   * - 3
+     - 10:0
+     - late bytes dropped
 
 Registers
 ---------
@@ -316,7 +344,8 @@ read-write register. Bits not listed read as zero and ignore writes.
      - CTRL
      - RW
      - 0x00002201
-     - [0] enable, [7:4] carrier select, [9:8] roll-off (0: 0.05, 1: 0.10,
+     - [0] enable, [7:4] carrier select (offset store entry),
+       [9:8] roll-off (0: 0.05, 1: 0.10,
        2: 0.20, 3: 0.35), [13:12] log2 of M_acq (1, 2 or 3)
    * - 0x00C
      - COMMAND
@@ -376,9 +405,10 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x034
      - CARRIER_LOCK
      - RW
-     - 0x20000004
-     - [4:0] log2 of the seed block in symbols (at most 5), [31:16] lock
-       detector threshold
+     - 0x20004104
+     - [4:0] log2 of the seed block in symbols (at most 5), [11:8] windows
+       above the threshold to enter lock, [15:12] windows below the threshold
+       to leave lock (0 acts as 1 in both), [31:16] lock detector threshold
    * - 0x038
      - DEMAP
      - RW
@@ -422,6 +452,23 @@ read-write register. Bits not listed read as zero and ignore writes.
      - RW
      - 0x00002710
      - [15:0] ticks given to each acquisition trial
+   * - 0x058
+     - STORE
+     - RW
+     - 0x00000318
+     - offset store tracker: [3:0] update interval U (one update every 2^U
+       ticks), [7:4] alpha shift, [11:8] beta shift
+   * - 0x05C
+     - DIVERSITY
+     - RW
+     - 0x00000080
+     - [8:0] selector timeout in bytes. Diversity build only, SLVERR in the
+       single-path build.
+   * - 0x060
+     - TICK_COUNT
+     - RO
+     - 0
+     - ticks of ``time_tick_i`` since reset, wrapping at 2^32
 
 .. list-table:: Interrupts
    :header-rows: 1
@@ -510,6 +557,144 @@ read-write register. Bits not listed read as zero and ignore writes.
      - bursts, UW misses, header failures, slips, blockages, cold
        acquisitions, warm acquisitions, warm search failures
 
+Saturation sites
+~~~~~~~~~~~~~~~~
+
+Every requantization of a path rounds half to even and saturates. A unit
+raises one flag bit per output sample or symbol in which any site of that bit
+saturated. PATH_SATURATIONS adds the number of flag bits set in each cycle, and
+the mask bit stays set until the statistics are cleared. Unit u owns mask bits
+4u to 4u + 3 with u in the order of the path status table above. A bit not
+listed below is never set. Frame sync arithmetic is exact, and the acquisition
+controller and offset store have no mask bits.
+
+The last column says whether a signal at the sample input can saturate the
+site. It was judged by reasoning on the fixed-point formats, not measured.
+Sites marked "no" can be driven to saturation only from inside the unit, so
+their unit benches force them.
+
+.. list-table:: PATH_SAT_MASK bits
+   :header-rows: 1
+   :widths: 6 14 44 36
+
+   * - Bit
+     - Unit
+     - Sites
+     - Reached from the sample input
+   * - 0
+     - ingest
+     - DC-free sample (Q12.3), DC estimate update
+     - no. Any 12-bit input minus a DC estimate inside the input range fits
+       Q12.3, and the estimate moves only between its value and the sample.
+   * - 1
+     - ingest
+     - energy sample (sample minus DC estimate, 12 bits), reference step,
+       reference sum
+     - yes for the energy sample, when the input swings to one rail while the
+       DC estimate sits near the other (a large DC offset). The reference
+       step and sum cannot saturate.
+   * - 2
+     - ingest
+     - AGC output, both rails
+     - yes, when the input level rises faster than the AGC loop follows (a
+       strong return after a weak signal or silence).
+   * - 3
+     - ingest
+     - gain rounding, AGC power error, AGC step, gain clamp at 2^-4 or 2^12
+     - yes for the error, step and clamp, on a large overload or a silent
+       input that drives the gain to its limit. The gain rounding cannot
+       saturate.
+   * - 4, 5
+     - derotator
+     - mixer output, real and imaginary
+     - yes, when the AGC output sits near full scale on both rails, because a
+       rotation of such a sample leaves the 16-bit range.
+   * - 6
+     - derotator
+     - sine and cosine rounding
+     - no. The table peaks at 32767.
+   * - 8, 9
+     - matched filter
+     - output rounding, real and imaginary rail
+     - yes, on overshoot of a signal above an RMS of about 12,450 at the
+       filter input, which only an overload ahead of the AGC produces.
+   * - 12
+     - frequency search
+     - power-of-two normalizer, both rails
+     - yes, when a sample lies more than about 16 times above the mean level
+       of the block that set the gain, for example a level step during a
+       search.
+   * - 13
+     - frequency search
+     - the three squaring stages and the rail limit after the M-th power
+     - no. Each stage scales its input so that it never saturates, and the
+       limiter clips to +-1023 before the 16-bit requantization.
+   * - 14
+     - frequency search
+     - FFT rescaling after each stage pair, twiddle products
+     - no. Limited inputs of at most 1023 per rail keep every stage of the
+       DFT over 16 below 2^15.
+   * - 15
+     - frequency search
+     - bin power
+     - no. The power is at most 2^31 before its shift of 8.
+   * - 16
+     - timing
+     - squared envelope ``|x|^2 / 2^14``
+     - no. A 16-bit sample gives at most 2^17.
+   * - 18
+     - timing
+     - tracker error (+-8 samples), phase and rate steps
+     - no. The error is formed from a phase unwrapped against the tracker's
+       own phase, and the gains are below 1.
+   * - 19
+     - timing
+     - tracker rate, timing phase output
+     - no. The rate stays near the clock offset, and the phase is taken
+       modulo four samples.
+   * - 20
+     - interpolator
+     - Farrow internal terms (scaled sum, O3, products, Q, R)
+     - no. O3 saturates only for full-scale taps of alternating sign, which
+       the matched filter does not pass.
+   * - 21
+     - interpolator
+     - Farrow output
+     - yes, on overshoot of a matched-filter output near full scale.
+   * - 24
+     - carrier recovery
+     - CORDIC magnitude
+     - no. The magnitude of a 16-bit symbol is at most 46,341 and fits.
+   * - 25
+     - carrier recovery
+     - proportional and integral products
+     - no. A 16-bit phase error times a 4-bit mantissa stays below 2^30.
+   * - 26
+     - carrier recovery
+     - NCO phase rounding, loop integrator (+-2^30)
+     - no for a signal within the search range. The integrator could only
+       reach its limit if the loop ran away, which the acquisition
+       controller ends by a new search.
+   * - 27
+     - carrier recovery
+     - seed terms (magnitude times cosine and sine), seed block average
+     - no. Each term is at most the symbol magnitude, and so is the average.
+   * - 28
+     - demapper
+     - symbol reliability (8 bits)
+     - yes, for a symbol magnitude above 32,640, which needs an overload
+       ahead of the AGC.
+   * - 29
+     - demapper
+     - symbol power ``r^2 / 2^15`` for the M2M4 sums
+     - yes, only for a symbol of magnitude above 46,340, that is with both
+       rails clipped.
+   * - 30
+     - demapper
+     - Es/N0 mantissa, scaled fourth moment, square root, dB output
+     - not established. A payload section with almost no noise or very few
+       symbols may reach the scaled moment or the dB limit.
+
 .. list-table:: Decoder counters
    :header-rows: 1
    :widths: 10 22 8 60
@@ -546,6 +731,59 @@ read-write register. Bits not listed read as zero and ignore writes.
      - REPORTS_DROPPED
      - RO
      - reports dropped on a full FIFO
+   * - 0x21C
+     - SEL_LATE_BYTES
+     - RO
+     - bytes of an absent path dropped by the selector
+   * - 0x220
+     - SEL_HEADER_MISMATCHES
+     - RO
+     - bursts whose headers disagree between the paths
+   * - 0x224
+     - SEL_OVERFLOWS
+     - RO
+     - selector skew FIFO overflows
+   * - 0x228
+     - SEL_ABSENT
+     - RO
+     - bursts for which a path was absent
+
+The selector counters (0x21C to 0x228) exist in the diversity build only and
+answer SLVERR in the single-path build.
+
+.. list-table:: Offset store window, entry e of path p at 0x400 + 0x100 p + 0x10 e
+   :header-rows: 1
+   :widths: 10 14 8 68
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0
+     - STORE_FCW
+     - RW
+     - stored frequency, cycles per sample times 2^32, signed
+   * - 0x4
+     - STORE_DRIFT
+     - RW
+     - drift in FCW units per tick times 2^16, signed
+   * - 0x8
+     - STORE_STAMP
+     - RO
+     - tick count of the last write of the entry
+   * - 0xC
+     - STORE_INFO
+     - RW
+     - [0] valid, [2:1] highest modulation seen (as the header field),
+       [8] stale (read-only)
+
+Every word of the window resets to 0. A write to STORE_FCW or STORE_DRIFT
+changes the strobed bytes, sets STORE_STAMP to the present tick count and
+clears stale. A write to STORE_INFO sets valid and the order from the strobed
+bytes, and writing valid as 0 invalidates the entry. An entry is stale once
+TICK_COUNT minus its stamp (modulo 2^32) has reached STALE, and it stays stale
+until it is written again. STALE at 0 makes no entry stale. The window of a
+path that the build does not have answers SLVERR.
 
 The path block of a path that the build does not have answers SLVERR. Every
 counter is 32 bits wide, saturates at its maximum and is cleared by
@@ -571,6 +809,10 @@ changes behaviour is:
   frames and the window apply to the next search started;
 - the timing block length applies at the next timing restart;
 - BASE_FCW applies at the next cold search;
+- CTRL.carrier select is latched at each search start (cold start, return
+  from blockage, restart), so a change while tracking applies at the next
+  return or restart;
+- STORE applies at the next tracking update;
 - CTRL.enable cleared holds the path idle, and setting it starts a cold
   search;
 - COMMAND[0] restarts acquisition of every path from a cold search. The open
@@ -587,7 +829,16 @@ Requests that meet
   zero.
 - A write and a read presented together are served independently. The read
   returns the register value before the write.
-- Reports from two paths in the same cycle are queued, path 0 first.
+- Reports from two paths in the same cycle are queued, path 0 first. In the
+  diversity build a selection report in the same cycle as path reports is
+  queued after them.
+- A register write to an offset store entry in the same cycle as a hardware
+  write of the same entry (a confirm or a tracking update) is applied, and the
+  hardware write of that entry is dropped for that cycle. The next tracking
+  update comes 2^U ticks later. Writes to different entries in one cycle are
+  both applied.
+- A read of an offset store word in the same cycle as a write of its entry
+  returns the value before the write.
 
 Reset
 -----
