@@ -1,11 +1,11 @@
 // Double-buffered byte block deinterleaver from the token stream to the codeword stream.
 module bgl_deinterleaver
   import bgl_pkg::*;
-#(
-    parameter int unsigned SYMBOL_CYCLES = 400  // cycles per symbol at the lowest symbol rate
-) (
+(
     input  logic     clk_i,
     input  logic     rst_ni,
+    // symbol pulses of the path feeding the token stream
+    input  logic     symbol_i,
     // token stream
     input  logic     tok_valid_i,
     input  token_t   tok_i,
@@ -60,11 +60,10 @@ module bgl_deinterleaver
   // ---------------------------------------------------------------------------
   // WRITE SIDE
   // ---------------------------------------------------------------------------
-  bgl_deinterleaver_write #(
-      .SYMBOL_CYCLES(SYMBOL_CYCLES)
-  ) u_write (
+  bgl_deinterleaver_write u_write (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
+      .symbol_i                (symbol_i),
       .tok_valid_i             (tok_valid_i),
       .tok_i                   (tok_i),
       .bank_write_free_i       (bank_write_free),

@@ -1,11 +1,10 @@
 // Frame identity, burst bookkeeping and bank requests of the deinterleaver write side.
 module bgl_deinterleaver_write
   import bgl_pkg::*;
-#(
-    parameter int unsigned SYMBOL_CYCLES = 400  // cycles per symbol at the lowest symbol rate
-) (
+(
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            symbol_i,
     // token stream
     input  logic                            tok_valid_i,
     // reliability and modulation are not needed after frame sync
@@ -36,8 +35,6 @@ module bgl_deinterleaver_write
   localparam int unsigned BURST_OVERHEAD = UW_LENGTH + HEADER_SYMBOLS;
   localparam int unsigned BURST_SYMBOLS_WIDTH = 15;
   localparam int unsigned BACKSTOP_WIDTH = 20;
-  localparam int unsigned BACKSTOP_SLACK = 256;  // symbols past the all-BPSK frame
-  localparam int unsigned PRESCALE_WIDTH = (SYMBOL_CYCLES > 1) ? $clog2(SYMBOL_CYCLES) : 1;
   localparam int unsigned PAYLOAD_WIDTH = 11;
 
   // ---------------------------------------------------------------------------
@@ -411,61 +408,48 @@ module bgl_deinterleaver_write
   // ---------------------------------------------------------------------------
   // BACKSTOP
   // ---------------------------------------------------------------------------
-  // Counted in cycles at the lowest symbol rate, so it never closes a frame
-  // early and still closes one whose stream has stopped. The slack covers a
-  // frame opened by a missing burst 0, which is reported only after its UW
-  // window, so its last verdict comes close to the all-BPSK length.
-  logic [     PRESCALE_WIDTH-1:0] backstop_prescale_q;
+  // Counted in symbols from the token that opened the frame, up to the
+  // all-BPSK length of the frame, so it holds at every symbol rate. A burst
+  // start that takes the bank of a pending frame reloads the limit only.
+  logic                           backstop_symbol_q;
   logic [     BACKSTOP_WIDTH-1:0] backstop_symbols_q;
   logic [BURST_SYMBOLS_WIDTH-1:0] backstop_burst_symbols_q;  // all-BPSK burst
   logic [     BACKSTOP_WIDTH-1:0] backstop_limit_q;
   logic                           backstop_load_q;
-  logic                           backstop_slack_q;
-  logic                           backstop_tick;
   logic [     BACKSTOP_WIDTH-1:0] backstop_product;
 
   assign backstop_reload = load_params;
-  assign backstop_tick = (backstop_prescale_q == PRESCALE_WIDTH'(SYMBOL_CYCLES - 1));
   assign backstop_product = BACKSTOP_WIDTH'({15'd0, frame_depth_q} *
                                             {5'd0, backstop_burst_symbols_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      backstop_prescale_q      <= '0;
+      backstop_symbol_q        <= 1'b0;
       backstop_symbols_q       <= '0;
       backstop_burst_symbols_q <= '0;
       backstop_limit_q         <= '1;
       backstop_load_q          <= 1'b0;
-      backstop_slack_q         <= 1'b0;
       backstop_expired_q       <= 1'b0;
     end else begin
+      backstop_symbol_q <= symbol_i;
+
       // count
       if (backstop_restart) begin
-        backstop_prescale_q <= '0;
-        backstop_symbols_q  <= '0;
-      end else if (frame_live) begin
-        backstop_prescale_q <= backstop_tick ? '0 : backstop_prescale_q + 1'b1;
-        if (backstop_tick && (backstop_symbols_q != '1)) begin
-          backstop_symbols_q <= backstop_symbols_q + 1'b1;
-        end
+        backstop_symbols_q <= BACKSTOP_WIDTH'(backstop_symbol_q);
+      end else if (frame_live && backstop_symbol_q && (backstop_symbols_q != '1)) begin
+        backstop_symbols_q <= backstop_symbols_q + 1'b1;
       end
 
-      // limit, three cycles after the parameters
+      // limit, two cycles after the parameters
       if (backstop_reload) begin
         backstop_burst_symbols_q <= BURST_SYMBOLS_WIDTH'(BURST_OVERHEAD) +
                                     {1'b0, code_payload_q, 3'd0};
         backstop_limit_q <= '1;
         backstop_load_q <= 1'b1;
-        backstop_slack_q <= 1'b0;
         backstop_expired_q <= 1'b0;
       end else if (backstop_load_q) begin
         backstop_limit_q   <= backstop_product;
         backstop_load_q    <= 1'b0;
-        backstop_slack_q   <= 1'b1;
-        backstop_expired_q <= 1'b0;
-      end else if (backstop_slack_q) begin
-        backstop_limit_q   <= backstop_limit_q + BACKSTOP_WIDTH'(BACKSTOP_SLACK);
-        backstop_slack_q   <= 1'b0;
         backstop_expired_q <= 1'b0;
       end else begin
         backstop_expired_q <= frame_live && (backstop_symbols_q >= backstop_limit_q);

@@ -22,6 +22,9 @@ module bgl_frame_sync
     // acquisition and status
     output logic                           fs_acq_locked_o,
     output logic                           fs_acq_uw_found_o,
+    output logic                           fs_acq_confirm_o,
+    output mod_e                           fs_acq_confirm_mod_o,
+    output logic                           fs_dil_symbol_o,
     output logic          [           2:0] fs_stat_rotation_o,
     output path_events_t                   fs_stat_events_o,
     output logic          [           3:0] saturate_o
@@ -254,6 +257,7 @@ module bgl_frame_sync
   // ---------------------------------------------------------------------------
   logic                         locked_q;
   logic                         from_hunt_q;
+  logic                         confirm_ready_q;  // accepted UW can confirm the carrier
   logic        [           3:0] miss_count_q;
   logic        [          11:0] expect_fc_q;
   logic        [           3:0] expect_b_q;
@@ -377,6 +381,7 @@ module bgl_frame_sync
       state_q           <= CTRL_HUNT;
       locked_q          <= 1'b0;
       from_hunt_q       <= 1'b0;
+      confirm_ready_q   <= 1'b0;
       miss_count_q      <= '0;
       verdict_pending_q <= 1'b0;
       window_count_q    <= '0;
@@ -397,8 +402,9 @@ module bgl_frame_sync
           verdict_pending_q <= 1'b0;
         end
         if (accept) begin
-          state_q     <= CTRL_HEADER;
-          from_hunt_q <= state_q == CTRL_HUNT;
+          state_q         <= CTRL_HEADER;
+          from_hunt_q     <= state_q == CTRL_HUNT;
+          confirm_ready_q <= (state_q == CTRL_HUNT) || (peak_rotation == 3'd0);
           if (state_q == CTRL_WINDOW) begin
             miss_count_q <= '0;
           end
@@ -611,12 +617,16 @@ module bgl_frame_sync
       fs_report_valid_o  <= 1'b0;
       fs_acq_locked_o    <= 1'b0;
       fs_acq_uw_found_o  <= 1'b0;
+      fs_acq_confirm_o   <= 1'b0;
+      fs_dil_symbol_o    <= 1'b0;
       fs_stat_rotation_o <= '0;
       fs_stat_events_o   <= '0;
     end else begin
       fs_report_valid_o            <= report;
       fs_acq_locked_o              <= locked_q;
       fs_acq_uw_found_o            <= header_good;
+      fs_acq_confirm_o             <= header_good && confirm_ready_q;
+      fs_dil_symbol_o              <= symbol_valid_i;
       fs_stat_events_o             <= '0;
       fs_stat_events_o.burst       <= header_good;
       fs_stat_events_o.uw_miss     <= miss;
@@ -625,6 +635,14 @@ module bgl_frame_sync
       if (accept) begin
         fs_stat_rotation_o <= peak_rotation;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fs_acq_confirm_mod_o <= MOD_BPSK;
+    end else if (header_good && confirm_ready_q) begin
+      fs_acq_confirm_mod_o <= result_header.modulation;
     end
   end
 
