@@ -1,0 +1,199 @@
+"""Offset store of one path: 16 carriers of frequency, drift, stamp and order.
+
+The model works on events in the order the bench applies them. Frequencies are
+signed FCW (cycles per sample times 2^32), drift is FCW per tick times 2^16 and
+ticks are the 32-bit tick count.
+"""
+
+from dataclasses import dataclass, replace
+
+ENTRIES = 16
+FCW_BITS = 32
+TICK_BITS = 32
+DRIFT_FRAC_BITS = 16
+TICK_MASK = (1 << TICK_BITS) - 1
+
+WORD_FCW, WORD_DRIFT, WORD_STAMP, WORD_INFO = range(4)
+INFO_VALID = 1 << 0
+INFO_STALE = 1 << 8
+
+
+def wrap(value, bits=FCW_BITS):
+    """Two's complement value of the low bits."""
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def saturate(value, bits=FCW_BITS):
+    high = (1 << (bits - 1)) - 1
+    return max(-high - 1, min(high, value))
+
+
+def shift_right(value, shift, rounding):
+    """Arithmetic right shift: "floor" rounds toward minus infinity, "convergent" to the nearest,
+    ties to even."""
+    if shift <= 0:
+        return value << -shift
+    if rounding == "floor":
+        return value >> shift
+    quotient = value >> shift
+    remainder = value - (quotient << shift)
+    half = 1 << (shift - 1)
+    if remainder > half or (remainder == half and quotient & 1):
+        quotient += 1
+    return quotient
+
+
+@dataclass
+class Entry:
+    valid: bool = False
+    order: int = 0  # mod_e: 0 BPSK, 1 QPSK, 2 8PSK
+    stamp: int = 0
+    drift: int = 0
+    fcw: int = 0
+    stale: bool = False
+
+    def word(self, index):
+        """Register word as read through the window, unsigned."""
+        if index == WORD_FCW:
+            return self.fcw & 0xFFFFFFFF
+        if index == WORD_DRIFT:
+            return self.drift & 0xFFFFFFFF
+        if index == WORD_STAMP:
+            return self.stamp & TICK_MASK
+        return int(self.valid) | (self.order << 1) | (INFO_STALE if self.stale else 0)
+
+
+@dataclass
+class Config:
+    update_log2: int = 8  # U, STORE[3:0]
+    alpha_shift: int = 1  # STORE[7:4]
+    beta_shift: int = 3  # STORE[11:8]
+    stale_ticks: int = 10_000_000  # 0: never stale
+
+
+@dataclass
+class Prediction:
+    hit: bool
+    fcw: int
+    order: int
+    age: int
+
+
+def merge_bytes(old, new, strobe):
+    """Bytes of new where the strobe is set, of old elsewhere (32-bit words, unsigned)."""
+    mask = 0
+    for byte in range(4):
+        if strobe >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return (old & ~mask | new & mask) & 0xFFFFFFFF
+
+
+class OffsetStore:
+    """Reference model of the offset store.
+
+    rounding names the right shifts of the tracker: "floor" (arithmetic shift) or "convergent"
+    (through the rounding and saturation unit, with the sum saturated to 32 bits).
+    """
+
+    def __init__(self, config=None, rounding="floor"):
+        self.config = config or Config()
+        self.rounding = rounding
+        self.entries = [Entry() for _ in range(ENTRIES)]
+        self.track = False
+        self.ticks_tracked = 0
+
+    def snapshot(self):
+        return [replace(entry) for entry in self.entries]
+
+    # AGE AND STALE
+    def age(self, entry, now):
+        """Ticks since the stamp, saturated at the stale limit."""
+        limit = self.config.stale_ticks
+        raw = (now - entry.stamp) & TICK_MASK
+        if limit == 0:
+            return raw
+        if entry.stale:
+            return limit
+        return min(raw, limit)
+
+    def update_stale(self, now):
+        """Mark every entry whose age has reached the limit; the flag holds until the entry is written."""
+        limit = self.config.stale_ticks
+        if limit == 0:
+            return
+        for entry in self.entries:
+            if ((now - entry.stamp) & TICK_MASK) >= limit:
+                entry.stale = True
+
+    # HARDWARE WRITES
+    def confirm(self, index, modulation, total_fcw, now, track):
+        """Frame sync accepted a UW and a valid header on the carrier being acquired."""
+        entry = self.entries[index]
+        if track:
+            entry.order = max(entry.order, modulation)
+            return
+        order = max(entry.order, modulation) if entry.valid else modulation
+        drift = entry.drift if entry.valid else 0
+        self.entries[index] = Entry(True, order, now & TICK_MASK, drift, wrap(total_fcw), False)
+
+    def set_track(self, track):
+        if track and not self.track:
+            self.ticks_tracked = 0
+        self.track = track
+
+    def tick(self):
+        """One tick_i while the tracker may run; True when an update is due."""
+        if not self.track:
+            return False
+        self.ticks_tracked += 1
+        if self.ticks_tracked >= 1 << self.config.update_log2:
+            self.ticks_tracked = 0
+            return True
+        return False
+
+    def tracker_terms(self, entry, measured):
+        """Predicted frequency, new frequency and new drift of one alpha-beta update."""
+        u = self.config.update_log2
+        predicted = entry.fcw + shift_right(entry.drift << u, DRIFT_FRAC_BITS, self.rounding)
+        residual = measured - predicted
+        fcw = predicted + shift_right(residual, self.config.alpha_shift, self.rounding)
+        drift = entry.drift + shift_right(residual << DRIFT_FRAC_BITS, self.config.beta_shift + u, self.rounding)
+        if self.rounding == "convergent":
+            return saturate(predicted), saturate(fcw), saturate(drift)
+        return wrap(predicted), wrap(fcw), wrap(drift)
+
+    def track_update(self, index, measured, now):
+        entry = self.entries[index]
+        _, fcw, drift = self.tracker_terms(entry, wrap(measured))
+        self.entries[index] = replace(entry, fcw=fcw, drift=drift, stamp=now & TICK_MASK, stale=False)
+
+    # PREDICTION
+    def predict(self, index, now):
+        entry = self.entries[index]
+        age = self.age(entry, now)
+        stale = entry.stale or (self.config.stale_ticks != 0
+                                and ((now - entry.stamp) & TICK_MASK) >= self.config.stale_ticks)
+        offset = (entry.drift * age) >> DRIFT_FRAC_BITS
+        return Prediction(entry.valid and not stale, wrap(entry.fcw + offset), entry.order, age)
+
+    # REGISTER WINDOW
+    def register_write(self, address, data, strobe, now):
+        index, word = address >> 2 & 0xF, address & 3
+        entry = self.entries[index]
+        if word == WORD_FCW:
+            entry.fcw = wrap(merge_bytes(entry.fcw & 0xFFFFFFFF, data, strobe))
+        elif word == WORD_DRIFT:
+            entry.drift = wrap(merge_bytes(entry.drift & 0xFFFFFFFF, data, strobe))
+        elif word == WORD_INFO:
+            if strobe & 1:
+                entry.valid = bool(data & INFO_VALID)
+                entry.order = data >> 1 & 3
+            return
+        else:
+            return
+        entry.stamp = now & TICK_MASK
+        entry.stale = False
+
+    def register_read(self, address):
+        return self.entries[address >> 2 & 0xF].word(address & 3)

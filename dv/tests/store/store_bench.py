@@ -1,0 +1,246 @@
+import sys
+from dataclasses import replace
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "path"))
+
+import pkg_layout  # noqa: E402
+from model.bglmodel import store as sm  # noqa: E402
+
+CLOCK_NS = 2.5
+PREDICT_LIMIT_CYCLES = 40
+SETTLE_CYCLES = 6  # between operations, so that their order is the one the bench applied
+TICK_HOLD_CYCLES = 40  # a tick count is held at least this long, as a 400 MHz clock sees a 1 us tick
+
+
+def signed(value, bits=32):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class StoreBench:
+    """Drives bgl_offset_store at falling edges and keeps the reference model in step.
+
+    Every operation starts and ends at a falling edge. The tick count moves the cycle after the
+    tick_i pulse, as a counter of the tick does.
+    """
+
+    def __init__(self, dut, config=None, rounding="floor"):
+        self.dut = dut
+        self.model = sm.OffsetStore(config or sm.Config(), rounding)
+        self.cfg_layout = pkg_layout.package().layout("acq_cfg_t")
+        self.now = 0
+        self.total = 0
+        self.carrier = 0
+        self.track = False
+        self.cycle = 0
+        self.errors = []
+        self.done_events = []  # (cycle, hit, fcw, order)
+        self.stamp_choices = []  # stamps seen on tracking updates: "tick" or "after"
+
+    # DRIVERS
+    async def start(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        for name in ("tick_i", "acq_store_confirm_i", "acq_store_track_i", "acq_store_predict_i",
+                     "regs_store_write_i", "regs_store_wstrb_i", "regs_store_addr_i", "regs_store_wdata_i",
+                     "regs_store_raddr_i", "acq_store_carrier_i", "acq_store_confirm_mod_i",
+                     "acq_store_total_fcw_i", "tick_count_i"):
+            getattr(dut, name).value = 0
+        self.drive_config()
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(self._monitor())
+        await self.reset()
+
+    async def reset(self, cycles=8):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        await self.cycles(cycles)
+        dut.rst_ni.value = 1
+        self.model = sm.OffsetStore(self.model.config, self.model.rounding)
+        self.model.set_track(self.track)
+        await self.cycles(2)
+
+    def drive_config(self):
+        config = self.model.config
+        fields = dict(enable=1, rolloff=2, short_gap_ticks=100, retry_ticks=20000, stale_ticks=config.stale_ticks,
+                      store_update_log2=config.update_log2, store_alpha_shift=config.alpha_shift,
+                      store_beta_shift=config.beta_shift)
+        self.dut.cfg_i.value = self.cfg_layout.pack(fields)
+
+    async def set_config(self, **fields):
+        self.model.update_stale(self.now)
+        self.model.config = replace(self.model.config, **fields)
+        self.drive_config()
+        await self.cycles(SETTLE_CYCLES)
+        self.model.update_stale(self.now)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.clk_i)
+            self.cycle += 1
+
+    async def _monitor(self):
+        dut = self.dut
+        requested = None
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if not int(dut.rst_ni.value):
+                requested = None
+                continue
+            if int(dut.acq_store_predict_i.value):
+                requested = self.cycle
+            if int(dut.store_acq_predict_done_o.value):
+                if requested is None:
+                    self.error(f"cycle {self.cycle}: predict done with no request")
+                self.done_events.append((self.cycle, int(dut.store_acq_hit_o.value),
+                                         dut.store_acq_fcw_o.value.to_signed(),
+                                         int(dut.store_acq_order_o.value)))
+                requested = None
+
+    def error(self, text):
+        if len(self.errors) < 40:
+            self.dut._log.error(text)
+        self.errors.append(text)
+
+    # OPERATIONS
+    async def set_inputs(self, carrier=None, total=None, track=None):
+        dut = self.dut
+        if carrier is not None:
+            self.carrier = carrier
+            dut.acq_store_carrier_i.value = carrier
+        if total is not None:
+            self.total = sm.wrap(total)
+            dut.acq_store_total_fcw_i.value = self.total & 0xFFFFFFFF
+        if track is not None:
+            self.track = bool(track)
+            dut.acq_store_track_i.value = int(track)
+            self.model.set_track(self.track)
+        await self.cycles(SETTLE_CYCLES)
+
+    async def tick(self, step=1, hold=TICK_HOLD_CYCLES):
+        """A tick_i pulse, then the count moves by step. A tracking update due at this tick is
+        checked against the model; its stamp may be the count at the pulse or after it."""
+        dut = self.dut
+        before = self.now
+        due = self.model.tick()
+        expected = None
+        if due:
+            entry = self.model.entries[self.carrier]
+            _, fcw, drift = self.model.tracker_terms(entry, self.total)
+            expected = (fcw, drift)
+        dut.tick_i.value = 1
+        await self.cycles(1)
+        dut.tick_i.value = 0
+        self.now = (self.now + step) & sm.TICK_MASK
+        dut.tick_count_i.value = self.now
+        await self.cycles(hold)
+        if due:
+            fcw = signed(await self.read_word(self.carrier, sm.WORD_FCW))
+            drift = signed(await self.read_word(self.carrier, sm.WORD_DRIFT))
+            stamp = await self.read_word(self.carrier, sm.WORD_STAMP)
+            if (fcw, drift) != expected:
+                self.error(f"tick {self.now}: update of entry {self.carrier} on {self.total}: fcw {fcw} drift "
+                           f"{drift}, model fcw {expected[0]} drift {expected[1]}")
+            if stamp not in (before, self.now):
+                self.error(f"tick {self.now}: update stamp {stamp}, expected {before} or {self.now}")
+            self.stamp_choices.append("tick" if stamp == before and before != self.now else "after")
+            entry = self.model.entries[self.carrier]
+            self.model.entries[self.carrier] = replace(entry, fcw=expected[0], drift=expected[1],
+                                                       stamp=stamp if stamp in (before, self.now) else self.now,
+                                                       stale=False)
+        self.model.update_stale(self.now)
+
+    async def confirm(self, carrier, modulation, total, track=None):
+        dut = self.dut
+        if track is not None:
+            await self.set_inputs(track=track)
+        await self.set_inputs(carrier=carrier, total=total)
+        dut.acq_store_confirm_mod_i.value = modulation
+        dut.acq_store_confirm_i.value = 1
+        await self.cycles(1)
+        dut.acq_store_confirm_i.value = 0
+        self.model.confirm(carrier, modulation, self.total, self.now, self.track)
+        await self.cycles(SETTLE_CYCLES)
+
+    async def predict(self, carrier, what=""):
+        """Request, wait for done within the limit, compare hit, FCW and order with the model."""
+        dut = self.dut
+        if carrier != self.carrier:
+            await self.set_inputs(carrier=carrier)
+        count = len(self.done_events)
+        start = self.cycle
+        dut.acq_store_predict_i.value = 1
+        await self.cycles(1)
+        dut.acq_store_predict_i.value = 0
+        while len(self.done_events) == count and self.cycle - start <= PREDICT_LIMIT_CYCLES + 1:
+            await self.cycles(1)
+        expected = self.model.predict(carrier, self.now)
+        if len(self.done_events) == count:
+            self.error(f"{what}: no predict done within {PREDICT_LIMIT_CYCLES} cycles")
+            return None
+        cycle, hit, fcw, order = self.done_events[-1]
+        latency = cycle - start
+        if latency > PREDICT_LIMIT_CYCLES:
+            self.error(f"{what}: predict done {latency} cycles after the request, limit {PREDICT_LIMIT_CYCLES}")
+        observed = (hit, fcw, order)
+        wanted = (int(expected.hit), expected.fcw, expected.order)
+        if observed != wanted:
+            self.error(f"{what}: predict entry {carrier} at tick {self.now} (age {expected.age}): hit, fcw, order "
+                       f"{observed}, model {wanted}")
+        await self.cycles(SETTLE_CYCLES)
+        return observed
+
+    async def write(self, entry, word, data, strobe=0xF, settle=True):
+        dut = self.dut
+        dut.regs_store_addr_i.value = entry << 2 | word
+        dut.regs_store_wdata_i.value = data & 0xFFFFFFFF
+        dut.regs_store_wstrb_i.value = strobe
+        dut.regs_store_write_i.value = 1
+        await self.cycles(1)
+        dut.regs_store_write_i.value = 0
+        dut.regs_store_wstrb_i.value = 0
+        self.model.register_write(entry << 2 | word, data & 0xFFFFFFFF, strobe, self.now)
+        if settle:
+            await self.cycles(SETTLE_CYCLES)
+
+    async def preload(self, entry, fcw, drift, valid=True, order=0):
+        await self.write(entry, sm.WORD_FCW, fcw)
+        await self.write(entry, sm.WORD_DRIFT, drift)
+        await self.write(entry, sm.WORD_INFO, int(valid) | order << 1)
+
+    async def read_word(self, entry, word):
+        """One read: raddr before an edge, the word after it."""
+        dut = self.dut
+        dut.regs_store_raddr_i.value = entry << 2 | word
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        value = int(dut.store_regs_rdata_o.value)
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+        return value
+
+    async def read_entry(self, entry):
+        return [await self.read_word(entry, word) for word in range(4)]
+
+    async def check_all(self, what):
+        """Every word of every entry against the model."""
+        self.model.update_stale(self.now)
+        for entry in range(sm.ENTRIES):
+            for word in range(4):
+                value = await self.read_word(entry, word)
+                expected = self.model.register_read(entry << 2 | word)
+                if value != expected:
+                    self.error(f"{what}: entry {entry} word {word} reads {value:#010x}, model {expected:#010x}")
+
+    def finish(self):
+        if self.stamp_choices:
+            self.dut._log.info("tracking update stamps: %d at the tick's count, %d after it",
+                               self.stamp_choices.count("tick"), self.stamp_choices.count("after"))
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"

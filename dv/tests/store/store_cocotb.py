@@ -1,0 +1,418 @@
+import random
+from dataclasses import replace
+
+import cocotb
+
+from model.bglmodel import store as sm
+from store_bench import SETTLE_CYCLES, StoreBench, signed
+
+BPSK, QPSK, PSK8 = 0, 1, 2
+
+# right shifts of the tracker as the interface specification states them
+ROUNDING = "floor"
+
+
+async def open_bench(dut, **config):
+    bench = StoreBench(dut, sm.Config(**config), ROUNDING)
+    await bench.start()
+    return bench
+
+
+# RESET
+@cocotb.test()
+async def store_reset_values(dut):
+    """Every word reads 0 after reset, from random initial state and again after a reset in use."""
+    bench = await open_bench(dut)
+    await bench.check_all("after reset")
+    observed = await bench.predict(5, "invalid entry after reset")
+    if observed is not None and observed[0]:
+        bench.error("hit on an entry never written")
+    for entry in range(0, 16, 3):
+        await bench.preload(entry, 0x1000 * entry + 7, -3 * entry, order=PSK8)
+    await bench.confirm(1, QPSK, 0x0ABC_DEF0, track=False)
+    await bench.tick(step=77)
+    await bench.check_all("before the second reset")
+    await bench.reset()
+    await bench.check_all("after a reset in use")
+    bench.finish()
+
+
+# LEARNING AND EXTRAPOLATION
+@cocotb.test()
+async def store_learning(dut):
+    """A carrier drifting at 37.3 FCW per tick with +-2 FCW of noise on the measured total: each
+    update against the model, and the learned drift and the prediction after a 2,000,000-tick gap
+    against the channel."""
+    rng = random.Random(3)
+    bench = await open_bench(dut, update_log2=4, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    start, rate, carrier = 0x0123_4567, 37.3, 6
+    bench.now = 1000
+    bench.dut.tick_count_i.value = bench.now
+    await bench.cycles(SETTLE_CYCLES)
+
+    def truth(tick):
+        return start + rate * (tick - 1000)
+
+    await bench.confirm(carrier, QPSK, round(truth(bench.now)), track=False)
+    await bench.set_inputs(track=True)
+    for _ in range(16 * 60):
+        await bench.tick(hold=8)
+        await bench.set_inputs(total=round(truth(bench.now)) + rng.randint(-2, 2))
+    await bench.set_inputs(track=False)
+    await bench.check_all("after learning")
+    drift = signed(await bench.read_word(carrier, sm.WORD_DRIFT)) / 2**16
+    dut._log.info("learned drift %.3f FCW per tick, channel %.3f", drift, rate)
+    if abs(drift - rate) > 0.5:
+        bench.error(f"learned drift {drift:.3f} FCW per tick, channel {rate}")
+    await bench.tick(step=2_000_000)
+    observed = await bench.predict(carrier, "after a 2,000,000-tick gap")
+    if observed is not None:
+        error = observed[1] - truth(bench.now)
+        dut._log.info("prediction after 2,000,000 ticks: %d, channel %.0f, error %.0f FCW", observed[1],
+                      truth(bench.now), error)
+        if abs(error) > 0.5 * 2_000_000:
+            bench.error(f"prediction error {error:.0f} FCW after 2,000,000 ticks")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_default_interval(dut):
+    """The reset STORE value (U = 8, alpha 1, beta 3): three updates of 256 ticks each."""
+    bench = await open_bench(dut, update_log2=8, alpha_shift=1, beta_shift=3, stale_ticks=0)
+    await bench.confirm(0, BPSK, -0x0200_0000, track=False)
+    await bench.set_inputs(track=True)
+    for index in range(3 * 256 + 10):
+        await bench.tick(hold=4)
+        await bench.set_inputs(total=-0x0200_0000 + 90 * index)
+    await bench.check_all("after three updates")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_extrapolation(dut):
+    """Preloaded entries predicted at ages from 0 to 2,000,000 ticks, positive and negative drift."""
+    bench = await open_bench(dut, stale_ticks=0)
+    entries = [(0, 0x0100_0000, 1_234_567), (1, -0x0300_0000, -654_321), (2, 0x7000_0000, 65_536),
+               (3, 0, -1), (4, -5, 3)]
+    for entry, fcw, drift in entries:
+        await bench.preload(entry, fcw, drift, order=entry % 3)
+    for step in (0, 1, 15, 1000, 65_535, 250_000, 1_683_897):
+        if step:
+            await bench.tick(step=step)
+        for entry, _, _ in entries:
+            await bench.predict(entry, f"entry {entry} at tick {bench.now}")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_age_saturation(dut):
+    """STALE of 1,000 ticks: hit up to age 999, stale from 1,000, the age held at 1,000 in the
+    prediction, still stale when the 32-bit tick difference wraps to a small value, and fresh again
+    after a write. STALE at 0 makes nothing stale."""
+    bench = await open_bench(dut, stale_ticks=1000)
+    await bench.preload(9, 0x0400_0000, 200_000, order=QPSK)
+    await bench.tick(step=999)
+    observed = await bench.predict(9, "age 999")
+    if observed is not None and not observed[0]:
+        bench.error("no hit at age 999 with STALE 1,000")
+    await bench.check_all("age 999")
+    await bench.tick(step=1)
+    observed = await bench.predict(9, "age 1,000")
+    if observed is not None and observed[0]:
+        bench.error("hit at age 1,000 with STALE 1,000")
+    await bench.check_all("age 1,000")
+    await bench.tick(step=4000)
+    await bench.predict(9, "age 5,000, saturated")
+    await bench.tick(step=(1 << 32) - 5000 + 20)
+    observed = await bench.predict(9, "tick difference wrapped to 20")
+    if observed is not None and observed[0]:
+        bench.error("an entry whose tick difference wrapped to 20 looks fresh")
+    await bench.check_all("wrapped age")
+    await bench.write(9, sm.WORD_DRIFT, 100_000, strobe=0x3)
+    await bench.check_all("after a DRIFT write")
+    await bench.tick(step=500)
+    observed = await bench.predict(9, "age 500 after the write")
+    if observed is not None and not observed[0]:
+        bench.error("no hit 500 ticks after a DRIFT write")
+    await bench.set_config(stale_ticks=0)
+    await bench.tick(step=3_000_000)
+    observed = await bench.predict(9, "STALE 0, age 3,000,500")
+    if observed is not None and not observed[0]:
+        bench.error("stale with STALE at 0")
+    info = await bench.read_word(9, sm.WORD_INFO)
+    if info != bench.model.register_read(9 << 2 | sm.WORD_INFO):
+        bench.error(f"STALE 0: entry 9 INFO reads {info:#x}")
+    bench.finish()
+
+
+# CONFIRM RULES
+@cocotb.test()
+async def store_confirm_rules(dut):
+    """A confirm writes the whole entry when not tracking (drift kept only if valid, order raised
+    only if valid) and only raises the order while tracking."""
+    bench = await open_bench(dut, stale_ticks=0)
+    await bench.tick(step=10)
+    await bench.confirm(2, QPSK, 0x0111_1111, track=False)
+    await bench.check_all("confirm of an invalid entry")
+    await bench.write(2, sm.WORD_DRIFT, 4321)
+    await bench.tick(step=5)
+    await bench.confirm(2, BPSK, 0x0222_2222)
+    await bench.check_all("confirm of a valid entry, lower order")
+    await bench.set_inputs(track=True)
+    await bench.confirm(2, PSK8, 0x0333_3333)
+    await bench.check_all("confirm while tracking, higher order")
+    await bench.confirm(2, BPSK, 0x0444_4444)
+    await bench.check_all("confirm while tracking, lower order")
+    await bench.set_inputs(track=False)
+    await bench.write(7, sm.WORD_DRIFT, -999)
+    await bench.write(7, sm.WORD_INFO, PSK8 << 1)
+    await bench.tick()
+    await bench.confirm(7, BPSK, -0x0555_5555)
+    await bench.check_all("confirm of an invalidated entry with a drift")
+    bench.finish()
+
+
+# REGISTER ACCESS
+@cocotb.test()
+async def store_register_access(dut):
+    """Random words and byte strobes on every word of every entry: FCW and DRIFT take the strobed
+    bytes and the stamp, STAMP ignores writes, INFO takes valid and order and ignores the rest."""
+    rng = random.Random(11)
+    bench = await open_bench(dut, stale_ticks=50)
+    for round_index in range(6):
+        for _ in range(48):
+            await bench.write(rng.randrange(16), rng.randrange(4), rng.getrandbits(32), rng.randrange(16),
+                              settle=rng.random() < 0.5)
+            if rng.random() < 0.1:
+                await bench.tick(step=rng.choice((1, 7, 49, 50, 300)))
+        await bench.cycles(SETTLE_CYCLES)
+        await bench.check_all(f"round {round_index}")
+    for entry in range(16):
+        await bench.write(entry, sm.WORD_INFO, 0)
+    await bench.check_all("every entry invalidated")
+    observed = await bench.predict(4, "invalidated entry")
+    if observed is not None and observed[0]:
+        bench.error("hit on an invalidated entry")
+    bench.finish()
+
+
+# REGISTER WRITE MEETING A HARDWARE WRITE
+def entry_words(entry):
+    return [entry.word(word) for word in range(4)]
+
+
+def outcome_states(bench, base, entries, steps):
+    """Words of the entries after applying steps (callables on a model copy) in order."""
+    model = sm.OffsetStore(bench.model.config, bench.model.rounding)
+    model.entries = [replace(entry) for entry in base]
+    for step in steps:
+        step(model)
+    return {entry: entry_words(model.entries[entry]) for entry in entries}
+
+
+async def sweep(bench, what, prepare, event, offsets, same_entry):
+    """Start the register write at each offset from the hardware event's cycle.
+
+    prepare() sets the entries up and returns (entries, {outcome: [legal words]}). On one entry the
+    outcomes must run "register first" (the hardware write lands after it), then at exactly one
+    offset "register only" (the same cycle), then "hardware first". On different entries both
+    writes are applied at every offset.
+    """
+    sequence = []
+    for offset in offsets:
+        entries, outcomes = await prepare()
+        await event(offset)
+        words = {entry: await bench.read_entry(entry) for entry in entries}
+        names = [name for name, choices in outcomes.items() if words in choices]
+        bench.dut._log.info("%s, register write at offset %+d: %s", what, offset, names or words)
+        if not names:
+            bench.error(f"{what}, offset {offset:+d}: entries {words} match no legal outcome {outcomes}")
+        sequence.append(names[0] if names else "?")
+    if same_entry:
+        compact = [name for i, name in enumerate(sequence) if i == 0 or name != sequence[i - 1]]
+        if compact != ["register first", "register only", "hardware first"]:
+            bench.error(f"{what}: outcomes by offset {list(zip(offsets, sequence))}; expected register first, "
+                        "register only at one offset, then hardware first")
+    elif any(name != "both" for name in sequence):
+        bench.error(f"{what}: outcomes by offset {list(zip(offsets, sequence))}; both writes must apply")
+
+
+def drive_write(dut, entry, word, value, strobe):
+    dut.regs_store_addr_i.value = entry << 2 | word
+    dut.regs_store_wdata_i.value = value & 0xFFFFFFFF
+    dut.regs_store_wstrb_i.value = strobe
+    dut.regs_store_write_i.value = 1
+
+
+@cocotb.test()
+async def store_register_meets_confirm(dut):
+    """A confirm and a register write of FCW (two bytes strobed) or INFO (invalidate), swept over the
+    cycles around the confirm, on the same entry and on another one."""
+    bench = await open_bench(dut, stale_ticks=0)
+    total = 0x0ABC_DEF0
+    target, other = 3, 12
+    writes = ((sm.WORD_FCW, 0x1234_5678, 0x5, "FCW"), (sm.WORD_INFO, PSK8 << 1, 0x1, "INFO"))
+    for word, value, strobe, label in writes:
+        for register_entry in (target, other):
+            async def prepare(word=word, value=value, strobe=strobe, register_entry=register_entry):
+                await bench.preload(target, 0x0100_0000, 777, order=QPSK)
+                await bench.preload(other, -0x0100_0000, -777, order=BPSK)
+                await bench.set_inputs(carrier=target, total=total, track=False)
+                base = bench.model.snapshot()
+                now = bench.now
+
+                def hw(model):
+                    model.confirm(target, PSK8, total, now, False)
+
+                def reg(model):
+                    model.register_write(register_entry << 2 | word, value, strobe, now)
+
+                def state(steps):
+                    return [outcome_states(bench, base, (target, other), steps)]
+
+                if register_entry == target:
+                    return (target, other), {"register first": state([reg, hw]), "register only": state([reg]),
+                                             "hardware first": state([hw, reg])}
+                return (target, other), {"both": state([hw, reg])}
+
+            async def event(offset, word=word, value=value, strobe=strobe, register_entry=register_entry):
+                for cycle in range(min(offset, 0), max(offset, 0) + 1):
+                    if cycle == 0:
+                        dut.acq_store_confirm_mod_i.value = PSK8
+                        dut.acq_store_confirm_i.value = 1
+                    if cycle == offset:
+                        drive_write(dut, register_entry, word, value, strobe)
+                    await bench.cycles(1)
+                    dut.acq_store_confirm_i.value = 0
+                    dut.regs_store_write_i.value = 0
+                await bench.cycles(SETTLE_CYCLES)
+
+            await sweep(bench, f"confirm against a {label} write to entry {register_entry}", prepare, event,
+                        list(range(-4, 7)), register_entry == target)
+    bench.finish()
+
+
+@cocotb.test()
+async def store_register_meets_update(dut):
+    """A tracking update (U = 0, one per tick) and a register write of FCW (two bytes strobed) swept
+    over the cycles around the tick, on the same entry and on another one. An update computed from
+    the entry before the write must never land after it."""
+    bench = await open_bench(dut, update_log2=0, alpha_shift=1, beta_shift=1, stale_ticks=0)
+    measured, value, strobe = 0x0204_0000, 0x00AA_55CC, 0x3
+    target, other = 5, 10
+    for register_entry in (target, other):
+        async def prepare(register_entry=register_entry):
+            await bench.set_inputs(track=False)
+            await bench.preload(target, 0x0200_0000, 5000, order=QPSK)
+            await bench.preload(other, 0x0300_0000, -5000, order=QPSK)
+            await bench.set_inputs(carrier=target, total=measured, track=True)
+            base = bench.model.snapshot()
+            # the count moves the cycle after the tick, and either count is a legal stamp
+            counts = (bench.now, (bench.now + 1) & sm.TICK_MASK)
+            outcomes = {}
+            for register_now in counts:
+                for update_now in counts:
+                    def hw(model, update_now=update_now):
+                        model.track_update(target, measured, update_now)
+
+                    def reg(model, register_now=register_now):
+                        model.register_write(register_entry << 2 | sm.WORD_FCW, value, strobe, register_now)
+
+                    if register_entry == target:
+                        for name, steps in (("register first", [reg, hw]), ("register only", [reg]),
+                                            ("hardware first", [hw, reg])):
+                            outcomes.setdefault(name, []).append(
+                                outcome_states(bench, base, (target, other), steps))
+                    else:
+                        outcomes.setdefault("both", []).append(outcome_states(bench, base, (target, other), [hw, reg]))
+            return (target, other), outcomes
+
+        async def event(offset, register_entry=register_entry):
+            for cycle in range(min(offset, 0), max(offset, 1) + 1):
+                if cycle == 0:
+                    dut.tick_i.value = 1
+                if cycle == 1:
+                    bench.now = (bench.now + 1) & sm.TICK_MASK
+                    dut.tick_count_i.value = bench.now
+                if cycle == offset:
+                    drive_write(dut, register_entry, sm.WORD_FCW, value, strobe)
+                await bench.cycles(1)
+                dut.tick_i.value = 0
+                dut.regs_store_write_i.value = 0
+            await bench.cycles(SETTLE_CYCLES + 4)
+            await bench.set_inputs(track=False)
+
+        await sweep(bench, f"tracking update against an FCW write to entry {register_entry}", prepare, event,
+                    list(range(-4, 9)), register_entry == target)
+    bench.finish()
+
+
+# RANDOM SEQUENCES
+async def random_sequence(dut, seed, operations=900):
+    rng = random.Random(seed)
+    bench = await open_bench(dut, update_log2=rng.randrange(4), alpha_shift=rng.randrange(4),
+                             beta_shift=rng.randrange(5), stale_ticks=rng.choice((0, 400, 5000)))
+    bench.now = rng.choice((0, 123_456, (1 << 32) - 3000))
+    dut.tick_count_i.value = bench.now
+    bench.model.update_stale(bench.now)
+    total = rng.randrange(-1 << 28, 1 << 28)
+    rate = rng.uniform(-200, 200)
+    await bench.set_inputs(total=total)
+    for index in range(operations):
+        choice = rng.random()
+        if choice < 0.45:
+            step = 1 if rng.random() < 0.9 else rng.choice((100, 399, 400, 4999, 60_000))
+            await bench.tick(step=step, hold=rng.choice((12, 40)))
+            total += rate * step
+            await bench.set_inputs(total=round(total) + rng.randint(-50, 50))
+        elif choice < 0.53:
+            if bench.track:
+                await bench.set_inputs(track=False)
+            else:
+                await bench.set_inputs(carrier=rng.randrange(16) if rng.random() < 0.3 else bench.carrier, track=True)
+        elif choice < 0.63:
+            await bench.confirm(bench.carrier, rng.randrange(3), round(total) + rng.randint(-5000, 5000))
+        elif choice < 0.75:
+            await bench.predict(rng.randrange(16) if not bench.track else bench.carrier, f"operation {index}")
+        elif choice < 0.90:
+            entry = rng.randrange(16)
+            word = rng.randrange(4)
+            if word == sm.WORD_FCW:
+                data = rng.randrange(-1 << 29, 1 << 29)
+            elif word == sm.WORD_DRIFT:
+                data = rng.randrange(-1 << 22, 1 << 22)
+            else:
+                data = rng.getrandbits(32) & ~0x6 | rng.randrange(3) << 1
+            strobe = 0xF if word != sm.WORD_INFO and rng.random() < 0.7 else rng.randrange(1, 16)
+            if word in (sm.WORD_FCW, sm.WORD_DRIFT) and strobe != 0xF:
+                # partial strobes keep the sign byte, so the value stays in the tested range
+                strobe &= 0x7
+                strobe = strobe or 0x1
+            await bench.write(entry, word, data, strobe)
+        elif choice < 0.93 and not bench.track:
+            # STALE stays, because the specification leaves open whether a stale entry stays stale
+            # when STALE is set to 0
+            await bench.set_config(update_log2=rng.randrange(4), alpha_shift=rng.randrange(4),
+                                   beta_shift=rng.randrange(5))
+        else:
+            await bench.check_all(f"operation {index}")
+        if len(bench.errors) > 20:
+            break
+    await bench.check_all("end")
+    dut._log.info("seed %d: %d operations", seed, operations)
+    bench.finish()
+
+
+@cocotb.test()
+async def store_random_1(dut):
+    await random_sequence(dut, 1)
+
+
+@cocotb.test()
+async def store_random_2(dut):
+    await random_sequence(dut, 2)
+
+
+@cocotb.test()
+async def store_random_3(dut):
+    await random_sequence(dut, 3)
