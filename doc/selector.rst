@@ -1,0 +1,326 @@
+Diversity selector
+==================
+
+In the diversity build the two paths' token streams meet in
+``bgl_div_select``, which aligns them by burst and hands one token stream of
+the same form to the deinterleaver. Each path's stream enters a skew FIFO. The
+selector matches the bursts at the FIFO heads by frame counter and burst index,
+takes every payload byte from the better copy, and sends the burst on with a
+selection report. Nothing pushes back into a path. A path's tokens are always
+taken, and a FIFO that fills costs that path's copy, never a stall.
+
+The unit is ``bgl_div_select`` with two submodules:
+
+- ``bgl_div_select_input``: one per path, the input register, the grammar
+  tracking and the two FIFOs of the skew buffer;
+- ``bgl_div_select_reader``: one per path, the state of that path's copy of the
+  burst being selected, and the flush of copies that are dropped.
+
+The burst decisions, the byte choice, the output stream and the report sit in
+``bgl_div_select`` itself. Only the diversity build instantiates it, so the
+single-path build holds no selector logic.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 14 54
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``cfg_i``
+     - in
+     - ``div_cfg_t``
+     - Timeout in bytes (register ``DIVERSITY[8:0]``).
+   * - ``path_sel_tok_valid_i``, ``path_sel_tok_i``
+     - in
+     - 2 x ``token_t``
+     - Token stream of each path, at most one token a cycle per path, no
+       ready.
+   * - ``path_sel_symbol_i``
+     - in
+     - 2
+     - Symbol pulse of each path.
+   * - ``sel_dil_tok_valid_o``, ``sel_dil_tok_o``
+     - out
+     - ``token_t``
+     - Selected token stream, registered, at most one token a cycle.
+   * - ``sel_dil_symbol_o``
+     - out
+     - 1
+     - Path 0's symbol pulse, one cycle later.
+   * - ``sel_report_valid_o``, ``sel_report_o``
+     - out
+     - ``sel_report_t``
+     - One selection report per burst, in the cycle of its last token.
+   * - ``sel_stat_events_o``
+     - out
+     - ``sel_events_t``
+     - One-cycle event pulses for the counters.
+
+Skew buffer
+-----------
+
+A path's stream is split into two ``bgl_fifo`` instances in flops. Bytes and
+control tokens go to separate FIFOs because a byte needs 17 bits and a control
+token 50, and a 256-byte buffer of whole tokens would be far over the
+4,096-bit limit that synthesis puts on one memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Entry
+     - Depth
+     - Bits
+   * - byte
+     - data (8), erased (1), reliability (8)
+     - 192
+     - 3,264
+   * - control
+     - kind (3), descriptor (39), byte count (8)
+     - 16
+     - 800
+
+One path's buffer is 4,064 bits, so it stays within the limit even counted as
+one FIFO. The 192 bytes are short of the 256 bytes the architecture asked for,
+because 256 bytes of 17 bits alone come to 4,352 bits.
+
+The byte count is written with END and ABORT and holds the number of bytes of
+the burst that entered the byte FIFO, modulo 256. The reader of a copy needs
+only the bytes still to come, which are all in the FIFO once END or ABORT is
+at the head, so eight bits are enough. The bytes after a start all belong to
+that burst until its END or ABORT has entered the control FIFO, because a path
+sends END before the next START.
+
+A token is registered at the input and pushed in the next cycle. The input
+stage keeps the burst grammar of its path and protects the FIFOs:
+
+- a START is taken only when the control FIFO has room for three entries
+  (START, END and verdict), otherwise the whole burst is dropped at the input;
+- a MISSING is taken when the control FIFO is not full, otherwise dropped;
+- a byte that finds the byte FIFO full cuts its burst: it and the later bytes
+  of the burst are dropped, END is written as ABORT and the verdict is
+  dropped;
+- bytes, END and ABORT outside a burst and a verdict not following END are
+  dropped. A path never sends them, and the input checker flags them.
+
+Each drop or cut pulses ``overflow`` once. It is a safety net. In normal
+operation the force rule below keeps the buffers from filling.
+
+Burst decisions
+---------------
+
+A burst is keyed by {frame counter, burst index}. The selector holds the key of
+the last burst it sent. A head START or MISSING is late when it names that
+burst or an earlier one, that is when its frame counter is 1 to 15 behind the
+last one (modulo 4,096), or equal with a burst index not above the last. This
+is the deinterleaver's rule for a closed frame, so nothing the deinterleaver
+would have kept is dropped here.
+
+When the selector is free (the previous burst has left), it decides one head
+per cycle in this order:
+
+1. A late head is dropped (path 0 first). A late START has its bytes, its END
+   or ABORT and its verdict flushed, and every flushed byte pulses
+   ``late_byte``.
+2. Both paths show a head with the same key. Two STARTs with equal descriptors
+   make a matched burst. A START and a MISSING make a burst of the START's path
+   alone. Two MISSINGs leave as one MISSING with path 0's descriptor.
+3. Both paths show heads with different keys. The earlier key, by a
+   half-range compare of the 16-bit key, leaves alone and the other path is
+   absent for it.
+4. Only one path shows a head. It leaves alone, with the other path absent,
+   once its path has delivered at least ``timeout`` bytes after it (all bytes
+   in its byte FIFO count, of this burst or later ones), or at once when its
+   path's buffer is at the force level. A timeout of 0 never waits.
+
+A path that is flushing a dropped copy shows no head until the flush is done.
+A path absent for a burst pulses ``absent`` once. If that path later delivers
+its copy, the copy is late and is dropped as above.
+
+The decision is made in the cycle in which the count reaches the timeout, or
+later if the selector is still busy with an earlier burst. A START that reaches
+the input no later than the other path's timeout-th byte after its start is
+therefore always matched.
+
+Byte choice
+~~~~~~~~~~~
+
+Within a matched burst the selector waits for byte i from every copy that can
+still deliver it and then takes the copy with the larger {not erased,
+reliability}, path 0 on a tie. So an unerased copy wins over an erased one, the
+more reliable wins between two unerased copies (and between two erased ones),
+and the byte leaves with the erased flag and reliability of its copy. The other
+copy is discarded.
+
+A copy can still deliver byte i until its END or ABORT is at the head with all
+its bytes taken. A copy that aborted early leaves the remaining bytes to the
+other copy. The burst leaves END after P = m n bytes and then its verdict, or
+ABORT once no copy can deliver another byte before P.
+
+Verdict
+~~~~~~~
+
+After END the selector waits for the verdict of every copy that supplied at
+least one byte and ended with END. The burst leaves SLIPPED when one of those
+verdicts is SLIPPED and CLEAN otherwise. A copy that supplied no byte does not
+vote, so its slip erases nothing, and a copy that aborted or was cut has no
+verdict and does not vote either. A burst whose copies all aborted or were cut
+before sending a verdict leaves CLEAN.
+
+Header mismatch
+~~~~~~~~~~~~~~~
+
+Two STARTs with the same key and different descriptors (n, p, m, D or
+modulation) mean that one header passed its CRC with errors, and the selector
+cannot tell which. It sends MISSING with path 0's descriptor, flushes both
+copies and pulses ``header_mismatch``. The flushed bytes are not late bytes. We
+prefer the cost of a missing burst, ceil(n/D) erasures per codeword, to the
+risk of placing wrong bytes unerased. A MISSING carries the flywheel's guess of
+the code, so a MISSING against a START is not a mismatch.
+
+Aborts
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copies
+     - Output
+   * - one copy alone, aborted after c bytes
+     - START, c bytes, ABORT
+   * - matched, one aborted after c bytes, the other ends
+     - P bytes (after byte c from the other copy alone), END, the verdict
+       of the copies that supplied bytes and ended
+   * - matched, both aborted after c0 and c1 bytes
+     - START, max(c0, c1) bytes, ABORT
+   * - START against MISSING, the START aborted
+     - START, c bytes, ABORT
+
+A burst that leaves with ABORT is never present in the deinterleaver, so the
+bytes sent before it only fill the write path. We still send them to keep one
+rule for every burst.
+
+Force rule and overflow
+-----------------------
+
+A path's buffer is at the force level when its byte FIFO holds 176 bytes or
+more, or its control FIFO 12 entries or more. The selector then stops waiting
+for the other path wherever it waits:
+
+- deciding a head of the full path: the other path is absent (rule 4 above);
+- waiting for a byte of another copy: that copy is cut, its remaining tokens
+  of the burst are flushed, and its remaining bytes are late bytes;
+- waiting for another copy's verdict: that verdict is not used and is flushed
+  when it comes.
+
+Each forced step pulses ``overflow``. A forced step drains the full path at one
+byte a cycle, so with paths that send at most one byte every two cycles the
+input drops and cuts above are never reached. Overflow pulses that meet in one
+cycle are queued and leave one a cycle.
+
+In normal operation the two paths deliver their bytes at the same rate, so the
+byte FIFO of the leading path holds about the skew. A skew of up to 160 bytes
+leaves a margin of 16 bytes for the pipeline and never forces. A timeout above
+176 acts as 176.
+
+Report and events
+-----------------
+
+A selection report leaves in the cycle of the burst's last token (verdict,
+ABORT or MISSING).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``desc``
+     - descriptor of the selected stream (START's, or MISSING's)
+   * - ``copy``
+     - ``SEL_COPY_NONE`` when no byte was taken, ``PATH0`` or ``PATH1`` when
+       all bytes came from one path, ``MIXED`` otherwise
+   * - ``path0_bytes``, ``path1_bytes``
+     - bytes of the burst taken from each path
+   * - ``late_bytes``
+     - late bytes dropped since the previous selection report, saturating at
+       2,047
+
+Late bytes belong to bursts that have already left, so they are reported with
+the next report that follows the drop. How they split between two consecutive
+reports depends on arrival times, and only their sum over all reports
+(together with the ones still pending) is exact.
+
+.. list-table:: Event pulses
+   :header-rows: 1
+
+   * - Event
+     - Pulse
+   * - ``late_byte``
+     - one per late byte dropped; only one path flushes in a cycle
+   * - ``header_mismatch``
+     - one per pair of STARTs with different descriptors
+   * - ``overflow``
+     - one per input drop, input cut and forced step
+   * - ``absent``
+     - one per burst that left with a path absent
+
+Pipeline and throughput
+-----------------------
+
+A token is registered at the input, pushed into its FIFO in the next cycle,
+decided and chosen from the FIFO heads, and registered at the output. The
+shortest path from a token at the input to the output is three cycles. The
+byte choice, the pops of both copies and the output register close in one
+cycle, so a matched burst leaves at one byte a cycle whenever both copies are
+waiting. A burst costs its START, END and verdict cycles and one decision
+cycle between bursts.
+
+The decision path is the FIFO read mux (192 to 1 on 17 bits), an 8-bit
+compare of the byte count, the two-copy choice and the pop enables. The key
+compares use registered FIFO heads only through a 16-bit subtract, so no stage
+needs more than one add.
+
+Reset and configuration
+-----------------------
+
+Reset clears both buffers, the readers, the last key and the report state. The
+deinterleaver is reset with it, so the half burst it may have been sent is
+dropped there. Tokens are taken from the first cycle after reset. The timeout
+is sampled every cycle and applies to the next head decision.
+
+Checkers
+--------
+
+``bgl_div_select_sva`` is bound to the unit. It checks:
+
+- the grammar of each input stream and of the output stream (START, P bytes,
+  END and a verdict, START and fewer bytes and ABORT, or MISSING alone), with
+  ``bgl_token_sva`` on all three;
+- that output bursts leave in increasing key order, never twice for one key;
+- that every output byte is popped once from a byte FIFO in the cycle before
+  it leaves, and that its copy is the one the choice rule names;
+- that the byte counts of the report equal the bytes of the burst, and that a
+  report comes with each verdict, ABORT and MISSING and never otherwise;
+- FIFO handshakes (``bgl_fifo_sva`` is bound to every FIFO), that a push never
+  finds a full FIFO and a pop never an empty one;
+- known values on every output.
+
+Limits
+------
+
+- A skew of more than 160 bytes between the paths can force decisions, and
+  then one path's copies are cut or late until the skew falls again.
+- A path that sends nothing (hunting) while the other flywheels MISSING tokens
+  holds those tokens until the other path delivers bytes or reaches the force
+  level. The deinterleaver's backstop closes the frame if both paths stay
+  silent.
+- After a long gap on both paths, a transmitted frame counter that lands 1 to
+  15 frames behind the last one sent makes both copies late until the counter
+  passes it, as in the deinterleaver.
+- A header error that passes the CRC on one path is caught only if the other
+  path decoded the same burst.
