@@ -312,6 +312,65 @@ packet kind 0 only.
      - 10:0
      - late bytes dropped
 
+Diversity selection
+-------------------
+
+In the diversity build both paths demodulate the same carrier, and the
+selector combines their bursts byte by byte before the one deinterleaver. The
+data stream, its codeword status and the path reports follow the rules above
+for the combined bursts. A burst is identified by its frame counter and burst
+index (its key). The selector keeps the key of the last burst it passed on and
+handles the copies of each later burst as follows.
+
+- Two copies with the same key and the same header are matched. Each payload
+  byte is taken from the unerased copy, or from the more reliable copy when
+  both are unerased or both erased, from path 0 on a tie. The byte keeps the
+  erasure flag and reliability of its copy.
+- A copy that ends early (its path restarted) leaves the rest of the burst to
+  the other copy. A burst is aborted only when no copy has the next byte, and
+  then it is erased whole.
+- The burst is slipped, and erased whole, when a copy that supplied at least
+  one byte of it reports a slip at the next unique word. A slip of a copy that
+  supplied no byte is ignored.
+- A burst is missing only when it is missing on both paths, or missing on one
+  and absent on the other. A missing copy against a received one passes the
+  received one.
+- A path that has delivered no copy of a burst when the other path has
+  delivered ``DIVERSITY.timeout`` payload bytes after its own copy started is
+  absent for that burst, and the burst is passed on from the other path alone.
+  A copy that arrives later is late: it and its bytes are dropped, and each
+  late byte is counted in ``SEL_LATE_BYTES``. A timeout of 0 never waits. A
+  copy that starts no later than the other copy's timeout-th byte is always
+  matched.
+- A copy whose key is 1 to 15 frame counters behind the last key passed on,
+  or equal to it in frame counter with a burst index not above it, is late.
+  This is the deinterleaver's rule for a closed frame.
+- When copies of one key are in a different order on the two paths, the
+  earlier key by a half-range compare of the 16-bit key {frame counter, burst
+  index} is passed first and the other path is absent for it.
+- Two copies with the same key and different headers (n, p, m, D or
+  modulation) are both dropped, the burst is passed on as missing with path
+  0's header, and ``SEL_HEADER_MISMATCHES`` counts it. Their bytes are not late
+  bytes.
+- Each path has a skew buffer of 192 bytes and 16 burst tokens. When a path's
+  buffer holds 176 bytes or 12 tokens, the selector stops waiting for the other
+  path: a burst waiting for the other copy's start is passed on with the other
+  path absent, a copy that has not delivered the next byte is cut (its remaining
+  bytes are late bytes), and a verdict not yet received is not used. A byte,
+  start or missing token that finds its buffer full is dropped, and the rest of
+  the burst with it (its end becomes an abort). Each of these counts once in
+  ``SEL_OVERFLOWS``. With the paths less than 160 bytes apart none of them
+  happens, so ``DIVERSITY.timeout`` values above 176 act as 176.
+- ``SEL_ABSENT`` counts the bursts passed on with one path absent.
+
+Nothing is ever stalled towards a path, and the single-path build has no
+selector. The deinterleaver's backstop counts path 0's symbols. A selection
+report is queued for each burst that leaves the selector. Copy used is 1 or 2
+when every byte came from that path, 3 when bytes came from both, and 0 when
+no byte was passed (missing, header mismatch, or aborted before its first
+byte). Its late bytes are those dropped since the previous selection report,
+so a late copy is reported with a later burst.
+
 Registers
 ---------
 
