@@ -5,10 +5,10 @@ TOK_START, TOK_BYTE, TOK_END, TOK_CLEAN, TOK_SLIPPED, TOK_MISSING, TOK_ABORT = r
 
 CLOSED_FRAMES = 16        # counters 1..15 behind the last frame are closed
 BURST_OVERHEAD = 64 + 96  # UW and header symbols
-BACKSTOP_SLACK = 256      # symbols past the all-BPSK frame
+BACKSTOP_SLACK = 0        # symbols past the all-BPSK frame
 BANK_SLACK = 16           # bytes still to leave when the bank may already be free
 BACKSTOP_MARGIN = 8       # cycles either side of the backstop instant
-BACKSTOP_OFFSET = 1       # start token to the backstop count origin
+BACKSTOP_OFFSET = 1       # last counted symbol pulse to the close
 RELOAD_DELAY = 6          # parameter reload to the earliest backstop close
 
 
@@ -111,8 +111,8 @@ class DeinterleaverModel:
     from the overflow pulse.
     """
 
-    def __init__(self, symbol_cycles):
-        self.symbol_cycles = symbol_cycles
+    def __init__(self, symbols):
+        self.symbols = symbols  # SymbolClock of the bench
         self.state = "none"  # none, open, pending, dropped, closed
         self.fc = 0
         self.last_b = 0
@@ -122,6 +122,7 @@ class DeinterleaverModel:
         self.burst = None    # [b, position] of the burst taking bytes
         self.frames = deque()  # frames with a bank whose beats are not all out
         self.deadline = None
+        self.deadline_low = None  # a symbol pulse in the opening token's cycle may count
         self.open_cycle = 0
         self.overflow_cycles = []
         self.dropped_cycles = []
@@ -136,9 +137,9 @@ class DeinterleaverModel:
         gap = (self.fc - fc) % 4096
         return self.state != "none" and 0 < gap < CLOSED_FRAMES
 
-    def limit_cycles(self):
+    def limit_symbols(self):
         n, _, m, d = self.code
-        return (d * (BURST_OVERHEAD + 8 * m * n) + BACKSTOP_SLACK) * self.symbol_cycles
+        return d * (BURST_OVERHEAD + 8 * m * n) + BACKSTOP_SLACK
 
     def close_live(self):
         if self.state == "open":
@@ -157,10 +158,10 @@ class DeinterleaverModel:
     # ------------------------------------------------------------------
     # backstop
     def backstop_window(self, cycle):
-        return self.live() and abs(cycle - self.deadline) <= BACKSTOP_MARGIN
+        return self.live() and self.deadline_low - BACKSTOP_MARGIN <= cycle <= self.deadline + BACKSTOP_MARGIN
 
     def advance(self, cycle):
-        if self.live() and cycle >= self.deadline - BACKSTOP_MARGIN:
+        if self.live() and cycle >= self.deadline_low - BACKSTOP_MARGIN:
             self.close_live()
 
     # ------------------------------------------------------------------
@@ -191,8 +192,11 @@ class DeinterleaverModel:
         self.code = (token.n, token.p, token.m, token.d)
         if restart:
             self.open_cycle = cycle
-        self.deadline = max(self.open_cycle + BACKSTOP_OFFSET + self.limit_cycles(),
-                            cycle + RELOAD_DELAY)
+        count = self.limit_symbols()
+        late = self.symbols.nth_after(self.open_cycle, count, inclusive=False)
+        early = self.symbols.nth_after(self.open_cycle, count, inclusive=True)
+        self.deadline = max(late + BACKSTOP_OFFSET, cycle + RELOAD_DELAY)
+        self.deadline_low = max(early + BACKSTOP_OFFSET, cycle + RELOAD_DELAY)
 
     # ------------------------------------------------------------------
     def process(self, token, cycle):

@@ -1,4 +1,4 @@
-import os
+import bisect
 import random
 
 from cocotb.clock import Clock
@@ -10,13 +10,58 @@ CLOCK_PS = 2500
 EVENT_LATENCY = (3, 3)  # token cycle to its event pulse, low and high
 SETTLE_CYCLES = 6       # idle after a start whose bank is either free or not
 
+# cycles per symbol at 1, 10 and 100 Msym/s with the 400 MHz clock
+PERIOD_1MSYM = 400
+PERIOD_10MSYM = 40
+PERIOD_100MSYM = 4
+
+
+class SymbolClock:
+    """Cycles of the symbol_i pulses: one every period cycles, or period +- jitter at random.
+
+    A pulse "in cycle c" is driven with the token of cycle c and sampled at the same edge.
+    """
+
+    def __init__(self, period, jitter=0, seed=0, phase=0):
+        assert period >= 1 and 0 <= jitter < period
+        self.period = period
+        self.jitter = jitter
+        self.rng = random.Random(seed)
+        self.cycles = [phase]
+
+    def _extend(self, cycle):
+        while self.cycles[-1] <= cycle:
+            step = self.period
+            if self.jitter:
+                step += self.rng.randint(-self.jitter, self.jitter)
+            self.cycles.append(self.cycles[-1] + step)
+
+    def pulse(self, cycle):
+        self._extend(cycle)
+        index = bisect.bisect_left(self.cycles, cycle)
+        return self.cycles[index] == cycle
+
+    def next_pulse(self, cycle):
+        """First pulse cycle at or after cycle."""
+        self._extend(cycle)
+        return self.cycles[bisect.bisect_left(self.cycles, cycle)]
+
+    def nth_after(self, cycle, count, inclusive=False):
+        """Cycle of the count-th pulse after cycle (from cycle itself when inclusive)."""
+        self._extend(cycle)
+        index = bisect.bisect_left(self.cycles, cycle) if inclusive else bisect.bisect_right(self.cycles, cycle)
+        self._extend(cycle + (count + 1) * (self.period + self.jitter))
+        return self.cycles[index + count - 1]
+
 
 class Bench:
-    def __init__(self, dut, symbol_cycles, seed):
+    def __init__(self, dut, symbol_period, seed, jitter=0):
         self.dut = dut
-        self.symbol_cycles = int(symbol_cycles)
         self.rng = random.Random(seed)
-        self.model = DeinterleaverModel(self.symbol_cycles)
+        # the symbol clock has its own generator, so the streams drawn from rng stay as they were
+        phase = random.Random(seed + 2000).randrange(symbol_period)
+        self.symbols = SymbolClock(symbol_period, jitter, seed=seed + 1000, phase=phase)
+        self.model = DeinterleaverModel(self.symbols)
         self.cycle = 0
         self.overflow_seen = []
         self.dropped_seen = []
@@ -34,6 +79,7 @@ class Bench:
         self.watchdog = watchdog
         self.dut.rst_ni.value = 0
         self.drive_idle()
+        self.dut.symbol_i.value = 0
         self.dut.cw_ready_i.value = 0
         Clock(self.dut.clk_i, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False)
         await self.reset(8)
@@ -44,10 +90,11 @@ class Bench:
         for _ in range(cycles):
             await FallingEdge(self.dut.clk_i)
             self.cycle += 1
+            self.drive_symbol()
             if int(self.dut.cw_valid_o.value):
                 self.fail("cw_valid_o high during reset")
         self.dut.rst_ni.value = 1
-        self.model = DeinterleaverModel(self.symbol_cycles)
+        self.model = DeinterleaverModel(self.symbols)
         self.overflow_seen = []
         self.dropped_seen = []
         self.wait_until = None
@@ -57,6 +104,9 @@ class Bench:
     def drive_idle(self):
         self.dut.tok_valid_i.value = 0
         self.dut.tok_i.value = 0
+
+    def drive_symbol(self):
+        self.dut.symbol_i.value = int(self.symbols.pulse(self.cycle))
 
     def fail(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -120,6 +170,7 @@ class Bench:
             if error:
                 self.fail(error)
         self.model.advance(self.cycle)
+        self.drive_symbol()
         self.drive_token()
 
     def drive_token(self):
@@ -149,11 +200,19 @@ class Bench:
             quiet = quiet + 1 if idle else 0
 
     async def idle(self, cycles):
-        """Idle cycles with the output stalled, in one simulator call."""
+        """Idle cycles with the output stalled; only the symbol pulses wake the simulator."""
         self.drive_idle()
         self.dut.cw_ready_i.value = 0
-        await Timer(cycles * CLOCK_PS, unit="ps")
-        self.cycle += cycles
+        end = self.cycle + cycles
+        while self.cycle < end:
+            # a pulse driven now is dropped after one cycle
+            if self.symbols.pulse(self.cycle):
+                step = 1
+            else:
+                step = min(self.symbols.next_pulse(self.cycle + 1), end) - self.cycle
+            await Timer(step * CLOCK_PS, unit="ps")
+            self.cycle += step
+            self.drive_symbol()
         if self.cycle > self.watchdog:
             self.fail(f"watchdog: test ran past {self.watchdog} cycles")
 
@@ -193,7 +252,7 @@ def always(value):
     return lambda cycle: value
 
 
-async def new_bench(dut, seed, watchdog):
-    bench = Bench(dut, os.environ["DIL_SYMBOL_CYCLES"], seed)
+async def new_bench(dut, seed, watchdog, symbol_period=PERIOD_1MSYM, jitter=0):
+    bench = Bench(dut, symbol_period, seed, jitter)
     await bench.start(watchdog)
     return bench

@@ -1,8 +1,10 @@
 import cocotb
 
-from dil_model import TOK_ABORT, TOK_CLEAN, TOK_MISSING, TOK_SLIPPED, BACKSTOP_MARGIN
+from dil_model import BACKSTOP_MARGIN, BURST_OVERHEAD, TOK_ABORT, TOK_CLEAN, TOK_MISSING, TOK_SLIPPED
 from dil_stim import Backpressure, Code, RandomStream, burst, desc, whole_frame
-from dil_tb import always, new_bench
+from dil_tb import PERIOD_1MSYM, PERIOD_10MSYM, PERIOD_100MSYM, always, new_bench
+
+READ_LATENCY = 16  # close to the first beat, generous
 
 # ---------------------------------------------------------------------------
 # directed
@@ -183,27 +185,69 @@ async def overflow_drops_whole_frame(dut):
     assert len(bench.frame_spans()) == 3
 
 
-@cocotb.test()
-async def backstop_closes_silent_frame(dut):
-    """A frame whose stream stops is closed by the backstop, and a late burst is dropped."""
-    bench = await new_bench(dut, seed=8, watchdog=400_000)
+async def silent_frame(dut, period, seed, opened_by_missing=False):
+    """Burst 0 of a two-burst frame, then silence: the frame closes D (160 + 8 m n) symbol pulses
+    after the token that opened it, not before, and a late burst of it is dropped."""
+    bench = await new_bench(dut, seed=seed, watchdog=600_000, symbol_period=period)
     rng = bench.rng
     code = Code(3, 2, 1, 2)
-    bench.load(burst(rng, 900, 0, code) + [desc(TOK_CLEAN, 900, 0, code)])
+    items = [rng.randint(1, 3 * period)]
+    if opened_by_missing:
+        items += [desc(TOK_MISSING, 900, 0, code)]
+        code = Code(3, 2, 1, 3)
+        items += burst(rng, 900, 1, code) + [desc(TOK_CLEAN, 900, 1, code)]
+    else:
+        items += burst(rng, 900, 0, code) + [desc(TOK_CLEAN, 900, 0, code)]
+    bench.load(items)
     await bench.run(always(1), drain=False)
-    deadline = bench.model.deadline
+    low, high = bench.model.deadline_low, bench.model.deadline
+    symbols = code.d * (BURST_OVERHEAD + 8 * code.m * code.n)
+    dut._log.info("%d cycles a symbol: frame opened in cycle %d, %d symbols, close expected in cycles %d to %d",
+                  period, bench.model.open_cycle, symbols, low, high)
+    assert high - bench.model.open_cycle >= symbols * period - period, "model deadline shorter than the symbols"
+
     # stall most of the wait in one simulator call, then watch the edge
-    await bench.idle(deadline - bench.cycle - 200)
-    await bench.run(always(1), cycles=200 - BACKSTOP_MARGIN)
+    if low - bench.cycle > 400:
+        await bench.idle(low - bench.cycle - 200)
+    await bench.run(always(1), cycles=low - BACKSTOP_MARGIN - bench.cycle)
     assert not bench.beats, "frame closed before its backstop"
-    await bench.run(always(1), cycles=2 * BACKSTOP_MARGIN + 20)
-    assert bench.beats, "backstop did not close the frame"
-    bench.load(burst(rng, 900, 1, code) + [desc(TOK_CLEAN, 900, 1, code)] +
+    await bench.run(always(1), cycles=high + BACKSTOP_MARGIN + READ_LATENCY - bench.cycle)
+    assert bench.beats, f"backstop did not close the frame by cycle {high + BACKSTOP_MARGIN + READ_LATENCY}"
+    first = bench.beats[0][0]
+    dut._log.info("first beat in cycle %d, %d cycles after the expected close", first, first - high)
+
+    bench.load(burst(rng, 900, code.d - 1, code) + [desc(TOK_CLEAN, 900, code.d - 1, code)] +
                whole_frame(rng, 901, code))
     await bench.run(always(1))
     bench.check_events()
     bench.check_drained()
     assert len(bench.dropped_seen) == 1
+    assert len(bench.frame_spans()) == 2
+
+
+@cocotb.test()
+async def backstop_closes_silent_frame(dut):
+    """1 Msym/s (a symbol pulse every 400 cycles)."""
+    await silent_frame(dut, PERIOD_1MSYM, seed=8)
+
+
+@cocotb.test()
+async def backstop_silent_frame_10msym(dut):
+    """10 Msym/s (a symbol pulse every 40 cycles)."""
+    await silent_frame(dut, PERIOD_10MSYM, seed=16)
+
+
+@cocotb.test()
+async def backstop_silent_frame_100msym(dut):
+    """100 Msym/s (a symbol pulse every 4 cycles)."""
+    await silent_frame(dut, PERIOD_100MSYM, seed=17)
+
+
+@cocotb.test()
+async def backstop_opened_by_missing(dut):
+    """10 Msym/s, a frame opened by a missing burst 0 whose first start changes the code: the limit
+    comes from the new code, counted from the missing token."""
+    await silent_frame(dut, PERIOD_10MSYM, seed=18, opened_by_missing=True)
 
 
 @cocotb.test()
@@ -231,7 +275,8 @@ async def reset_mid_traffic(dut):
 
 
 async def random_run(dut, seed, frames, watchdog, ready, **stream_options):
-    bench = await new_bench(dut, seed=seed, watchdog=watchdog)
+    # symbols at 100 Msym/s, three to five cycles apart as from the interpolator
+    bench = await new_bench(dut, seed=seed, watchdog=watchdog, symbol_period=PERIOD_100MSYM, jitter=1)
     rng = bench.rng
     stream = RandomStream(rng, frames=frames, **stream_options)
     bench.load(stream.items())
@@ -270,8 +315,9 @@ async def random_long_stalls(dut):
 async def random_backstop(dut):
     """Gaps past the backstop inside frames; later bursts of a closed frame are dropped."""
     max_bytes = 1500
-    await random_run(dut, 13, 30, 600_000, lambda rng: Backpressure(rng, max_low=1000),
-                     max_frame_bytes=max_bytes, long_gap=16 * 160 + 8 * max_bytes + 256 + 100)
+    longest = (16 * BURST_OVERHEAD + 8 * max_bytes + 100) * (PERIOD_100MSYM + 1)
+    await random_run(dut, 13, 30, 1_000_000, lambda rng: Backpressure(rng, max_low=1000),
+                     max_frame_bytes=max_bytes, long_gap=longest)
 
 
 @cocotb.test()

@@ -7,7 +7,7 @@ from bgl_sim import file_list, run
 HERE = Path(__file__).resolve().parent
 SOURCES = file_list("common.f") + file_list("dil.f") + file_list("dv/sva/dil.f")
 
-# directed tests run with the backstop of the lowest symbol rate (400 cycles a symbol)
+# directed tests drive a symbol pulse every 400 cycles (1 Msym/s) unless their name gives the rate
 DIRECTED = [
     "basic_frames",
     "throughput_bank_swap",
@@ -17,10 +17,13 @@ DIRECTED = [
     "code_change_while_draining",
     "overflow_drops_whole_frame",
     "backstop_closes_silent_frame",
+    "backstop_silent_frame_10msym",
+    "backstop_silent_frame_100msym",
+    "backstop_opened_by_missing",
     "reset_mid_traffic",
 ]
 
-# random tests count the backstop at one cycle a symbol, so gaps can outlast it
+# random tests drive symbols three to five cycles apart (100 Msym/s), so gaps can outlast the backstop
 RANDOM = [
     "random_events",
     "random_tiny_frames",
@@ -30,23 +33,15 @@ RANDOM = [
 ]
 
 
-def run_dil(name, testcase, symbol_cycles):
-    run(
-        name,
-        "bgl_deinterleaver",
-        SOURCES,
-        HERE / "dil_tests.py",
-        testcase,
-        parameters={"SYMBOL_CYCLES": symbol_cycles},
-        extra_env={"DIL_SYMBOL_CYCLES": str(symbol_cycles)},
-    )
+def run_dil(testcase):
+    run("dil/bench", "bgl_deinterleaver", SOURCES, HERE / "dil_tests.py", testcase)
 
 
 @pytest.mark.parametrize("testcase", DIRECTED)
 def test_dil_directed(testcase):
-    run_dil("dil/default", testcase, 400)
+    run_dil(testcase)
 
 
 @pytest.mark.parametrize("testcase", RANDOM)
 def test_dil_random(testcase):
-    run_dil("dil/fast", testcase, 1)
+    run_dil(testcase)
