@@ -6,3 +6,4 @@
 -f dv/sva/dil.f
 -f dv/sva/acq.f
 -f dv/sva/carrier.f
+-f dv/sva/div.f

@@ -1,0 +1,1 @@
+dv/sva/bgl_div_select_sva.sv

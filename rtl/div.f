@@ -1,0 +1,3 @@
+rtl/decode/bgl_div_select_input.sv
+rtl/decode/bgl_div_select_reader.sv
+rtl/decode/bgl_div_select.sv
