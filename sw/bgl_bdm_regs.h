@@ -14,7 +14,8 @@
 /* CONTROL */
 #define BGL_CTRL                    0x008u /* RW, reset 0x00002201 */
 #define BGL_CTRL_ENABLE             (1u << 0)
-#define BGL_CTRL_CARRIER_SHIFT      4u     /* [7:4] carrier select */
+#define BGL_CTRL_CARRIER_SHIFT      4u     /* [7:4] carrier select, latched at each search start */
+#define BGL_CTRL_CARRIER_MASK       0x000000F0u
 #define BGL_CTRL_ROLLOFF_SHIFT      8u     /* [9:8] 0: 0.05, 1: 0.10, 2: 0.20, 3: 0.35 */
 #define BGL_CTRL_M_ACQ_SHIFT        12u    /* [13:12] log2(M_acq): 1, 2 or 3 */
 #define BGL_COMMAND                 0x00Cu /* WO, reads 0 */
@@ -32,7 +33,11 @@
 #define BGL_CARRIER_ACQ_GAIN        0x02Cu /* RW, [8:0] kp, [24:16] ki */
 #define BGL_CARRIER_TRACK_GAIN      0x030u /* RW, [8:0] kp, [24:16] ki */
 #define BGL_GAIN_MANTISSA_SHIFT     5u     /* gain field: [8:5] mantissa, [4:0] shift */
-#define BGL_CARRIER_LOCK            0x034u /* RW, [4:0] log2 seed block, [31:16] lock threshold */
+#define BGL_CARRIER_LOCK            0x034u /* RW, reset 0x20004104 */
+#define BGL_CARRIER_LOCK_SEED_MASK  0x0000001Fu /* [4:0] log2 seed block */
+#define BGL_CARRIER_LOCK_ENTER_SHIFT 8u    /* [11:8] windows above threshold to enter lock, 0 acts as 1 */
+#define BGL_CARRIER_LOCK_LEAVE_SHIFT 12u   /* [15:12] windows below threshold to leave lock, 0 acts as 1 */
+#define BGL_CARRIER_LOCK_THRESHOLD_SHIFT 16u /* [31:16] lock threshold */
 #define BGL_DEMAP                   0x038u /* RW, [7:0] erasure reliability threshold */
 #define BGL_FRAME                   0x03Cu /* RW, [15:0] UW threshold, [19:16] miss limit */
 #define BGL_BASE_FCW                0x040u /* RW */
@@ -41,6 +46,13 @@
 #define BGL_RETRY                   0x04Cu /* RW, [15:0] ticks without frame lock after carrier lock before a retry, 0 off */
 #define BGL_TRIAL_DELAY             0x050u /* RW, [23:0] blocked ticks before acquisition trials, 0 off */
 #define BGL_TRIAL_PERIOD            0x054u /* RW, [15:0] ticks per acquisition trial */
+#define BGL_STORE                   0x058u /* RW, reset 0x00000318 */
+#define BGL_STORE_UPDATE_LOG2_MASK  0x0000000Fu /* [3:0] one tracking update every 2^U ticks */
+#define BGL_STORE_ALPHA_SHIFT       4u     /* [7:4] frequency gain 2^-alpha */
+#define BGL_STORE_BETA_SHIFT        8u     /* [11:8] drift gain 2^-beta */
+#define BGL_DIVERSITY               0x05Cu /* RW, reset 0x00000080, diversity build only */
+#define BGL_DIVERSITY_TIMEOUT_MASK  0x000001FFu /* [8:0] selector timeout, bytes */
+#define BGL_TICK_COUNT              0x060u /* RO, time_tick_i count, wraps at 2^32 */
 
 /* INTERRUPTS */
 #define BGL_IRQ_STATUS              0x080u /* RW1C, raw and enable */
@@ -97,13 +109,52 @@ enum bgl_acq_state {
 #define BGL_BURSTS_DROPPED          0x214u
 #define BGL_REPORTS_DROPPED         0x218u
 
-/* REPORT PACKET, four beats of 32 bits */
+/* SELECTOR COUNTERS, diversity build only */
+#define BGL_SEL_LATE_BYTES          0x21Cu /* RO */
+#define BGL_SEL_HEADER_MISMATCHES   0x220u
+#define BGL_SEL_OVERFLOWS           0x224u
+#define BGL_SEL_ABSENT              0x228u
+
+/* OFFSET STORE WINDOW, entry e (0 to 15) of path p */
+#define BGL_STORE_ENTRIES           16u
+#define BGL_STORE_ENTRY(p, e)       (0x400u + 0x100u * (p) + 0x10u * (e))
+#define BGL_STORE_FCW(p, e)         (BGL_STORE_ENTRY(p, e) + 0x0u) /* RW, signed FCW */
+#define BGL_STORE_DRIFT(p, e)       (BGL_STORE_ENTRY(p, e) + 0x4u) /* RW, signed FCW per tick * 2^16 */
+#define BGL_STORE_STAMP(p, e)       (BGL_STORE_ENTRY(p, e) + 0x8u) /* RO, tick count of the last write */
+#define BGL_STORE_INFO(p, e)        (BGL_STORE_ENTRY(p, e) + 0xCu) /* RW except stale */
+#define BGL_STORE_INFO_VALID        (1u << 0)
+#define BGL_STORE_INFO_ORDER_SHIFT  1u     /* [2:1] highest modulation seen, as the header field */
+#define BGL_STORE_INFO_ORDER_MASK   0x00000006u
+#define BGL_STORE_INFO_STALE        (1u << 8) /* RO */
+#define BGL_STORE_DRIFT_FRAC_BITS   16u
+
+/* REPORT PACKETS, four beats of 32 bits; beat 0 [29:28] is the packet kind */
 #define BGL_REPORT_BEATS            4u
+#define BGL_REPORT_KIND_SHIFT       28u
+#define BGL_REPORT_KIND_MASK        0x30000000u
+#define BGL_REPORT_KIND_PATH        0u
+#define BGL_REPORT_KIND_SELECTION   1u     /* diversity build only */
+#define BGL_REPORT_COPY_SHIFT       30u    /* selection report beat 0 [31:30] */
+
+enum bgl_sel_copy {
+  BGL_SEL_COPY_NONE = 0,
+  BGL_SEL_COPY_PATH0 = 1,
+  BGL_SEL_COPY_PATH1 = 2,
+  BGL_SEL_COPY_MIXED = 3
+};
+
 struct bgl_report {
-  uint32_t code;      /* [7:0] n, [13:8] p, [16:14] m-1, [20:17] D-1, [24:21] b, [26:25] modulation, [27] path */
+  uint32_t code;      /* [7:0] n, [13:8] p, [16:14] m-1, [20:17] D-1, [24:21] b, [26:25] modulation, [27] path, [29:28] kind 0 */
   uint32_t frame;     /* [11:0] frame counter, [31:16] Es/N0 in dB * 256, signed */
   int32_t frequency;  /* total frequency, cycles per sample * 2^32 */
   uint32_t codewords; /* [9:0] ok, [19:10] corrected, [29:20] failed since the previous report */
+};
+
+struct bgl_selection_report {
+  uint32_t code;      /* [26:0] as bgl_report, [29:28] kind 1, [31:30] copy used */
+  uint32_t frame;     /* [11:0] frame counter */
+  uint32_t bytes;     /* [10:0] taken from path 0, [26:16] taken from path 1 */
+  uint32_t late;      /* [10:0] late bytes dropped */
 };
 
 /* DATA TUSER */
