@@ -336,12 +336,12 @@ handles the copies of each later burst as follows.
   and absent on the other. A missing copy against a received one passes the
   received one.
 - A path that has delivered no copy of a burst when the other path has
-  delivered ``DIVERSITY.timeout`` payload bytes after its own copy started is
-  absent for that burst, and the burst is passed on from the other path alone.
-  A copy that arrives later is late: it and its bytes are dropped, and each
-  late byte is counted in ``SEL_LATE_BYTES``. A timeout of 0 never waits. A
-  copy that starts no later than the other copy's timeout-th byte is always
-  matched.
+  delivered ``DIVERSITY.timeout`` payload bytes after its own copy started, or
+  a missing token after it, is absent for that burst, and the burst is passed
+  on from the other path alone. A copy that arrives later is late: it and its
+  bytes are dropped, and each late byte is counted in ``SEL_LATE_BYTES``. A
+  timeout of 0 never waits. A copy that starts no later than the other copy's
+  timeout-th byte and its next missing token is always matched.
 - A copy whose key is 1 to 15 frame counters behind the last key passed on,
   or equal to it in frame counter with a burst index not above it, is late.
   This is the deinterleaver's rule for a closed frame.

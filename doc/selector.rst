@@ -106,7 +106,8 @@ stage keeps the burst grammar of its path and protects the FIFOs:
   of the burst are dropped, END is written as ABORT and the verdict is
   dropped;
 - bytes, END and ABORT outside a burst and a verdict not following END are
-  dropped. A path never sends them, and the input checker flags them.
+  dropped, and a START or MISSING inside a burst is dropped and closes that
+  burst with ABORT. A path never sends these, and the checker flags them.
 
 Each drop or cut pulses ``overflow`` once. It is a safety net. In normal
 operation the force rule below keeps the buffers from filling.
@@ -135,17 +136,26 @@ per cycle in this order:
    absent for it.
 4. Only one path shows a head. It leaves alone, with the other path absent,
    once its path has delivered at least ``timeout`` bytes after it (all bytes
-   in its byte FIFO count, of this burst or later ones), or at once when its
-   path's buffer is at the force level. A timeout of 0 never waits.
+   in its byte FIFO count, of this burst or later ones), once its path has
+   sent a MISSING after it, or at once when its path's buffer is at the force
+   level. A timeout of 0 never waits.
 
 A path that is flushing a dropped copy shows no head until the flush is done.
 A path absent for a burst pulses ``absent`` once. If that path later delivers
 its copy, the copy is late and is dropped as above.
 
+The MISSING rule is there for a path that stops sending bytes. A path that
+is blocked sends MISSING for the bursts it loses and then hunts in silence.
+Without the rule, its last received bursts would wait for bytes that come only
+after the blockage, and the deinterleaver's backstop could close their frame
+first.
+
 The decision is made in the cycle in which the count reaches the timeout, or
 later if the selector is still busy with an earlier burst. A START that reaches
-the input no later than the other path's timeout-th byte after its start is
-therefore always matched.
+the input no later than the other path's timeout-th byte after its start, and
+no later than the other path's next MISSING, is therefore always matched. A
+head that has met none of these conditions waits, however long, so the last
+burst before both paths fall silent leaves only when either path sends again.
 
 Byte choice
 ~~~~~~~~~~~
@@ -269,6 +279,9 @@ reports depends on arrival times, and only their sum over all reports
    * - ``absent``
      - one per burst that left with a path absent
 
+Every token of a burst at the output carries the burst's descriptor, bytes
+included, and control tokens carry zero data, erased flag and reliability.
+
 Pipeline and throughput
 -----------------------
 
@@ -280,10 +293,12 @@ cycle, so a matched burst leaves at one byte a cycle whenever both copies are
 waiting. A burst costs its START, END and verdict cycles and one decision
 cycle between bursts.
 
-The decision path is the FIFO read mux (192 to 1 on 17 bits), an 8-bit
-compare of the byte count, the two-copy choice and the pop enables. The key
-compares use registered FIFO heads only through a 16-bit subtract, so no stage
-needs more than one add.
+The byte path is the FIFO read mux (192 to 1 on 17 bits), an 8-bit compare
+of the byte count, the 9-bit choice compare and the pop enables. The head
+decision takes the control FIFO read mux (16 to 1), a 16-bit key subtract, a
+12-bit frame subtract for the late test and the descriptor compare, which run
+side by side, so no stage needs more than one add in series. The force levels
+are registered.
 
 Reset and configuration
 -----------------------
@@ -315,10 +330,9 @@ Limits
 
 - A skew of more than 160 bytes between the paths can force decisions, and
   then one path's copies are cut or late until the skew falls again.
-- A path that sends nothing (hunting) while the other flywheels MISSING tokens
-  holds those tokens until the other path delivers bytes or reaches the force
-  level. The deinterleaver's backstop closes the frame if both paths stay
-  silent.
+- When both paths fall silent, the last head (often a MISSING) waits until
+  either path sends again. The deinterleaver's backstop closes the frame if
+  the silence lasts.
 - After a long gap on both paths, a transmitted frame counter that lands 1 to
   15 frames behind the last one sent makes both copies late until the counter
   passes it, as in the deinterleaver.
