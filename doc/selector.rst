@@ -230,7 +230,7 @@ for the other path wherever it waits:
 
 Each forced step pulses ``overflow``. A forced step drains the full path at one
 byte a cycle, so with paths that send at most one byte every two cycles the
-input drops and cuts above are never reached. Overflow pulses that meet in one
+input drops and cuts above are not reached in practice. Overflow pulses that meet in one
 cycle are queued and leave one a cycle.
 
 In normal operation the two paths deliver their bytes at the same rate, so the
@@ -290,8 +290,11 @@ decided and chosen from the FIFO heads, and registered at the output. The
 shortest path from a token at the input to the output is three cycles. The
 byte choice, the pops of both copies and the output register close in one
 cycle, so a matched burst leaves at one byte a cycle whenever both copies are
-waiting. A burst costs its START, END and verdict cycles and one decision
-cycle between bursts.
+waiting. A burst takes three cycles beyond its bytes (START, END and the
+verdict), and the next START can follow its verdict in the next cycle. A late
+head costs one more cycle to drop. Paths that send a byte every cycle without
+gaps can therefore fill the buffer through this overhead alone. Real paths send
+at most one byte in eight cycles.
 
 The byte path is the FIFO read mux (192 to 1 on 17 bits), an 8-bit compare
 of the byte count, the 9-bit choice compare and the pop enables. The head
