@@ -1,0 +1,455 @@
+import random
+
+import cocotb
+
+from model.bglmodel import selector as sm
+from sel_bench import SelectorBench
+from sel_stim import Plan, Shape, add_fates, build_streams, plan_frames, random_desc, with_closing
+
+SEED = cocotb.RANDOM_SEED
+DRAIN = 3000
+
+
+def predict(streams, timeout):
+    model = sm.SelectorModel(timeout)
+    expected = model.run(streams)
+    return model, expected
+
+
+def usable(model, expected):
+    return not (expected.ambiguous or expected.force_risk or any(model.left) or model.stray)
+
+
+def draw(rng, make, timeout, attempts=40):
+    """A stimulus whose every decision the model can call; make(rng) returns per-path streams."""
+    reasons = []
+    for _ in range(attempts):
+        streams = make(rng)
+        model, expected = predict(streams, timeout)
+        if usable(model, expected):
+            return streams, model, expected
+        reasons.append((expected.ambiguous + expected.force_risk + [f"left {len(model.left[0])}, "
+                                                                    f"{len(model.left[1])}"])[0])
+    raise AssertionError(f"stimulus: no predictable draw in {attempts} attempts, e.g. {reasons[:3]}")
+
+
+def summary(dut, expected):
+    rules = {}
+    for burst in expected.bursts:
+        name = burst.rule.split(",")[0]
+        rules[name] = rules.get(name, 0) + 1
+    copies = [0, 0, 0, 0]
+    for burst in expected.bursts:
+        copies[burst.report.copy] += 1
+    dut._log.info("model: %d bursts %s, copies none/0/1/mixed %s, late bytes %d, absent %d, mismatches %d",
+                  len(expected.bursts), rules, copies, expected.late_bytes, expected.absent,
+                  expected.header_mismatches)
+
+
+async def run_streams(dut, streams, expected, timeout, seed, label="", bench=None):
+    """Drive the streams and check them; a bench passed in is reset and reused."""
+    if bench is None:
+        bench = SelectorBench(dut, seed)
+        await bench.start(timeout)
+    else:
+        await bench.restart(timeout)
+    bench.load(streams)
+    await bench.run_until(bench.last_cycle + DRAIN)
+    # the specification fixes only the sum of the late bytes over the reports
+    errors = bench.check(expected, tolerate_late_split=True)
+    summary(dut, expected)
+    for text in errors:
+        dut._log.error("%s%s", label, text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+    return bench
+
+
+async def random_case(dut, seed, frames, shape_fn, rates, timeout_fn, payload=(3, 160)):
+    rng = random.Random(seed)
+    timeout = timeout_fn(rng)
+
+    def make(rng):
+        plans = plan_frames(rng, frames, min_payload=payload[0], max_payload=payload[1])
+        add_fates(rng, plans, rates)
+        return with_closing(rng, plans, shape_fn(rng))
+
+    streams, model, expected = draw(rng, make, timeout)
+    dut._log.info("timeout %d, %d and %d tokens", timeout, len(streams[0]), len(streams[1]))
+    await run_streams(dut, streams, expected, timeout, seed)
+
+
+# RANDOM
+@cocotb.test()
+async def random_matched(dut):
+    """Skews well inside the timeout either way, random erasure runs, reliabilities and ties; every copy
+    is matched and every byte is the better copy."""
+    def shape(rng):
+        spacing = rng.randint(2, 4)
+        return Shape(spacing=spacing, skew=rng.randint(-40, 40) * spacing)
+    await random_case(dut, SEED, 12, shape, {}, lambda rng: rng.randint(60, 176))
+
+
+@cocotb.test()
+async def random_events(dut):
+    """Missing, dropped, aborted and slipped copies on either path, and header disagreements, with skews
+    inside the timeout."""
+    def shape(rng):
+        spacing = rng.randint(2, 4)
+        return Shape(spacing=spacing, skew=rng.randint(-20, 20) * spacing)
+    rates = dict(missing=0.08, drop=0.08, abort=0.08, slip=0.1, mismatch=0.05)
+    await random_case(dut, SEED + 1, 14, shape, rates, lambda rng: rng.randint(80, 176))
+
+
+@cocotb.test()
+async def random_skew_limit(dut):
+    """Skews of 100 to 150 bytes, up to the buffer's limit, with long bursts and the timeout at its
+    effective maximum (a value above 176 acts as 176)."""
+    def shape(rng):
+        spacing = rng.randint(2, 3)
+        lag = rng.randint(100, 150) * spacing
+        return Shape(spacing=spacing, skew=lag if rng.random() < 0.5 else -lag)
+    rates = dict(slip=0.1, abort=0.03)
+    await random_case(dut, SEED + 2, 6, shape, rates, lambda rng: rng.choice([176, 300, 511]),
+                      payload=(300, 900))
+
+
+@cocotb.test()
+async def random_absent_late(dut):
+    """Skews well beyond a short timeout: the lagging path is absent for each burst, and its copies
+    arrive late, are dropped and are counted byte by byte."""
+    def shape(rng):
+        spacing = rng.randint(2, 4)
+        lag = rng.randint(40, 90) * spacing
+        return Shape(spacing=spacing, skew=lag if rng.random() < 0.5 else -lag)
+    rates = dict(missing=0.05, drop=0.05, abort=0.05, slip=0.1)
+    await random_case(dut, SEED + 3, 10, shape, rates, lambda rng: rng.randint(4, 24), payload=(40, 200))
+
+
+@cocotb.test()
+async def random_heavy_loss(dut):
+    """Half the copies missing, dropped or aborted on each path, so bursts leave alone, as missing on
+    both, and through the earlier-key rule."""
+    def shape(rng):
+        spacing = rng.randint(2, 4)
+        return Shape(spacing=spacing, skew=rng.randint(-10, 10) * spacing)
+    rates = dict(missing=0.15, drop=0.2, abort=0.15)
+    await random_case(dut, SEED + 4, 14, shape, rates, lambda rng: rng.randint(100, 176))
+
+
+# DIRECTED
+def frame_plans(rng, frame_count, code, fates=None, other=None):
+    plans = [Plan(random_desc(rng, frame_count, b, code)) for b in range(code[3])]
+    for b, (fate0, fate1) in (fates or {}).items():
+        plans[b].fates = [fate0, fate1]
+    for b in other or ():
+        desc = plans[b].desc
+        plans[b].other_desc = sm.Desc(desc.frame_count, desc.b, desc.n, desc.p + 1, desc.m, desc.d, desc.modulation)
+    return plans
+
+
+@cocotb.test()
+async def header_mismatch(dut):
+    """Copies with one key and different headers (p, then modulation) leave as missing with path 0's
+    header, both copies flushed, not counted as late."""
+    rng = random.Random(SEED + 5)
+    plans = frame_plans(rng, 7, (40, 8, 1, 4), other=[1, 3])
+    desc = plans[2].desc
+    plans[2].other_desc = sm.Desc(desc.frame_count, desc.b, desc.n, desc.p, desc.m, desc.d, (desc.modulation + 1) % 3)
+    streams = with_closing(rng, plans, Shape(spacing=3, skew=30))
+    model, expected = predict(streams, 128)
+    assert usable(model, expected), expected.ambiguous + expected.force_risk
+    assert expected.header_mismatches == 3
+    await run_streams(dut, streams, expected, 128, SEED + 5)
+
+
+@cocotb.test()
+async def missing_and_aborts(dut):
+    """Each row of the abort table and each missing combination, on either path."""
+    rng = random.Random(SEED + 6)
+    code = (30, 6, 1, 8)
+    fates = {0: ("abort", "normal"), 1: ("normal", "abort"), 2: ("abort", "abort"), 3: ("abort", "missing"),
+             4: ("missing", "abort"), 5: ("missing", "missing"), 6: ("missing", "normal"), 7: ("normal", "missing")}
+    plans = frame_plans(rng, 4094, code, fates)
+    for plan in plans:
+        for path in range(2):
+            if plan.fates[path] == "abort":
+                plan.abort_at[path] = rng.randrange(plan.desc.payload)
+    plans[2].abort_at = [5, 0]  # both aborted, one before its first byte
+    plans += frame_plans(rng, 4095, code, {0: ("slip", "normal"), 1: ("normal", "slip"), 2: ("slip", "slip")})
+    plans += frame_plans(rng, 0, (20, 4, 1, 2))  # frame counter wraps
+    streams = with_closing(rng, plans, Shape(spacing=2, skew=-20))
+    model, expected = predict(streams, 100)
+    assert usable(model, expected), expected.ambiguous + expected.force_risk
+    await run_streams(dut, streams, expected, 100, SEED + 6)
+
+
+@cocotb.test()
+async def slip_of_copy_without_bytes(dut):
+    """A slipped copy that lost every byte choice does not vote; one that supplied a byte does."""
+    rng = random.Random(SEED + 7)
+    code = (12, 4, 1, 4)
+    plans = frame_plans(rng, 100, code, {0: ("normal", "slip"), 1: ("slip", "normal")})
+    streams = build_streams(rng, plans, Shape(spacing=3, skew=6))
+    # path 1 erased in burst 0 and path 0 erased in burst 1: the slipped copy supplies nothing
+    for path, b in ((1, 0), (0, 1)):
+        key = plans[b].desc.key
+        inside = False
+        stream = streams[path]
+        for i, (time, token) in enumerate(stream):
+            if token.kind == sm.START:
+                inside = token.desc.key == key
+            elif token.kind == sm.BYTE and inside:
+                stream[i] = (time, sm.Token(sm.BYTE, data=token.data, erased=1, reliability=255))
+    # the other path's copies of those bursts are unerased
+    for path, b in ((0, 0), (1, 1)):
+        key = plans[b].desc.key
+        inside = False
+        stream = streams[path]
+        for i, (time, token) in enumerate(stream):
+            if token.kind == sm.START:
+                inside = token.desc.key == key
+            elif token.kind == sm.BYTE and inside:
+                stream[i] = (time, sm.Token(sm.BYTE, data=token.data, erased=0, reliability=token.reliability))
+    end = max(s[-1][0] for s in streams) + 600
+    tail = with_closing(rng, frame_plans(rng, 101, (20, 4, 1, 1)), Shape(spacing=3))
+    streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
+    model, expected = predict(streams, 100)
+    assert usable(model, expected), expected.ambiguous + expected.force_risk
+    verdicts = [burst.tokens[-1].kind for burst in expected.bursts[:2]]
+    assert verdicts == [sm.CLEAN, sm.CLEAN], f"stimulus: verdicts {verdicts}"
+    await run_streams(dut, streams, expected, 100, SEED + 7)
+
+
+@cocotb.test()
+async def late_keys(dut):
+    """Path 1 sends a frame again that has already left (1 to 15 frames behind, and the same frame with a
+    lower burst index); its copies are late and dropped."""
+    rng = random.Random(SEED + 8)
+    code = (24, 4, 1, 2)
+    first = frame_plans(rng, 50, code) + frame_plans(rng, 51, code) + frame_plans(rng, 52, code)
+    streams = build_streams(rng, first, Shape(spacing=2, skew=0))
+    end = max(s[-1][0] for s in streams) + 400
+    # path 1 repeats frames 51 and 40 and b = 0 of 52, path 0 is silent meanwhile
+    again = frame_plans(rng, 51, code) + frame_plans(rng, 40, code) + frame_plans(rng, 52, code)[:1]
+    for plan in again:
+        plan.fates = ["drop", "normal"]
+    repeat = build_streams(rng, again, Shape(spacing=2))
+    streams[1] += [(t + end, tok) for t, tok in repeat[1]]
+    end = max(s[-1][0] for s in streams) + 600
+    tail = with_closing(rng, frame_plans(rng, 53, code), Shape(spacing=2))
+    streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
+    model, expected = predict(streams, 60)
+    assert usable(model, expected), expected.ambiguous + expected.force_risk
+    assert expected.late_bytes == 5 * 24, f"stimulus: model late bytes {expected.late_bytes}"
+    await run_streams(dut, streams, expected, 60, SEED + 8)
+
+
+@cocotb.test()
+async def key_order(dut):
+    """Path 1 skips a burst (no token at all) and path 0 another: the earlier key leaves alone with the
+    other path absent, and the next key is matched."""
+    rng = random.Random(SEED + 9)
+    plans = frame_plans(rng, 300, (30, 6, 1, 6), {1: ("normal", "drop"), 3: ("drop", "normal"),
+                                                   4: ("drop", "drop")})
+    streams = with_closing(rng, plans, Shape(spacing=3, skew=12))
+    model, expected = predict(streams, 150)
+    assert usable(model, expected), expected.ambiguous + expected.force_risk
+    assert expected.absent == 2, f"stimulus: model absent {expected.absent}"
+    await run_streams(dut, streams, expected, 150, SEED + 9)
+
+
+async def boundary_runs(dut, timeouts, seed):
+    bench = None
+    for number, timeout in enumerate(timeouts):
+        for lag_bytes in (0, 24):
+            rng = random.Random(seed + number)
+            spacing = 3
+            # a late copy waits in its buffer until the other burst has left, so the burst is kept short
+            plans = frame_plans(rng, 600 + 2 * number, (timeout + 40, 8, 1, 1))
+            probe = build_streams(random.Random(1), plans, Shape(spacing=spacing))
+            byte_time = [t for t, tok in probe[0] if tok.kind == sm.BYTE][timeout - 1]
+            streams = build_streams(random.Random(1), plans, Shape(spacing=spacing,
+                                                                   skew=byte_time + lag_bytes * spacing))
+            end = max(s[-1][0] for s in streams) + 600
+            tail = with_closing(rng, frame_plans(rng, 601 + 2 * number, (20, 4, 1, 1)), Shape(spacing=spacing))
+            streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
+            model, expected = predict(streams, timeout)
+            want = "matched" if lag_bytes == 0 else "alone"
+            assert expected.bursts[0].rule.startswith(want), expected.bursts[0].describe()
+            if lag_bytes:
+                assert usable(model, expected), expected.ambiguous + expected.force_risk
+            label = f"timeout {timeout}, lag {lag_bytes} bytes past the deadline: "
+            dut._log.info("%spath 1 starts at cycle %d, path 0's byte %d at %d", label,
+                          byte_time + lag_bytes * spacing, timeout, byte_time)
+            bench = await run_streams(dut, streams, expected, timeout, seed + number, label, bench)
+
+
+@cocotb.test()
+async def timeout_boundary(dut):
+    """For several timeouts, path 1 starts exactly at path 0's timeout-th byte (matched, the specification's
+    guarantee), then well past it (absent, and its copy late)."""
+    await boundary_runs(dut, (1, 17, 64, 160), SEED + 10)
+
+
+@cocotb.test()
+async def timeout_at_force_level(dut):
+    """The same at the largest timeout, 176, where the leading buffer reaches the force level in the cycle
+    of the deadline: the copy that starts with the 176th byte is still matched."""
+    await boundary_runs(dut, (176,), SEED + 14)
+
+
+@cocotb.test()
+async def timeout_zero(dut):
+    """A timeout of 0 never waits: a copy whose partner is not at its FIFO head leaves alone."""
+    rng = random.Random(SEED + 15)
+    plans = frame_plans(rng, 900, (40, 8, 1, 3))
+    streams = with_closing(rng, plans, Shape(spacing=3, skew=90))
+    model, expected = predict(streams, 0)
+    assert usable(model, expected), expected.ambiguous + expected.force_risk
+    assert expected.absent >= 3, f"stimulus: model absent {expected.absent}"
+    await run_streams(dut, streams, expected, 0, SEED + 15)
+
+
+# FORCE RULE AND OVERFLOW
+def stall_path(streams, path, key, index, cycles):
+    """Hold back one path's tokens from byte index of the burst with key on by cycles."""
+    stream = streams[path]
+    inside = False
+    count = 0
+    for i, (time, token) in enumerate(stream):
+        if token.kind == sm.START:
+            inside = token.desc.key == key
+            count = 0
+        elif token.kind == sm.BYTE and inside:
+            if count == index:
+                streams[path] = stream[:i] + [(t + cycles, tok) for t, tok in stream[i:]]
+                return
+            count += 1
+    raise AssertionError("stimulus: byte to stall not found")
+
+
+def as_aborted(stream, key, index):
+    """The copy of key as the selector keeps it once cut at byte index: index bytes, then an abort."""
+    out = []
+    state = None  # None outside the copy, "keep" before the cut, "cut" after it
+    count = 0
+    for time, token in stream:
+        if token.kind in (sm.START, sm.MISSING):
+            state = "keep" if token.kind == sm.START and token.desc.key == key else None
+            count = 0
+            out.append((time, token))
+            if state == "keep" and index == 0:
+                out.append((time + 1, sm.Token(sm.ABORT, token.desc)))
+                state = "cut"
+            continue
+        if state is None:
+            out.append((time, token))
+        elif state == "keep" and token.kind == sm.BYTE:
+            out.append((time, token))
+            count += 1
+            if count == index:
+                desc = next(t.desc for _, t in reversed(out) if t.kind == sm.START)
+                out.append((time + 1, sm.Token(sm.ABORT, desc)))
+                state = "cut"
+        elif token.kind in sm.VERDICTS or token.kind == sm.ABORT:
+            state = None
+    return out
+
+
+@cocotb.test()
+async def forced_cut(dut):
+    """Path 1 stops sending in mid-burst while path 0 goes on: when path 0's buffer reaches 176 bytes,
+    path 1's copy is cut at the byte the selector waits for, the burst ends from path 0 alone with path
+    0's verdict, path 1's later bytes of it are late, and overflow counts once."""
+    rng = random.Random(SEED + 16)
+    spacing = 2
+    plans = frame_plans(rng, 1200, (250, 16, 2, 1), {0: ("normal", "slip")})
+    streams = build_streams(rng, plans, Shape(spacing=spacing, skew=10))
+    key = plans[0].desc.key
+    cut = 120
+    stall_path(streams, 1, key, cut, 700 * spacing)
+    end = max(s[-1][0] for s in streams) + 800
+    tail = with_closing(rng, frame_plans(rng, 1201, (40, 8, 1, 2)), Shape(spacing=spacing))
+    streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
+    # the model sees the copy the selector keeps; the cut adds the late bytes and one overflow
+    kept = [streams[0], as_aborted(streams[1], key, cut)]
+    model, expected = predict(kept, 150)
+    assert not expected.ambiguous, expected.ambiguous
+    expected.late_bytes += plans[0].desc.payload - cut
+    expected.overflows += 1
+    first = expected.bursts[0]
+    assert first.tokens[-1].kind == sm.CLEAN and first.tokens[-2].kind == sm.END, first.describe()
+    await run_streams(dut, streams, expected, 150, SEED + 16)
+
+
+@cocotb.test()
+async def control_force(dut):
+    """Path 0 flywheels 20 missing tokens while path 1 is silent: from the twelfth held token on, each new
+    one forces the oldest out with path 1 absent and counts an overflow; the rest leave before the next
+    frame's matched bursts."""
+    rng = random.Random(SEED + 17)
+    count = 20
+    code = (30, 6, 1, 4)
+    plans = []
+    for frame in range(count // 4):
+        plans += frame_plans(rng, 1500 + frame, code)
+    for plan in plans:
+        plan.fates = ["missing", "drop"]
+    streams = build_streams(rng, plans, Shape(spacing=3, header_gap=(40, 60)))
+    end = max(s[-1][0] for s in streams if s) + 200
+    # path 1's next start comes first, so the held tokens leave by the earlier-key rule and path 0's own
+    # start never meets a full buffer
+    tail = with_closing(rng, frame_plans(rng, 1500 + count // 4, (40, 8, 1, 2)), Shape(spacing=3, skew=-50))
+    streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
+    model, expected = predict(streams, 100)
+    assert not any(model.left), "stimulus: tokens left in the model"
+    expected.overflows += count - (sm.FORCE_CONTROL - 1)
+    assert expected.absent == count, f"stimulus: model absent {expected.absent}"
+    bench = SelectorBench(dut, SEED + 17)
+    await bench.start(100)
+    try:
+        await run_streams(dut, streams, expected, 100, SEED + 17, bench=bench)
+    finally:
+        dut._log.info("missing tokens in at %s", [t for t, tok in bench.inputs[0] if tok.kind == sm.MISSING])
+        dut._log.info("missing tokens out at %s", [t for t, tok in bench.outputs if tok.kind == sm.MISSING])
+
+
+# RESET
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset in mid-burst on both paths with bytes in both buffers: nothing leaves in reset, what left
+    before it is a prefix of the model's stream, and a stream that starts in the first cycle after
+    reset is selected as from a fresh unit."""
+    rng = random.Random(SEED + 18)
+    timeout = 120
+
+    def make(rng):
+        plans = plan_frames(rng, 8)
+        add_fates(rng, plans, dict(missing=0.05, abort=0.05, slip=0.1))
+        return with_closing(rng, plans, Shape(spacing=3, skew=rng.randint(-30, 30) * 3))
+
+    before, _, expected_before = draw(rng, make, timeout)
+    after, _, expected_after = draw(rng, make, timeout)
+    bench = SelectorBench(dut, SEED + 18)
+    await bench.start(timeout)
+    bench.load(before)
+    cut = bench.cycle + 2 + before[0][len(before[0]) // 2][0]
+    await bench.run_until(cut)
+    errors = []
+    observed = [token for _, token in bench.outputs]
+    wanted = expected_before.tokens()
+    for index, token in enumerate(observed):
+        if index >= len(wanted) or not token.same(wanted[index]):
+            errors.append(f"before reset, token {index}: {token}, model {wanted[index] if index < len(wanted) else None}")
+            break
+    if not observed:
+        errors.append("stimulus: nothing left the unit before the reset")
+    dut._log.info("reset at cycle %d after %d output tokens", bench.cycle, len(observed))
+    await bench.restart(timeout)
+    bench.load(after, offset=1)
+    await bench.run_until(bench.last_cycle + DRAIN)
+    errors += bench.check(expected_after, tolerate_late_split=True)
+    summary(dut, expected_after)
+    for text in errors:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"

@@ -1,0 +1,32 @@
+from pathlib import Path
+
+import pytest
+
+from bgl_sim import file_list, run
+
+HERE = Path(__file__).resolve().parent
+SOURCES = file_list("common.f") + file_list("div.f") + file_list("dv/sva/div.f")
+
+TESTS = [
+    "random_matched",
+    "random_events",
+    "random_skew_limit",
+    "random_absent_late",
+    "random_heavy_loss",
+    "header_mismatch",
+    "missing_and_aborts",
+    "slip_of_copy_without_bytes",
+    "late_keys",
+    "key_order",
+    "timeout_boundary",
+    "timeout_at_force_level",
+    "timeout_zero",
+    "forced_cut",
+    "control_force",
+    "reset_mid_traffic",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_div_select(testcase):
+    run("diversity/select", "bgl_div_select", SOURCES, HERE / "sel_tests.py", testcase)
