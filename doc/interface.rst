@@ -292,6 +292,11 @@ loses nothing that a later report would carry, and the codeword counts are
 cleared only when a path report is accepted. The single-path build sends
 packet kind 0 only.
 
+One report enters the FIFO (or is dropped) per cycle. Waiting path reports go
+ahead of a waiting selection report, and a selection report that arrives while
+the previous one still waits replaces it. The replaced one is counted in
+``REPORTS_DROPPED``.
+
 .. list-table:: Selection report packet
    :header-rows: 1
 
