@@ -364,8 +364,9 @@ handles the copies of each later burst as follows.
   bytes are late bytes), and a verdict not yet received is not used. A byte,
   start or missing token that finds its buffer full is dropped, and the rest of
   the burst with it (its end becomes an abort). Each of these counts once in
-  ``SEL_OVERFLOWS``. With the paths less than 160 bytes apart none of them
-  happens, so ``DIVERSITY.timeout`` values above 176 act as 176.
+  ``SEL_OVERFLOWS``. With the paths at most 160 bytes apart none of them
+  happens. ``DIVERSITY.timeout`` values above 160 act as 160, so a copy
+  matched within the timeout is never cut for its skew alone.
 - ``SEL_ABSENT`` counts the bursts passed on with one path absent.
 
 Nothing is ever stalled towards a path, and the single-path build has no

@@ -138,7 +138,8 @@ per cycle in this order:
    once its path has delivered at least ``timeout`` bytes after it (all bytes
    in its byte FIFO count, of this burst or later ones), once its path has
    sent a MISSING after it, or at once when its path's buffer is at the force
-   level. A timeout of 0 never waits.
+   level. The timeout is ``cfg_i.timeout_bytes`` clamped at 160 (see Force
+   rule). A timeout of 0 never waits.
 
 A path that is flushing a dropped copy shows no head until the flush is done.
 A path absent for a burst pulses ``absent`` once. If that path later delivers
@@ -235,8 +236,10 @@ cycle are queued and leave one a cycle.
 
 In normal operation the two paths deliver their bytes at the same rate, so the
 byte FIFO of the leading path holds about the skew. A skew of up to 160 bytes
-leaves a margin of 16 bytes for the pipeline and never forces. A timeout above
-176 acts as 176.
+leaves a margin of 16 bytes for the pipeline and never forces. The timeout is
+therefore clamped at 160, and larger register values act as 160. Were it not,
+a copy matched at a skew of 176 bytes would be cut by the force rule at its
+first byte.
 
 Report and events
 -----------------

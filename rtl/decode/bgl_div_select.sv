@@ -23,6 +23,7 @@ module bgl_div_select
   localparam int unsigned CTRL_LEVEL_WIDTH = $clog2(CTRL_DEPTH + 1);
   localparam int unsigned BYTE_FORCE = 176;
   localparam int unsigned CTRL_FORCE = 12;
+  localparam int unsigned TIMEOUT_LIMIT = 160;  // a skew this large stays below BYTE_FORCE
   localparam int unsigned PAYLOAD_WIDTH = 11;
   localparam int unsigned KEY_WIDTH = 16;
   localparam int unsigned FRAME_WIDTH = 12;
@@ -167,6 +168,13 @@ module bgl_div_select
   logic same_desc;
   logic second_first;  // path 1 has the earlier key
 
+  // timeouts are clamped below the force level, so a copy matched within the
+  // timeout is never cut by the force rule for the skew alone
+  logic [BYTE_LEVEL_WIDTH-1:0] timeout_bytes;
+
+  assign timeout_bytes = (cfg_i.timeout_bytes > 9'(TIMEOUT_LIMIT)) ? BYTE_LEVEL_WIDTH'(TIMEOUT_LIMIT)
+      : BYTE_LEVEL_WIDTH'(cfg_i.timeout_bytes);
+
   always_comb begin
     for (int p = 0; p < PATHS; p++) begin
       head_start[p] = input_ctrl[p].kind == TOK_START;
@@ -180,7 +188,7 @@ module bgl_div_select
       head_ready[p] = reader_head_valid[p] && !head_late[p];
       // a MISSING queued behind the head also ends the wait, so a path that
       // stops sending bytes (blocked, then hunting) does not hold its last burst
-      head_counted[p] = ({1'b0, input_byte_count[p]} >= 9'(cfg_i.timeout_bytes))
+      head_counted[p] = (input_byte_count[p] >= timeout_bytes)
           || (input_ctrl_missing[p] > CTRL_LEVEL_WIDTH'(!head_start[p]));
       head_timeout[p] = force_q[p] || head_counted[p];
     end
