@@ -306,6 +306,17 @@ decision takes the control FIFO read mux (16 to 1), a 16-bit key subtract, a
 side by side, so no stage needs more than one add in series. The force levels
 are registered.
 
+Synthesis
+~~~~~~~~~
+
+The unit alone was synthesized with the unit run of ``make synth``
+(``syn/synth.sh bgl_div_select``, on a copy of the sources whose top file list
+includes the selector's). It came to 42,193 cells with a worst setup slack of
+1,006 ps against the 2,500 ps clock at the slow corner, before placement, with
+no latch and no memory over 4,096 bits. The worst path runs from the timeout
+configuration through the head decision to a control FIFO pop. Most of the
+cells are the two buffers in flops and their read multiplexers.
+
 Reset and configuration
 -----------------------
 
