@@ -93,7 +93,7 @@ class OffsetStore:
     """Reference model of the offset store.
 
     rounding names the right shifts of the tracker: "floor" (arithmetic shift) or "convergent"
-    (through the rounding and saturation unit, with the sum saturated to 32 bits).
+    (ties to even, as the rounding and saturation unit does).
     """
 
     def __init__(self, config=None, rounding="floor"):
@@ -153,15 +153,18 @@ class OffsetStore:
         return False
 
     def tracker_terms(self, entry, measured):
-        """Predicted frequency, new frequency and new drift of one alpha-beta update."""
+        """Predicted frequency, new frequency and new drift of one alpha-beta update.
+
+        The predicted and new frequencies wrap to 32 bits as the NCO does, the residual is exact
+        and the new drift saturates to 32 bits.
+        """
         u = self.config.update_log2
-        predicted = entry.fcw + shift_right(entry.drift << u, DRIFT_FRAC_BITS, self.rounding)
+        predicted = wrap(entry.fcw + shift_right(entry.drift << u, DRIFT_FRAC_BITS, self.rounding))
         residual = measured - predicted
-        fcw = predicted + shift_right(residual, self.config.alpha_shift, self.rounding)
-        drift = entry.drift + shift_right(residual << DRIFT_FRAC_BITS, self.config.beta_shift + u, self.rounding)
-        if self.rounding == "convergent":
-            return saturate(predicted), saturate(fcw), saturate(drift)
-        return wrap(predicted), wrap(fcw), wrap(drift)
+        fcw = wrap(predicted + shift_right(residual, self.config.alpha_shift, self.rounding))
+        drift = saturate(entry.drift + shift_right(residual << DRIFT_FRAC_BITS, self.config.beta_shift + u,
+                                                   self.rounding))
+        return predicted, fcw, drift
 
     def track_update(self, index, measured, now):
         entry = self.entries[index]

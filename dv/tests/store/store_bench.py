@@ -140,7 +140,9 @@ class StoreBench:
         dut.tick_i.value = 0
         self.now = (self.now + step) & sm.TICK_MASK
         dut.tick_count_i.value = self.now
-        await self.cycles(hold)
+        # the specification gives no latency for an update, so one is read back after the hold used
+        # for a count change
+        await self.cycles(max(hold, TICK_HOLD_CYCLES) if due else hold)
         if due:
             fcw = signed(await self.read_word(self.carrier, sm.WORD_FCW))
             drift = signed(await self.read_word(self.carrier, sm.WORD_DRIFT))

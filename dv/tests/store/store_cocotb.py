@@ -8,8 +8,9 @@ from store_bench import SETTLE_CYCLES, StoreBench, signed
 
 BPSK, QPSK, PSK8 = 0, 1, 2
 
-# right shifts of the tracker as the interface specification states them
+# the tracker's shifts round toward minus infinity (acquisition specification, offset store writes)
 ROUNDING = "floor"
+UPDATE_STAGES = 5
 
 
 async def open_bench(dut, **config):
@@ -210,13 +211,14 @@ def outcome_states(bench, base, entries, steps):
     return {entry: entry_words(model.entries[entry]) for entry in entries}
 
 
-async def sweep(bench, what, prepare, event, offsets, same_entry):
+async def sweep(bench, what, prepare, event, offsets, same_entry, longest_drop=1):
     """Start the register write at each offset from the hardware event's cycle.
 
     prepare() sets the entries up and returns (entries, {outcome: [legal words]}). On one entry the
-    outcomes must run "register first" (the hardware write lands after it), then at exactly one
-    offset "register only" (the same cycle), then "hardware first". On different entries both
-    writes are applied at every offset.
+    outcomes must run "register first" (the hardware write lands after it), then "register only"
+    (the hardware write dropped) at one offset, or at up to longest_drop offsets where a write
+    in flight is dropped too, then "hardware first". On different entries both writes are applied
+    at every offset.
     """
     sequence = []
     for offset in offsets:
@@ -230,9 +232,10 @@ async def sweep(bench, what, prepare, event, offsets, same_entry):
         sequence.append(names[0] if names else "?")
     if same_entry:
         compact = [name for i, name in enumerate(sequence) if i == 0 or name != sequence[i - 1]]
-        if compact != ["register first", "register only", "hardware first"]:
+        dropped = sequence.count("register only")
+        if compact != ["register first", "register only", "hardware first"] or not 1 <= dropped <= longest_drop:
             bench.error(f"{what}: outcomes by offset {list(zip(offsets, sequence))}; expected register first, "
-                        "register only at one offset, then hardware first")
+                        f"register only at 1 to {longest_drop} offsets, then hardware first")
     elif any(name != "both" for name in sequence):
         bench.error(f"{what}: outcomes by offset {list(zip(offsets, sequence))}; both writes must apply")
 
@@ -296,9 +299,10 @@ async def store_register_meets_confirm(dut):
 async def store_register_meets_update(dut):
     """A tracking update (U = 0, one per tick) and a register write of FCW (two bytes strobed) swept
     over the cycles around the tick, on the same entry and on another one. An update computed from
-    the entry before the write must never land after it."""
+    the entry before the write must never land after it: a write while the update is in flight
+    drops the update (acquisition specification, five pipeline stages)."""
     bench = await open_bench(dut, update_log2=0, alpha_shift=1, beta_shift=1, stale_ticks=0)
-    measured, value, strobe = 0x0204_0000, 0x00AA_55CC, 0x3
+    measured, value, strobe = 0x0200_0040, 0x00AA_55CC, 0x3
     target, other = 5, 10
     for register_entry in (target, other):
         async def prepare(register_entry=register_entry):
@@ -343,15 +347,19 @@ async def store_register_meets_update(dut):
             await bench.set_inputs(track=False)
 
         await sweep(bench, f"tracking update against an FCW write to entry {register_entry}", prepare, event,
-                    list(range(-4, 9)), register_entry == target)
+                    list(range(-4, 11)), register_entry == target, longest_drop=UPDATE_STAGES + 1)
     bench.finish()
 
 
 # RANDOM SEQUENCES
 async def random_sequence(dut, seed, operations=900):
+    """Random operations as the controller and software issue them: tracking starts after a confirm
+    of the carrier, the carrier changes only while not tracking, and the measured frequency follows
+    a ramp with noise. Values stay where no sum of the tracker overflows, which the specification
+    leaves open."""
     rng = random.Random(seed)
-    bench = await open_bench(dut, update_log2=rng.randrange(4), alpha_shift=rng.randrange(4),
-                             beta_shift=rng.randrange(5), stale_ticks=rng.choice((0, 400, 5000)))
+    bench = await open_bench(dut, update_log2=rng.randrange(1, 4), alpha_shift=rng.randrange(4),
+                             beta_shift=rng.randrange(2, 5), stale_ticks=rng.choice((0, 400, 5000)))
     bench.now = rng.choice((0, 123_456, (1 << 32) - 3000))
     dut.tick_count_i.value = bench.now
     bench.model.update_stale(bench.now)
@@ -361,7 +369,7 @@ async def random_sequence(dut, seed, operations=900):
     for index in range(operations):
         choice = rng.random()
         if choice < 0.45:
-            step = 1 if rng.random() < 0.9 else rng.choice((100, 399, 400, 4999, 60_000))
+            step = 1 if bench.track or rng.random() < 0.8 else rng.choice((100, 399, 400, 4999, 60_000))
             await bench.tick(step=step, hold=rng.choice((12, 40)))
             total += rate * step
             await bench.set_inputs(total=round(total) + rng.randint(-50, 50))
@@ -369,31 +377,37 @@ async def random_sequence(dut, seed, operations=900):
             if bench.track:
                 await bench.set_inputs(track=False)
             else:
-                await bench.set_inputs(carrier=rng.randrange(16) if rng.random() < 0.3 else bench.carrier, track=True)
+                if rng.random() < 0.3:
+                    await bench.set_inputs(carrier=rng.randrange(16))
+                await bench.confirm(bench.carrier, rng.randrange(3), round(total) + rng.randint(-100, 100))
+                await bench.set_inputs(track=True)
         elif choice < 0.63:
-            await bench.confirm(bench.carrier, rng.randrange(3), round(total) + rng.randint(-5000, 5000))
+            await bench.confirm(bench.carrier, rng.randrange(3), round(total) + rng.randint(-100, 100))
         elif choice < 0.75:
             await bench.predict(rng.randrange(16) if not bench.track else bench.carrier, f"operation {index}")
         elif choice < 0.90:
             entry = rng.randrange(16)
             word = rng.randrange(4)
+            strobe = 0xF
             if word == sm.WORD_FCW:
-                data = rng.randrange(-1 << 29, 1 << 29)
+                data = round(total) + rng.randint(-4000, 4000)
             elif word == sm.WORD_DRIFT:
-                data = rng.randrange(-1 << 22, 1 << 22)
+                data = rng.randrange(-1 << 20, 1 << 20)
             else:
                 data = rng.getrandbits(32) & ~0x6 | rng.randrange(3) << 1
-            strobe = 0xF if word != sm.WORD_INFO and rng.random() < 0.7 else rng.randrange(1, 16)
-            if word in (sm.WORD_FCW, sm.WORD_DRIFT) and strobe != 0xF:
-                # partial strobes keep the sign byte, so the value stays in the tested range
-                strobe &= 0x7
-                strobe = strobe or 0x1
+                strobe = rng.randrange(1, 16)
+            if word in (sm.WORD_FCW, sm.WORD_DRIFT) and rng.random() < 0.3:
+                # a partial write of the low bytes only, so the value stays near the ramp
+                old = bench.model.register_read(entry << 2 | word)
+                strobe = rng.choice((0x1, 0x2, 0x3))
+                mask = sum(0xFF << 8 * b for b in range(4) if strobe >> b & 1)
+                data = (old & ~mask) | (data & mask)
             await bench.write(entry, word, data, strobe)
         elif choice < 0.93 and not bench.track:
             # STALE stays, because the specification leaves open whether a stale entry stays stale
             # when STALE is set to 0
-            await bench.set_config(update_log2=rng.randrange(4), alpha_shift=rng.randrange(4),
-                                   beta_shift=rng.randrange(5))
+            await bench.set_config(update_log2=rng.randrange(1, 4), alpha_shift=rng.randrange(4),
+                                   beta_shift=rng.randrange(2, 5))
         else:
             await bench.check_all(f"operation {index}")
         if len(bench.errors) > 20:
