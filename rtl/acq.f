@@ -8,4 +8,6 @@ rtl/path/bgl_seq_divider.sv
 rtl/path/bgl_seq_sqrt.sv
 rtl/path/bgl_freq_interp.sv
 rtl/path/bgl_freq_search.sv
+rtl/path/bgl_acq_step.sv
 rtl/path/bgl_acq_ctrl.sv
+rtl/path/bgl_offset_store.sv

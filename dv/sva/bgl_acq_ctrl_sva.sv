@@ -2,24 +2,31 @@
 module bgl_acq_ctrl_sva
   import bgl_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        acq_ingest_reload_o,
-    input logic                        acq_ingest_trial_o,
-    input logic signed [FCW_WIDTH-1:0] acq_derot_fcw_o,
-    input rolloff_e                    acq_mf_rolloff_o,
-    input logic                        acq_search_start_o,
-    input logic                        acq_search_warm_o,
-    input logic        [          1:0] acq_search_m_log2_o,
-    input logic                        acq_timing_restart_o,
-    input logic                        acq_timing_hold_o,
-    input logic                        acq_crec_reseed_o,
-    input logic                        acq_crec_hold_o,
-    input mod_e                        acq_crec_m_hunt_o,
-    input logic                        acq_crec_step_valid_o,
-    input logic signed [FCW_WIDTH-1:0] acq_crec_step_o,
-    input logic                        acq_fs_restart_o,
-    input acq_state_e                  acq_stat_state_o
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                acq_ingest_reload_o,
+    input logic                                acq_ingest_trial_o,
+    input logic signed [        FCW_WIDTH-1:0] acq_derot_fcw_o,
+    input rolloff_e                            acq_mf_rolloff_o,
+    input logic                                acq_search_start_o,
+    input logic                                acq_search_warm_o,
+    input logic        [                  1:0] acq_search_m_log2_o,
+    input logic                                acq_timing_restart_o,
+    input logic                                acq_timing_hold_o,
+    input logic                                acq_crec_reseed_o,
+    input logic                                acq_crec_hold_o,
+    input mod_e                                acq_crec_m_hunt_o,
+    input logic                                acq_crec_step_valid_o,
+    input logic signed [        FCW_WIDTH-1:0] acq_crec_step_o,
+    input logic                                acq_fs_restart_o,
+    input acq_state_e                          acq_stat_state_o,
+    input logic        [STORE_INDEX_WIDTH-1:0] acq_store_carrier_o,
+    input logic                                acq_store_confirm_o,
+    input logic                                acq_store_track_o,
+    input logic                                acq_store_predict_o,
+    input logic                                store_acq_predict_done_i,
+    input logic                                predict_pending_q,
+    input logic                                confirmed_q
 );
 
   default clocking @(posedge clk_i);
@@ -68,12 +75,30 @@ module bgl_acq_ctrl_sva
   assert property (acq_ingest_trial_o |->
                    acq_stat_state_o inside {ACQ_COLD, ACQ_SETTLE, ACQ_TRACK});
 
+  // OFFSET STORE
+  // the entry changes only at a search start or a return, never while tracking
+  assert property (acq_stat_state_o == ACQ_TRACK && $past(
+      acq_stat_state_o
+  ) == ACQ_TRACK |-> $stable(
+      acq_store_carrier_o
+  ));
+  assert property (acq_store_predict_o |-> acq_stat_state_o == ACQ_BLOCKED && predict_pending_q);
+  assert property (acq_store_track_o |-> $past(acq_stat_state_o == ACQ_TRACK && confirmed_q));
+  assert property (acq_search_start_o |-> !confirmed_q);
+  assert property (acq_stat_state_o == ACQ_WARM && $past(
+      acq_stat_state_o
+  ) == ACQ_BLOCKED |-> $past(
+      predict_pending_q && store_acq_predict_done_i
+  ));
+
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
   assert property (acq_timing_restart_o |=> !acq_timing_restart_o);
   assert property (acq_crec_reseed_o |=> !acq_crec_reseed_o);
   assert property (acq_fs_restart_o |=> !acq_fs_restart_o);
   assert property (acq_ingest_reload_o |=> !acq_ingest_reload_o);
+  assert property (acq_store_predict_o |=> !acq_store_predict_o);
+  assert property (acq_store_confirm_o |=> !acq_store_confirm_o);
 
   // KNOWN VALUES
   assert property (acq_stat_state_o <= ACQ_BLOCKED);
@@ -86,29 +111,40 @@ module bgl_acq_ctrl_sva
         acq_timing_hold_o,
         acq_crec_hold_o,
         acq_crec_step_valid_o,
-        acq_stat_state_o
+        acq_stat_state_o,
+        acq_store_carrier_o,
+        acq_store_confirm_o,
+        acq_store_track_o,
+        acq_store_predict_o
       }
   ));
 
 endmodule
 
 bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .acq_ingest_reload_o  (acq_ingest_reload_o),
-    .acq_ingest_trial_o   (acq_ingest_trial_o),
-    .acq_derot_fcw_o      (acq_derot_fcw_o),
-    .acq_mf_rolloff_o     (acq_mf_rolloff_o),
-    .acq_search_start_o   (acq_search_start_o),
-    .acq_search_warm_o    (acq_search_warm_o),
-    .acq_search_m_log2_o  (acq_search_m_log2_o),
-    .acq_timing_restart_o (acq_timing_restart_o),
-    .acq_timing_hold_o    (acq_timing_hold_o),
-    .acq_crec_reseed_o    (acq_crec_reseed_o),
-    .acq_crec_hold_o      (acq_crec_hold_o),
-    .acq_crec_m_hunt_o    (acq_crec_m_hunt_o),
-    .acq_crec_step_valid_o(acq_crec_step_valid_o),
-    .acq_crec_step_o      (acq_crec_step_o),
-    .acq_fs_restart_o     (acq_fs_restart_o),
-    .acq_stat_state_o     (acq_stat_state_o)
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .acq_ingest_reload_o     (acq_ingest_reload_o),
+    .acq_ingest_trial_o      (acq_ingest_trial_o),
+    .acq_derot_fcw_o         (acq_derot_fcw_o),
+    .acq_mf_rolloff_o        (acq_mf_rolloff_o),
+    .acq_search_start_o      (acq_search_start_o),
+    .acq_search_warm_o       (acq_search_warm_o),
+    .acq_search_m_log2_o     (acq_search_m_log2_o),
+    .acq_timing_restart_o    (acq_timing_restart_o),
+    .acq_timing_hold_o       (acq_timing_hold_o),
+    .acq_crec_reseed_o       (acq_crec_reseed_o),
+    .acq_crec_hold_o         (acq_crec_hold_o),
+    .acq_crec_m_hunt_o       (acq_crec_m_hunt_o),
+    .acq_crec_step_valid_o   (acq_crec_step_valid_o),
+    .acq_crec_step_o         (acq_crec_step_o),
+    .acq_fs_restart_o        (acq_fs_restart_o),
+    .acq_stat_state_o        (acq_stat_state_o),
+    .acq_store_carrier_o     (acq_store_carrier_o),
+    .acq_store_confirm_o     (acq_store_confirm_o),
+    .acq_store_track_o       (acq_store_track_o),
+    .acq_store_predict_o     (acq_store_predict_o),
+    .store_acq_predict_done_i(store_acq_predict_done_i),
+    .predict_pending_q       (predict_pending_q),
+    .confirmed_q             (confirmed_q)
 );

@@ -6,68 +6,85 @@ module bgl_acq_ctrl
     parameter int unsigned STEP_DELAY_SAMPLES = 0,
     parameter int unsigned STEP_DELAY_CYCLES  = 0
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  acq_cfg_t                     cfg_i,
-    input  logic         [          1:0] m_acq_log2_i,
-    input  logic                         tick_i,
-    input  logic                         sample_valid_i,         // samples entering the derotator
-    input  logic                         blocked_i,
-    input  logic                         search_done_i,
-    input  logic                         search_found_i,
-    input  logic signed  [FCW_WIDTH-1:0] search_offset_i,
-    input  logic                         timing_lock_i,
-    input  logic                         carrier_lock_i,
-    input  logic signed  [FCW_WIDTH-1:0] carrier_integrator_i,
-    input  logic                         frame_locked_i,
-    input  logic                         frame_uw_found_i,
-    output logic                         acq_ingest_reload_o,
-    output logic                         acq_ingest_trial_o,
-    output logic signed  [FCW_WIDTH-1:0] acq_derot_fcw_o,
-    output rolloff_e                     acq_mf_rolloff_o,
-    output logic                         acq_search_start_o,
-    output logic                         acq_search_warm_o,
-    output logic         [          1:0] acq_search_m_log2_o,
-    output logic                         acq_timing_restart_o,
-    output logic                         acq_timing_gear_o,      // 1 is the tracking gear
-    output logic                         acq_timing_hold_o,
-    output logic                         acq_crec_reseed_o,
-    output logic                         acq_crec_gear_o,        // 1 is the tracking gear
-    output logic                         acq_crec_hold_o,
-    output mod_e                         acq_crec_m_hunt_o,
-    output logic                         acq_crec_step_valid_o,
-    output logic signed  [FCW_WIDTH-1:0] acq_crec_step_o,
-    output logic                         acq_fs_restart_o,
-    output acq_state_e                   acq_stat_state_o,
-    output path_events_t                 acq_stat_events_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  acq_cfg_t                             cfg_i,
+    input  logic         [                  1:0] m_acq_log2_i,
+    input  logic                                 tick_i,
+    input  logic                                 sample_valid_i,
+    input  logic                                 blocked_i,
+    input  logic                                 search_done_i,
+    input  logic                                 search_found_i,
+    input  logic signed  [        FCW_WIDTH-1:0] search_offset_i,
+    input  logic                                 timing_lock_i,
+    input  logic                                 carrier_lock_i,
+    input  logic signed  [        FCW_WIDTH-1:0] carrier_integrator_i,
+    input  logic                                 frame_locked_i,
+    input  logic                                 frame_uw_found_i,
+    input  logic                                 frame_confirm_i,
+    input  mod_e                                 frame_confirm_mod_i,
+    input  logic                                 store_acq_predict_done_i,
+    input  logic                                 store_acq_hit_i,
+    input  logic signed  [        FCW_WIDTH-1:0] store_acq_fcw_i,
+    input  mod_e                                 store_acq_order_i,
+    output logic         [STORE_INDEX_WIDTH-1:0] acq_store_carrier_o,
+    output logic                                 acq_store_confirm_o,
+    output mod_e                                 acq_store_confirm_mod_o,
+    output logic                                 acq_store_track_o,
+    output logic signed  [        FCW_WIDTH-1:0] acq_store_total_fcw_o,
+    output logic                                 acq_store_predict_o,
+    output logic                                 acq_ingest_reload_o,
+    output logic                                 acq_ingest_trial_o,
+    output logic signed  [        FCW_WIDTH-1:0] acq_derot_fcw_o,
+    output rolloff_e                             acq_mf_rolloff_o,
+    output logic                                 acq_search_start_o,
+    output logic                                 acq_search_warm_o,
+    output logic         [                  1:0] acq_search_m_log2_o,
+    output logic                                 acq_timing_restart_o,
+    output logic                                 acq_timing_gear_o,
+    output logic                                 acq_timing_hold_o,
+    output logic                                 acq_crec_reseed_o,
+    output logic                                 acq_crec_gear_o,
+    output logic                                 acq_crec_hold_o,
+    output mod_e                                 acq_crec_m_hunt_o,
+    output logic                                 acq_crec_step_valid_o,
+    output logic signed  [        FCW_WIDTH-1:0] acq_crec_step_o,
+    output logic                                 acq_fs_restart_o,
+    output acq_state_e                           acq_stat_state_o,
+    output path_events_t                         acq_stat_events_o
 );
 
   localparam int unsigned GAP_WIDTH = 24;
   localparam int unsigned TIMER_WIDTH = 16;
   localparam logic signed [FCW_WIDTH:0] WINDOW_FCW = (FCW_WIDTH + 1)'(1 << 27);  // Rs/8
   localparam int unsigned LINE_SPACING_LOG2 = 30;  // Rs in the M domain is 2**30 / M
-  localparam int unsigned STEP_SAMPLES_WIDTH = $clog2(STEP_DELAY_SAMPLES + 2);
-  localparam int unsigned STEP_CYCLES_WIDTH = $clog2(STEP_DELAY_CYCLES + 2);
 
   // ---------------------------------------------------------------------------
   // INPUTS
   // ---------------------------------------------------------------------------
   logic [1:0] m_acq_log2;
   logic [1:0] stored_m_log2;
-  logic       unused_cfg;
   logic       unused_uw_found;
 
   // an unset M_acq field acquires with the default of 4
   assign m_acq_log2 = (m_acq_log2_i == 2'd0) ? 2'd2 : m_acq_log2_i;
 
-  // Warm searches and hunting after them use the order stored with the offset
-  // store entry. Until that store exists, M_acq is the only source.
-  assign stored_m_log2 = m_acq_log2;
+  // warm search and hunting after it use the order stored with the entry
+  assign stored_m_log2 = (store_acq_order_i == MOD_BPSK) ? 2'd1 :
+      (store_acq_order_i == MOD_QPSK) ? 2'd2 : 2'd3;
 
-  // Frame sync reports success through its lock, and the retry window is
-  // counted in ticks because no symbol strobe reaches this unit.
-  assign unused_cfg = ^{cfg_i.carrier_select};
+  // the retry window is counted in ticks, no symbol strobe reaches this unit
   assign unused_uw_found = frame_uw_found_i;
+
+  // the stale limit and the tracker gains belong to the offset store
+  logic unused_cfg;
+
+  assign unused_cfg = ^{
+      cfg_i.stale_ticks,
+      cfg_i.store_update_log2,
+      cfg_i.store_alpha_shift,
+      cfg_i.store_beta_shift
+  };
 
   // Ingest tags its first samples blocked until its detector has judged full windows. That is
   // no blockage of the carrier, so the tag counts only once it has been clear.
@@ -106,18 +123,16 @@ module bgl_acq_ctrl
   // ---------------------------------------------------------------------------
   // TIMERS
   // ---------------------------------------------------------------------------
-  acq_state_e                    state_q;
-  logic        [  GAP_WIDTH-1:0] gap_ticks_q;  // length of the present blockage
-  logic        [TIMER_WIDTH-1:0] trial_ticks_q;  // since the last trial started
-  logic        [TIMER_WIDTH-1:0] retry_ticks_q;  // settling, or tracking without frame lock
-  logic                          trial_q;  // a trial runs through a blockage
-  logic                          trial_started_q;
-  logic                          resume_track_q;  // blocked while tracking
-  logic                          held_valid_q;
-  logic signed [  FCW_WIDTH-1:0] held_fcw_q;  // total frequency when blocked
-  logic                          enter_blocked;
-  logic                          trial_start;
-  logic                          retry_clear;
+  acq_state_e state_q;
+  logic [GAP_WIDTH-1:0] gap_ticks_q;  // length of the present blockage
+  logic [TIMER_WIDTH-1:0] trial_ticks_q;  // since the last trial started
+  logic [TIMER_WIDTH-1:0] retry_ticks_q;  // since the last FCW from a search, without frame lock
+  logic trial_q;  // a trial runs through a blockage
+  logic trial_started_q;
+  logic resume_track_q;  // blocked while tracking
+  logic enter_blocked;
+  logic trial_start;
+  logic retry_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,7 +154,8 @@ module bgl_acq_ctrl
 
       if (retry_clear) begin
         retry_ticks_q <= '0;
-      end else if (tick_i && retry_ticks_q != '1) begin
+      end else if (tick_i && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
+                   retry_ticks_q != '1) begin
         retry_ticks_q <= retry_ticks_q + 1'b1;
       end
     end
@@ -151,7 +167,6 @@ module bgl_acq_ctrl
   logic trial_over_q;  // the present trial has had its period
   logic retry_expired_q;
   logic short_gap_q;
-  logic warm_gap_q;
   logic trial_expired;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,7 +175,6 @@ module bgl_acq_ctrl
       trial_over_q    <= 1'b0;
       retry_expired_q <= 1'b0;
       short_gap_q     <= 1'b1;
-      warm_gap_q      <= 1'b0;
     end else begin
       trial_due_q <= !enter_blocked && !trial_start && (cfg_i.trial_delay_ticks != '0) &&
           (gap_ticks_q >= cfg_i.trial_delay_ticks) &&
@@ -170,7 +184,6 @@ module bgl_acq_ctrl
       retry_expired_q <= !retry_clear && (cfg_i.retry_ticks != '0) &&
           (retry_ticks_q >= cfg_i.retry_ticks);
       short_gap_q <= enter_blocked || (gap_ticks_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
-      warm_gap_q <= enter_blocked ? (cfg_i.stale_ticks != '0) : (gap_ticks_q < cfg_i.stale_ticks);
     end
   end
 
@@ -246,6 +259,7 @@ module bgl_acq_ctrl
     GO_IDLE,
     GO_COLD,
     GO_TRIAL,        // cold search through a blockage
+    GO_PREDICT,      // ask the offset store for the entry of the return
     GO_WARM,
     GO_BLOCKED,
     GO_ABANDON,      // trial over, back to waiting in the blockage
@@ -261,6 +275,10 @@ module bgl_acq_ctrl
   action_e action;
   logic    cold_entry;
   logic    locked;
+  logic    predict_pending_q;
+  logic    same_carrier;
+
+  assign same_carrier = (cfg_i.carrier_select == acq_store_carrier_o);
 
   assign locked = timing_lock_i && carrier_locked;
 
@@ -301,7 +319,7 @@ module bgl_acq_ctrl
           end else if (locked) begin
             action = GO_TRACK;
           end else if (retry_expired_q) begin
-            action = (trial_q && blocked) ? GO_ABANDON : GO_COLD;
+            action = (trial_q && blocked) ? GO_ABANDON : retry_possible ? GO_RETRY : GO_COLD;
           end
         end
         ACQ_TRACK: begin
@@ -311,18 +329,20 @@ module bgl_acq_ctrl
             action = GO_ABANDON;
           end else if (!locked) begin
             action = GO_LOCK_LOST;
-          end else if (!frame_locked_i && retry_expired_q) begin
+          end else if (retry_expired_q) begin
             action = retry_possible ? GO_RETRY : GO_COLD;
           end
         end
         ACQ_BLOCKED: begin
           if (!blocked) begin
-            if (!trial_started_q && resume_track_q && short_gap_q) begin
+            if (predict_pending_q) begin
+              if (store_acq_predict_done_i && !acq_store_predict_o) begin
+                action = store_acq_hit_i ? GO_WARM : GO_COLD;
+              end
+            end else if (!trial_started_q && resume_track_q && short_gap_q && same_carrier) begin
               action = GO_RESUME;
-            end else if (held_valid_q && warm_gap_q) begin
-              action = GO_WARM;
             end else begin
-              action = GO_COLD;
+              action = GO_PREDICT;
             end
           end else if (trial_due_q) begin
             action = GO_TRIAL;
@@ -335,7 +355,10 @@ module bgl_acq_ctrl
 
   assign enter_blocked = (action == GO_BLOCKED);
   assign trial_start = (action == GO_TRIAL);
-  assign retry_clear = (action != GO_NONE) || (frame_locked_i && state_q == ACQ_TRACK);
+  // The retry window runs from the FCW of the last search or retry, and a
+  // false lock that comes and goes does not restart it.
+  assign retry_clear = search_launch || (action == GO_COLD_FOUND) || (action == GO_WARM_FOUND) ||
+      (action == GO_RETRY) || frame_locked_i;
   assign cold_entry = (action == GO_COLD) || (action == GO_TRIAL) || (action == GO_WARM_FAILED);
   assign search_launch = cold_entry || (action == GO_WARM);
 
@@ -351,7 +374,7 @@ module bgl_acq_ctrl
     next_fcw  = acq_derot_fcw_o;
     unique case (action)
       GO_COLD, GO_TRIAL, GO_WARM_FAILED: next_fcw = cfg_i.base_fcw;
-      GO_WARM:                           next_fcw = held_fcw_q;
+      GO_WARM:                           next_fcw = store_acq_fcw_i;
       GO_COLD_FOUND, GO_WARM_FOUND:      next_fcw = found_fcw_q;
       GO_RETRY:                          next_fcw = other_fcw_q;
       default:                           fcw_write = 1'b0;
@@ -361,48 +384,70 @@ module bgl_acq_ctrl
   assign fcw_move = fcw_write && (next_fcw != acq_derot_fcw_o);
   assign reseed   = (action == GO_WARM) || (action == GO_COLD_FOUND) || (action == GO_RETRY);
 
-  // The step must reach carrier recovery with the symbol centred on the first
-  // sample derotated with the new FCW, so it waits for a number of samples and
-  // then of pipeline cycles. A move in that time starts the wait again, and the
-  // step is then the FCW change since the last one sent, so one step is out at
-  // a time. A reseed clears the integrator, so its own move and any waiting
-  // step are dropped.
-  logic                                 step_pending_q;
-  logic signed [         FCW_WIDTH-1:0] credited_fcw_q;  // FCW already sent as steps
-  logic        [STEP_SAMPLES_WIDTH-1:0] step_samples_q;
-  logic        [ STEP_CYCLES_WIDTH-1:0] step_cycles_q;
-  logic                                 step_due;
+  logic signed [FCW_WIDTH-1:0] credited_fcw;
 
-  assign step_due = step_pending_q && (step_samples_q == '0) && (step_cycles_q == '0);
+  bgl_acq_step #(
+      .STEP_DELAY_SAMPLES(STEP_DELAY_SAMPLES),
+      .STEP_DELAY_CYCLES (STEP_DELAY_CYCLES)
+  ) u_step (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sample_valid_i(sample_valid_i),
+      .fcw_i         (acq_derot_fcw_o),
+      .next_fcw_i    (next_fcw),
+      .fcw_move_i    (fcw_move),
+      .reseed_i      (reseed),
+      .credited_fcw_o(credited_fcw),
+      .step_valid_o  (acq_crec_step_valid_o),
+      .step_o        (acq_crec_step_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // OFFSET STORE
+  // ---------------------------------------------------------------------------
+  // The total frequency takes the FCW that the loop integrator is relative to,
+  // so a step still on its way does not count twice. A UW and header confirm
+  // the carrier only while the loops run on the line of the last search.
+  logic confirmed_q;  // confirmed since the last search
+  logic confirm_open;
+
+  assign confirm_open = (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
+      !search_launch && (action != GO_RETRY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_pending_q        <= 1'b0;
-      credited_fcw_q        <= '0;
-      step_samples_q        <= '0;
-      step_cycles_q         <= '0;
-      acq_crec_step_valid_o <= 1'b0;
-      acq_crec_step_o       <= '0;
+      confirmed_q             <= 1'b0;
+      predict_pending_q       <= 1'b0;
+      acq_store_carrier_o     <= '0;
+      acq_store_confirm_o     <= 1'b0;
+      acq_store_confirm_mod_o <= MOD_BPSK;
+      acq_store_track_o       <= 1'b0;
+      acq_store_total_fcw_o   <= '0;
+      acq_store_predict_o     <= 1'b0;
     end else begin
-      acq_crec_step_valid_o <= 1'b0;
-      if (reseed) begin
-        step_pending_q <= 1'b0;
-        credited_fcw_q <= next_fcw;
-      end else if (fcw_move) begin
-        step_pending_q <= 1'b1;
-        step_samples_q <= STEP_SAMPLES_WIDTH'(STEP_DELAY_SAMPLES);
-        step_cycles_q  <= STEP_CYCLES_WIDTH'(STEP_DELAY_CYCLES);
-      end else if (step_due) begin
-        step_pending_q        <= 1'b0;
-        credited_fcw_q        <= acq_derot_fcw_o;
-        acq_crec_step_valid_o <= (acq_derot_fcw_o != credited_fcw_q);
-        acq_crec_step_o       <= acq_derot_fcw_o - credited_fcw_q;
-      end else if (step_pending_q && step_samples_q != '0) begin
-        if (sample_valid_i) begin
-          step_samples_q <= step_samples_q - 1'b1;
-        end
-      end else if (step_pending_q) begin
-        step_cycles_q <= step_cycles_q - 1'b1;
+      acq_store_confirm_o   <= frame_confirm_i && confirm_open;
+      acq_store_predict_o   <= (action == GO_PREDICT);
+      acq_store_track_o     <= (state_q == ACQ_TRACK) && confirmed_q && (action == GO_NONE);
+      acq_store_total_fcw_o <= credited_fcw + carrier_integrator_i;
+      if (frame_confirm_i) begin
+        acq_store_confirm_mod_o <= frame_confirm_mod_i;
+      end
+
+      if (search_launch || action == GO_RETRY || action == GO_IDLE) begin
+        confirmed_q <= 1'b0;
+      end else if (frame_confirm_i && confirm_open) begin
+        confirmed_q <= 1'b1;
+      end
+
+      // the carrier is chosen at each search start and at each return
+      if (action == GO_PREDICT || cold_entry) begin
+        acq_store_carrier_o <= cfg_i.carrier_select;
+      end
+
+      if (action == GO_PREDICT) begin
+        predict_pending_q <= 1'b1;
+      end else if (blocked || action != GO_NONE) begin
+        predict_pending_q <= 1'b0;
       end
     end
   end
@@ -416,8 +461,6 @@ module bgl_acq_ctrl
       trial_q              <= 1'b0;
       trial_started_q      <= 1'b0;
       resume_track_q       <= 1'b0;
-      held_valid_q         <= 1'b0;
-      held_fcw_q           <= '0;
       base_q               <= '0;
       cold_offset_q        <= '0;
       cold_m_log2_q        <= 2'd2;
@@ -489,16 +532,12 @@ module bgl_acq_ctrl
         if (trial_start) begin
           trial_started_q <= 1'b1;
         end
-        if (cfg_i.restart) begin
-          held_valid_q <= 1'b0;
-        end
       end
 
       unique case (action)
         GO_IDLE: begin
           state_q           <= ACQ_IDLE;
           trial_q           <= 1'b0;
-          held_valid_q      <= 1'b0;
           cold_result_q     <= 1'b0;
           acq_timing_hold_o <= 1'b1;
           acq_crec_hold_o   <= 1'b1;
@@ -529,12 +568,6 @@ module bgl_acq_ctrl
           acq_timing_hold_o          <= 1'b1;
           acq_crec_hold_o            <= 1'b1;
           acq_stat_events_o.blockage <= 1'b1;
-          if (state_q == ACQ_TRACK || state_q == ACQ_SETTLE) begin
-            held_valid_q <= 1'b1;
-            held_fcw_q   <= acq_derot_fcw_o + carrier_integrator_i;
-          end else if (state_q == ACQ_COLD) begin
-            held_valid_q <= 1'b0;
-          end
         end
 
         GO_ABANDON: begin

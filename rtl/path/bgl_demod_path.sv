@@ -2,98 +2,120 @@
 module bgl_demod_path
   import bgl_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  path_cfg_t     cfg_i,
-    input  logic          stat_clear_i,
-    input  logic          tick_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  path_cfg_t                      cfg_i,
+    input  logic                           stat_clear_i,
+    input  logic                           tick_i,
+    input  logic          [TICK_WIDTH-1:0] tick_count_i,
     // samples
-    input  logic          sample_valid_i,
-    input  adc_sample_t   sample_i,
-    // token stream to the deinterleaver or selector
-    output logic          path_dil_tok_valid_o,
-    output token_t        path_dil_tok_o,
+    input  logic                           sample_valid_i,
+    input  adc_sample_t                    sample_i,
+    // token stream and symbol pulses to the deinterleaver or selector
+    output logic                           path_dil_tok_valid_o,
+    output token_t                         path_dil_tok_o,
+    output logic                           path_dil_symbol_o,
     // burst reports
-    output logic          path_report_valid_o,
-    output burst_report_t path_report_o,
+    output logic                           path_report_valid_o,
+    output burst_report_t                  path_report_o,
     // status and events
-    output path_status_t  path_stat_status_o,
-    output path_events_t  path_stat_events_o
+    output path_status_t                   path_stat_status_o,
+    output path_events_t                   path_stat_events_o,
+    // offset store window
+    input  logic                           regs_store_write_i,
+    input  logic          [           5:0] regs_store_addr_i,
+    input  logic          [          31:0] regs_store_wdata_i,
+    input  logic          [           3:0] regs_store_wstrb_i,
+    input  logic          [           5:0] regs_store_raddr_i,
+    output logic          [          31:0] path_regs_store_rdata_o
 );
 
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic                              ingest_derot_valid;
-  sample_t                           ingest_derot_sample;
-  logic                              ingest_acq_blocked;
-  logic            [            3:0] ingest_saturate;
+  logic                                    ingest_derot_valid;
+  sample_t                                 ingest_derot_sample;
+  logic                                    ingest_acq_blocked;
+  logic            [                  3:0] ingest_saturate;
 
-  logic                              derot_mf_valid;
-  sample_t                           derot_mf_sample;
-  logic            [            3:0] derot_saturate;
+  logic                                    derot_mf_valid;
+  sample_t                                 derot_mf_sample;
+  logic            [                  3:0] derot_saturate;
 
-  logic                              mf_valid;
-  sample_t                           mf_sample;
-  logic            [            3:0] mf_saturate;
+  logic                                    mf_valid;
+  sample_t                                 mf_sample;
+  logic            [                  3:0] mf_saturate;
 
-  logic                              search_acq_done;
-  logic                              search_acq_found;
-  logic signed     [  FCW_WIDTH-1:0] search_acq_offset;
-  logic            [            3:0] search_saturate;
+  logic                                    search_acq_done;
+  logic                                    search_acq_found;
+  logic signed     [        FCW_WIDTH-1:0] search_acq_offset;
+  logic            [                  3:0] search_saturate;
 
-  timing_phase_t                     timing_interp_phase;
-  logic                              timing_acq_lock;
-  logic            [            3:0] timing_saturate;
+  timing_phase_t                           timing_interp_phase;
+  logic                                    timing_acq_lock;
+  logic            [                  3:0] timing_saturate;
 
-  logic                              interp_crec_valid;
-  symbol_t                           interp_crec_symbol;
-  logic            [            3:0] interp_saturate;
+  logic                                    interp_crec_valid;
+  symbol_t                                 interp_crec_symbol;
+  logic            [                  3:0] interp_saturate;
 
-  logic                              crec_demap_valid;
-  carrier_symbol_t                   crec_demap_symbol;
-  logic                              crec_acq_lock;
-  logic signed     [  FCW_WIDTH-1:0] crec_acq_integrator;
-  logic            [            3:0] crec_saturate;
+  logic                                    crec_demap_valid;
+  carrier_symbol_t                         crec_demap_symbol;
+  logic                                    crec_acq_lock;
+  logic signed     [        FCW_WIDTH-1:0] crec_acq_integrator;
+  logic            [                  3:0] crec_saturate;
 
-  logic                              demap_fs_valid;
-  demap_symbol_t                     demap_fs_symbol;
-  logic                              demap_fs_esn0_valid;
-  logic signed     [ ESN0_WIDTH-1:0] demap_fs_esn0;
-  logic            [            3:0] demap_saturate;
+  logic                                    demap_fs_valid;
+  demap_symbol_t                           demap_fs_symbol;
+  logic                                    demap_fs_esn0_valid;
+  logic signed     [       ESN0_WIDTH-1:0] demap_fs_esn0;
+  logic            [                  3:0] demap_saturate;
 
-  logic                              fs_crec_desc_valid;
-  section_desc_t                     fs_crec_desc;
-  logic                              fs_report_valid;
-  burst_report_t                     fs_report;
-  logic                              fs_acq_locked;
-  logic                              fs_acq_uw_found;
-  logic            [            2:0] fs_stat_rotation;
-  path_events_t                      fs_stat_events;
-  logic            [            3:0] fs_saturate;
+  logic                                    fs_crec_desc_valid;
+  section_desc_t                           fs_crec_desc;
+  logic                                    fs_report_valid;
+  burst_report_t                           fs_report;
+  logic                                    fs_acq_locked;
+  logic                                    fs_acq_uw_found;
+  logic                                    fs_acq_confirm;
+  mod_e                                    fs_acq_confirm_mod;
+  logic            [                  2:0] fs_stat_rotation;
+  path_events_t                            fs_stat_events;
+  logic            [                  3:0] fs_saturate;
 
-  logic                              acq_ingest_reload;
-  logic                              acq_ingest_trial;
-  logic signed     [  FCW_WIDTH-1:0] acq_derot_fcw;
-  rolloff_e                          acq_mf_rolloff;
-  logic                              acq_search_start;
-  logic                              acq_search_warm;
-  logic            [            1:0] acq_search_m_log2;
-  logic                              acq_timing_restart;
-  logic                              acq_timing_gear;
-  logic                              acq_timing_hold;
-  logic                              acq_crec_reseed;
-  logic                              acq_crec_gear;
-  logic                              acq_crec_hold;
-  mod_e                              acq_crec_m_hunt;
-  logic                              acq_crec_step_valid;
-  logic signed     [  FCW_WIDTH-1:0] acq_crec_step;
-  logic                              acq_fs_restart;
-  acq_state_e                        acq_stat_state;
-  path_events_t                      acq_stat_events;
+  logic                                    acq_ingest_reload;
+  logic                                    acq_ingest_trial;
+  logic signed     [        FCW_WIDTH-1:0] acq_derot_fcw;
+  rolloff_e                                acq_mf_rolloff;
+  logic                                    acq_search_start;
+  logic                                    acq_search_warm;
+  logic            [                  1:0] acq_search_m_log2;
+  logic                                    acq_timing_restart;
+  logic                                    acq_timing_gear;
+  logic                                    acq_timing_hold;
+  logic                                    acq_crec_reseed;
+  logic                                    acq_crec_gear;
+  logic                                    acq_crec_hold;
+  mod_e                                    acq_crec_m_hunt;
+  logic                                    acq_crec_step_valid;
+  logic signed     [        FCW_WIDTH-1:0] acq_crec_step;
+  logic                                    acq_fs_restart;
+  acq_state_e                              acq_stat_state;
+  path_events_t                            acq_stat_events;
 
-  logic            [COUNT_WIDTH-1:0] stat_saturations;
-  logic            [           35:0] stat_saturation_mask;
+  logic            [STORE_INDEX_WIDTH-1:0] acq_store_carrier;
+  logic                                    acq_store_confirm;
+  mod_e                                    acq_store_confirm_mod;
+  logic                                    acq_store_track;
+  logic signed     [        FCW_WIDTH-1:0] acq_store_total_fcw;
+  logic                                    acq_store_predict;
+  logic                                    store_acq_predict_done;
+  logic                                    store_acq_hit;
+  logic signed     [        FCW_WIDTH-1:0] store_acq_fcw;
+  mod_e                                    store_acq_order;
+
+  logic            [      COUNT_WIDTH-1:0] stat_saturations;
+  logic            [                 35:0] stat_saturation_mask;
 
   // ---------------------------------------------------------------------------
   // SAMPLE RATE
@@ -236,6 +258,9 @@ module bgl_demod_path
       .fs_report_o         (fs_report),
       .fs_acq_locked_o     (fs_acq_locked),
       .fs_acq_uw_found_o   (fs_acq_uw_found),
+      .fs_acq_confirm_o    (fs_acq_confirm),
+      .fs_acq_confirm_mod_o(fs_acq_confirm_mod),
+      .fs_dil_symbol_o     (path_dil_symbol_o),
       .fs_stat_rotation_o  (fs_stat_rotation),
       .fs_stat_events_o    (fs_stat_events),
       .saturate_o          (fs_saturate)
@@ -253,40 +278,76 @@ module bgl_demod_path
       .STEP_DELAY_SAMPLES(35),
       .STEP_DELAY_CYCLES (22)
   ) u_acq_ctrl (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cfg_i                (cfg_i.acq),
-      .m_acq_log2_i         (cfg_i.search.m_acq_log2),
-      .tick_i               (tick_i),
-      .sample_valid_i       (ingest_derot_valid),
-      .blocked_i            (ingest_acq_blocked),
-      .search_done_i        (search_acq_done),
-      .search_found_i       (search_acq_found),
-      .search_offset_i      (search_acq_offset),
-      .timing_lock_i        (timing_acq_lock),
-      .carrier_lock_i       (crec_acq_lock),
-      .carrier_integrator_i (crec_acq_integrator),
-      .frame_locked_i       (fs_acq_locked),
-      .frame_uw_found_i     (fs_acq_uw_found),
-      .acq_ingest_reload_o  (acq_ingest_reload),
-      .acq_ingest_trial_o   (acq_ingest_trial),
-      .acq_derot_fcw_o      (acq_derot_fcw),
-      .acq_mf_rolloff_o     (acq_mf_rolloff),
-      .acq_search_start_o   (acq_search_start),
-      .acq_search_warm_o    (acq_search_warm),
-      .acq_search_m_log2_o  (acq_search_m_log2),
-      .acq_timing_restart_o (acq_timing_restart),
-      .acq_timing_gear_o    (acq_timing_gear),
-      .acq_timing_hold_o    (acq_timing_hold),
-      .acq_crec_reseed_o    (acq_crec_reseed),
-      .acq_crec_gear_o      (acq_crec_gear),
-      .acq_crec_hold_o      (acq_crec_hold),
-      .acq_crec_m_hunt_o    (acq_crec_m_hunt),
-      .acq_crec_step_valid_o(acq_crec_step_valid),
-      .acq_crec_step_o      (acq_crec_step),
-      .acq_fs_restart_o     (acq_fs_restart),
-      .acq_stat_state_o     (acq_stat_state),
-      .acq_stat_events_o    (acq_stat_events)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .cfg_i                   (cfg_i.acq),
+      .m_acq_log2_i            (cfg_i.search.m_acq_log2),
+      .tick_i                  (tick_i),
+      .sample_valid_i          (ingest_derot_valid),
+      .blocked_i               (ingest_acq_blocked),
+      .search_done_i           (search_acq_done),
+      .search_found_i          (search_acq_found),
+      .search_offset_i         (search_acq_offset),
+      .timing_lock_i           (timing_acq_lock),
+      .carrier_lock_i          (crec_acq_lock),
+      .carrier_integrator_i    (crec_acq_integrator),
+      .frame_locked_i          (fs_acq_locked),
+      .frame_uw_found_i        (fs_acq_uw_found),
+      .frame_confirm_i         (fs_acq_confirm),
+      .frame_confirm_mod_i     (fs_acq_confirm_mod),
+      .store_acq_predict_done_i(store_acq_predict_done),
+      .store_acq_hit_i         (store_acq_hit),
+      .store_acq_fcw_i         (store_acq_fcw),
+      .store_acq_order_i       (store_acq_order),
+      .acq_store_carrier_o     (acq_store_carrier),
+      .acq_store_confirm_o     (acq_store_confirm),
+      .acq_store_confirm_mod_o (acq_store_confirm_mod),
+      .acq_store_track_o       (acq_store_track),
+      .acq_store_total_fcw_o   (acq_store_total_fcw),
+      .acq_store_predict_o     (acq_store_predict),
+      .acq_ingest_reload_o     (acq_ingest_reload),
+      .acq_ingest_trial_o      (acq_ingest_trial),
+      .acq_derot_fcw_o         (acq_derot_fcw),
+      .acq_mf_rolloff_o        (acq_mf_rolloff),
+      .acq_search_start_o      (acq_search_start),
+      .acq_search_warm_o       (acq_search_warm),
+      .acq_search_m_log2_o     (acq_search_m_log2),
+      .acq_timing_restart_o    (acq_timing_restart),
+      .acq_timing_gear_o       (acq_timing_gear),
+      .acq_timing_hold_o       (acq_timing_hold),
+      .acq_crec_reseed_o       (acq_crec_reseed),
+      .acq_crec_gear_o         (acq_crec_gear),
+      .acq_crec_hold_o         (acq_crec_hold),
+      .acq_crec_m_hunt_o       (acq_crec_m_hunt),
+      .acq_crec_step_valid_o   (acq_crec_step_valid),
+      .acq_crec_step_o         (acq_crec_step),
+      .acq_fs_restart_o        (acq_fs_restart),
+      .acq_stat_state_o        (acq_stat_state),
+      .acq_stat_events_o       (acq_stat_events)
+  );
+
+  bgl_offset_store u_offset_store (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .cfg_i                   (cfg_i.acq),
+      .tick_i                  (tick_i),
+      .tick_count_i            (tick_count_i),
+      .acq_store_carrier_i     (acq_store_carrier),
+      .acq_store_confirm_i     (acq_store_confirm),
+      .acq_store_confirm_mod_i (acq_store_confirm_mod),
+      .acq_store_track_i       (acq_store_track),
+      .acq_store_total_fcw_i   (acq_store_total_fcw),
+      .acq_store_predict_i     (acq_store_predict),
+      .store_acq_predict_done_o(store_acq_predict_done),
+      .store_acq_hit_o         (store_acq_hit),
+      .store_acq_fcw_o         (store_acq_fcw),
+      .store_acq_order_o       (store_acq_order),
+      .regs_store_write_i      (regs_store_write_i),
+      .regs_store_addr_i       (regs_store_addr_i),
+      .regs_store_wdata_i      (regs_store_wdata_i),
+      .regs_store_wstrb_i      (regs_store_wstrb_i),
+      .regs_store_raddr_i      (regs_store_raddr_i),
+      .store_regs_rdata_o      (path_regs_store_rdata_o)
   );
 
   // ---------------------------------------------------------------------------

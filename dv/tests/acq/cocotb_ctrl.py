@@ -9,7 +9,8 @@ from acq_bench import start
 
 INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "search_done_i",
           "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
-          "frame_locked_i", "frame_uw_found_i")
+          "frame_locked_i", "frame_uw_found_i", "frame_confirm_i", "frame_confirm_mod_i",
+          "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i", "store_acq_order_i")
 
 # parameters of the bench build (test_acq.py): sample valids, then cycles, from an FCW move to its step
 STEP_DELAY_SAMPLES = 6
@@ -29,14 +30,19 @@ EV_BLOCKAGE, EV_COLD, EV_WARM, EV_WARM_FAIL = 3, 2, 1, 0
 TICK_CYCLES = 10
 RS_8 = 1 << 27  # Rs/8 in FCW units
 
+# the offset store answers a prediction this many cycles after the request (at most 40)
+PREDICT_CYCLES = 35
+
 # acq_cfg_t fields, least significant first: (name, width)
-CFG_FIELDS = [("trial_period_ticks", 16), ("trial_delay_ticks", 24), ("retry_ticks", 16),
+CFG_FIELDS = [("store_beta_shift", 4), ("store_alpha_shift", 4), ("store_update_log2", 4),
+              ("trial_period_ticks", 16), ("trial_delay_ticks", 24), ("retry_ticks", 16),
               ("stale_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
               ("rolloff", 2), ("carrier_select", 4), ("restart", 1), ("enable", 1)]
 
 DEFAULT_CFG = dict(enable=1, restart=0, carrier_select=0, rolloff=ROLLOFF_010, base_fcw=0x0123_4567,
                    short_gap_ticks=20, stale_ticks=200, retry_ticks=100,
-                   trial_delay_ticks=0, trial_period_ticks=0)
+                   trial_delay_ticks=0, trial_period_ticks=0, store_update_log2=8, store_alpha_shift=1,
+                   store_beta_shift=3)
 
 
 def pack_cfg(cfg):
@@ -62,6 +68,8 @@ class Bench:
         self.rng = random.Random(7)
         self.samples_on = True
         self.carrier_lock = 0  # lock that the stand-in of carrier recovery reports when not reseeding
+        self.store = {}        # carrier -> (fcw, order) of a valid, fresh entry; others miss
+        self.predictions = []  # (cycle, carrier) of each request
 
     def out(self, name):
         return self.dut._id(name, extended=False).value
@@ -73,6 +81,7 @@ class Bench:
         cocotb.start_soon(self.samples())
         cocotb.start_soon(self.carrier())
         cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.offset_store())
         self.write_cfg()
 
     def write_cfg(self, **changes):
@@ -103,6 +112,36 @@ class Bench:
             cleared = down.pop(0) if down else False
             self.dut.carrier_lock_i.value = 0 if cleared else self.carrier_lock
 
+    async def offset_store(self):
+        """Prediction answers of the offset store; a new request abandons the one in progress."""
+        dut = self.dut
+        countdown = None
+        carrier = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            dut.store_acq_predict_done_i.value = 0
+            if int(dut.acq_store_predict_o.value):
+                carrier = int(dut.acq_store_carrier_o.value)
+                self.predictions.append((self.cycle, carrier))
+                countdown = PREDICT_CYCLES - 1
+            elif countdown is not None:
+                countdown -= 1
+                if countdown == 0:
+                    countdown = None
+                    entry = self.store.get(carrier)
+                    dut.store_acq_hit_i.value = int(entry is not None)
+                    if entry is not None:
+                        dut.store_acq_fcw_i.value = entry[0] & 0xFFFFFFFF
+                        dut.store_acq_order_i.value = entry[1]
+                    dut.store_acq_predict_done_i.value = 1
+
+    async def confirm(self, modulation):
+        """One confirm pulse of frame sync: a UW and a valid header of the given modulation."""
+        self.dut.frame_confirm_mod_i.value = modulation
+        self.dut.frame_confirm_i.value = 1
+        await RisingEdge(self.dut.clk_i)
+        self.dut.frame_confirm_i.value = 0
+
     async def monitor(self):
         dut = self.dut
         previous = None
@@ -132,6 +171,11 @@ class Bench:
                 trial=int(dut.acq_ingest_trial_o.value),
                 events=int(dut.acq_stat_events_o.value),
                 sample=int(dut.sample_valid_i.value),
+                carrier=int(dut.acq_store_carrier_o.value),
+                store_confirm=int(dut.acq_store_confirm_o.value),
+                store_mod=int(dut.acq_store_confirm_mod_o.value),
+                store_track=int(dut.acq_store_track_o.value),
+                total=dut.acq_store_total_fcw_o.value.to_signed(),
             )
             if previous is not None:
                 if now["fcw"] != previous["fcw"] and now["state"] == TRACK and previous["state"] == TRACK:
@@ -310,19 +354,25 @@ async def ctrl_blockage(dut):
     assert not entry["timing_hold"] and not entry["crec_hold"] and entry["fcw"] == fcw
     assert not bench.pulses("start", mark) and not bench.pulses("fs_restart", mark)
 
-    # long gap: warm search around FCW plus integrator, step moves the integrator to zero
+    # long gap: the store is asked for the entry, and the warm search starts from its prediction
     integrator = 4321
+    predicted = fcw + integrator + 999
+    bench.store[0] = (predicted, MOD_QPSK)
     dut.carrier_integrator_i.value = integrator
     dut.blocked_i.value = 1
     await bench.settle()
     await bench.cycles(60 * TICK_CYCLES)
     dut.blocked_i.value = 0
-    entry = await bench.until(lambda e: e["start"], 20, "warm search start")
+    returned = bench.cycle
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "warm search start")
+    assert len(bench.predictions) == 1 and bench.predictions[0][1] == 0
+    assert entry["cycle"] >= returned + PREDICT_CYCLES, "warm search before the prediction"
+    assert all(e["state"] == BLOCKED for e in bench.log if returned < e["cycle"] < entry["cycle"])
     assert entry["state"] == WARM and entry["warm"] and entry["m_log2"] == 2
-    assert entry["fcw"] == wrap32(fcw + integrator) and not entry["step_valid"]
+    assert entry["fcw"] == wrap32(predicted) and not entry["step_valid"]
     assert entry["reseed"] and entry["timing_restart"] and entry["fs_restart"]
     assert not entry["events"] and not entry["crec_hold"]
-    assert entry["m_hunt"] == MOD_QPSK, "hunting after a warm search uses the stored order, M_acq for now"
+    assert entry["m_hunt"] == MOD_QPSK, "hunting after a warm search uses the stored order"
     await bench.search_result(1, -777)
     entry = await bench.until(lambda e: e["state"] == SETTLE, 20, "warm result")
     assert entry["events"] >> EV_WARM & 1 and not entry["step_valid"] and not entry["reseed"]
@@ -338,7 +388,7 @@ async def ctrl_blockage(dut):
     await bench.settle()
     await bench.cycles(60 * TICK_CYCLES)
     dut.blocked_i.value = 0
-    await bench.until(lambda e: e["start"] and e["warm"], 20, "warm search start")
+    await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "warm search start")
     await bench.search_result(0, 0)
     entry = await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
     assert entry["state"] == COLD and not entry["warm"] and entry["fcw"] == DEFAULT_CFG["base_fcw"]
@@ -346,12 +396,13 @@ async def ctrl_blockage(dut):
     assert entry["rolloff"] == ROLLOFF_035
     await bench.acquire(RS_8 // 7, started=True)
 
-    # stale gap: cold search on return
+    # invalid or stale entry: cold search on return
+    bench.store.clear()
     dut.blocked_i.value = 1
     await bench.settle()
     await bench.cycles(220 * TICK_CYCLES)
     dut.blocked_i.value = 0
-    entry = await bench.until(lambda e: e["start"], 20, "cold search after a stale gap")
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "cold search after a stale gap")
     assert entry["state"] == COLD and not entry["warm"]
     bench.check()
 
@@ -500,12 +551,13 @@ async def ctrl_step_delay(dut):
     bench = Bench(dut)
     await bench.begin()
     fcw = await bench.acquire(RS_8 // 5)
+    bench.store[0] = (fcw, MOD_QPSK)
     dut.frame_locked_i.value = 1
     dut.blocked_i.value = 1
     await bench.settle()
     await bench.cycles(60 * TICK_CYCLES)
     dut.blocked_i.value = 0
-    await bench.until(lambda e: e["start"] and e["warm"], 20, "warm search start")
+    await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "warm search start")
 
     # no samples: the step of the warm result waits
     bench.samples_on = False
@@ -535,4 +587,172 @@ async def ctrl_step_delay(dut):
     bench.samples_on = True
     await bench.cycles(300)
     assert not bench.pulses("step_valid", mark - 1), "a step survived the reseed"
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_warm_order(dut):
+    """The warm search, seed and hunting loop use the entry's stored order; cold search keeps M_acq."""
+    bench = Bench(dut)
+    await bench.begin()
+    fcw = await bench.acquire(RS_8 // 6)
+    dut.frame_locked_i.value = 1
+
+    for order, m_log2 in ((MOD_8PSK, 3), (MOD_BPSK, 1)):
+        bench.store[0] = (fcw, order)
+        dut.blocked_i.value = 1
+        await bench.settle()
+        await bench.cycles(60 * TICK_CYCLES)
+        dut.blocked_i.value = 0
+        entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "warm search start")
+        assert entry["warm"] and entry["m_log2"] == m_log2 and entry["m_hunt"] == order, entry
+        await bench.search_result(1, 100)
+        await bench.locks()
+        entry = await bench.until(lambda e: e["state"] == TRACK, 60, "tracking after the warm search")
+        assert entry["m_hunt"] == order, "the stored order must hold until frame sync locks"
+        fcw = entry["fcw"]
+
+    # a failed warm search goes cold with M_acq
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(60 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "warm search start")
+    await bench.search_result(0, 0)
+    entry = await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
+    assert not entry["warm"] and entry["m_log2"] == 2 and entry["m_hunt"] == MOD_QPSK
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_store_confirm(dut):
+    """Confirms reach the store only while the loops run on the searched line; track needs a confirm."""
+    bench = Bench(dut)
+    await bench.begin()
+    await bench.until(lambda e: e["start"], 100, "cold search start")
+
+    # a confirm during the cold search is not passed on
+    await bench.cycles(10)
+    await bench.confirm(MOD_QPSK)
+    await bench.cycles(5)
+    assert not bench.pulses("store_confirm", 0)
+
+    # cold line, then a confirm while settling: a full write, track still low
+    integrator = 1234
+    dut.carrier_integrator_i.value = integrator
+    await bench.search_result(1, RS_8 // 3)
+    found = await bench.until(lambda e: e["reseed"], 20, "carrier reseed")
+    await bench.cycles(5)
+    mark = bench.cycle
+    await bench.confirm(MOD_8PSK)
+    entry = await bench.until(lambda e: e["store_confirm"], 5, "confirm to the store")
+    assert entry["store_mod"] == MOD_8PSK and not entry["store_track"]
+    assert entry["total"] == wrap32(found["fcw"] + integrator), (entry["total"], found["fcw"])
+    assert len(bench.pulses("store_confirm", mark)) == 1
+
+    # tracking and confirmed: track high; it follows the lock
+    await bench.locks()
+    entry = await bench.until(lambda e: e["store_track"], 20, "store track")
+    assert entry["state"] == TRACK
+    entry = await bench.locks(timing=1, carrier=0)
+    assert entry["state"] == SETTLE and not entry["store_track"]
+    await bench.locks()
+    await bench.until(lambda e: e["store_track"], 20, "store track again")
+
+    # a short gap resumes with the confirmation kept
+    dut.frame_locked_i.value = 1
+    dut.blocked_i.value = 1
+    entry = await bench.settle()
+    assert not entry["store_track"]
+    await bench.cycles(5 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    await bench.until(lambda e: e["store_track"], 20, "store track after a short gap")
+
+    # a restart starts a search, and the new line is not confirmed
+    bench.write_cfg(restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    entry = await bench.until(lambda e: e["start"], 20, "cold search after restart")
+    assert not entry["store_track"]
+    mark = bench.cycle
+    await bench.search_result(1, 5000)
+    await bench.locks()
+    await bench.until(lambda e: e["state"] == TRACK, 60, "tracking")
+    await bench.cycles(200)
+    assert not bench.pulses("store_track", mark), "tracking without a confirm must not update the store"
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_carrier_select(dut):
+    """The entry is CTRL carrier select latched at each search start and return, never while tracking."""
+    bench = Bench(dut, carrier_select=3)
+    await bench.begin()
+    entry = await bench.until(lambda e: e["start"], 100, "cold search start")
+    assert entry["carrier"] == 3
+    await bench.acquire(RS_8 // 4, started=True)
+    dut.frame_locked_i.value = 1
+
+    # a new selection while tracking waits for the next return
+    bench.write_cfg(carrier_select=5)
+    await bench.cycles(100)
+    assert all(e["carrier"] == 3 for e in bench.log[-100:])
+
+    # a short gap onto another carrier does not resume: the store is asked for the new entry
+    mark = bench.cycle
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(5 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "search on the new carrier")
+    assert bench.predictions[-1][1] == 5 and entry["carrier"] == 5
+    assert entry["state"] == COLD, "an entry that misses must start a cold search"
+    assert not any(e["state"] == TRACK for e in bench.log if e["cycle"] > mark + 3)
+    await bench.acquire(RS_8 // 4, started=True)
+
+    # a hit on the new carrier: warm search from its prediction
+    bench.store[5] = (0x0111_0000, MOD_QPSK)
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(60 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "warm search")
+    assert entry["warm"] and entry["fcw"] == 0x0111_0000 and entry["carrier"] == 5
+
+    # a restart latches the present selection
+    bench.write_cfg(carrier_select=7, restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    entry = await bench.until(lambda e: e["start"], 20, "cold search after restart")
+    assert entry["carrier"] == 7
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_retry_flapping(dut):
+    """M = 8 on a false lock that drops and returns: the retry still comes retry_ticks after the line."""
+    bench = Bench(dut)
+    await bench.begin(m_acq_log2=3)
+    offset = (RS_8 * 3) // 4
+    await bench.until(lambda e: e["start"], 100, "cold search start")
+    await bench.search_result(1, offset)
+    found = await bench.until(lambda e: e["reseed"], 20, "carrier reseed")
+
+    async def flap():
+        while True:
+            await bench.locks()
+            await bench.cycles(15 * TICK_CYCLES)
+            await bench.locks(timing=1, carrier=0)
+            await bench.cycles(4 * TICK_CYCLES)
+
+    flapping = cocotb.start_soon(flap())
+    entry = await bench.until(lambda e: e["reseed"], 130 * TICK_CYCLES, "retry of the other line")
+    flapping.cancel()
+    changes = sum(1 for a, b in zip(bench.log, bench.log[1:]) if b["cycle"] > found["cycle"] and
+                  a["state"] != b["state"])
+    assert changes >= 6, f"the lock flapped only {changes} times"
+    assert abs(entry["cycle"] - found["cycle"] - 100 * TICK_CYCLES) <= 2 * TICK_CYCLES, \
+        entry["cycle"] - found["cycle"]
+    assert entry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset - RS_8)
+    assert entry["fs_restart"] and not entry["start"]
     bench.check()

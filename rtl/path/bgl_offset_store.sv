@@ -1,0 +1,421 @@
+// Offset store of one path: carrier frequency and drift per carrier, learned while tracking.
+module bgl_offset_store
+  import bgl_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  acq_cfg_t                            cfg_i,
+    input  logic                                tick_i,
+    input  logic        [       TICK_WIDTH-1:0] tick_count_i,
+    input  logic        [STORE_INDEX_WIDTH-1:0] acq_store_carrier_i,
+    input  logic                                acq_store_confirm_i,
+    input  mod_e                                acq_store_confirm_mod_i,
+    input  logic                                acq_store_track_i,
+    input  logic signed [        FCW_WIDTH-1:0] acq_store_total_fcw_i,
+    input  logic                                acq_store_predict_i,
+    output logic                                store_acq_predict_done_o,
+    output logic                                store_acq_hit_o,
+    output logic signed [        FCW_WIDTH-1:0] store_acq_fcw_o,
+    output mod_e                                store_acq_order_o,
+    input  logic                                regs_store_write_i,
+    input  logic        [                  5:0] regs_store_addr_i,
+    input  logic        [                 31:0] regs_store_wdata_i,
+    input  logic        [                  3:0] regs_store_wstrb_i,
+    input  logic        [                  5:0] regs_store_raddr_i,
+    output logic        [                 31:0] store_regs_rdata_o
+);
+
+  localparam int unsigned UPDATE_COUNT_WIDTH = 16;
+  localparam int unsigned UPDATE_STAGES = 5;
+  localparam int unsigned MUL_STEPS = TICK_WIDTH;
+  localparam int unsigned MUL_COUNT_WIDTH = $clog2(MUL_STEPS + 1);
+  localparam int unsigned RESIDUAL_WIDTH = FCW_WIDTH + 1;
+  localparam int unsigned TERM_WIDTH = RESIDUAL_WIDTH + DRIFT_FRAC_BITS;
+  localparam int unsigned CLAMP_WIDTH = FCW_WIDTH + 2;  // drift term after its clamp
+  localparam int unsigned INFO_STALE_BIT = 8;
+  localparam logic signed [TERM_WIDTH-1:0] TERM_MAX = TERM_WIDTH'(signed'({
+    1'b0, {(CLAMP_WIDTH - 1) {1'b1}}
+  }));
+  localparam logic signed [CLAMP_WIDTH:0] DRIFT_MAX = (CLAMP_WIDTH + 1)'(signed'({
+    1'b0, {(FCW_WIDTH - 1) {1'b1}}
+  }));
+
+  // only the store and stale fields are used here
+  logic unused_cfg;
+
+  assign unused_cfg = ^{
+      cfg_i.enable,
+      cfg_i.restart,
+      cfg_i.carrier_select,
+      cfg_i.rolloff,
+      cfg_i.base_fcw,
+      cfg_i.short_gap_ticks,
+      cfg_i.retry_ticks,
+      cfg_i.trial_delay_ticks,
+      cfg_i.trial_period_ticks
+  };
+
+  store_entry_t [    STORE_ENTRIES-1:0] entries_q;
+  logic         [    STORE_ENTRIES-1:0] stale_q;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER WRITE
+  // ---------------------------------------------------------------------------
+  logic         [STORE_INDEX_WIDTH-1:0] regs_entry;
+  store_word_e                          regs_word;
+  logic                                 regs_write;  // a write that changes the entry
+
+  assign regs_entry = regs_store_addr_i[5:2];
+  assign regs_word  = store_word_e'(regs_store_addr_i[1:0]);
+  assign regs_write = regs_store_write_i && (regs_word != STORE_WORD_STAMP);
+
+  function automatic logic [31:0] merge_bytes(logic [31:0] old_word, logic [31:0] new_word,
+                                              logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int k = 0; k < 4; k++) begin
+      merged[8*k+:8] = strobe[k] ? new_word[8*k+:8] : old_word[8*k+:8];
+    end
+    return merged;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TRACKING UPDATE
+  // ---------------------------------------------------------------------------
+  // Every 2**U ticks of tracking the entry runs through five stages: read,
+  // prediction over the interval, residual, new frequency and drift term, new
+  // drift. All shifts are arithmetic and round toward minus infinity.
+  logic [UPDATE_COUNT_WIDTH-1:0] update_ticks_q;
+  logic                          update_due;
+  logic [UPDATE_COUNT_WIDTH-1:0] update_last;
+
+  assign update_last = UPDATE_COUNT_WIDTH'((1 << cfg_i.store_update_log2) - 1);
+  assign update_due  = acq_store_track_i && tick_i && (update_ticks_q == update_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_ticks_q <= '0;
+    end else begin
+      if (!acq_store_track_i || update_due) begin
+        update_ticks_q <= '0;
+      end else if (tick_i) begin
+        update_ticks_q <= update_ticks_q + 1'b1;
+      end
+    end
+  end
+
+  logic        [    UPDATE_STAGES-1:0] update_stage_q;  // one update in flight at a time
+  logic                                update_killed_q;
+  logic        [STORE_INDEX_WIDTH-1:0] update_entry_q;
+  logic        [                  3:0] update_log2_q;
+  logic        [                  3:0] update_alpha_q;
+  logic        [                  4:0] update_beta_q;  // beta + U
+  logic signed [        FCW_WIDTH-1:0] update_fcw_q;
+  logic signed [        FCW_WIDTH-1:0] update_drift_q;
+  logic signed [        FCW_WIDTH-1:0] update_measured_q;
+  logic signed [        FCW_WIDTH-1:0] update_predicted_q;
+  logic signed [   RESIDUAL_WIDTH-1:0] update_residual_q;
+  logic signed [        FCW_WIDTH-1:0] update_new_fcw_q;
+  logic signed [      CLAMP_WIDTH-1:0] update_term_q;
+  logic signed [        FCW_WIDTH-1:0] update_new_drift_q;
+  logic                                update_start;
+  logic                                update_write;
+  logic                                update_conflict;
+
+  assign update_start = update_due && (update_stage_q == '0);
+  assign update_write = update_stage_q[UPDATE_STAGES-1] && !update_killed_q && !update_conflict;
+
+  // a write of the entry from its read to its update drops the update
+  assign update_conflict = (update_stage_q != '0) && (
+      (regs_write && regs_entry == update_entry_q) ||
+      (acq_store_confirm_i && !acq_store_track_i && acq_store_carrier_i == update_entry_q));
+
+  // predicted frequency over the interval, drift * 2**U >>> 16
+  logic signed [     FCW_WIDTH-1:0] drift_interval;
+  logic signed [RESIDUAL_WIDTH-1:0] residual;
+  logic signed [    TERM_WIDTH-1:0] drift_term_wide;
+  logic signed [    TERM_WIDTH-1:0] drift_term;
+  logic signed [   CLAMP_WIDTH-1:0] drift_term_clamped;
+  logic signed [     CLAMP_WIDTH:0] drift_sum;
+  logic signed [     FCW_WIDTH-1:0] drift_sum_sat;
+
+  assign drift_interval = update_drift_q >>> (5'd16 - {1'b0, update_log2_q});
+  assign residual = RESIDUAL_WIDTH'(update_measured_q) - RESIDUAL_WIDTH'(update_predicted_q);
+
+  // (r << 16) >>> (beta + U), clamped to a width where the drift sum still saturates correctly
+  assign drift_term_wide = TERM_WIDTH'(update_residual_q) <<< DRIFT_FRAC_BITS;
+  assign drift_term = drift_term_wide >>> update_beta_q;
+
+  always_comb begin
+    drift_term_clamped = CLAMP_WIDTH'(drift_term);
+    if (drift_term > TERM_MAX) begin
+      drift_term_clamped = CLAMP_WIDTH'(TERM_MAX);
+    end else if (drift_term < -TERM_MAX) begin
+      drift_term_clamped = CLAMP_WIDTH'(-TERM_MAX);
+    end
+  end
+
+  assign drift_sum = (CLAMP_WIDTH + 1)'(update_drift_q) + (CLAMP_WIDTH + 1)'(update_term_q);
+
+  always_comb begin
+    drift_sum_sat = FCW_WIDTH'(drift_sum);
+    if (drift_sum > DRIFT_MAX) begin
+      drift_sum_sat = FCW_WIDTH'(DRIFT_MAX);
+    end else if (drift_sum < -DRIFT_MAX - 1) begin
+      drift_sum_sat = FCW_WIDTH'(-DRIFT_MAX - 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_stage_q     <= '0;
+      update_killed_q    <= 1'b0;
+      update_entry_q     <= '0;
+      update_log2_q      <= '0;
+      update_alpha_q     <= '0;
+      update_beta_q      <= '0;
+      update_fcw_q       <= '0;
+      update_drift_q     <= '0;
+      update_measured_q  <= '0;
+      update_predicted_q <= '0;
+      update_residual_q  <= '0;
+      update_new_fcw_q   <= '0;
+      update_term_q      <= '0;
+      update_new_drift_q <= '0;
+    end else begin
+      update_stage_q <= {update_stage_q[UPDATE_STAGES-2:0], update_start};
+
+      if (update_start) begin
+        update_killed_q <= regs_write && regs_entry == acq_store_carrier_i;
+      end else if (update_conflict) begin
+        update_killed_q <= 1'b1;
+      end
+
+      // read
+      if (update_start) begin
+        update_entry_q    <= acq_store_carrier_i;
+        update_log2_q     <= cfg_i.store_update_log2;
+        update_alpha_q    <= cfg_i.store_alpha_shift;
+        update_beta_q     <= {1'b0, cfg_i.store_beta_shift} + {1'b0, cfg_i.store_update_log2};
+        update_fcw_q      <= entries_q[acq_store_carrier_i].fcw;
+        update_drift_q    <= entries_q[acq_store_carrier_i].drift;
+        update_measured_q <= acq_store_total_fcw_i;
+      end
+
+      // prediction
+      if (update_stage_q[0]) begin
+        update_predicted_q <= update_fcw_q + drift_interval;
+      end
+
+      // residual
+      if (update_stage_q[1]) begin
+        update_residual_q <= residual;
+      end
+
+      // new frequency, drift term
+      if (update_stage_q[2]) begin
+        update_new_fcw_q <= FCW_WIDTH'(RESIDUAL_WIDTH'(update_predicted_q) +
+                                       (update_residual_q >>> update_alpha_q));
+        update_term_q <= drift_term_clamped;
+      end
+
+      // new drift
+      if (update_stage_q[3]) begin
+        update_new_drift_q <= drift_sum_sat;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRIES
+  // ---------------------------------------------------------------------------
+  // A register write wins over a confirm or tracking write of the same entry
+  // in the same cycle, and the hardware write of that cycle is dropped.
+  logic [STORE_ENTRIES-1:0] stale_now;
+
+  always_comb begin
+    for (int e = 0; e < STORE_ENTRIES; e++) begin
+      stale_now[e] = (cfg_i.stale_ticks != '0) &&
+          ((tick_count_i - entries_q[e].stamp) >= TICK_WIDTH'(cfg_i.stale_ticks));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q <= '0;
+      stale_q   <= '0;
+    end else begin
+      for (int e = 0; e < STORE_ENTRIES; e++) begin
+        if (regs_write && regs_entry == STORE_INDEX_WIDTH'(e)) begin
+          unique case (regs_word)
+            STORE_WORD_FCW: begin
+              entries_q[e].fcw <= merge_bytes(
+                  entries_q[e].fcw, regs_store_wdata_i, regs_store_wstrb_i
+              );
+              entries_q[e].stamp <= tick_count_i;
+              stale_q[e] <= 1'b0;
+            end
+            STORE_WORD_DRIFT: begin
+              entries_q[e].drift <= merge_bytes(
+                  entries_q[e].drift, regs_store_wdata_i, regs_store_wstrb_i
+              );
+              entries_q[e].stamp <= tick_count_i;
+              stale_q[e] <= 1'b0;
+            end
+            default: begin
+              if (regs_store_wstrb_i[0]) begin
+                entries_q[e].valid <= regs_store_wdata_i[0];
+                entries_q[e].order <= mod_e'(regs_store_wdata_i[2:1]);
+              end
+              stale_q[e] <= stale_q[e] || stale_now[e];
+            end
+          endcase
+        end else if (acq_store_carrier_i == STORE_INDEX_WIDTH'(e) &&
+                     acq_store_confirm_i && !acq_store_track_i) begin
+          entries_q[e].valid <= 1'b1;
+          entries_q[e].fcw <= acq_store_total_fcw_i;
+          entries_q[e].drift <= entries_q[e].valid ? entries_q[e].drift : '0;
+          entries_q[e].stamp <= tick_count_i;
+          entries_q[e].order <= (!entries_q[e].valid || acq_store_confirm_mod_i > entries_q[e].order) ?
+              acq_store_confirm_mod_i : entries_q[e].order;
+          stale_q[e] <= 1'b0;
+        end else begin
+          if (acq_store_carrier_i == STORE_INDEX_WIDTH'(e) && acq_store_confirm_i &&
+              acq_store_confirm_mod_i > entries_q[e].order) begin
+            entries_q[e].order <= acq_store_confirm_mod_i;
+          end
+          if (update_write && update_entry_q == STORE_INDEX_WIDTH'(e)) begin
+            entries_q[e].fcw   <= update_new_fcw_q;
+            entries_q[e].drift <= update_new_drift_q;
+            entries_q[e].stamp <= tick_count_i;
+            stale_q[e]         <= 1'b0;
+          end else begin
+            stale_q[e] <= stale_q[e] || stale_now[e];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PREDICTION
+  // ---------------------------------------------------------------------------
+  // fcw + (drift * age) >>> 16, with age saturated at the stale limit. The
+  // product is built one age bit per cycle, LSB first, in a high half that
+  // takes the drift and a low half that shifts the age out.
+  logic                              predict_read_q;
+  logic                              predict_run_q;
+  logic        [MUL_COUNT_WIDTH-1:0] predict_steps_q;
+  logic                              predict_sum_q;
+  logic                              predict_valid_q;  // entry valid and not stale
+  logic                              predict_stale_q;  // sticky stale, age at the limit
+  mod_e                              predict_order_q;
+  logic signed [      FCW_WIDTH-1:0] predict_fcw_q;
+  logic signed [      FCW_WIDTH-1:0] predict_drift_q;
+  logic        [     TICK_WIDTH-1:0] predict_age_q;
+  logic signed [        FCW_WIDTH:0] product_high_q;
+  logic        [     TICK_WIDTH-1:0] product_low_q;
+  logic        [     TICK_WIDTH-1:0] age_limit;
+  logic                              age_at_limit;
+  logic signed [        FCW_WIDTH:0] product_sum;
+  logic signed [      FCW_WIDTH-1:0] product_scaled;
+
+  assign age_limit = TICK_WIDTH'(cfg_i.stale_ticks);
+  assign age_at_limit = (cfg_i.stale_ticks != '0) && (predict_age_q >= age_limit);
+  assign product_sum = product_high_q + (product_low_q[0] ? (FCW_WIDTH + 1)'(predict_drift_q) : '0);
+
+  // bits [47:16] of the 64-bit product; the sum with the FCW wraps as the NCO does
+  assign product_scaled = {
+    product_high_q[DRIFT_FRAC_BITS-1:0], product_low_q[TICK_WIDTH-1-:DRIFT_FRAC_BITS]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      predict_read_q           <= 1'b0;
+      predict_run_q            <= 1'b0;
+      predict_steps_q          <= '0;
+      predict_sum_q            <= 1'b0;
+      predict_valid_q          <= 1'b0;
+      predict_stale_q          <= 1'b0;
+      predict_order_q          <= MOD_BPSK;
+      predict_fcw_q            <= '0;
+      predict_drift_q          <= '0;
+      predict_age_q            <= '0;
+      product_high_q           <= '0;
+      product_low_q            <= '0;
+      store_acq_predict_done_o <= 1'b0;
+      store_acq_hit_o          <= 1'b0;
+      store_acq_fcw_o          <= '0;
+      store_acq_order_o        <= MOD_BPSK;
+    end else begin
+      store_acq_predict_done_o <= 1'b0;
+
+      // read the entry and its age; a new request abandons one in progress
+      predict_read_q <= acq_store_predict_i;
+      if (acq_store_predict_i) begin
+        predict_run_q   <= 1'b0;
+        predict_sum_q   <= 1'b0;
+        predict_valid_q <= entries_q[acq_store_carrier_i].valid;
+        predict_stale_q <= stale_q[acq_store_carrier_i];
+        predict_order_q <= entries_q[acq_store_carrier_i].order;
+        predict_fcw_q   <= entries_q[acq_store_carrier_i].fcw;
+        predict_drift_q <= entries_q[acq_store_carrier_i].drift;
+        predict_age_q   <= tick_count_i - entries_q[acq_store_carrier_i].stamp;
+      end
+
+      // saturate the age
+      if (predict_read_q && !acq_store_predict_i) begin
+        predict_run_q   <= 1'b1;
+        predict_steps_q <= MUL_COUNT_WIDTH'(MUL_STEPS);
+        predict_valid_q <= predict_valid_q && !predict_stale_q && !age_at_limit;
+        product_high_q  <= '0;
+        product_low_q   <= (predict_stale_q || age_at_limit) ? age_limit : predict_age_q;
+      end
+
+      // one age bit per cycle
+      if (predict_run_q && !acq_store_predict_i) begin
+        product_high_q  <= product_sum >>> 1;
+        product_low_q   <= {product_sum[0], product_low_q[TICK_WIDTH-1:1]};
+        predict_steps_q <= predict_steps_q - 1'b1;
+        if (predict_steps_q == MUL_COUNT_WIDTH'(1)) begin
+          predict_run_q <= 1'b0;
+          predict_sum_q <= 1'b1;
+        end
+      end
+
+      // add the FCW and hold the result until the next one
+      if (predict_sum_q && !acq_store_predict_i) begin
+        predict_sum_q            <= 1'b0;
+        store_acq_predict_done_o <= 1'b1;
+        store_acq_hit_o          <= predict_valid_q;
+        store_acq_fcw_o          <= predict_fcw_q + product_scaled;
+        store_acq_order_o        <= predict_order_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REGISTER READ
+  // ---------------------------------------------------------------------------
+  store_entry_t read_entry;
+
+  assign read_entry = entries_q[regs_store_raddr_i[5:2]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_regs_rdata_o <= '0;
+    end else begin
+      unique case (store_word_e'(regs_store_raddr_i[1:0]))
+        STORE_WORD_FCW:   store_regs_rdata_o <= read_entry.fcw;
+        STORE_WORD_DRIFT: store_regs_rdata_o <= read_entry.drift;
+        STORE_WORD_STAMP: store_regs_rdata_o <= read_entry.stamp;
+        default: begin
+          store_regs_rdata_o                 <= '0;
+          store_regs_rdata_o[0]              <= read_entry.valid;
+          store_regs_rdata_o[2:1]            <= read_entry.order;
+          store_regs_rdata_o[INFO_STALE_BIT] <= stale_q[regs_store_raddr_i[5:2]];
+        end
+      endcase
+    end
+  end
+
+endmodule
