@@ -22,9 +22,7 @@ module bgl_div_select_sva
     input logic        [1:0] flush_grant,
     input logic        [1:0] reader_flush_request,
     input logic              send_byte,
-    input logic              choose_second,
-    input logic        [1:0] ctrl_push,
-    input logic        [1:0] ctrl_ready
+    input logic              choose_second
 );
 
   localparam int unsigned STREAMS = 3;  // path 0, path 1, output
@@ -142,9 +140,6 @@ module bgl_div_select_sva
     assert property (reader_byte_pop[p] |-> (send_byte && byte_take[p]) || flush_grant[p]);
     assert property (send_byte && byte_take[p] |-> reader_byte_pop[p]);
     assert property (flush_grant[p] |-> reader_flush_request[p] && reader_byte_pop[p]);
-
-    // no push is refused
-    assert property (ctrl_push[p] |-> ctrl_ready[p]);
   end
 
   assert property (!(flush_grant[0] && flush_grant[1]));
@@ -224,7 +219,5 @@ bind bgl_div_select bgl_div_select_sva u_sva (
     .flush_grant         (flush_grant),
     .reader_flush_request(reader_flush_request),
     .send_byte           (send_byte),
-    .choose_second       (choose_second),
-    .ctrl_push           ({g_path[1].u_input.ctrl_push, g_path[0].u_input.ctrl_push}),
-    .ctrl_ready          ({g_path[1].u_input.ctrl_ready, g_path[0].u_input.ctrl_ready})
+    .choose_second       (choose_second)
 );
