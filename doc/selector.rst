@@ -328,19 +328,25 @@ is sampled every cycle and applies to the next head decision.
 Checkers
 --------
 
-``bgl_div_select_sva`` is bound to the unit. It checks:
+``bgl_div_select_sva`` is bound to the unit (file list ``dv/sva/div.f``). It
+checks:
 
 - the grammar of each input stream and of the output stream (START, P bytes,
   END and a verdict, START and fewer bytes and ABORT, or MISSING alone), with
-  ``bgl_token_sva`` on all three;
-- that output bursts leave in increasing key order, never twice for one key;
-- that every output byte is popped once from a byte FIFO in the cycle before
-  it leaves, and that its copy is the one the choice rule names;
-- that the byte counts of the report equal the bytes of the burst, and that a
-  report comes with each verdict, ABORT and MISSING and never otherwise;
-- FIFO handshakes (``bgl_fifo_sva`` is bound to every FIFO), that a push never
-  finds a full FIFO and a pop never an empty one;
+  the byte count and the descriptor repeated by END, ABORT and the verdict;
+- that no output burst is late against the one sent before it, so bursts leave
+  in key order and never twice;
+- that every byte popped from a byte FIFO is sent, is the discarded twin of the
+  byte sent, or is flushed, that every byte sent was popped in the cycle before
+  from the copy the choice rule names, and that at most one flush pops a byte
+  in a cycle;
+- that no FIFO is popped while empty;
+- that a report comes with each verdict, ABORT and MISSING and never
+  otherwise, with the descriptor of the token, byte counts that add up to the
+  bytes of the burst, and a copy field that agrees with them;
 - known values on every output.
+
+In the top-level builds ``bgl_fifo_sva`` is also bound to all four FIFOs.
 
 Limits
 ------

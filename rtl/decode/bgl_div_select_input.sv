@@ -31,6 +31,12 @@ module bgl_div_select_input
   localparam int unsigned CTRL_LEVEL_WIDTH = $clog2(CTRL_DEPTH + 1);
   localparam int unsigned START_ROOM = 3;  // START, END and verdict
 
+  // the reader compares byte counts modulo 256, which holds only while every
+  // byte still to come fits in the FIFO
+  if (BYTE_DEPTH > 255) begin : g_depth_check
+    $error("bgl_div_select_input: BYTE_DEPTH must stay below 256");
+  end
+
   typedef struct packed {
     logic [7:0]           data;
     logic                 erased;
