@@ -194,22 +194,53 @@ gear.
 Lock detector
 ~~~~~~~~~~~~~
 
-The detector works on ``cos(M*psi) = cos(M*e)``, read from the seed's
-cosine table, so one threshold serves every M. It sums 32 symbols (frozen
-symbols do not count) from the seed jump on and compares the sum with
-``lock_threshold * 32``, the threshold being signed Q1.15. ``crec_acq_lock_o``
-changes only at the end of a window, and a reseed clears it. We suggest 0x2000
-(0.25):
+The detector (``bgl_crec_lock``) works on ``cos(M*psi) = cos(M*e)``, read
+from the seed's cosine table, so one threshold serves every M. It sums
+windows of 32 symbols (frozen symbols do not count) from the seed jump on
+and compares each sum with ``lock_threshold * 32``, the threshold being
+signed Q1.15. A window at or above it is a window above threshold.
 
-=============  ===================  ======================
-Point          mean of cos(M*e)     windows below 0.25
-=============  ===================  ======================
-BPSK, 6 dB     0.75                 none seen
-QPSK, 6 dB     0.36                 17 %
-QPSK, 10 dB    0.66                 none seen
-8PSK, 13.5 dB  0.49                 1.1 %
-no carrier     0                    2.2 % above 0.25
-=============  ===================  ======================
+Lock is entered after ``lock_enter`` consecutive windows above threshold and
+left after ``lock_leave`` consecutive windows below it. A setting of 0 acts
+as 1, and the register resets to enter 1 and leave 4. The run of windows
+starts again at every change of lock. ``crec_acq_lock_o`` changes only at the
+end of a window, and a reseed, or any seed state other than tracking, clears
+the lock, the run and the window sum. We suggest a threshold of 0x2000
+(0.25). A single window at Es/N0 6 dB falls below it for QPSK about one time
+in six, which is why the detector leaves lock only after several windows:
+
+=============  ===================
+Point          mean of cos(M*e)
+=============  ===================
+BPSK, 6 dB     0.75
+QPSK, 6 dB     0.36
+QPSK, 10 dB    0.66
+8PSK, 13.5 dB  0.49
+no carrier     0
+=============  ===================
+
+Missed-lock and false-lock rates were measured by ``lock_detector_rates``
+(``dv/tests/carrier``, run by ``make targets``) with the design gains,
+threshold 0x2000, enter 1 and leave 4. Each run reseeds at its first symbol
+with the M given below, moves to the tracking gear at symbol 600 when a
+signal is present, and counts the windows that end from symbol 1,000 on.
+A window is missed when lock drops in it. The 8PSK rows pass RRC 0.20
+shaping and the matched filter, so the wrong line (the carrier Rs/8 off,
+as an eighth-power search can pick it) carries the filter's loss.
+
+===============================  ======  =================  =======  ========================  ======================
+Case                             M       seeds x symbols    windows  single windows            lock
+===============================  ======  =================  =======  ========================  ======================
+QPSK, 6 dB, locked               4       4 x 20,000         2,376    18.1 % below              0 drops
+BPSK, 6 dB, locked               2       4 x 20,000         2,376    none below                0 drops
+8PSK, 14 dB, locked              8       2 x 15,000         876      1.0 % below               0 drops
+noise only                       4       2 x 15,000         876      1.8 % above               7.3 % of windows, 16 entries
+noise only                       8       2 x 15,000         876      2.5 % above               9.3 % of windows, 18 entries
+8PSK, 14 dB, Rs/8 off            8       2 x 15,000         876      65 % above                99.2 % of windows, 6 entries
+===============================  ======  =================  =======  ========================  ======================
+
+The test fails if a locked loop drops lock. The false-lock figures have no
+target and are reported only.
 
 Demapper
 --------
@@ -324,6 +355,8 @@ esn0_m2m4                6, 10 and 15 dB within 0.6 dB of the channel and
 loop_response            noise-free phase steps follow the design response
                          within 1 % in both gears
 reset_midstream          nothing of the symbols in flight comes out, relock
+lock_hysteresis          lock follows the window verdicts by the enter and
+                         leave counts, for (1, 4), (3, 2), (0, 0), (2, 15)
 =======================  ===================================================
 
 The noise bandwidths are measured by ``make targets``
@@ -345,10 +378,16 @@ Weaknesses
 
 - The reliability scale is fixed at 128 magnitude units, so its meaning
   depends on the AGC target.
-- With a 32-symbol window the lock detector misses about one window in six
-  for QPSK at 6 dB, and a random phase passes the suggested threshold in about
-  one window in 45. The acquisition controller should not switch gears on a
-  single window.
+- With enter 1 a noise window passes the threshold about once in 50, and
+  each such lock holds for at least ``lock_leave`` windows, so on noise lock
+  shows in about 8 % of the windows. An enter count of 2 needs two such
+  windows in a row, which we expect about once in 2,500 windows from the
+  single-window rate (not measured).
+- The detector cannot reject the wrong line of an eighth-power search. With
+  M = 8 a carrier Rs/8 off turns every symbol by exactly 2*pi/8, which the
+  detector does not see, and only the matched filter's loss lowers the
+  metric. At 14 dB the leave count keeps that lock up almost all the time,
+  so the unique word is what rejects the line.
 - A rotation descriptor during a seed block disturbs the seed, because the
   seed works on the corrected phase.
 - The seed range is +-1/(2*M*N) cycles per symbol. A larger residual after

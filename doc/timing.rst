@@ -134,16 +134,77 @@ measured a lead correction of the output by the tracked rate in the model and
 left it out, because the rate noise it adds cost as much as the lag it
 removed.
 
+Restart after a gap
+~~~~~~~~~~~~~~~~~~~
+
+The tracker phase keeps advancing at the held rate through a gap. At a
+restart it is copied into a held phase, which then advances at the same rate
+for as long as the window expands. While the held phase is in use, an
+estimate over a window of ``W`` symbols updates the tracker phase to
+
+.. code-block:: text
+
+   phase = held + w(rolloff, W) * (z - held)
+
+so the weighting is always between the extrapolated phase and the latest,
+longest window, not a recursion over the short early windows. The rate is
+not updated meanwhile. The weights are powers of two:
+
+========  ============  =============  =============  ===============  ===============  ===============
+roll-off  w, W 64-127   w, W 128-255   w, W 256-511   agree from W     agree within     lock lost beyond
+========  ============  =============  =============  ===============  ===============  ===============
+0.05      1/8           1/8            1/4            128              3/4 sample       1 sample
+0.10      1/8           1/2            1/2            64               1/2 sample       3/4 sample
+0.20      1/2           1              1              64               1/4 sample       1/2 sample
+0.35      1             1              1              64               1/4 sample       1/2 sample
+========  ============  =============  =============  ===============  ===============  ===============
+
+We chose each weight as roughly the share that an extrapolation good to a
+quarter sample should give an estimate of the spread of that window at
+Es/N0 6 dB (the spreads under Verification). At roll-off 0.05 a 64-symbol
+estimate spreads by about 0.8 samples and is barely better than a guess,
+so it moves the phase by an eighth of its error. At 0.35 every estimate is
+good enough to jump to.
+
+The held phase is dropped, and the gains of the gear apply again, at the
+first estimate of a full window (``W = L``), at any estimate in the tracking
+gear, and when consecutive estimates lock against it (below). It is only
+taken when the tracker already had a phase, so after reset the first
+estimate still sets the phase directly. The roll-off comes from
+``rolloff_i``, the matched-filter set in use, and a change takes effect at
+the next estimate. A cold search runs with the 0.35 set, so its restart
+jumps to the estimates, and the weights of the configured roll-off apply
+from the first estimate after the set is switched.
+
+The tracker cannot tell how long the gap was. An extrapolation is only as
+good as the held rate times the gap in symbols, so after a long gap at a
+high symbol rate the held phase can be wrong by any amount. The weights keep
+that case working at the cost of time: the estimates pull the phase over at
+the weights above, or two consecutive estimates that agree with each other
+take over at once, and the window reaches ``L`` in any case.
+
 Lock detector
 ~~~~~~~~~~~~~
 
-``timing_acq_lock_o`` rises after two consecutive estimates with
-``|e| < 1/4`` sample and falls after two consecutive estimates with
-``|e| >= 1/2`` sample. A restart clears it (two cycles later at the port), and
-the estimate that sets the phase after reset never counts as agreeing. In the
-acquisition gear ``e`` is the difference between an estimate and the previous
-one carried forward at the held rate, so lock means that consecutive
-estimates agree.
+``timing_acq_lock_o`` rises on either of two events:
+
+- one estimate, from the window length in the table above on, within the
+  tolerance of the table of the held phase (only while the held phase is in
+  use);
+- two consecutive estimates that agree within 1/4 sample. In the
+  acquisition gear they are compared with each other, in the tracking gear
+  with the tracker phase. When this locks while the held phase is in use and
+  disagrees, the held phase is dropped and the tracker phase jumps to the
+  estimate.
+
+Lock falls after two consecutive estimates with ``|z - phase|`` beyond the
+loss tolerance of the table while the window expands, and beyond 1/2 sample
+once it is full. A restart clears lock (two cycles later at the port), and
+the estimate that sets the phase after reset never counts as agreeing.
+
+A quiet return therefore locks on the first estimate that confirms the
+extrapolation: 64 symbols after return at roll-off 0.10 to 0.35 and 128 at
+0.05 when the extrapolation holds.
 
 Interpolator
 ------------
@@ -271,6 +332,7 @@ port                       dir  type                meaning
 ``acq_timing_restart_i``   in   1 bit               one-cycle pulse, empties the window
 ``acq_timing_gear_i``      in   1 bit               0 acquisition, 1 tracking
 ``acq_timing_hold_i``      in   1 bit               no accumulation, phase extrapolated
+``rolloff_i``              in   ``rolloff_e``       matched-filter set in use, selects the restart weights
 ``timing_interp_phase_o``  out  ``timing_phase_t``  registered timing phase
 ``timing_acq_lock_o``      out  1 bit               registered lock
 ``saturate_o``             out  4 bits              registered flags
@@ -295,12 +357,14 @@ Verification
 ------------
 
 The bench (``dv/tests/timing``) joins both units as in the path and drives
-matched-filtered QPSK from the project channel model: random symbols, RRC
-pulse shaping evaluated at receiver sample times with a fractional delay and
-a 50 ppm clock offset, AWGN, and the RRC matched filter. It plays the
-acquisition controller: a restart at the start and on return from a gap, the
-acquisition gear after a restart and the tracking gear from lock on.
-Symbols are scored from 64 symbols after lock. Every test checks:
+matched-filtered BPSK, QPSK or 8PSK from the project channel model: random
+symbols, RRC pulse shaping evaluated at receiver sample times with a
+fractional delay and a 50 ppm clock offset, AWGN, and the RRC matched filter.
+It plays the acquisition controller: a restart at the start and on return
+from a gap, the acquisition gear after a restart and the tracking gear from
+lock on, and ``rolloff_i`` set to the roll-off of the channel. Symbols are
+scored from 64 symbols after lock (from one block length after the cold lock
+in the warm tests). Every test checks:
 
 - each output against the floating-point cubic of its own four input samples
   at the applied ``mu`` (within 3 LSB);
@@ -311,26 +375,61 @@ Symbols are scored from 64 symbols after lock. Every test checks:
   one, and the hard decisions against the transmitted symbols;
 - the EVM against a genie receiver that interpolates the same samples at the
   transmitted instants (within 0.5 dB), and its error count where it has
-  errors.
+  errors. At Es/N0 of 6 to 14 dB the error count may instead reach the
+  99.9 % Poisson quantile of the theoretical symbol error rate 0.5 dB below
+  the channel's Es/N0.
+
+Cold tests must lock within 2,048 symbols (the specification's cold budget)
+and warm tests within 256 symbols of the return. In the warm tests the
+estimator is held through a dead gap of 600 symbols after 3,000 symbols and
+restarted on return. The ``shifted`` tests also cut two samples out of the
+gap, so the signal's timing moves by half a symbol against the held phase,
+the worst case for the extrapolation; they have the cold budget.
+
+``test_timing_weights.py`` recomputes, from the floating-point estimator at
+Es/N0 6 dB, the spread of 64-, 128- and 256-symbol estimates at every
+roll-off and checks that each restart weight is within a factor of two of
+``0.25^2 / (0.25^2 + spread^2)``, the weight for an extrapolation good to a
+quarter sample. The spreads it finds are 0.82, 0.61 and 0.40 samples at
+roll-off 0.05, 0.54, 0.30 and 0.18 at 0.10, 0.26, 0.15 and 0.10 at 0.20, and
+0.16, 0.11 and 0.08 at 0.35.
 
 The checkers in ``dv/sva`` assert the symbol spacing, the strobe spacing, the
-strobe interval range, ``seq``, the single CORDIC in use and the window fill.
+strobe interval range, ``seq``, the single CORDIC in use, the window fill and
+length of every estimate, and for the held phase that it exists only after a
+restart of a tracker with a phase, serves only the acquisition gear while the
+window is shorter than L, holds the rate, and is dropped with a jump when
+consecutive estimates lock against it.
 
-Results (``make test`` runs all but the last two rows, ``make targets`` runs
+Results (``make test`` runs all but the last four rows, ``make targets`` runs
 those):
 
-=========================  =======================================  ==========================  =======================================================
-test                       conditions                               lock (symbols)              result
-=========================  =======================================  ==========================  =======================================================
-``acquire_r020``           0.20, L 256, 13 dB, +50 ppm, 70% valids  136                         0 errors in 3,779, EVM -13.05 dB (genie -13.07)
-``acquire_r035``           0.35, L 64, 13 dB, -50 ppm, no restart       88                          0 errors in 3,827, EVM -12.93 dB (genie -12.96)
-``acquire_r020_low_snr``   0.20, L 512, 10 dB, +50 ppm              201                         9 errors in 3,714 (genie 9), EVM -9.88 dB (genie -9.93)
-``strobe_skip``            0.35, L 128, 13 dB, -50 ppm              105                         one skip, 0 errors in 2,812
-``strobe_insert``          0.20, L 256, 13 dB, +50 ppm              137                         one insert, 0 errors in 2,779
-``gap_return``             0.20, L 256, 13 dB, 600-symbol dead gap  137, then 104 after return  0 errors, no symbol lost across the gap
-``bandwidth_acquisition``  0.20, L 256, 10 dB, acquisition gear                                 B_L T 1.562e-2 (design 1.562e-2)
-``bandwidth_tracking``     0.20, L 256, 10 dB, tracking gear                                    B_L T 1.257e-3 (design 1.255e-3)
-=========================  =======================================  ==========================  =======================================================
+==========================  ==================================================  ==========================  =======================================================
+test                        conditions                                          lock (symbols)              result
+==========================  ==================================================  ==========================  =======================================================
+``acquire_r020``            0.20, L 256, QPSK 13 dB, +50 ppm, 70% valids        136                         0 errors in 3,779, EVM -13.05 dB (genie -13.07)
+``acquire_r035``            0.35, L 64, QPSK 13 dB, -50 ppm, no restart         88                          0 errors in 3,827, EVM -12.93 dB (genie -12.96)
+``acquire_r020_low_snr``    0.20, L 512, QPSK 10 dB, +50 ppm                    201                         9 errors in 3,714 (genie 9), EVM -9.88 dB (genie -9.93)
+``strobe_skip``             0.35, L 128, QPSK 13 dB, -50 ppm                    105                         one skip, 0 errors in 2,812
+``strobe_insert``           0.20, L 256, QPSK 13 dB, +50 ppm                    137                         one insert, 0 errors in 2,779
+``gap_return``              0.20, L 256, QPSK 13 dB, 600-symbol dead gap        137, then 72 after return   0 errors, no symbol lost across the gap
+``acquire_r005_cold_qpsk``  0.05, L 512, QPSK 6 dB, +50 ppm                     201                         within the genie EVM and the error limit
+``acquire_r005_cold_bpsk``  0.05, L 512, BPSK 6 dB, -50 ppm                     585                         within the genie EVM and the error limit
+``acquire_r010_cold_qpsk``  0.10, L 256, QPSK 6 dB, +50 ppm                     137                         within the genie EVM and the error limit
+``acquire_r010_cold_bpsk``  0.10, L 256, BPSK 6 dB, -50 ppm                     137                         within the genie EVM and the error limit
+``warm_r005_bpsk``          0.05, L 512, BPSK 6 dB, +50 ppm, gap                329, then 136 after return  no symbol lost across the gap
+``warm_r005_qpsk``          0.05, L 512, QPSK 8.5 dB                            329, then 136 after return  no symbol lost across the gap
+``warm_r005_8psk``          0.05, L 512, 8PSK 14 dB                             265, then 136 after return  no symbol lost across the gap
+``warm_r010_bpsk``          0.10, L 256, BPSK 6 dB                              201, then 72 after return   no symbol lost across the gap
+``warm_r010_qpsk``          0.10, L 256, QPSK 8.5 dB                            169, then 73 after return   no symbol lost across the gap
+``warm_r010_8psk``          0.10, L 256, 8PSK 14 dB                             137, then 72 after return   no symbol lost across the gap
+``warm_r005_shifted``       0.05, L 512, QPSK 8.5 dB, timing moved 2 samples    265, then 264 after return  within the cold budget
+``warm_r010_shifted``       0.10, L 256, QPSK 8.5 dB, timing moved 2 samples    137, then 136 after return  within the cold budget
+``bandwidth_acquisition``   0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.562e-2 (design 1.562e-2)
+``bandwidth_tracking``      0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.257e-3 (design 1.255e-3)
+``warm_rate_r005``          0.05, L 512, QPSK 8.5 dB, 20 returns                median 136, worst 328       19 of 20 within 256 (missed, listed as a known failure)
+``warm_rate_r010``          0.10, L 256, QPSK 8.5 dB, 20 returns                median 73, worst 168        20 of 20 within 256
+==========================  ==================================================  ==========================  =======================================================
 
 The bandwidth targets fit a second-order model from the unwrapped estimate to
 the tracker phase after each update, so they show that the implemented loop
@@ -338,18 +437,28 @@ is the designed one with its rounding. They do not exercise the window. Both
 also fit the estimates against the 50 ppm ramp of the transmitted timing and
 find a slope of 0.99.
 
+The ``warm_rate`` targets repeat a return after a 300-symbol gap over 20
+channel seeds and require every relock within 256 symbols.
+
 Limits and open points
 ----------------------
 
-- Only roll-off 0.20 and 0.35 are run here. At 0.05 a 64-symbol estimate is
-  so noisy that the first estimates after a restart rarely agree within 1/4
-  sample, so lock will come later than the reacquisition budget allows with
-  these settings. The weighting of the extrapolated phase against the first
-  estimates (``acq_kp`` below 1) and the lock tolerance for 0.05 and 0.10 are
-  still to be set from reacquisition runs.
-- At L = 512 lock needs two agreeing estimates of an expanding window, which
-  come at 128 symbols at the earliest and took 201 symbols at 10 dB.
+- At roll-off 0.05 a quiet return locks at the 128-symbol estimate when it
+  agrees with the extrapolation within 3/4 sample, which at 6 to 8.5 dB it
+  does not always do. The 192-symbol estimate is the last chance inside the
+  budget, because the 256-symbol estimate is taken right at 256 symbols.
+- After a gap that the held rate cannot bridge (a long gap at a high symbol
+  rate), the held phase can be wrong by any amount and the restart takes as
+  long as a cold acquisition, 264 symbols in ``warm_r005_shifted``.
+- At L = 512 a cold lock needs two agreeing estimates of an expanding window,
+  which come at 128 symbols at the earliest and took 201 to 585 symbols at
+  6 to 10 dB.
 - The tracking gear takes thousands of symbols to learn a 50 ppm rate from
-  zero, so a gap soon after a cold start is bridged with a partly learned rate.
+  zero, so a gap soon after a cold start is bridged with a partly learned
+  rate, and at roll-off 0.05 the timing error stays near 0.2 samples for
+  the first few hundred symbols after a cold lock.
 - Samples that never arrive during a gap (thinned valids) do not advance the
   tracker, which extrapolates per sample, not per unit of time.
+- The tracker cannot tell a warm restart from a cold search that the
+  controller starts while the tracker still has a phase, and uses the held
+  phase for both.

@@ -9,6 +9,7 @@ module bgl_timing_est_sva (
     input logic [ 3:0] filled_q,
     input logic [ 5:0] segment_count_q,
     input logic [ 5:0] segment_last,
+    input logic [ 9:0] window_symbols,
     input logic        timing_acq_lock_o,
     input logic [17:0] timing_interp_phase_o
 );
@@ -24,6 +25,10 @@ module bgl_timing_est_sva (
   // WINDOW
   assert property (filled_q <= 4'd8);
   assert property (segment_count_q <= segment_last);
+
+  // every estimate spans at least 64 symbols and at most 512
+  assert property (estimate_valid_q && !acq_timing_restart_i |-> window_symbols >= 10'd64 &&
+                   window_symbols <= 10'd512);
 
   // a restart drops lock
   assert property (acq_timing_restart_i |-> ##2 !timing_acq_lock_o);
@@ -44,6 +49,7 @@ bind bgl_timing_est bgl_timing_est_sva u_bgl_timing_est_sva (
     .filled_q             (filled_q),
     .segment_count_q      (segment_count_q),
     .segment_last         (segment_last),
+    .window_symbols       (window_symbols),
     .timing_acq_lock_o    (timing_acq_lock_o),
     .timing_interp_phase_o(timing_interp_phase_o)
 );

@@ -354,6 +354,8 @@ module bgl_carrier_rec
       .rst_ni              (rst_ni),
       .seed_log2_i         (cfg_i.seed_log2),
       .lock_threshold_i    (cfg_i.lock_threshold),
+      .lock_enter_i        (cfg_i.lock_enter),
+      .lock_leave_i        (cfg_i.lock_leave),
       .reseed_i            (acq_crec_reseed_i),
       .symbol_valid_i      (stage1_valid_q),
       .symbol_seed_start_i (stage1_q.tag.seed_start),

@@ -9,6 +9,8 @@ module bgl_crec_seed
     input  logic                               rst_ni,
     input  logic        [                 4:0] seed_log2_i,
     input  logic        [                15:0] lock_threshold_i,
+    input  logic        [                 3:0] lock_enter_i,
+    input  logic        [                 3:0] lock_leave_i,
     input  logic                               reseed_i,
     // symbols at loop stage 2
     input  logic                               symbol_valid_i,
@@ -47,7 +49,6 @@ module bgl_crec_seed
   localparam int unsigned TRIG_WIDTH = 16;  // cosine and sine, Q1.15
   localparam int unsigned TRIG_PRODUCT_WIDTH = SAMPLE_WIDTH + 1 + TRIG_WIDTH;
   localparam int unsigned LOCK_WINDOW_LOG2 = 5;
-  localparam int unsigned LOCK_SUM_WIDTH = TRIG_WIDTH + LOCK_WINDOW_LOG2;
 
   typedef logic [GENERATION_WIDTH-1:0] generation_t;
 
@@ -543,36 +544,21 @@ module bgl_crec_seed
   // ---------------------------------------------------------------------------
   // LOCK DETECTOR
   // ---------------------------------------------------------------------------
-  // mean of cos(M * error) over windows of 32 symbols against one threshold for every M
-  logic        [LOCK_WINDOW_LOG2-1:0] lock_count_q;
-  logic signed [  LOCK_SUM_WIDTH-1:0] lock_sum_q;
-  logic signed [  LOCK_SUM_WIDTH-1:0] lock_sum_next;
-  logic signed [  LOCK_SUM_WIDTH-1:0] lock_limit;
-  logic                               lock_term;
-
-  assign lock_term     = term_valid_q[2] && term_trig_q.lock;
-  assign lock_sum_next = lock_sum_q + LOCK_SUM_WIDTH'(term_trig_q.cosine);
-  assign lock_limit    = LOCK_SUM_WIDTH'(signed'(lock_threshold_i)) <<< LOCK_WINDOW_LOG2;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_count_q <= '0;
-      lock_sum_q   <= '0;
-      lock_o       <= 1'b0;
-    end else if (seed_state_q != SEED_TRACK) begin
-      lock_count_q <= '0;
-      lock_sum_q   <= '0;
-      lock_o       <= 1'b0;
-    end else if (lock_term) begin
-      lock_count_q <= lock_count_q + 1'b1;
-      if (lock_count_q == '1) begin
-        lock_sum_q <= '0;
-        lock_o     <= lock_sum_next >= lock_limit;
-      end else begin
-        lock_sum_q <= lock_sum_next;
-      end
-    end
-  end
+  // cos(M * error) from the seed table, summed from the seed jump on
+  bgl_crec_lock #(
+      .TERM_WIDTH (TRIG_WIDTH),
+      .WINDOW_LOG2(LOCK_WINDOW_LOG2)
+  ) u_lock (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .threshold_i (lock_threshold_i),
+      .enter_i     (lock_enter_i),
+      .leave_i     (lock_leave_i),
+      .clear_i     (seed_state_q != SEED_TRACK),
+      .term_valid_i(term_valid_q[2] && term_trig_q.lock),
+      .term_i      (term_trig_q.cosine),
+      .lock_o      (lock_o)
+  );
 
 
   // ---------------------------------------------------------------------------

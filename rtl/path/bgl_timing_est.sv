@@ -10,6 +10,7 @@ module bgl_timing_est
     input  logic                acq_timing_restart_i,
     input  logic                acq_timing_gear_i,
     input  logic                acq_timing_hold_i,
+    input  rolloff_e            rolloff_i,
     output timing_phase_t       timing_interp_phase_o,
     output logic                timing_acq_lock_o,
     output logic          [3:0] saturate_o
@@ -88,6 +89,8 @@ module bgl_timing_est
   logic        [  ANGLE_WIDTH-1:0] estimate_q;
 
   logic        [              1:0] tracker_saturate;
+  logic        [              9:0] window_symbols;
+  logic        [              1:0] window_class;
 
   // ---------------------------------------------------------------------------
   // SAMPLE GRID
@@ -320,6 +323,11 @@ module bgl_timing_est
   // ---------------------------------------------------------------------------
   // TRACKER
   // ---------------------------------------------------------------------------
+  // A segment outlasts the angle, so the fill still describes the window of
+  // the estimate when it leaves the CORDIC.
+  assign window_symbols = 10'(filled_q) << (3'd3 + block_log2_q);
+  assign window_class   = (window_symbols >= 10'd256) ? 2'd2 : (window_symbols >= 10'd128) ? 2'd1 : 2'd0;
+
   bgl_timing_tracker #(
       .ESTIMATE_WIDTH(ANGLE_WIDTH)
   ) u_tracker (
@@ -331,10 +339,13 @@ module bgl_timing_est
       .track_ki_i      (cfg_i.track_ki),
       .segment_log2_i  (block_log2_q + 3'd3),
       .gear_i          (acq_timing_gear_i),
+      .rolloff_i       (rolloff_i),
       .restart_i       (acq_timing_restart_i),
       .symbol_i        (symbol_valid_s3),
       .estimate_valid_i(estimate_valid_q),
       .estimate_i      (estimate_q),
+      .window_class_i  (window_class),
+      .window_full_i   (filled_q == 4'(SEGMENTS)),
       .phase_o         (timing_interp_phase_o),
       .lock_o          (timing_acq_lock_o),
       .saturate_o      (tracker_saturate)

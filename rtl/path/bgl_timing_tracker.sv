@@ -4,21 +4,24 @@ module bgl_timing_tracker
 #(
     parameter int unsigned ESTIMATE_WIDTH = 20  // Q2.18 modulo four samples
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  loop_gain_t                         acq_kp_i,
-    input  loop_gain_t                         acq_ki_i,
-    input  loop_gain_t                         track_kp_i,
-    input  loop_gain_t                         track_ki_i,
-    input  logic          [               2:0] segment_log2_i,
-    input  logic                               gear_i,
-    input  logic                               restart_i,
-    input  logic                               symbol_i,
-    input  logic                               estimate_valid_i,
-    input  logic          [ESTIMATE_WIDTH-1:0] estimate_i,
-    output timing_phase_t                      phase_o,
-    output logic                               lock_o,
-    output logic          [               1:0] saturate_o
+    input logic clk_i,
+    input logic rst_ni,
+    input loop_gain_t acq_kp_i,
+    input loop_gain_t acq_ki_i,
+    input loop_gain_t track_kp_i,
+    input loop_gain_t track_ki_i,
+    input logic [2:0] segment_log2_i,
+    input logic gear_i,
+    input rolloff_e rolloff_i,
+    input logic restart_i,
+    input logic symbol_i,
+    input logic estimate_valid_i,
+    input logic [ESTIMATE_WIDTH-1:0] estimate_i,
+    input logic [1:0] window_class_i,  // 64, 128 or 256 symbols and longer
+    input logic window_full_i,
+    output timing_phase_t phase_o,
+    output logic lock_o,
+    output logic [1:0] saturate_o
 );
 
   // ---------------------------------------------------------------------------
@@ -41,10 +44,33 @@ module bgl_timing_tracker
 
   // lock: LOCK_COUNT estimates within LOCK_TOLERANCE, lost after LOCK_COUNT
   // estimates outside UNLOCK_TOLERANCE
-  localparam logic signed [TRACK_WIDTH-1:0] LOCK_TOLERANCE = 32'sd1 <<< (TRACK_FRACTION - 2);
-  localparam logic signed [TRACK_WIDTH-1:0] UNLOCK_TOLERANCE = 32'sd1 <<< (TRACK_FRACTION - 1);
+  localparam logic signed [TRACK_WIDTH-1:0] QUARTER_SAMPLE = 32'sd1 <<< (TRACK_FRACTION - 2);
+  localparam logic signed [TRACK_WIDTH-1:0] LOCK_TOLERANCE = QUARTER_SAMPLE;
+  localparam logic signed [TRACK_WIDTH-1:0] UNLOCK_TOLERANCE = 2 * QUARTER_SAMPLE;
+  localparam logic signed [ESTIMATE_WIDTH-1:0] STEP_TOLERANCE = 1 <<< (ESTIMATE_WIDTH - 4);
   localparam int unsigned LOCK_COUNT = 2;
   localparam int unsigned LOCK_COUNT_WIDTH = $clog2(LOCK_COUNT + 1);
+  localparam logic [3:0] PRIOR_MANTISSA = 4'd8;  // 8 * 2**-3 is one
+  localparam logic [4:0] PRIOR_SHIFT_BASE = 5'd3;
+
+  // per roll-off weighting of the held phase while the window expands
+  typedef struct packed {
+    logic [1:0]                    weight_shift_64;   // estimate weight 2**-value, window 64 to 127
+    logic [1:0]                    weight_shift_128;  // window 128 to 255
+    logic [1:0]                    weight_shift_256;  // window 256 to 511
+    logic [1:0]                    agree_class;       // shortest window class that may agree
+    logic signed [TRACK_WIDTH-1:0] agree_tolerance;   // estimate against the held phase
+    logic signed [TRACK_WIDTH-1:0] leave_tolerance;   // lock lost outside this
+  } prior_rule_t;
+
+  function automatic prior_rule_t prior_rule(rolloff_e rolloff);
+    unique case (rolloff)
+      ROLLOFF_005: return '{2'd3, 2'd3, 2'd2, 2'd1, 3 * QUARTER_SAMPLE, 4 * QUARTER_SAMPLE};
+      ROLLOFF_010: return '{2'd3, 2'd1, 2'd1, 2'd0, 2 * QUARTER_SAMPLE, 3 * QUARTER_SAMPLE};
+      ROLLOFF_020: return '{2'd1, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
+      default:     return '{2'd0, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // SIGNALS
@@ -54,29 +80,49 @@ module bgl_timing_tracker
   logic        [     TRACK_WIDTH-1:0] reference_q;
   logic                               reference_valid_q;
   logic                               phase_valid_q;
+  logic        [     TRACK_WIDTH-1:0] prior_q;
+  logic                               prior_active_q;
+  prior_rule_t                        rule;
 
   logic                               valid_s1;
   logic signed [  ESTIMATE_WIDTH-1:0] difference_s1;
   logic        [     TRACK_WIDTH-1:0] reference_s1;
+  logic                               consecutive_s1;
+  logic        [                 1:0] class_s1;
+  logic                               full_s1;
   logic                               valid_s2;
   logic        [     TRACK_WIDTH-1:0] unwrapped_s2;
   logic                               jump_s2;
+  logic                               step_inside_s2;
+  logic        [                 1:0] class_s2;
+  logic                               full_s2;
+  logic                               use_prior;
   logic                               valid_s3;
   logic signed [     TRACK_WIDTH-1:0] error_s3;
+  logic signed [     TRACK_WIDTH-1:0] prior_error_s3;
   logic                               jump_s3;
+  logic                               step_inside_s3;
+  logic                               prior_s3;
+  logic        [                 1:0] class_s3;
+  logic                               full_s3;
   logic                               valid_s4;
   logic signed [     ERROR_WIDTH-1:0] error_s4;
   logic                               inside_s4;
   logic                               outside_s4;
+  logic                               prior_inside_s4;
+  logic                               prior_s4;
+  logic        [                 1:0] weight_shift_s4;
   logic                               jump_s4;
   logic                               valid_s5;
   logic signed [   PRODUCT_WIDTH-1:0] phase_product_s5;
   logic signed [   PRODUCT_WIDTH-1:0] rate_product_s5;
   logic        [                 4:0] phase_shift_s5;
   logic        [                 5:0] rate_shift_s5;
+  logic                               prior_s5;
   logic                               valid_s6;
   logic signed [     TRACK_WIDTH-1:0] phase_step_s6;
   logic signed [     TRACK_WIDTH-1:0] rate_step_s6;
+  logic                               prior_s6;
   logic                               jump_s5;
   logic                               jump_s6;
   logic        [     TRACK_WIDTH-1:0] jump_phase_s3;
@@ -84,6 +130,7 @@ module bgl_timing_tracker
   logic        [     TRACK_WIDTH-1:0] jump_phase_s5;
   logic        [     TRACK_WIDTH-1:0] jump_phase_s6;
 
+  logic signed [     TRACK_WIDTH-1:0] error_selected;
   logic signed [     ERROR_WIDTH-1:0] error_rounded;
   logic                               error_saturated;
   loop_gain_t                         kp;
@@ -107,6 +154,11 @@ module bgl_timing_tracker
   logic                               lock_q;
   logic        [LOCK_COUNT_WIDTH-1:0] agree_count_q;
   logic        [LOCK_COUNT_WIDTH-1:0] disagree_count_q;
+  logic                               lock_by_prior;
+  logic                               lock_by_steps;
+  logic                               reject_prior;
+
+  assign rule = prior_rule(rolloff_i);
 
   // ---------------------------------------------------------------------------
   // UNWRAP
@@ -130,9 +182,16 @@ module bgl_timing_tracker
       reference_s1 <= reference_valid_q ? reference_q : phase_q;
       difference_s1 <= estimate_i - (reference_valid_q ? reference_q[TRACK_FRACTION+1-:ESTIMATE_WIDTH]
                                                        : phase_q[TRACK_FRACTION+1-:ESTIMATE_WIDTH]);
+      consecutive_s1 <= reference_valid_q;
+      class_s1 <= window_class_i;
+      full_s1 <= window_full_i;
     end
     if (valid_s1) begin
       unwrapped_s2 <= reference_s1 + TRACK_WIDTH'(32'(difference_s1) <<< ESTIMATE_SHIFT);
+      step_inside_s2 <= consecutive_s1 && (difference_s1 < STEP_TOLERANCE) &&
+          (difference_s1 > -STEP_TOLERANCE);
+      class_s2 <= class_s1;
+      full_s2 <= full_s1;
     end
   end
 
@@ -151,39 +210,65 @@ module bgl_timing_tracker
   // ---------------------------------------------------------------------------
   // ERROR
   // ---------------------------------------------------------------------------
+  // While the window expands after a restart in the acquisition gear, the
+  // estimate is weighed against the phase held at the restart and carried on
+  // at the held rate, not against the tracker phase.
+  assign use_prior = prior_active_q && !gear_i && !full_s2 && !jump_s2;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s3 <= 1'b0;
       jump_s3  <= 1'b0;
+      prior_s3 <= 1'b0;
       valid_s4 <= 1'b0;
       jump_s4  <= 1'b0;
+      prior_s4 <= 1'b0;
     end else begin
       valid_s3 <= valid_s2 && !restart_i;
       jump_s3  <= jump_s2;
+      prior_s3 <= use_prior;
       valid_s4 <= valid_s3 && !restart_i;
       jump_s4  <= jump_s3;
+      prior_s4 <= prior_s3;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_s2) begin
-      error_s3      <= unwrapped_s2 - phase_q;
-      jump_phase_s3 <= unwrapped_s2;
+      error_s3       <= unwrapped_s2 - phase_q;
+      prior_error_s3 <= unwrapped_s2 - prior_q;
+      jump_phase_s3  <= unwrapped_s2;
+      step_inside_s3 <= step_inside_s2;
+      class_s3       <= class_s2;
+      full_s3        <= full_s2;
     end
     if (valid_s3) begin
-      error_s4      <= error_rounded;
-      inside_s4     <= (error_s3 < LOCK_TOLERANCE) && (error_s3 > -LOCK_TOLERANCE);
-      outside_s4    <= (error_s3 >= UNLOCK_TOLERANCE) || (error_s3 <= -UNLOCK_TOLERANCE);
+      error_s4 <= error_rounded;
+      // the acquisition gear agrees on consecutive estimates, the tracking gear on the phase
+      inside_s4 <= gear_i ? (error_s3 < LOCK_TOLERANCE) && (error_s3 > -LOCK_TOLERANCE)
+                          : step_inside_s3;
+      outside_s4 <= full_s3 ? (error_s3 >= UNLOCK_TOLERANCE) || (error_s3 <= -UNLOCK_TOLERANCE)
+                            : (error_s3 >= rule.leave_tolerance) ||
+                              (error_s3 <= -rule.leave_tolerance);
+      prior_inside_s4 <= prior_s3 && (class_s3 >= rule.agree_class) &&
+          (prior_error_s3 < rule.agree_tolerance) && (prior_error_s3 > -rule.agree_tolerance);
+      unique case (class_s3)
+        2'd0: weight_shift_s4 <= rule.weight_shift_64;
+        2'd1: weight_shift_s4 <= rule.weight_shift_128;
+        default: weight_shift_s4 <= rule.weight_shift_256;
+      endcase
       jump_phase_s4 <= jump_phase_s3;
     end
   end
+
+  assign error_selected = prior_s3 ? prior_error_s3 : error_s3;
 
   bgl_round_sat #(
       .IN_WIDTH (TRACK_WIDTH),
       .OUT_WIDTH(ERROR_WIDTH),
       .SHIFT    (ERROR_SHIFT)
   ) u_error_round (
-      .value_i    (error_s3),
+      .value_i    (error_selected),
       .value_o    (error_rounded),
       .saturated_o(error_saturated)
   );
@@ -193,6 +278,7 @@ module bgl_timing_tracker
   // ---------------------------------------------------------------------------
   // A gain is mantissa * 2**-shift. The rate gain is further divided by the
   // segment length, so both gears keep their loop shape at every block length.
+  // Against the held phase the weight is a power of two and the rate is held.
   assign kp = gear_i ? track_kp_i : acq_kp_i;
   assign ki = gear_i ? track_ki_i : acq_ki_i;
 
@@ -200,23 +286,33 @@ module bgl_timing_tracker
     if (!rst_ni) begin
       valid_s5 <= 1'b0;
       jump_s5  <= 1'b0;
+      prior_s5 <= 1'b0;
       valid_s6 <= 1'b0;
       jump_s6  <= 1'b0;
+      prior_s6 <= 1'b0;
     end else begin
       valid_s5 <= valid_s4 && !restart_i;
-      jump_s5  <= jump_s4;
+      jump_s5  <= jump_s4 || reject_prior;
+      prior_s5 <= prior_s4 && !reject_prior;
       valid_s6 <= valid_s5 && !restart_i;
       jump_s6  <= jump_s5;
+      prior_s6 <= prior_s5;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_s4) begin
-      phase_product_s5 <= error_s4 * $signed({1'b0, kp.mantissa});
-      rate_product_s5  <= error_s4 * $signed({1'b0, ki.mantissa});
-      phase_shift_s5   <= kp.shift;
-      rate_shift_s5    <= 6'(ki.shift) + 6'(segment_log2_i);
-      jump_phase_s5    <= jump_phase_s4;
+      if (prior_s4) begin
+        phase_product_s5 <= error_s4 * $signed({1'b0, PRIOR_MANTISSA});
+        rate_product_s5  <= '0;
+        phase_shift_s5   <= PRIOR_SHIFT_BASE + 5'(weight_shift_s4);
+      end else begin
+        phase_product_s5 <= error_s4 * $signed({1'b0, kp.mantissa});
+        rate_product_s5  <= error_s4 * $signed({1'b0, ki.mantissa});
+        phase_shift_s5   <= kp.shift;
+      end
+      rate_shift_s5 <= 6'(ki.shift) + 6'(segment_log2_i);
+      jump_phase_s5 <= jump_phase_s4;
     end
     if (valid_s5) begin
       phase_step_s6 <= phase_step;
@@ -253,7 +349,8 @@ module bgl_timing_tracker
   // PHASE AND RATE
   // ---------------------------------------------------------------------------
   // The phase advances by the rate once per symbol slot, also while the
-  // estimator is held, so a gap is bridged at the held rate.
+  // estimator is held, so a gap is bridged at the held rate. The held phase
+  // is taken at each restart and advances the same way.
   assign rate_sum = {rate_q[TRACK_WIDTH-1], rate_q} + {rate_step_s6[TRACK_WIDTH-1], rate_step_s6};
 
   bgl_round_sat #(
@@ -274,10 +371,12 @@ module bgl_timing_tracker
       rate_q        <= '0;
       phase_valid_q <= 1'b0;
     end else begin
-      if (valid_s6 && jump_s6) begin
+      if (valid_s6 && jump_s6 && !restart_i) begin
         phase_q       <= jump_phase_s6 + phase_advance;
         phase_valid_q <= 1'b1;
-      end else if (valid_s6) begin
+      end else if (valid_s6 && prior_s6 && !restart_i) begin
+        phase_q <= prior_q + phase_advance + phase_step_s6;
+      end else if (valid_s6 && !restart_i) begin
         phase_q <= phase_q + phase_advance + phase_step_s6;
         rate_q  <= rate_next;
       end else if (symbol_i) begin
@@ -286,9 +385,36 @@ module bgl_timing_tracker
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_q        <= '0;
+      prior_active_q <= 1'b0;
+    end else begin
+      if (restart_i) begin
+        prior_q <= phase_q + phase_advance;
+      end else if (symbol_i) begin
+        prior_q <= prior_q + phase_advance;
+      end
+
+      // retired by a full window, the tracking gear or a lock on consecutive estimates
+      if (restart_i) begin
+        prior_active_q <= phase_valid_q;
+      end else if ((valid_s2 && (gear_i || full_s2)) || reject_prior) begin
+        prior_active_q <= 1'b0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // LOCK DETECTOR
   // ---------------------------------------------------------------------------
+  // Lock comes from one estimate that agrees with the held phase, or from
+  // LOCK_COUNT consecutive agreeing estimates. In the second case, when the
+  // held phase disagrees, it is dropped and the tracker jumps to the estimate.
+  assign lock_by_prior = !jump_s4 && prior_inside_s4;
+  assign lock_by_steps = !jump_s4 && inside_s4 && (agree_count_q == LOCK_COUNT_WIDTH'(LOCK_COUNT - 1));
+  assign reject_prior  = valid_s4 && !restart_i && !lock_q && prior_s4 && !lock_by_prior && lock_by_steps;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q           <= 1'b0;
@@ -311,10 +437,10 @@ module bgl_timing_tracker
         end
       end else begin
         disagree_count_q <= '0;
-        if (!inside_s4 || jump_s4) begin
-          agree_count_q <= '0;
-        end else if (agree_count_q == LOCK_COUNT_WIDTH'(LOCK_COUNT - 1)) begin
+        if (lock_by_prior || lock_by_steps) begin
           lock_q        <= 1'b1;
+          agree_count_q <= '0;
+        end else if (!inside_s4 || jump_s4) begin
           agree_count_q <= '0;
         end else begin
           agree_count_q <= agree_count_q + 1'b1;

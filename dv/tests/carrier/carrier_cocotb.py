@@ -9,11 +9,15 @@ from cocotb.triggers import FallingEdge
 from scipy.stats import norm
 
 import carrier_model as cm
+from model.bglmodel.channel import Channel
+from model.bglmodel.receiver import matched_filter
 
 LATENCY = 18  # cycles from a symbol valid to its demapped symbol
 ESN0_LATENCY = 45  # cycles from the demapper input of the next section's first symbol
 LOCK_LIMIT = 256  # symbols from a reseed to carrier lock
 LOCK_THRESHOLD = 0x2000  # mean cos(M * error) of 0.25, Q1.15
+LOCK_ENTER = 1  # register reset values
+LOCK_LEAVE = 4
 AMPLITUDE = 8000
 UW_LENGTH = 64
 MIN_SPACING = 3
@@ -27,7 +31,7 @@ DEMAP_FIELDS = [("seq", 16), ("blocked", 1), ("erased", 1), ("section", 2), ("mo
 CARRIER_CFG_FIELDS = [("acq_kp_mantissa", 4), ("acq_kp_shift", 5), ("acq_ki_mantissa", 4),
                       ("acq_ki_shift", 5), ("track_kp_mantissa", 4), ("track_kp_shift", 5),
                       ("track_ki_mantissa", 4), ("track_ki_shift", 5), ("seed_log2", 5),
-                      ("lock_threshold", 16)]
+                      ("lock_threshold", 16), ("lock_enter", 4), ("lock_leave", 4)]
 
 
 def pack(fields, values):
@@ -86,13 +90,16 @@ class Bench:
         self.cycle = 0
         self.seq = 0
         self.record = Record()
+        self.windows = None  # (cycle, above, lock before) per lock window when watched
+        self.lock_trace = None  # (cycle, lock) at every change when watched
 
     async def start(self, gains=None, seed_log2=5, erase_threshold=0, lock_threshold=LOCK_THRESHOLD,
-                    start_seq=0):
+                    start_seq=0, lock_enter=LOCK_ENTER, lock_leave=LOCK_LEAVE):
         dut = self.dut
         dut.rst_ni.value = 0
         gains = gains or cm.DESIGN_GAINS
-        cfg = {"seed_log2": seed_log2, "lock_threshold": lock_threshold}
+        cfg = {"seed_log2": seed_log2, "lock_threshold": lock_threshold, "lock_enter": lock_enter,
+               "lock_leave": lock_leave}
         for name, (mantissa, shift) in gains.items():
             cfg[f"{name}_mantissa"] = mantissa
             cfg[f"{name}_shift"] = shift
@@ -119,9 +126,20 @@ class Bench:
         dut.step_valid_i.value = 0
         dut.step_i.value = 0
 
+    def watch_lock(self):
+        self.windows = []
+        self.lock_trace = []
+
     def sample(self):
         dut = self.dut
         record = self.record
+        if self.windows is not None:
+            detector = dut.u_carrier_rec.u_seed.u_lock
+            lock = int(detector.lock_q.value)
+            if int(detector.window_done.value):
+                self.windows.append((self.cycle, int(detector.above.value), lock))
+            if not self.lock_trace or self.lock_trace[-1][1] != lock:
+                self.lock_trace.append((self.cycle, lock))
         if int(dut.crec_valid_o.value):
             values = unpack(CREC_FIELDS, int(dut.crec_symbol_o.value))
             values["lock"] = int(dut.lock_o.value)
@@ -791,3 +809,150 @@ async def reset_midstream(dut):
     assert crec[0]["unconfirmed"] == 1 and crec[0]["lock"] == 0
     found = lock_index(bench.record, first2)
     assert found is not None and found < LOCK_LIMIT
+
+
+# ---------------------------------------------------------------------------
+# LOCK DETECTOR
+# ---------------------------------------------------------------------------
+def hysteresis(above, enter, leave, lock=0):
+    """Lock after each window from the window verdicts, by the enter and leave counts."""
+    enter, leave = max(enter, 1), max(leave, 1)
+    run, out = 0, []
+    for verdict in above:
+        if verdict == lock:
+            run = 0
+        else:
+            run += 1
+            if run >= (leave if lock else enter):
+                lock, run = 1 - lock, 0
+        out.append(lock)
+    return out
+
+
+@cocotb.test()
+async def lock_hysteresis(dut):
+    """Enter and leave counts: lock follows the window verdicts by the counting rule, 0 acting as 1."""
+    for enter, leave in ((1, 4), (3, 2), (0, 0), (2, 15)):
+        rng = np.random.default_rng(130 + enter)
+        bench = Bench(dut, seed=14)
+        await bench.start(seed_log2=4, lock_enter=enter, lock_leave=leave)
+        bench.watch_lock()
+        # signal, noise only, signal again, each long enough for several windows of either verdict
+        parts = [(cm.MOD_QPSK, 12.0, 800), (None, None, 1200), (cm.MOD_QPSK, 12.0, 800)]
+        re_all, im_all = [], []
+        for modulation, esn0_db, count in parts:
+            if modulation is None:
+                noise = rng.standard_normal((2, count)) * AMPLITUDE
+                re_all.append(np.round(noise[0]).astype(int))
+                im_all.append(np.round(noise[1]).astype(int))
+            else:
+                tx = cm.random_points(modulation, count, rng)
+                re, im, _ = cm.channel(tx, esn0_db, AMPLITUDE, 1.0e-3, 0.4, rng)
+                re_all.append(re)
+                im_all.append(im)
+        stream = Stream(np.concatenate(re_all), np.concatenate(im_all))
+        stream.at(0, "m_hunt", cm.MOD_QPSK)
+        stream.at(0, "reseed")
+        await bench.run(stream)
+        above = [verdict for _cycle, verdict, _lock in bench.windows]
+        before = [lock for _cycle, _verdict, lock in bench.windows]
+        expected = hysteresis(above, enter, leave)
+        # the lock register after window i is the lock seen before window i + 1
+        assert before[1:] == expected[:-1], f"enter {enter}, leave {leave}: lock does not follow the rule"
+        assert any(before) and not all(before), "both lock states must be seen"
+        flips = sum(1 for a, b in zip(expected, expected[1:]) if a != b)
+        dut._log.info(f"enter {enter}, leave {leave}: {len(above)} windows, {sum(above)} above, "
+                      f"{flips} lock changes")
+
+
+async def window_run(dut, stream, seed, gear_at, measure_from, enter=LOCK_ENTER, leave=LOCK_LEAVE):
+    """Windows from symbol measure_from on: count, verdicts above threshold, windows locked, lock drops."""
+    bench = Bench(dut, seed=seed)
+    await bench.start(seed_log2=4, lock_enter=enter, lock_leave=leave)
+    bench.watch_lock()
+    if gear_at is not None:
+        stream.at(gear_at, "gear", 1)
+    await bench.run(stream)
+    start_cycle = bench.record.input_cycle[(bench.seq - len(stream.re) + measure_from) & 0xFFFF]
+    windows = [(cycle, above, lock) for cycle, above, lock in bench.windows if cycle >= start_cycle]
+    trace = [(cycle, lock) for cycle, lock in bench.lock_trace if cycle >= start_cycle]
+    drops = sum(1 for cycle, lock in trace if lock == 0)
+    entries = sum(1 for cycle, lock in trace if lock == 1)
+    locked = [lock for _cycle, _above, lock in windows[1:]]
+    return dict(windows=len(windows), above=sum(above for _c, above, _l in windows),
+                locked=sum(locked), drops=drops, entries=entries)
+
+
+def add(total, part):
+    for key, value in part.items():
+        total[key] = total.get(key, 0) + value
+    return total
+
+
+def filtered_8psk(count, esn0_db, offset, rng):
+    """8PSK through RRC 0.20 shaping and matched filtering, taken at the symbol instants.
+
+    offset is the carrier offset in cycles per symbol that the matched filter sees.
+    """
+    tx = cm.random_points(cm.MOD_8PSK, count + 40, rng)
+    channel = Channel(rolloff=0.20, esn0_db=esn0_db, frequency=offset, timing=0.0, level=1.0,
+                      seed=int(rng.integers(1 << 30)))
+    x = channel.run(np.exp(2j * np.pi * tx / 8.0), 4 * (count + 40))
+    y = matched_filter(x, 0.20)[::4][20:count + 20]
+    y = y / np.sqrt(np.mean(np.abs(y) ** 2)) * AMPLITUDE
+    return np.round(y.real).astype(int), np.round(y.imag).astype(int)
+
+
+@cocotb.test()
+async def lock_detector_rates(dut):
+    """Target measurement: missed-lock and false-lock rates of the carrier lock detector.
+
+    Default gains, threshold 0.25, enter 1 and leave 4 (register reset).
+    Missed lock: a loop locked on QPSK or BPSK at Es/N0 6 dB and 8PSK at
+    14 dB in the tracking gear; a window counts as missed when lock drops
+    in it. The single-window verdicts below threshold are counted too.
+    False lock: noise only with M = 4 and M = 8, and 8PSK at 14 dB through
+    the matched filter Rs/8 off (the wrong line of an eighth-power search)
+    with M = 8; the share of windows with lock asserted and the lock entries.
+    """
+    results = {}
+    cases = [("missed", "QPSK 6 dB", cm.MOD_QPSK, 6.0, 8, 20000),
+             ("missed", "BPSK 6 dB", cm.MOD_BPSK, 6.0, 8, 20000),
+             ("missed", "8PSK 14 dB filtered", cm.MOD_8PSK, 14.0, 4, 15000),
+             ("false", "noise, M = 4", cm.MOD_QPSK, None, 4, 15000),
+             ("false", "noise, M = 8", cm.MOD_8PSK, None, 4, 15000),
+             ("false", "8PSK 14 dB, Rs/8 off, M = 8", cm.MOD_8PSK, 14.0, 4, 15000)]
+    for kind, name, modulation, esn0_db, seeds, count in cases:
+        total = {}
+        for seed in range(seeds):
+            rng = np.random.default_rng(1000 + 17 * seed + modulation)
+            if kind == "missed" and modulation != cm.MOD_8PSK:
+                tx = cm.random_points(modulation, count, rng)
+                re, im, _ = cm.channel(tx, esn0_db, AMPLITUDE, 1.0e-3, rng.random(), rng)
+            elif kind == "missed":
+                re, im = filtered_8psk(count, esn0_db, 0.0, rng)
+            elif esn0_db is None:
+                noise = rng.standard_normal((2, count)) * AMPLITUDE
+                re, im = np.round(noise[0]).astype(int), np.round(noise[1]).astype(int)
+            else:
+                re, im = filtered_8psk(count, esn0_db, 1.0 / 8.0, rng)
+            stream = Stream(re, im)
+            stream.at(0, "m_hunt", modulation)
+            stream.at(0, "reseed")
+            # the loop moves to the tracking gear once locked, as the controller does
+            part = await window_run(dut, stream, seed, 600 if kind == "missed" else None, 1000)
+            add(total, part)
+        results[name] = (kind, seeds, count, total)
+        windows = total["windows"]
+        if kind == "missed":
+            dut._log.info(f"{name}: {seeds} seeds x {count} symbols, {windows} windows, "
+                          f"{windows - total['above']} below threshold ({(windows - total['above']) / windows:.2%}), "
+                          f"{total['drops']} lock drops ({total['drops'] / windows:.2e} per window)")
+        else:
+            dut._log.info(f"{name}: {seeds} seeds x {count} symbols, {windows} windows, "
+                          f"{total['above']} above threshold ({total['above'] / windows:.2%}), "
+                          f"locked in {total['locked']} ({total['locked'] / max(windows - seeds, 1):.2%}), "
+                          f"{total['entries']} lock entries")
+    for name, (kind, _seeds, _count, total) in results.items():
+        if kind == "missed":
+            assert total["drops"] == 0, f"{name}: lock dropped {total['drops']} times"

@@ -12,8 +12,8 @@ SOURCES = (file_list("common.f") + file_list("carrier.f") + file_list("dv/sva/ca
            + [HERE / "bgl_carrier_tb.sv"])
 TESTS = ["lock_bpsk", "lock_qpsk", "lock_8psk", "hunt_order", "sections", "rotation_exact",
          "step_compensation", "hold_and_blocked", "slip_through_uw", "esn0_m2m4", "loop_response",
-         "reset_midstream"]
-TARGETS = ["bandwidth_acquisition", "bandwidth_tracking"]
+         "reset_midstream", "lock_hysteresis"]
+TARGETS = ["bandwidth_acquisition", "bandwidth_tracking", "lock_detector_rates"]
 CORDIC_SOURCES = file_list("common.f") + [ROOT / "rtl" / "common" / "bgl_cordic.sv",
                                            ROOT / "dv" / "sva" / "bgl_cordic_sva.sv"]
 

@@ -20,6 +20,7 @@ module bgl_timing_tb
     input  logic                             restart_i,
     input  logic                             gear_i,
     input  logic                             hold_i,
+    input  logic          [             1:0] rolloff_i,
     output timing_phase_t                    timing_phase_o,
     output logic                             timing_lock_o,
     output logic                             symbol_valid_o,
@@ -57,6 +58,7 @@ module bgl_timing_tb
       .acq_timing_restart_i (restart_i),
       .acq_timing_gear_i    (gear_i),
       .acq_timing_hold_i    (hold_i),
+      .rolloff_i            (rolloff_e'(rolloff_i)),
       .timing_interp_phase_o(timing_phase_o),
       .timing_acq_lock_o    (timing_lock_o),
       .saturate_o           (saturate_o[3:0])

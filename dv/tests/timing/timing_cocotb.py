@@ -3,6 +3,7 @@
 from dataclasses import dataclass, field
 import cocotb
 import numpy as np
+from scipy.stats import norm, poisson
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
@@ -17,9 +18,13 @@ RAIL_LATENCY = 12  # cycles from the strobe sample to the symbol valid
 SEGMENTS = 8
 FARROW_TOLERANCE = 3.0  # LSB against the floating-point cubic
 ACQUISITION_LIMIT = 256  # symbols from start or return to timing lock
+COLD_LIMIT = 2048  # symbols from start to timing lock, cold acquisition at Es/N0 of 6 dB and more
+ROLLOFF_CODES = {0.05: 0, 0.10: 1, 0.20: 2, 0.35: 3}
 SETTLE = 64  # symbols after lock before symbols are scored
 EVM_MARGIN_DB = 0.5  # against the genie receiver on the same samples
+LOSS_DB = 0.5  # implementation loss allowed by the specification
 PHASE_SCALE = 1 << 16
+CLOCKS = []  # one clock per simulation, however many runs a test makes
 
 
 @dataclass
@@ -35,13 +40,15 @@ class Scenario:
     gains: tm.Gains = field(default_factory=tm.Gains)
     gap: tuple | None = None  # (first symbol, symbols) blocked, dead input
     start_restart: bool = True  # restart the window with the first sample
+    order: int = 4  # 2, 4 or 8 phase states
+    shift: int = 0  # samples of the gap the receiver never sees, so its timing moves by them
 
 
 def make_samples(scenario):
     """Transmitted QPSK labels and 16-bit matched-filter samples."""
     rng = np.random.default_rng(scenario.seed)
-    labels = rng.integers(0, 4, scenario.symbols)
-    symbols = np.exp(1j * np.pi / 2 * labels)
+    labels = rng.integers(0, scenario.order, scenario.symbols)
+    symbols = np.exp(2j * np.pi / scenario.order * labels)
     channel = Channel(rolloff=scenario.rolloff, esn0_db=scenario.esn0_db, clock_ppm=scenario.ppm,
                       timing=scenario.timing, level=1.0, seed=scenario.seed + 1000)
     blocked = None
@@ -60,7 +67,31 @@ def make_samples(scenario):
     im = np.clip(np.round(y.imag), -32768, 32767).astype(int)
     if blocked is None:
         blocked = np.zeros(count, bool)
+    if scenario.shift:
+        # samples cut from the middle of the gap never reach the receiver
+        cut = first + length // 2
+        keep = np.r_[0:cut, cut + scenario.shift:count]
+        channel = ShiftedChannel(channel, cut, scenario.shift)
+        re, im, blocked = re[keep], im[keep], blocked[keep]
     return labels, channel, re, im, blocked
+
+
+class ShiftedChannel:
+    """Channel timing seen by a receiver that missed `shift` samples from sample `cut` on."""
+
+    def __init__(self, channel, cut, shift):
+        self.channel, self.cut, self.shift = channel, cut, shift
+
+    def _received(self, n):
+        n = np.asarray(n, dtype=float)
+        return np.where(n >= self.cut, n + self.shift, n)
+
+    def symbol_time(self, n):
+        return self.channel.symbol_time(self._received(n))
+
+    def sample_of_symbol(self, k):
+        n = self.channel.sample_of_symbol(k)
+        return np.where(n >= self.cut + self.shift, n - self.shift, n)
 
 
 def gain_fields(dut, gains):
@@ -93,13 +124,15 @@ async def run_bench(dut, scenario, re, im, blocked, restart_at=(), hold=None, tr
     observe(cycle, sample) is called once per cycle at the falling edge.
     """
     rng = np.random.default_rng(scenario.seed + 7)
-    cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
+    if not CLOCKS:
+        CLOCKS.append(cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start()))
     dut.rst_ni.value = 0
     dut.sample_valid_i.value = 0
     dut.sample_re_i.value = 0
     dut.sample_im_i.value = 0
     dut.sample_blocked_i.value = 0
     dut.block_log2_i.value = scenario.block_log2
+    dut.rolloff_i.value = ROLLOFF_CODES[scenario.rolloff]
     gain_fields(dut, scenario.gains)
     dut.restart_i.value = 0
     dut.gear_i.value = 0
@@ -213,12 +246,12 @@ def analyse(record, labels, channel, re, im, blocked, score_from):
                 timing_error=timing_error, scored=scored)
 
 
-def decisions(values):
-    return np.round(np.angle(values) / (np.pi / 2)).astype(int) % 4
+def decisions(values, order=4):
+    return np.round(np.angle(values) / (2 * np.pi / order)).astype(int) % order
 
 
-def evm_db(values, labels):
-    ideal = np.exp(1j * np.pi / 2 * labels)
+def evm_db(values, labels, order=4):
+    ideal = np.exp(2j * np.pi / order * labels)
     g = np.vdot(ideal, values) / np.vdot(ideal, ideal)
     return 10 * np.log10(np.mean(np.abs(values / g - ideal) ** 2))
 
@@ -232,6 +265,16 @@ def genie(re, im, channel, ks):
     return tm.lagrange_cubic(taps, position - base)
 
 
+def error_limit(scenario, count):
+    """Errors that theory allows at Es/N0 less the implementation loss, at the 99.9 % Poisson quantile."""
+    gamma = 10 ** ((scenario.esn0_db - LOSS_DB) / 10)
+    if scenario.order == 2:
+        rate = norm.sf(np.sqrt(2 * gamma))
+    else:
+        rate = 2 * norm.sf(np.sqrt(2 * gamma) * np.sin(np.pi / scenario.order))
+    return int(poisson.ppf(0.999, count * rate))
+
+
 def check_common(dut, record, result, labels):
     log = dut._log
     log.info("farrow error %.2f LSB, saturation cycles %d", result["farrow_error"], record.saturations)
@@ -242,7 +285,7 @@ def check_common(dut, record, result, labels):
     assert np.array_equal(result["blocked"], result["expected_blocked"]), "blocked tag not widened over the span"
 
 
-def check_symbols(dut, result, labels, score, genie_values=None, max_errors=0):
+def check_symbols(dut, result, labels, score, genie_values=None, max_errors=0, order=4):
     """Contiguous transmitted indices and decisions over the scored symbols."""
     k = result["k"][score]
     values = result["values"][score]
@@ -252,14 +295,14 @@ def check_symbols(dut, result, labels, score, genie_values=None, max_errors=0):
     offsets = k - np.arange(len(k))
     assert np.all(offsets == offsets[0])
     sent = labels[k]
-    errors = int(np.sum(decisions(values) != sent))
-    evm = evm_db(values, sent)
+    errors = int(np.sum(decisions(values, order) != sent))
+    evm = evm_db(values, sent, order)
     dut._log.info("scored %d symbols: %d errors, EVM %.2f dB, timing error mean %+.4f std %.4f samples",
                   len(k), errors, evm, np.mean(result["timing_error"][score]),
                   np.std(result["timing_error"][score]))
     if genie_values is not None:
-        genie_evm = evm_db(genie_values, sent)
-        genie_errors = int(np.sum(decisions(genie_values) != sent))
+        genie_evm = evm_db(genie_values, sent, order)
+        genie_errors = int(np.sum(decisions(genie_values, order) != sent))
         dut._log.info("genie: %d errors, EVM %.2f dB", genie_errors, genie_evm)
         assert evm <= genie_evm + EVM_MARGIN_DB, f"EVM {evm:.2f} dB against genie {genie_evm:.2f} dB"
         max_errors = max(max_errors, int(np.ceil(1.5 * genie_errors)) + 2)
@@ -267,18 +310,20 @@ def check_symbols(dut, result, labels, score, genie_values=None, max_errors=0):
     return errors, evm
 
 
-async def acquisition(dut, scenario, max_errors=0):
+async def acquisition(dut, scenario, max_errors=0, limit=ACQUISITION_LIMIT, theory=False):
     labels, channel, re, im, blocked = make_samples(scenario)
     record = await run_bench(dut, scenario, re, im, blocked)
     assert record.lock_symbol, "no timing lock"
     lock_symbol = record.lock_symbol[0]
     dut._log.info("timing lock %.0f symbols after start", lock_symbol)
-    assert lock_symbol <= ACQUISITION_LIMIT, f"lock after {lock_symbol:.0f} symbols"
+    assert lock_symbol <= limit, f"lock after {lock_symbol:.0f} symbols"
     result = analyse(record, labels, channel, re, im, blocked, (lock_symbol + SETTLE) * SPS)
     check_common(dut, record, result, labels)
     score = result["scored"]
     genie_values = genie(re, im, channel, result["k"][score])
-    check_symbols(dut, result, labels, score, genie_values, max_errors)
+    if theory:
+        max_errors = error_limit(scenario, int(np.sum(score)))
+    check_symbols(dut, result, labels, score, genie_values, max_errors, scenario.order)
     return record, result, channel
 
 
@@ -359,6 +404,158 @@ async def gap_return(dut):
     errors = int(np.sum(decisions(result["values"][score & (result["samples"] < back)])
                         != labels[result["k"][score & (result["samples"] < back)]]))
     assert errors == 0, f"{errors} errors before the gap"
+
+
+async def warm_return(dut, scenario, limit=ACQUISITION_LIMIT, check=True):
+    """Cold lock, a dead-input gap with the estimator held, and a restart on return.
+
+    Symbols before the gap, from one block length after the cold lock, and
+    from SETTLE symbols after the relock are scored against the genie
+    receiver. Without a timing shift over the gap no symbol may be lost or
+    repeated across it.
+    """
+    labels, channel, re, im, blocked = make_samples(scenario)
+    hold = blocked.copy()
+    back = int(np.flatnonzero(blocked)[-1]) + 1
+    record = await run_bench(dut, scenario, re, im, blocked, restart_at=(back,), hold=hold)
+    assert len(record.lock_symbol) == 2, f"lock events {record.lock_symbol}"
+    cold = record.lock_symbol[0]
+    relock = record.lock_symbol[1] - back / SPS
+    if not check:
+        return relock
+    dut._log.info("cold lock %.0f symbols, relock %.0f symbols after return", cold, relock)
+    assert cold <= COLD_LIMIT, f"cold lock after {cold:.0f} symbols"
+    assert relock <= limit, f"relock {relock:.0f} symbols after return"
+    # the tracking gear takes about one block to pull in the error left by a cold lock
+    result = analyse(record, labels, channel, re, im, blocked, (cold + (64 << scenario.block_log2)) * SPS)
+    check_common(dut, record, result, labels)
+    assert np.any(result["blocked"]), "no blocked symbols"
+    first_blocked = int(np.flatnonzero(blocked)[0])
+    if not scenario.shift:
+        k = result["k"][result["scored"]]
+        assert np.all(np.diff(k) == 1), "symbol lost or repeated across the gap"
+    for name, part in (("before the gap", result["samples"] < first_blocked),
+                       ("after the relock", result["samples"] >= record.lock_symbol[1] * SPS + SETTLE * SPS)):
+        score = result["scored"] & ~result["blocked"] & part
+        dut._log.info("scoring %s", name)
+        check_symbols(dut, result, labels, score, genie(re, im, channel, result["k"][score]),
+                      error_limit(scenario, int(np.sum(score))), scenario.order)
+    return relock
+
+
+WARM = dict(symbols=5000, ppm=50.0, gap=(3000, 600))
+
+
+@cocotb.test()
+async def acquire_r005_cold_qpsk(dut):
+    """Roll-off 0.05, L = 512, QPSK at 6 dB, +50 ppm: cold lock within the cold budget."""
+    await acquisition(dut, Scenario(rolloff=0.05, esn0_db=6.0, symbols=4000, block_log2=3, ppm=50.0,
+                                    timing=0.6, seed=61), limit=COLD_LIMIT, theory=True)
+
+
+@cocotb.test()
+async def acquire_r005_cold_bpsk(dut):
+    """Roll-off 0.05, L = 512, BPSK at 6 dB, -50 ppm."""
+    await acquisition(dut, Scenario(rolloff=0.05, esn0_db=6.0, symbols=4000, block_log2=3, ppm=-50.0,
+                                    timing=2.1, seed=62, order=2), limit=COLD_LIMIT, theory=True)
+
+
+@cocotb.test()
+async def acquire_r010_cold_qpsk(dut):
+    """Roll-off 0.10, L = 256, QPSK at 6 dB, +50 ppm."""
+    await acquisition(dut, Scenario(rolloff=0.10, esn0_db=6.0, symbols=4000, block_log2=2, ppm=50.0,
+                                    timing=1.4, seed=63), limit=COLD_LIMIT, theory=True)
+
+
+@cocotb.test()
+async def acquire_r010_cold_bpsk(dut):
+    """Roll-off 0.10, L = 256, BPSK at 6 dB, -50 ppm."""
+    await acquisition(dut, Scenario(rolloff=0.10, esn0_db=6.0, symbols=4000, block_log2=2, ppm=-50.0,
+                                    timing=3.3, seed=64, order=2), limit=COLD_LIMIT, theory=True)
+
+
+@cocotb.test()
+async def warm_r005_bpsk(dut):
+    """Roll-off 0.05, L = 512, BPSK at 6 dB: relock within 256 symbols of return."""
+    await warm_return(dut, Scenario(rolloff=0.05, esn0_db=6.0, block_log2=3, timing=0.2, seed=71, order=2,
+                                    **WARM))
+
+
+@cocotb.test()
+async def warm_r005_qpsk(dut):
+    """Roll-off 0.05, L = 512, QPSK at 8.5 dB."""
+    await warm_return(dut, Scenario(rolloff=0.05, esn0_db=8.5, block_log2=3, timing=1.7, seed=72, **WARM))
+
+
+@cocotb.test()
+async def warm_r005_8psk(dut):
+    """Roll-off 0.05, L = 512, 8PSK at 14 dB."""
+    await warm_return(dut, Scenario(rolloff=0.05, esn0_db=14.0, block_log2=3, timing=2.9, seed=73, order=8,
+                                    **WARM))
+
+
+@cocotb.test()
+async def warm_r010_bpsk(dut):
+    """Roll-off 0.10, L = 256, BPSK at 6 dB."""
+    await warm_return(dut, Scenario(rolloff=0.10, esn0_db=6.0, block_log2=2, timing=0.9, seed=74, order=2,
+                                    **WARM))
+
+
+@cocotb.test()
+async def warm_r010_qpsk(dut):
+    """Roll-off 0.10, L = 256, QPSK at 8.5 dB."""
+    await warm_return(dut, Scenario(rolloff=0.10, esn0_db=8.5, block_log2=2, timing=3.6, seed=75, **WARM))
+
+
+@cocotb.test()
+async def warm_r010_8psk(dut):
+    """Roll-off 0.10, L = 256, 8PSK at 14 dB."""
+    await warm_return(dut, Scenario(rolloff=0.10, esn0_db=14.0, block_log2=2, timing=1.1, seed=76, order=8,
+                                    **WARM))
+
+
+@cocotb.test()
+async def warm_r005_shifted(dut):
+    """Roll-off 0.05, QPSK at 8.5 dB, the timing moves by two samples over the gap.
+
+    The held phase is then as wrong as it can be, so the relock has the cold
+    budget.
+    """
+    await warm_return(dut, Scenario(rolloff=0.05, esn0_db=8.5, block_log2=3, timing=0.4, seed=77, shift=2,
+                                    **WARM), limit=COLD_LIMIT)
+
+
+@cocotb.test()
+async def warm_r010_shifted(dut):
+    """Roll-off 0.10, QPSK at 8.5 dB, the timing moves by two samples over the gap."""
+    await warm_return(dut, Scenario(rolloff=0.10, esn0_db=8.5, block_log2=2, timing=2.4, seed=78, shift=2,
+                                    **WARM), limit=COLD_LIMIT)
+
+
+async def warm_rate(dut, rolloff, block_log2, runs):
+    """Relock after a gap, over many channel seeds: the worst case and the share within 256 symbols."""
+    relocks = []
+    for run in range(runs):
+        scenario = Scenario(rolloff=rolloff, esn0_db=8.5, block_log2=block_log2, timing=0.37 * run % 4,
+                            seed=200 + run, symbols=3600, ppm=50.0, gap=(2400, 300))
+        relocks.append(await warm_return(dut, scenario, check=False))
+    relocks = np.array(relocks)
+    within = int(np.sum(relocks <= ACQUISITION_LIMIT))
+    dut._log.info("roll-off %.2f, QPSK 8.5 dB, %d returns: relock median %.0f, worst %.0f symbols, "
+                  "%d within %d", rolloff, runs, np.median(relocks), relocks.max(), within, ACQUISITION_LIMIT)
+    assert within == runs, f"{runs - within} of {runs} returns relocked later than {ACQUISITION_LIMIT} symbols"
+
+
+@cocotb.test()
+async def warm_rate_r005(dut):
+    """Target: relock within 256 symbols at roll-off 0.05, L = 512, over 20 returns."""
+    await warm_rate(dut, 0.05, 3, 20)
+
+
+@cocotb.test()
+async def warm_rate_r010(dut):
+    """Target: relock within 256 symbols at roll-off 0.10, L = 256, over 20 returns."""
+    await warm_rate(dut, 0.10, 2, 20)
 
 
 def fit_loop(z, theta):
