@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab mutants targets acquisition evm implementation-loss synth clean
+.PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss synth clean
 
 # the test run goes last, so its summary closes the log
 ci: lint elab mutants test
@@ -46,13 +46,26 @@ elab: venv
 mutants: venv
 	$(PYTHON) dv/mutants/run_mutants.py --ci
 
+# eqy proofs of the surviving mutants in dv/mutants/proved.tsv; not in ci, the M16 proof alone
+# takes about 25 CPU-minutes
+prove: venv
+	$(PYTHON) dv/mutants/prove_equivalent.py --all
+
 # every target measurement; the three below are subsets of it
 targets: venv
 	$(PYTHON) -m pytest -n $(JOBS) --dist load -m target dv/tests
 
-# cold acquisition at Es/N0 6 dB per modulation, symbols to both lock detectors
+# cold acquisition at Es/N0 6 dB per modulation, symbols to both lock detectors, and the lowest
+# Es/N0 at which 8PSK with M_acq = 8 meets 2,048 symbols
 acquisition: venv
-	$(PYTHON) -m pytest -m target dv/tests/path/test_path.py -k acquisition
+	$(PYTHON) -m pytest -m target dv/tests/path/test_path.py -k acquisition; status=$$?; \
+	$(PYTHON) -m pytest -s -m target dv/tests/path/test_path_rolloff.py -k sweep || status=1; exit $$status
+
+# blockages of 10 ms to 2 s, symbols from the return to both lock detectors, and the results table
+reacquisition: venv
+	rm -rf $(BUILD)/reacq_results
+	$(PYTHON) -m pytest -n $(JOBS) --dist load -m target dv/tests/reacq/test_reacq.py; status=$$?; \
+	$(PYTHON) dv/tests/reacq/reacq_table.py || status=1; exit $$status
 
 evm: venv
 	$(PYTHON) -m pytest -m target dv/tests/perf -k evm

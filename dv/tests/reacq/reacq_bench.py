@@ -1,0 +1,459 @@
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
+
+HERE = Path(__file__).resolve().parent
+ROOT_RESULTS = HERE.parents[2] / "build" / "reacq_results"
+sys.path.insert(0, str(HERE.parent / "top"))
+sys.path.insert(0, str(HERE.parent / "path"))
+
+import pkg_layout  # noqa: E402
+from bdm_bench import CLOCK_NS, Bench, RegisterAccess, decoder_counter_errors, log_status  # noqa: E402
+from model.bglmodel import channel as chm  # noqa: E402
+from model.bglmodel import scoreboard as sb  # noqa: E402
+from model.bglmodel import transaction as tx  # noqa: E402
+
+BPSK, QPSK, PSK8 = tx.MOD_BPSK, tx.MOD_QPSK, tx.MOD_8PSK
+MOD_NAMES = {BPSK: "BPSK", QPSK: "QPSK", PSK8: "8PSK"}
+ROLLOFF_CODES = {0.05: 0, 0.10: 1, 0.20: 2, 0.35: 3}
+BURST_OVERHEAD = tx.UW_LENGTH + tx.HEADER_SYMBOLS
+FCW_PER_RS = 2.0**32 / 4
+TARGET_SYMBOLS = 256
+
+# Es/N0 of each modulation in the reacquisition runs (interface specification), at or above the
+# point where its uncoded symbol error rate is 1e-2
+ESN0_DB = {BPSK: 6.0, QPSK: 8.5, PSK8: 14.0}
+
+# REGISTERS
+CTRL = 0x008
+SEARCH = 0x018
+SEARCH_WINDOW = 0x01C
+GAP = 0x044
+STALE = 0x048
+STORE = 0x058
+TICK_COUNT = 0x060
+PATH_STATE = 0x100
+PATH_COLD_ACQS = 0x134
+PATH_WARM_ACQS = 0x138
+PATH_WARM_FAILS = 0x13C
+SEARCH_COLD = 0x0200_0010  # reset value: threshold 2.0, 16 frames
+SEARCH_WARM = 0x0200_0001  # one 64-symbol frame, as in the reacquisition timeline
+
+
+def store_address(path, entry, word):
+    return 0x400 + 0x100 * path + 0x10 * entry + 4 * word
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+# TIME BASE
+# One bench tick stands for TICK_US microseconds of the time base, so that a 2 s blockage is
+# 20,000 ticks, one per cycle while no samples are driven (design review R23). GAP is scaled with
+# it (100 us, 1 tick); STALE, RETRY and TRIAL_DELAY keep their reset values, all longer than
+# any gap here.
+TICK_US = 100
+GAP_TICKS = 1
+TRAFFIC_TICK_CYCLES = 64
+
+
+def gap_ticks(seconds):
+    return round(seconds * 1e6 / TICK_US)
+
+
+@dataclass
+class Gap:
+    """One blockage: its length, where the signal returns and what the test does around it."""
+
+    seconds: float
+    ticks: int = 0  # target length in bench ticks
+    frame: int = 0  # frame index of the burst in which the signal returns
+    block_symbol: int = 0  # first blocked symbol
+    pause_symbol: int = 0  # samples stop here for the tick burst
+    return_symbol: int = 0  # first symbol back
+    stored_drift: int | None = None  # STORE_DRIFT read while blocked, FCW per tick * 2^16
+    stored_fcw: int | None = None
+    frequency_step: float = 0.0  # channel frequency move over the gap, FCW
+    measured_ticks: int | None = None
+    lock_symbols: dict = field(default_factory=dict)  # path -> symbols from return to both locks
+    warm: int | None = None  # warm acquisitions counted over the return
+    cold: int | None = None
+    warm_fails: int | None = None
+    counters: list = field(default_factory=list)
+
+
+class ReacqBench(Bench):
+    """Bench with a tick that can be held high for a whole gap, a pause of the samples, sample
+    spacing per stretch (one sample every SPARSE cycles at 1 Msym/s), both paths driven with the
+    same samples in the diversity build, and a per-cycle lock watch on each path's status."""
+
+    def __init__(self, dut, seed, paths=1, sparse_cycles=1):
+        super().__init__(dut, seed=seed, data_pause=0.0, report_pause=0.0, tick_cycles=TRAFFIC_TICK_CYCLES)
+        self.paths = paths
+        self.sparse_cycles = sparse_cycles
+        self.sparse = False
+        self.ticks = 0
+        self.burst_request = 0
+        self.burst_done = Event()
+        self.hold_at = None
+        self.resume = Event()
+        self.watch = {}  # sample position -> tick count when it was presented
+        self.status_layout = pkg_layout.package().layout("path_status_t")
+
+    def path(self, index):
+        return self.dut.g_path[index].u_demod_path
+
+    async def _tick(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        while True:
+            if self.burst_request:
+                count = self.burst_request
+                self.burst_request = 0
+                dut.time_tick_i.value = 1
+                await Timer(count * CLOCK_NS, unit="ns")
+                dut.time_tick_i.value = 0
+                self.ticks += count
+                self.burst_done.set()
+                await Timer((self.tick_cycles - 1) * CLOCK_NS, unit="ns")
+                continue
+            dut.time_tick_i.value = 1
+            await Timer(CLOCK_NS, unit="ns")
+            dut.time_tick_i.value = 0
+            self.ticks += 1
+            await Timer((self.tick_cycles - 1) * CLOCK_NS, unit="ns")
+
+    async def tick_burst(self, count):
+        """Hold time_tick_i high for count cycles, one tick each, at the next tick slot."""
+        if count <= 0:
+            return
+        self.burst_done.clear()
+        self.burst_request = count
+        await self.burst_done.wait()
+
+    async def _drive(self):
+        dut = self.dut
+        clock_edge = RisingEdge(dut.clk_i)
+        presented = False
+        valid = (1 << self.paths) - 1
+        while True:
+            await clock_edge
+            self.cycle += 1
+            if presented:
+                ready = int(dut.s_axis_sample_tready.value) & 1
+                if ready or not int(dut.rst_ni.value):
+                    self.position += 1
+                    self.dropped += 0 if ready else 1
+            presented = False
+            if self.position >= len(self.words) or (self.hold_at is not None and self.position >= self.hold_at):
+                dut.s_axis_sample_tvalid.value = 0
+                if self.hold_at is not None and self.position >= self.hold_at:
+                    self.resume.clear()
+                    await self.resume.wait()
+                    await clock_edge
+                    self.cycle += 1
+                continue
+            idle = self.sparse_cycles - 1 if self.sparse else 0
+            if idle > 0:
+                dut.s_axis_sample_tvalid.value = 0
+                await Timer((idle - 0.5) * CLOCK_NS, unit="ns")
+                await clock_edge
+                self.cycle += idle
+            if self.position in self.watch:
+                self.watch[self.position] = self.ticks
+            word = int(self.words[self.position])
+            data = 0
+            for path in range(self.paths):
+                data |= word << (32 * path)
+            dut.s_axis_sample_tvalid.value = valid
+            dut.s_axis_sample_tdata.value = data
+            presented = True
+
+    def release(self):
+        self.hold_at = None
+        self.resume.set()
+
+    async def wait_position(self, sample, limit_cycles, what):
+        start = self.cycle
+        while self.position < sample:
+            if self.cycle - start > limit_cycles:
+                raise AssertionError(f"watchdog: {what} (sample {sample}) not reached in {limit_cycles} cycles")
+            await self.wait_cycles(8)
+
+    def locks(self, path):
+        status = self.status_layout.unpack(int(self.path(path).path_stat_status_o.value))
+        return status["timing_lock"], status["carrier_lock"], status["blocked"]
+
+    async def lock_watch(self, return_position, limit_symbols):
+        """Samples from the return to both locks on each path, counted once a lock has been seen low
+        after the return; None when no lock within the limit. A path whose locks never drop is
+        counted at 0 and reported."""
+        result = {}
+        dropped = {path: False for path in range(self.paths)}
+        notes = []
+        while len(result) < self.paths:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            if self.position < return_position:
+                continue
+            elapsed = self.position - return_position
+            for path in range(self.paths):
+                if path in result:
+                    continue
+                timing, carrier, _ = self.locks(path)
+                if not (timing and carrier):
+                    dropped[path] = True
+                elif dropped[path]:
+                    result[path] = elapsed / 4
+            if elapsed > limit_symbols * 4:
+                for path in range(self.paths):
+                    if path not in result:
+                        if not dropped[path]:
+                            notes.append(f"path {path}: the locks never dropped after the return")
+                            result[path] = 0.0
+                        else:
+                            result[path] = None
+        return result, notes
+
+
+# STIMULUS
+@dataclass
+class Stream:
+    schedule: tx.Schedule
+    channel_args: dict
+    gaps: list
+    ticks_per_sample: float
+    drift_fcw: float  # physical drift in traffic, FCW per tick
+    base_frequency: float  # Rs
+    first_checked: int  # frames before it are lenient
+    tail_index: int
+    symbols: np.ndarray | None = None
+    count: int = 0
+
+    def __post_init__(self):
+        self.symbols = tx.k_to_complex(self.schedule.symbols_k())
+        self.count = chm.Channel(**self.channel_args).sample_count(len(self.symbols))
+
+    def channel(self):
+        channel = chm.Channel(**self.channel_args)
+        channel.drift = 1.0  # the frequency profile comes in through the tick argument, in Rs
+        for gap in self.gaps:
+            first = int(channel.sample_of_symbol(gap.block_symbol))
+            back = int(channel.sample_of_symbol(gap.return_symbol))
+            channel.add_blockage(first, back - first, zero_noise=True)
+        return channel
+
+    def frequency_profile(self):
+        """Channel frequency offset from the base, Rs, per sample: the traffic drift by ticks, and over
+        each blockage the move given by the stored drift."""
+        channel = chm.Channel(**self.channel_args)
+        n = np.arange(self.count, dtype=float)
+        offset = n * self.ticks_per_sample * self.drift_fcw
+        for gap in self.gaps:
+            back = int(channel.sample_of_symbol(gap.return_symbol))
+            offset[back:] += gap.frequency_step
+        return offset / FCW_PER_RS
+
+    def words(self):
+        channel = self.channel()
+        x = channel.run(self.symbols, self.count, self.frequency_profile())
+        re, im, _ = chm.quantize(x)
+        return chm.pack_samples(re, im)
+
+    def sample(self, symbol):
+        return int(chm.Channel(**self.channel_args).sample_of_symbol(symbol))
+
+
+def burst_code(modulation, index):
+    """D = 1 codes with p = 32 whose payload is at least 587 symbols, k told apart by index."""
+    base = {BPSK: 100, QPSK: 200, PSK8: 255}[modulation]
+    return tx.Code(base - 2 * (index % 8), 32, 1, 1)
+
+
+def burst_position(schedule, frame_index):
+    return next(i for i, (f, _) in enumerate(schedule.bursts) if f == frame_index)
+
+
+def payload_start(schedule, frame_index):
+    return schedule.burst_start[burst_position(schedule, frame_index)] + BURST_OVERHEAD
+
+
+def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_symbols=1600,
+                 after_symbols=1600, esn0_db=None, drift_fcw=200.0, frequency=0.05, return_offset=(200, 264),
+                 pre_symbols=128, post_symbols=8, order_choices=None):
+    """Warm-up bursts (BPSK and QPSK, for the cold search with M_acq = 4), bursts of the case's
+    modulation to confirm and learn, then per gap a burst in which the signal returns mid-payload
+    followed by after_symbols of bursts, and two tail frames."""
+    rng = np.random.default_rng(seed)
+    specs = []
+    count = 0
+    while count < warm_up_symbols:
+        specs.append((tx.Code(40, 8, 1, 2), [int(m) for m in rng.choice((BPSK, QPSK), 2)]))
+        count += sum(160 + tx.payload_symbol_count(40, m) for m in specs[-1][1])
+    first_checked = len(specs)
+    choices = order_choices or (modulation,)
+
+    def add_bursts(symbols):
+        total = 0
+        while total < symbols:
+            chosen = int(rng.choice(choices))
+            code = burst_code(chosen, len(specs))
+            specs.append((code, [chosen]))
+            total += 160 + tx.payload_symbol_count(code.payload_bytes, chosen)
+
+    add_bursts(learn_symbols)
+    for gap in gaps:
+        gap.frame = len(specs)
+        code = burst_code(modulation, len(specs))
+        specs.append((code, [modulation]))
+        add_bursts(after_symbols)
+    tail_index = len(specs)
+    specs += [(tx.Code(40, 8, 1, 2), [QPSK, QPSK])] * 2
+    schedule = tx.build_schedule(specs, rng)
+    for gap in gaps:
+        gap.ticks = gap_ticks(gap.seconds)
+        gap.return_symbol = payload_start(schedule, gap.frame) + int(rng.integers(*return_offset))
+        gap.block_symbol = gap.return_symbol - pre_symbols - post_symbols
+        gap.pause_symbol = gap.return_symbol - post_symbols
+    channel_args = dict(seed=seed, rolloff=rolloff, esn0_db=esn0_db if esn0_db is not None else ESN0_DB[modulation],
+                        frequency=frequency, clock_ppm=50.0, phase=float(rng.uniform(0, 6.28)), timing=0.37,
+                        level=400.0)
+    return Stream(schedule, channel_args, gaps, 1.0 / TRAFFIC_TICK_CYCLES, drift_fcw, frequency, first_checked,
+                  tail_index)
+
+
+# RUN
+async def open_run(dut, seed, rolloff, paths=1, sparse_cycles=1, store=(4, 1, 3), setup=None):
+    bench = ReacqBench(dut, seed, paths, sparse_cycles)
+    await bench.start()
+    registers = RegisterAccess(bench.axil)
+    assert await registers.write(CTRL, 1 | ROLLOFF_CODES[rolloff] << 8 | 2 << 12) == 0, "CTRL write refused"
+    update_log2, alpha, beta = store
+    assert await registers.write(STORE, update_log2 | alpha << 4 | beta << 8) == 0, "STORE write refused"
+    assert await registers.write(GAP, GAP_TICKS) == 0, "GAP write refused"
+    if setup is not None:
+        await setup(registers)
+    return bench, registers
+
+
+async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=4 * TARGET_SYMBOLS,
+                   sparse_window=True, before_return=None, frequency_move=None):
+    """Drive up to the pause, check the blockage is seen, read the entry, set the channel's move
+    over the gap (from the stored drift unless frequency_move gives it in FCW), run the ticks,
+    then watch the locks from the return."""
+    errors = []
+    block_sample = stream.sample(gap.block_symbol)
+    pause_sample = stream.sample(gap.pause_symbol)
+    return_sample = stream.sample(gap.return_symbol)
+    bench.watch[block_sample] = None
+    bench.watch[return_sample] = None
+    bench.hold_at = pause_sample
+    await bench.wait_position(pause_sample, 40 * (pause_sample - bench.position) + 100_000, "blockage pause")
+    await bench.wait_cycles(64)
+    state, _ = await registers.read(PATH_STATE)
+    if not state >> 7 & 1:
+        errors.append(f"{gap.seconds} s gap: PATH_STATE {state:#x} shows no blockage {pause_sample - block_sample} "
+                      "samples into it")
+    gap.stored_fcw = signed32((await registers.read(store_address(0, carrier, 0)))[0])
+    gap.stored_drift = signed32((await registers.read(store_address(0, carrier, 1)))[0])
+    if frequency_move is None:
+        gap.frequency_step = gap.stored_drift / 2**16 * gap.ticks
+    else:
+        gap.frequency_step = frequency_move
+    gap.counters = await acquisition_counters(registers)
+    tick_before, _ = await registers.read(TICK_COUNT)
+    ticks_before = bench.ticks
+
+    # the rest of the stream at the frequency the stored drift gives after the gap
+    words = stream.words()
+    bench.words[pause_sample:] = words[pause_sample:]
+    spacing = bench.sparse_cycles if sparse_window else 1
+    post_ticks = round((return_sample - pause_sample) * spacing / TRAFFIC_TICK_CYCLES)
+    elapsed = bench.ticks - bench.watch[block_sample]
+    await bench.tick_burst(gap.ticks - elapsed - post_ticks)
+    tick_after, _ = await registers.read(TICK_COUNT)
+    if (tick_after - tick_before) & 0xFFFFFFFF != bench.ticks - ticks_before:
+        errors.append(f"TICK_COUNT moved by {(tick_after - tick_before) & 0xFFFFFFFF} over {bench.ticks - ticks_before} "
+                      "ticks driven")
+    if before_return is not None:
+        await before_return(registers)
+    bench.sparse = sparse_window and bench.sparse_cycles > 1
+    watcher = cocotb.start_soon(bench.lock_watch(return_sample, limit_symbols))
+    bench.release()
+    await bench.wait_position(return_sample, 200 * (return_sample - pause_sample) + 10_000, "return")
+    gap.measured_ticks = bench.watch[return_sample] - bench.watch[block_sample]
+    result, notes = await watcher
+    gap.lock_symbols = result
+    errors += notes
+    # stay sparse 16 symbols past the lock
+    if bench.sparse:
+        await bench.wait_position(bench.position + 64, 64 * (bench.sparse_cycles + 4), "sparse window end")
+        bench.sparse = False
+    # the warm search ends about 200 symbols after the return, after the locks
+    await bench.wait_position(return_sample + 4 * COUNT_AFTER_SYMBOLS, 8 * COUNT_AFTER_SYMBOLS + 100_000,
+                              "acquisition count")
+    await count_acquisitions(registers, gap)
+    dut._log.info("%g s gap: %d ticks (target %d), stored FCW %d drift %.3f FCW per tick, channel moved %.0f FCW; "
+                  "both locks after %s symbols, warm acquisitions %d, cold %d", gap.seconds, gap.measured_ticks,
+                  gap.ticks, gap.stored_fcw, gap.stored_drift / 2**16, gap.frequency_step, gap.lock_symbols,
+                  gap.warm, gap.cold)
+    return errors
+
+
+COUNT_AFTER_SYMBOLS = 600
+
+
+async def acquisition_counters(registers):
+    return [(await registers.read(address))[0] for address in (PATH_WARM_ACQS, PATH_COLD_ACQS, PATH_WARM_FAILS)]
+
+
+async def count_acquisitions(registers, gap):
+    """Warm and cold acquisitions and failed warm searches since the blockage."""
+    now = await acquisition_counters(registers)
+    gap.warm, gap.cold, gap.warm_fails = [(a - b) & 0xFFFFFFFF for a, b in zip(now, gap.counters)]
+
+
+async def finish(dut, bench, registers, stream, checks):
+    """Drain the output and compare the frames; returns (delivered {frame: codewords}, errors)."""
+    await bench.drain(3000, 4 * len(bench.words) + 40_000)
+    codewords = bench.codewords()
+    scoreboard = sb.Scoreboard(stream.schedule, checks)
+    scoreboard.compare(codewords, stream.tail_index - 1)
+    errors = list(scoreboard.errors)
+    errors += await decoder_counter_errors(registers, codewords)
+    errors += bench.reset_errors
+    await log_status(dut, registers)
+    return dict(scoreboard.matched), errors
+
+
+def first_burst_errors(stream, delivered, gap, next_frame, first=None):
+    """Every frame whose burst starts after the return (or from frame first on), up to the next
+    blockage, must be delivered and decoded with no erasure (D = 1, so the blocked burst is the only
+    one with erased bytes)."""
+    errors = []
+    schedule = stream.schedule
+    for index in range(gap.frame + 1 if first is None else first, next_frame):
+        frame = schedule.frames[index]
+        if index not in delivered:
+            errors.append(f"{gap.seconds} s gap: frame {index} after the return was not delivered")
+            continue
+        for c, (cw, data) in enumerate(zip(delivered[index], frame.data)):
+            if cw.failed or cw.erasures or cw.data != data:
+                errors.append(f"{gap.seconds} s gap: frame {index} codeword {c} after the return: {cw.describe()}, "
+                              f"data {'right' if cw.data == data else 'wrong'}; expected no erasure")
+    return errors
+
+
+def stream_checks(stream):
+    """Frames before the first checked one, the blocked bursts and the tail are lenient."""
+    checks = {}
+    for index in range(len(stream.schedule.frames)):
+        if index < stream.first_checked or index >= stream.tail_index or any(g.frame == index for g in stream.gaps):
+            checks[index] = sb.FrameCheck(strict=False)
+    return checks

@@ -1,0 +1,56 @@
+import json
+import os
+
+import cocotb
+
+from reacq_bench import (ROOT_RESULTS, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, Gap, build_stream, finish,
+                         first_burst_errors, open_run, pass_gap, payload_start, stream_checks)
+from reacq_cases import DIVERSITY, GAPS_S, MOD_LABELS, SINGLE, SPARSE_CYCLES
+
+
+async def reacquisition(dut, case):
+    """The four blockages in sequence on one stream: symbols from each return to both locks on every
+    path, against 256, and every burst after the return decoded with no erasure."""
+    paths = int(os.environ.get("REACQ_PATHS", "1"))
+    gaps = [Gap(seconds) for seconds in GAPS_S]
+    stream = build_stream(case.seed, case.modulation, case.rolloff, gaps)
+    bench, registers = await open_run(dut, case.seed, case.rolloff, paths, SPARSE_CYCLES[case.rate_msym])
+    bench.load(stream.words())
+    learn = stream.sample(payload_start(stream.schedule, stream.first_checked))
+    await bench.wait_position(learn, 4 * learn + 100_000, "end of the warm-up")
+    assert await registers.write(SEARCH, SEARCH_WARM) == 0
+    errors = []
+    for gap in gaps:
+        errors += await pass_gap(dut, bench, registers, stream, gap)
+    delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
+    errors += stream_errors
+    for index, gap in enumerate(gaps):
+        following = gaps[index + 1].frame if index + 1 < len(gaps) else stream.tail_index
+        errors += first_burst_errors(stream, delivered, gap, following)
+        for path, symbols in sorted(gap.lock_symbols.items()):
+            if symbols is None or symbols > TARGET_SYMBOLS:
+                errors.append(f"{gap.seconds} s gap, path {path}: both locks after {symbols} symbols, target "
+                              f"{TARGET_SYMBOLS}")
+    record = dict(case=case.name, build=os.environ.get("REACQ_BUILD", "reacq"), paths=paths,
+                  modulation=MOD_LABELS[case.modulation], rolloff=case.rolloff, rate_msym=case.rate_msym,
+                  seed=case.seed, esn0_db=stream.channel_args["esn0_db"],
+                  gaps=[dict(seconds=g.seconds, ticks=g.measured_ticks, lock=g.lock_symbols, warm=g.warm, cold=g.cold,
+                             drift=g.stored_drift, step=g.frequency_step) for g in gaps],
+                  errors=errors[:10])
+    ROOT_RESULTS.mkdir(parents=True, exist_ok=True)
+    (ROOT_RESULTS / f"{record['build']}__{case.name}.json").write_text(json.dumps(record, indent=1))
+    for text in errors[:30]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+def _register(case):
+    async def test(dut):
+        await reacquisition(dut, case)
+    test.__name__ = test.__qualname__ = case.name
+    test.__doc__ = f"{case.name}: blockages of {', '.join(f'{g:g} s' for g in GAPS_S)}"
+    globals()[case.name] = cocotb.test()(test)
+
+
+for _case in {c.name: c for c in SINGLE + DIVERSITY}.values():
+    _register(_case)

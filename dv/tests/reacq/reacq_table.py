@@ -1,0 +1,76 @@
+"""Print the reacquisition results left by `make reacquisition` and the Es/N0 of the conditions."""
+
+import json
+import math
+import sys
+from pathlib import Path
+
+from scipy import integrate, optimize
+
+from reacq_cases import GAPS_S
+
+RESULTS = Path(__file__).resolve().parents[3] / "build" / "reacq_results"
+TARGET_SYMBOLS = 256
+ESN0_DB = {"bpsk": 6.0, "qpsk": 8.5, "8psk": 14.0}
+ORDERS = {"bpsk": 2, "qpsk": 4, "8psk": 8}
+
+
+def psk_ser(order, esn0_db):
+    """Exact uncoded symbol error rate of M-PSK on AWGN (Craig's integral)."""
+    gamma = 10 ** (esn0_db / 10)
+    if order == 2:
+        return 0.5 * math.erfc(math.sqrt(gamma))
+    angle = math.pi / order
+    value, _ = integrate.quad(lambda theta: math.exp(-gamma * math.sin(angle) ** 2 / math.sin(theta) ** 2),
+                              0, math.pi - angle)
+    return value / math.pi
+
+
+def esn0_at_ser(order, ser=1e-2):
+    return optimize.brentq(lambda db: psk_ser(order, db) - ser, -5.0, 30.0)
+
+
+def main():
+    print("Es/N0 at an uncoded SER of 1e-2 (SciPy) against the Es/N0 of the runs:")
+    low = False
+    for name, order in ORDERS.items():
+        needed = esn0_at_ser(order)
+        print(f"  {name:5s} SER 1e-2 at {needed:5.2f} dB, runs at {ESN0_DB[name]:5.2f} dB")
+        low |= ESN0_DB[name] < needed
+    records = [json.loads(path.read_text()) for path in sorted(RESULTS.glob("*.json"))]
+    if not records:
+        print(f"no results in {RESULTS}")
+        return 1
+    print()
+    header = "build      case                  Es/N0  " + "  ".join(f"{g:>6g} s" for g in GAPS_S) + "  result"
+    print(header)
+    print("-" * len(header))
+    worst = {}
+    for record in records:
+        cells = []
+        for gap in record["gaps"]:
+            values = list(gap["lock"].values()) if gap["lock"] else [None]
+            value = None if any(v is None for v in values) else max(values)
+            kind = "" if gap.get("warm") == 1 and gap.get("cold") == 0 else "*"
+            cells.append("  none " if value is None else f"{value:6.0f}{kind or ' '}")
+            key = (record["build"], record["modulation"], record["rolloff"], record["rate_msym"], gap["seconds"])
+            previous = worst.get(key, 0)
+            worst[key] = None if value is None or previous is None else max(previous, value)
+        result = "pass" if not record["errors"] else "FAIL: " + record["errors"][0][:60]
+        print(f"{record['build']:10s} {record['case']:20s} {record['esn0_db']:5.1f}  " + "  ".join(cells)
+              + f"  {result}")
+    print("\nsymbols from return to both locks, * when the return was not one warm acquisition")
+    print("\nworst over seeds against 256 symbols:")
+    groups = sorted({key[:4] for key in worst})
+    for group in groups:
+        values = [worst.get(group + (g,)) for g in GAPS_S]
+        text = "  ".join("  none " if v is None else f"{v:6.0f} " for v in values)
+        met = all(v is not None and v <= TARGET_SYMBOLS for v in values)
+        build, modulation, rolloff, rate = group
+        print(f"  {build:10s} {modulation:5s} roll-off {rolloff:.2f} {rate:3d} Msym/s  {text}  "
+              f"{'met' if met else 'MISSED'}")
+    return 1 if low else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

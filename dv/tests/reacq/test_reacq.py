@@ -1,0 +1,26 @@
+from pathlib import Path
+
+import pytest
+
+from bgl_sim import file_list, run
+from reacq_cases import DIVERSITY, SINGLE
+
+HERE = Path(__file__).resolve().parent
+
+
+def run_case(name, paths):
+    build = "reacq" if paths == 1 else "reacq_div"
+    run(build, "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "reacq_cocotb.py", name,
+        parameters={"NUM_PATHS": paths}, extra_env={"REACQ_PATHS": str(paths), "REACQ_BUILD": build})
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("name", [case.name for case in SINGLE])
+def test_reacquisition(name):
+    run_case(name, 1)
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("name", [case.name for case in DIVERSITY])
+def test_reacquisition_diversity(name):
+    run_case(name, 2)
