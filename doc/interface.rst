@@ -897,11 +897,13 @@ Requests that meet
 - Reports from two paths in the same cycle are queued, path 0 first. In the
   diversity build a selection report in the same cycle as path reports is
   queued after them.
-- A register write to an offset store entry in the same cycle as a hardware
-  write of the same entry (a confirm or a tracking update) is applied, and the
-  hardware write of that entry is dropped for that cycle. The next tracking
-  update comes 2^U ticks later. Writes to different entries in one cycle are
-  both applied.
+- A register write to STORE_FCW, STORE_DRIFT or STORE_INFO of an offset store
+  entry in the same cycle as a hardware write of that entry (a confirm or a
+  tracking update) is applied, and the hardware write is dropped. A tracking
+  update reads its entry at the tick and writes it five cycles later, so a
+  register write to the entry within that time also drops the update. The next
+  tracking update comes 2^U ticks later. Writes to different entries in one
+  cycle are both applied.
 - A read of an offset store word in the same cycle as a write of its entry
   returns the value before the write.
 
