@@ -178,6 +178,7 @@ module bgl_demod_path
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .cfg_i                (cfg_i.timing),
+      .rolloff_i            (acq_mf_rolloff),
       .sample_valid_i       (mf_valid),
       .sample_i             (mf_sample),
       .acq_timing_restart_i (acq_timing_restart),
