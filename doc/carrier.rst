@@ -219,28 +219,45 @@ QPSK, 10 dB    0.66
 no carrier     0
 =============  ===================
 
-Missed-lock and false-lock rates were measured by ``lock_detector_rates``
-(``dv/tests/carrier``, run by ``make targets``) with the design gains,
-threshold 0x2000, enter 1 and leave 4. Each run reseeds at its first symbol
-with the M given below, moves to the tracking gear at symbol 600 when a
-signal is present, and counts the windows that end from symbol 1,000 on.
-A window is missed when lock drops in it. The 8PSK rows pass RRC 0.20
-shaping and the matched filter, so the wrong line (the carrier Rs/8 off,
-as an eighth-power search can pick it) carries the filter's loss.
+Missed-lock and false-lock rates were measured in the carrier testbench
+(``dv/tests/carrier``) by the targets ``lock_missed_default``,
+``lock_missed_leave8`` and ``lock_false_rates`` (``make targets``), with the
+design gains and threshold 0x2000. Each run reseeds at its first symbol with
+the M given below, moves to the tracking gear at symbol 600 when a signal is
+present, and counts the windows that end from symbol 1,000 on. A window is
+missed when lock drops in it. The 8PSK rows pass RRC 0.20 shaping and the
+matched filter, so the wrong line (the carrier Rs/8 off, as an eighth-power
+search can pick it) carries the filter's loss. The runs of one case use the
+same symbols for every setting.
 
-===============================  ======  =================  =======  ========================  ======================
-Case                             M       seeds x symbols    windows  single windows            lock
-===============================  ======  =================  =======  ========================  ======================
-QPSK, 6 dB, locked               4       4 x 20,000         2,376    18.1 % below              0 drops
-BPSK, 6 dB, locked               2       4 x 20,000         2,376    none below                0 drops
-8PSK, 14 dB, locked              8       2 x 15,000         876      1.0 % below               0 drops
-noise only                       4       2 x 15,000         876      1.8 % above               7.3 % of windows, 16 entries
-noise only                       8       2 x 15,000         876      2.5 % above               9.3 % of windows, 18 entries
-8PSK, 14 dB, Rs/8 off            8       2 x 15,000         876      65 % above                99.2 % of windows, 6 entries
-===============================  ======  =================  =======  ========================  ======================
+Missed lock, locked loop, enter 1:
 
-The test fails if a locked loop drops lock. The false-lock figures have no
-target and are reported only.
+======================  ===  ================  =======  =====  ===============  =========================
+Case                    M    seeds x symbols   windows  leave  windows below    lock drops
+======================  ===  ================  =======  =====  ===============  =========================
+QPSK, 6 dB              4    8 x 20,000        4,752    4      18.0 %           2 (4.2e-4 per window)
+QPSK, 6 dB              4    8 x 20,000        4,752    8      18.0 %           0
+BPSK, 6 dB              2    8 x 20,000        4,752    4      none             0
+8PSK, 14 dB             8    4 x 15,000        1,752    4      0.8 %            0
+======================  ===  ================  =======  =====  ===============  =========================
+
+False lock, leave 4 (share of the windows with lock asserted, and lock
+entries):
+
+=======================  ===  ================  =======  =============  =====================  =====================
+Case                     M    seeds x symbols   windows  windows above  enter 1                enter 2
+=======================  ===  ================  =======  =============  =====================  =====================
+noise only               4    4 x 15,000        1,752    2.0 %          7.9 %, 33 entries      0, no entry
+noise only               8    4 x 15,000        1,752    2.3 %          8.9 %, 36 entries      0.5 %, 2 entries
+8PSK, 14 dB, Rs/8 off    8    4 x 15,000        1,752    66 %           99.1 %, 12 entries     97.1 %, 11 entries
+=======================  ===  ================  =======  =============  =====================  =====================
+
+``lock_missed_default`` requires no drop at the register reset counts and
+fails: with leave 4 a QPSK loop at 6 dB drops lock about once in 2,400
+windows (76,000 symbols), because a single window falls below 0.25 about one
+time in six. It is listed as a known failure. With leave 8 no drop was seen
+over the same runs, so we recommend a leave count of 8 for QPSK near 6 dB.
+The false-lock figures have no target and are reported only.
 
 Demapper
 --------
@@ -378,11 +395,12 @@ Weaknesses
 
 - The reliability scale is fixed at 128 magnitude units, so its meaning
   depends on the AGC target.
-- With enter 1 a noise window passes the threshold about once in 50, and
-  each such lock holds for at least ``lock_leave`` windows, so on noise lock
-  shows in about 8 % of the windows. An enter count of 2 needs two such
-  windows in a row, which we expect about once in 2,500 windows from the
-  single-window rate (not measured).
+- The register reset counts (enter 1, leave 4) let a QPSK loop at 6 dB drop
+  lock about once in 2,400 windows, and they let noise hold a false lock in
+  about 8 % of the windows. Leave 8 showed no drop in the runs above, at the
+  cost of 128 more symbols to notice a real loss. Enter 2 cut the false lock
+  on noise to 0.5 % of the windows or less, but it takes a second 32-symbol
+  lock window, which the reacquisition timeline does not budget.
 - The detector cannot reject the wrong line of an eighth-power search. With
   M = 8 a carrier Rs/8 off turns every symbol by exactly 2*pi/8, which the
   detector does not see, and only the matched filter's loss lowers the

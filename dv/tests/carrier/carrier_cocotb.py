@@ -903,56 +903,85 @@ def filtered_8psk(count, esn0_db, offset, rng):
     return np.round(y.real).astype(int), np.round(y.imag).astype(int)
 
 
-@cocotb.test()
-async def lock_detector_rates(dut):
-    """Target measurement: missed-lock and false-lock rates of the carrier lock detector.
+def rate_stream(kind, modulation, esn0_db, count, seed):
+    """Symbols of one measurement run; the same seed gives the same symbols."""
+    rng = np.random.default_rng(1000 + 17 * seed + modulation)
+    if kind == "missed" and modulation != cm.MOD_8PSK:
+        tx = cm.random_points(modulation, count, rng)
+        re, im, _ = cm.channel(tx, esn0_db, AMPLITUDE, 1.0e-3, rng.random(), rng)
+    elif kind == "missed":
+        re, im = filtered_8psk(count, esn0_db, 0.0, rng)
+    elif esn0_db is None:
+        noise = rng.standard_normal((2, count)) * AMPLITUDE
+        re, im = np.round(noise[0]).astype(int), np.round(noise[1]).astype(int)
+    else:
+        re, im = filtered_8psk(count, esn0_db, 1.0 / 8.0, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", modulation)
+    stream.at(0, "reseed")
+    return stream
 
-    Default gains, threshold 0.25, enter 1 and leave 4 (register reset).
-    Missed lock: a loop locked on QPSK or BPSK at Es/N0 6 dB and 8PSK at
-    14 dB in the tracking gear; a window counts as missed when lock drops
-    in it. The single-window verdicts below threshold are counted too.
-    False lock: noise only with M = 4 and M = 8, and 8PSK at 14 dB through
-    the matched filter Rs/8 off (the wrong line of an eighth-power search)
-    with M = 8; the share of windows with lock asserted and the lock entries.
-    """
+
+async def rate_cases(dut, cases, enter, leave):
+    """Run each case over its seeds; the loop moves to the tracking gear at symbol 600 when a signal
+    is present, as the controller does, and windows are counted from symbol 1,000 on."""
     results = {}
-    cases = [("missed", "QPSK 6 dB", cm.MOD_QPSK, 6.0, 8, 20000),
-             ("missed", "BPSK 6 dB", cm.MOD_BPSK, 6.0, 8, 20000),
-             ("missed", "8PSK 14 dB filtered", cm.MOD_8PSK, 14.0, 4, 15000),
-             ("false", "noise, M = 4", cm.MOD_QPSK, None, 4, 15000),
-             ("false", "noise, M = 8", cm.MOD_8PSK, None, 4, 15000),
-             ("false", "8PSK 14 dB, Rs/8 off, M = 8", cm.MOD_8PSK, 14.0, 4, 15000)]
     for kind, name, modulation, esn0_db, seeds, count in cases:
         total = {}
         for seed in range(seeds):
-            rng = np.random.default_rng(1000 + 17 * seed + modulation)
-            if kind == "missed" and modulation != cm.MOD_8PSK:
-                tx = cm.random_points(modulation, count, rng)
-                re, im, _ = cm.channel(tx, esn0_db, AMPLITUDE, 1.0e-3, rng.random(), rng)
-            elif kind == "missed":
-                re, im = filtered_8psk(count, esn0_db, 0.0, rng)
-            elif esn0_db is None:
-                noise = rng.standard_normal((2, count)) * AMPLITUDE
-                re, im = np.round(noise[0]).astype(int), np.round(noise[1]).astype(int)
-            else:
-                re, im = filtered_8psk(count, esn0_db, 1.0 / 8.0, rng)
-            stream = Stream(re, im)
-            stream.at(0, "m_hunt", modulation)
-            stream.at(0, "reseed")
-            # the loop moves to the tracking gear once locked, as the controller does
-            part = await window_run(dut, stream, seed, 600 if kind == "missed" else None, 1000)
+            stream = rate_stream(kind, modulation, esn0_db, count, seed)
+            part = await window_run(dut, stream, seed, 600 if kind == "missed" else None, 1000, enter, leave)
             add(total, part)
-        results[name] = (kind, seeds, count, total)
+        results[name] = total
         windows = total["windows"]
         if kind == "missed":
-            dut._log.info(f"{name}: {seeds} seeds x {count} symbols, {windows} windows, "
-                          f"{windows - total['above']} below threshold ({(windows - total['above']) / windows:.2%}), "
+            below = windows - total["above"]
+            dut._log.info(f"enter {enter}, leave {leave}, {name}: {seeds} seeds x {count} symbols, "
+                          f"{windows} windows, {below} below threshold ({below / windows:.2%}), "
                           f"{total['drops']} lock drops ({total['drops'] / windows:.2e} per window)")
         else:
-            dut._log.info(f"{name}: {seeds} seeds x {count} symbols, {windows} windows, "
-                          f"{total['above']} above threshold ({total['above'] / windows:.2%}), "
-                          f"locked in {total['locked']} ({total['locked'] / max(windows - seeds, 1):.2%}), "
-                          f"{total['entries']} lock entries")
-    for name, (kind, _seeds, _count, total) in results.items():
-        if kind == "missed":
-            assert total["drops"] == 0, f"{name}: lock dropped {total['drops']} times"
+            dut._log.info(f"enter {enter}, leave {leave}, {name}: {seeds} seeds x {count} symbols, "
+                          f"{windows} windows, {total['above']} above threshold "
+                          f"({total['above'] / windows:.2%}), locked in {total['locked']} "
+                          f"({total['locked'] / max(windows - seeds, 1):.2%}), {total['entries']} lock entries")
+    return results
+
+
+MISSED_CASES = [("missed", "QPSK 6 dB", cm.MOD_QPSK, 6.0, 8, 20000),
+                ("missed", "BPSK 6 dB", cm.MOD_BPSK, 6.0, 8, 20000),
+                ("missed", "8PSK 14 dB filtered", cm.MOD_8PSK, 14.0, 4, 15000)]
+FALSE_CASES = [("false", "noise, M = 4", cm.MOD_QPSK, None, 4, 15000),
+               ("false", "noise, M = 8", cm.MOD_8PSK, None, 4, 15000),
+               ("false", "8PSK 14 dB, Rs/8 off, M = 8", cm.MOD_8PSK, 14.0, 4, 15000)]
+
+
+@cocotb.test()
+async def lock_missed_default(dut):
+    """Target: a loop locked at the lowest specified Es/N0 keeps carrier lock, register reset counts.
+
+    Default gains, threshold 0.25, enter 1 and leave 4. QPSK and BPSK at
+    Es/N0 6 dB and 8PSK at 14 dB (through shaping and the matched filter),
+    tracking gear; a window counts as missed when lock drops in it.
+    """
+    results = await rate_cases(dut, MISSED_CASES, LOCK_ENTER, LOCK_LEAVE)
+    for name, total in results.items():
+        assert total["drops"] == 0, f"{name}: lock dropped {total['drops']} times in {total['windows']} windows"
+
+
+@cocotb.test()
+async def lock_missed_leave8(dut):
+    """Target: the same QPSK 6 dB runs with a leave count of 8 keep carrier lock."""
+    results = await rate_cases(dut, MISSED_CASES[:1], LOCK_ENTER, 8)
+    for name, total in results.items():
+        assert total["drops"] == 0, f"{name}: lock dropped {total['drops']} times in {total['windows']} windows"
+
+
+@cocotb.test()
+async def lock_false_rates(dut):
+    """Measurement: false lock on noise only (M = 4 and 8) and on the wrong line of an eighth-power
+    search (8PSK at 14 dB through the matched filter Rs/8 off, M = 8), with enter 1 and 2.
+
+    There is no target; the figures are reported.
+    """
+    for enter in (1, 2):
+        await rate_cases(dut, FALSE_CASES, enter, LOCK_LEAVE)

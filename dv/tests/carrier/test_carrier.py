@@ -13,7 +13,8 @@ SOURCES = (file_list("common.f") + file_list("carrier.f") + file_list("dv/sva/ca
 TESTS = ["lock_bpsk", "lock_qpsk", "lock_8psk", "hunt_order", "sections", "rotation_exact",
          "step_compensation", "hold_and_blocked", "slip_through_uw", "esn0_m2m4", "loop_response",
          "reset_midstream", "lock_hysteresis"]
-TARGETS = ["bandwidth_acquisition", "bandwidth_tracking", "lock_detector_rates"]
+TARGETS = ["bandwidth_acquisition", "bandwidth_tracking", "lock_missed_default", "lock_missed_leave8",
+           "lock_false_rates"]
 CORDIC_SOURCES = file_list("common.f") + [ROOT / "rtl" / "common" / "bgl_cordic.sv",
                                            ROOT / "dv" / "sva" / "bgl_cordic_sva.sv"]
 
@@ -30,5 +31,5 @@ def test_cordic():
 
 @pytest.mark.target
 @pytest.mark.parametrize("testcase", TARGETS)
-def test_carrier_bandwidth(testcase):
+def test_carrier_target(testcase):
     run("carrier/bench", "bgl_carrier_tb", SOURCES, HERE / "carrier_cocotb.py", testcase)
