@@ -159,6 +159,13 @@ roll-off  w, W 64-127   w, W 128-255   w, W 256-511   agree from W     agree wit
 0.35      1             1              1              64               1/4 sample       1/2 sample
 ========  ============  =============  =============  ===============  ===============  ===============
 
+The reference receiver ("Recetor SDR para Comunicações DSRC", sections
+5.4.3 and 6.2) found that a clock correction left at acquisition strength
+while data flows causes decision errors, and proposed an abrupt correction
+only during the preamble. After a return there is no preamble, and a short
+window at a small roll-off is too noisy to be given full strength, so the
+weight grows with the window instead.
+
 We chose each weight as roughly the share that an extrapolation good to a
 quarter sample should give an estimate of the spread of that window at
 Es/N0 6 dB (the spreads under Verification). At roll-off 0.05 a 64-symbol
