@@ -1,9 +1,12 @@
-"""Prove a surviving mutant equivalent to the original unit with eqy.
+"""Prove surviving mutants equivalent to the original unit with eqy.
 
 Writes the original and the mutated unit side by side in build/mutants/proof_<id>/
-and runs eqy on them; exits non-zero unless eqy reports PASS.
+and runs eqy on them; exits non-zero unless eqy reports PASS. With --all every
+row of proved.tsv is proved again, and a missing tool or row fails the run.
 """
 
+import argparse
+import shutil
 import subprocess
 import sys
 from pathlib import Path
@@ -13,14 +16,22 @@ import bgl_sim  # noqa: E402
 from run_mutants import HERE, ROOT, read_tsv  # noqa: E402
 
 
-def main(mutant_id):
-    row = next(r for r in read_tsv(HERE / "mutants.tsv") if r["id"] == mutant_id)
+def prove(mutant_id):
+    rows = [r for r in read_tsv(HERE / "mutants.tsv") if r["id"] == mutant_id]
+    if not rows:
+        print(f"{mutant_id}: no such row in mutants.tsv, not proved")
+        return 1
+    row = rows[0]
     work = ROOT / "build" / "mutants" / f"proof_{mutant_id}"
     work.mkdir(parents=True, exist_ok=True)
     target = ROOT / row["file"]
     text = target.read_text()
     lines = text.splitlines(keepends=True)
-    index = [i for i, line in enumerate(lines) if line.strip() == row["old"]][0]
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        print(f"{mutant_id}: line gone from {row['file']}, not proved")
+        return 1
+    index = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     (work / "gold.sv").write_text(text)
     lines[index] = indent + row["new"] + "\n"
@@ -40,5 +51,25 @@ def main(mutant_id):
     return 0 if passed else 1
 
 
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutant ids to prove")
+    parser.add_argument("--all", action="store_true", help="every row of proved.tsv")
+    args = parser.parse_args()
+    ids = list(args.ids)
+    if args.all:
+        ids += [row["id"] for row in read_tsv(HERE / "proved.tsv")]
+    if not ids:
+        print("prove: no mutant to prove")
+        return 1
+    for tool in ("eqy", "yosys", "yosys-smtbmc", "bitwuzla"):
+        if shutil.which(tool) is None:
+            print(f"prove: {tool} is not on PATH, so no proof can run")
+            return 1
+    failed = [mutant_id for mutant_id in ids if prove(mutant_id) != 0]
+    print(f"prove: {len(ids) - len(failed)} of {len(ids)} proved" + (f", not proved: {' '.join(failed)}" if failed else ""))
+    return 1 if failed else 0
+
+
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1]))
+    sys.exit(main())

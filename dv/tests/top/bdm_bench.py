@@ -1,4 +1,5 @@
 import logging
+import os
 import random
 import re
 from dataclasses import dataclass
@@ -47,14 +48,21 @@ def make_stimulus(specs, seed, channel_args, tail_frames=(), edit=None, edit_cha
     return Stimulus(schedule, channel, chm.pack_samples(re, im), clipped)
 
 
+def build_paths():
+    """NUM_PATHS of the build under test, as top_run passes it."""
+    return int(os.environ.get("BGL_NUM_PATHS", "1"))
+
+
 class Bench:
     """Clock, reset, sample and tick drivers, output sinks and register master around bgl_bdm."""
 
-    def __init__(self, dut, seed=1, data_pause=0.3, report_pause=0.3, tick_cycles=64):
+    def __init__(self, dut, seed=1, data_pause=0.3, report_pause=0.3, tick_cycles=64, paths=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.tick_cycles = tick_cycles
+        self.paths = build_paths() if paths is None else paths
         self.words = np.zeros(0, dtype=np.int64)
+        self.words_other = None  # samples of path 1, None: the same as path 0
         self.position = 0
         self.gap = None
         self.dropped = 0
@@ -117,11 +125,25 @@ class Bench:
             await Timer((self.tick_cycles - 1) * CLOCK_NS, unit="ns")
 
     # SAMPLES
-    def load(self, words, gap=None):
-        """Queue sample words; gap() gives the idle cycles before each sample (None: back to back)."""
+    def load(self, words, gap=None, words_other=None):
+        """Queue sample words; gap() gives the idle cycles before each sample (None: back to back).
+
+        In the diversity build both paths take their sample in the same cycle, path 1 from
+        words_other (the same words when None).
+        """
         self.words = np.asarray(words, dtype=np.int64)
+        self.words_other = None if words_other is None else np.asarray(words_other, dtype=np.int64)
+        if self.words_other is not None and len(self.words_other) != len(self.words):
+            raise ValueError("both paths need the same number of samples")
         self.position = 0
         self.gap = gap
+
+    def sample_word(self, position):
+        word = int(self.words[position])
+        if self.paths == 1:
+            return word
+        other = word if self.words_other is None else int(self.words_other[position])
+        return word | (other << 32)
 
     async def _drive(self):
         dut = self.dut
@@ -149,8 +171,8 @@ class Bench:
                 await Timer((idle - 0.5) * CLOCK_NS, unit="ns")
                 await clock_edge
                 self.cycle += idle
-            dut.s_axis_sample_tvalid.value = 1
-            dut.s_axis_sample_tdata.value = int(self.words[self.position])
+            dut.s_axis_sample_tvalid.value = (1 << self.paths) - 1
+            dut.s_axis_sample_tdata.value = self.sample_word(self.position)
             presented = True
 
     def sparse_gap(self, mean_idle):
@@ -286,10 +308,14 @@ FIELD_MASKS = {
     "ID": 0xFFFFFFFF, "BUILD": 0xFF, "CTRL": 0x000033F1, "COMMAND": 0x3, "BLOCK_THRESHOLD": 0xFFFFFFFF,
     "AGC": 0x0FFFFFFF, "SEARCH": 0xFFFF003F, "SEARCH_WINDOW": 0xFFFFFFFF, "TIMING": 0x3,
     "TIMING_ACQ_GAIN": GAIN_MASK, "TIMING_TRACK_GAIN": GAIN_MASK, "CARRIER_ACQ_GAIN": GAIN_MASK,
-    "CARRIER_TRACK_GAIN": GAIN_MASK, "CARRIER_LOCK": 0xFFFF001F, "DEMAP": 0xFF, "FRAME": 0x000FFFFF,
+    "CARRIER_TRACK_GAIN": GAIN_MASK, "CARRIER_LOCK": 0xFFFFFF1F, "DEMAP": 0xFF, "FRAME": 0x000FFFFF,
     "BASE_FCW": 0xFFFFFFFF, "GAP": 0xFFFF, "STALE": 0x00FFFFFF, "RETRY": 0xFFFF, "TRIAL_DELAY": 0x00FFFFFF,
-    "TRIAL_PERIOD": 0xFFFF,
+    "TRIAL_PERIOD": 0xFFFF, "STORE": 0x00000FFF, "DIVERSITY": 0x000001FF, "TICK_COUNT": 0xFFFFFFFF,
 }
+# registers of the diversity build only; the single-path build answers SLVERR
+DIVERSITY_ONLY = ("DIVERSITY",)
+# status that moves on its own from reset (TICK_COUNT counts time_tick_i)
+MOVING = ("TICK_COUNT",)
 SPEC = Path(__file__).resolve().parents[3] / "doc" / "interface.rst"
 
 
@@ -310,10 +336,10 @@ def spec_register_rows(text=None):
 def register_map(num_paths=1):
     registers = []
     for address, name, access, reset_text in spec_register_rows():
-        if address >= 0x100:
+        if address >= 0x100 or (name in DIVERSITY_ONLY and num_paths == 1):
             continue
         token = re.findall(r"0x[0-9A-Fa-f]+|\d+", reset_text)
-        reset = int(token[0], 0) if token else None
+        reset = int(token[0], 0) if token and name not in MOVING else None
         if name == "BUILD":
             reset = 0x20 | num_paths
         access = {"R/W1C": "W1C", "RW1C": "W1C"}.get(access, access)
@@ -342,13 +368,18 @@ def register_map(num_paths=1):
     for index, name in enumerate(("CW_OK", "CW_CORRECTED", "CW_FAILED", "ERASURES", "FRAME_OVERFLOWS",
                                   "BURSTS_DROPPED", "REPORTS_DROPPED")):
         registers.append(Register(name, 0x200 + 4 * index, "RO", 0))
+    if num_paths == 2:
+        for index, name in enumerate(("SEL_LATE_BYTES", "SEL_HEADER_MISMATCHES", "SEL_OVERFLOWS", "SEL_ABSENT")):
+            registers.append(Register(name, 0x21C + 4 * index, "RO", 0))
     return registers
 
 
 def unmapped_addresses(num_paths=1):
     """Addresses that must answer SLVERR: gaps, a missing path block, misaligned words."""
     mapped = {register.address for register in register_map(num_paths)}
-    candidates = [0x058, 0x060, 0x07C, 0x08C, 0x0FC, 0x118, 0x11C, 0x1FC, 0x21C, 0x400, 0x800, 0xFFC]
+    candidates = [0x05C, 0x064, 0x07C, 0x08C, 0x0FC, 0x118, 0x11C, 0x1FC, 0x21C, 0x22C, 0x3FC, 0x800, 0xFFC]
+    # the offset store window of a path the build does not have
+    candidates += [0x400 + 0x100 * num_paths, 0x400 + 0x100 * num_paths + 0xFC]
     addresses = [address for address in candidates if address not in mapped]
     addresses += [0x001, 0x002, 0x003, 0x00A, 0x209]
     addresses += [0x100 + 0x40 * num_paths + offset for offset in (0x00, 0x20, 0x3C)]
@@ -421,6 +452,7 @@ def decode_report(packet):
     return dict(
         n=code & 0xFF, p=(code >> 8) & 0x3F, m=((code >> 14) & 7) + 1, depth=((code >> 17) & 0xF) + 1,
         b=(code >> 21) & 0xF, modulation=(code >> 25) & 3, path=(code >> 27) & 1, code_high=code >> 28,
+        kind=(code >> 28) & 3, copy=code >> 30,
         frame_count=frame & 0xFFF, frame_gap=(frame >> 12) & 0xF,
         esn0_db=(esn0 - 0x10000 if esn0 & 0x8000 else esn0) / 256,
         frequency=(frequency - (1 << 32) if frequency & 0x80000000 else frequency) / 2**32,
@@ -441,62 +473,35 @@ def model_esn0_db(stimulus, position):
     return 10 * np.log10(rx.m2m4_esn0(stimulus.genie[start:start + count]))
 
 
-def check_reports(packets, stimulus, strict_frames, damaged=(), codewords=None):
-    """Reports against the schedule: layout, burst order, code fields, Es/N0 and frequency.
+def check_reports(packets, stimulus, strict_frames, damaged=(), codewords=None, path=None):
+    """Path reports against the schedule: layout, burst order, code fields, Es/N0 and frequency.
 
     damaged holds (frame, b) of bursts sent with a bad header, whose
-    modulation and Es/N0 are not known to the receiver.
+    modulation and Es/N0 are not known to the receiver. Selection reports
+    (packet kind 1) are left out. Each path of the build is checked on its
+    own, every path seeing the same channel, or only the given path; the
+    codeword counts are summed over the paths checked.
     """
-    schedule = stimulus.schedule
-    channel = stimulus.channel
-    where = {}
-    for position, (frame_index, burst) in enumerate(schedule.bursts):
-        where[(schedule.frames[frame_index].frame_count, burst.header.b)] = (position, frame_index, burst)
+    paths = build_paths()
     errors = []
-    seen = set()
-    last_position = -1
-    totals = dict(ok=0, corrected=0, failed=0)
+    per_path = {index: [] for index in range(paths)}
     for index, packet in enumerate(packets):
         report = decode_report(packet)
         if report["beats"] != REPORT_BEATS:
             errors.append(f"report {index}: {report['beats']} beats")
             continue
-        if report["code_high"] or report["frame_gap"] or report["counts_high"] or report["path"]:
+        if report["kind"] == 1 and paths > 1:
+            continue
+        if report["code_high"] or report["frame_gap"] or report["counts_high"] or report["path"] >= paths:
             errors.append(f"report {index}: unlisted bits or path set ({report})")
-        for key in totals:
-            totals[key] += report[key]
-        key = (report["frame_count"], report["b"])
-        if key not in where:
-            errors.append(f"report {index}: no burst b={report['b']} in frame {report['frame_count']}")
             continue
-        position, frame_index, burst = where[key]
-        if frame_index not in strict_frames:
+        per_path[report["path"]].append((index, report))
+    totals = dict(ok=0, corrected=0, failed=0)
+    for number, reports in per_path.items():
+        if path is not None and number != path:
             continue
-        seen.add(position)
-        if position <= last_position:
-            errors.append(f"report {index}: burst {key} out of order")
-        last_position = position
-        code = schedule.frames[frame_index].code
-        if (report["n"], report["p"], report["m"], report["depth"]) != (code.n, code.p, code.m, code.depth):
-            errors.append(f"report {index}: code {report} for frame {frame_index} {code}")
-        if (frame_index, burst.header.b) in damaged:
-            continue
-        if report["modulation"] != burst.modulation:
-            errors.append(f"report {index}: modulation {report['modulation']} for burst {key} sent as "
-                          f"{burst.modulation}")
-        if channel.esn0_db is not None and channel.esn0_db <= 20:
-            expected = model_esn0_db(stimulus, position)
-            if abs(report["esn0_db"] - expected) > 1.0:
-                errors.append(f"report {index} (burst {key}): Es/N0 {report['esn0_db']:.2f} dB, model "
-                              f"{expected:.2f} dB on the same samples, channel {channel.esn0_db} dB")
-        carrier = channel.frequency / 4
-        if abs(report["frequency"] - carrier) > 2e-4:
-            errors.append(f"report {index}: frequency {report['frequency']:.6f} cycles per sample, channel "
-                          f"{carrier:.6f}")
-    for position, (frame_index, burst) in enumerate(schedule.bursts):
-        # a damaged burst may pass unseen while frame sync hunts
-        if frame_index in strict_frames and position not in seen and (frame_index, burst.header.b) not in damaged:
-            errors.append(f"no report for burst {burst.header.b} of frame {frame_index}")
+        errors += path_report_errors(reports, stimulus, strict_frames, damaged, totals,
+                                     "" if paths == 1 else f"path {number} ")
     if codewords is not None:
         observed = dict(ok=sum(1 for cw in codewords if not cw.failed and cw.corrected == 0),
                         corrected=sum(1 for cw in codewords if not cw.failed and cw.corrected > 0),
@@ -505,3 +510,51 @@ def check_reports(packets, stimulus, strict_frames, damaged=(), codewords=None):
             if totals[key] > observed[key]:
                 errors.append(f"reports count {totals[key]} {key} codewords, the output had {observed[key]}")
     return errors[:20]
+
+
+def path_report_errors(reports, stimulus, strict_frames, damaged, totals, label=""):
+    """Checks of one path's (index, decoded report) list; adds its codeword counts to totals."""
+    schedule = stimulus.schedule
+    channel = stimulus.channel
+    where = {}
+    for position, (frame_index, burst) in enumerate(schedule.bursts):
+        where[(schedule.frames[frame_index].frame_count, burst.header.b)] = (position, frame_index, burst)
+    errors = []
+    seen = set()
+    last_position = -1
+    for index, report in reports:
+        for key in totals:
+            totals[key] += report[key]
+        key = (report["frame_count"], report["b"])
+        if key not in where:
+            errors.append(f"{label}report {index}: no burst b={report['b']} in frame {report['frame_count']}")
+            continue
+        position, frame_index, burst = where[key]
+        if frame_index not in strict_frames:
+            continue
+        seen.add(position)
+        if position <= last_position:
+            errors.append(f"{label}report {index}: burst {key} out of order")
+        last_position = position
+        code = schedule.frames[frame_index].code
+        if (report["n"], report["p"], report["m"], report["depth"]) != (code.n, code.p, code.m, code.depth):
+            errors.append(f"{label}report {index}: code {report} for frame {frame_index} {code}")
+        if (frame_index, burst.header.b) in damaged:
+            continue
+        if report["modulation"] != burst.modulation:
+            errors.append(f"{label}report {index}: modulation {report['modulation']} for burst {key} sent as "
+                          f"{burst.modulation}")
+        if channel.esn0_db is not None and channel.esn0_db <= 20:
+            expected = model_esn0_db(stimulus, position)
+            if abs(report["esn0_db"] - expected) > 1.0:
+                errors.append(f"{label}report {index} (burst {key}): Es/N0 {report['esn0_db']:.2f} dB, model "
+                              f"{expected:.2f} dB on the same samples, channel {channel.esn0_db} dB")
+        carrier = channel.frequency / 4
+        if abs(report["frequency"] - carrier) > 2e-4:
+            errors.append(f"{label}report {index}: frequency {report['frequency']:.6f} cycles per sample, channel "
+                          f"{carrier:.6f}")
+    for position, (frame_index, burst) in enumerate(schedule.bursts):
+        # a damaged burst may pass unseen while frame sync hunts
+        if frame_index in strict_frames and position not in seen and (frame_index, burst.header.b) not in damaged:
+            errors.append(f"{label}no report for burst {burst.header.b} of frame {frame_index}")
+    return errors

@@ -1,0 +1,22 @@
+from pathlib import Path
+
+import pytest
+
+from bgl_sim import file_list, run
+
+HERE = Path(__file__).resolve().parent
+
+# unit, wrapper, source list, cocotb module, tests
+UNITS = {
+    "derotator": ("bgl_derotator_sat", "frontend.f", "sat_derotator.py", ["derotator_sine_cosine"]),
+    "interpolator": ("bgl_interpolator_sat", "timing.f", "sat_interpolator.py", ["interpolator_farrow_terms"]),
+}
+
+CASES = [(unit, test) for unit, (_, _, _, tests) in UNITS.items() for test in tests]
+
+
+@pytest.mark.parametrize("unit,testcase", CASES)
+def test_saturation(unit, testcase):
+    wrapper, sources, module, _ = UNITS[unit]
+    files = file_list("common.f") + file_list(sources) + [HERE / f"{wrapper}.sv"]
+    run(f"saturation/{unit}", wrapper, files, HERE / module, testcase)
