@@ -1,7 +1,8 @@
 import cocotb
 import numpy as np
 
-from bdm_bench import Bench, RegisterAccess, build_paths, check_reports, decode_report, log_status, make_stimulus
+from bdm_bench import (Bench, RegisterAccess, build_paths, check_reports, decode_report, decoder_counter_errors,
+                       log_status, make_stimulus)
 from bdm_cases import CHANNEL, CODE_DEEP, CODE_SHORT, LOCK_SYMBOLS, QPSK, configure, warm_up
 from bdm_directed import (burst_position, cut_after_first_header, expect_register, lenient_frames, report,
                           wait_for_sample)
@@ -106,6 +107,7 @@ async def report_fifo_full(dut):
     if totals != expected:
         errors.append(f"codeword counts over all reports {totals}, expected {expected} from the output: the "
                       "counts of the dropped reports were not carried to the next accepted report")
+    errors += await decoder_counter_errors(registers, codewords)
     errors += bench.reset_errors
     await log_status(dut, registers)
     report(dut, errors)
