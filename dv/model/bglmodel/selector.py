@@ -11,6 +11,7 @@ BYTE_DEPTH = 192
 CONTROL_DEPTH = 16
 FORCE_BYTES = 176
 FORCE_CONTROL = 12
+TIMEOUT_MAX = 160  # larger register values act as this
 REPORT_COUNT_MAX = 2047
 CLOSED_FRAMES = 15  # frame counters behind the last key that are late
 
@@ -233,7 +234,7 @@ class SelectorModel:
     """
 
     def __init__(self, timeout, force_margin=12):
-        self.timeout = min(timeout, FORCE_BYTES)
+        self.timeout = min(timeout, TIMEOUT_MAX)
         self.force_margin = force_margin
 
     def run(self, events):
@@ -260,12 +261,19 @@ class SelectorModel:
             return copy, max(copy.start_time + VISIBLE, ready[path])
 
         def deadline(path, copy):
+            """Cycle from which a lone head may leave: its path's timeout-th byte after it, or a MISSING
+            of its path behind it."""
             if self.timeout == 0:
                 return 0
+            limits = []
             position = copy.byte_base + self.timeout - 1
-            if position >= len(times[path]):
-                return None
-            return times[path][position] + VISIBLE
+            if position < len(times[path]):
+                limits.append(times[path][position] + VISIBLE)
+            later = copies[path][index[path] + 1:]
+            missing = next((c.start_time for c in later if c.kind == MISSING), None)
+            if missing is not None:
+                limits.append(missing + VISIBLE)
+            return min(limits) if limits else None
 
         def flush(path, copy, when):
             count = len(copy.bytes)

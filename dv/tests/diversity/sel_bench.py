@@ -147,6 +147,7 @@ class SelectorBench:
         cycles = [cycle for cycle, token in self.outputs[outputs_from:]]
         position = 0
         last_cycles = []
+        errors += self.check_token_fields()
         for number, burst in enumerate(expected.bursts[bursts_from:]):
             for offset, token in enumerate(burst.tokens):
                 if position >= len(observed):
@@ -191,6 +192,22 @@ class SelectorBench:
                 errors.append(f"{name} pulses {counts[name]}, model {value}")
         errors += self.check_symbols()
         return errors[:20]
+
+    def check_token_fields(self):
+        """Every token of a burst carries its descriptor, and control tokens carry zero byte fields."""
+        errors = []
+        desc = None
+        for cycle, token in self.outputs:
+            if token.kind in (sm.START, sm.MISSING):
+                desc = token.desc
+            if token.kind != sm.BYTE and (token.data, token.erased, token.reliability) != (0, 0, 0):
+                errors.append(f"cycle {cycle}: {sm.KIND_NAMES[token.kind]} carries data {token.data:#x}, erased "
+                              f"{token.erased}, reliability {token.reliability}")
+            elif token.kind == sm.BYTE and token.desc != desc:
+                errors.append(f"cycle {cycle}: byte with descriptor {token.desc}, burst {desc}")
+            if len(errors) >= 5:
+                break
+        return errors
 
     def check_symbols(self):
         """sel_dil_symbol_o is path 0's symbol pulse one cycle later."""

@@ -258,44 +258,47 @@ async def key_order(dut):
     await run_streams(dut, streams, expected, 150, SEED + 9)
 
 
-async def boundary_runs(dut, timeouts, seed):
+async def boundary_runs(dut, cases, seed):
+    """cases: (register timeout, path 0's byte at which path 1 starts, expected rule of that burst)."""
     bench = None
-    for number, timeout in enumerate(timeouts):
-        for lag_bytes in (0, 24):
-            rng = random.Random(seed + number)
-            spacing = 3
-            # a late copy waits in its buffer until the other burst has left, so the burst is kept short
-            plans = frame_plans(rng, 600 + 2 * number, (timeout + 40, 8, 1, 1))
-            probe = build_streams(random.Random(1), plans, Shape(spacing=spacing))
-            byte_time = [t for t, tok in probe[0] if tok.kind == sm.BYTE][timeout - 1]
-            streams = build_streams(random.Random(1), plans, Shape(spacing=spacing,
-                                                                   skew=byte_time + lag_bytes * spacing))
-            end = max(s[-1][0] for s in streams) + 600
-            tail = with_closing(rng, frame_plans(rng, 601 + 2 * number, (20, 4, 1, 1)), Shape(spacing=spacing))
-            streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
-            model, expected = predict(streams, timeout)
-            want = "matched" if lag_bytes == 0 else "alone"
-            assert expected.bursts[0].rule.startswith(want), expected.bursts[0].describe()
-            if lag_bytes:
-                assert usable(model, expected), expected.ambiguous + expected.force_risk
-            label = f"timeout {timeout}, lag {lag_bytes} bytes past the deadline: "
-            dut._log.info("%spath 1 starts at cycle %d, path 0's byte %d at %d", label,
-                          byte_time + lag_bytes * spacing, timeout, byte_time)
-            bench = await run_streams(dut, streams, expected, timeout, seed + number, label, bench)
+    for number, (timeout, position, want) in enumerate(cases):
+        rng = random.Random(seed + number)
+        spacing = 3
+        # a late copy waits in its buffer until the other burst has left, so the burst is kept short
+        plans = frame_plans(rng, 600 + 2 * number, (min(position, 160) + 40, 8, 1, 1))
+        probe = build_streams(random.Random(1), plans, Shape(spacing=spacing))
+        byte_time = [t for t, tok in probe[0] if tok.kind == sm.BYTE][position - 1]
+        streams = build_streams(random.Random(1), plans, Shape(spacing=spacing, skew=byte_time))
+        end = max(s[-1][0] for s in streams) + 600
+        tail = with_closing(rng, frame_plans(rng, 601 + 2 * number, (20, 4, 1, 1)), Shape(spacing=spacing))
+        streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
+        model, expected = predict(streams, timeout)
+        assert expected.bursts[0].rule.startswith(want), expected.bursts[0].describe()
+        if want == "alone":
+            assert usable(model, expected), expected.ambiguous + expected.force_risk
+        label = f"timeout {timeout}, path 1 starts with path 0's byte {position}: "
+        dut._log.info("%sexpected %s", label, want)
+        bench = await run_streams(dut, streams, expected, timeout, seed + number, label, bench)
 
 
 @cocotb.test()
 async def timeout_boundary(dut):
     """For several timeouts, path 1 starts exactly at path 0's timeout-th byte (matched, the specification's
-    guarantee), then well past it (absent, and its copy late)."""
-    await boundary_runs(dut, (1, 17, 64, 160), SEED + 10)
+    guarantee), then 24 bytes past it (absent, and its copy late)."""
+    cases = []
+    for timeout in (1, 17, 64, 160):
+        cases += [(timeout, timeout, "matched"), (timeout, timeout + 24, "alone")]
+    await boundary_runs(dut, cases, SEED + 10)
 
 
 @cocotb.test()
-async def timeout_at_force_level(dut):
-    """The same at the largest timeout, 176, where the leading buffer reaches the force level in the cycle
-    of the deadline: the copy that starts with the 176th byte is still matched."""
-    await boundary_runs(dut, (176,), SEED + 14)
+async def timeout_clamp(dut):
+    """Register values above 160 act as 160: a copy starting at path 0's 160th byte is matched, one
+    starting at its 176th byte is absent, for the values 176 and 511."""
+    cases = []
+    for timeout in (176, 511):
+        cases += [(timeout, 160, "matched"), (timeout, 176, "alone")]
+    await boundary_runs(dut, cases, SEED + 14)
 
 
 @cocotb.test()
@@ -383,35 +386,46 @@ async def forced_cut(dut):
 
 
 @cocotb.test()
-async def control_force(dut):
-    """Path 0 flywheels 20 missing tokens while path 1 is silent: from the twelfth held token on, each new
-    one forces the oldest out with path 1 absent and counts an overflow; the rest leave before the next
-    frame's matched bursts."""
+async def missing_releases_head(dut):
+    """Path 0 flywheels 20 missing tokens while path 1 is silent: each waits for no bytes but leaves when
+    path 0's next MISSING shows, with path 1 absent; nothing is forced."""
     rng = random.Random(SEED + 17)
     count = 20
-    code = (30, 6, 1, 4)
     plans = []
     for frame in range(count // 4):
-        plans += frame_plans(rng, 1500 + frame, code)
+        plans += frame_plans(rng, 1500 + frame, (30, 6, 1, 4))
     for plan in plans:
         plan.fates = ["missing", "drop"]
     streams = build_streams(rng, plans, Shape(spacing=3, header_gap=(40, 60)))
     end = max(s[-1][0] for s in streams if s) + 200
-    # path 1's next start comes first, so the held tokens leave by the earlier-key rule and path 0's own
-    # start never meets a full buffer
     tail = with_closing(rng, frame_plans(rng, 1500 + count // 4, (40, 8, 1, 2)), Shape(spacing=3, skew=-50))
     streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
     model, expected = predict(streams, 100)
-    assert not any(model.left), "stimulus: tokens left in the model"
-    expected.overflows += count - (sm.FORCE_CONTROL - 1)
+    assert usable(model, expected), expected.ambiguous + expected.force_risk
     assert expected.absent == count, f"stimulus: model absent {expected.absent}"
-    bench = SelectorBench(dut, SEED + 17)
-    await bench.start(100)
-    try:
-        await run_streams(dut, streams, expected, 100, SEED + 17, bench=bench)
-    finally:
-        dut._log.info("missing tokens in at %s", [t for t, tok in bench.inputs[0] if tok.kind == sm.MISSING])
-        dut._log.info("missing tokens out at %s", [t for t, tok in bench.outputs if tok.kind == sm.MISSING])
+    await run_streams(dut, streams, expected, 100, SEED + 17)
+
+
+@cocotb.test()
+async def control_force(dut):
+    """Path 0 sends 16 bursts of three bytes while path 1 is silent and the timeout asks for 100 bytes:
+    from the twelfth held control token on, each burst that completes forces the oldest out with path 1
+    absent and counts an overflow (13 of them); the last three leave by the earlier-key rule."""
+    rng = random.Random(SEED + 19)
+    count = 16
+    plans = [Plan(sm.Desc(2000 + i, 0, 3, 2, 1, 1, rng.randrange(3))) for i in range(count)]
+    for plan in plans:
+        plan.fates = ["normal", "drop"]
+    streams = build_streams(rng, plans, Shape(spacing=4, verdict_gap=(20, 30), header_gap=(30, 40)))
+    end = max(s[-1][0] for s in streams if s) + 200
+    # path 1's next start comes first, so the held bursts leave by the earlier-key rule
+    tail = with_closing(rng, frame_plans(rng, 2000 + count, (40, 8, 1, 2)), Shape(spacing=3, skew=-50))
+    streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
+    model, expected = predict(streams, 100)
+    assert not any(model.left), "stimulus: tokens left in the model"
+    assert expected.absent == count, f"stimulus: model absent {expected.absent}"
+    expected.overflows += count - (sm.FORCE_CONTROL // 3 - 1)
+    await run_streams(dut, streams, expected, 100, SEED + 19)
 
 
 # RESET

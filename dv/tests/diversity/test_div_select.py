@@ -19,9 +19,10 @@ TESTS = [
     "late_keys",
     "key_order",
     "timeout_boundary",
-    "timeout_at_force_level",
+    "timeout_clamp",
     "timeout_zero",
     "forced_cut",
+    "missing_releases_head",
     "control_force",
     "reset_mid_traffic",
 ]
