@@ -11,6 +11,12 @@ on a 4-bit ``saturate_o``, one pulse per saturating sample.
 Ingest
 ------
 
+Ingest is ``bgl_ingest`` with the blockage detector in
+``bgl_ingest_blockage``: window energy, reference, thresholds, the blocked
+decision and the window RAM that also delays the raw samples for the sample
+path. The tag alignment, the DC loop, the AGC and the outputs stay in
+``bgl_ingest``, which passes the running DC estimate to the detector.
+
 Every register of the ingest sample path advances on ``sample_valid_i``. All
 delays and loop delays are therefore counted in samples, and the output
 stream is the same for any spacing of the input valids. Sample ``s`` leaves
@@ -277,7 +283,10 @@ recurrences above, ``nco_model.py`` the table and mixer, and ``mf_model.py``
 derives the coefficients from the root-raised-cosine formula itself.
 Checkers in ``dv/sva`` assert the fixed latencies, the tag alignment, the holds
 while blocked, the effect of a reload and the ranges of the gain and
-reference.
+reference. ``bgl_ingest_blockage_sva`` is bound to the detector (reference
+hold, reload, reference range, blocked decision to tag) and
+``bgl_ingest_sva`` to the rest of ingest (output tag, DC and gain holds, gain
+range).
 
 .. list-table:: Front-end benches
    :header-rows: 1

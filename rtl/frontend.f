@@ -1,3 +1,4 @@
+rtl/path/bgl_ingest_blockage.sv
 rtl/path/bgl_ingest.sv
 rtl/path/bgl_derot_table.sv
 rtl/path/bgl_derotator.sv

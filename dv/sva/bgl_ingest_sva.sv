@@ -1,28 +1,20 @@
 // Checker of the ingest unit.
 module bgl_ingest_sva
   import bgl_pkg::*;
-#(
-    parameter int unsigned ENERGY_WIDTH = 30
-) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           sample_valid_i,
-    input logic                           acq_ingest_reload_i,
-    input logic                           acq_ingest_trial_i,
-    input logic                           ingest_derot_valid_o,
-    input logic                           sample_blocked,
-    input logic                           ingest_acq_blocked_o,
-    input logic                           blocked_q,
-    input logic        [ENERGY_WIDTH-1:0] reference_q,
-    input logic                           reference_update_s9,
-    input logic signed [  ENERGY_WIDTH:0] reference_next,
-    input logic signed [            31:0] dc_re,
-    input logic signed [            31:0] dc_im,
-    input logic signed [            31:0] gain_q,
-    input logic                           gain_tag,
-    input logic                           tag_a0,
-    input logic                           dc_tag,
-    input logic        [ENERGY_WIDTH-1:0] energy_q
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               sample_valid_i,
+    input logic               acq_ingest_reload_i,
+    input logic               acq_ingest_trial_i,
+    input logic               ingest_derot_valid_o,
+    input logic               sample_blocked,
+    input logic               ingest_acq_blocked_o,
+    input logic signed [31:0] dc_re,
+    input logic signed [31:0] dc_im,
+    input logic signed [31:0] gain_q,
+    input logic               gain_tag,
+    input logic               dc_tag
 );
 
   localparam logic signed [31:0] GAIN_MIN = -(32'sd1 <<< 29);
@@ -58,25 +50,15 @@ module bgl_ingest_sva
   assert property (sample_blocked == (ingest_acq_blocked_o && !trial_at_sample_q));
 
   // HOLD WHILE BLOCKED
-  assert property (blocked_q && !acq_ingest_reload_i |=> $stable(reference_q));
   assert property (dc_tag |=> $stable(dc_re) && $stable(dc_im));
   assert property (gain_tag |=> $stable(gain_q));
 
-  // RELOAD
-  assert property (acq_ingest_reload_i |=> !blocked_q && (reference_q == $past(energy_q)));
-
   // RANGES
   assert property (gain_q >= GAIN_MIN && gain_q <= GAIN_MAX);
-  assert property (reference_update_s9 |-> !reference_next[ENERGY_WIDTH]);
-
-  // a blocked decision tags the sample path
-  assert property (blocked_q && sample_valid_i |=> tag_a0);
 
 endmodule
 
-bind bgl_ingest bgl_ingest_sva #(
-    .ENERGY_WIDTH(ENERGY_WIDTH)
-) u_bgl_ingest_sva (
+bind bgl_ingest bgl_ingest_sva u_bgl_ingest_sva (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .sample_valid_i      (sample_valid_i),
@@ -85,15 +67,9 @@ bind bgl_ingest bgl_ingest_sva #(
     .ingest_derot_valid_o(ingest_derot_valid_o),
     .sample_blocked      (ingest_derot_sample_o.blocked),
     .ingest_acq_blocked_o(ingest_acq_blocked_o),
-    .blocked_q           (blocked_q),
-    .reference_q         (reference_q),
-    .reference_update_s9 (reference_update_s9),
-    .reference_next      (reference_next),
     .dc_re               (dc_q[0]),
     .dc_im               (dc_q[1]),
     .gain_q              (gain_q),
     .gain_tag            (tag_g[7]),
-    .tag_a0              (tag_a0),
-    .dc_tag              (tag_a1),
-    .energy_q            (energy_q)
+    .dc_tag              (tag_a1)
 );

@@ -8,8 +8,9 @@ from bgl_sim import file_list, run
 
 HERE = Path(__file__).resolve().parent
 RTL = file_list("common.f") + file_list("frontend.f")
-SVA = {unit: [Path(__file__).resolve().parents[2] / "sva" / f"bgl_{unit}_sva.sv"]
-       for unit in ("ingest", "derotator", "matched_filter")}
+SVA_DIR = Path(__file__).resolve().parents[2] / "sva"
+SVA = {unit: [SVA_DIR / f"bgl_{unit}_sva.sv"] for unit in ("derotator", "matched_filter")}
+SVA["ingest"] = [SVA_DIR / "bgl_ingest_blockage_sva.sv", SVA_DIR / "bgl_ingest_sva.sv"]
 
 DEROTATOR_TESTS = ["derot_exact", "derot_latency", "derot_spurs"]
 MF_TESTS = ["mf_rolloff_005", "mf_rolloff_010", "mf_rolloff_020", "mf_rolloff_035", "mf_switch", "mf_scaling"]
