@@ -11,11 +11,13 @@ deinterleaver. It is ``bgl_frame_sync`` with these submodules:
   the open frame;
 - ``bgl_frame_payload``: descrambler, byte packing and the start, byte, end and
   abort tokens;
+- ``bgl_frame_lock``: lock control, UW windows, the flywheel and the verdict
+  and missing-burst tokens;
 - ``bgl_frame_desc``: descriptor requests and their sending in start order;
 - ``bgl_frame_tokens``: the queue that merges payload and control tokens.
 
-The lock control, the reports and the events sit in ``bgl_frame_sync``
-itself. Symbols arrive at least three cycles apart with sequence numbers that
+The input register, the delay line, the reports and the events sit in
+``bgl_frame_sync`` itself. Symbols arrive at least three cycles apart with sequence numbers that
 increase by one, and nothing in the unit stalls.
 
 .. list-table:: bgl_frame_sync ports
@@ -61,6 +63,20 @@ increase by one, and nothing in the unit stalls.
      - out
      - 1
      - pulse per valid header, in lock or from hunting
+   * - ``fs_acq_confirm_o``
+     - out
+     - 1
+     - pulse per valid header whose UW was the first after hunting or had
+       zero rotation in lock (carrier confirmed), with ``fs_acq_uw_found_o``
+   * - ``fs_acq_confirm_mod_o``
+     - out
+     - ``mod_e``
+     - modulation of that header, held until the next confirm
+   * - ``fs_dil_symbol_o``
+     - out
+     - 1
+     - pulse per symbol received, blocked or not, one cycle after
+       ``symbol_valid_i`` (symbol count for the deinterleaver backstop)
    * - ``fs_stat_rotation_o``
      - out
      - 3
@@ -159,15 +175,16 @@ windows touch, and the shared position belongs to the 8PSK window.
      - Tokens
      - Next
    * - UW found (HUNT)
-     - none
+     - a pending verdict, SLIPPED when the rotation is not zero, else CLEAN,
+       then the held MISSING tokens
      - HEADER
    * - UW found (WINDOW)
-     - verdict of the previous burst if it ended, SLIPPED when the rotation is
-       not zero, else CLEAN; a non-zero rotation counts a slip
+     - a pending verdict, SLIPPED when the rotation is not zero, else CLEAN,
+       then the held MISSING tokens; a non-zero rotation counts a slip
      - HEADER
    * - every window of a search empty
-     - CLEAN for the previous burst if it ended, MISSING for the expected
-       burst; counts a UW miss
+     - MISSING for the expected burst, held while a verdict is pending; counts
+       a UW miss
      - HUNT after ``miss_limit`` consecutive misses (0 acts as 1), else three
        candidates from the assumed UW end
    * - valid header
@@ -183,13 +200,30 @@ windows touch, and the shared position belongs to the 8PSK window.
      - MISSING
      - WINDOW, three candidates from this UW end
    * - restart
-     - ABORT if a payload is being read, CLEAN if a verdict is pending
+     - ABORT if a payload is being read; a pending verdict, SLIPPED when a UW
+       was missed since its burst, else CLEAN; then the held MISSING tokens
      - HUNT
 
 When all three candidates miss, the flywheel assumes the burst had the last
 known modulation and searches three candidates from there again. The miss
 counter is cleared by any UW found in lock. A header failure does not count as
 a miss.
+
+A verdict is pending from the end of a burst's payload until the next UW is
+found. The verdict of a burst whose following UW is missed therefore comes
+from the next UW found, in lock or after a return to hunting, and a rotation
+there marks the burst slipped. The MISSING tokens of the UWs missed meanwhile
+are held (up to ``miss_limit``, at most 15) and sent one per cycle right after
+the verdict, so the deinterleaver sees every verdict of a frame before any
+token of a later burst, and the frame is not closed early by the next
+frame's MISSING token.
+
+A restart re-seeds the carrier, so no later UW can check a pending verdict.
+At the restart it is given as SLIPPED when a UW was missed since its burst,
+and as CLEAN when the restart came before the next UW was due. No verdict is
+left pending across a restart. Without a restart, frame sync may hunt for a
+long time with a verdict pending. The deinterleaver's backstop then closes the
+frame, and the late verdict is ignored.
 
 The expected burst (frame counter and b) advances by one for every valid or
 missing burst, with the open frame's D. It names the MISSING tokens, whose n,
@@ -318,6 +352,17 @@ state early. Frame sync emits no bytes between a restart and the next accepted
 UW and header, and that UW sends its own rotation and confirm, so no byte is
 affected.
 
+Carrier confirm to acquisition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fs_acq_confirm_o`` tells the acquisition controller that the carrier it
+holds is the wanted one, so the offset store may learn it. It pulses with
+``fs_acq_uw_found_o`` when the header is valid and its UW was accepted from
+hunting or in a window with zero rotation. A UW found with a rotation in lock
+is a slip and does not confirm. Unlike the early confirm of the payload
+descriptor, it waits for the CRC, because a wrong line must never teach the
+store.
+
 Lead and margin
 ~~~~~~~~~~~~~~~
 
@@ -360,9 +405,8 @@ and its reliability is the lowest of those symbols. Pad bits of the last
 
 The token stream per burst is START, P bytes, END and then a verdict, or
 START, some bytes and ABORT, or MISSING alone. The verdict of a burst (CLEAN or
-SLIPPED) is sent when the next UW is decided, or CLEAN when that UW is missed
-or a restart comes first. A burst that ends in the restart cycle still gets
-END and CLEAN. A restart while a header is being decoded sends nothing for
+SLIPPED) is sent when the next UW is found, or at a restart (see Lock and
+flywheel). A burst that ends in the restart cycle still gets END and CLEAN. A restart while a header is being decoded sends nothing for
 that burst. ``bgl_token_sva`` checks the grammar, the byte count and that END,
 ABORT and the verdict repeat START's descriptor.
 
@@ -370,11 +414,14 @@ A report (descriptor, Es/N0, frequency zero) goes out with every verdict. The
 Es/N0 is the last value from the demapper, which reports a payload section
 when it ends. For a burst with a verdict that is its own payload, because the
 section ends at the next UW start and the verdict follows at least 64 symbols
-later.
+later. While a verdict is held past a missed UW, new Es/N0 values are not
+taken, because the M = 8 payload section run for the lost burst reports one
+of its own.
 
 The queue in front of the token output holds four tokens and emits one a
 cycle. Payload tokens come at most two per symbol (the last byte and END), and
-control tokens at most two per UW decision, so it never fills.
+control tokens at most two per UW decision. Held MISSING tokens follow a
+verdict one per cycle, while no payload runs, so the queue never fills.
 
 .. list-table:: Latency at three cycles per symbol
    :header-rows: 1
@@ -416,8 +463,9 @@ burst-level model of the lock rules above). A carrier recovery stub applies
 the design's descriptors (rotation, M, section, confirm), erases symbols while
 unconfirmed, demaps with the applied M and reports Es/N0 as the start of the
 payload section that ended, so the reports can be matched. Tokens, descriptor
-fields and starts, reports, events and the UW-found count are compared with
-the model.
+fields and starts, reports, events, the UW-found count and the carrier
+confirms with their modulation are compared with the model, and the symbol
+pulses are counted against the symbols driven.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -452,6 +500,14 @@ the model.
    * - restart_mid_burst, restart_before_verdict, restart_at_last_byte,
        restart_at_end
      - ABORT, CLEAN for a pending verdict, and both outcomes at the end token
+   * - slip_before_missed_uw
+     - a pi/4 slip in an 8PSK burst whose next UW is lost: SLIPPED from the
+       UW after, then the held MISSING token
+   * - slip_before_missed_uw_hunt
+     - the same with a miss limit of 1: the verdict comes from the UW found
+       by hunting, with no slip counted
+   * - missed_uw_then_restart
+     - a restart after a lost UW gives the burst before it SLIPPED
    * - long_latency
      - carrier recovery 20 symbols ahead, symbols 3 to 6 cycles apart
    * - long_hunt
@@ -472,7 +528,5 @@ the model.
      - a start already passed collects the header, or the payload, from the
        next symbol, once
 
-Not covered here: detection and false-alarm rates in noise, the interplay
-with the real carrier recovery and demapper (top-level tests), and a cycle
-slip before a UW that is never seen, which stays undetected and is reported
-CLEAN.
+Not covered here: detection and false-alarm rates in noise, and the interplay
+with the real carrier recovery and demapper (top-level tests).

@@ -4,4 +4,5 @@ rtl/path/bgl_frame_header.sv
 rtl/path/bgl_frame_payload.sv
 rtl/path/bgl_frame_tokens.sv
 rtl/path/bgl_frame_desc.sv
+rtl/path/bgl_frame_lock.sv
 rtl/path/bgl_frame_sync.sv

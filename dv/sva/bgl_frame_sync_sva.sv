@@ -24,7 +24,7 @@ module bgl_frame_sync_sva
     input seq_t                anchor_q,
     input logic                window_valid,
     input seq_t                window_first,
-    input logic          [1:0] state_q,
+    input logic                in_window,
     input logic          [2:0] queue_count,
     input logic          [2:0] push_valid,
     input logic                fs_report_valid_o,
@@ -32,7 +32,6 @@ module bgl_frame_sync_sva
     input token_t              fs_tok_o
 );
 
-  localparam logic [1:0] CTRL_WINDOW = 2'd2;
   localparam int unsigned PAYLOAD_OFFSET = HEADER_SYMBOLS + 1;
 
   // checks start once a reset has been seen, not from the random initial state
@@ -100,7 +99,7 @@ module bgl_frame_sync_sva
 
   // VERDICTS
   // A UW decision finds the previous payload ended.
-  assert property ((accept || miss) && (state_q == CTRL_WINDOW) |-> !payload_busy && !payload_done);
+  assert property ((accept || miss) && in_window |-> !payload_busy && !payload_done);
   assert property (fs_report_valid_o |-> $past(push_valid[1]));
 
   // TOKEN QUEUE

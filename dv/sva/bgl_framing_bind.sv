@@ -18,7 +18,7 @@ bind bgl_frame_sync bgl_frame_sync_sva u_sva (
     .anchor_q            (anchor_q),
     .window_valid        (window_valid),
     .window_first        (window_first),
-    .state_q             (state_q),
+    .in_window           (in_window),
     .queue_count         (queue_count),
     .push_valid          (push_valid),
     .fs_report_valid_o   (fs_report_valid_o),

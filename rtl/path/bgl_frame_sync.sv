@@ -37,7 +37,6 @@ module bgl_frame_sync
   localparam int unsigned PAYLOAD_TAP = 16;  // payload read this far behind
   localparam int unsigned ROTATE_OFFSET = 32;  // header descriptor start after the UW end
   localparam int unsigned DESC_LEAD = 24;  // movable descriptors start this far ahead
-  localparam int unsigned WINDOW_HALF = 2;
   localparam int unsigned SPAN_WIDTH = 15;
   localparam int unsigned PAYLOAD_OFFSET = HEADER_SYMBOLS + 1;  // first payload symbol after the UW end
   localparam int unsigned UW_START_OFFSET = UW_LENGTH - 1;
@@ -122,22 +121,16 @@ module bgl_frame_sync
   // ---------------------------------------------------------------------------
   // CONTROL SIGNALS
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    CTRL_HUNT,
-    CTRL_HEADER,
-    CTRL_WINDOW
-  } ctrl_state_e;
-
-  ctrl_state_e       state_q;
-  logic              restart;
-  logic              corr_clear;
-  logic              peak_valid;
-  logic              peak_found;
-  seq_t              peak_seq;
-  logic        [2:0] peak_rotation;
-  logic              window_valid;
-  seq_t              window_first;
-  seq_t              window_last;
+  logic       restart;
+  logic       corr_clear;
+  logic       hunt;
+  logic       peak_valid;
+  logic       peak_found;
+  seq_t       peak_seq;
+  logic [2:0] peak_rotation;
+  logic       window_valid;
+  seq_t       window_first;
+  seq_t       window_last;
 
   assign restart = acq_fs_restart_i;
 
@@ -158,7 +151,7 @@ module bgl_frame_sync
       .symbol_seq_i    (newest_seq),
       .symbol_point_i  (in_point),
       .symbol_blocked_i(in_symbol_q.blocked),
-      .hunt_i          (state_q == CTRL_HUNT),
+      .hunt_i          (hunt),
       .window_valid_i  (window_valid),
       .window_first_i  (window_first),
       .window_last_i   (window_last),
@@ -255,255 +248,72 @@ module bgl_frame_sync
   // ---------------------------------------------------------------------------
   // LOCK CONTROL
   // ---------------------------------------------------------------------------
-  logic                         locked_q;
-  logic                         from_hunt_q;
-  logic                         confirm_ready_q;  // accepted UW can confirm the carrier
-  logic        [           3:0] miss_count_q;
-  logic        [          11:0] expect_fc_q;
-  logic        [           3:0] expect_b_q;
-  mod_e                         last_modulation_q;
-  logic                         verdict_pending_q;
-  burst_desc_t                  verdict_desc_q;
-  logic signed [ESN0_WIDTH-1:0] esn0_q;
+  logic   accept;
+  logic   miss;
+  logic   slip;
+  logic   header_good;
+  logic   header_bad;
+  logic   hunt_again;
+  logic   three_windows;
+  logic   confirm;
+  logic   header_wait;
+  // lock state, read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   in_window;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   locked;
+  logic   desc_busy;  // a descriptor waits or starts ahead
+  logic   verdict_held;
+  logic   verdict_valid;
+  token_t verdict_token;
+  logic   missing_valid;
+  token_t missing_token;
 
-  // candidate UW ends: one when the burst length is known, otherwise one per
-  // modulation in the order they arrive
-  logic        [           1:0] window_count_q;
-  logic        [           1:0] window_index_q;
-  logic                         window_setup_q;
-  seq_t        [           2:0] window_centre_q;
-  seq_t                         fallback_q;  // anchor assumed when every candidate misses
-  seq_t        [           2:0] bound_first_q;
-  seq_t        [           2:0] bound_last_q;
-
-  logic                         desc_busy;  // a descriptor waits or starts ahead
-
-  assign window_valid = (state_q == CTRL_WINDOW) && !window_setup_q;
-
-  // events of this cycle
-  logic               accept;
-  logic               miss;
-  logic               slip;
-  logic               header_good;
-  logic               header_bad;
-  logic               expect_first;  // expected burst is b = 0
-  logic               hunt_again;
-  logic               give_verdict;
-  logic               missing_token;
-  logic               three_windows;
-  seq_t               three_base;
-  burst_desc_t        missing_desc;
-  logic        [11:0] next_fc;
-  logic        [ 3:0] next_b;
-  logic        [11:0] after_fc;
-  logic        [ 3:0] after_b;
-
-  assign expect_first = expect_b_q == 4'd0;
-  assign missing_desc = '{
-          frame_count: expect_fc_q,
-          b: expect_b_q,
-          n: open_header.n,
-          p: open_header.p,
-          m_minus1: open_header.m_minus1,
-          d_minus1: open_header.d_minus1,
-          modulation: last_modulation_q
-      };
-
-  always_comb begin
-    accept        = 1'b0;
-    miss          = 1'b0;
-    slip          = 1'b0;
-    header_good   = 1'b0;
-    header_bad    = 1'b0;
-    hunt_again    = 1'b0;
-    give_verdict  = 1'b0;
-    missing_token = 1'b0;
-    three_windows = 1'b0;
-    three_base    = anchor_q;
-    if (!restart) begin
-      unique case (state_q)
-        CTRL_HUNT: begin
-          // a peak is taken only when its header descriptor keeps the order
-          accept = peak_valid && peak_found && !desc_busy;
-        end
-        CTRL_HEADER: begin
-          header_good = result_valid && result_ok;
-          header_bad  = result_valid && !result_ok;
-          if (header_bad && !from_hunt_q) begin
-            missing_token = 1'b1;
-            hunt_again    = expect_first;
-            three_windows = !expect_first;
-          end
-          if (header_bad && from_hunt_q) begin
-            hunt_again = 1'b1;
-          end
-        end
-        default: begin
-          if (peak_valid && peak_found) begin
-            accept       = 1'b1;
-            slip         = peak_rotation != 3'd0;
-            give_verdict = verdict_pending_q;
-          end else if (peak_valid && (window_index_q + 2'd1 >= window_count_q)) begin
-            miss          = 1'b1;
-            give_verdict  = verdict_pending_q;
-            missing_token = 1'b1;
-            hunt_again    = miss_count_q + 4'd1 >= cfg_i.miss_limit;
-            three_windows = !hunt_again;
-            three_base    = fallback_q;
-          end
-        end
-      endcase
-    end
-  end
+  bgl_frame_lock #(
+      .SPAN_WIDTH(SPAN_WIDTH)
+  ) u_frame_lock (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .miss_limit_i   (cfg_i.miss_limit),
+      .restart_i      (restart),
+      .peak_valid_i   (peak_valid),
+      .peak_found_i   (peak_found),
+      .peak_seq_i     (peak_seq),
+      .peak_rotation_i(peak_rotation),
+      .hunt_o         (hunt),
+      .window_valid_o (window_valid),
+      .window_first_o (window_first),
+      .window_last_o  (window_last),
+      .desc_busy_i    (desc_busy),
+      .result_valid_i (result_valid),
+      .result_ok_i    (result_ok),
+      .result_header_i(result_header),
+      .open_header_i  (open_header),
+      .open_span_i    (open_span),
+      .payload_done_i (payload_done),
+      .payload_desc_i (payload_token.desc),
+      .accept_o       (accept),
+      .miss_o         (miss),
+      .slip_o         (slip),
+      .header_good_o  (header_good),
+      .header_bad_o   (header_bad),
+      .hunt_again_o   (hunt_again),
+      .three_windows_o(three_windows),
+      .confirm_o      (confirm),
+      .header_wait_o  (header_wait),
+      .in_window_o    (in_window),
+      .anchor_o       (anchor_q),
+      .locked_o       (locked),
+      .verdict_held_o (verdict_held),
+      .verdict_valid_o(verdict_valid),
+      .verdict_o      (verdict_token),
+      .missing_valid_o(missing_valid),
+      .missing_o      (missing_token)
+  );
 
   assign header_start  = accept;
   assign payload_start = header_good;
   assign corr_clear    = restart;
-
-  // burst after the expected one, and after a good header
-  always_comb begin
-    next_fc  = expect_fc_q;
-    next_b   = expect_b_q + 4'd1;
-    after_fc = result_header.frame_count;
-    after_b  = result_header.b + 4'd1;
-    if (expect_b_q == open_header.d_minus1) begin
-      next_fc = expect_fc_q + 12'd1;
-      next_b  = 4'd0;
-    end
-    if (result_header.b == result_header.d_minus1) begin
-      after_fc = result_header.frame_count + 12'd1;
-      after_b  = 4'd0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q           <= CTRL_HUNT;
-      locked_q          <= 1'b0;
-      from_hunt_q       <= 1'b0;
-      confirm_ready_q   <= 1'b0;
-      miss_count_q      <= '0;
-      verdict_pending_q <= 1'b0;
-      window_count_q    <= '0;
-      window_index_q    <= '0;
-      window_setup_q    <= 1'b0;
-    end else begin
-      window_setup_q <= 1'b0;
-      if (restart) begin
-        state_q           <= CTRL_HUNT;
-        locked_q          <= 1'b0;
-        miss_count_q      <= '0;
-        verdict_pending_q <= 1'b0;
-      end else begin
-        if (payload_done) begin
-          verdict_pending_q <= 1'b1;
-        end
-        if (give_verdict) begin
-          verdict_pending_q <= 1'b0;
-        end
-        if (accept) begin
-          state_q         <= CTRL_HEADER;
-          from_hunt_q     <= state_q == CTRL_HUNT;
-          confirm_ready_q <= (state_q == CTRL_HUNT) || (peak_rotation == 3'd0);
-          if (state_q == CTRL_WINDOW) begin
-            miss_count_q <= '0;
-          end
-        end
-        if (header_good) begin
-          state_q        <= CTRL_WINDOW;
-          locked_q       <= 1'b1;
-          window_count_q <= 2'd1;
-          window_index_q <= '0;
-          window_setup_q <= 1'b1;
-        end
-        if (miss) begin
-          miss_count_q <= miss_count_q + 4'd1;
-        end else if (peak_valid && (state_q == CTRL_WINDOW) && !peak_found) begin
-          window_index_q <= window_index_q + 2'd1;
-        end
-        if (three_windows) begin
-          state_q        <= CTRL_WINDOW;
-          window_count_q <= 2'd3;
-          window_index_q <= '0;
-          window_setup_q <= 1'b1;
-        end
-        if (hunt_again) begin
-          state_q      <= CTRL_HUNT;
-          locked_q     <= 1'b0;
-          miss_count_q <= '0;
-        end
-      end
-    end
-  end
-
-  // expected burst, pending verdict and Es/N0
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expect_fc_q       <= '0;
-      expect_b_q        <= '0;
-      last_modulation_q <= MOD_BPSK;
-      verdict_desc_q    <= '0;
-      esn0_q            <= '0;
-    end else begin
-      if (header_good) begin
-        expect_fc_q       <= after_fc;
-        expect_b_q        <= after_b;
-        last_modulation_q <= result_header.modulation;
-      end
-      if (missing_token) begin
-        expect_fc_q <= next_fc;
-        expect_b_q  <= next_b;
-      end
-      if (payload_done) begin
-        verdict_desc_q <= payload_token.desc;
-      end
-      if (esn0_valid_i) begin
-        esn0_q <= esn0_i;
-      end
-    end
-  end
-
-  // burst timeline
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      anchor_q <= peak_seq;
-    end
-    if (header_good) begin
-      window_centre_q <= {3{anchor_q + seq_t'(open_span[result_header.modulation])}};
-      fallback_q      <= anchor_q + seq_t'(open_span[result_header.modulation]);
-    end
-    if (three_windows) begin
-      anchor_q <= three_base;
-      window_centre_q <= {
-        three_base + seq_t'(open_span[MOD_BPSK]),
-        three_base + seq_t'(open_span[MOD_QPSK]),
-        three_base + seq_t'(open_span[MOD_8PSK])
-      };
-      fallback_q <= three_base + seq_t'(open_span[last_modulation_q]);
-    end
-  end
-
-  // Window bounds are the centre +- 2, and a later window starts after the
-  // previous one ends (the 8PSK and QPSK windows touch only for P = 3).
-  always_ff @(posedge clk_i) begin
-    if (window_setup_q) begin
-      for (int k = 0; k < 3; k++) begin
-        bound_last_q[k] <= window_centre_q[k] + seq_t'(WINDOW_HALF);
-        if ((k > 0) && seq_reached(
-                window_centre_q[k-1] + seq_t'(WINDOW_HALF), window_centre_q[k] - seq_t'(WINDOW_HALF)
-            )) begin
-          bound_first_q[k] <= window_centre_q[k-1] + seq_t'(WINDOW_HALF + 1);
-        end else begin
-          bound_first_q[k] <= window_centre_q[k] - seq_t'(WINDOW_HALF);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    window_first = bound_first_q[window_index_q];
-    window_last  = bound_last_q[window_index_q];
-  end
 
   // ---------------------------------------------------------------------------
   // DESCRIPTORS
@@ -526,7 +336,7 @@ module bgl_frame_sync
       .accept_i            (accept),
       .accept_anchor_i     (peak_seq),
       .accept_rotation_i   (peak_rotation),
-      .first_valid_i       (first_valid && (state_q == CTRL_HEADER)),
+      .first_valid_i       (first_valid && header_wait),
       .first_ok_i          (first_ok),
       .first_modulation_i  (first_modulation),
       .anchor_i            (anchor_q),
@@ -544,53 +354,15 @@ module bgl_frame_sync
   // ---------------------------------------------------------------------------
   // Payload tokens come at most one per cycle and control tokens at most two
   // (verdict and missing) in a cycle without a payload token, far apart.
-  token_t            verdict_token;
-  logic              restart_verdict;
-  burst_desc_t       restart_desc;
-  token_t            missing_token_value;
-  token_t            restart_token;
-  logic        [2:0] push_valid;
-  token_t      [2:0] push_token;
+  logic   [2:0] push_valid;
+  token_t [2:0] push_token;
   // queue level, read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [2:0] queue_count;
+  logic   [2:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // a burst that ends in the restart cycle still gets its verdict
-  assign restart_verdict = restart && (verdict_pending_q || payload_done);
-  assign restart_desc    = payload_done ? payload_token.desc : verdict_desc_q;
-
-  always_comb begin
-    verdict_token            = '0;
-    verdict_token.kind       = slip ? TOK_SLIPPED : TOK_CLEAN;
-    verdict_token.desc       = verdict_desc_q;
-    restart_token            = verdict_token;
-    restart_token.kind       = TOK_CLEAN;
-    restart_token.desc       = restart_desc;
-    missing_token_value      = '0;
-    missing_token_value.kind = TOK_MISSING;
-    missing_token_value.desc = missing_desc;
-  end
-
-  always_comb begin
-    push_valid = '0;
-    push_token = '0;
-    if (payload_token_valid) begin
-      push_valid[0] = 1'b1;
-      push_token[0] = payload_token;
-    end
-    if (restart_verdict) begin
-      push_valid[1] = 1'b1;
-      push_token[1] = restart_token;
-    end else if (give_verdict) begin
-      push_valid[1] = 1'b1;
-      push_token[1] = verdict_token;
-    end
-    if (missing_token) begin
-      push_valid[2] = 1'b1;
-      push_token[2] = missing_token_value;
-    end
-  end
+  assign push_valid = {missing_valid, verdict_valid, payload_token_valid};
+  assign push_token = {missing_token, verdict_token, payload_token};
 
   bgl_frame_tokens #(
       .PORTS(3),
@@ -608,9 +380,17 @@ module bgl_frame_sync
   // ---------------------------------------------------------------------------
   // REPORTS, STATUS AND EVENTS
   // ---------------------------------------------------------------------------
-  logic report;
+  // Es/N0 is kept for a verdict held past a missed UW, because the payload
+  // section run for the lost burst brings an estimate of its own.
+  logic signed [ESN0_WIDTH-1:0] esn0_q;
 
-  assign report = give_verdict || restart_verdict;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      esn0_q <= '0;
+    end else if (esn0_valid_i && !verdict_held) begin
+      esn0_q <= esn0_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -622,16 +402,16 @@ module bgl_frame_sync
       fs_stat_rotation_o <= '0;
       fs_stat_events_o   <= '0;
     end else begin
-      fs_report_valid_o            <= report;
-      fs_acq_locked_o              <= locked_q;
+      fs_report_valid_o            <= verdict_valid;
+      fs_acq_locked_o              <= locked;
       fs_acq_uw_found_o            <= header_good;
-      fs_acq_confirm_o             <= header_good && confirm_ready_q;
+      fs_acq_confirm_o             <= confirm;
       fs_dil_symbol_o              <= symbol_valid_i;
       fs_stat_events_o             <= '0;
       fs_stat_events_o.burst       <= header_good;
       fs_stat_events_o.uw_miss     <= miss;
       fs_stat_events_o.header_fail <= header_bad;
-      fs_stat_events_o.slip        <= accept && slip;
+      fs_stat_events_o.slip        <= slip;
       if (accept) begin
         fs_stat_rotation_o <= peak_rotation;
       end
@@ -641,14 +421,14 @@ module bgl_frame_sync
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fs_acq_confirm_mod_o <= MOD_BPSK;
-    end else if (header_good && confirm_ready_q) begin
+    end else if (confirm) begin
       fs_acq_confirm_mod_o <= result_header.modulation;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (report) begin
-      fs_report_o.desc      <= restart_verdict ? restart_desc : verdict_desc_q;
+    if (verdict_valid) begin
+      fs_report_o.desc      <= verdict_token.desc;
       fs_report_o.esn0      <= esn0_q;
       fs_report_o.frequency <= '0;
     end
@@ -658,12 +438,10 @@ module bgl_frame_sync
   assign saturate_o = '0;
 
   // magnitude, section and modulation of the input are status only, and
-  // the header's CRC and the open frame's identity are checked in the header
+  // the header's CRC is checked in the header
   logic unused_signals;
-  assign unused_signals = ^{result_header.crc, result_header.reserved, open_header.modulation,
-                            open_header.b, open_header.frame_count, open_header.reserved,
-                            open_header.crc, in_symbol_q.magnitude, in_symbol_q.section,
-                            in_symbol_q.modulation, in_symbol_q.phase[11:0], header_busy,
-                            payload_busy, open_valid};
+  assign unused_signals = ^{result_header.crc, result_header.reserved, in_symbol_q.magnitude,
+                            in_symbol_q.section, in_symbol_q.modulation, in_symbol_q.phase[11:0],
+                            header_busy, payload_busy, open_valid};
 
 endmodule

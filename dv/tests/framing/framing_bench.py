@@ -137,6 +137,9 @@ class FrameSyncBench:
         self.reports = []
         self.events = dict(burst=0, uw_miss=0, header_fail=0, slip=0)
         self.uw_found = 0
+        self.confirms = []
+        self.symbols_in = 0
+        self.symbols_counted = 0
         self.cycles = 0
 
     def position(self, seq):
@@ -186,6 +189,9 @@ class FrameSyncBench:
             for name in self.events:
                 self.events[name] += events[name]
             self.uw_found += int(dut.fs_acq_uw_found_o.value)
+            if dut.fs_acq_confirm_o.value:
+                self.confirms.append(int(dut.fs_acq_confirm_mod_o.value))
+            self.symbols_counted += int(dut.fs_dil_symbol_o.value)
 
     async def run(self):
         dut = self.dut
@@ -200,6 +206,7 @@ class FrameSyncBench:
                 await RisingEdge(dut.clk_i)
                 dut.symbol_i.value = outgoing.popleft()
                 dut.symbol_valid_i.value = 1
+                self.symbols_in += 1
                 self.newest = step - self.latency
                 await RisingEdge(dut.clk_i)
                 dut.symbol_valid_i.value = 0
@@ -244,6 +251,10 @@ class FrameSyncBench:
             errors.append(f"events {self.events} expected {expected.events}")
         if self.uw_found != expected.uw_found:
             errors.append(f"UW found {self.uw_found} expected {expected.uw_found}")
+        if self.confirms != expected.confirms:
+            errors.append(f"carrier confirms {self.confirms} expected {expected.confirms}")
+        if self.symbols_counted != self.symbols_in:
+            errors.append(f"{self.symbols_counted} symbol pulses for {self.symbols_in} symbols")
         if bool(self.dut.fs_acq_locked_o.value) != expected.locked_at_end:
             errors.append(f"locked {int(self.dut.fs_acq_locked_o.value)} expected {expected.locked_at_end}")
         leads = {}

@@ -111,8 +111,9 @@ async def modulation_change_header_fail(dut):
     bursts[4].flips = tuple(72 + i for i in rng.sample(range(24), 4))  # b = 0: back to hunting
     stream = fm.Stream(rng, bursts)
     _, expected = await check(dut, stream, latency=8, spacing=(3, 4), rng=rng)
-    # three lost headers, and the search after the last burst of the stream
-    assert [t.kind for t in expected.tokens].count(fm.TOK_MISSING) == 4
+    # Three lost headers. The search after the last burst of the stream misses
+    # too, but its missing token waits behind the verdict of that burst.
+    assert [t.kind for t in expected.tokens].count(fm.TOK_MISSING) == 3
 
 
 async def lost_header_windows(dut, modulations, seed):
@@ -285,3 +286,44 @@ async def crc_fail_after_hunt(dut):
     assert len(confirms) == 3 and expected.events["header_fail"] == 1
     assert expected.tokens[0].kind == fm.TOK_START and expected.tokens[0].desc.b == 1
     assert not any(t.erased for t in bench.tokens if t.kind == fm.TOK_BYTE)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def slip_before_missed_uw(dut):
+    """A slip before a lost UW is found at the next UW, and the lost burst is reported after that verdict."""
+    rng = random.Random(16)
+    bursts = make_frame(rng, 40, 6, 60, 16, 1, [fm.MOD_8PSK] * 6)
+    bursts[2].uw_blocked = True
+    stream = fm.Stream(rng, bursts)
+    stream.rotate_from(bursts[1].payload_start + 30, 1)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng, miss_limit=3)
+    keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
+    assert keys.index((fm.TOK_SLIPPED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))
+    assert expected.events["slip"] == 1 and expected.events["uw_miss"] >= 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def slip_before_missed_uw_hunt(dut):
+    """After a lost UW sends frame sync hunting, the UW it finds gives the pending verdict."""
+    rng = random.Random(17)
+    bursts = make_frame(rng, 41, 6, 60, 16, 1, [fm.MOD_8PSK] * 6)
+    bursts[2].uw_blocked = True
+    stream = fm.Stream(rng, bursts)
+    stream.rotate_from(bursts[1].payload_start + 30, 7)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng, miss_limit=1)
+    keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
+    assert keys.index((fm.TOK_SLIPPED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))
+    assert expected.events["slip"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def missed_uw_then_restart(dut):
+    """A restart after a lost UW leaves the burst before it unchecked, so it is reported slipped."""
+    rng = random.Random(18)
+    bursts = make_frame(rng, 42, 6, 60, 16, 1, [fm.MOD_QPSK] * 6)
+    bursts[2].uw_blocked = True
+    stream = fm.Stream(rng, bursts)
+    restart = bursts[2].payload_start + 20
+    _, expected = await check(dut, stream, latency=6, restart_at=restart, miss_limit=3)
+    keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
+    assert keys.index((fm.TOK_SLIPPED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))

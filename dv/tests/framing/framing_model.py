@@ -323,6 +323,7 @@ class Expected:
     reports: list = field(default_factory=list)      # (desc, esn0)
     events: dict = field(default_factory=lambda: dict(burst=0, uw_miss=0, header_fail=0, slip=0))
     uw_found: int = 0
+    confirms: list = field(default_factory=list)     # modulation of each carrier confirmation
     locked_at_end: bool = False
 
 
@@ -351,6 +352,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
     last_mod = None
     pending = None        # desc awaiting its verdict
     pending_esn0 = None
+    held = []             # missing bursts sent after the pending verdict
     state = "HUNT"
     windows = []
     fallback = None
@@ -389,6 +391,19 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
     def restart_check(position):
         return restart_at is not None and position >= restart_at
 
+    def give_verdict(kind):
+        nonlocal pending, held
+        if pending is not None:
+            exp.tokens.append(Token(kind, pending))
+            exp.reports.append((pending, pending_esn0))
+            pending = None
+        exp.tokens.extend(Token(TOK_MISSING, desc) for desc in held)
+        held = []
+
+    def restart_verdict():
+        # a verdict whose UW was missed can no longer be checked after a re-seed
+        give_verdict(TOK_SLIPPED if held else TOK_CLEAN)
+
     position_events = []
     # walk UW candidates in time order
     position = 0
@@ -402,10 +417,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
             burst = candidates[0]
             if not restarted and restart_check(burst.uw_end + 4):
                 restarted = True
-                if pending is not None:
-                    exp.tokens.append(Token(TOK_CLEAN, pending))
-                    exp.reports.append((pending, pending_esn0))
-                    pending = None
+                restart_verdict()
                 exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
                 search_from = restart_at + threshold
                 continue
@@ -426,10 +438,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
             last_window = max(windows)
             if not restarted and restart_check((found.uw_end if found else last_window) + 4):
                 restarted = True
-                if pending is not None:
-                    exp.tokens.append(Token(TOK_CLEAN, pending))
-                    exp.reports.append((pending, pending_esn0))
-                    pending = None
+                restart_verdict()
                 exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
                 state = "HUNT"
                 search_from = restart_at + threshold
@@ -437,10 +446,9 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
             if found is None:
                 exp.events["uw_miss"] += 1
                 if pending is not None:
-                    exp.tokens.append(Token(TOK_CLEAN, pending))
-                    exp.reports.append((pending, pending_esn0))
-                    pending = None
-                exp.tokens.append(Token(TOK_MISSING, missing_desc()))
+                    held.append(missing_desc())
+                else:
+                    exp.tokens.append(Token(TOK_MISSING, missing_desc()))
                 expect = next_burst(*expect, open_frame["d"])
                 misses += 1
                 if misses >= max(miss_limit, 1):
@@ -464,10 +472,8 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
         u = burst.uw_end
         if not from_hunt and rotation != 0:
             exp.events["slip"] += 1
-        if not from_hunt and pending is not None:
-            exp.tokens.append(Token(TOK_SLIPPED if rotation else TOK_CLEAN, pending))
-            exp.reports.append((pending, pending_esn0))
-            pending = None
+        if pending is not None:
+            give_verdict(TOK_SLIPPED if rotation else TOK_CLEAN)
         exp.descriptors.append(("fixed", u + ROTATE_OFFSET, SEC_HEADER, MOD_BPSK, rotation, 0))
         valid, f, word0_ok, word0_mod = header_outcome(burst)
         exp.descriptors.append(("fixed", u + PAYLOAD_OFFSET, SEC_PAYLOAD,
@@ -477,6 +483,8 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
         if valid:
             exp.events["burst"] += 1
             exp.uw_found += 1
+            if from_hunt or rotation == 0:
+                exp.confirms.append(f["modulation"])
             open_frame = f
             last_mod = f["modulation"]
             desc = burst.header.desc()
@@ -524,9 +532,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
                 exp.descriptors.append(("eight", SEC_PAYLOAD, MOD_8PSK, 0, 0))
     exp.locked_at_end = state == "WINDOW"
     if restart_at is not None and not restarted:
-        if pending is not None:
-            exp.tokens.append(Token(TOK_CLEAN, pending))
-            exp.reports.append((pending, pending_esn0))
+        restart_verdict()
         exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
         exp.locked_at_end = False
     return exp

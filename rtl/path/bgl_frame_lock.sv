@@ -1,0 +1,405 @@
+// Frame sync lock control: hunting, UW windows, the flywheel and the burst verdicts.
+module bgl_frame_lock
+  import bgl_pkg::*;
+#(
+    parameter int unsigned SPAN_WIDTH = 15
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic        [3:0]                 miss_limit_i,
+    input  logic                              restart_i,
+    // correlator
+    input  logic                              peak_valid_i,
+    input  logic                              peak_found_i,
+    input  seq_t                              peak_seq_i,
+    input  logic        [2:0]                 peak_rotation_i,
+    output logic                              hunt_o,
+    output logic                              window_valid_o,
+    output seq_t                              window_first_o,
+    output seq_t                              window_last_o,
+    // header and payload
+    input  logic                              desc_busy_i,      // descriptor waiting
+    input  logic                              result_valid_i,
+    input  logic                              result_ok_i,
+    input  header_t                           result_header_i,
+    input  header_t                           open_header_i,
+    input  logic        [2:0][SPAN_WIDTH-1:0] open_span_i,
+    input  logic                              payload_done_i,
+    input  burst_desc_t                       payload_desc_i,
+    // events of this cycle
+    output logic                              accept_o,
+    output logic                              miss_o,
+    output logic                              slip_o,
+    output logic                              header_good_o,
+    output logic                              header_bad_o,
+    output logic                              hunt_again_o,
+    output logic                              three_windows_o,
+    output logic                              confirm_o,
+    output logic                              header_wait_o,
+    output logic                              in_window_o,
+    output seq_t                              anchor_o,
+    output logic                              locked_o,
+    // control tokens
+    output logic                              verdict_held_o,   // UW missed after the pending burst
+    output logic                              verdict_valid_o,
+    output token_t                            verdict_o,
+    output logic                              missing_valid_o,
+    output token_t                            missing_o
+);
+
+  localparam int unsigned WINDOW_HALF = 2;
+
+  typedef enum logic [1:0] {
+    CTRL_HUNT,
+    CTRL_HEADER,
+    CTRL_WINDOW
+  } ctrl_state_e;
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  ctrl_state_e        state_q;
+  logic               locked_q;
+  logic               from_hunt_q;
+  logic               confirm_ready_q;  // accepted UW can confirm the carrier
+  logic        [ 3:0] miss_count_q;
+  logic        [11:0] expect_fc_q;
+  logic        [ 3:0] expect_b_q;
+  mod_e               last_modulation_q;
+  logic               verdict_pending_q;
+  burst_desc_t        verdict_desc_q;
+  logic        [ 3:0] held_count_q;  // missing tokens held behind the verdict
+  burst_desc_t        held_desc_q;  // first of them
+  seq_t               anchor_q;
+
+  // candidate UW ends: one when the burst length is known, otherwise one per
+  // modulation in the order they arrive
+  logic        [ 1:0] window_count_q;
+  logic        [ 1:0] window_index_q;
+  logic               window_setup_q;
+  seq_t        [ 2:0] window_centre_q;
+  seq_t               fallback_q;  // anchor assumed when every candidate misses
+  seq_t        [ 2:0] bound_first_q;
+  seq_t        [ 2:0] bound_last_q;
+
+  assign hunt_o         = state_q == CTRL_HUNT;
+  assign header_wait_o  = state_q == CTRL_HEADER;
+  assign in_window_o    = state_q == CTRL_WINDOW;
+  assign window_valid_o = (state_q == CTRL_WINDOW) && !window_setup_q;
+  assign anchor_o       = anchor_q;
+  assign locked_o       = locked_q;
+
+  // ---------------------------------------------------------------------------
+  // EVENTS
+  // ---------------------------------------------------------------------------
+  logic               accept;
+  logic               miss;
+  logic               slip;
+  logic               header_good;
+  logic               header_bad;
+  logic               expect_first;  // expected burst is b = 0
+  logic               hunt_again;
+  logic               give_verdict;
+  logic               verdict_slip;
+  logic               missing_token;
+  logic               three_windows;
+  seq_t               three_base;
+  burst_desc_t        missing_desc;
+  logic        [11:0] next_fc;
+  logic        [ 3:0] next_b;
+  logic        [11:0] after_fc;
+  logic        [ 3:0] after_b;
+
+  assign expect_first = expect_b_q == 4'd0;
+  assign missing_desc = '{
+          frame_count: expect_fc_q,
+          b: expect_b_q,
+          n: open_header_i.n,
+          p: open_header_i.p,
+          m_minus1: open_header_i.m_minus1,
+          d_minus1: open_header_i.d_minus1,
+          modulation: last_modulation_q
+      };
+
+  always_comb begin
+    accept        = 1'b0;
+    miss          = 1'b0;
+    slip          = 1'b0;
+    header_good   = 1'b0;
+    header_bad    = 1'b0;
+    hunt_again    = 1'b0;
+    give_verdict  = 1'b0;
+    verdict_slip  = 1'b0;
+    missing_token = 1'b0;
+    three_windows = 1'b0;
+    three_base    = anchor_q;
+    if (!restart_i) begin
+      unique case (state_q)
+        CTRL_HUNT: begin
+          // a peak is taken only when its header descriptor keeps the order
+          accept       = peak_valid_i && peak_found_i && !desc_busy_i;
+          give_verdict = accept && verdict_pending_q;
+          verdict_slip = peak_rotation_i != 3'd0;
+        end
+        CTRL_HEADER: begin
+          header_good = result_valid_i && result_ok_i;
+          header_bad  = result_valid_i && !result_ok_i;
+          if (header_bad && !from_hunt_q) begin
+            missing_token = 1'b1;
+            hunt_again    = expect_first;
+            three_windows = !expect_first;
+          end
+          if (header_bad && from_hunt_q) begin
+            hunt_again = 1'b1;
+          end
+        end
+        default: begin
+          if (peak_valid_i && peak_found_i) begin
+            accept       = 1'b1;
+            slip         = peak_rotation_i != 3'd0;
+            give_verdict = verdict_pending_q;
+            verdict_slip = slip;
+          end else if (peak_valid_i && (window_index_q + 2'd1 >= window_count_q)) begin
+            miss          = 1'b1;
+            missing_token = 1'b1;
+            hunt_again    = miss_count_q + 4'd1 >= miss_limit_i;
+            three_windows = !hunt_again;
+            three_base    = fallback_q;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign accept_o        = accept;
+  assign miss_o          = miss;
+  assign slip_o          = accept && slip;
+  assign header_good_o   = header_good;
+  assign header_bad_o    = header_bad;
+  assign hunt_again_o    = hunt_again;
+  assign three_windows_o = three_windows;
+  assign confirm_o       = header_good && confirm_ready_q;
+
+  // burst after the expected one, and after a good header
+  always_comb begin
+    next_fc  = expect_fc_q;
+    next_b   = expect_b_q + 4'd1;
+    after_fc = result_header_i.frame_count;
+    after_b  = result_header_i.b + 4'd1;
+    if (expect_b_q == open_header_i.d_minus1) begin
+      next_fc = expect_fc_q + 12'd1;
+      next_b  = 4'd0;
+    end
+    if (result_header_i.b == result_header_i.d_minus1) begin
+      after_fc = result_header_i.frame_count + 12'd1;
+      after_b  = 4'd0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTROL
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q           <= CTRL_HUNT;
+      locked_q          <= 1'b0;
+      from_hunt_q       <= 1'b0;
+      confirm_ready_q   <= 1'b0;
+      miss_count_q      <= '0;
+      verdict_pending_q <= 1'b0;
+      window_count_q    <= '0;
+      window_index_q    <= '0;
+      window_setup_q    <= 1'b0;
+    end else begin
+      window_setup_q <= 1'b0;
+      if (restart_i) begin
+        state_q           <= CTRL_HUNT;
+        locked_q          <= 1'b0;
+        miss_count_q      <= '0;
+        verdict_pending_q <= 1'b0;
+      end else begin
+        if (payload_done_i) begin
+          verdict_pending_q <= 1'b1;
+        end
+        if (give_verdict) begin
+          verdict_pending_q <= 1'b0;
+        end
+        if (accept) begin
+          state_q         <= CTRL_HEADER;
+          from_hunt_q     <= state_q == CTRL_HUNT;
+          confirm_ready_q <= (state_q == CTRL_HUNT) || (peak_rotation_i == 3'd0);
+          if (state_q == CTRL_WINDOW) begin
+            miss_count_q <= '0;
+          end
+        end
+        if (header_good) begin
+          state_q        <= CTRL_WINDOW;
+          locked_q       <= 1'b1;
+          window_count_q <= 2'd1;
+          window_index_q <= '0;
+          window_setup_q <= 1'b1;
+        end
+        if (miss) begin
+          miss_count_q <= miss_count_q + 4'd1;
+        end else if (peak_valid_i && (state_q == CTRL_WINDOW) && !peak_found_i) begin
+          window_index_q <= window_index_q + 2'd1;
+        end
+        if (three_windows) begin
+          state_q        <= CTRL_WINDOW;
+          window_count_q <= 2'd3;
+          window_index_q <= '0;
+          window_setup_q <= 1'b1;
+        end
+        if (hunt_again) begin
+          state_q      <= CTRL_HUNT;
+          locked_q     <= 1'b0;
+          miss_count_q <= '0;
+        end
+      end
+    end
+  end
+
+  // expected burst and pending verdict
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_fc_q       <= '0;
+      expect_b_q        <= '0;
+      last_modulation_q <= MOD_BPSK;
+      verdict_desc_q    <= '0;
+    end else begin
+      if (header_good) begin
+        expect_fc_q       <= after_fc;
+        expect_b_q        <= after_b;
+        last_modulation_q <= result_header_i.modulation;
+      end
+      if (missing_token) begin
+        expect_fc_q <= next_fc;
+        expect_b_q  <= next_b;
+      end
+      if (payload_done_i) begin
+        verdict_desc_q <= payload_desc_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WINDOWS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      anchor_q <= peak_seq_i;
+    end
+    if (header_good) begin
+      window_centre_q <= {3{anchor_q + seq_t'(open_span_i[result_header_i.modulation])}};
+      fallback_q      <= anchor_q + seq_t'(open_span_i[result_header_i.modulation]);
+    end
+    if (three_windows) begin
+      anchor_q <= three_base;
+      window_centre_q <= {
+        three_base + seq_t'(open_span_i[MOD_BPSK]),
+        three_base + seq_t'(open_span_i[MOD_QPSK]),
+        three_base + seq_t'(open_span_i[MOD_8PSK])
+      };
+      fallback_q <= three_base + seq_t'(open_span_i[last_modulation_q]);
+    end
+  end
+
+  // Window bounds are the centre +- 2, and a later window starts after the
+  // previous one ends (the 8PSK and QPSK windows touch only for P = 3).
+  always_ff @(posedge clk_i) begin
+    if (window_setup_q) begin
+      for (int k = 0; k < 3; k++) begin
+        bound_last_q[k] <= window_centre_q[k] + seq_t'(WINDOW_HALF);
+        if ((k > 0) && seq_reached(
+                window_centre_q[k-1] + seq_t'(WINDOW_HALF), window_centre_q[k] - seq_t'(WINDOW_HALF)
+            )) begin
+          bound_first_q[k] <= window_centre_q[k-1] + seq_t'(WINDOW_HALF + 1);
+        end else begin
+          bound_first_q[k] <= window_centre_q[k] - seq_t'(WINDOW_HALF);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    window_first_o = bound_first_q[window_index_q];
+    window_last_o  = bound_last_q[window_index_q];
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTROL TOKENS
+  // ---------------------------------------------------------------------------
+  // A burst's verdict comes from the next UW found, so the missing tokens of
+  // UWs missed meanwhile are held and sent after it, one per cycle. The
+  // deinterleaver then sees every verdict of a frame before a later burst.
+  // A restart re-seeds the carrier, so no later UW can check a held verdict.
+  // It is then given as slipped, and clean only when no UW was missed since
+  // the burst, as for a burst that ends in the restart cycle.
+  logic        verdict_missed;  // a UW was missed since the pending burst
+  logic        hold;
+  logic        release_held;
+  logic        restart_verdict;
+  burst_desc_t restart_desc;
+  burst_desc_t held_next;
+
+  assign verdict_missed  = held_count_q != '0;
+  assign verdict_held_o  = verdict_missed;
+  assign hold            = verdict_pending_q || verdict_missed;
+  assign release_held    = verdict_missed && !verdict_pending_q;
+  assign restart_verdict = restart_i && (verdict_pending_q || payload_done_i);
+  assign restart_desc    = payload_done_i ? payload_desc_i : verdict_desc_q;
+
+  always_comb begin
+    held_next   = held_desc_q;
+    held_next.b = held_desc_q.b + 4'd1;
+    if (held_desc_q.b == held_desc_q.d_minus1) begin
+      held_next.frame_count = held_desc_q.frame_count + 12'd1;
+      held_next.b           = 4'd0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_count_q <= '0;
+      held_desc_q  <= '0;
+    end else begin
+      if (missing_token && hold) begin
+        held_count_q <= held_count_q + 4'd1 - 4'(release_held);
+      end else if (release_held) begin
+        held_count_q <= held_count_q - 4'd1;
+      end
+      if (missing_token && hold && !verdict_missed) begin
+        held_desc_q <= missing_desc;
+      end else if (release_held) begin
+        held_desc_q <= held_next;
+      end
+    end
+  end
+
+  always_comb begin
+    verdict_valid_o = restart_verdict || give_verdict;
+    verdict_o       = '0;
+    verdict_o.kind  = TOK_CLEAN;
+    verdict_o.desc  = verdict_desc_q;
+    if (restart_verdict) begin
+      verdict_o.desc = restart_desc;
+      if (verdict_missed && !payload_done_i) begin
+        verdict_o.kind = TOK_SLIPPED;
+      end
+    end else if (verdict_slip) begin
+      verdict_o.kind = TOK_SLIPPED;
+    end
+    missing_valid_o = (missing_token && !hold) || release_held;
+    missing_o       = '0;
+    missing_o.kind  = TOK_MISSING;
+    missing_o.desc  = release_held ? held_desc_q : missing_desc;
+  end
+
+  // the code of a new header and the open frame's identity are checked in the header
+  logic unused_signals;
+  assign unused_signals = ^{result_header_i.n, result_header_i.p, result_header_i.m_minus1,
+                            result_header_i.crc, result_header_i.reserved,
+                            open_header_i.modulation, open_header_i.b, open_header_i.frame_count,
+                            open_header_i.reserved, open_header_i.crc};
+
+endmodule
