@@ -40,6 +40,12 @@ Ports
      - in
      - 1
      - Active-low asynchronous reset, already synchronized.
+   * - ``symbol_i``
+     - in
+     - 1
+     - One-cycle pulse per symbol received by frame sync of the path that
+       feeds the stream (path 0 in the diversity build), blocked or not.
+       Used by the backstop only.
    * - ``tok_valid_i``
      - in
      - 1
@@ -73,11 +79,6 @@ Ports
      - 1
      - A bank holds or drains a frame, or bytes are still in the output
        pipeline.
-
-The parameter ``SYMBOL_CYCLES`` (default 400) is the number of cycles per
-symbol at the lowest symbol rate, 1 Msym/s at 400 MHz. It only scales the
-backstop. The unit benches also build it with 1 so that a backstop can expire
-in a short test.
 
 Memory organisation
 -------------------
@@ -159,7 +160,11 @@ delivers nothing.
 
 Clean, slipped and abort verdicts apply only to the open frame. A verdict for
 a frame that has closed is ignored. Frame sync sends the verdict of a burst
-before the start of the next burst, so the normal stream never loses one.
+before any token of a later burst. When the unique word after a burst is
+missed, the verdict comes from the next unique word found, and the
+missing-burst tokens of the words missed meanwhile follow it. The normal
+stream therefore never loses a verdict, and a frame never closes on a later
+frame's token while one of its verdicts is outstanding.
 
 Readable rule
 ~~~~~~~~~~~~~
@@ -174,31 +179,35 @@ later start of the same frame is dropped.
 Backstop
 ~~~~~~~~
 
-The backstop closes an open frame whose stream has stopped. It counts
-``SYMBOL_CYCLES`` cycles per symbol from the token that opened the frame and
-closes the frame after D · (160 + 8P) + 256 symbols, the length of the frame if
-every burst were BPSK plus a slack. The count is in cycles because a frame
-whose stream has stopped delivers no tokens to count.
+The backstop closes an open frame whose stream has stopped. It counts the
+pulses on ``symbol_i`` from the token that opened the frame and closes the
+frame once D · (160 + 8P) pulses have been counted, the length of the frame if
+every burst were BPSK. Frame sync gives one pulse per symbol it receives,
+blocked or not, so the count follows the symbol rate and the backstop holds at
+every rate from 1 to 100 Msym/s.
 
-- At the lowest symbol rate of the requirements (1 Msym/s) the backstop cannot
-  expire before the verdict of the last burst. A frame opened by the start of
-  burst 0 gets that verdict about 96 symbols before the all-BPSK length runs
-  out. A frame opened by a missing burst 0 is opened only after the UW window
-  of that burst, so its last verdict comes within a few symbols of the
-  all-BPSK length, and the 256 symbols of slack cover this, the token latency
-  of frame sync and 13 symbols of 50 ppm clock offset.
-- At higher rates the backstop closes a silent frame up to 100 times later
-  than needed, at most about 0.26 s for the largest frame. A frame is closed
-  earlier by its verdicts or by the next frame, so this only holds a bank
-  during long blockages.
-- Below 1 Msym/s the backstop could close a frame before its last bursts, and
-  they would be dropped.
+The count starts at the token that opens the frame, a burst start or a
+missing-burst token with a new frame counter. The first burst start of a frame
+opened by a missing burst reloads the limit from its own parameters but does
+not restart the count.
 
-For verification the frame closes within 8 cycles of the instant
-``t + 1 + (D · (160 + 8P) + 256) · SYMBOL_CYCLES``, where t is the cycle in
-which the opening token was presented. When the first burst start of a frame
-opened by a missing burst changes the parameters, the limit is recomputed from
-the new ones, and the instant is never earlier than that start plus 6 cycles.
+- A frame opened by the start of burst 0 gets the verdict of its last burst at
+  the next unique word. With every burst in BPSK that is about 100 symbols
+  before the limit, and earlier with any other modulation.
+- In lock, the missing-burst token of a lost burst 0 waits behind the verdict
+  of the previous frame's last burst, which comes only at the unique word of
+  burst 1. A frame opened that way starts its count a burst late and gets its
+  last verdict well before the limit.
+- When the unique word after the last burst is also missed, the verdict comes
+  a burst later, and for an all-BPSK frame the backstop closes the frame
+  first. The last burst is then read as received.
+
+For verification, let t be the cycle in which the opening token is presented
+on ``tok_i``. Pulses are counted from cycle t + 1, and the frame is closed in
+the third cycle after the cycle of the pulse that completes the count. When
+the first burst start of a frame opened by a missing burst changes the
+parameters, the frame is never closed earlier than five cycles after that
+start is presented.
 
 Overflow
 ~~~~~~~~
@@ -287,8 +296,10 @@ Three bound checkers run in every simulation of the unit.
 - ``bgl_deinterleaver_read_sva`` checks the skid buffer credit and that the
   incremental burst index and boundary always bracket the address.
 - ``bgl_deinterleaver_write_sva`` checks the parameters taken by each frame,
-  that a later burst carries the code of its frame, and that at most one frame
-  closes per cycle.
+  that a later burst carries the code of its frame, that at most one frame
+  closes per cycle, that the backstop count moves only with a symbol pulse,
+  that its limit is D · (160 + 8P) of the frame, and that the backstop never
+  closes a frame below that count.
 
 Testbench
 ---------
@@ -307,56 +318,69 @@ token that caused it.
    :widths: 30 12 58
 
    * - Test
-     - Backstop
+     - Msym/s
      - Covers
    * - ``basic_frames``
-     - 400
+     - 1
      - three codes, one byte per cycle within every frame
    * - ``throughput_bank_swap``
-     - 400
+     - 1
      - two readable frames of different codes leave in consecutive cycles
    * - ``burst_events``
-     - 400
+     - 1
      - missing, slipped, aborted, repeated and late bursts, a frame opened late,
        a frame opened by a missing burst with the old code
    * - ``last_burst_verdict``
-     - 400
+     - 1
      - D = 16, n = 255, m = 8: no byte leaves in the 25,600 cycles before the
        slip of burst 15 is reported, then burst 15 leaves erased
    * - ``code_change_first_burst_lost``
-     - 400
+     - 1
      - burst 15 of one frame and burst 0 of the next lost at a change of n; the
        second frame is readable on its last verdict and costs at most ⌈n/D⌉
        erasures per codeword
    * - ``code_change_while_draining``
-     - 400
+     - 1
      - new codes fill one bank while the other drains under backpressure
    * - ``overflow_drops_whole_frame``
-     - 400
+     - 1
      - two frames dropped while the output is stalled, a later frame accepted
    * - ``backstop_closes_silent_frame``
-     - 400
+     - 1
      - a silent frame closes at its backstop and not before, and a late burst of
        it is dropped
+   * - ``backstop_silent_frame_10msym``
+     - 10
+     - the same at 10 Msym/s
+   * - ``backstop_silent_frame_100msym``
+     - 100
+     - the same at 100 Msym/s
+   * - ``backstop_opened_by_missing``
+     - 10
+     - a frame opened by a missing burst 0 whose first start changes the code
+       closes on the limit of the new code, counted from the missing token
    * - ``reset_mid_traffic``
-     - 400
+     - 1
      - reset while frames fill and drain, and a burst start in the first cycle
        after reset
    * - ``random_events``
-     - 1
+     - 100
      - 60 short frames with all burst events and random backpressure
    * - ``random_tiny_frames``
-     - 1
+     - 100
      - 300 frames of a few codewords, so bank races are frequent
    * - ``random_long_stalls``
-     - 1
+     - 100
      - large frames and code changes under stalls of up to 10,000 cycles
    * - ``random_backstop``
-     - 1
+     - 100
      - gaps longer than the backstop inside frames
    * - ``random_ready_high``
-     - 1
+     - 100
      - one byte per cycle within every frame of a random stream
+
+The directed tests give a symbol pulse every 400, 40 or 4 cycles for 1, 10
+and 100 Msym/s, and the random tests one every three to five cycles.
 
 Every test runs from random initial state with a cycle watchdog. The tests run
 with ``pytest dv/tests/dil``.
@@ -364,11 +388,12 @@ with ``pytest dv/tests/dil``.
 Limits and what is not covered
 ------------------------------
 
-- The backstop is correct for symbol rates of 1 Msym/s and above only (see
-  Backstop).
+- The backstop counts the symbols of one path. A frame whose input samples
+  stop altogether gets no pulses and is closed only by the next frame or a
+  reset.
 - A verdict that arrives after its frame has closed is ignored. Frame sync
-  sends each verdict before the next burst start, so this needs a stream that
-  breaks that order.
+  sends each verdict before any token of a later burst, so this happens only
+  when the backstop runs out first (see Backstop).
 - A frame counter 1 to 15 behind the last frame is taken as closed. After a
   long blockage the transmitter's counter can land there by chance (15 in
   4,096), and up to 15 frames are then dropped and counted until the counter

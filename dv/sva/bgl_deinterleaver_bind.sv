@@ -67,5 +67,11 @@ bind bgl_deinterleaver_write bgl_deinterleaver_write_sva u_sva (
     .burst_remaining_q       (burst_remaining_q),
     .write_bank_close_valid_o(write_bank_close_valid_o),
     .close_old               (close_old),
-    .close_final             (close_final)
+    .close_final             (close_final),
+    .backstop_reload         (backstop_reload),
+    .backstop_symbol_q       (backstop_symbol_q),
+    .backstop_symbols_q      (backstop_symbols_q),
+    .backstop_limit_q        (backstop_limit_q),
+    .backstop_load_q         (backstop_load_q),
+    .backstop_close          (backstop_close)
 );

@@ -23,7 +23,13 @@ module bgl_deinterleaver_write_sva
     input logic       [10:0] burst_remaining_q,
     input logic              write_bank_close_valid_o,
     input logic              close_old,
-    input logic              close_final
+    input logic              close_final,
+    input logic              backstop_reload,
+    input logic              backstop_symbol_q,
+    input logic       [19:0] backstop_symbols_q,
+    input logic       [19:0] backstop_limit_q,
+    input logic              backstop_load_q,
+    input logic              backstop_close
 );
 
   // checks start at the first reset, so the random state before it is ignored
@@ -61,6 +67,36 @@ module bgl_deinterleaver_write_sva
   a_burst_open :
   assert property (burst_active_q |-> frame_state_q == DIL_FRAME_OPEN)
   else $error("burst accepting bytes outside an open frame");
+
+  // BACKSTOP
+  // The count moves by the symbol pulses alone, from the token that opened the
+  // frame, and a frame is closed by it no earlier than its all-BPSK length.
+  logic        frame_live;
+  logic [19:0] backstop_expected;
+
+  assign frame_live = (frame_state_q == DIL_FRAME_OPEN) || (frame_state_q == DIL_FRAME_PENDING) ||
+                      (frame_state_q == DIL_FRAME_DROPPED);
+  assign backstop_expected = 20'(frame_depth_q) *
+                             (20'(UW_LENGTH + HEADER_SYMBOLS) + 20'({frame_q.payload_bytes, 3'd0}));
+
+  a_backstop_count :
+  assert property (!backstop_reload && frame_live && (backstop_symbols_q != '1) |=>
+      backstop_symbols_q == $past(
+      backstop_symbols_q
+  ) + 20'($past(
+      backstop_symbol_q
+  )))
+  else $error("backstop count moved without a symbol pulse");
+
+  a_backstop_limit :
+  assert property ((frame_state_q != DIL_FRAME_NONE) && !backstop_load_q && !$past(
+      backstop_reload
+  ) |-> backstop_limit_q == backstop_expected)
+  else $error("backstop limit is not D * (160 + 8 * m * n)");
+
+  a_backstop_close :
+  assert property (backstop_close |-> backstop_symbols_q >= backstop_expected)
+  else $error("backstop closed a frame before its all-BPSK length");
 
   a_burst_length :
   assert property (burst_active_q |-> burst_remaining_q <= frame_q.payload_bytes)
