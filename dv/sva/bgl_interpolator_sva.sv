@@ -14,9 +14,19 @@ module bgl_interpolator_sva
     input timing_phase_t       timing_phase_i
 );
 
+  // Checks start after reset has been seen at a clock edge, because two-state
+  // simulation begins with random values and reset may be low from time 0.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !armed);
 
   seq_t expected_seq_q;
 

@@ -14,9 +14,19 @@ module bgl_timing_est_sva (
     input logic [17:0] timing_interp_phase_o
 );
 
+  // Checks start after reset has been seen at a clock edge, because two-state
+  // simulation begins with random values and reset may be low from time 0.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !armed);
 
   // one estimate at a time through the CORDIC and the tracker
   assert property (estimate_start_s5 && !acq_timing_restart_i |-> !cordic_busy);
