@@ -11,6 +11,7 @@ UNITS = {
     "derotator": ("bgl_derotator_sat", "frontend.f", "sat_derotator.py", ["derotator_sine_cosine"]),
     "interpolator": ("bgl_interpolator_sat", "timing.f", "sat_interpolator.py", ["interpolator_farrow_terms"]),
     "carrier": ("bgl_carrier_rec_sat", "carrier.f", "sat_carrier.py", ["carrier_sites"]),
+    "timing": ("bgl_timing_est_sat", "timing.f", "sat_timing.py", ["timing_sites"]),
 }
 
 CASES = [(unit, test) for unit, (_, _, _, tests) in UNITS.items() for test in tests]
