@@ -411,32 +411,33 @@ consecutive estimates lock against it.
 Results (``make test`` runs all but the last four rows, ``make targets`` runs
 those):
 
-==========================  ==================================================  ==========================  =======================================================
-test                        conditions                                          lock (symbols)              result
-==========================  ==================================================  ==========================  =======================================================
-``acquire_r020``            0.20, L 256, QPSK 13 dB, +50 ppm, 70% valids        136                         0 errors in 3,779, EVM -13.05 dB (genie -13.07)
-``acquire_r035``            0.35, L 64, QPSK 13 dB, -50 ppm, no restart         88                          0 errors in 3,827, EVM -12.93 dB (genie -12.96)
-``acquire_r020_low_snr``    0.20, L 512, QPSK 10 dB, +50 ppm                    201                         9 errors in 3,714 (genie 9), EVM -9.88 dB (genie -9.93)
-``strobe_skip``             0.35, L 128, QPSK 13 dB, -50 ppm                    105                         one skip, 0 errors in 2,812
-``strobe_insert``           0.20, L 256, QPSK 13 dB, +50 ppm                    137                         one insert, 0 errors in 2,779
-``gap_return``              0.20, L 256, QPSK 13 dB, 600-symbol dead gap        137, then 72 after return   0 errors, no symbol lost across the gap
-``acquire_r005_cold_qpsk``  0.05, L 512, QPSK 6 dB, +50 ppm                     201                         within the genie EVM and the error limit
-``acquire_r005_cold_bpsk``  0.05, L 512, BPSK 6 dB, -50 ppm                     585                         within the genie EVM and the error limit
-``acquire_r010_cold_qpsk``  0.10, L 256, QPSK 6 dB, +50 ppm                     137                         within the genie EVM and the error limit
-``acquire_r010_cold_bpsk``  0.10, L 256, BPSK 6 dB, -50 ppm                     137                         within the genie EVM and the error limit
-``warm_r005_bpsk``          0.05, L 512, BPSK 6 dB, +50 ppm, gap                329, then 136 after return  no symbol lost across the gap
-``warm_r005_qpsk``          0.05, L 512, QPSK 8.5 dB                            329, then 136 after return  no symbol lost across the gap
-``warm_r005_8psk``          0.05, L 512, 8PSK 14 dB                             265, then 136 after return  no symbol lost across the gap
-``warm_r010_bpsk``          0.10, L 256, BPSK 6 dB                              201, then 72 after return   no symbol lost across the gap
-``warm_r010_qpsk``          0.10, L 256, QPSK 8.5 dB                            169, then 73 after return   no symbol lost across the gap
-``warm_r010_8psk``          0.10, L 256, 8PSK 14 dB                             137, then 72 after return   no symbol lost across the gap
-``warm_r005_shifted``       0.05, L 512, QPSK 8.5 dB, timing moved 2 samples    265, then 264 after return  within the cold budget
-``warm_r010_shifted``       0.10, L 256, QPSK 8.5 dB, timing moved 2 samples    137, then 136 after return  within the cold budget
-``bandwidth_acquisition``   0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.562e-2 (design 1.562e-2)
-``bandwidth_tracking``      0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.257e-3 (design 1.255e-3)
-``warm_rate_r005``          0.05, L 512, QPSK 8.5 dB, 20 returns                median 136, worst 328       19 of 20 within 256 (missed, listed as a known failure)
-``warm_rate_r010``          0.10, L 256, QPSK 8.5 dB, 20 returns                median 73, worst 168        20 of 20 within 256
-==========================  ==================================================  ==========================  =======================================================
+==============================  ==================================================  ==========================  =======================================================
+test                            conditions                                          lock (symbols)              result
+==============================  ==================================================  ==========================  =======================================================
+``acquire_r020``                0.20, L 256, QPSK 13 dB, +50 ppm, 70% valids        136                         0 errors in 3,779, EVM -13.05 dB (genie -13.07)
+``acquire_r035``                0.35, L 64, QPSK 13 dB, -50 ppm, no restart         88                          0 errors in 3,827, EVM -12.93 dB (genie -12.96)
+``acquire_r020_low_snr``        0.20, L 512, QPSK 10 dB, +50 ppm                    201                         9 errors in 3,714 (genie 9), EVM -9.88 dB (genie -9.93)
+``strobe_skip``                 0.35, L 128, QPSK 13 dB, -50 ppm                    105                         one skip, 0 errors in 2,812
+``strobe_insert``               0.20, L 256, QPSK 13 dB, +50 ppm                    137                         one insert, 0 errors in 2,779
+``gap_return``                  0.20, L 256, QPSK 13 dB, 600-symbol dead gap        137, then 72 after return   0 errors, no symbol lost across the gap
+``acquire_r005_cold_qpsk``      0.05, L 512, QPSK 6 dB, +50 ppm                     201                         within the genie EVM and the error limit
+``acquire_r005_cold_bpsk``      0.05, L 512, BPSK 6 dB, -50 ppm                     585                         within the genie EVM and the error limit
+``acquire_r010_cold_qpsk``      0.10, L 256, QPSK 6 dB, +50 ppm                     137                         within the genie EVM and the error limit
+``acquire_r010_cold_bpsk``      0.10, L 256, BPSK 6 dB, -50 ppm                     137                         within the genie EVM and the error limit
+``warm_r005_bpsk``              0.05, L 512, BPSK 6 dB, +50 ppm, gap                329, then 136 after return  no symbol lost across the gap
+``warm_r005_qpsk``              0.05, L 512, QPSK 8.5 dB                            329, then 136 after return  no symbol lost across the gap
+``warm_r005_8psk``              0.05, L 512, 8PSK 14 dB                             265, then 136 after return  no symbol lost across the gap
+``warm_r010_bpsk``              0.10, L 256, BPSK 6 dB                              201, then 72 after return   no symbol lost across the gap
+``warm_r010_qpsk``              0.10, L 256, QPSK 8.5 dB                            169, then 73 after return   no symbol lost across the gap
+``warm_r010_8psk``              0.10, L 256, 8PSK 14 dB                             137, then 72 after return   no symbol lost across the gap
+``warm_r005_shifted``           0.05, L 512, QPSK 8.5 dB, timing moved 2 samples    265, then 264 after return  within the cold budget
+``warm_r010_shifted``           0.10, L 256, QPSK 8.5 dB, timing moved 2 samples    137, then 136 after return  within the cold budget
+``first_estimate_after_reset``  0.35, L 64, QPSK 13 dB, no restart after reset                                  first estimate within 0.002 samples of the float line
+``bandwidth_acquisition``       0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.562e-2 (design 1.562e-2)
+``bandwidth_tracking``          0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.257e-3 (design 1.255e-3)
+``warm_rate_r005``              0.05, L 512, QPSK 8.5 dB, 20 returns                median 136, worst 328       19 of 20 within 256 (missed, listed as a known failure)
+``warm_rate_r010``              0.10, L 256, QPSK 8.5 dB, 20 returns                median 73, worst 168        20 of 20 within 256
+==============================  ==================================================  ==========================  =======================================================
 
 The bandwidth targets fit a second-order model from the unwrapped estimate to
 the tracker phase after each update, so they show that the implemented loop

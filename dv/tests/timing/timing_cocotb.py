@@ -532,6 +532,33 @@ async def warm_r010_shifted(dut):
                                     **WARM), limit=COLD_LIMIT)
 
 
+@cocotb.test()
+async def first_estimate_after_reset(dut):
+    """The first estimate after reset, with no restart, covers exactly the first 64 symbols.
+
+    The window must start empty from reset alone, so the estimate matches
+    the floating-point spectral line of the first 256 samples.
+    """
+    scenario = Scenario(rolloff=0.35, esn0_db=13.0, symbols=400, block_log2=0, ppm=0.0, timing=1.3, seed=81,
+                        start_restart=False)
+    labels, channel, re, im, blocked = make_samples(scenario)
+    estimator = dut.u_timing_est
+    estimates = []
+
+    def observe(cycle, sample):
+        if int(estimator.estimate_valid_q.value):
+            estimates.append(int(estimator.estimate_q.value) / (1 << 18))
+
+    await run_bench(dut, scenario, re, im, blocked, observe=observe)
+    power = (re[:256].astype(float) ** 2 + im[:256].astype(float) ** 2) / (1 << 14)
+    line = np.sum(power * np.exp(-0.5j * np.pi * np.arange(256)))
+    expected = (-np.angle(line) / (2 * np.pi) * SPS) % SPS
+    assert estimates, "no estimate"
+    error = tm.wrap(estimates[0] - expected, SPS)
+    dut._log.info("first estimate %.4f samples, float %.4f, difference %.5f", estimates[0], expected, error)
+    assert abs(error) < 0.002, "the first window after reset is not the first 64 symbols"
+
+
 async def warm_rate(dut, rolloff, block_log2, runs):
     """Relock after a gap, over many channel seeds: the worst case and the share within 256 symbols."""
     relocks = []
