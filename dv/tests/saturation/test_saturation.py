@@ -12,6 +12,7 @@ UNITS = {
     "interpolator": ("bgl_interpolator_sat", "timing.f", "sat_interpolator.py", ["interpolator_farrow_terms"]),
     "carrier": ("bgl_carrier_rec_sat", "carrier.f", "sat_carrier.py", ["carrier_sites"]),
     "timing": ("bgl_timing_est_sat", "timing.f", "sat_timing.py", ["timing_sites"]),
+    "freq_search": ("bgl_freq_search_sat", "acq.f", "sat_freq_search.py", ["freq_search_sites"]),
 }
 
 CASES = [(unit, test) for unit, (_, _, _, tests) in UNITS.items() for test in tests]
