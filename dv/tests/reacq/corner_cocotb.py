@@ -1,0 +1,306 @@
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from reacq_bench import (CTRL, FCW_PER_RS, PSK8, QPSK, ROLLOFF_CODES, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, Gap,
+                         build_stream, burst_position, count_acquisitions, finish, first_burst_errors, open_run,
+                         pass_gap, payload_start, signed32, store_address, stream_checks)
+from model.bglmodel import scoreboard as sb
+from model.bglmodel import transaction as tx
+
+SEED = cocotb.RANDOM_SEED
+COLD_TARGET_SYMBOLS = 2048
+PATH_SLIPS = 0x12C
+WINDOW_FCW = 0x0080_0000  # SEARCH_WINDOW reset value
+ACQ_COLD = 1
+WARM_UP = 2600  # symbols of BPSK and QPSK bursts for the cold acquisition
+
+
+def report(dut, errors):
+    for text in errors[:30]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+async def start(dut, stream, seed, rolloff, warm_frames=True, setup=None, store=(4, 1, 3)):
+    bench, registers = await open_run(dut, seed, rolloff, store=store, setup=setup)
+    bench.load(stream.words())
+    if warm_frames:
+        learn = stream.sample(payload_start(stream.schedule, stream.first_checked))
+        await bench.wait_position(learn, 4 * learn + 100_000, "end of the warm-up")
+        assert await registers.write(SEARCH, SEARCH_WARM) == 0
+    return bench, registers
+
+
+def lock_errors(gap, limit=TARGET_SYMBOLS):
+    errors = []
+    for path, symbols in sorted(gap.lock_symbols.items()):
+        if symbols is None or symbols > limit:
+            errors.append(f"{gap.seconds} s gap, path {path}: both locks after {symbols} symbols, limit {limit}")
+    return errors
+
+
+async def single_gap(dut, seed, modulation, rolloff, seconds=0.01, esn0_db=12.0, **stream_args):
+    """One blockage after the warm-up and learning; the bursts after the return must decode unerased."""
+    gap = Gap(seconds)
+    stream = build_stream(seed, modulation, rolloff, [gap], esn0_db=esn0_db, warm_up_symbols=WARM_UP, learn_symbols=1200,
+                          after_symbols=1600, **stream_args)
+    bench, registers = await start(dut, stream, seed, rolloff)
+    errors = await pass_gap(dut, bench, registers, stream, gap)
+    errors += lock_errors(gap)
+    delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
+    errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
+    if gap.warm != 1 or gap.cold != 0:
+        errors.append(f"{gap.warm} warm and {gap.cold} cold acquisitions over the return, expected one warm")
+    return errors
+
+
+# BLOCKAGE INSIDE THE UNIQUE WORD
+@cocotb.test()
+async def blockage_in_unique_word(dut):
+    """A 10 ms blockage starting 20 symbols into a UW: the burst is lost and the one before it is
+    erased as slipped, the return is warm within 256 symbols, the next bursts decode unerased and
+    PATH_SLIPS does not move."""
+    seed = SEED + 41
+    gap = Gap(0.01)
+    stream = build_stream(seed, QPSK, 0.20, [gap], esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=1600)
+    schedule = stream.schedule
+    uw = schedule.burst_start[burst_position(schedule, gap.frame)]
+    gap.block_symbol = uw + 20
+    gap.pause_symbol = gap.block_symbol + 128
+    gap.return_symbol = gap.pause_symbol + 8
+    bench, registers = await start(dut, stream, seed, 0.20)
+    slips_before, _ = await registers.read(PATH_SLIPS)
+    errors = await pass_gap(dut, bench, registers, stream, gap)
+    errors += lock_errors(gap)
+    # the UW after the previous burst was missed before the restart, so that burst is given SLIPPED
+    # and erased whole (framing specification, lock and flywheel)
+    checks = stream_checks(stream)
+    previous = gap.frame - 1
+    checks[previous] = sb.FrameCheck(True, False, tx.expected_frame(schedule.frames[previous], missing_bursts=[0]))
+    delivered, stream_errors = await finish(dut, bench, registers, stream, checks)
+    errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
+    slips_after, _ = await registers.read(PATH_SLIPS)
+    if slips_after != slips_before:
+        errors.append(f"PATH_SLIPS went from {slips_before} to {slips_after}; the channel has no slip")
+    report(dut, errors)
+
+
+# RETURN OUTSIDE THE STORED WINDOW
+@cocotb.test()
+async def return_outside_window(dut):
+    """The carrier moves by three SEARCH_WINDOW widths over a 10 ms blockage, far more than the stored
+    drift gives: the warm search finds nothing in its window, a cold search follows and locks within
+    2,048 symbols of its start, and the bursts after the cold acquisition budget decode unerased."""
+    seed = SEED + 42
+    gap = Gap(0.01)
+    stream = build_stream(seed, QPSK, 0.20, [gap], esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=4800,
+                          drift_fcw=0.0)
+    bench, registers = await start(dut, stream, seed, 0.20, warm_frames=False)
+    return_sample = stream.sample(gap.return_symbol)
+    cold_start = cocotb.start_soon(first_cold_search(bench, return_sample))
+    errors = await pass_gap(dut, bench, registers, stream, gap, limit_symbols=3 * COLD_TARGET_SYMBOLS,
+                            frequency_move=3 * WINDOW_FCW)
+    await count_acquisitions(registers, gap)
+    fails = gap.warm_fails
+    if gap.cold != 1:
+        errors.append(f"{gap.cold} cold acquisitions after the return, expected one")
+    if fails != 1:
+        errors.append(f"{fails} failed warm searches after the return, expected one")
+    # the cold acquisition target counts from the start of the cold search
+    started = cold_start.result() if cold_start.done() else None
+    lock = gap.lock_symbols.get(0)
+    if started is None or lock is None:
+        errors.append(f"no cold search seen after the return (lock after {lock} symbols)")
+    else:
+        cold_symbols = lock - (started - return_sample) / 4
+        dut._log.info("cold search %.0f symbols after the return, both locks %.0f symbols after its start",
+                      (started - return_sample) / 4, cold_symbols)
+        if cold_symbols > COLD_TARGET_SYMBOLS:
+            errors.append(f"both locks {cold_symbols:.0f} symbols after the cold search started, target "
+                          f"{COLD_TARGET_SYMBOLS}")
+    # bursts that start 256 symbols after the lock or later are required
+    schedule = stream.schedule
+    ready = gap.return_symbol + (lock if lock is not None else 3 * COLD_TARGET_SYMBOLS) + 256
+    late = [i for i in range(gap.frame + 1, stream.tail_index)
+            if schedule.burst_start[burst_position(schedule, i)] >= ready]
+    checks = stream_checks(stream)
+    for index in range(gap.frame + 1, late[0] if late else stream.tail_index):
+        checks[index] = sb.FrameCheck(strict=False)
+    delivered, stream_errors = await finish(dut, bench, registers, stream, checks)
+    errors += stream_errors
+    if not late:
+        errors.append("stimulus: no burst after the cold budget")
+    else:
+        errors += first_burst_errors(stream, delivered, gap, stream.tail_index, first=late[0])
+    report(dut, errors)
+
+
+async def first_cold_search(bench, from_sample):
+    """Sample position at which the path status first shows ACQ_COLD after from_sample."""
+    while True:
+        await RisingEdge(bench.dut.clk_i)
+        await ReadOnly()
+        if bench.position >= from_sample and bench.status_layout.unpack(
+                int(bench.path(0).path_stat_status_o.value))["state"] == ACQ_COLD:
+            return bench.position
+
+
+# RETURN IN MID-PAYLOAD
+@cocotb.test()
+async def return_mid_payload(dut):
+    """The signal returns 300 symbols before the next UW: both locks come before that UW, and the burst
+    it opens decodes unerased."""
+    seed = SEED + 43
+    gap = Gap(0.1)
+    stream = build_stream(seed, QPSK, 0.20, [gap], esn0_db=8.5, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=1600)
+    schedule = stream.schedule
+    next_uw = schedule.burst_start[burst_position(schedule, gap.frame) + 1]
+    gap.return_symbol = next_uw - 300
+    gap.pause_symbol = gap.return_symbol - 8
+    gap.block_symbol = gap.pause_symbol - 128
+    bench, registers = await start(dut, stream, seed, 0.20)
+    errors = await pass_gap(dut, bench, registers, stream, gap)
+    errors += lock_errors(gap, 300 - 16)
+    delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
+    errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
+    report(dut, errors)
+
+
+# WARM RETURN INTO 8PSK
+@cocotb.test()
+async def warm_return_8psk_stored_order(dut):
+    """8PSK traffic at Es/N0 14 dB, M_acq = 4: the entry holds order 8PSK before the blockage, and the
+    warm return with that order locks within 256 symbols."""
+    seed = SEED + 44
+    gap = Gap(0.1)
+    stream = build_stream(seed, PSK8, 0.20, [gap], esn0_db=14.0, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=1600)
+    bench, registers = await start(dut, stream, seed, 0.20)
+    errors = []
+
+    async def check_order(registers):
+        info, _ = await registers.read(store_address(0, 0, 3))
+        if info & 1 != 1 or info >> 1 & 3 != PSK8:
+            errors.append(f"STORE_INFO {info:#x} before the return, expected valid with order 8PSK (2)")
+
+    errors += await pass_gap(dut, bench, registers, stream, gap, before_return=check_order)
+    errors += lock_errors(gap)
+    delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
+    errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
+    if gap.warm != 1 or gap.cold != 0:
+        errors.append(f"{gap.warm} warm and {gap.cold} cold acquisitions over the return, expected one warm")
+    report(dut, errors)
+
+
+# RETURN ONTO ANOTHER CARRIER
+@cocotb.test()
+async def return_onto_selected_carrier(dut):
+    """Software preloads entry 5 through the window with a carrier 0.06 Rs away and selects it during a
+    10 ms blockage. The signal returns on that carrier: the warm search starts from entry 5 and
+    locks within 256 symbols, entry 5 is confirmed and entry 0 is left alone."""
+    seed = SEED + 45
+    gap = Gap(0.01)
+    stream = build_stream(seed, QPSK, 0.20, [gap], esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=1600,
+                          drift_fcw=0.0)
+    bench, registers = await start(dut, stream, seed, 0.20)
+    errors = []
+    other = stream.base_frequency + 0.06
+    state = {}
+
+    async def select(registers):
+        for word, value in ((0, round(other * FCW_PER_RS)), (1, 0), (3, 1 | QPSK << 1)):
+            assert await registers.write(store_address(0, 5, word), value & 0xFFFFFFFF) == 0
+        assert await registers.write(CTRL, 1 | 5 << 4 | ROLLOFF_CODES[0.20] << 8 | 2 << 12) == 0
+        state["entry0"] = [(await registers.read(store_address(0, 0, w)))[0] for w in range(4)]
+        state["stamp5"] = (await registers.read(store_address(0, 5, 2)))[0]
+
+    errors += await pass_gap(dut, bench, registers, stream, gap, before_return=select,
+                             frequency_move=(other - stream.base_frequency) * FCW_PER_RS)
+    errors += lock_errors(gap)
+    delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
+    errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
+    if gap.warm != 1 or gap.cold != 0:
+        errors.append(f"{gap.warm} warm and {gap.cold} cold acquisitions over the return, expected one warm")
+    entry0 = [(await registers.read(store_address(0, 0, w)))[0] for w in range(4)]
+    if entry0[:3] != state["entry0"][:3]:
+        errors.append(f"entry 0 changed after entry 5 was selected: {state['entry0']} then {entry0}")
+    stamp5 = (await registers.read(store_address(0, 5, 2)))[0]
+    fcw5 = signed32((await registers.read(store_address(0, 5, 0)))[0])
+    if stamp5 == state["stamp5"]:
+        errors.append("entry 5 was never written after the return on its carrier")
+    if abs(fcw5 / FCW_PER_RS - other) > 0.002:
+        errors.append(f"entry 5 holds {fcw5 / FCW_PER_RS:+.5f} Rs, the carrier is at {other:+.5f} Rs")
+    report(dut, errors)
+
+
+# DRIFT LEARNED OVER SEVERAL BLOCKAGES
+@cocotb.test()
+async def drift_learned_then_long_gap(dut):
+    """The carrier drifts at 1,200 FCW per tick throughout, gaps included. Three 10 ms blockages with
+    traffic between them, then a 2 s blockage over which the carrier moves about three
+    SEARCH_WINDOW widths: the learned drift must bring the prediction inside the window, so the
+    return is warm and locks within 256 symbols."""
+    seed = SEED + 46
+    drift = 1200.0
+    gaps = [Gap(0.01), Gap(0.01), Gap(0.01), Gap(2.0)]
+    stream = build_stream(seed, QPSK, 0.20, gaps, esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=1600, after_symbols=1200,
+                          drift_fcw=drift)
+    bench, registers = await start(dut, stream, seed, 0.20)
+    errors = []
+    for gap in gaps:
+        errors += await pass_gap(dut, bench, registers, stream, gap, frequency_move=drift * gap.ticks)
+    last = gaps[-1]
+    learned = last.stored_drift / 2**16
+    dut._log.info("learned drift before the 2 s blockage %.1f FCW per tick, channel %.1f", learned, drift)
+    errors += lock_errors(last)
+    if last.warm != 1 or last.cold != 0:
+        errors.append(f"2 s gap: {last.warm} warm and {last.cold} cold acquisitions, expected one warm "
+                      f"(learned drift {learned:.1f} FCW per tick, channel {drift})")
+    delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
+    errors += stream_errors + first_burst_errors(stream, delivered, last, stream.tail_index)
+    report(dut, errors)
+
+
+# TIMING ACQUISITION AT LOW ROLL-OFF
+async def rolloff_cold(dut, rolloff, seed):
+    """Cold acquisition on QPSK at Es/N0 8.5 dB: both locks within 2,048 symbols of the first sample,
+    and the learning bursts decode unerased."""
+    stream = build_stream(seed, QPSK, rolloff, [], esn0_db=8.5, learn_symbols=1600, warm_up_symbols=2600)
+    bench, registers = await open_run(dut, seed, rolloff)
+    bench.load(stream.words())
+    watcher = cocotb.start_soon(bench.lock_watch(0, 3 * COLD_TARGET_SYMBOLS))
+    result, notes = await watcher
+    errors = list(notes)
+    symbols = result.get(0)
+    dut._log.info("roll-off %.2f: both locks %s symbols after the first sample", rolloff, symbols)
+    if symbols is None or symbols > COLD_TARGET_SYMBOLS:
+        errors.append(f"both locks after {symbols} symbols, cold target {COLD_TARGET_SYMBOLS}")
+    delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
+    errors += stream_errors
+    report(dut, errors)
+
+
+async def rolloff_warm(dut, rolloff, seed):
+    errors = await single_gap(dut, seed, QPSK, rolloff, seconds=0.1, esn0_db=8.5)
+    report(dut, errors)
+
+
+@cocotb.test()
+async def timing_cold_rolloff_005(dut):
+    await rolloff_cold(dut, 0.05, SEED + 51)
+
+
+@cocotb.test()
+async def timing_cold_rolloff_010(dut):
+    await rolloff_cold(dut, 0.10, SEED + 52)
+
+
+@cocotb.test()
+async def timing_warm_rolloff_005(dut):
+    """A 100 ms blockage at roll-off 0.05, QPSK at 8.5 dB: both locks within 256 symbols of the return."""
+    await rolloff_warm(dut, 0.05, SEED + 53)
+
+
+@cocotb.test()
+async def timing_warm_rolloff_010(dut):
+    """As timing_warm_rolloff_005 at roll-off 0.10."""
+    await rolloff_warm(dut, 0.10, SEED + 54)
