@@ -64,18 +64,22 @@ async def run_streams(dut, streams, expected, timeout, seed, label="", bench=Non
     return bench
 
 
-async def random_case(dut, seed, frames, shape_fn, rates, timeout_fn, payload=(3, 160)):
-    rng = random.Random(seed)
-    timeout = timeout_fn(rng)
+async def random_case(dut, seed, frames, shape_fn, rates, timeout_fn, payload=(3, 160), draws=3):
+    """Several independent draws, each on a freshly reset unit."""
+    bench = None
+    for draw_number in range(draws):
+        rng = random.Random(seed + 1000 * draw_number)
+        timeout = timeout_fn(rng)
 
-    def make(rng):
-        plans = plan_frames(rng, frames, min_payload=payload[0], max_payload=payload[1])
-        add_fates(rng, plans, rates)
-        return with_closing(rng, plans, shape_fn(rng))
+        def make(rng):
+            plans = plan_frames(rng, frames, min_payload=payload[0], max_payload=payload[1])
+            add_fates(rng, plans, rates)
+            return with_closing(rng, plans, shape_fn(rng))
 
-    streams, model, expected = draw(rng, make, timeout)
-    dut._log.info("timeout %d, %d and %d tokens", timeout, len(streams[0]), len(streams[1]))
-    await run_streams(dut, streams, expected, timeout, seed)
+        streams, model, expected = draw(rng, make, timeout)
+        label = f"draw {draw_number}, timeout {timeout}: "
+        dut._log.info("%s%d and %d tokens", label, len(streams[0]), len(streams[1]))
+        bench = await run_streams(dut, streams, expected, timeout, seed, label, bench)
 
 
 # RANDOM
