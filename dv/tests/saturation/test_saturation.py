@@ -8,6 +8,7 @@ HERE = Path(__file__).resolve().parent
 
 # unit, wrapper, source list, cocotb module, tests
 UNITS = {
+    "ingest": ("bgl_ingest_sat", "frontend.f", "sat_ingest.py", ["ingest_dc_sites"]),
     "derotator": ("bgl_derotator_sat", "frontend.f", "sat_derotator.py", ["derotator_sine_cosine"]),
     "interpolator": ("bgl_interpolator_sat", "timing.f", "sat_interpolator.py", ["interpolator_farrow_terms"]),
     "carrier": ("bgl_carrier_rec_sat", "carrier.f", "sat_carrier.py", ["carrier_sites"]),
