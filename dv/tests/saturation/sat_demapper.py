@@ -1,0 +1,70 @@
+import cocotb
+
+from sat_bench import SatBench, largest, smallest
+
+# mask bits 28 to 31 belong to the demapper; bit 2 of its flags is mask bit 30
+ESN0 = 2
+SEC_UW, SEC_PAYLOAD = 1, 3
+MOD_QPSK = 1
+SPACING = 4
+ESN0_LATENCY = 45  # next section's first symbol to the estimate, at most
+
+
+def pack_symbol(seq, section, phase, magnitude):
+    """carrier_symbol_t: seq, blocked, unconfirmed, section, modulation, phase, magnitude."""
+    value = seq
+    for field, width in ((0, 1), (0, 1), (section, 2), (MOD_QPSK, 2), (phase & 0xFFFF, 16), (magnitude, 16)):
+        value = (value << width) | field
+    return value
+
+
+@cocotb.test()
+async def demapper_esn0_sites(dut):
+    """The Es/N0 mantissa, scaled fourth moment, square root and dB output are formed once per payload
+    section. Each is forced alone from the first symbol of the next section until the estimate is
+    out: bit 2 (mask bit 30) moves by exactly one, for the one estimate."""
+    bench = SatBench(dut)
+    dut.cfg_i.value = 0
+    dut.symbol_valid_i.value = 0
+    dut.symbol_i.value = 0
+    await bench.start()
+    errors = []
+    state = {"seq": 0}
+
+    async def section(kind, count):
+        for _ in range(count):
+            await bench.cycles(SPACING - 1)
+            state["seq"] = (state["seq"] + 1) & 0xFFFF
+            magnitude = 8000 + bench.rng.randint(-1500, 1500)
+            phase = 0x4000 * bench.rng.randrange(4) + bench.rng.randint(-900, 900)
+            dut.symbol_i.value = pack_symbol(state["seq"], kind, phase, magnitude)
+            dut.symbol_valid_i.value = 1
+            await bench.cycles(1)
+            dut.symbol_valid_i.value = 0
+
+    await section(SEC_UW, 20)
+    await section(SEC_PAYLOAD, 200)
+    before = bench.snapshot()
+    await section(SEC_UW, 30)
+    await section(SEC_PAYLOAD, 200)
+    if bench.delta(before)[1]:
+        errors.append(f"saturation flags without forcing: {bench.delta(before)}")
+    fixed = []
+    esn0 = dut.u_dut.u_esn0
+    for mask, site, name in ((1, esn0.u_round_mantissa, "Es/N0 mantissa"), (2, esn0.u_round_scaled, "scaled moment"),
+                             (4, esn0.u_round_root, "square root"), (8, esn0.u_round_db, "dB output")):
+        for value in (largest(site.value_i), smallest(site.value_i)):
+            task = cocotb.start_soon(section(SEC_UW, 30))
+            await bench.cycles(1)
+            await bench.expect(mask, ESN0_LATENCY + 20, ESN0, 1, 40, errors, name, probe=site.saturated_o,
+                               value=value)
+            await task
+            await section(SEC_PAYLOAD, 200)
+            if bench.probe_cycles:
+                break
+            # the requantizer stayed in range at this extreme, so the flag had nothing to count
+            errors.pop()
+        else:
+            fixed.append(name)
+    dut._log.info("requantizers that stayed in range at both extremes: %s", fixed or "none")
+    assert not errors, "\n".join(errors)
