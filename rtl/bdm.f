@@ -7,5 +7,6 @@
 rtl/path/bgl_demod_path.sv
 -f dil.f
 -f rs.f
+-f div.f
 -f top.f
 rtl/top/bgl_bdm.sv
