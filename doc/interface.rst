@@ -799,19 +799,19 @@ their unit benches force them.
    * - 0x21C
      - SEL_LATE_BYTES
      - RO
-     - bytes of an absent path dropped by the selector
+     - late bytes dropped by the selector
    * - 0x220
      - SEL_HEADER_MISMATCHES
      - RO
-     - bursts whose headers disagree between the paths
+     - bursts whose two copies have different headers
    * - 0x224
      - SEL_OVERFLOWS
      - RO
-     - selector skew FIFO overflows
+     - skew buffer overflow events
    * - 0x228
      - SEL_ABSENT
      - RO
-     - bursts for which a path was absent
+     - bursts passed on with one path absent
 
 The selector counters (0x21C to 0x228) exist in the diversity build only and
 answer SLVERR in the single-path build.
