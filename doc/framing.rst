@@ -200,8 +200,8 @@ windows touch, and the shared position belongs to the 8PSK window.
      - MISSING
      - WINDOW, three candidates from this UW end
    * - restart
-     - ABORT if a payload is being read; a pending verdict, SLIPPED when a UW
-       was missed since its burst, else CLEAN; then the held MISSING tokens
+     - ABORT if a payload is being read, CLEAN if a verdict is pending, then
+       the held MISSING tokens
      - HUNT
 
 When all three candidates miss, the flywheel assumes the burst had the last
@@ -218,10 +218,11 @@ the verdict, so the deinterleaver sees every verdict of a frame before any
 token of a later burst, and the frame is not closed early by the next
 frame's MISSING token.
 
-A restart re-seeds the carrier, so no later UW can check a pending verdict.
-At the restart it is given as SLIPPED when a UW was missed since its burst,
-and as CLEAN when the restart came before the next UW was due. No verdict is
-left pending across a restart. Without a restart, frame sync may hunt for a
+A restart re-seeds the carrier, so no later UW can check a pending verdict,
+and it is given as CLEAN at the restart. No verdict is left pending across a
+restart. This keeps the last burst before a long blockage that starts in its
+UW, which is the common case on the railway, at the price of a slip in that
+burst going unseen (see Verification). Without a restart, frame sync may hunt for a
 long time with a verdict pending. The deinterleaver's backstop then closes the
 frame, and the late verdict is ignored.
 
@@ -507,7 +508,8 @@ pulses are counted against the symbols driven.
      - the same with a miss limit of 1: the verdict comes from the UW found
        by hunting, with no slip counted
    * - missed_uw_then_restart
-     - a restart after a lost UW gives the burst before it SLIPPED
+     - a restart after a lost UW gives the burst before it CLEAN, then the held
+       MISSING token
    * - long_latency
      - carrier recovery 20 symbols ahead, symbols 3 to 6 cycles apart
    * - long_hunt
@@ -529,4 +531,7 @@ pulses are counted against the symbols driven.
        next symbol, once
 
 Not covered here: detection and false-alarm rates in noise, and the interplay
-with the real carrier recovery and demapper (top-level tests).
+with the real carrier recovery and demapper (top-level tests). A slip in the
+last burst before a UW that is missed and followed by a restart (a blockage
+long enough for a warm search) is not detected, and that burst is reported
+CLEAN.

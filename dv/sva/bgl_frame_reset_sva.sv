@@ -7,9 +7,17 @@ module bgl_frame_reset_sva #(
     input logic [FLAGS-1:0] flags_i
 );
 
-  // sampled on the clock during reset, so an output reset to the wrong value
-  // is seen before the first symbol arrives
-  assert property (@(posedge clk_i) !rst_ni |-> flags_i == '0);
+  // Sampled on the clock during reset, so an output reset to the wrong value
+  // is seen before the first symbol arrives. A reset that is low from time 0
+  // has no falling edge and takes effect at the first clock edge, so the check
+  // starts one edge into reset.
+  logic reset_edge_seen = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    reset_edge_seen <= !rst_ni;
+  end
+
+  assert property (@(posedge clk_i) !rst_ni && reset_edge_seen |-> flags_i == '0);
 
 endmodule
 

@@ -37,8 +37,11 @@ module bgl_frame_sync_sva
   // checks start once a reset has been seen, not from the random initial state
   logic reset_seen = 1'b0;
 
-  always_ff @(negedge rst_ni) begin
-    reset_seen <= 1'b1;
+  // also set by a clock edge in reset, for a reset that is low from time 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
   end
 
   default clocking @(posedge clk_i);

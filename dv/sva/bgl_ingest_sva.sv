@@ -26,8 +26,11 @@ module bgl_ingest_sva
 
   initial reset_seen = 1'b0;
 
-  always @(negedge rst_ni) begin
-    reset_seen <= 1'b1;
+  // also set by a clock edge in reset, for a reset that is low from time 0
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
   end
 
   default clocking @(posedge clk_i);

@@ -332,9 +332,8 @@ module bgl_frame_lock
   // A burst's verdict comes from the next UW found, so the missing tokens of
   // UWs missed meanwhile are held and sent after it, one per cycle. The
   // deinterleaver then sees every verdict of a frame before a later burst.
-  // A restart re-seeds the carrier, so no later UW can check a held verdict.
-  // It is then given as slipped, and clean only when no UW was missed since
-  // the burst, as for a burst that ends in the restart cycle.
+  // A restart re-seeds the carrier, so no later UW can check a pending
+  // verdict, and it is given clean at the restart.
   logic        verdict_missed;  // a UW was missed since the pending burst
   logic        hold;
   logic        release_held;
@@ -383,9 +382,6 @@ module bgl_frame_lock
     verdict_o.desc  = verdict_desc_q;
     if (restart_verdict) begin
       verdict_o.desc = restart_desc;
-      if (verdict_missed && !payload_done_i) begin
-        verdict_o.kind = TOK_SLIPPED;
-      end
     end else if (verdict_slip) begin
       verdict_o.kind = TOK_SLIPPED;
     end

@@ -318,7 +318,7 @@ async def slip_before_missed_uw_hunt(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def missed_uw_then_restart(dut):
-    """A restart after a lost UW leaves the burst before it unchecked, so it is reported slipped."""
+    """A restart after a lost UW gives the burst before it CLEAN, then the held MISSING token."""
     rng = random.Random(18)
     bursts = make_frame(rng, 42, 6, 60, 16, 1, [fm.MOD_QPSK] * 6)
     bursts[2].uw_blocked = True
@@ -326,4 +326,4 @@ async def missed_uw_then_restart(dut):
     restart = bursts[2].payload_start + 20
     _, expected = await check(dut, stream, latency=6, restart_at=restart, miss_limit=3)
     keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
-    assert keys.index((fm.TOK_SLIPPED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))
+    assert keys.index((fm.TOK_CLEAN, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))

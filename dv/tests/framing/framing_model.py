@@ -401,8 +401,8 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
         held = []
 
     def restart_verdict():
-        # a verdict whose UW was missed can no longer be checked after a re-seed
-        give_verdict(TOK_SLIPPED if held else TOK_CLEAN)
+        # no UW after the re-seed can check a pending verdict
+        give_verdict(TOK_CLEAN)
 
     position_events = []
     # walk UW candidates in time order
