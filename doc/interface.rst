@@ -361,10 +361,11 @@ handles the copies of each later burst as follows.
   buffer holds 176 bytes or 12 tokens, the selector stops waiting for the other
   path: a burst waiting for the other copy's start is passed on with the other
   path absent, a copy that has not delivered the next byte is cut (its remaining
-  bytes are late bytes), and a verdict not yet received is not used. A byte,
-  start or missing token that finds its buffer full is dropped, and the rest of
-  the burst with it (its end becomes an abort). Each of these counts once in
-  ``SEL_OVERFLOWS``. With the paths at most 160 bytes apart none of them
+  bytes are late bytes), and a verdict not yet received is not used. A start
+  that finds fewer than three free token entries drops its whole burst, and a
+  missing token that finds none is dropped. A byte that finds the byte buffer
+  full is dropped with the rest of its burst's bytes, and the burst's end
+  becomes an abort. Each of these counts once in ``SEL_OVERFLOWS``. With the paths at most 160 bytes apart none of them
   happens. ``DIVERSITY.timeout`` values above 160 act as 160, so a copy
   matched within the timeout is never cut for its skew alone.
 - ``SEL_ABSENT`` counts the bursts passed on with one path absent.
