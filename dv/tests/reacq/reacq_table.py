@@ -46,6 +46,7 @@ def main():
     print(header)
     print("-" * len(header))
     worst = {}
+    failed = set()
     for record in records:
         cells = []
         for gap in record["gaps"]:
@@ -57,10 +58,13 @@ def main():
             previous = worst.get(key, 0)
             worst[key] = None if value is None or previous is None else max(previous, value)
         result = "pass" if not record["errors"] else "FAIL: " + record["errors"][0][:60]
+        if record["errors"]:
+            failed.add((record["build"], record["modulation"], record["rolloff"], record["rate_msym"]))
         print(f"{record['build']:10s} {record['case']:20s} {record['esn0_db']:5.1f}  " + "  ".join(cells)
               + f"  {result}")
     print("\nsymbols from return to both locks, * when the return was not one warm acquisition")
-    print("\nworst over seeds against 256 symbols:")
+    print("\nworst over seeds against 256 symbols (lock), and whether every run of the group passed its other "
+          "checks (bursts after each return decoded with no erasure, warm returns, tick count):")
     groups = sorted({key[:4] for key in worst})
     for group in groups:
         values = [worst.get(group + (g,)) for g in GAPS_S]
@@ -68,7 +72,7 @@ def main():
         met = all(v is not None and v <= TARGET_SYMBOLS for v in values)
         build, modulation, rolloff, rate = group
         print(f"  {build:10s} {modulation:5s} roll-off {rolloff:.2f} {rate:3d} Msym/s  {text}  "
-              f"{'met' if met else 'MISSED'}")
+              f"lock {'met' if met else 'MISSED'}, runs {'failed' if group in failed else 'passed'}")
     return 1 if low else 0
 
 
