@@ -463,8 +463,12 @@ Limits and open points
   6 to 10 dB.
 - The tracking gear takes thousands of symbols to learn a 50 ppm rate from
   zero, so a gap soon after a cold start is bridged with a partly learned
-  rate, and at roll-off 0.05 the timing error stays near 0.2 samples for
-  the first few hundred symbols after a cold lock.
+  rate. At roll-off 0.05 (L = 512) it lags meanwhile: in ``warm_r005_qpsk``
+  the timing error over the 2,600 symbols from 64 symbols after the cold
+  lock averaged +0.23 samples (standard deviation 0.27), and the EVM was
+  0.76 dB worse than the genie receiver's. The warm tests therefore score
+  from one block after the cold lock. The held phase carries such a lag
+  across a gap, because the restart weights keep it.
 - Samples that never arrive during a gap (thinned valids) do not advance the
   tracker, which extrapolates per sample, not per unit of time.
 - The tracker cannot tell a warm restart from a cold search that the
