@@ -120,6 +120,22 @@ module bgl_acq_ctrl
 
   assign carrier_locked = carrier_lock_i && !carrier_lock_stale_q;
 
+  // Timing clears its lock two cycles after a restart in the same way.
+  logic timing_lock_stale_q;
+  logic timing_locked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timing_lock_stale_q <= 1'b0;
+    end else if (acq_timing_restart_o) begin
+      timing_lock_stale_q <= 1'b1;
+    end else if (!timing_lock_i) begin
+      timing_lock_stale_q <= 1'b0;
+    end
+  end
+
+  assign timing_locked = timing_lock_i && !timing_lock_stale_q;
+
   // ---------------------------------------------------------------------------
   // TIMERS
   // ---------------------------------------------------------------------------
@@ -503,9 +519,15 @@ module bgl_acq_ctrl
         acq_mf_rolloff_o <= cfg_i.rolloff;
       end
 
-      // per-loop gears while settling
+      // Each loop takes its tracking gear on its own lock while settling, and
+      // already during a warm search, because the loops usually lock on the
+      // prediction long before the search result and the acquisition gear
+      // would cost symbol errors in the traffic meanwhile.
       if (state_q == ACQ_SETTLE && action == GO_NONE) begin
         acq_timing_gear_o <= timing_lock_i;
+        acq_crec_gear_o   <= carrier_locked;
+      end else if (state_q == ACQ_WARM && action == GO_NONE) begin
+        acq_timing_gear_o <= timing_locked;
         acq_crec_gear_o   <= carrier_locked;
       end
 

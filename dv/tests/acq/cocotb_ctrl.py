@@ -606,6 +606,16 @@ async def ctrl_warm_order(dut):
         dut.blocked_i.value = 0
         entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "warm search start")
         assert entry["warm"] and entry["m_log2"] == m_log2 and entry["m_hunt"] == order, entry
+        assert not entry["timing_gear"] and not entry["crec_gear"]
+
+        # locks from before the restart do not count; fresh locks take the tracking gears
+        # while the warm search still runs
+        entry = await bench.settle()
+        assert entry["state"] == WARM and not entry["timing_gear"] and not entry["crec_gear"]
+        await bench.locks(timing=0, carrier=0)
+        await bench.cycles(RESEED_LOCK_CYCLES)
+        entry = await bench.locks()
+        assert entry["state"] == WARM and entry["timing_gear"] and entry["crec_gear"], entry
         await bench.search_result(1, 100)
         await bench.locks()
         entry = await bench.until(lambda e: e["state"] == TRACK, 60, "tracking after the warm search")
