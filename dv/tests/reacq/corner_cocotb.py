@@ -5,7 +5,6 @@ from reacq_bench import (CTRL, FCW_PER_RS, PSK8, QPSK, ROLLOFF_CODES, SEARCH, SE
                          build_stream, burst_position, count_acquisitions, finish, first_burst_errors, open_run,
                          pass_gap, payload_start, signed32, store_address, stream_checks)
 from model.bglmodel import scoreboard as sb
-from model.bglmodel import transaction as tx
 
 SEED = cocotb.RANDOM_SEED
 COLD_TARGET_SYMBOLS = 2048
@@ -57,9 +56,9 @@ async def single_gap(dut, seed, modulation, rolloff, seconds=0.01, esn0_db=12.0,
 # BLOCKAGE INSIDE THE UNIQUE WORD
 @cocotb.test()
 async def blockage_in_unique_word(dut):
-    """A 10 ms blockage starting 20 symbols into a UW: the burst is lost and the one before it is
-    erased as slipped, the return is warm within 256 symbols, the next bursts decode unerased and
-    PATH_SLIPS does not move."""
+    """A 10 ms blockage starting 20 symbols into a UW: the burst is lost, the one before it is kept,
+    the return is warm within 256 symbols, the next bursts decode unerased and PATH_SLIPS does not
+    move."""
     seed = SEED + 41
     gap = Gap(0.01)
     stream = build_stream(seed, QPSK, 0.20, [gap], esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=1600)
@@ -72,12 +71,11 @@ async def blockage_in_unique_word(dut):
     slips_before, _ = await registers.read(PATH_SLIPS)
     errors = await pass_gap(dut, bench, registers, stream, gap)
     errors += lock_errors(gap)
-    # the UW after the previous burst was missed before the restart, so that burst is given SLIPPED
-    # and erased whole (framing specification, lock and flywheel)
-    checks = stream_checks(stream)
-    previous = gap.frame - 1
-    checks[previous] = sb.FrameCheck(True, False, tx.expected_frame(schedule.frames[previous], missing_bursts=[0]))
-    delivered, stream_errors = await finish(dut, bench, registers, stream, checks)
+    # the burst before the blocked UW keeps its pending verdict, given CLEAN at the restart (framing
+    # specification, lock and flywheel), so it is checked as delivered like every other
+    delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
+    if gap.frame - 1 not in delivered:
+        stream_errors.append(f"frame {gap.frame - 1}, the burst before the blocked UW, was not delivered")
     errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
     slips_after, _ = await registers.read(PATH_SLIPS)
     if slips_after != slips_before:
