@@ -42,7 +42,8 @@ def run_one(row):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
+    # the top-level bench reads its register map from the interface specification
+    for folder in ("rtl", "dv", "doc"):
         shutil.copytree(ROOT / folder, work / folder,
                         ignore=shutil.ignore_patterns("__pycache__", "mutants"))
     target = work / row["file"]

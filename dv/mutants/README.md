@@ -10,8 +10,13 @@ against the test named in the row. A mutant is killed when that test fails. A
 mutant that does not build is no kill; its row leaves the table, as does a row
 whose line is gone. A survivor needs a new test or a proof of equivalence, and
 at most two may be waived in `waivers.tsv`, each with a reason. A survivor
-proved equivalent by `prove_equivalent.py` (eqy) is listed in `proved.tsv`;
-the proof is run by hand, not in CI.
+proved equivalent by `prove_equivalent.py` (eqy) is listed in `proved.tsv`.
+`make prove` runs every proof listed there and fails when a proof does not
+pass or cannot run (a missing tool, row or line). It is not part of `make ci`,
+because the M16 proof alone took 20 minutes (25 CPU-minutes) on a loaded
+8-core machine.
 
-The register file, report and interrupt units are tested only at the top
-level, whose build takes minutes per mutant, so they are not in the draw.
+The register file, report, interrupt and counter units are tested only at the
+top level, so their rows name short top-level tests as the catching tests, and
+each of their mutants costs a build of the whole block (about a minute on four
+threads) on top of its test.
