@@ -156,6 +156,8 @@ def path_config(**overrides):
             "track_ki": gain(regs["CARRIER_TRACK_GAIN"] >> 16),
             "seed_log2": regs["CARRIER_LOCK"] & 0x1F,
             "lock_threshold": regs["CARRIER_LOCK"] >> 16,
+            "lock_enter": (regs["CARRIER_LOCK"] >> 8) & 0xF,
+            "lock_leave": (regs["CARRIER_LOCK"] >> 12) & 0xF,
         },
         "demap": {"erase_threshold": regs["DEMAP"] & 0xFF},
         "frame": {"uw_threshold": regs["FRAME"] & 0xFFFF, "miss_limit": (regs["FRAME"] >> 16) & 0xF},
@@ -170,5 +172,8 @@ def path_config(**overrides):
             "retry_ticks": regs["RETRY"] & 0xFFFF,
             "trial_delay_ticks": regs.get("TRIAL_DELAY", 0) & 0xFFFFFF,
             "trial_period_ticks": regs.get("TRIAL_PERIOD", 0) & 0xFFFF,
+            "store_update_log2": regs.get("STORE", 0) & 0xF,
+            "store_alpha_shift": (regs.get("STORE", 0) >> 4) & 0xF,
+            "store_beta_shift": (regs.get("STORE", 0) >> 8) & 0xF,
         },
     }
