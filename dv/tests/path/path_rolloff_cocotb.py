@@ -1,10 +1,12 @@
+import math
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pkg_layout
 from path_bench import PathBench, check_tokens
 from path_cocotb import (FCW_PER_RS, PSK8, QPSK, TARGET_SYMBOLS, Case, config, delivered_bursts,
-                         edited_stimulus, expected_after, stimulus_for)
+                         edited_stimulus, expected_after, psk_symbol_error_rate, stimulus_for)
 
 WARM_TARGET_SYMBOLS = 256
 ESN0_QPSK_DB = 8.5  # reacquisition conditions of the interface specification
@@ -78,9 +80,10 @@ def report(dut, errors):
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
-def burst_errors(stimulus, tokens, first_symbol):
+def burst_errors(stimulus, tokens, first_symbol, esn0_db):
     """Bursts that start at first_symbol or later and end before the stream does must arrive whole
-    and unerased."""
+    and unerased, each with no more wrong bits than four times the theoretical symbol error rate
+    allows (plus three)."""
     schedule = stimulus.schedule
     burst_symbols = max(b - a for a, b in zip(schedule.burst_start, schedule.burst_start[1:]))
     expected = expected_after(schedule, first_symbol, schedule.symbol_count() - burst_symbols)
@@ -88,11 +91,19 @@ def burst_errors(stimulus, tokens, first_symbol):
     errors = []
     if not expected:
         errors.append(f"stimulus: no whole burst after symbol {first_symbol}")
-    for key, payload, _ in expected:
+    for key, payload, modulation in expected:
         if key not in delivered:
             errors.append(f"burst {key} not delivered")
-        elif delivered[key][1]:
-            errors.append(f"burst {key}: {delivered[key][1]} bytes erased")
+            continue
+        data, erased, _ = delivered[key]
+        if erased:
+            errors.append(f"burst {key}: {erased} bytes erased")
+        wrong = sum(bin(a ^ b).count("1") for a, b in zip(data, payload))
+        symbols = len(payload) * 8 / (modulation + 1)
+        limit = math.ceil(4 * psk_symbol_error_rate(modulation, esn0_db) * symbols) + 3
+        if wrong > limit:
+            errors.append(f"burst {key}: {wrong} wrong bits in {symbols:.0f} symbols, at most {limit} at "
+                          f"Es/N0 {esn0_db} dB")
     return errors
 
 
@@ -114,7 +125,7 @@ async def cold(dut, rolloff, seed):
     if symbols is None or symbols > TARGET_SYMBOLS:
         errors.append(f"both locks after {symbols} symbols, cold target {TARGET_SYMBOLS}")
     else:
-        errors += burst_errors(stimulus, bench.observed.tokens, symbols + 512)
+        errors += burst_errors(stimulus, bench.observed.tokens, symbols + 512, case.esn0_db)
     errors += check_tokens(bench.observed.tokens, stimulus.schedule).errors
     report(dut, errors)
 
@@ -133,7 +144,7 @@ async def rolloff_010_cold(dut):
 async def warm(dut, rolloff, seed, gap_symbols=400):
     """QPSK at Es/N0 8.5 dB: a dead input of 400 symbols ending in mid-payload (GAP 5 ticks, so the
     return is warm). Both locks within 256 symbols of the return, and every burst after it
-    delivered unerased."""
+    delivered unerased with no more wrong bits than the Es/N0 allows."""
     case = Case(f"warm_rolloff_{rolloff}", QPSK, -0.04, 50.0, esn0_db=ESN0_QPSK_DB, rolloff=rolloff, symbols=7000,
                 seed=seed)
     marks = {}
@@ -158,7 +169,7 @@ async def warm(dut, rolloff, seed, gap_symbols=400):
     dut._log.info("roll-off %.2f: both locks %s symbols after the return", rolloff, symbols)
     if symbols is None or symbols > WARM_TARGET_SYMBOLS:
         errors.append(f"both locks {symbols} symbols after the return, target {WARM_TARGET_SYMBOLS}")
-    errors += burst_errors(stimulus, bench.observed.tokens, marks["back_symbol"])
+    errors += burst_errors(stimulus, bench.observed.tokens, marks["back_symbol"], case.esn0_db)
     report(dut, errors)
 
 
