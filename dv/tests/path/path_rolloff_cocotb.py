@@ -69,8 +69,11 @@ class LockBench(PathBench):
                 dropped = True
             elif dropped:
                 total = ((status["fcw"] + status["integrator"] + (1 << 31)) % (1 << 32)) - (1 << 31)
-                return (self.position - sample) / 4, total
+                symbols = (self.position - sample) / 4
+                await FallingEdge(self.dut.clk_i)
+                return symbols, total
             if self.position - sample > 4 * limit_symbols or self.done:
+                await FallingEdge(self.dut.clk_i)
                 return None, None
 
 

@@ -386,7 +386,8 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     bench.sparse = sparse_window and bench.sparse_cycles > 1
     watcher = cocotb.start_soon(bench.lock_watch(return_sample, limit_symbols))
     bench.release()
-    await bench.wait_position(return_sample, 200 * (return_sample - pause_sample) + 10_000, "return")
+    # the position passes the return sample once it has been taken
+    await bench.wait_position(return_sample + 1, 200 * (return_sample - pause_sample) + 10_000, "return")
     gap.measured_ticks = bench.watch[return_sample] - bench.watch[block_sample]
     result, notes = await watcher
     gap.lock_symbols = result
