@@ -35,6 +35,11 @@ class LockBench(PathBench):
         self.ticks = 0
 
     async def start(self):
+        # inputs the shared path bench leaves undriven start from random values in Verilator
+        for name in ("regs_store_write_i", "regs_store_addr_i", "regs_store_wdata_i", "regs_store_wstrb_i",
+                     "regs_store_raddr_i"):
+            if hasattr(self.dut, name):
+                getattr(self.dut, name).value = 0
         if hasattr(self.dut, "tick_count_i"):
             self.dut.tick_count_i.value = 0
             cocotb.start_soon(self._count_ticks())
