@@ -471,7 +471,7 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x034
      - CARRIER_LOCK
      - RW
-     - 0x20004104
+     - 0x20008104
      - [4:0] log2 of the seed block in symbols (at most 5), [11:8] windows
        above the threshold to enter lock, [15:12] windows below the threshold
        to leave lock (0 acts as 1 in both), [31:16] lock detector threshold

@@ -33,7 +33,7 @@
 #define BGL_CARRIER_ACQ_GAIN        0x02Cu /* RW, [8:0] kp, [24:16] ki */
 #define BGL_CARRIER_TRACK_GAIN      0x030u /* RW, [8:0] kp, [24:16] ki */
 #define BGL_GAIN_MANTISSA_SHIFT     5u     /* gain field: [8:5] mantissa, [4:0] shift */
-#define BGL_CARRIER_LOCK            0x034u /* RW, reset 0x20004104 */
+#define BGL_CARRIER_LOCK            0x034u /* RW, reset 0x20008104 */
 #define BGL_CARRIER_LOCK_SEED_MASK  0x0000001Fu /* [4:0] log2 seed block */
 #define BGL_CARRIER_LOCK_ENTER_SHIFT 8u    /* [11:8] windows above threshold to enter lock, 0 acts as 1 */
 #define BGL_CARRIER_LOCK_LEAVE_SHIFT 12u   /* [15:12] windows below threshold to leave lock, 0 acts as 1 */

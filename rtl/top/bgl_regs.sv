@@ -115,7 +115,7 @@ module bgl_regs
   localparam logic [31:0] TIMING_TRACK_GAIN_RESET = 32'h010B_0106;
   localparam logic [31:0] CARRIER_ACQ_GAIN_RESET = 32'h018D_01C8;
   localparam logic [31:0] CARRIER_TRACK_GAIN_RESET = 32'h0191_01CA;
-  localparam logic [31:0] CARRIER_LOCK_RESET = 32'h2000_4104;  // leave 4, enter 1, seed 16 symbols
+  localparam logic [31:0] CARRIER_LOCK_RESET = 32'h2000_8104;  // leave 8, enter 1, seed 16 symbols
   localparam logic [31:0] DEMAP_RESET = 32'h0000_0000;
   localparam logic [31:0] FRAME_RESET = 32'h0004_0028;  // miss limit 4, UW threshold 40
   localparam logic [31:0] BASE_FCW_RESET = 32'h0000_0000;
