@@ -1,3 +1,5 @@
+from pathlib import Path
+
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -290,8 +292,12 @@ async def unequal_esn0(dut):
         dut._log.info("%s: %d byte errors corrected, %d erasures, %d failed codewords in %d codewords of "
                       "frames %s", name, *figures[name], kept)
     counts = {name: value[0] + value[1] for name, value in figures.items()}
-    dut._log.info("RS symbol errors (corrected plus erased bytes) over the same frames: path 0 alone %d, "
-                  "path 1 alone %d, selected %d", counts["path 0 alone"], counts["path 1 alone"], counts["both"])
+    summary = (f"RS symbol errors (corrected plus erased bytes) over the same frames: path 0 alone (9.0 dB) "
+               f"{counts['path 0 alone']}, path 1 alone (10.5 dB) {counts['path 1 alone']}, selected "
+               f"{counts['both']}; per run (corrected, erased, failed, codewords): {figures}")
+    dut._log.info("%s", summary)
+    # the run folder keeps the figures, as a passing test's log is not shown
+    Path("symbol_errors.txt").write_text(summary + "\n")
     if len({value[3] for value in figures.values()}) != 1:
         errors.append(f"the runs decoded different numbers of codewords: {figures}")
     if not counts["both"] < min(counts["path 0 alone"], counts["path 1 alone"]):
