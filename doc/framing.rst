@@ -200,8 +200,8 @@ windows touch, and the shared position belongs to the 8PSK window.
      - MISSING
      - WINDOW, three candidates from this UW end
    * - restart
-     - ABORT if a payload is being read, CLEAN if a verdict is pending, then
-       the held MISSING tokens
+     - ABORT if a payload is being read, SLIPPED if a verdict is pending,
+       then the held MISSING tokens
      - HUNT
 
 When all three candidates miss, the flywheel assumes the burst had the last
@@ -219,10 +219,10 @@ token of a later burst, and the frame is not closed early by the next
 frame's MISSING token.
 
 A restart re-seeds the carrier, so no later UW can check a pending verdict,
-and it is given as CLEAN at the restart. No verdict is left pending across a
-restart. This keeps the last burst before a long blockage that starts in its
-UW, which is the common case on the railway, at the price of a slip in that
-burst going unseen (see Verification). Without a restart, frame sync may hunt for a
+and it is given as SLIPPED at the restart. No verdict is left pending across
+a restart. A burst of unknown rotation then leaves erased, at the cost of
+ceil(n/D) erasures per codeword, the cost of a lost burst. This happens only
+at a restart, where the gap before it has already cost more. Without a restart, frame sync may hunt for a
 long time with a verdict pending. The deinterleaver's backstop then closes the
 frame, and the late verdict is ignored.
 
@@ -407,7 +407,7 @@ and its reliability is the lowest of those symbols. Pad bits of the last
 The token stream per burst is START, P bytes, END and then a verdict, or
 START, some bytes and ABORT, or MISSING alone. The verdict of a burst (CLEAN or
 SLIPPED) is sent when the next UW is found, or at a restart (see Lock and
-flywheel). A burst that ends in the restart cycle still gets END and CLEAN. A restart while a header is being decoded sends nothing for
+flywheel). A burst that ends in the restart cycle still gets END and SLIPPED. A restart while a header is being decoded sends nothing for
 that burst. ``bgl_token_sva`` checks the grammar, the byte count and that END,
 ABORT and the verdict repeat START's descriptor.
 
@@ -500,7 +500,8 @@ pulses are counted against the symbols driven.
      - UWs one symbol late, two early and two late, inside the window
    * - restart_mid_burst, restart_before_verdict, restart_at_last_byte,
        restart_at_end
-     - ABORT, CLEAN for a pending verdict, and both outcomes at the end token
+     - ABORT, SLIPPED for a pending verdict, and both outcomes at the end
+       token
    * - slip_before_missed_uw
      - a pi/4 slip in an 8PSK burst whose next UW is lost: SLIPPED from the
        UW after, then the held MISSING token
@@ -508,8 +509,8 @@ pulses are counted against the symbols driven.
      - the same with a miss limit of 1: the verdict comes from the UW found
        by hunting, with no slip counted
    * - missed_uw_then_restart
-     - a restart after a lost UW gives the burst before it CLEAN, then the held
-       MISSING token
+     - a restart after a lost UW gives the burst before it SLIPPED, then the
+       held MISSING token
    * - long_latency
      - carrier recovery 20 symbols ahead, symbols 3 to 6 cycles apart
    * - long_hunt
@@ -531,7 +532,4 @@ pulses are counted against the symbols driven.
        next symbol, once
 
 Not covered here: detection and false-alarm rates in noise, and the interplay
-with the real carrier recovery and demapper (top-level tests). A slip in the
-last burst before a UW that is missed and followed by a restart (a blockage
-long enough for a warm search) is not detected, and that burst is reported
-CLEAN.
+with the real carrier recovery and demapper (top-level tests).

@@ -333,7 +333,8 @@ module bgl_frame_lock
   // UWs missed meanwhile are held and sent after it, one per cycle. The
   // deinterleaver then sees every verdict of a frame before a later burst.
   // A restart re-seeds the carrier, so no later UW can check a pending
-  // verdict, and it is given clean at the restart.
+  // verdict. It is given slipped at the restart, so that a burst of unknown
+  // rotation leaves erased.
   logic        verdict_missed;  // a UW was missed since the pending burst
   logic        hold;
   logic        release_held;
@@ -381,6 +382,7 @@ module bgl_frame_lock
     verdict_o.kind  = TOK_CLEAN;
     verdict_o.desc  = verdict_desc_q;
     if (restart_verdict) begin
+      verdict_o.kind = TOK_SLIPPED;
       verdict_o.desc = restart_desc;
     end else if (verdict_slip) begin
       verdict_o.kind = TOK_SLIPPED;

@@ -201,7 +201,7 @@ async def restart_mid_burst(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def restart_before_verdict(dut):
-    """A restart between a burst's end and the next UW gives a clean verdict."""
+    """A restart between a burst's end and the next UW gives a slipped verdict, as nothing can check it."""
     rng = random.Random(10)
     bursts = make_frame(rng, 61, 4, 100, 20, 2, [fm.MOD_QPSK] * 4)
     stream = fm.Stream(rng, bursts)
@@ -248,7 +248,7 @@ async def restart_at_last_byte(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def restart_at_end(dut):
-    """A restart in the cycle of the end token still gives that burst a clean verdict."""
+    """A restart in the cycle of the end token still gives that burst a verdict, slipped."""
     rng = random.Random(13)
     bursts = make_frame(rng, 62, 4, 90, 10, 1, [fm.MOD_8PSK] * 4)
     stream = fm.Stream(rng, bursts)
@@ -256,7 +256,7 @@ async def restart_at_end(dut):
     _, expected = await check(dut, stream, latency=6, restart_at=restart, restart_delay=1)
     kinds = [t.kind for t in expected.tokens]
     assert fm.TOK_ABORT not in kinds
-    assert any(t.kind == fm.TOK_CLEAN and t.desc.b == 1 for t in expected.tokens)
+    assert any(t.kind == fm.TOK_SLIPPED and t.desc.b == 1 for t in expected.tokens)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -318,7 +318,7 @@ async def slip_before_missed_uw_hunt(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def missed_uw_then_restart(dut):
-    """A restart after a lost UW gives the burst before it CLEAN, then the held MISSING token."""
+    """A restart after a lost UW gives the burst before it SLIPPED, then the held MISSING token."""
     rng = random.Random(18)
     bursts = make_frame(rng, 42, 6, 60, 16, 1, [fm.MOD_QPSK] * 6)
     bursts[2].uw_blocked = True
@@ -326,4 +326,4 @@ async def missed_uw_then_restart(dut):
     restart = bursts[2].payload_start + 20
     _, expected = await check(dut, stream, latency=6, restart_at=restart, miss_limit=3)
     keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
-    assert keys.index((fm.TOK_CLEAN, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))
+    assert keys.index((fm.TOK_SLIPPED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))

@@ -402,7 +402,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
 
     def restart_verdict():
         # no UW after the re-seed can check a pending verdict
-        give_verdict(TOK_CLEAN)
+        give_verdict(TOK_SLIPPED)
 
     position_events = []
     # walk UW candidates in time order
