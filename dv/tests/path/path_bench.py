@@ -107,6 +107,7 @@ class PathBench:
         self.config = config
         self.position = 0  # samples accepted
         self.cycle = 0
+        self.tick_count = 0
         self.observed = Observed()
         self.done = False
         self.holding = False
@@ -118,7 +119,10 @@ class PathBench:
         dut.sample_valid_i.value = 0
         dut.sample_i.value = 0
         dut.tick_i.value = 0
+        dut.tick_count_i.value = 0
         dut.stat_clear_i.value = 0
+        for name in ("write", "addr", "wdata", "wstrb", "raddr"):
+            getattr(dut, f"regs_store_{name}_i").value = 0
         dut.cfg_i.value = self.cfg_layout.pack(self.config)
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         for _ in range(8):
@@ -153,7 +157,10 @@ class PathBench:
         while True:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
-            dut.tick_i.value = int(self.cycle % self.tick_cycles == 0)
+            tick = int(self.cycle % self.tick_cycles == 0)
+            dut.tick_i.value = tick
+            dut.tick_count_i.value = self.tick_count
+            self.tick_count = (self.tick_count + tick) & 0xFFFFFFFF
             re, im = self.stimulus.re, self.stimulus.im
             total = len(re)
             if self.holding:

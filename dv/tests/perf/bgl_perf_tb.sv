@@ -39,20 +39,41 @@ module bgl_perf_tb
   end
 
   // one time-base tick per 64 cycles
+  logic        tick;
+  logic [31:0] tick_count_q;
+
+  assign tick = (cycle_q % 64 == 63);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_count_q <= '0;
+    end else if (tick) begin
+      tick_count_q <= tick_count_q + 1'b1;
+    end
+  end
+
   bgl_demod_path u_path (
-      .clk_i               (clk_i),
-      .rst_ni              (path_rst_n),
-      .cfg_i               (cfg_i),
-      .stat_clear_i        (1'b0),
-      .tick_i              (cycle_q % 64 == 63),
-      .sample_valid_i      (sample_valid),
-      .sample_i            (sample),
-      .path_dil_tok_valid_o(),
-      .path_dil_tok_o      (),
-      .path_report_valid_o (),
-      .path_report_o       (),
-      .path_stat_status_o  (),
-      .path_stat_events_o  ()
+      .clk_i                  (clk_i),
+      .rst_ni                 (path_rst_n),
+      .cfg_i                  (cfg_i),
+      .stat_clear_i           (1'b0),
+      .tick_i                 (tick),
+      .tick_count_i           (tick_count_q),
+      .sample_valid_i         (sample_valid),
+      .sample_i               (sample),
+      .path_dil_tok_valid_o   (),
+      .path_dil_tok_o         (),
+      .path_dil_symbol_o      (),
+      .path_report_valid_o    (),
+      .path_report_o          (),
+      .path_stat_status_o     (),
+      .path_stat_events_o     (),
+      .regs_store_write_i     (1'b0),
+      .regs_store_addr_i      ('0),
+      .regs_store_wdata_i     ('0),
+      .regs_store_wstrb_i     ('0),
+      .regs_store_raddr_i     ('0),
+      .path_regs_store_rdata_o()
   );
 
   // ---------------------------------------------------------------------------
