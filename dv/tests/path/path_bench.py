@@ -86,6 +86,7 @@ class Observed:
     carrier: list = field(default_factory=list)  # (sequence number, corrected phase, M) when recorded
     blocked: list = field(default_factory=list)  # (sample, detector tag) at each change
     reloads: list = field(default_factory=list)  # sample of each reference reload
+    slip_events: list = field(default_factory=list)  # sample of each slip counted at a unique word
 
 
 class PathBench:
@@ -104,6 +105,7 @@ class PathBench:
         self.symbol_layout = self.pkg.layout("symbol_t")
         self.carrier_layout = self.pkg.layout("carrier_symbol_t")
         self.demap_layout = self.pkg.layout("demap_symbol_t")
+        self.events_layout = self.pkg.layout("path_events_t")
         self.config = config
         self.position = 0  # samples accepted
         self.cycle = 0
@@ -231,6 +233,9 @@ class PathBench:
                 obs.blocked.append((self.position, now_blocked))
                 self.note(f"detector tag {now_blocked}")
                 blocked = now_blocked
+            if self.events_layout.unpack(int(dut.path_stat_events_o.value))["slip"]:
+                obs.slip_events.append(self.position)
+                self.note("slip event")
             if int(dut.acq_ingest_reload.value):
                 obs.reloads.append(self.position)
                 self.note("blockage reference reloaded")

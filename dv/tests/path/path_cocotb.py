@@ -405,7 +405,7 @@ STEP_PHASE_LIMIT_DEG = 8.0  # 16-symbol mean of the carrier phase error around t
 async def warm_step_tracking(dut):
     """The carrier moves by 0.006 Rs during a 300-symbol gap. The warm search after it moves the
     FCW while the carrier loop runs, and the loop takes the step with the first symbol built on
-    the new FCW, so its phase error shows no transient and frame sync sees no slip."""
+    the new FCW, so its phase error shows no transient and frame sync sees no slip at a unique word."""
     gap_symbol, gap_symbols, jump = 2600, 300, 0.006
     case = Case("warm_step_tracking", QPSK, 0.04, 50.0, esn0_db=16.0, symbols=5200, seed=32)
     marks = {}
@@ -449,9 +449,17 @@ async def warm_step_tracking(dut):
                       "before it on (limit %.1f)", before, worst, STEP_PHASE_LIMIT_DEG)
         if not worst < STEP_PHASE_LIMIT_DEG:
             errors.append(f"phase error transient of {worst:.1f} deg at the FCW step")
-    slipped = [t for _, t in obs.tokens if t["kind"] == TOK_SLIPPED]
-    if slipped:
-        errors.append(f"{len(slipped)} slipped verdicts")
+    # The burst whose next UW fell in the gap has no verdict when the warm search restarts the path,
+    # and frame sync gives it SLIPPED then, before the first burst start after the return. Any other
+    # slipped verdict, or a slip counted at a UW, is a slip.
+    if obs.slip_events:
+        errors.append(f"{len(obs.slip_events)} slips counted at a unique word")
+    starts = [sample for sample, t in obs.tokens if t["kind"] == TOK_START and sample > marks["back"]]
+    first_start = min(starts) if starts else float("inf")
+    slipped = [sample for sample, t in obs.tokens if t["kind"] == TOK_SLIPPED]
+    unchecked = [sample for sample in slipped if sample <= first_start]
+    if len(unchecked) > 1 or len(slipped) > len(unchecked):
+        errors.append(f"{len(slipped)} slipped verdicts, {len(unchecked)} of them given at the restart")
     if not int(dut.fs_acq_locked.value):
         errors.append("frame sync not locked at the end")
     for text in errors[:20]:
