@@ -40,7 +40,8 @@ class LockBench(PathBench):
                      "regs_store_raddr_i"):
             if hasattr(self.dut, name):
                 getattr(self.dut, name).value = 0
-        if hasattr(self.dut, "tick_count_i"):
+        # the shared bench drives the tick count itself once it keeps one
+        if hasattr(self.dut, "tick_count_i") and not hasattr(self, "tick_count"):
             self.dut.tick_count_i.value = 0
             cocotb.start_soon(self._count_ticks())
         await super().start()
