@@ -37,6 +37,11 @@ module bgl_div_select_input
     $error("bgl_div_select_input: BYTE_DEPTH must stay below 256");
   end
 
+  // one path's buffer stays within the memory limit of the layout flow
+  if (BYTE_DEPTH * BYTE_WIDTH + CTRL_DEPTH * CTRL_WIDTH > SEL_FIFO_BITS) begin : g_size_check
+    $error("bgl_div_select_input: skew buffer over SEL_FIFO_BITS");
+  end
+
   typedef struct packed {
     logic [7:0]           data;
     logic                 erased;
