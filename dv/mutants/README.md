@@ -20,3 +20,17 @@ The register file, report, interrupt and counter units are tested only at the
 top level, so their rows name short top-level tests as the catching tests, and
 each of their mutants costs a build of the whole block (about a minute on four
 threads) on top of its test.
+
+## Open rows
+
+- M35 (`bgl_regs_status`, reset branch inverted) and M36 (`bgl_regs_axil`,
+  address captured when `awready` alone is high) survive the register tests
+  they name. They need top-level tests that read path status after traffic and
+  that present the write data before its address, so `bgl_regs*` is not in
+  `enabled.txt` yet.
+- M38 (`bgl_regs`, the reduction of the unused protection bits) cannot change
+  any output. An eqy proof of the whole register file splits into about 11,000
+  partitions and did not finish in 25 minutes with either the sby or the sat
+  strategy, so it is not proved.
+- The rows of `bgl_report`, `bgl_counter` and `bgl_stats` (M39 to M42) have not
+  completed a run, so those units are not in `enabled.txt` yet.
