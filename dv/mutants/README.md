@@ -29,8 +29,9 @@ threads) on top of its test.
   that present the write data before its address, so `bgl_regs*` is not in
   `enabled.txt` yet.
 - M38 (`bgl_regs`, the reduction of the unused protection bits) cannot change
-  any output. An eqy proof of the whole register file splits into about 11,000
-  partitions and did not finish in 25 minutes with either the sby or the sat
-  strategy, so it is not proved.
+  any output, but it is not proved. An eqy run on the whole register file with
+  the sby strategy split it into about 11,000 partitions and was stopped
+  unfinished after 25 minutes; a run with the sat strategy was stopped while
+  it was still partitioning.
 - The rows of `bgl_report`, `bgl_counter` and `bgl_stats` (M39 to M42) have not
   completed a run, so those units are not in `enabled.txt` yet.
