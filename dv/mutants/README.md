@@ -23,15 +23,22 @@ threads) on top of its test.
 
 ## Open rows
 
+The top-level rows M33 to M42 were run once on a copy of the working tree.
+M33, M34 (`bgl_irq`), M37 (`bgl_regs`), M40 (`bgl_report`) and M41
+(`bgl_counter`) were killed, so `bgl_irq` and `bgl_counter` are in
+`enabled.txt`. The others survived and keep their units out of CI for now:
+
 - M35 (`bgl_regs_status`, reset branch inverted) and M36 (`bgl_regs_axil`,
-  address captured when `awready` alone is high) survive the register tests
-  they name. They need top-level tests that read path status after traffic and
-  that present the write data before its address, so `bgl_regs*` is not in
-  `enabled.txt` yet.
+  address captured when `awready` alone is high) need top-level tests that
+  read path status after traffic and that present the write data before its
+  address.
 - M38 (`bgl_regs`, the reduction of the unused protection bits) cannot change
   any output, but it is not proved. An eqy run on the whole register file with
   the sby strategy split it into about 11,000 partitions and was stopped
   unfinished after 25 minutes; a run with the sat strategy was stopped while
   it was still partitioning.
-- The rows of `bgl_report`, `bgl_counter` and `bgl_stats` (M39 to M42) have not
-  completed a run, so those units are not in `enabled.txt` yet.
+- M39 (`bgl_report`, the selection-report grant) only matters in the
+  diversity build, and its single-path catching test cannot see it; it needs a
+  diversity-build report test.
+- M42 (`bgl_stats`, one counter instance past the end of the array) looks
+  equivalent like M25, and needs an eqy proof.
