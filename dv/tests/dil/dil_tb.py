@@ -189,6 +189,8 @@ class Bench:
             return
         while not self.stream_done():
             await self.step(ready_fn)
+        # the last token is driven at a falling edge, so one more edge takes it in
+        await self.step(ready_fn)
         if drain:
             await self.drain(ready_fn)
 

@@ -185,7 +185,7 @@ async def overflow_drops_whole_frame(dut):
     assert len(bench.frame_spans()) == 3
 
 
-async def silent_frame(dut, period, seed, opened_by_missing=False):
+async def silent_frame(dut, period, seed, opened_by_missing=False, verdict=True):
     """Burst 0 of a two-burst frame, then silence: the frame closes D (160 + 8 m n) symbol pulses
     after the token that opened it, not before, and a late burst of it is dropped."""
     bench = await new_bench(dut, seed=seed, watchdog=600_000, symbol_period=period)
@@ -197,7 +197,7 @@ async def silent_frame(dut, period, seed, opened_by_missing=False):
         code = Code(3, 2, 1, 3)
         items += burst(rng, 900, 1, code) + [desc(TOK_CLEAN, 900, 1, code)]
     else:
-        items += burst(rng, 900, 0, code) + [desc(TOK_CLEAN, 900, 0, code)]
+        items += burst(rng, 900, 0, code) + ([desc(TOK_CLEAN, 900, 0, code)] if verdict else [])
     bench.load(items)
     await bench.run(always(1), drain=False)
     low, high = bench.model.deadline_low, bench.model.deadline
@@ -241,6 +241,13 @@ async def backstop_silent_frame_10msym(dut):
 async def backstop_silent_frame_100msym(dut):
     """100 Msym/s (a symbol pulse every 4 cycles)."""
     await silent_frame(dut, PERIOD_100MSYM, seed=17)
+
+
+@cocotb.test()
+async def backstop_burst_without_verdict(dut):
+    """10 Msym/s, burst 0 ends but its verdict never comes: the backstop closes the frame and the
+    burst, whose rotation was never checked, is read as erased."""
+    await silent_frame(dut, PERIOD_10MSYM, seed=19, verdict=False)
 
 
 @cocotb.test()

@@ -19,6 +19,7 @@ DIRECTED = [
     "backstop_closes_silent_frame",
     "backstop_silent_frame_10msym",
     "backstop_silent_frame_100msym",
+    "backstop_burst_without_verdict",
     "backstop_opened_by_missing",
     "reset_mid_traffic",
 ]
