@@ -29,10 +29,19 @@ module bgl_acq_ctrl_sva
     input logic                                confirmed_q
 );
 
+  // Checks start at the first reset, because two-state simulation begins with random values.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
   // the simulator settles random initial values at time 0, before any reset
-  default disable iff (!rst_ni || $time == 0);
+  default disable iff (!rst_ni || !armed);
 
   // FCW AND STEP
   // Steps trail the FCW by a delay, so the checker keeps the FCW that the sent

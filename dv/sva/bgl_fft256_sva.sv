@@ -13,10 +13,19 @@ module bgl_fft256_sva
 
   localparam int unsigned LATENCY = 30;  // cycles from input to output valid
 
+  // Checks start at the first reset, because two-state simulation begins with random values.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
   // the simulator settles random initial values at time 0, before any reset
-  default disable iff (!rst_ni || $time == 0);
+  default disable iff (!rst_ni || !armed);
 
   logic [7:0] position;
   logic [7:0] expected_q;

@@ -21,10 +21,19 @@ module bgl_freq_search_sva
 
   localparam int unsigned ACC_DEPTH = 131;
 
+  // Checks start at the first reset, because two-state simulation begins with random values.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
   // the simulator settles random initial values at time 0, before any reset
-  default disable iff (!rst_ni || $time == 0);
+  default disable iff (!rst_ni || !armed);
 
   logic        pending_q;
   logic        warm_q;

@@ -56,6 +56,15 @@ module bgl_rs_decoder_sva
   localparam int unsigned DATA_WORDS = 1 << RS_DATA_ADDR_WIDTH;
   localparam int unsigned ERROR_WORDS = 1 << RS_ERROR_ADDR_WIDTH;
 
+  // Checks start at the first reset, because two-state simulation begins with random values.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk_i);
   endclocking
 
@@ -65,56 +74,58 @@ module bgl_rs_decoder_sva
   // samples the reset as data on purpose, to see the port closed during reset
   /* verilator lint_off SYNCASYNCNET */
   a_no_ready_in_reset :
-  assert property (!rst_ni |-> !cw_ready_o);
+  assert property (armed && !rst_ni |-> !cw_ready_o);
   /* verilator lint_on SYNCASYNCNET */
 
   a_input_held :
-  assert property (disable iff (!rst_ni) cw_valid_i && !cw_ready_o |=> cw_valid_i && $stable(cw_i));
+  assert property (disable iff (!rst_ni || !armed) cw_valid_i && !cw_ready_o |=> cw_valid_i && $stable(
+      cw_i
+  ));
 
   a_output_held :
-  assert property (disable iff (!rst_ni) out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+  assert property (disable iff (!rst_ni || !armed) out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       {out_data_o, out_user_o, out_last_o}
   ));
 
   a_output_reserved_zero :
-  assert property (disable iff (!rst_ni) out_valid_o |-> out_user_o.reserved == '0);
+  assert property (disable iff (!rst_ni || !armed) out_valid_o |-> out_user_o.reserved == '0);
 
   a_syn_take_valid :
-  assert property (disable iff (!rst_ni) fney_syn_take |-> syn_fney_valid);
+  assert property (disable iff (!rst_ni || !armed) fney_syn_take |-> syn_fney_valid);
   a_syn_result_held :
-  assert property (disable iff (!rst_ni)
+  assert property (disable iff (!rst_ni || !armed)
     syn_fney_valid && !fney_syn_take |=> syn_fney_valid && $stable(
       syn_fney_result
   ));
 
   a_fney_take_valid :
-  assert property (disable iff (!rst_ni) bm_fney_take |-> fney_bm_valid);
+  assert property (disable iff (!rst_ni || !armed) bm_fney_take |-> fney_bm_valid);
   a_fney_result_held :
-  assert property (disable iff (!rst_ni)
+  assert property (disable iff (!rst_ni || !armed)
     fney_bm_valid && !bm_fney_take |=> fney_bm_valid && $stable(
       fney_bm_result
   ));
 
   a_bm_take_valid :
-  assert property (disable iff (!rst_ni) err_bm_take |-> bm_err_valid);
+  assert property (disable iff (!rst_ni || !armed) err_bm_take |-> bm_err_valid);
   a_bm_result_held :
-  assert property (disable iff (!rst_ni) bm_err_valid && !err_bm_take |=> bm_err_valid && $stable(
+  assert property (disable iff (!rst_ni || !armed) bm_err_valid && !err_bm_take |=> bm_err_valid && $stable(
       bm_err_result
   ));
 
   a_errata_take_valid :
-  assert property (disable iff (!rst_ni) chien_err_take |-> err_chien_valid);
+  assert property (disable iff (!rst_ni || !armed) chien_err_take |-> err_chien_valid);
   a_errata_result_held :
-  assert property (disable iff (!rst_ni)
+  assert property (disable iff (!rst_ni || !armed)
     err_chien_valid && !chien_err_take |=> err_chien_valid && $stable(
       err_chien_result
   ));
 
   a_status_fifo_room :
-  assert property (disable iff (!rst_ni) status_push |-> status_ready);
+  assert property (disable iff (!rst_ni || !armed) status_push |-> status_ready);
 
   a_output_fifo_room :
-  assert property (disable iff (!rst_ni) beat_push |-> beat_ready);
+  assert property (disable iff (!rst_ni || !armed) beat_push |-> beat_ready);
 
   // ---------------------------------------------------------------------------
   // INPUT FRAMING
@@ -144,18 +155,18 @@ module bgl_rs_decoder_sva
   end
 
   a_input_code :
-  assert property (disable iff (!rst_ni)
+  assert property (disable iff (!rst_ni || !armed)
     accept |-> cw_i.p >= 6'(MIN_PARITY) && cw_i.p <= 6'(MAX_PARITY) && 8'(cw_i.p) < cw_i.n);
 
   a_input_first :
-  assert property (disable iff (!rst_ni) accept |-> cw_i.cw_first == (in_count_q == '0));
+  assert property (disable iff (!rst_ni || !armed) accept |-> cw_i.cw_first == (in_count_q == '0));
 
   a_input_last :
-  assert property (disable iff (!rst_ni)
+  assert property (disable iff (!rst_ni || !armed)
     accept && !cw_i.cw_first |-> cw_i.cw_last == (in_count_q == cw_i.n - 8'd1));
 
   a_input_code_steady :
-  assert property (disable iff (!rst_ni)
+  assert property (disable iff (!rst_ni || !armed)
     accept && !cw_i.cw_first |->
       cw_i.n == in_first_n_q && cw_i.p == in_first_p_q && cw_i.frame_first == in_first_frame_q);
 
@@ -183,10 +194,10 @@ module bgl_rs_decoder_sva
   end
 
   a_output_user_steady :
-  assert property (disable iff (!rst_ni) out_fire && out_inside_q |-> out_user_o == out_user_q);
+  assert property (disable iff (!rst_ni || !armed) out_fire && out_inside_q |-> out_user_o == out_user_q);
 
   a_output_corrected_not_failed :
-  assert property (disable iff (!rst_ni) out_valid_o && out_user_o.failed |-> out_user_o.corrected == '0);
+  assert property (disable iff (!rst_ni || !armed) out_valid_o && out_user_o.failed |-> out_user_o.corrected == '0);
 
   // ---------------------------------------------------------------------------
   // DATA RING OWNERSHIP
@@ -227,13 +238,13 @@ module bgl_rs_decoder_sva
   end
 
   a_data_allocate_free :
-  assert property (disable iff (!rst_ni) data_allocate |-> !data_allocate_clash && data_allocate_words != '0);
+  assert property (disable iff (!rst_ni || !armed) data_allocate |-> !data_allocate_clash && data_allocate_words != '0);
   a_data_write_owned :
-  assert property (disable iff (!rst_ni) data_write |-> data_owned_q[data_write_addr]);
+  assert property (disable iff (!rst_ni || !armed) data_write |-> data_owned_q[data_write_addr]);
   a_data_read_owned :
-  assert property (disable iff (!rst_ni) data_read |-> data_owned_q[data_read_addr]);
+  assert property (disable iff (!rst_ni || !armed) data_read |-> data_owned_q[data_read_addr]);
   a_data_release_owned :
-  assert property (disable iff (!rst_ni) data_release |-> !data_release_clash);
+  assert property (disable iff (!rst_ni || !armed) data_release |-> !data_release_clash);
 
   // ---------------------------------------------------------------------------
   // ERROR RING OWNERSHIP
@@ -274,12 +285,12 @@ module bgl_rs_decoder_sva
   end
 
   a_error_allocate_free :
-  assert property (disable iff (!rst_ni) error_allocate |-> !error_allocate_clash && error_allocate_words != '0);
+  assert property (disable iff (!rst_ni || !armed) error_allocate |-> !error_allocate_clash && error_allocate_words != '0);
   a_error_write_owned :
-  assert property (disable iff (!rst_ni) error_write |-> error_owned_q[error_write_addr]);
+  assert property (disable iff (!rst_ni || !armed) error_write |-> error_owned_q[error_write_addr]);
   a_error_read_owned :
-  assert property (disable iff (!rst_ni) error_read |-> error_owned_q[error_read_addr]);
+  assert property (disable iff (!rst_ni || !armed) error_read |-> error_owned_q[error_read_addr]);
   a_error_release_owned :
-  assert property (disable iff (!rst_ni) error_release |-> !error_release_clash);
+  assert property (disable iff (!rst_ni || !armed) error_release |-> !error_release_clash);
 
 endmodule
