@@ -21,6 +21,13 @@ top level, so their rows name short top-level tests as the catching tests, and
 each of their mutants costs a build of the whole block (about a minute on four
 threads) on top of its test.
 
+## Removed and added rows
+
+M05, M12, M13 and M21 left the table because their lines are gone from
+`bgl_frame_sync`: that logic moved to `bgl_frame_lock` when the frame sync was
+split. Their replacements were drawn from `bgl_frame_lock` and
+`bgl_frame_sync` and are caught by the frame sync tests.
+
 ## Open rows
 
 The top-level rows M33 to M42 were run once on a copy of the working tree.
