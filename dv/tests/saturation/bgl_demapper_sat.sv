@@ -7,7 +7,8 @@ module bgl_demapper_sat
     input  demap_cfg_t                       cfg_i,
     input  logic                             symbol_valid_i,
     input  carrier_symbol_t                  symbol_i,
-    input  logic            [           3:0] force_i,                // [0] mantissa, [1] scaled moment, [2] root, [3] dB
+    // [0] mantissa, [1] scaled moment, [2] root, [3] dB, [4] alignment shift to ALIGN_RIGHT
+    input  logic            [           4:0] force_i,
     input  logic            [          63:0] force_value_i,
     output logic                             demap_fs_valid_o,
     output demap_symbol_t                    demap_fs_symbol_o,
@@ -29,6 +30,10 @@ module bgl_demapper_sat
       .saturate_o           (saturate_o)
   );
 
+  // The alignment shift is never negative from the ports, because N * S4 is at least S2 squared.
+  // It is forced here so the scaled moment takes the right-shift path that uses u_round_scaled.
+  localparam logic signed [7:0] ALIGN_RIGHT = -8'sd1;
+
   // FORCED SITES
   always @(force_i[0]) begin
     if (force_i[0]) force u_dut.u_esn0.u_round_mantissa.value_i = force_value_i;
@@ -48,6 +53,11 @@ module bgl_demapper_sat
   always @(force_i[3]) begin
     if (force_i[3]) force u_dut.u_esn0.u_round_db.value_i = force_value_i;
     else release u_dut.u_esn0.u_round_db.value_i;
+  end
+
+  always @(force_i[4]) begin
+    if (force_i[4]) force u_dut.u_esn0.align_shift = ALIGN_RIGHT;
+    else release u_dut.u_esn0.align_shift;
   end
 
 endmodule

@@ -6,6 +6,9 @@ from sat_bench import SatBench, largest, smallest
 ESN0 = 2
 SEC_UW, SEC_PAYLOAD = 1, 3
 MOD_QPSK = 1
+# N * S4 is at least S2 squared, so the alignment shift is 13 or more for any symbols and the scaled
+# moment takes its right-shift requantizer only with the shift forced negative as well
+ALIGN_RIGHT = 1 << 4
 SPACING = 4
 ESN0_LATENCY = 45  # next section's first symbol to the estimate, at most
 
@@ -22,7 +25,8 @@ def pack_symbol(seq, section, phase, magnitude):
 async def demapper_esn0_sites(dut):
     """The Es/N0 mantissa, scaled fourth moment, square root and dB output are formed once per payload
     section. Each is forced alone from the first symbol of the next section until the estimate is
-    out: bit 2 (mask bit 30) moves by exactly one, for the one estimate."""
+    out: bit 2 (mask bit 30) moves by exactly one, for the one estimate. The scaled moment is forced
+    together with a negative alignment shift, the only case in which its requantizer output is used."""
     bench = SatBench(dut)
     dut.cfg_i.value = 0
     dut.symbol_valid_i.value = 0
@@ -51,7 +55,8 @@ async def demapper_esn0_sites(dut):
         errors.append(f"saturation flags without forcing: {bench.delta(before)}")
     fixed = []
     esn0 = dut.u_dut.u_esn0
-    for mask, site, name in ((1, esn0.u_round_mantissa, "Es/N0 mantissa"), (2, esn0.u_round_scaled, "scaled moment"),
+    for mask, site, name in ((1, esn0.u_round_mantissa, "Es/N0 mantissa"),
+                             (2 | ALIGN_RIGHT, esn0.u_round_scaled, "scaled moment"),
                              (4, esn0.u_round_root, "square root"), (8, esn0.u_round_db, "dB output")):
         for value in (largest(site.value_i), smallest(site.value_i)):
             task = cocotb.start_soon(section(SEC_UW, 30))
