@@ -45,12 +45,12 @@ First review
      - After a return or a slip, wrong bytes leave unerased and win selection in the diversity build.
      - serious
      - A path is unconfirmed from a re-seed or timing restart until a UW resolves the rotation, and its symbols are erased meanwhile; a slip erases the burst before it.
-     - ``carrier`` sections; ``framing`` odd_ambiguity, slip; the diversity part is not built
+     - ``carrier`` sections; ``framing`` odd_ambiguity, slip; ``diversity/top`` unconfirmed_return and slip_8psk_one_path; ``diversity/select`` slip_of_copy_without_bytes
    * - R6
      - The reacquisition timeline did not close in 256 symbols, and a late search result moved the FCW after the seed had set the integrator.
      - serious
      - A search result moves the loop integrator by the same step; seed blocks and the lock window are at most 32 symbols; the timing tracker extrapolates through the gap.
-     - ``carrier`` step_compensation; ``acq_ctrl`` ctrl_step_delay; ``path`` warm_step_tracking; the 256-symbol reacquisition timeline is not measured because the offset store is not built
+     - ``carrier`` step_compensation; ``acq_ctrl`` ctrl_step_delay; ``path`` warm_step_tracking; ``make reacquisition`` (every run within 256 symbols, but at roll-off 0.05 the first burst after a return fails, listed); ``timing`` warm returns per roll-off
    * - R7
      - A partly blocked header passing the CRC with absurd fields (n = 3 with D = 16, or p > n) breaks the read walk and the decoder.
      - serious
@@ -100,12 +100,12 @@ First review
      - The tick age of an offset store entry wraps, so a very old entry looks fresh.
      - minor
      - The age saturates at the stale limit.
-     - not yet: the offset store is not built
+     - ``store`` store_age_saturation (a wrapped tick difference stays stale)
    * - R17
      - A dropped report lost its codeword counts.
      - minor
      - Counts are cleared only when a report is accepted.
-     - not yet
+     - ``integrity`` report_fifo_full
    * - R18
      - A descriptor matched on sequence equality fires 65,536 symbols late when it arrives late.
      - minor
@@ -161,7 +161,7 @@ Nothing was run for them by the reviewers.
      - A slip in the last burst of a frame is found only at the next UW, after reading of the frame has begun with the burst marked good.
      - serious
      - Frame sync sends a verdict for each burst after the next UW; a frame becomes readable only when every burst has its verdict, or when it is closed.
-     - ``dil`` last_burst_verdict; ``framing`` slip; ``top`` cycle_slips
+     - ``dil`` last_burst_verdict, backstop_burst_without_verdict; ``framing`` slip, slip_before_missed_uw, slip_before_missed_uw_hunt, missed_uw_then_restart; ``top`` cycle_slips; ``integrity`` slip_then_missed_uw in both builds. A verdict pending at a restart is given slipped, and a burst with no verdict when its frame closes early is read as erased.
    * - S3
      - Burst 0 of a frame with a new code is lost; the later bursts are rejected because their code differs from the open frame.
      - serious
@@ -171,7 +171,7 @@ Nothing was run for them by the reviewers.
      - After a warm return into 8PSK traffic the loop runs with M_acq = 4 and cannot lock.
      - serious
      - Until frame sync locks after a warm search, the seed, loop and lock detector use the order stored with the offset store entry; M_acq serves cold search only.
-     - ``carrier`` hunt_order; ``top`` warm_return_into_8psk (target) with M_acq = 8; the stored order needs the offset store, which is not built, so not yet
+     - ``carrier`` hunt_order; ``acq_ctrl`` ctrl_warm_order; ``top`` warm_return_8psk_stored_order and warm_return_into_8psk (target)
    * - S5
      - The first good burst after a reacquisition is erased because the path stays unconfirmed until a second UW.
      - serious
@@ -181,4 +181,4 @@ Nothing was run for them by the reviewers.
      - With M_acq = 8 the search window holds two lines Rs apart in the eighth-power domain; the wrong one leaves an error of Rs/8 that no loop sees.
      - serious
      - Without a valid UW within the retry limit the controller retries Rs/8 away, then restarts cold search; the offset store learns only after a valid UW and header.
-     - ``acq_ctrl`` ctrl_retry_m8, ctrl_retry_m4; ``perf`` wrong_line_retry_8psk fails (listed): a flickering false lock keeps restarting the retry timer
+     - ``acq_ctrl`` ctrl_retry_m8, ctrl_retry_m4, ctrl_retry_flapping, ctrl_store_confirm; ``perf`` wrong_line_retry_8psk (target). The retry is timed from the FCW set by the last search, so a flapping false lock no longer restarts it.

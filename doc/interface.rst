@@ -758,8 +758,10 @@ their unit benches force them.
    * - 30
      - demapper
      - Es/N0 mantissa, scaled fourth moment, square root, dB output
-     - not established. A payload section with almost no noise or very few
-       symbols may reach the scaled moment or the dB limit.
+     - not established for the dB output. The scaled fourth moment takes its
+       right-shift requantizer only for a negative alignment shift, which no
+       input produces because N S4 is at least S2 squared, so that site is
+       checked only by forcing it in its unit test.
 
 .. list-table:: Decoder counters
    :header-rows: 1
