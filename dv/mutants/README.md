@@ -25,8 +25,18 @@ threads) on top of its test.
 
 M05, M12, M13 and M21 left the table because their lines are gone from
 `bgl_frame_sync`: that logic moved to `bgl_frame_lock` when the frame sync was
-split. Their replacements were drawn from `bgl_frame_lock` and
-`bgl_frame_sync` and are caught by the frame sync tests.
+split. Their replacements M47 to M50 were drawn from `bgl_frame_lock` and
+`bgl_frame_sync` with the frame sync tests as catching tests.
+
+The catching tests of five rows were changed after they survived, because
+the tests named at the draw cannot see their faults:
+
+- M35 and M36 name the top-level register tests `status_after_traffic` and
+  `write_data_before_address` instead of the reset value and access tests.
+- M39 names the diversity-build test `both_clean`, which checks one selection
+  report per burst, instead of a single-path report test.
+- M48 and M49 (frame lock held at reset) name the frame lock test from reset
+  instead of the frame sync tests, which check the lock only at their end.
 
 ## Open rows
 
