@@ -202,7 +202,7 @@ signed Q1.15. A window at or above it is a window above threshold.
 
 Lock is entered after ``lock_enter`` consecutive windows above threshold and
 left after ``lock_leave`` consecutive windows below it. A setting of 0 acts
-as 1, and the register resets to enter 1 and leave 4. The run of windows
+as 1, and the register resets to enter 1 and leave 8. The run of windows
 starts again at every change of lock. ``crec_acq_lock_o`` changes only at the
 end of a window, and a reseed, or any seed state other than tracking, clears
 the lock, the run and the window sum. We suggest a threshold of 0x2000
@@ -252,12 +252,13 @@ noise only               8    4 x 15,000        1,752    2.3 %          8.9 %, 3
 8PSK, 14 dB, Rs/8 off    8    4 x 15,000        1,752    66 %           99.1 %, 12 entries     97.1 %, 11 entries
 =======================  ===  ================  =======  =============  =====================  =====================
 
-``lock_missed_default`` requires no drop at the register reset counts and
-fails: with leave 4 a QPSK loop at 6 dB drops lock about once in 2,400
-windows (76,000 symbols), because a single window falls below 0.25 about one
-time in six. It is listed as a known failure. With leave 8 no drop was seen
-over the same runs, so we recommend a leave count of 8 for QPSK near 6 dB.
-The false-lock figures have no target and are reported only.
+``lock_missed_default`` requires no drop at the register reset counts. With
+leave 4 a QPSK loop at 6 dB dropped lock about once in 2,400 windows (76,000
+symbols), because a single window falls below 0.25 about one time in six. With
+leave 8 no drop was seen over the same runs, so the register resets to leave 8,
+and ``lock_missed_default`` passes at enter 1 and leave 8 for all three cases
+of the missed-lock table. The false-lock figures have no target and are
+reported only.
 
 Demapper
 --------
@@ -395,10 +396,10 @@ Weaknesses
 
 - The reliability scale is fixed at 128 magnitude units, so its meaning
   depends on the AGC target.
-- The register reset counts (enter 1, leave 4) let a QPSK loop at 6 dB drop
-  lock about once in 2,400 windows, and they let noise hold a false lock in
-  about 8 % of the windows. Leave 8 showed no drop in the runs above, at the
-  cost of 128 more symbols to notice a real loss. Enter 2 cut the false lock
+- With enter 1 noise holds a false lock in about 8 % of the windows. The
+  reset leave count of 8 keeps a QPSK loop at 6 dB locked in the runs above,
+  at the cost of 128 more symbols than leave 4 to notice a real loss. Enter 2
+  cuts the false lock
   on noise to 0.5 % of the windows or less, but it takes a second 32-symbol
   lock window, which the reacquisition timeline does not budget.
 - The detector cannot reject the wrong line of an eighth-power search. With

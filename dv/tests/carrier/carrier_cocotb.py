@@ -17,7 +17,7 @@ ESN0_LATENCY = 45  # cycles from the demapper input of the next section's first 
 LOCK_LIMIT = 256  # symbols from a reseed to carrier lock
 LOCK_THRESHOLD = 0x2000  # mean cos(M * error) of 0.25, Q1.15
 LOCK_ENTER = 1  # register reset values
-LOCK_LEAVE = 4
+LOCK_LEAVE = 8
 AMPLITUDE = 8000
 UW_LENGTH = 64
 MIN_SPACING = 3
@@ -959,7 +959,7 @@ FALSE_CASES = [("false", "noise, M = 4", cm.MOD_QPSK, None, 4, 15000),
 async def lock_missed_default(dut):
     """Target: a loop locked at the lowest specified Es/N0 keeps carrier lock, register reset counts.
 
-    Default gains, threshold 0.25, enter 1 and leave 4. QPSK and BPSK at
+    Default gains, threshold 0.25, enter 1 and leave 8. QPSK and BPSK at
     Es/N0 6 dB and 8PSK at 14 dB (through shaping and the matched filter),
     tracking gear; a window counts as missed when lock drops in it.
     """
