@@ -399,9 +399,9 @@ Weaknesses
 - With enter 1 noise holds a false lock in about 8 % of the windows. The
   reset leave count of 8 keeps a QPSK loop at 6 dB locked in the runs above,
   at the cost of 128 more symbols than leave 4 to notice a real loss. Enter 2
-  cuts the false lock
-  on noise to 0.5 % of the windows or less, but it takes a second 32-symbol
-  lock window, which the reacquisition timeline does not budget.
+  cuts the false lock on noise to 0.5 % of the windows or less, but it takes a
+  second 32-symbol lock window, which the reacquisition timeline does not
+  budget.
 - The detector cannot reject the wrong line of an eighth-power search. With
   M = 8 a carrier Rs/8 off turns every symbol by exactly 2*pi/8, which the
   detector does not see, and only the matched filter's loss lowers the
