@@ -22,7 +22,14 @@ $(VENV)/.installed: dv/requirements.txt
 	$(VENV)/bin/pip install --quiet -r dv/requirements.txt
 	touch $@
 
+# every SystemVerilog file of the design, the checkers and the benches
+SV_FILES = $(wildcard rtl/*/*.sv dv/sva/*.sv) $(shell find dv/tests -name '*.sv')
+
 lint: venv
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format missing"; exit 1; }
+	@echo "lint: verible-verilog-format --verify"
+	@bad=$$(for f in $(SV_FILES); do verible-verilog-format --verify $$f > /dev/null 2>&1 || echo $$f; done); \
+	  if [ -n "$$bad" ]; then echo "not formatted with Verible:"; echo "$$bad"; exit 1; fi
 	@for n in $(BUILDS); do \
 	  echo "lint: verilator NUM_PATHS=$$n"; \
 	  verilator --lint-only -Wall -Irtl/common rtl/lint.vlt $(SOURCES) \

@@ -7,8 +7,8 @@ module bgl_derotator_sat
     input  logic signed [FCW_WIDTH-1:0] fcw_i,
     input  logic                        sample_valid_i,
     input  sample_t                     sample_i,
-    input  logic        [          1:0] force_i,         // [0] sine, [1] cosine rounding
-    input  logic        [         63:0] force_value_i,   // truncated to each requantizer input
+    input  logic        [          1:0] force_i,            // [0] sine, [1] cosine rounding
+    input  logic        [         63:0] force_value_i,      // truncated to each requantizer input
     output logic                        derot_mf_valid_o,
     output sample_t                     derot_mf_sample_o,
     output logic        [          3:0] saturate_o

@@ -51,7 +51,8 @@ module bgl_freq_search_sat
   end
 
   always @(force_i[3]) begin
-    if (force_i[3]) force u_dut.u_fft.g_stage[1].g_twiddle.u_twiddle.u_round_re.value_i = force_value_i;
+    if (force_i[3])
+      force u_dut.u_fft.g_stage[1].g_twiddle.u_twiddle.u_round_re.value_i = force_value_i;
     else release u_dut.u_fft.g_stage[1].g_twiddle.u_twiddle.u_round_re.value_i;
   end
 

@@ -2,19 +2,19 @@
 module bgl_ingest_sat
   import bgl_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  ingest_cfg_t        cfg_i,
-    input  logic               sample_valid_i,
-    input  adc_sample_t        sample_i,
-    input  logic               acq_ingest_reload_i,
-    input  logic               acq_ingest_trial_i,
-    input  logic        [ 1:0] force_i,              // [0] DC-free sample, [1] DC estimate, real rail
-    input  logic        [63:0] force_value_i,
-    output logic               ingest_derot_valid_o,
-    output sample_t            ingest_derot_sample_o,
-    output logic               ingest_acq_blocked_o,
-    output logic        [ 3:0] saturate_o
+    input logic clk_i,
+    input logic rst_ni,
+    input ingest_cfg_t cfg_i,
+    input logic sample_valid_i,
+    input adc_sample_t sample_i,
+    input logic acq_ingest_reload_i,
+    input logic acq_ingest_trial_i,
+    input logic [1:0] force_i,  // [0] DC-free sample, [1] DC estimate, real rail
+    input logic [63:0] force_value_i,
+    output logic ingest_derot_valid_o,
+    output sample_t ingest_derot_sample_o,
+    output logic ingest_acq_blocked_o,
+    output logic [3:0] saturate_o
 );
 
   bgl_ingest u_dut (

@@ -2,16 +2,16 @@
 module bgl_interpolator_sat
   import bgl_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                sample_valid_i,
-    input  sample_t             sample_i,
-    input  timing_phase_t       timing_phase_i,
-    input  logic          [7:0] force_i,         // [6:0] internal terms of the real rail, [7] all of the imaginary
-    input  logic         [63:0] force_value_i,   // truncated to each requantizer input
-    output logic                interp_crec_valid_o,
-    output symbol_t             interp_crec_symbol_o,
-    output logic          [3:0] saturate_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic sample_valid_i,
+    input sample_t sample_i,
+    input timing_phase_t timing_phase_i,
+    input logic [7:0] force_i,  // [6:0] internal terms of the real rail, [7] all of the imaginary
+    input logic [63:0] force_value_i,  // truncated to each requantizer input
+    output logic interp_crec_valid_o,
+    output symbol_t interp_crec_symbol_o,
+    output logic [3:0] saturate_o
 );
 
   bgl_interpolator u_dut (
