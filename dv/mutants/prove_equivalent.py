@@ -39,8 +39,11 @@ def prove(mutant_id):
 
     others = " ".join(str(s) for s in bgl_sim.file_list("bdm.f") if s != target)
     config = ""
+    # A generate loop run one past its array (M42) indexes out of range, which
+    # slang refuses by default. Verilator builds such a mutant with a warning,
+    # so the proof turns the error into a warning too.
     for side in ("gold", "gate"):
-        config += f"[{side}]\nread_slang {others} {work / (side + '.sv')} --top {row['unit']}\n"
+        config += f"[{side}]\nread_slang {others} {work / (side + '.sv')} --top {row['unit']} -Wno-error=index-oob\n"
         config += f"prep -top {row['unit']}\n\n"
     config += "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n"
     (work / "proof.eqy").write_text(config)
