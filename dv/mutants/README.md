@@ -42,20 +42,25 @@ the tests named at the draw cannot see their faults:
 
 The top-level rows M33 to M42 were run once on a copy of the working tree.
 M33, M34 (`bgl_irq`), M37 (`bgl_regs`), M40 (`bgl_report`) and M41
-(`bgl_counter`) were killed, so `bgl_irq` and `bgl_counter` are in
-`enabled.txt`. The others survived and keep their units out of CI for now:
+(`bgl_counter`) were killed. M35 (`bgl_regs_status`) was then killed by
+`status_after_traffic`, which clears the gained-lock interrupt while the lock
+holds, and M39 (`bgl_report`) by `both_clean`, which checks one selection
+report per burst. M42 (`bgl_stats`, one counter instance past the end of the
+array) is proved equivalent in `proved.tsv`. These units are in `enabled.txt`.
+Two rows stay open and keep their units out of CI:
 
-- M35 (`bgl_regs_status`, reset branch inverted) and M36 (`bgl_regs_axil`,
-  address captured when `awready` alone is high) need top-level tests that
-  read path status after traffic and that present the write data before its
-  address.
+- M36 (`bgl_regs_axil`, address captured when `awready` alone is high)
+  survives `write_data_before_address`, and we expect it to survive every
+  test. With `awready` high no address is held, so the extra captures only
+  change `write_addr_o` in cycles without `write_fire_o`. Every user of the
+  address in the register file is qualified by `write_fire_o`. The proof
+  cannot be run on `bgl_regs_axil` alone, where `write_addr_o` is an output,
+  and on the whole register file it is as large as the M38 proof.
 - M38 (`bgl_regs`, the reduction of the unused protection bits) cannot change
   any output, but it is not proved. An eqy run on the whole register file with
   the sby strategy split it into about 11,000 partitions and was stopped
   unfinished after 25 minutes; a run with the sat strategy was stopped while
-  it was still partitioning.
-- M39 (`bgl_report`, the selection-report grant) only matters in the
-  diversity build, and its single-path catching test cannot see it; it needs a
-  diversity-build report test.
-- M42 (`bgl_stats`, one counter instance past the end of the array) looks
-  equivalent like M25, and needs an eqy proof.
+  it was still partitioning. `prove_equivalent.py` proves a row on its own
+  unit only, so no narrower proof was tried.
+
+Both are survivors, and the two waivers are taken by M24 and M25.
