@@ -9,13 +9,13 @@ unique word of each burst and turns blocked bursts into erasures for the outer
 code.
 
 ```
- samples ─► ingest ─► derotator ─► matched filter ─┬─► interpolator ─► carrier ─► demapper ─► frame sync ─┐
-              │           ▲                         ├─► blind timing ──┘ recovery   & SNR      & header    │
-              │           │                         └─► frequency search                                    │
-              │           └──── acquisition controller ◄──── lock and search results                       │
-              └─ blocked tag                                                                                 ▼
-              m_axis_data ◄── RS decoder ◄── deinterleaver ◄──────────────── token stream ◄─────────────────┘
-              m_axis_report, irq_o, AXI4-Lite ◄── registers, counters, interrupts, reports
+ samples[p] ─► ingest ─► derotator ─► matched filter ─┬─► interpolator ─► carrier ─► demapper ─► frame sync ─┐
+                 │           ▲                         ├─► blind timing ──┘ recovery   & SNR      & header    │
+                 │           │                         └─► frequency search                                    │
+                 │           └── acquisition controller and offset store ◄── lock, search and header results   │
+                 └─ blocked tag                                                                                 ▼
+  m_axis_data ◄── RS decoder ◄── deinterleaver ◄── diversity selector (diversity build) ◄── token stream per path
+  m_axis_report, irq_o, AXI4-Lite ◄── registers, counters, interrupts, reports
 ```
 
 The interface (ports, waveform, framing, registers, report and TUSER layouts)
@@ -45,19 +45,23 @@ The test command is
 make ci
 ```
 
-It creates `.venv` from `dv/requirements.txt` and runs `make lint` (Verilator
+It creates `.venv` from `dv/requirements.txt` and runs `make lint`
+(`verible-verilog-format --verify` on every SystemVerilog file, then Verilator
 `-Wall` and slang on both builds), `make elab` (Yosys with read_slang on both
 builds: no latch, combinational loop, undriven or multiply driven net),
 `make mutants` (the mutant rows of the units listed in
 `dv/mutants/enabled.txt`) and `make test` (every cocotb test not marked as a
-target measurement). Verilator, slang and Yosys must be on `PATH`; `.ci/run`
+target measurement). Verilator, slang, Yosys and Verible must be on `PATH`; `.ci/run`
 installs the rest and calls `make ci`. Tests listed in `dv/known_failures.txt`
 are reported as expected failures.
 
 The target measurements have their own targets: `make acquisition`,
-`make evm`, `make implementation-loss` and `make targets` (all of them).
-`make synth` synthesizes every unit and the whole block to ASAP7 and times them
-at the slow corner. It needs `FLOW_HOME` and takes about 70 minutes.
+`make reacquisition`, `make evm`, `make implementation-loss` and
+`make targets` (all of them). `make synth` synthesizes every unit and both
+whole builds to ASAP7 and times them at the slow corner. It needs `FLOW_HOME`
+and takes about three hours on one core. `make prove` runs the eqy proofs of
+the mutant rows listed in `dv/mutants/proved.tsv`. It is not part of `make ci`
+because one proof takes about 20 minutes.
 
 ## Features
 
@@ -66,18 +70,18 @@ at the slow corner. It needs `FLOW_HOME` and takes about 70 minutes.
 | ingest with DC removal, AGC and a blockage detector with hysteresis | built, unit tests |
 | 32-bit NCO derotator, RRC matched filter with four roll-offs | built, unit tests bit-exact against a model |
 | cold frequency search with a 256-point FFT on the M-th power | built, unit and path tests |
-| Oerder-Meyr blind timing with a two-gear tracker, cubic Farrow interpolator | built, unit tests |
-| carrier recovery with an M-th power seed and a two-gear decision-directed loop | built, unit tests |
+| 16-carrier offset store with alpha-beta drift learning, extrapolation over the gap and register access | built, own bench against the model |
+| warm search from the stored prediction with the stored modulation order, retry of the other line | built, controller, path and top-level tests |
+| Oerder-Meyr blind timing with a two-gear tracker, held phase through gaps weighted per roll-off, cubic Farrow interpolator | built, unit, path and top-level tests at every roll-off |
+| carrier recovery with an M-th power seed, a two-gear decision-directed loop and a lock detector with hysteresis | built, unit tests |
 | demapper with reliability, erasures and M2M4 Es/N0 | built, unit tests |
-| frame sync, Golay header, descrambling, token stream | built, unit tests |
-| deinterleaver with two banks and erasure bits | built, own bench |
+| frame sync, Golay header, descrambling, token stream, burst verdicts from the next unique word found | built, unit tests |
+| deinterleaver with two banks, erasure bits and a backstop counted in symbols | built, own bench |
 | RS errors-and-erasures decoder at one byte per cycle | built, own bench |
-| registers, counters, interrupts, report stream | built, top-level tests |
-| single-path build from samples to decoded bytes | runs end to end in the top-level tests |
+| diversity selector with skew FIFOs and byte-level choice | built, own bench and top-level tests of the diversity build |
+| registers, counters, interrupts, report stream with selection reports | built, top-level tests |
+| single-path and diversity builds from samples to decoded bytes | run end to end in the top-level tests |
 | acquisition trials during long blockages | built, unit and path tests |
-| warm search around the frequency held at the start of a blockage | built with one held entry, path and top-level tests |
-| 16-carrier offset store with drift extrapolation | not built |
-| diversity selector | not built |
 
 ## Measured results
 
@@ -85,27 +89,40 @@ at the slow corner. It needs `FLOW_HOME` and takes about 70 minutes.
 |---|---|---|---|
 | cold acquisition at Es/N0 6 dB, BPSK and QPSK, M_acq = 4 | at most 2,048 symbols | 1,459 to 1,555 symbols | `make acquisition` |
 | cold acquisition at Es/N0 6 dB, 8PSK, M_acq = 8 | at most 2,048 symbols | 2,611 to 4,595 symbols, or no lock | `make acquisition` |
+| lowest Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all five test offsets | (reported) | 10 dB (9 dB misses one offset) | `make acquisition` |
+| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, both locks after the return, worst over the runs made | at most 256 symbols | 215 symbols (BPSK 6 dB, QPSK 8.5 dB and 8PSK 14 dB at roll-off 0.20, QPSK at 0.05, 0.10 and 0.35, 100 and 1 Msym/s, both builds; 11 of the 24 defined runs were made) | `make reacquisition` |
+| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | met in every run except QPSK at roll-off 0.05, where the first burst after the 1 s return fails (listed) | `make reacquisition` |
+| cold timing and carrier lock at roll-off 0.05 and 0.10, QPSK at 6 dB, top level | at most 2,048 symbols | 1,460 and 1,459 symbols | `make test` (`top::timing_cold_rolloff_*`) |
+| warm relock at roll-off 0.05, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 19 of 20 within 256, worst 328 (listed) | `make targets` (`timing/bench::warm_rate_r005`) |
+| warm relock at roll-off 0.10, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, worst 168 | `make targets` (`timing/bench::warm_rate_r010`) |
+| carrier lock drops of a locked loop, QPSK and BPSK 6 dB, 8PSK 14 dB, register reset counts (enter 1, leave 8) | none | none in 4,752, 4,752 and 1,752 windows | `make targets` (`carrier/bench::lock_missed_default`) |
+| offset store drift learned from a steady drift, store bench | (reported) | 37.36 FCW per tick for 37.3 | `make test` (`store`) |
+| symbol errors with unequal Es/N0 per path (QPSK 9.0 and 10.5 dB), diversity build | fewer than either path | 25 (path 0), 1 (path 1), 0 (selected) | `make targets` (`diversity/top::unequal_esn0`) |
 | EVM against the floating-point receiver at Es/N0 30 dB (QPSK) | -40 dB | -74.3 dB | `make evm` |
 | implementation loss at SER 1e-2, QPSK | 0.5 dB | 0.07 dB | `make implementation-loss` |
-| implementation loss at SER 1e-2, 8PSK | 0.5 dB | 0.23 dB | `make implementation-loss` |
-| carrier loop noise bandwidth, acquisition and tracking gears, QPSK at 10 dB | within 10 % | -1.1 % and +0.2 % | `make targets` |
+| implementation loss at SER 1e-2, 8PSK | 0.5 dB | 0.22 dB | `make implementation-loss` |
+| carrier loop noise bandwidth, acquisition and tracking gears | within 10 % | -1.1 % and +0.2 % | `make targets` |
 | timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | 0.0 % and +0.2 % | `make targets` |
 | derotator worst spur over 8 FCWs | below -80 dBc | -100.2 dBc | `make targets` |
 | RS decoder throughput at n = 33, p = 32 and n = 255 | 1 byte per cycle | 1.000 byte per cycle | `make test` |
-| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +746.8 ps (whole single-path block, before the last acquisition fixes) | `make synth` |
+| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +746.8 ps (whole single-path block, on the tree before the offset store and the selector) | `make synth` |
+
+The loop bandwidths, EVM and implementation loss were measured again after
+the offset store, the lock detector hysteresis and the timing changes for gaps
+went in.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `acq_target::cold_8psk` and `path::acquisition_8psk_6db` are listed failures |
-| offset store with drift and stored modulation order | not built: the controller keeps one held frequency, extrapolates no drift and hunts with M_acq after a warm return, and the 256-symbol reacquisition target is not measured |
-| dropped report keeps its codeword counts | built, but no test covers it yet (design review R17) |
-| diversity selector | not built: the diversity build decodes path 0 only |
+| 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `acq_target::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB. |
+| roll-off 0.05 after a return | both locks come within 183 symbols, but the first burst after a return can fail: the tracking gear carries a timing error of about +0.23 samples for some 2,600 symbols after a cold lock at 0.05 (it learns the 50 ppm rate slowly), and the held phase keeps it through the gap. Warm relock is within 256 symbols in 19 of 20 returns (worst 328). Two attempts were made (window weights per roll-off, then each loop taking its tracking gear on its own lock); `reacq::qpsk_r005_100m_s1`, `top::timing_warm_rolloff_005` and `timing/bench::warm_rate_r005` are listed failures |
+| reacquisition runs | 11 of the 24 defined runs of `make reacquisition` were made; second seeds for most cases, 1 Msym/s at roll-offs other than 0.20, and the diversity build for BPSK and 8PSK were not run. The gaps are compressed (one bench tick stands for 100 us) and blockages are a dead input, so the top level never sees an age above about 20,000 ticks; large ages are covered by the store bench only |
+| offset store drift learning is noisy | with the test settings (update every 16 ticks) the learned drift wanders by several hundred FCW per tick around the true value, and a path whose lock detector keeps dropping learns nothing. The drift update saturates but is not counted in the saturation count, because the store has no saturation output |
+| the burst before a long gap is erased | a burst whose following unique word was lost in a gap that ends in a restart has no verdict and is given slipped, so it costs ceil(n/D) erasures per codeword even when it was good |
+| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits; a slipped copy that supplied any byte erases the whole burst; a header error that passes the CRC is caught only when the other path decoded the same burst; input drops into a full FIFO are not tested |
+| deinterleaver backstop | it counts the symbols of path 0, so a frame whose input samples stop altogether is closed only by the next frame or a reset |
+| mutants | two survivors are open and keep their units out of CI (M36 in `bgl_regs_axil`, M38 in `bgl_regs`): both look equivalent, but the eqy proof of the whole register file did not finish in 25 minutes, and M24 and M25 already take the two waivers by reading (`dv/mutants/README.md`) |
 | layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
-| roll-off 0.05 and 0.10 | timing acquisition was run at 0.20 and 0.35 only |
-| a slip before a unique word that is never seen | the burst is reported clean, its bytes keep their own erasure flags |
-| deinterleaver backstop | counts cycles for 1 Msym/s, so a silent frame holds its bank up to about 0.26 s at 100 Msym/s and could close early below 1 Msym/s |
-| 8PSK cold start at Es/N0 13.8 dB with M_acq = 8 | the search can take the line Rs/8 away, and a false carrier lock that drops and returns keeps restarting the retry timer, so no frame lock follows (`perf::wrong_line_retry_8psk`, listed) |
-| CTRL carrier select | has no effect until the offset store exists |
-| mutants | the register file, report and interrupt units are not in the draw because their only tests are top-level; two surviving rows (M24, M25) are waived as equivalent by reading, not proved, and M16 is proved equivalent with eqy by hand, not in CI |
+| carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
+| CI time | `make ci` takes longer than the ten minutes it aims at, because the diversity and reacquisition top-level tests and the top-level mutant rows each build and run the whole block |
