@@ -201,8 +201,10 @@ not restart the count.
 - When the unique word after the last burst is also missed, the verdict comes
   a burst later, and for an all-BPSK frame the backstop closes the frame
   first. A burst that has ended but has no verdict when its frame is closed
-  early, by the backstop or by another frame, is read as erased, because its
-  rotation was never checked.
+  early, by the backstop or by another frame, is read as received, although
+  its rotation was never checked. Erasing it instead was tried and undone,
+  because in the diversity build the selector holds a verdict until a blocked
+  path returns, and the good copy of the other path was then erased too.
 
 For verification, let t be the cycle in which the opening token is presented
 on ``tok_i``. Pulses are counted from cycle t + 1, and the frame is closed in
@@ -360,7 +362,7 @@ token that caused it.
    * - ``backstop_burst_without_verdict``
      - 10
      - burst 0 ends and its verdict never comes; the backstop closes the frame
-       and the burst is read as erased
+       and the burst is read as received
    * - ``backstop_opened_by_missing``
      - 10
      - a frame opened by a missing burst 0 whose first start changes the code
@@ -397,10 +399,10 @@ Limits and what is not covered
 - The backstop counts the symbols of one path. A frame whose input samples
   stop altogether gets no pulses and is closed only by the next frame or a
   reset.
-- A verdict that arrives after its frame has closed is ignored, and the burst
-  was read as erased. Frame sync sends each verdict before any token of a
-  later burst, so this happens only when the backstop runs out first (see
-  Backstop).
+- A verdict that arrives after its frame has closed is ignored. Frame sync
+  sends each verdict before any token of a later burst, so this happens only
+  when the backstop runs out first (see Backstop), and a slipped burst is then
+  read as received.
 - A frame counter 1 to 15 behind the last frame is taken as closed. After a
   long blockage the transmitter's counter can land there by chance (15 in
   4,096), and up to 15 frames are then dropped and counted until the counter
