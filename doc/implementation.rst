@@ -267,6 +267,52 @@ is a different path:
        the tap multiply
      - same
 
+Results after the offset store and the selector
+-----------------------------------------------
+
+The units were run again on a clone of commit ``15898d7``, the first commit
+with the offset store, the selector and the split register file wired at the
+top. Later commits changed the deinterleaver's close logic, the frame lock's
+restart verdict and some checkers, not the sizes below by much, but they were
+not run again. Each unit was run alone and one after the other while the two
+whole builds and the simulations of other work shared the machine, so the run
+times are long.
+
+=====================  =======  ======  ======  =====
+Unit                   Cells    Area    Worst   Run
+                                        slack   (s)
+                                        (ps)
+=====================  =======  ======  ======  =====
+``bgl_rs_decoder``     67,467   10,079  1,279   2,629
+``bgl_deinterleaver``  5,377    27,589  1,277   83
+``bgl_frame_sync``     20,346   2,833   1,027   488
+``bgl_timing_est``     14,703   1,937   764     149
+``bgl_interpolator``   20,126   2,660   1,007   77
+``bgl_carrier_rec``    22,532   2,973   716     1,959
+``bgl_demapper``       12,749   1,588   870     53
+``bgl_fir_rail``       69,584   8,661   511     404
+``bgl_derotator``      12,018   1,507   933     47
+``bgl_ingest``         37,794   5,060   617     1,430
+``bgl_fft256``         44,965   6,647   885     560
+``bgl_freq_search``    93,387   13,061  899     550
+``bgl_acq_ctrl``       2,693    384     813     12
+=====================  =======  ======  ======  =====
+
+Every unit above meets 2,500 ps at the slow corner with no latch, no memory
+over 4,096 bits and no check problem. The selector (``bgl_div_select``) was
+also run alone, on a copy of its first commit with ``div.f`` added: 42,193
+cells and a worst slack of +1,006 ps. Its skew FIFOs in flops and their read multiplexers
+are most of it.
+
+The two whole builds (``bgl_bdm`` with ``NUM_PATHS`` of 1 and 2) were started
+on the same clone. Both passed elaboration and memory inference with no latch
+and no memory over 4,096 bits (the selector's skew FIFOs are 3,264 and 800
+bits each), but neither had finished technology mapping after more than 80
+CPU-minutes of abc each on the shared machine, so their cells and slack were
+not measured. The last whole single-path figures are those above, from before
+the offset store and the selector. ``bgl_offset_store`` and ``bgl_regs`` were
+not reached in the unit sequence.
+
 Memories and tables
 -------------------
 
@@ -292,7 +338,6 @@ Yosys proved the old and new tables equal over every address.
 Not run
 -------
 
-- The diversity build (``bgl_bdm`` with ``NUM_PATHS=2``) was not synthesized.
 - ``bgl_matched_filter``, ``bgl_demod_path`` and the other sub-blocks were not
   run as tops of their own. They are inside the whole build.
 - Hold, the fast corner, recovery and removal were not checked. They belong to

@@ -105,7 +105,7 @@ because one proof takes about 20 minutes.
 | timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | 0.0 % and +0.2 % | `make targets` |
 | derotator worst spur over 8 FCWs | below -80 dBc | -100.2 dBc | `make targets` |
 | RS decoder throughput at n = 33, p = 32 and n = 255 | 1 byte per cycle | 1.000 byte per cycle | `make test` |
-| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +746.8 ps (whole single-path block, on the tree before the offset store and the selector) | `make synth` |
+| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +746.8 ps (whole single-path block, on the tree before the offset store and the selector); every unit run again with them meets it, worst +510.8 ps in a matched-filter rail (`doc/implementation.rst`) | `make synth` |
 
 The loop bandwidths, EVM and implementation loss were measured again after
 the offset store, the lock detector hysteresis and the timing changes for gaps
@@ -121,8 +121,9 @@ went in.
 | offset store drift learning is noisy | with the test settings (update every 16 ticks) the learned drift wanders by several hundred FCW per tick around the true value, and a path whose lock detector keeps dropping learns nothing. The drift update saturates but is not counted in the saturation count, because the store has no saturation output |
 | the burst before a long gap is erased | a burst whose following unique word was lost in a gap that ends in a restart has no verdict and is given slipped, so it costs ceil(n/D) erasures per codeword even when it was good |
 | diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits; a slipped copy that supplied any byte erases the whole burst; a header error that passes the CRC is caught only when the other path decoded the same burst; input drops into a full FIFO are not tested |
-| deinterleaver backstop | it counts the symbols of path 0, so a frame whose input samples stop altogether is closed only by the next frame or a reset |
+| deinterleaver backstop | it counts the symbols of path 0, so a frame whose input samples stop altogether is closed only by the next frame or a reset. A burst whose verdict has not come when the backstop closes its frame (an all-BPSK frame whose next two unique words are missed, or a diversity-build burst whose verdict waits for a blocked path) is read as received, so an undetected slip there reaches the decoder unerased; erasing it instead erased good copies in the diversity build |
 | mutants | two survivors are open and keep their units out of CI (M36 in `bgl_regs_axil`, M38 in `bgl_regs`): both look equivalent, but the eqy proof of the whole register file did not finish in 25 minutes, and M24 and M25 already take the two waivers by reading (`dv/mutants/README.md`) |
+| whole-block synthesis of both builds with the offset store and the selector | started on this tree, both builds passed memory inference with no latch and no memory over 4,096 bits, but neither finished technology mapping within the time available, so their cells and slack are not known; `bgl_offset_store` and `bgl_regs` were not synthesized alone |
 | layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
 | CI time | `make ci` takes longer than the ten minutes it aims at, because the diversity and reacquisition top-level tests and the top-level mutant rows each build and run the whole block |
