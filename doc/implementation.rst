@@ -296,22 +296,23 @@ Unit                   Cells    Area    Worst   Run
 ``bgl_fft256``         44,965   6,647   885     560
 ``bgl_freq_search``    93,387   13,061  899     550
 ``bgl_acq_ctrl``       2,693    384     813     12
+``bgl_offset_store``   19,932   2,633   871     40
+``bgl_div_select``     42,193   6,259   1,007   106
+``bgl_regs``           5,288    801     1,078   16
 =====================  =======  ======  ======  =====
 
 Every unit above meets 2,500 ps at the slow corner with no latch, no memory
-over 4,096 bits and no check problem. The selector (``bgl_div_select``) was
-also run alone, on a copy of its first commit with ``div.f`` added: 42,193
-cells and a worst slack of +1,006 ps. Its skew FIFOs in flops and their read multiplexers
-are most of it.
+over 4,096 bits and no check problem. Most of the selector is its skew
+FIFOs in flops and their read multiplexers, and most of the offset store is its
+16 entries in flops.
 
 The two whole builds (``bgl_bdm`` with ``NUM_PATHS`` of 1 and 2) were started
 on the same clone. Both passed elaboration and memory inference with no latch
 and no memory over 4,096 bits (the selector's skew FIFOs are 3,264 and 800
 bits each), but neither had finished technology mapping after more than 80
 CPU-minutes of abc each on the shared machine, so their cells and slack were
-not measured. The last whole single-path figures are those above, from before
-the offset store and the selector. ``bgl_offset_store`` and ``bgl_regs`` were
-not reached in the unit sequence.
+not measured, and the runs were stopped. The last whole single-path figures
+are those above, from before the offset store and the selector.
 
 Memories and tables
 -------------------

@@ -123,7 +123,7 @@ went in.
 | diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits; a slipped copy that supplied any byte erases the whole burst; a header error that passes the CRC is caught only when the other path decoded the same burst; input drops into a full FIFO are not tested |
 | deinterleaver backstop | it counts the symbols of path 0, so a frame whose input samples stop altogether is closed only by the next frame or a reset. A burst whose verdict has not come when the backstop closes its frame (an all-BPSK frame whose next two unique words are missed, or a diversity-build burst whose verdict waits for a blocked path) is read as received, so an undetected slip there reaches the decoder unerased; erasing it instead erased good copies in the diversity build |
 | mutants | two survivors are open and keep their units out of CI (M36 in `bgl_regs_axil`, M38 in `bgl_regs`): both look equivalent, but the eqy proof of the whole register file did not finish in 25 minutes, and M24 and M25 already take the two waivers by reading (`dv/mutants/README.md`) |
-| whole-block synthesis of both builds with the offset store and the selector | started on this tree, both builds passed memory inference with no latch and no memory over 4,096 bits, but neither finished technology mapping within the time available, so their cells and slack are not known; `bgl_offset_store` and `bgl_regs` were not synthesized alone |
+| whole-block synthesis of both builds with the offset store and the selector | started on this tree, both builds passed memory inference with no latch and no memory over 4,096 bits, but neither finished technology mapping within the time available, so their cells and slack are not known |
 | layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
 | CI time | `make ci` takes longer than the ten minutes it aims at, because the diversity and reacquisition top-level tests and the top-level mutant rows each build and run the whole block |
