@@ -302,9 +302,9 @@ Unit                   Cells    Area    Worst   Run
 =====================  =======  ======  ======  =====
 
 Every unit above meets 2,500 ps at the slow corner with no latch, no memory
-over 4,096 bits and no check problem. Most of the selector is its skew
-FIFOs in flops and their read multiplexers, and most of the offset store is its
-16 entries in flops.
+over 4,096 bits and no check problem. The selector's skew FIFOs and the
+offset store's 16 entries are in flops, with their read multiplexers, which
+we take to be most of their cells. The cell breakdown was not read.
 
 The two whole builds (``bgl_bdm`` with ``NUM_PATHS`` of 1 and 2) were started
 on the same clone. Both passed elaboration and memory inference with no latch
