@@ -5,8 +5,8 @@ import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from bdm_bench import RegisterAccess, decoder_counter_errors, log_status, log_summary
-from bdm_cases import (BPSK, CHANNEL, CODE_DEEP, CODE_HALF, CODE_SHORT, CODE_SMALL, LOCK_SYMBOLS, PSK8, QPSK,
-                       configure, lenient_before, stream_checks, traffic_specs, warm_up)
+from bdm_cases import (BPSK, CHANNEL, CODE_DEEP, CODE_HALF, CODE_SHORT, CODE_SMALL, PSK8, QPSK,
+                       configure, score_around_reset, stream_checks, traffic_specs, warm_up)
 from div_bench import (COMMAND, DIVERSITY, DIVERSITY_RESET, GAP, SEL_ABSENT, SEL_COUNTERS, SEL_HEADER_MISMATCHES,
                        SEL_LATE_BYTES, SEL_OVERFLOWS, DualBench, check_path_reports, check_selection_reports,
                        log_selector_counters, make_dual_stimulus, read_selector_counters, split_reports)
@@ -466,22 +466,9 @@ async def reset_mid_traffic(dut):
     await bench.drain(4000, limit)
     after = bench.codewords()
 
-    checks_before = {f: sb.FrameCheck(strict=f == first_traffic) for f in range(len(schedule.frames))}
-    scoreboard_before = sb.Scoreboard(schedule, checks_before)
-    groups = scoreboard_before.group(before)
-    scoreboard_before.errors = []
-    if groups and not any(scoreboard_before.compatible(f, groups[-1]) is not None
-                          for f in range(len(schedule.frames))):
-        before = before[:len(before) - len(groups[-1])]
-    scoreboard_before.compare(before, first_traffic)
-
-    checks_after = lenient_before(schedule, reset_symbol + LOCK_SYMBOLS)
-    last = len(schedule.frames) - 2
-    checks_after[last + 1] = sb.FrameCheck(strict=False)
-    scoreboard_after = sb.Scoreboard(schedule, checks_after)
-    scoreboard_after.compare(after, last)
-    strict_after = {f for f in range(len(schedule.frames)) if scoreboard_after.check_for(f).strict}
-    errors += scoreboard_before.errors + scoreboard_after.errors + bench.reset_errors
+    score_errors, strict_after, scoreboard_after = score_around_reset(schedule, before, after, first_traffic,
+                                                                      reset_symbol)
+    errors += score_errors + bench.reset_errors
     per_path, selections, split_errors = split_reports(bench.reports())
     errors += split_errors
     errors += check_path_reports(per_path, stimulus, strict_after)

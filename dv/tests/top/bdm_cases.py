@@ -61,6 +61,29 @@ def lenient_before(schedule, symbol):
     return checks
 
 
+def score_around_reset(schedule, before, after, first_traffic, reset_symbol):
+    """Scoreboard errors of the codewords out before and after a reset in mid-traffic, the frames
+    checked strictly after it, and the scoreboard after it."""
+    # the first traffic frame got its verdict well before the reset, so it must be out
+    checks_before = {f: sb.FrameCheck(strict=f == first_traffic) for f in range(len(schedule.frames))}
+    scoreboard_before = sb.Scoreboard(schedule, checks_before)
+    # codewords of a frame cut by the reset may close the list
+    groups = scoreboard_before.group(before)
+    scoreboard_before.errors = []
+    if groups and not any(scoreboard_before.compatible(f, groups[-1]) is not None
+                          for f in range(len(schedule.frames))):
+        before = before[:len(before) - len(groups[-1])]
+    scoreboard_before.compare(before, first_traffic)
+
+    checks_after = lenient_before(schedule, reset_symbol + LOCK_SYMBOLS)
+    last = len(schedule.frames) - 2
+    checks_after[last + 1] = sb.FrameCheck(strict=False)
+    scoreboard_after = sb.Scoreboard(schedule, checks_after)
+    scoreboard_after.compare(after, last)
+    strict_after = {f for f in range(len(schedule.frames)) if scoreboard_after.check_for(f).strict}
+    return scoreboard_before.errors + scoreboard_after.errors, strict_after, scoreboard_after
+
+
 def stream_checks(schedule, tail):
     """Lenient before lock and for the tail frames, which only give the last frame its verdict."""
     checks = lenient_before(schedule, LOCK_SYMBOLS)
@@ -378,24 +401,9 @@ async def reset_mid_traffic(dut):
     await bench.drain(4000, limit)
     after = bench.codewords()
 
-    # the first traffic frame got its verdict well before the reset, so it must be out
-    checks_before = {f: sb.FrameCheck(strict=f == first_traffic) for f in range(len(schedule.frames))}
-    scoreboard_before = sb.Scoreboard(schedule, checks_before)
-    # codewords of a frame cut by the reset may close the list
-    groups = scoreboard_before.group(before)
-    scoreboard_before.errors = []
-    if groups and not any(scoreboard_before.compatible(f, groups[-1]) is not None
-                          for f in range(len(schedule.frames))):
-        before = before[:len(before) - len(groups[-1])]
-    scoreboard_before.compare(before, first_traffic)
-
-    checks_after = lenient_before(schedule, reset_symbol + LOCK_SYMBOLS)
-    last = len(schedule.frames) - 2
-    checks_after[last + 1] = sb.FrameCheck(strict=False)
-    scoreboard_after = sb.Scoreboard(schedule, checks_after)
-    scoreboard_after.compare(after, last)
-    strict_after = {f for f in range(len(schedule.frames)) if scoreboard_after.check_for(f).strict}
-    errors += scoreboard_before.errors + scoreboard_after.errors + bench.reset_errors
+    score_errors, strict_after, scoreboard_after = score_around_reset(schedule, before, after, first_traffic,
+                                                                      reset_symbol)
+    errors += score_errors + bench.reset_errors
     errors += check_reports(bench.reports(), stimulus, strict_after)
     # the reset cleared the counters, so they hold the codewords decoded after it
     errors += await decoder_counter_errors(registers, after)
