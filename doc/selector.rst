@@ -229,10 +229,15 @@ for the other path wherever it waits:
 - waiting for another copy's verdict: that verdict is not used and is flushed
   when it comes.
 
-Each forced step pulses ``overflow``. A forced step drains the full path at one
-byte a cycle, so with paths that send at most one byte every two cycles the
-input drops and cuts above are not reached in practice. Overflow pulses that meet in one
-cycle are queued and leave one a cycle.
+Each forced step pulses ``overflow``. Overflow pulses that meet in one cycle
+are queued and leave one a cycle.
+
+The force rule drains a full path only where the selector waits for the other
+one. Nothing is forced while the selector sends the other path's copy at that
+path's pace, or while it flushes copies of both paths, which share one flushed
+byte a cycle. A path that fills its byte or control FIFO meanwhile reaches the
+input drops and cuts above. The testbench reaches each of them from the ports
+with paths that send one token a cycle.
 
 In normal operation the two paths deliver their bytes at the same rate, so the
 byte FIFO of the leading path holds about the skew. A skew of up to 160 bytes
@@ -361,3 +366,7 @@ Limits
   passes it, as in the deinterleaver.
 - A header error that passes the CRC on one path is caught only if the other
   path decoded the same burst.
+- The force rule protects the buffers only while the selector waits, so paths
+  that send one token a cycle can still lose bytes, bursts or MISSING tokens at
+  the input. We have not shown that paths at their real rate of one byte in
+  eight cycles never do.

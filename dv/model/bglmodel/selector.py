@@ -1,3 +1,4 @@
+import bisect
 from dataclasses import dataclass, field
 
 # TOKENS (token_t, burst_desc_t, sel_report_t and sel_events_t of the package)
@@ -252,6 +253,10 @@ class SelectorModel:
         free = 0
         last = None
         pops = [[], []]  # cycles at which each path's bytes leave its FIFO
+        self.byte_pops = pops
+        self.control_pops = [[], []]
+        self.head_pops = [[], []]
+        self.flush_jobs = []
         late_pending = 0
 
         def head(path):
@@ -278,8 +283,7 @@ class SelectorModel:
         def flush(path, copy, when):
             count = len(copy.bytes)
             done = max(when + count + 1, copy.last_time() + VISIBLE + 1)
-            for _, arrival in copy.bytes:
-                pops[path].append(max(when + 1, arrival + VISIBLE))
+            self.flush_jobs.append((copy, when, done))
             ready[path] = done
             index[path] += 1
             return count
@@ -340,8 +344,38 @@ class SelectorModel:
             out.bursts.append(burst)
         self.pending_late = late_pending
         self.left = [copies[path][index[path]:] for path in range(2)]
+        self._arbitrate_flushes(out)
         self._check_force(times, pops, out)
         return out
+
+    def _arbitrate_flushes(self, out):
+        """Pop cycles of the flushed bytes: one flushed byte a cycle over both paths, and when both ask,
+        the path not served last. A path's next head was estimated to show after one byte a cycle,
+        so a decision on it before its slower flush ends is listed as ambiguous."""
+        queues = [[], []]  # per path (earliest pop, job)
+        for number, (copy, when, _) in enumerate(self.flush_jobs):
+            queues[copy.path] += [(max(when + 1, arrival + VISIBLE), number) for _, arrival in copy.bytes]
+        popped = [[] for _ in self.flush_jobs]
+        position = [0, 0]
+        last = 0
+        cycle = 0
+        while position[0] < len(queues[0]) or position[1] < len(queues[1]):
+            waiting = [queues[path][position[path]][0] for path in range(2) if position[path] < len(queues[path])]
+            cycle = max(cycle, min(waiting))
+            asking = [path for path in range(2)
+                      if position[path] < len(queues[path]) and queues[path][position[path]][0] <= cycle]
+            grant = 1 - last if len(asking) == 2 else asking[0]
+            popped[queues[grant][position[grant]][1]].append(cycle)
+            position[grant] += 1
+            last = grant
+            cycle += 1
+        for (copy, when, done), job_pops in zip(self.flush_jobs, popped):
+            self.byte_pops[copy.path] += job_pops
+            self._pop_controls(copy, when, job_pops)
+            finish = max(job_pops) + 1 if job_pops else when + 1
+            if finish > done and any(done <= head < finish for head in self.head_pops[copy.path]):
+                out.ambiguous.append(f"flush of {copy.desc} on path {copy.path} ends at {finish}, after the next "
+                                     f"head was estimated to show at {done}")
 
     def _next_start_near(self, copies, index, when):
         if index >= len(copies):
@@ -362,6 +396,19 @@ class SelectorModel:
                     out.force_risk.append(f"path {path} holds about {level} bytes at cycle {t}")
                     break
 
+    def _pop_controls(self, copy, when, byte_pops):
+        """Estimated pops of a copy's control entries: its START or MISSING at the decision, its END or
+        ABORT after its last byte, its verdict after that."""
+        pops = self.control_pops[copy.path]
+        pops.append(when)
+        self.head_pops[copy.path].append(when)
+        if copy.kind != START or copy.end is None:
+            return
+        close = max([when + 1, copy.end_time + VISIBLE] + [cycle + 1 for cycle in byte_pops])
+        pops.append(close)
+        if copy.verdict_time is not None:
+            pops.append(max(close + 1, copy.verdict_time + VISIBLE))
+
     def _consume(self, copy, index, ready, done):
         index[copy.path] += 1
         ready[copy.path] = max(ready[copy.path], done)
@@ -370,10 +417,12 @@ class SelectorModel:
         path = copy.path
         if copy.kind == MISSING:
             self._consume(copy, index, ready, when + 1)
+            self._pop_controls(copy, when, [])
             report = Report(copy.desc, COPY_NONE, 0, 0)
             return Burst([Token(MISSING, copy.desc)], report, "", when, (copy,)), when + 2
         tokens = [Token(START, copy.desc)]
         t = when + 1
+        first_pop = len(pops[path])
         for token, arrival in copy.bytes:
             t = max(t + 1, arrival + VISIBLE + 1)
             pops[path].append(t - 1)
@@ -391,6 +440,7 @@ class SelectorModel:
             tokens.append(Token(ABORT, copy.desc))
             t = max(t + 1, (copy.end_time or t) + VISIBLE + 1)
         self._consume(copy, index, ready, t)
+        self._pop_controls(copy, when, pops[path][first_pop:])
         kind = COPY_NONE if count == 0 else (COPY_PATH0 if path == 0 else COPY_PATH1)
         return Burst(tokens, Report(copy.desc, kind, counts[0], counts[1]), "", when, (copy,)), t + 1
 
@@ -405,27 +455,30 @@ class SelectorModel:
         if a.kind == MISSING and b.kind == MISSING:
             self._consume(a, index, ready, when + 1)
             self._consume(b, index, ready, when + 1)
+            self._pop_controls(a, when, [])
+            self._pop_controls(b, when, [])
             return Burst([Token(MISSING, a.desc)], Report(a.desc, COPY_NONE, 0, 0), "missing on both", when,
                          (a, b)), when + 2, a.key
         if a.kind == MISSING or b.kind == MISSING:
             received, missing = (b, a) if a.kind == MISSING else (a, b)
             self._consume(missing, index, ready, when + 1)
+            self._pop_controls(missing, when, [])
             burst, free = self._alone(received, when, index, ready, pops, 0)
             burst.rule = f"path {received.path} against a missing copy"
             return burst, free, a.key
         if a.desc != b.desc:
             out.header_mismatches += 1
             for copy in (a, b):
-                self._flush_copy(copy, when, index, ready, pops)
+                self._flush_copy(copy, when, index, ready)
             return Burst([Token(MISSING, a.desc)], Report(a.desc, COPY_NONE, 0, 0), "header mismatch", when,
                          (a, b)), when + 2, a.key
         return self._matched(a, b, when, index, ready, pops)
 
-    def _flush_copy(self, copy, when, index, ready, pops):
-        for _, arrival in copy.bytes:
-            pops[copy.path].append(max(when + 1, arrival + VISIBLE))
+    def _flush_copy(self, copy, when, index, ready):
+        done = max(when + len(copy.bytes) + 1, copy.last_time() + VISIBLE + 1)
+        self.flush_jobs.append((copy, when, done))
         index[copy.path] += 1
-        ready[copy.path] = max(ready[copy.path], when + len(copy.bytes) + 1, copy.last_time() + VISIBLE + 1)
+        ready[copy.path] = max(ready[copy.path], done)
 
     def _matched(self, a, b, when, index, ready, pops):
         desc = a.desc
@@ -435,6 +488,7 @@ class SelectorModel:
         t = when + 1
         position = 0
         copies = (a, b)
+        copy_pops = ([], [])
         while position < size:
             able = [c for c in copies if position < len(c.bytes)]
             if not able:
@@ -452,6 +506,7 @@ class SelectorModel:
                 winner = able[0]
             for c in able:
                 pops[c.path].append(t - 1)
+                copy_pops[c.path].append(t - 1)
             tokens.append(winner.bytes[position][0])
             counts[winner.path] += 1
             position += 1
@@ -470,6 +525,7 @@ class SelectorModel:
             t = max([t + 1] + [e + VISIBLE + 1 for e in ends])
         for c in copies:
             self._consume(c, index, ready, max(t, c.last_time() + VISIBLE + 1))
+            self._pop_controls(c, when, copy_pops[c.path])
         if counts[0] and counts[1]:
             kind = COPY_MIXED
         elif counts[0]:
@@ -480,3 +536,122 @@ class SelectorModel:
             kind = COPY_NONE
         burst = Burst(tokens, Report(desc, kind, counts[0], counts[1]), "matched", when, copies)
         return burst, t + 1, desc.key
+
+
+# INPUT STAGE
+START_ROOM = 3  # START, END and verdict
+
+
+@dataclass
+class Admission:
+    """One path's tokens as its input stage writes them into the skew buffer."""
+
+    events: list
+    overflows: list = field(default_factory=list)  # (arrival cycle, what was dropped)
+    ambiguous: list = field(default_factory=list)
+
+
+def admit(events, byte_pops, control_pops, margin=MARGIN):
+    """The input rules of the selector specification for one path's (arrival cycle, Token) list.
+
+    A START is taken with three free control entries and a MISSING with one, otherwise dropped, the
+    START with its whole burst. A byte that finds the byte FIFO full cuts its burst: the rest of its
+    bytes are dropped, its END is written as ABORT and its verdict is dropped. A token arriving in
+    cycle t is pushed in cycle t + 1 against the entries pushed before that cycle less the pops
+    before it (the model's estimates). A pop within margin cycles of a push that would decide
+    otherwise makes the outcome ambiguous. Tokens outside the grammar are passed on untouched, so
+    the parser still reports them.
+    """
+    out = Admission([])
+    byte_pops = sorted(byte_pops)
+    control_pops = sorted(control_pops)
+    byte_pushes = []
+    control_pushes = []
+    in_burst = drop = cut = verdict_due = verdict_lost = False
+    desc = None  # of the open burst
+    position = 0  # bytes of the open burst so far
+
+    def free(pushes, pops, depth, cycle, shift):
+        return depth - bisect.bisect_left(pushes, cycle) + bisect.bisect_left(pops, cycle + shift)
+
+    def room(pushes, pops, depth, need, cycle, what):
+        nominal = free(pushes, pops, depth, cycle, 0) >= need
+        if (free(pushes, pops, depth, cycle, -margin) >= need) != (free(pushes, pops, depth, cycle, margin)
+                                                                     >= need):
+            out.ambiguous.append(f"input stage: room for {what} in cycle {cycle} depends on a pop near it")
+        return nominal
+
+    def write(time, token, pushes):
+        out.events.append((time, token))
+        pushes.append(time + 1)
+
+    for time, token in events:
+        push = time + 1
+        kind = token.kind
+        lost, verdict_lost = verdict_lost, False
+        if kind in (START, MISSING) and in_burst:
+            # a path never sends this; the open burst is closed and the token lost
+            in_burst = False
+            verdict_due = False
+            if not drop:
+                write(time, Token(ABORT, token.desc), control_pushes)
+        elif kind == START:
+            in_burst = True
+            cut = False
+            desc = token.desc
+            position = 0
+            verdict_due = False
+            drop = not room(control_pushes, control_pops, CONTROL_DEPTH, START_ROOM, push, token)
+            if drop:
+                out.overflows.append((time, f"START {token.desc} without three free control entries, burst "
+                                            "dropped"))
+            else:
+                write(time, token, control_pushes)
+        elif kind == MISSING:
+            verdict_due = False
+            if room(control_pushes, control_pops, CONTROL_DEPTH, 1, push, token):
+                write(time, token, control_pushes)
+            else:
+                out.overflows.append((time, f"MISSING {token.desc} with the control FIFO full, dropped"))
+        elif kind == BYTE and in_burst:
+            if drop or cut:
+                continue
+            position += 1
+            if room(byte_pushes, byte_pops, BYTE_DEPTH, 1, push, f"byte {position - 1} of {desc}"):
+                write(time, token, byte_pushes)
+            else:
+                cut = True
+                out.overflows.append((time, "byte with the byte FIFO full, burst cut"))
+        elif kind in (END, ABORT) and in_burst:
+            in_burst = False
+            verdict_due = kind == END and not drop and not cut
+            verdict_lost = kind == END and (drop or cut)
+            if not drop:
+                write(time, Token(ABORT, token.desc) if cut else token, control_pushes)
+        elif kind in VERDICTS and verdict_due:
+            verdict_due = False
+            write(time, token, control_pushes)
+        elif kind in VERDICTS and lost:
+            continue
+        else:
+            out.events.append((time, token))
+    return out
+
+
+def run_admitted(model, events, rounds=8):
+    """Run the model on the tokens each input stage keeps, found by iterating with the pop estimates
+    of the previous run; the drops and cuts are added to the overflow count."""
+    kept = [list(stream) for stream in events]
+    for _ in range(rounds):
+        expected = model.run(kept)
+        admitted = [admit(events[path], model.byte_pops[path], model.control_pops[path]) for path in range(2)]
+        again = [admission.events for admission in admitted]
+        if again == kept:
+            break
+        kept = again
+    else:
+        expected.ambiguous.append(f"input stage: drops still changing after {rounds} runs")
+    model.admitted = admitted
+    expected.overflows += sum(len(admission.overflows) for admission in admitted)
+    expected.ambiguous += [text for admission in admitted for text in admission.ambiguous]
+    return expected

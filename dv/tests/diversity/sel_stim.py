@@ -147,3 +147,29 @@ def with_closing(rng, plans, shape, gap=600):
     tail = build_streams(rng, closing_plans(rng, plans[-1].desc), Shape(spacing=shape.spacing))
     end = max(stream[-1][0] for stream in streams if stream) + gap
     return [stream + [(time + end, token) for time, token in extra] for stream, extra in zip(streams, tail)]
+
+
+def copy_tokens(rng, desc, start, count=None, spacing=1, close=sm.END, verdict=sm.CLEAN, verdict_gap=1):
+    """One path's copy of a burst from cycle start: START, count bytes (the whole payload unless given)
+    every spacing cycles, then END and its verdict verdict_gap cycles later, or ABORT."""
+    count = desc.payload if count is None else count
+    out = [(start, sm.Token(sm.START, desc))]
+    for i in range(count):
+        out.append((start + 1 + i * spacing, sm.Token(sm.BYTE, data=rng.randrange(256), erased=int(rng.random() < 0.1),
+                                                      reliability=rng.randrange(256))))
+    end = out[-1][0] + 1
+    out.append((end, sm.Token(close, desc)))
+    if close == sm.END:
+        out.append((end + verdict_gap, sm.Token(verdict, desc)))
+    return out
+
+
+def missing_tokens(descs, start, spacing):
+    """MISSING tokens for the descriptors, one every spacing cycles from cycle start."""
+    return [(start + i * spacing, sm.Token(sm.MISSING, desc)) for i, desc in enumerate(descs)]
+
+
+def followed_by(streams, later, gap):
+    """later's streams placed gap cycles after the last token of streams."""
+    end = max(stream[-1][0] for stream in streams if stream) + gap
+    return [stream + [(time + end, token) for time, token in extra] for stream, extra in zip(streams, later)]

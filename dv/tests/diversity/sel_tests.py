@@ -4,7 +4,8 @@ import cocotb
 
 from model.bglmodel import selector as sm
 from sel_bench import SelectorBench
-from sel_stim import Plan, Shape, add_fates, build_streams, plan_frames, random_desc, with_closing
+from sel_stim import (Plan, Shape, add_fates, build_streams, copy_tokens, followed_by, missing_tokens, plan_frames,
+                      random_desc, with_closing)
 
 SEED = cocotb.RANDOM_SEED
 DRAIN = 3000
@@ -430,6 +431,248 @@ async def control_force(dut):
     assert expected.absent == count, f"stimulus: model absent {expected.absent}"
     expected.overflows += count - (sm.FORCE_CONTROL // 3 - 1)
     await run_streams(dut, streams, expected, 100, SEED + 19)
+
+
+# INPUT DROPS AND CUTS
+# The selector has no ready towards a path or from the deinterleaver. A path's buffer fills when the
+# selector sends the other path's copy at that path's full pace, because nothing then waits and the
+# force rule never acts.
+def admitted_case(streams, timeout):
+    """The model's prediction with the input rules applied; every drop must be called without doubt."""
+    model = sm.SelectorModel(timeout)
+    expected = sm.run_admitted(model, streams)
+    assert not expected.ambiguous, expected.ambiguous
+    assert not any(model.left), "stimulus: tokens left in the model"
+    assert not model.stray, f"stimulus: tokens outside the grammar {model.stray[:3]}"
+    return model, expected
+
+
+def later_traffic(rng, first_frame):
+    """Two random frames matched on both paths, then the closing frame."""
+    plans = plan_frames(rng, 2, first_frame=first_frame)
+    return with_closing(rng, plans, Shape(spacing=3, skew=rng.randint(-10, 10) * 3))
+
+
+def lone_burst(rng, frame_count):
+    """A 400-byte burst that path 1 sends at one byte a cycle and aborts after 300 bytes while path 0
+    reports it missing: the selector sends it from path 1 alone for 300 cycles."""
+    desc = random_desc(rng, frame_count, 0, (200, 16, 2, 1))
+    return desc, missing_tokens([desc], 0, 1), copy_tokens(rng, desc, 0, count=300, close=sm.ABORT)
+
+
+def drops(model):
+    return [[text for _, text in admission.overflows] for admission in model.admitted]
+
+
+@cocotb.test()
+async def byte_fifo_cut(dut):
+    """Path 0 sends a 400-byte burst at one byte a cycle while the selector is busy with path 1's
+    burst: its 193rd byte finds the byte FIFO full and cuts the burst, which leaves from path 0 alone
+    as START, 192 bytes and ABORT (its END written as ABORT, its SLIPPED verdict dropped), with one
+    overflow pulse for the 208 bytes lost. The bursts after it are selected as usual."""
+    rng = random.Random(SEED + 20)
+    timeout = 100
+    _, path0, path1 = lone_burst(rng, 1300)
+    cut = random_desc(rng, 1301, 0, (200, 16, 2, 1))
+    path0 += copy_tokens(rng, cut, 1, verdict=sm.SLIPPED)
+    streams = followed_by([path0, path1], later_traffic(rng, 1302), 300)
+    model, expected = admitted_case(streams, timeout)
+    assert drops(model) == [["byte with the byte FIFO full, burst cut"], []], drops(model)
+    assert expected.overflows == 1
+    burst = expected.bursts[1]
+    kinds = [token.kind for token in burst.tokens]
+    assert burst.report.desc == cut and kinds == [sm.START] + [sm.BYTE] * sm.BYTE_DEPTH + [sm.ABORT], \
+        burst.describe()
+    await run_streams(dut, streams, expected, timeout, SEED + 20)
+
+
+@cocotb.test()
+async def byte_fifo_cut_matched(dut):
+    """A copy cut at the input still takes part in a matched burst. Path 0's copy of a 400-byte burst is
+    cut at its 193rd byte as in byte_fifo_cut, and path 1 sends the same burst after its lone burst.
+    Path 0 also sent a MISSING for a frame that has already left, which the selector drops as late
+    in the cycle after the lone burst, so path 1's copy is at its FIFO head when the burst is
+    decided. The burst is matched: 192 bytes chosen between the copies, the rest from path 1, then
+    END and path 1's verdict, since the cut copy ended with ABORT and does not vote. Path 0 then stays
+    silent while path 1 sends a 250-byte burst alone. Were the cut copy's END kept, the selector
+    would wait for its verdict until path 1's buffer forced it, and overflow would count twice."""
+    rng = random.Random(SEED + 26)
+    timeout = 100
+    _, path0, path1 = lone_burst(rng, 1900)
+    code = (200, 16, 2, 1)
+    cut = random_desc(rng, 1901, 0, code)
+    path0 += missing_tokens([random_desc(rng, 1899, 0, code)], 1, 1)
+    path0 += copy_tokens(rng, cut, 2, verdict=sm.SLIPPED)
+    path1 += copy_tokens(rng, cut, 302)
+    alone = random_desc(rng, 1902, 0, (250, 16, 1, 1))
+    path1 += copy_tokens(rng, alone, path1[-1][0] + 1)
+    streams = followed_by([path0, path1], later_traffic(rng, 1903), 300)
+    model, expected = admitted_case(streams, timeout)
+    assert drops(model) == [["byte with the byte FIFO full, burst cut"], []], drops(model)
+    assert expected.overflows == 1
+    burst = next(burst for burst in expected.bursts if burst.report.desc == cut)
+    kinds = [token.kind for token in burst.tokens]
+    assert burst.rule == "matched" and kinds == [sm.START] + [sm.BYTE] * 400 + [sm.END, sm.CLEAN], burst.describe()
+    assert burst.report.path0_bytes + burst.report.path1_bytes == 400 and burst.report.path0_bytes <= 192
+    await run_streams(dut, streams, expected, timeout, SEED + 26)
+
+
+@cocotb.test()
+async def cut_burst_verdict_dropped(dut):
+    """The verdict of a cut burst takes no control entry. While the selector is busy with path 1's
+    burst, path 0 sends a 200-byte burst at one byte a cycle, cut at its 193rd byte, then its END and
+    verdict and 15 MISSING tokens. The START and ABORT of the cut burst and 14 MISSING tokens fill the
+    16 control entries, so only the last MISSING is dropped (two overflow pulses with the cut). Had
+    the verdict been written, the last two would have been dropped."""
+    rng = random.Random(SEED + 27)
+    timeout = 100
+    _, path0, path1 = lone_burst(rng, 2100)
+    cut = random_desc(rng, 2101, 0, (200, 16, 1, 1))
+    path0 += copy_tokens(rng, cut, 1)
+    frame = [random_desc(rng, 2102, b, (3, 2, 1, 15)) for b in range(15)]
+    path0 += missing_tokens(frame, 210, 1)
+    streams = followed_by([path0, path1], later_traffic(rng, 2103), 300)
+    model, expected = admitted_case(streams, timeout)
+    assert drops(model) == [["byte with the byte FIFO full, burst cut",
+                             f"MISSING {frame[14]} with the control FIFO full, dropped"], []], drops(model)
+    assert expected.overflows == 2
+    left = [burst.report.desc for burst in expected.bursts]
+    assert frame[13] in left and frame[14] not in left, [str(desc) for desc in left]
+    await run_streams(dut, streams, expected, timeout, SEED + 27)
+
+
+@cocotb.test()
+async def control_fifo_start_drop(dut):
+    """While the selector is busy with path 1's burst, path 0 sends 14 MISSING tokens and then a
+    START: with 14 of 16 control entries held the START finds fewer than three free and its whole
+    burst is dropped (bytes, END and verdict) with one overflow pulse. The two MISSING tokens that
+    follow are both taken, since nothing of the dropped burst was written. Path 1's copy of the
+    dropped burst then leaves alone with path 0 absent, and the bursts after it are selected as
+    usual."""
+    rng = random.Random(SEED + 21)
+    timeout = 100
+    _, path0, path1 = lone_burst(rng, 1400)
+    code = (3, 2, 1, 16)
+    frame = [random_desc(rng, 1401, b, code) for b in range(16)]
+    path0 += missing_tokens(frame[:14], 4, 4)
+    path0 += copy_tokens(rng, frame[14], 60, spacing=2)
+    after = random_desc(rng, 1402, 0, (3, 2, 1, 1))
+    path0 += missing_tokens(frame[15:] + [after], 80, 4)
+    path1 += copy_tokens(rng, frame[14], 302, spacing=2)
+    streams = followed_by([path0, path1], later_traffic(rng, 1403), 300)
+    model, expected = admitted_case(streams, timeout)
+    assert drops(model) == [[f"START {frame[14]} without three free control entries, burst dropped"], []], \
+        drops(model)
+    assert expected.overflows == 1
+    rules = {burst.report.desc: burst.rule for burst in expected.bursts}
+    assert rules[frame[14]].startswith("earlier key on path 1"), rules[frame[14]]
+    for desc in (frame[15], after):
+        assert rules[desc].startswith("earlier key on path 0") or rules[desc].startswith("alone on path 0"), \
+            rules[desc]
+    await run_streams(dut, streams, expected, timeout, SEED + 21)
+
+
+@cocotb.test()
+async def control_fifo_missing_drop(dut):
+    """While the selector is busy with path 1's burst, path 0 sends 13 MISSING tokens and a short
+    burst, which is taken because 13 entries leave exactly three free, and fills the control FIFO
+    with its END and verdict. The two MISSING tokens after it find the FIFO full and are dropped,
+    one overflow pulse each, so those two bursts never leave the selector. The held burst leaves
+    from path 0 alone whole, and the bursts after it are selected as usual."""
+    rng = random.Random(SEED + 22)
+    timeout = 100
+    _, path0, path1 = lone_burst(rng, 1500)
+    code = (3, 2, 1, 16)
+    frame = [random_desc(rng, 1501, b, code) for b in range(16)]
+    path0 += missing_tokens(frame[:13], 4, 4)
+    path0 += copy_tokens(rng, frame[13], 56, spacing=2, verdict=sm.SLIPPED)
+    path0 += missing_tokens(frame[14:], 70, 4)
+    streams = followed_by([path0, path1], later_traffic(rng, 1502), 300)
+    model, expected = admitted_case(streams, timeout)
+    assert drops(model) == [[f"MISSING {desc} with the control FIFO full, dropped" for desc in frame[14:]], []], \
+        drops(model)
+    assert expected.overflows == 2
+    left = [burst.report.desc for burst in expected.bursts]
+    assert frame[13] in left and frame[14] not in left and frame[15] not in left, [str(desc) for desc in left]
+    held = next(burst for burst in expected.bursts if burst.report.desc == frame[13])
+    assert [token.kind for token in held.tokens] == [sm.START] + [sm.BYTE] * 3 + [sm.END, sm.SLIPPED], \
+        held.describe()
+    await run_streams(dut, streams, expected, timeout, SEED + 22)
+
+
+@cocotb.test()
+async def both_paths_cut(dut):
+    """Both paths send a 480-byte burst at one byte a cycle with headers that disagree: both copies
+    are flushed, and the single flush port drains each path at one byte in two cycles, so both byte
+    FIFOs fill and each burst is cut once (two overflow pulses, no late bytes). The burst leaves as
+    MISSING and the bursts after the flushes are selected as usual. Where exactly each copy is cut
+    cannot be seen at the ports, because the flushed bytes never leave."""
+    rng = random.Random(SEED + 23)
+    timeout = 100
+    desc = random_desc(rng, 1600, 0, (240, 16, 2, 1))
+    other = sm.Desc(desc.frame_count, desc.b, desc.n, desc.p, desc.m, desc.d, (desc.modulation + 1) % 3)
+    streams = [copy_tokens(rng, desc, 0), copy_tokens(rng, other, 0)]
+    # the flushes take about 870 cycles, so the next heads come after them
+    streams = followed_by(streams, later_traffic(rng, 1601), 700)
+    model = sm.SelectorModel(timeout)
+    expected = sm.run_admitted(model, streams)
+    doubt = [text for text in expected.ambiguous if not (f"of {desc}" in text or f"of {other}" in text)]
+    assert not doubt, doubt
+    assert not any(model.left) and not model.stray, "stimulus: tokens left in the model or outside the grammar"
+    cuts = [[time for time, _ in admission.overflows] for admission in model.admitted]
+    assert all(len(path_cuts) == 1 and path_cuts[0] < 470 for path_cuts in cuts), f"stimulus: cuts at {cuts}"
+    assert expected.overflows == 2 and expected.header_mismatches == 1 and expected.late_bytes == 0
+    await run_streams(dut, streams, expected, timeout, SEED + 23)
+
+
+# VERDICTS AT THE FORCE LEVEL
+def verdict_at_force_level(rng, frame_count, verdict_time):
+    """Path 1 sends a 150-byte burst at one byte a cycle with its SLIPPED verdict at verdict_time, and
+    path 0 reports it missing only at cycle 155, then sends 12 MISSING tokens, one a cycle. The
+    selector sends the burst from path 1's buffer from cycle 158 to 307 while path 0 holds 12 control
+    entries, the force level."""
+    desc = random_desc(rng, frame_count, 0, (150, 8, 1, 1))
+    path1 = copy_tokens(rng, desc, 0, verdict=sm.SLIPPED, verdict_gap=verdict_time - 151)
+    frame = [random_desc(rng, frame_count + 1, b, (3, 2, 1, 12)) for b in range(12)]
+    path0 = missing_tokens([desc], 155, 1) + missing_tokens(frame, 156, 1)
+    return desc, [path0, path1]
+
+
+@cocotb.test()
+async def verdict_late_at_force_level(dut):
+    """A verdict not yet received when path 0 is at the force level is not used: the burst from path 1
+    leaves CLEAN although path 1 reports SLIPPED later, overflow counts the forced step once, and
+    the late verdict is flushed."""
+    rng = random.Random(SEED + 24)
+    timeout = 160
+    desc, streams = verdict_at_force_level(rng, 1700, 400)
+    streams = followed_by(streams, later_traffic(rng, 1702), 300)
+    # the model sees the copy as the selector keeps it, with a verdict that does not vote
+    unused = [(152, sm.Token(sm.CLEAN, desc)) if token.kind == sm.SLIPPED and token.desc == desc else (time, token)
+              for time, token in streams[1]]
+    kept = [streams[0], unused]
+    _, expected = admitted_case(kept, timeout)
+    assert expected.overflows == 0, expected.overflows
+    assert expected.bursts[0].report.desc == desc and expected.bursts[0].tokens[-1].kind == sm.CLEAN
+    expected.overflows += 1
+    await run_streams(dut, streams, expected, timeout, SEED + 24)
+
+
+@cocotb.test()
+async def verdict_received_at_force_level(dut):
+    """A verdict that has been received is used at the force level too: path 1's SLIPPED verdict
+    arrives at cycle 152, about 160 cycles before the selector needs it, so the burst leaves SLIPPED
+    and nothing is forced, although path 0 holds 12 control entries meanwhile."""
+    rng = random.Random(SEED + 25)
+    timeout = 160
+    desc, streams = verdict_at_force_level(rng, 1800, 152)
+    streams = followed_by(streams, later_traffic(rng, 1802), 300)
+    _, expected = admitted_case(streams, timeout)
+    assert expected.overflows == 0, expected.overflows
+    burst = expected.bursts[0]
+    assert burst.report.desc == desc and burst.rule.startswith("path 1 against a missing copy"), burst.describe()
+    assert burst.tokens[-1].kind == sm.SLIPPED, burst.describe()
+    await run_streams(dut, streams, expected, timeout, SEED + 25)
 
 
 # RESET

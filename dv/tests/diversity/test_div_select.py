@@ -24,6 +24,14 @@ TESTS = [
     "forced_cut",
     "missing_releases_head",
     "control_force",
+    "byte_fifo_cut",
+    "byte_fifo_cut_matched",
+    "cut_burst_verdict_dropped",
+    "control_fifo_start_drop",
+    "control_fifo_missing_drop",
+    "both_paths_cut",
+    "verdict_late_at_force_level",
+    "verdict_received_at_force_level",
     "reset_mid_traffic",
 ]
 
