@@ -6,6 +6,7 @@ row of proved.tsv is proved again, and a missing tool or row fails the run.
 """
 
 import argparse
+import re
 import shutil
 import subprocess
 import sys
@@ -14,6 +15,13 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import bgl_sim  # noqa: E402
 from run_mutants import HERE, ROOT, read_tsv  # noqa: E402
+
+# Children kept as black boxes, for units whose flattened proof does not finish.
+# Both sides read them from the same unchanged sources, so eqy proves the inputs
+# of each instance equal and takes its outputs as shared free inputs.
+BLACK_BOXES = {
+    "M38": ("bgl_regs_axil", "bgl_regs_status", "bgl_regs_store"),
+}
 
 
 def prove(mutant_id):
@@ -38,12 +46,19 @@ def prove(mutant_id):
     (work / "gate.sv").write_text("".join(lines))
 
     others = " ".join(str(s) for s in bgl_sim.file_list("bdm.f") if s != target)
+    boxes = BLACK_BOXES.get(mutant_id, ())
+    boxed_here = [name for name in boxes if re.search(rf"^\s*module\s+{name}\b", text, re.M)]
+    if boxed_here:
+        print(f"{mutant_id}: {' '.join(boxed_here)} is defined in the mutated file and cannot be a black box, not proved")
+        return 1
+    box_options = "".join(f" --blackboxed-module {name}" for name in boxes)
     config = ""
     # A generate loop run one past its array (M42) indexes out of range, which
     # slang refuses by default. Verilator builds such a mutant with a warning,
     # so the proof turns the error into a warning too.
     for side in ("gold", "gate"):
-        config += f"[{side}]\nread_slang {others} {work / (side + '.sv')} --top {row['unit']} -Wno-error=index-oob\n"
+        config += (f"[{side}]\nread_slang {others} {work / (side + '.sv')} --top {row['unit']} -Wno-error=index-oob"
+                   f"{box_options}\n")
         config += f"prep -top {row['unit']}\n\n"
     config += "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n"
     (work / "proof.eqy").write_text(config)

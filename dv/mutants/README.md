@@ -16,6 +16,13 @@ pass or cannot run (a missing tool, row or line). It is not part of `make ci`,
 because the M16 proof alone took 20 minutes (25 CPU-minutes) on a loaded
 8-core machine.
 
+A proof normally elaborates the unit flattened with everything below it. A
+unit whose flattened proof does not finish can have its children listed in
+`BLACK_BOXES` of `prove_equivalent.py`. Both sides then read those children as
+black boxes from the same unchanged files, and eqy proves the inputs of each
+instance equal and takes its outputs as inputs shared by both sides. A child
+defined in the mutated file is refused.
+
 The register file, report, interrupt and counter units are tested only at the
 top level, so their rows name short top-level tests as the catching tests, and
 each of their mutants costs a build of the whole block (about a minute on four
@@ -31,14 +38,17 @@ split. Their replacements M47 to M50 were drawn from `bgl_frame_lock` and
 The catching tests of five rows were changed after they survived, because
 the tests named at the draw cannot see their faults:
 
-- M35 and M36 name the top-level register tests `status_after_traffic` and
-  `write_data_before_address` instead of the reset value and access tests.
+- M35 names the top-level register test `status_after_traffic` instead of
+  the reset value and access tests.
+- M36 named `write_data_before_address` and survived it. It now names the
+  three tests of `dv/tests/top/test_write_order.py`, which hold the next
+  write address while the block still holds one.
 - M39 names the diversity-build test `both_clean`, which checks one selection
   report per burst, instead of a single-path report test.
 - M48 and M49 (frame lock held at reset) name the frame lock test from reset
   instead of the frame sync tests, which check the lock only at their end.
 
-## Open rows
+## Top-level rows
 
 The top-level rows M33 to M42 were run once on a copy of the working tree.
 M33, M34 (`bgl_irq`), M37 (`bgl_regs`), M40 (`bgl_report`) and M41
@@ -46,21 +56,39 @@ M33, M34 (`bgl_irq`), M37 (`bgl_regs`), M40 (`bgl_report`) and M41
 `status_after_traffic`, which clears the gained-lock interrupt while the lock
 holds, and M39 (`bgl_report`) by `both_clean`, which checks one selection
 report per burst. M42 (`bgl_stats`, one counter instance past the end of the
-array) is proved equivalent in `proved.tsv`. These units are in `enabled.txt`.
-Two rows stay open and keep their units out of CI:
+array) is proved equivalent in `proved.tsv`.
 
-- M36 (`bgl_regs_axil`, address captured when `awready` alone is high)
-  survives `write_data_before_address`, and we expect it to survive every
-  test. With `awready` high no address is held, so the extra captures only
-  change `write_addr_o` in cycles without `write_fire_o`. Every user of the
-  address in the register file is qualified by `write_fire_o`. The proof
-  cannot be run on `bgl_regs_axil` alone, where `write_addr_o` is an output,
-  and on the whole register file it is as large as the M38 proof.
-- M38 (`bgl_regs`, the reduction of the unused protection bits) cannot change
-  any output, but it is not proved. An eqy run on the whole register file with
-  the sby strategy split it into about 11,000 partitions and was stopped
-  unfinished after 25 minutes; a run with the sat strategy was stopped while
-  it was still partitioning. `prove_equivalent.py` proves a row on its own
-  unit only, so no narrower proof was tried.
+M36 (`bgl_regs_axil`) captures the write address when `awvalid` or `awready`
+is high, instead of at the handshake. It is not equivalent:
 
-Both are survivors, and the two waivers are taken by M24 and M25.
+- The captures with `awready` alone are harmless. `awready` is high only
+  while no address is held, so `write_fire_o` is low and the next handshake
+  overwrites the address before it is used.
+- The captures with `awvalid` alone are not. A master may present the next
+  address while the block holds the previous one (`awready` low), because that
+  write's data has not arrived or because its response is held by `bready`.
+  The mutant replaces the held address, and the pending write lands on the
+  register of the next one.
+- Reset adds no case. No address is held after reset, and an address
+  presented during the first cycle is captured again at its handshake.
+
+`write_data_before_address` sends one address at a time, so it cannot see
+this. Each of the three tests of `test_write_order.py` (next address waiting
+for data, a third address waiting behind a held response, and random timing
+of the three write channels) failed on the mutant, where a write landed on
+the register of the write after it.
+
+M38 (`bgl_regs`, the reduction of the unused protection bits) drives nothing,
+so Yosys removes it from both designs. An eqy run on the whole register file
+split it into about 11,000 partitions and was stopped unfinished after 25
+minutes. M38 is now proved on `bgl_regs` with `bgl_regs_axil`,
+`bgl_regs_status` and `bgl_regs_store` as black boxes. That run has 518
+partitions and passed in about 6.5 minutes with four jobs. To check that the
+black boxes hide no difference, the same setup was run once by hand with the
+alignment check in the write enable of the store window inverted in the gate,
+a change seen only at a black-box input. It failed at that input's partition.
+
+`bgl_regs` and `bgl_regs_axil` are now in `enabled.txt`, so every unit of
+these rows runs in CI. `run_mutants.py --only bgl_regs_axil,bgl_regs` reports
+M36 and M37 killed and M38 proved equivalent. The two waivers stay with M24
+and M25.
