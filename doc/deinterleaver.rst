@@ -43,9 +43,9 @@ Ports
    * - ``symbol_i``
      - in
      - 1
-     - One-cycle pulse per symbol received by frame sync of the path that
-       feeds the stream (path 0 in the diversity build), blocked or not.
-       Used by the backstop only.
+     - One-cycle pulse per symbol received by frame sync, blocked or not. In
+       the diversity build the selector's symbol output, which is path 0's
+       pulse or path 1's while path 0 is silent. Used by the backstop only.
    * - ``tok_valid_i``
      - in
      - 1
@@ -200,11 +200,20 @@ not restart the count.
   last verdict well before the limit.
 - When the unique word after the last burst is also missed, the verdict comes
   a burst later, and for an all-BPSK frame the backstop closes the frame
-  first. A burst that has ended but has no verdict when its frame is closed
-  early, by the backstop or by another frame, is read as received, although
-  its rotation was never checked. Erasing it instead was tried and undone,
-  because in the diversity build the selector holds a verdict until a blocked
-  path returns, and the good copy of the other path was then erased too.
+  first.
+
+A burst that has ended but has no verdict when its frame is closed early, by
+the backstop or by another frame, is read as erased, because its rotation was
+never checked. In the single-path build this costs ceil(n/D) erasures per
+codeword, as a lost burst does. In the diversity build the selector gives every
+burst its verdict within 104 symbols of the burst's end whenever one path
+still delivers, so the backstop finds a burst without a verdict only when
+neither path could check it. A verdict that arrives after its frame has closed
+is ignored.
+
+In the diversity build the pulses on ``symbol_i`` come from path 1 once path
+0 has been silent for 1,024 cycles, so a frame is still closed when path 0's
+samples stop, at most 1,024 cycles of path 1's symbols late.
 
 For verification, let t be the cycle in which the opening token is presented
 on ``tok_i``. Pulses are counted from cycle t + 1, and the frame is closed in
@@ -302,8 +311,9 @@ Three bound checkers run in every simulation of the unit.
 - ``bgl_deinterleaver_write_sva`` checks the parameters taken by each frame,
   that a later burst carries the code of its frame, that at most one frame
   closes per cycle, that the backstop count moves only with a symbol pulse,
-  that its limit is D · (160 + 8P) of the frame, and that the backstop never
-  closes a frame below that count.
+  that its limit is D · (160 + 8P) of the frame, that the backstop never
+  closes a frame below that count, and that a frame closed early carries no
+  present burst without a verdict.
 
 Testbench
 ---------
@@ -362,7 +372,18 @@ token that caused it.
    * - ``backstop_burst_without_verdict``
      - 10
      - burst 0 ends and its verdict never comes; the backstop closes the frame
-       and the burst is read as received
+       and the burst is read as erased
+   * - ``next_frame_closes_unchecked_burst``
+     - 1
+     - burst 1 ends and the next frame starts before its verdict; burst 1 is
+       read as erased, burst 0 with its verdict as received
+   * - ``verdict_after_backstop_ignored``
+     - 100
+     - a clean verdict after the backstop has closed the frame leaves the
+       burst erased
+   * - ``verdict_before_backstop_kept``
+     - 10
+     - a clean verdict four symbols before the backstop keeps the burst
    * - ``backstop_opened_by_missing``
      - 10
      - a frame opened by a missing burst 0 whose first start changes the code
@@ -391,18 +412,20 @@ The directed tests give a symbol pulse every 400, 40 or 4 cycles for 1, 10
 and 100 Msym/s, and the random tests one every three to five cycles.
 
 Every test runs from random initial state with a cycle watchdog. The tests run
-with ``pytest dv/tests/dil``.
+with ``pytest dv/tests/dil``. The three tests of the verdict at an early close
+are in ``test_dil_verdict.py``.
 
 Limits and what is not covered
 ------------------------------
 
-- The backstop counts the symbols of one path. A frame whose input samples
-  stop altogether gets no pulses and is closed only by the next frame or a
+- A frame whose input samples stop altogether (on both paths in the
+  diversity build) gets no pulses and is closed only by the next frame or a
   reset.
-- A verdict that arrives after its frame has closed is ignored. Frame sync
-  sends each verdict before any token of a later burst, so this happens only
-  when the backstop runs out first (see Backstop), and a slipped burst is then
-  read as received.
+- A verdict that arrives after its frame has closed is ignored, and the burst
+  was read as erased. Frame sync sends each verdict before any token of a
+  later burst, so this happens only when the backstop runs out first (see
+  Backstop). A good burst of an all-BPSK frame whose next two unique words are
+  missed is then erased.
 - A frame counter 1 to 15 behind the last frame is taken as closed. After a
   long blockage the transmitter's counter can land there by chance (15 in
   4,096), and up to 15 frames are then dropped and counted until the counter

@@ -8,10 +8,12 @@ module bgl_deinterleaver_write_sva
     input token_e            code_kind,
     input logic       [ 7:0] code_n,
     input logic       [ 5:0] code_p,
+    input logic       [ 3:0] code_b,
     input logic       [ 4:0] code_depth_q,
     input logic       [10:0] code_payload_q,
     input dil_frame_e        frame_state_q,
     input logic              in_frame,
+    input logic       [15:0] frame_verdict_q,
     input logic              b_above,
     // the present mask and C of the open frame are checked at bank entry
     /* verilator lint_off UNUSEDSIGNAL */
@@ -22,6 +24,10 @@ module bgl_deinterleaver_write_sva
     input logic              burst_active_q,
     input logic       [10:0] burst_remaining_q,
     input logic              write_bank_close_valid_o,
+    // only the present mask of a closing frame is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dil_frame_t        write_bank_close_frame_o,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic              close_old,
     input logic              close_final,
     input logic              backstop_reload,
@@ -63,6 +69,18 @@ module bgl_deinterleaver_write_sva
   a_one_close :
   assert property (write_bank_close_valid_o |-> !(close_old && close_final))
   else $error("two frames closed in one cycle");
+
+  // a frame closed early keeps only the bursts whose verdict has come
+  logic [15:0] verdict_seen;
+
+  assign verdict_seen = frame_verdict_q | ((code_valid_q && in_frame &&
+                                            (code_kind inside {TOK_CLEAN, TOK_SLIPPED, TOK_ABORT})) ?
+                                           (16'd1 << code_b) : '0);
+
+  a_close_unchecked :
+  assert property (write_bank_close_valid_o && close_old |->
+      (write_bank_close_frame_o.present & ~verdict_seen) == '0)
+  else $error("burst without a verdict read as received");
 
   a_burst_open :
   assert property (burst_active_q |-> frame_state_q == DIL_FRAME_OPEN)

@@ -195,6 +195,7 @@ module bgl_deinterleaver_write
   logic                      start_burst;
   logic [              15:0] present_upd;
   logic [              15:0] depth_mask;
+  logic [              15:0] closing_verdict;
   logic                      verdict_complete;
   logic                      close_final;
   logic [DIL_ADDR_WIDTH-1:0] start_base;
@@ -369,9 +370,17 @@ module bgl_deinterleaver_write
   assign write_bank_close_valid_o = (close_old && (frame_state_q == DIL_FRAME_OPEN)) ||
                                     (close_final && (frame_state_d == DIL_FRAME_OPEN));
   assign write_bank_close_bank_o = close_old ? frame_bank_q : frame_bank_d;
+
+  // A burst that ended but has no verdict when its frame is closed early (by the
+  // backstop or by another frame) may be rotated, so it is read as erased.
+  assign closing_verdict = frame_verdict_q | ((code_valid_q && in_frame && b_in_depth &&
+                                               ((code_tok_q.kind == TOK_CLEAN) ||
+                                                (code_tok_q.kind == TOK_SLIPPED) ||
+                                                (code_tok_q.kind == TOK_ABORT))) ? b_onehot : '0);
+
   always_comb begin
     write_bank_close_frame_o         = frame_q;
-    write_bank_close_frame_o.present = present_upd;
+    write_bank_close_frame_o.present = present_upd & closing_verdict;
     if (!close_old) begin
       write_bank_close_frame_o = frame_d;
     end

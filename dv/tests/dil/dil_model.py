@@ -143,6 +143,8 @@ class DeinterleaverModel:
 
     def close_live(self):
         if self.state == "open":
+            # a burst that ended with no verdict yet may be rotated, so it is read as erased
+            self.frame.present &= self.verdict
             self.frame.close()
         self.burst = None
         self.state = "closed"

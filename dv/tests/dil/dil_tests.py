@@ -246,7 +246,7 @@ async def backstop_silent_frame_100msym(dut):
 @cocotb.test()
 async def backstop_burst_without_verdict(dut):
     """10 Msym/s, burst 0 ends but its verdict never comes: the backstop closes the frame and the
-    burst is read as received, although its rotation was never checked."""
+    burst, whose rotation was never checked, is read as erased."""
     await silent_frame(dut, PERIOD_10MSYM, seed=19, verdict=False)
 
 
