@@ -337,6 +337,16 @@ handles the copies of each later burst as follows.
 - The burst is slipped, and erased whole, when a copy that supplied at least
   one byte of it reports a slip at the next unique word. A slip of a copy that
   supplied no byte is ignored.
+- The selector waits for the verdict of a burst for at most 104 symbols
+  (counted as the deinterleaver's backstop counts them) after the burst's
+  end leaves it. A verdict still missing then is given up, as when its path
+  lost the unique word after the burst to a blockage, and is dropped when it
+  comes. The burst is then clean if the other copy ended and reported clean,
+  whether or not it supplied bytes, and slipped otherwise (the other copy
+  slipped, or it has no verdict because it was absent, missing or aborted, or
+  its verdict is also missing). So every verdict leaves within 104 symbols of
+  its burst's end, and a frame has all its verdicts before the
+  deinterleaver's backstop whenever one path still delivers.
 - A burst is missing only when it is missing on both paths, or missing on one
   and absent on the other. A missing copy against a received one passes the
   received one.
@@ -361,17 +371,23 @@ handles the copies of each later burst as follows.
   buffer holds 176 bytes or 12 tokens, the selector stops waiting for the other
   path: a burst waiting for the other copy's start is passed on with the other
   path absent, a copy that has not delivered the next byte is cut (its remaining
-  bytes are late bytes), and a verdict not yet received is not used. A start
+  bytes are late bytes), and a verdict not yet received is given up as above. A start
   that finds fewer than three free token entries drops its whole burst, and a
   missing token that finds none is dropped. A byte that finds the byte buffer
   full is dropped with the rest of its burst's bytes, and the burst's end
-  becomes an abort. Each of these counts once in ``SEL_OVERFLOWS``. With the paths at most 160 bytes apart none of them
-  happens. ``DIVERSITY.timeout`` values above 160 act as 160, so a copy
+  becomes an abort. Each of these counts once in ``SEL_OVERFLOWS``. The
+  selector stops waiting only where it waits for the other path, so a path
+  can still fill its buffer while the selector sends the other path's copy
+  at that path's pace or flushes copies of both paths, and then loses tokens
+  at the input. ``DIVERSITY.timeout`` values above 160 act as 160, so a copy
   matched within the timeout is never cut for its skew alone.
 - ``SEL_ABSENT`` counts the bursts passed on with one path absent.
 
 Nothing is ever stalled towards a path, and the single-path build has no
-selector. The deinterleaver's backstop counts path 0's symbols. A selection
+selector. The deinterleaver's backstop counts path 0's symbols, and path 1's
+instead once path 0 has given none for 1,024 clock cycles, until path 0's
+next symbol. So a frame is still closed by its backstop when path 0's samples
+stop, at most 1,024 cycles of symbols late. A selection
 report is queued for each burst that leaves the selector. Copy used is 1 or 2
 when every byte came from that path, 3 when bytes came from both, and 0 when
 no byte was passed (missing, header mismatch, or aborted before its first

@@ -51,7 +51,8 @@ Ports
    * - ``sel_dil_symbol_o``
      - out
      - 1
-     - Path 0's symbol pulse, one cycle later.
+     - Symbol pulse for the backstop, one cycle later: path 0's, or path 1's
+       while path 0 is silent (see Symbol pulses).
    * - ``sel_report_valid_o``, ``sel_report_o``
      - out
      - ``sel_report_t``
@@ -179,9 +180,42 @@ Verdict
 After END the selector waits for the verdict of every copy that supplied at
 least one byte and ended with END. The burst leaves SLIPPED when one of those
 verdicts is SLIPPED and CLEAN otherwise. A copy that supplied no byte does not
-vote, so its slip erases nothing, and a copy that aborted or was cut has no
-verdict and does not vote either. A burst whose copies all aborted or were cut
-before sending a verdict leaves CLEAN.
+vote, so its slip erases nothing, and a copy that aborted or was cut in its
+bytes has no verdict and does not vote either.
+
+A path that loses the unique word after a burst holds that burst's verdict
+until it finds a later unique word or restarts, which after a blockage can be
+a whole frame later. The selector therefore waits for verdicts for at most
+104 symbol pulses of ``sel_dil_symbol_o``, counted from the cycle in which
+END leaves. A path that still delivers sends its verdict about 52 symbols
+after its END, once the 64-symbol unique word is in, and its next START about
+157 symbols after its END, once the header is decoded. The limit lies between
+the two with about 50 symbols of margin on each side. END leaves only after
+the last byte of every copy, so the skew between the paths does not add to
+the wait.
+
+When the limit is reached, every verdict not yet at the head of its control
+FIFO is given up and flushed when it arrives. A verdict at the head is taken
+in that cycle. The other copy's verdict then decides the burst:
+
+- CLEAN when the other copy ended with END and sent CLEAN, whether or not it
+  supplied a byte;
+- SLIPPED when the other copy sent SLIPPED;
+- SLIPPED when the other copy has no verdict (it was absent or missing,
+  aborted, or its verdict is missing too).
+
+So a burst that no path has checked is erased, as the single-path build
+erases a burst without a verdict at its backstop. The bytes of a copy whose
+verdict was given up are not checked for a slip when the other copy vouches
+for the burst. We accept that because such a path has nearly always lost its
+unique word to a blockage, and erasing the burst would erase the good copy
+too. A verdict wait that the force rule cuts follows the same rule.
+
+The verdict of every burst thus leaves within 104 symbols and three cycles of
+its END. In an all-BPSK frame, the tightest case, the deinterleaver's
+backstop runs out about 157 symbols after the END of the last burst, so the
+frame has every verdict before its backstop whenever one path still
+delivers. Giving up a verdict is not counted as an overflow.
 
 Header mismatch
 ~~~~~~~~~~~~~~~
@@ -226,8 +260,8 @@ for the other path wherever it waits:
 - deciding a head of the full path: the other path is absent (rule 4 above);
 - waiting for a byte of another copy: that copy is cut, its remaining tokens
   of the burst are flushed, and its remaining bytes are late bytes;
-- waiting for another copy's verdict: that verdict is not used and is flushed
-  when it comes.
+- waiting for another copy's verdict: a verdict not yet at its FIFO head is
+  given up as under Verdict, and is flushed when it comes.
 
 Each forced step pulses ``overflow``. Overflow pulses that meet in one cycle
 are queued and leave one a cycle.
@@ -245,6 +279,20 @@ leaves a margin of 16 bytes for the pipeline and never forces. The timeout is
 therefore clamped at 160, and larger register values act as 160. Were it not,
 a copy matched at a skew of 176 bytes would be cut by the force rule at its
 first byte.
+
+Symbol pulses
+-------------
+
+``sel_dil_symbol_o`` drives the deinterleaver's backstop and the verdict
+timer. It repeats path 0's symbol pulse one cycle later. When path 0 has given
+no pulse for 1,024 cycles, path 1's pulses are passed instead, until path 0
+pulses again. One path is passed at a time, so no symbol is counted twice.
+
+A symbol at 1 Msym/s lasts 400 cycles (500 with an inserted sample), so path 1
+never stands in while path 0 runs. When path 0's samples stop, the count
+pauses for 1,024 cycles and then goes on at path 1's rate. The pause is 256
+symbols at 100 Msym/s and under three at 1 Msym/s, and the backstop of the
+open frame runs out that much later. When both paths stop, nothing is counted.
 
 Report and events
 -----------------
@@ -318,7 +366,9 @@ The unit alone was synthesized with the unit run of ``make synth``
 (``syn/synth.sh bgl_div_select``, on a copy of the sources whose top file list
 includes the selector's). It came to 42,193 cells with a worst setup slack of
 1,006 ps against the 2,500 ps clock at the slow corner, before placement, with
-no latch and no memory over 4,096 bits. The worst path runs from the timeout
+no latch and no memory over 4,096 bits. That run predates the verdict timer
+and the symbol stand-in, about 30 flops and their adders, which have not
+been synthesized. The worst path runs from the timeout
 configuration through the head decision to a control FIFO pop. Most of the
 cells are the two buffers in flops and their read multiplexers.
 
@@ -349,6 +399,10 @@ checks:
 - that a report comes with each verdict, ABORT and MISSING and never
   otherwise, with the descriptor of the token, byte counts that add up to the
   bytes of the burst, and a copy field that agrees with them;
+- that ``sel_dil_symbol_o`` is path 0's pulse of the cycle before, or path
+  1's after 1,024 cycles without a pulse of path 0;
+- that the verdict of a burst leaves within 109 symbol pulses of its END (104
+  and the pulses of the cycles the give-up takes);
 - known values on every output.
 
 In the top-level builds ``bgl_fifo_sva`` is also bound to all four FIFOs.
@@ -360,7 +414,14 @@ Limits
   then one path's copies are cut or late until the skew falls again.
 - When both paths fall silent, the last head (often a MISSING) waits until
   either path sends again. The deinterleaver's backstop closes the frame if
-  the silence lasts.
+  the silence lasts. A copy that stops in the middle of its bytes holds the
+  burst in the same way until the force rule cuts it.
+- The bytes of a copy whose verdict was given up are passed unchecked when the
+  other copy vouches for the burst, so a slip of that copy just before a
+  blockage reaches the decoder as errors.
+- A verdict later than 104 symbols after its END is given up even from a
+  healthy path. Frame sync's verdict latency, about 52 symbols, keeps well
+  inside that.
 - After a long gap on both paths, a transmitted frame counter that lands 1 to
   15 frames behind the last one sent makes both copies late until the counter
   passes it, as in the deinterleaver.

@@ -6,6 +6,7 @@ module bgl_div_select_sva
     input logic              rst_ni,
     input logic        [1:0] path_sel_tok_valid_i,
     input token_t      [1:0] path_sel_tok_i,
+    input logic        [1:0] path_sel_symbol_i,
     input logic              sel_dil_tok_valid_o,
     input token_t            sel_dil_tok_o,
     input logic              sel_dil_symbol_o,
@@ -188,6 +189,47 @@ module bgl_div_select_sva
                    |-> (sel_report_o.path0_bytes != '0) && (sel_report_o.path1_bytes != '0));
 
   // ---------------------------------------------------------------------------
+  // SYMBOL PULSES AND VERDICT TIMER
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SILENCE_CYCLES = 1024;
+  localparam int unsigned VERDICT_SYMBOLS = 104;
+  localparam int unsigned VERDICT_SLACK = 5;  // pulses in the cycles the give-up takes
+
+  logic [10:0] quiet_q;  // cycles since path 0's last pulse, saturating
+  logic        stand_in;
+  logic [ 7:0] verdict_symbols_q;
+
+  assign stand_in = (quiet_q == 11'(SILENCE_CYCLES)) && path_sel_symbol_i[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (path_sel_symbol_i[0]) begin
+      quiet_q <= '0;
+    end else if (quiet_q != 11'(SILENCE_CYCLES)) begin
+      quiet_q <= quiet_q + 11'd1;
+    end
+  end
+
+  // path 0's pulses, and path 1's only once path 0 has been quiet for SILENCE_CYCLES
+  assert property ($past(rst_ni) |-> sel_dil_symbol_o == $past(path_sel_symbol_i[0] || stand_in));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_symbols_q <= '0;
+    end else if (sel_dil_tok_valid_o && (sel_dil_tok_o.kind == TOK_END)) begin
+      verdict_symbols_q <= '0;
+    end else if ((grammar_q[OUTPUT] == GRAMMAR_VERDICT) && sel_dil_symbol_o
+                 && (verdict_symbols_q != '1)) begin
+      verdict_symbols_q <= verdict_symbols_q + 8'd1;
+    end
+  end
+
+  // a verdict leaves within VERDICT_SYMBOLS symbols of its END
+  assert property (grammar_q[OUTPUT] == GRAMMAR_VERDICT
+                   |-> verdict_symbols_q <= 8'(VERDICT_SYMBOLS + VERDICT_SLACK));
+
+  // ---------------------------------------------------------------------------
   // KNOWN VALUES
   // ---------------------------------------------------------------------------
   assert property (!$isunknown(sel_dil_tok_valid_o));
@@ -204,6 +246,7 @@ bind bgl_div_select bgl_div_select_sva u_sva (
     .rst_ni              (rst_ni),
     .path_sel_tok_valid_i(path_sel_tok_valid_i),
     .path_sel_tok_i      (path_sel_tok_i),
+    .path_sel_symbol_i   (path_sel_symbol_i),
     .sel_dil_tok_valid_o (sel_dil_tok_valid_o),
     .sel_dil_tok_o       (sel_dil_tok_o),
     .sel_dil_symbol_o    (sel_dil_symbol_o),

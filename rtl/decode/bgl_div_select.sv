@@ -29,6 +29,10 @@ module bgl_div_select
   localparam int unsigned FRAME_WIDTH = 12;
   localparam int unsigned CLOSED_FRAMES = 16;  // counters 1 to 15 behind the last key
   localparam int unsigned PENDING_WIDTH = 4;
+  localparam int unsigned SILENCE_CYCLES = 1024;  // over one symbol at the lowest rate
+  localparam int unsigned SILENCE_WIDTH = $clog2(SILENCE_CYCLES + 1);
+  localparam int unsigned VERDICT_SYMBOLS = 104;  // UW and latency, short of the next header
+  localparam int unsigned VERDICT_WIDTH = $clog2(VERDICT_SYMBOLS + 1);
 
   typedef enum logic [1:0] {
     SELECT_IDLE,
@@ -55,6 +59,8 @@ module bgl_div_select
   logic   [PATHS-1:0]                       reader_byte_ready;
   logic   [PATHS-1:0]                       reader_busy;
   logic   [PATHS-1:0]                       reader_done;
+  logic   [PATHS-1:0]                       reader_verdict_ready;
+  logic   [PATHS-1:0]                       reader_verdict;
   logic   [PATHS-1:0]                       reader_slipped;
   logic   [PATHS-1:0]                       reader_flush_request;
   logic   [PATHS-1:0]                       reader_late_byte;
@@ -105,6 +111,8 @@ module bgl_div_select
         .byte_take_i     (byte_take[p]),
         .busy_o          (reader_busy[p]),
         .done_o          (reader_done[p]),
+        .verdict_ready_o (reader_verdict_ready[p]),
+        .verdict_o       (reader_verdict[p]),
         .slipped_o       (reader_slipped[p]),
         .cut_i           (copy_cut[p]),
         .release_i       (copy_release[p]),
@@ -129,6 +137,29 @@ module bgl_div_select
         force_q[p] <= (input_byte_count[p] >= BYTE_LEVEL_WIDTH'(BYTE_FORCE))
             || (input_ctrl_count[p] >= CTRL_LEVEL_WIDTH'(CTRL_FORCE));
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SYMBOL PULSES
+  // ---------------------------------------------------------------------------
+  // Path 1's pulses stand in for path 0's once path 0 has been silent for
+  // longer than a symbol at the lowest rate, so the backstop and the verdict
+  // timer go on when path 0's samples stop. Only one path is passed at a time.
+  logic [SILENCE_WIDTH-1:0] silence_q;  // cycles since path 0's last pulse, saturating
+  logic                     path0_silent;
+  logic                     symbol;
+
+  assign path0_silent = silence_q == SILENCE_WIDTH'(SILENCE_CYCLES);
+  assign symbol = path_sel_symbol_i[0] || (path0_silent && path_sel_symbol_i[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      silence_q <= '0;
+    end else if (path_sel_symbol_i[0]) begin
+      silence_q <= '0;
+    end else if (!path0_silent) begin
+      silence_q <= silence_q + 1'b1;
     end
   end
 
@@ -224,6 +255,7 @@ module bgl_div_select
   logic        [        PATHS-1:0]                    byte_wait;
   logic        [        PATHS-1:0]                    verdict_wait;
   logic        [        PATHS-1:0]                    supplier;
+  logic        [        PATHS-1:0]                    witness;  // copies with a verdict that stands
   logic                                               choose_second;
   logic                                               slipped;
   logic                                               alone;  // one path's head leaves alone
@@ -247,7 +279,31 @@ module bgl_div_select
       || (byte_ready[1] && ({!input_byte[1].erased, input_byte[1].reliability}
                             > {!input_byte[0].erased, input_byte[0].reliability}));
 
-  assign slipped = |(supplier & reader_done & reader_slipped);
+  // VERDICT TIMER
+  // A copy's verdict comes one UW after its END. A verdict still missing after
+  // VERDICT_SYMBOLS is given up, which ends the wait before the next header of
+  // a path that is still delivering, and so before the backstop.
+  logic [VERDICT_WIDTH-1:0] verdict_symbols_q;
+  logic                     verdict_expired;
+  logic [        PATHS-1:0] unknown_q;  // copies whose verdict was given up
+
+  assign verdict_expired = verdict_symbols_q == VERDICT_WIDTH'(VERDICT_SYMBOLS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_symbols_q <= '0;
+    end else if (state_q == SELECT_END) begin
+      verdict_symbols_q <= '0;
+    end else if ((state_q == SELECT_VERDICT) && symbol && !verdict_expired) begin
+      verdict_symbols_q <= verdict_symbols_q + 1'b1;
+    end
+  end
+
+  // suppliers vote; once a supplier's verdict is given up, the other copy's
+  // verdict decides, and with none the burst is taken as slipped
+  assign witness = part_q & reader_done & reader_verdict & ~unknown_q;
+  assign slipped = (unknown_q != '0) ? ((witness == '0) || |(witness & reader_slipped))
+      : |(supplier & reader_done & reader_slipped);
 
   always_comb begin
     state          = state_q;
@@ -370,10 +426,12 @@ module bgl_div_select
 
       // VERDICT
       SELECT_VERDICT: begin
+        // a verdict at its FIFO head is taken in this cycle, so it is never cut
         for (int p = 0; p < PATHS; p++) begin
-          copy_cut[p] = verdict_wait[p] && force_q[PATHS-1-p];
+          copy_cut[p] = verdict_wait[p] && !reader_verdict_ready[p]
+              && (force_q[PATHS-1-p] || verdict_expired);
+          forced_steps[1+p] = verdict_wait[p] && !reader_verdict_ready[p] && force_q[PATHS-1-p];
         end
-        forced_steps[2:1] = copy_cut;
         if (verdict_wait == '0) begin
           finish       = 1'b1;
           copy_release = part_q;
@@ -396,9 +454,16 @@ module bgl_div_select
       last_valid_q <= 1'b0;
       last_frame_q <= '0;
       last_b_q     <= '0;
+      unknown_q    <= '0;
     end else begin
       state_q <= state;
       part_q  <= part;
+
+      if (open_burst) begin
+        unknown_q <= '0;
+      end else if (state_q == SELECT_VERDICT) begin
+        unknown_q <= unknown_q | copy_cut;
+      end
 
       if (open_burst) begin
         index_q    <= '0;
@@ -432,7 +497,7 @@ module bgl_div_select
       sel_dil_symbol_o    <= 1'b0;
     end else begin
       sel_dil_tok_valid_o <= out_valid;
-      sel_dil_symbol_o    <= path_sel_symbol_i[0];
+      sel_dil_symbol_o    <= symbol;
     end
   end
 
@@ -516,8 +581,5 @@ module bgl_div_select
       sel_stat_events_o.absent <= event_absent;
     end
   end
-
-  logic unused_symbol;
-  assign unused_symbol = path_sel_symbol_i[1];
 
 endmodule

@@ -22,7 +22,9 @@ module bgl_div_select_reader
     input  logic         byte_take_i,
     output logic         busy_o,            // copy has not ended or its verdict is still to come
     output logic         done_o,            // copy ended and its verdict, if any, is known
-    output logic         slipped_o,         // with done_o: the verdict was SLIPPED
+    output logic         verdict_ready_o,   // the verdict is at the head, taken this cycle
+    output logic         verdict_o,         // with done_o: the copy sent its verdict
+    output logic         slipped_o,         // with verdict_o: the verdict was SLIPPED
     input  logic         cut_i,             // stop the copy, flush the rest of it
     input  logic         release_i,         // the burst has left
     // flush
@@ -44,6 +46,7 @@ module bgl_div_select_reader
   read_e       state;
   logic  [7:0] taken_q;  // bytes of the copy popped, modulo 256
   logic        flush_late_q;
+  logic        verdict_q;
   logic        slipped_q;
   logic        head_start;
   logic        head_verdict;
@@ -69,6 +72,8 @@ module bgl_div_select_reader
   assign byte_ready_o = live_o && byte_valid_i;
   assign busy_o = (state_q == READ_LIVE) || (state_q == READ_VERDICT);
   assign done_o = state_q == READ_DONE;
+  assign verdict_ready_o = (state_q == READ_VERDICT) && head_verdict;
+  assign verdict_o = verdict_q;
   assign slipped_o = slipped_q;
 
   assign flush_request_o = (state_q == READ_FLUSH) && !copy_complete && byte_valid_i;
@@ -150,6 +155,7 @@ module bgl_div_select_reader
       state_q      <= READ_HEAD;
       taken_q      <= '0;
       flush_late_q <= 1'b0;
+      verdict_q    <= 1'b0;
       slipped_q    <= 1'b0;
     end else begin
       state_q <= state;
@@ -167,8 +173,10 @@ module bgl_div_select_reader
       end
 
       if ((state_q == READ_HEAD) && head_take_i) begin
+        verdict_q <= 1'b0;
         slipped_q <= 1'b0;
       end else if ((state_q == READ_VERDICT) && head_verdict && !cut_i && !release_i) begin
+        verdict_q <= 1'b1;
         slipped_q <= ctrl_kind_i == TOK_SLIPPED;
       end
     end

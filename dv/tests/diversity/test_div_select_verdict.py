@@ -1,0 +1,21 @@
+from pathlib import Path
+
+import pytest
+
+from bgl_sim import file_list, run
+
+HERE = Path(__file__).resolve().parent
+SOURCES = file_list("common.f") + file_list("div.f") + file_list("dv/sva/div.f")
+
+TESTS = [
+    "verdict_given_up_witness_clean",
+    "verdict_given_up_witness_without_bytes",
+    "verdict_given_up_no_witness",
+    "verdict_timer_boundary",
+    "symbol_stand_in",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_div_select_verdict(testcase):
+    run("diversity/select", "bgl_div_select", SOURCES, HERE / "sel_verdict_tests.py", testcase)
