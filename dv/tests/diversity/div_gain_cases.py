@@ -91,6 +91,7 @@ async def measure_pair(dut, name):
     stimulus = make_dual_stimulus(specs, seed, channels, tail_frames=[(CODE_SHORT, [QPSK, QPSK])])
     schedule = stimulus.schedule
     traffic = set(range(len(specs) - TRAFFIC_FRAMES, len(specs)))
+    traffic_counts = {schedule.frames[index].frame_count for index in traffic}
 
     figures = {}
     delivered = {}
@@ -118,8 +119,9 @@ async def measure_pair(dut, name):
         delivered[label] = sorted(index for index, _ in scoreboard.matched if index in traffic)
         if label == "selected":
             for selection in result["selections"]:
-                taken[0] += selection.path0_bytes
-                taken[1] += selection.path1_bytes
+                if selection.frame_count in traffic_counts:
+                    taken[0] += selection.path0_bytes
+                    taken[1] += selection.path1_bytes
         dut._log.info("%s: %s", label, figures[label])
 
     if len({tuple(frames) for frames in delivered.values()}) != 1 or len(delivered["selected"]) != len(traffic):
