@@ -407,6 +407,85 @@ checks:
 
 In the top-level builds ``bgl_fifo_sva`` is also bound to all four FIFOs.
 
+Measured selection gain
+-----------------------
+
+We measure the gain of the byte choice with ``make diversity-gain``. Both
+paths receive the same traffic through independent noise. Path 1 has its own
+carrier phase and frequency offset and arrives 37.3 symbols after path 0. The
+samples of each Es/N0 pair are run three times through the diversity build:
+with path 1's input held invalid (path 0 alone), with path 0's input held
+invalid (path 1 alone), and with both. The chain, the deinterleaver and the
+decoder are therefore the same in all three runs. Each run carries six frames
+of RS(64,32) with m = 2 and D = 4 (48 codewords) after the frames that cover
+lock, at roll-off 0.20 with a 50 ppm clock offset. Every register keeps its
+reset value, so no symbol is erased for low reliability. We chose the pairs
+before the first run from the theoretical symbol error rate and the measured
+implementation loss, for tens to hundreds of errors on each path alone.
+
+Symbol errors are counted at the data output over the 48 codewords: the
+corrected and erased bytes that TUSER gives for each decoded codeword, and the
+wrong data bytes of each failed codeword. The last is a lower bound, because
+the parity bytes of a failed codeword are not delivered. The selected stream
+must have fewer symbol errors than the better path alone.
+
+.. list-table:: Symbol errors per run, as total (corrected + erased + wrong bytes of failed codewords)
+   :header-rows: 1
+
+   * - Pair
+     - Path 0 alone
+     - Path 1 alone
+     - Selected
+     - Failed codewords (path 0, path 1, selected)
+     - Bytes taken from path 0, path 1
+     - Result
+   * - QPSK 7 and 7 dB
+     - 280 (280 + 0 + 0)
+     - 300 (300 + 0 + 0)
+     - 102 (102 + 0 + 0)
+     - 0, 0, 0
+     - 1,583, 1,489
+     - met
+   * - QPSK 7 and 9 dB
+     - 314 (314 + 0 + 0)
+     - 44 (44 + 0 + 0)
+     - 34 (34 + 0 + 0)
+     - 0, 0, 0
+     - 997, 2,075
+     - met
+   * - QPSK 6 and 10 dB
+     - 531 (507 + 0 + 24)
+     - 20 (20 + 0 + 0)
+     - 32 (32 + 0 + 0)
+     - 3, 0, 0
+     - 589, 2,483
+     - not met
+   * - 8PSK 12 and 12 dB
+     - 279 (279 + 0 + 0)
+     - 265 (265 + 0 + 0)
+     - 101 (101 + 0 + 0)
+     - 0, 0, 0
+     - 1,622, 1,450
+     - met
+   * - 8PSK 11 and 14 dB
+     - 426 (426 + 0 + 0)
+     - 66 (66 + 0 + 0)
+     - 47 (47 + 0 + 0)
+     - 0, 0, 0
+     - 947, 2,125
+     - met
+
+With equal paths the selection removes about 62 % of the errors of the better
+path. The gain shrinks as the paths part, and at 6 and 10 dB the selected
+stream has more errors than path 1 alone. Path 1 alone had 20 wrong bytes, so
+at least 12 of the 32 wrong bytes selected there were wrong bytes of path 0
+taken over a right byte of path 1. The byte choice compares the reliabilities
+of the two copies as they are and does not weigh them by each path's Es/N0.
+This pair is a listed failure of the target.
+
+The target was run twice and gave the same symbol errors both times. It took
+24 and 28 minutes with two simulations in parallel on a loaded machine.
+
 Limits
 ------
 
