@@ -125,7 +125,7 @@ async def measure_pair(dut, name):
         dut._log.info("%s: %s", label, figures[label])
 
     if len({tuple(frames) for frames in delivered.values()}) != 1 or len(delivered["selected"]) != len(traffic):
-        errors.append(f"the runs delivered different traffic frames: {delivered}")
+        errors.append(f"not every run delivered every traffic frame: {delivered}")
     best = min(figures["path 0 alone"]["total"], figures["path 1 alone"]["total"])
     gain = figures["selected"]["total"] < best
 
