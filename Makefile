@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss synth clean
+.PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
 
 # the test run goes last, so its summary closes the log
 ci: lint elab mutants test
@@ -79,6 +79,12 @@ evm: venv
 
 implementation-loss: venv
 	$(PYTHON) -m pytest -m target dv/tests/perf -k loss
+
+# selection gain of the diversity build at five Es/N0 pairs, each path alone against the selected stream
+diversity-gain: venv
+	rm -rf $(BUILD)/div_gain
+	$(PYTHON) -m pytest -n 2 --dist load -m target dv/tests/diversity/test_div_gain.py; status=$$?; \
+	cat $(BUILD)/div_gain/results.md || status=1; exit $$status
 
 # whole-design synthesis and static timing, about 70 minutes; needs FLOW_HOME
 synth:
