@@ -363,14 +363,14 @@ Synthesis
 ~~~~~~~~~
 
 The unit alone was synthesized with the unit run of ``make synth``
-(``syn/synth.sh bgl_div_select``, on a copy of the sources whose top file list
-includes the selector's). It came to 42,193 cells with a worst setup slack of
-1,006 ps against the 2,500 ps clock at the slow corner, before placement, with
-no latch and no memory over 4,096 bits. That run predates the verdict timer
-and the symbol stand-in, about 30 flops and their adders, which have not
-been synthesized. The worst path runs from the timeout
-configuration through the head decision to a control FIFO pop. Most of the
-cells are the two buffers in flops and their read multiplexers.
+(``syn/synth.sh bgl_div_select``) with the selector RTL of commit ``366c543``, which
+has the verdict timer and the symbol stand-in. It came to 43,728 cells (area
+6,360) with a worst setup slack of 1,053 ps against the 2,500 ps clock at the
+slow corner, before placement, with no latch, no memory over 4,096 bits and
+no check problem. The worst path runs from the timeout configuration through
+the head decision to the count of a control FIFO. Most of the cells are the
+two buffers in flops and their read multiplexers. Before the verdict timer
+the same run gave 42,193 cells and 1,006 ps.
 
 Reset and configuration
 -----------------------
