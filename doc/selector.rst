@@ -187,10 +187,11 @@ A path that loses the unique word after a burst holds that burst's verdict
 until it finds a later unique word or restarts, which after a blockage can be
 a whole frame later. The selector therefore waits for verdicts for at most
 104 symbol pulses of ``sel_dil_symbol_o``, counted from the cycle in which
-END leaves. A path that still delivers sends its verdict about 52 symbols
-after its END, once the 64-symbol unique word is in, and its next START about
-157 symbols after its END, once the header is decoded. The limit lies between
-the two with about 50 symbols of margin on each side. END leaves only after
+END leaves. A path that still delivers sends its verdict once the 64-symbol
+unique word after its END is in, and its next START once the header after
+that is decoded. In the top-level test ``one_path_frame_blocked`` (QPSK, 100
+Msym/s) these came 52 and 157 symbols after the path's END, so the limit lies
+between the two with about 50 symbols of margin on each side. END leaves only after
 the last byte of every copy, so the skew between the paths does not add to
 the wait.
 
