@@ -83,10 +83,12 @@ so Yosys removes it from both designs. An eqy run on the whole register file
 split it into about 11,000 partitions and was stopped unfinished after 25
 minutes. M38 is now proved on `bgl_regs` with `bgl_regs_axil`,
 `bgl_regs_status` and `bgl_regs_store` as black boxes. That run has 518
-partitions and passed in about 6.5 minutes with four jobs. To check that the
-black boxes hide no difference, the same setup was run once by hand with the
-alignment check in the write enable of the store window inverted in the gate,
-a change seen only at a black-box input. It failed at that input's partition.
+partitions and passed in about 6.5 minutes with four jobs, and the three
+proofs of `make prove` (M16, M38 and M42) passed together in 33 minutes. To
+check that the black boxes hide no difference, the same setup was run once by
+hand with the alignment check in the write enable of the store window inverted
+in the gate, a change seen only at a black-box input. It failed at that
+input's partition.
 
 `bgl_regs` and `bgl_regs_axil` are now in `enabled.txt`, so every unit of
 these rows runs in CI. `run_mutants.py --only bgl_regs_axil,bgl_regs` reports
