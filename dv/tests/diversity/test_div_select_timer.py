@@ -1,0 +1,29 @@
+from pathlib import Path
+
+import pytest
+
+from bgl_sim import file_list, run
+
+HERE = Path(__file__).resolve().parent
+SOURCES = file_list("common.f") + file_list("div.f") + file_list("dv/sva/div.f")
+
+TESTS = [
+    "timer_boundary_symbols",
+    "timer_boundary_end_pulse",
+    "timer_boundary_cycles",
+    "verdict_held_other_clean",
+    "verdict_held_other_slipped",
+    "verdicts_both_missing",
+    "timer_counts_symbols",
+    "timer_holds_without_symbols",
+    "wait_with_other_path_ahead",
+    "stand_in_symbols",
+    "stand_in_after_reset",
+    "stand_in_drives_timer",
+    "reset_with_timer_running",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_div_select_timer(testcase):
+    run("diversity/select", "bgl_div_select", SOURCES, HERE / "sel_timer_tests.py", testcase)
