@@ -6,13 +6,27 @@ PYTHON := $(VENV)/bin/python
 BUILD := $(ROOT)/build
 BUILDS := 1 2
 JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= 6
+CI_MUTANT_JOBS ?= 4
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
 .PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
 
-# the test run goes last, so its summary closes the log
-ci: lint elab mutants test
+# The test run starts first and runs beside lint, elab and the mutant rows, whose builds then find the
+# tests' configurations in the compiler cache. Its log is printed last, so its summary closes the log,
+# and every step runs even after another has failed.
+ci: venv
+	@mkdir -p $(BUILD)/ci
+	@setsid -w $(MAKE) --no-print-directory test > $(BUILD)/ci/test.log 2>&1 & tests=$$!; \
+	  trap 'kill -- -$$tests 2> /dev/null; exit 130' INT TERM; \
+	  status=0; \
+	  $(MAKE) --no-print-directory lint || status=1; \
+	  $(MAKE) --no-print-directory elab || status=1; \
+	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) || status=1; \
+	  wait $$tests || status=1; \
+	  cat $(BUILD)/ci/test.log; \
+	  exit $$status
 
 venv: $(VENV)/.installed
 
@@ -38,8 +52,9 @@ lint: venv
 	  slang --top bgl_bdm -G NUM_PATHS=$$n $(SOURCES) || exit 1; \
 	done
 
+# slowest builds and longest tests first, one test handed out at a time
 test: venv
-	$(PYTHON) -m pytest -n $(JOBS) --dist load -m "not target" dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 --longest-first -m "not target" dv/tests
 
 elab: venv
 	@mkdir -p $(BUILD)/elab
@@ -51,7 +66,7 @@ elab: venv
 	done
 
 mutants: venv
-	$(PYTHON) dv/mutants/run_mutants.py --ci
+	$(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(MUTANT_JOBS)
 
 # eqy proofs of the surviving mutants in dv/mutants/proved.tsv; not in ci, the M16 proof alone
 # takes about 25 CPU-minutes

@@ -1,11 +1,14 @@
 """Verilator build and cocotb run used by every pytest entry point."""
 
 import fcntl
+import json
 import os
+import shutil
+import time
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build"
@@ -24,6 +27,28 @@ VERILATOR_ARGS = [
     "unique",
     "-O2",
 ]
+
+
+# make jobs of one model's C++ compile
+BUILD_JOBS = int(os.environ.get("BGL_BUILD_JOBS", "4"))
+
+
+class _Verilator(Verilator):
+    """The cocotb Verilator runner, with the make jobs above and ccache when it is installed.
+
+    ccache keeps the run-time library and every model file whose text did not
+    change, so the builds of one configuration in the tests and in the mutant
+    copies compile only what differs. BGL_CCACHE=0 turns it off.
+    """
+
+    def _build_command(self):
+        verilate, make = super()._build_command()
+        make = [make[0], "-j", str(BUILD_JOBS)] + make[3:]
+        if shutil.which("ccache") and os.environ.get("BGL_CCACHE", "1") != "0":
+            make.append("OBJCACHE=ccache")
+            self.env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+            self.env.setdefault("CCACHE_BASEDIR", str(ROOT))
+        return [verilate, make]
 
 
 def file_list(name):
@@ -55,14 +80,48 @@ def known_failures():
 
 
 def build(name, toplevel, sources, parameters=None, defines=None, extra_args=()):
-    runner = get_runner("verilator")
+    runner = _Verilator()
     build_dir = BUILD / name
     build_dir.mkdir(parents=True, exist_ok=True)
+    _wait_for_origin(name)
     # tests of one build may run in parallel workers; one of them builds at a time
     with open(build_dir / ".lock", "w") as lock:
+        start = time.monotonic()
         fcntl.flock(lock, fcntl.LOCK_EX)
+        locked = time.monotonic()
         _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args)
+        record_time("build", time.monotonic() - locked, build=name, waited=locked - start)
     return runner, build_dir
+
+
+def _wait_for_origin(name):
+    """In a mutant copy, wait until the tree's own build of this configuration is done.
+
+    Its object files are then in ccache, and the copy compiles only the files
+    that the mutant changed. BGL_ORIGIN_BUILD names the tree's build folder.
+    """
+    origin = os.environ.get("BGL_ORIGIN_BUILD")
+    if not origin or Path(origin).resolve() == BUILD:
+        return
+    path = Path(origin) / name / ".lock"
+    if path.exists():
+        with open(path) as lock:
+            fcntl.flock(lock, fcntl.LOCK_SH)
+
+
+def record_time(step, seconds, test=None, **fields):
+    """Append one time of a test, by default the current one, to the file named by BGL_TIMES.
+
+    dv/tests/durations.py reads the file.
+    """
+    path = os.environ.get("BGL_TIMES")
+    if not path:
+        return
+    test = test or os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" ", 1)[0]
+    record = {"test": test, "step": step, "seconds": round(seconds, 2)}
+    record.update({key: round(value, 2) if isinstance(value, float) else value for key, value in fields.items()})
+    with open(path, "a") as out:
+        out.write(json.dumps(record) + "\n")
 
 
 def _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args):
@@ -94,6 +153,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     env.update(extra_env or {})
     results = build_dir / f"results_{testcase}.xml"
     results.unlink(missing_ok=True)
+    start = time.monotonic()
     try:
         runner.test(
             test_module=Path(test_module).stem,
@@ -109,6 +169,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     except SystemExit:
         # the runner exits on a failed test under pytest; the results file says which
         pass
+    record_time("run", time.monotonic() - start, build=name)
     if not results.exists():
         pytest.fail(f"{name}::{testcase}: the simulation left no results")
     total, failed = get_results(results)

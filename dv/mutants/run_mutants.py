@@ -8,15 +8,18 @@ waivers.tsv (at most two, each with a reason).
 import argparse
 import csv
 import fnmatch
+import json
+import os
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).parent
 WORK = ROOT / "build" / "mutants"
+DURATIONS = ROOT / "dv" / "tests" / "durations.json"
 MAX_WAIVERS = 2
 
 
@@ -35,6 +38,25 @@ def enabled_units():
         if line:
             units.add(line)
     return units
+
+
+def expected_seconds(row, table):
+    """Time of a row's tests when none fails, from the test durations; the builds come mostly from ccache."""
+    seconds = 0.0
+    for name in row["test"].split():
+        for test, entry in table.get("tests", {}).items():
+            if test == name or test.startswith(name + "["):
+                seconds += entry["seconds"]
+    return seconds
+
+
+def row_environment():
+    # the copies share the tree's compiler cache and wait for a build of the tree that is under way
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env["BGL_ORIGIN_BUILD"] = str(ROOT / "build")
+    env.pop("BGL_TIMES", None)
+    return env
 
 
 def run_one(row):
@@ -69,7 +91,7 @@ def run_one(row):
 
     test = subprocess.run(
         [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + row["test"].split(),
-        cwd=work, capture_output=True, text=True, timeout=1800)
+        cwd=work, env=row_environment(), capture_output=True, text=True, timeout=1800)
     status = "killed" if test.returncode != 0 else "survived"
     return row, status, test.stdout[-2000:]
 
@@ -81,6 +103,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=6)
     parser.add_argument("--only", help="comma-separated unit globs to run instead of enabled.txt")
     args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
 
     rows = read_tsv(HERE / "mutants.tsv")
     if not rows:
@@ -96,9 +119,14 @@ def main():
         return 1
     print(f"mutants: {len(selected)} of {len(rows)} rows enabled ({', '.join(sorted(units)) or 'none'})")
 
+    table = json.loads(DURATIONS.read_text()) if DURATIONS.exists() else {}
+    # longest rows first; each row's line is printed when it ends
+    ordered = sorted(selected, key=lambda row: -expected_seconds(row, table))
     failed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, log in pool.map(run_one, selected):
+        futures = [pool.submit(run_one, row) for row in ordered]
+        for future in as_completed(futures):
+            row, status, log = future.result()
             line = f"{row['id']} {row['unit']}:{row['line']} {status}"
             if status == "survived" and row["id"] in waivers:
                 line += f" (waived: {waivers[row['id']]})"

@@ -1,0 +1,54 @@
+"""Write durations.json from the times of a test run.
+
+Run the tests with BGL_TIMES=<file> (make test does not set it), then
+`python dv/tests/durations.py <file>`. The conftest hook reads the table to
+start the longest tests and the slowest builds first.
+"""
+
+import json
+import sys
+from pathlib import Path
+
+TABLE = Path(__file__).with_name("durations.json")
+
+
+def dump(table):
+    # one line a build or test, so a new table reads well in a diff
+    parts = []
+    for key in ("builds", "tests"):
+        lines = [f"  {json.dumps(name)}: {json.dumps(value)}" for name, value in table[key].items()]
+        parts.append(f' "{key}": {{\n' + ",\n".join(lines) + "\n }")
+    return "{\n" + ",\n".join(parts) + "\n}\n"
+
+
+def main(paths):
+    builds = {}
+    tests = {}
+    for path in paths:
+        for line in Path(path).read_text().splitlines():
+            record = json.loads(line)
+            test = record["test"]
+            entry = tests.setdefault(test, {"build": None, "call": 0.0, "setup": 0.0})
+            if record["step"] == "call":
+                entry["call"] = record["seconds"]
+                continue
+            entry["build"] = record["build"]
+            if record["step"] == "build":
+                entry["setup"] += record["seconds"] + record["waited"]
+                builds[record["build"]] = max(builds.get(record["build"], 0.0), record["seconds"])
+
+    # a test's own time leaves out the build it did or waited for
+    table = {
+        "builds": {name: round(seconds, 1) for name, seconds in sorted(builds.items())},
+        "tests": {
+            test: {"build": entry["build"], "seconds": round(max(entry["call"] - entry["setup"], 0.1), 1)}
+            for test, entry in sorted(tests.items()) if test
+        },
+    }
+    TABLE.write_text(dump(table))
+    print(f"{TABLE}: {len(table['tests'])} tests, {len(table['builds'])} builds")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
