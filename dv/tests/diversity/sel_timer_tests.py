@@ -4,6 +4,7 @@ import cocotb
 
 from model.bglmodel import selector as sm
 from sel_bench import SelectorBench
+from sel_stim import Shape, add_fates, build_streams, closing_plans, followed_by, plan_frames
 
 SEED = cocotb.RANDOM_SEED
 
@@ -755,3 +756,145 @@ async def expect_burst_no_restart(dut, bench, label, copies, verdict, given_up, 
     if first is None or first[1].kind != sm.START:
         errors.append(f"first token after reset {first}")
     return [f"{label}: {text}" for text in errors], outcome
+
+
+# RANDOM STREAMS WITH A BLOCKAGE
+def split_bursts(stream):
+    groups = []
+    for time, token in stream:
+        if token.kind in (sm.START, sm.MISSING):
+            groups.append([])
+        groups[-1].append((time, token))
+    return groups
+
+
+def block_path(rng, stream, kind, gap):
+    """One path's stream cut by a blockage: kind "verdict" holds a burst's verdict (sent as SLIPPED), "cut" ends a burst
+    with ABORT in its bytes, "restart" does that and loses the following bursts without MISSING.
+    The path returns gap cycles after the cut, sends the held verdict and MISSING tokens for the
+    bursts it lost, and goes on with the next burst that starts after that. Returns the new stream
+    and the cut cycle."""
+    groups = split_bursts(stream)
+    choices = [number for number, group in enumerate(groups[:-1]) if number and group[0][1].kind == sm.START and
+               any(token.kind == sm.END for _, token in group)]
+    number = rng.choice(choices)
+    group = groups[number]
+    desc = group[0][1].desc
+    held = None
+    if kind == "verdict":
+        cut = next(time for time, token in group if token.kind == sm.END)
+        kept = [(time, token) for time, token in group if token.kind not in sm.VERDICTS]
+        # SLIPPED, so a held verdict that is taken and one that is given up leave different bursts
+        held = sm.Token(sm.SLIPPED, desc)
+    else:
+        size = sum(1 for _, token in group if token.kind == sm.BYTE)
+        count = rng.randrange(1, size)
+        kept = group[:1 + count]
+        cut = kept[-1][0] + 1
+        kept.append((cut, sm.Token(sm.ABORT, desc)))
+    back = cut + gap
+    out = [item for earlier in groups[:number] for item in earlier] + kept
+    lost = [later for later in groups[number + 1:] if later[0][0] <= back + 4 + len(groups)]
+    resumed = [later for later in groups[number + 1:] if later[0][0] > back + 4 + len(groups)]
+    t = back
+    if held is not None:
+        out.append((t, held))
+    if kind != "restart":
+        for later in lost:
+            t += 1
+            out.append((t, sm.Token(sm.MISSING, later[0][1].desc)))
+    out += [item for later in resumed for item in later]
+    return out, cut
+
+
+def blockage_draw(rng, timeout):
+    """Frames with slips, one path blocked once, and a matched closing frame; symbol pulses every 4
+    cycles on each path, path 0's stopping during its own blockage in some draws."""
+    plans = plan_frames(rng, 6, min_payload=12, max_payload=60)
+    add_fates(rng, plans, dict(slip=0.15))
+    spacing = rng.randint(10, 12)
+    shape = Shape(spacing=spacing, verdict_gap=(20, 240), header_gap=(200, 600), skew=rng.randint(-3, 3) * spacing)
+    streams = build_streams(rng, plans, shape)
+    path = rng.randrange(2)
+    kind = rng.choice(["verdict", "verdict", "cut", "restart"])
+    # half the gaps end near the verdict limit, about 416 cycles after END at a pulse every 4 cycles
+    gap = rng.randint(300, 600) if rng.random() < 0.5 else rng.randint(100, 2000)
+    streams[path], cut = block_path(rng, streams[path], kind, gap)
+    tail = build_streams(rng, closing_plans(rng, plans[-1].desc), Shape(spacing=spacing))
+    streams = followed_by(streams, tail, 800)
+    silent = (cut, cut + gap) if path == 0 and gap > 1100 and rng.random() < 0.6 else None
+    return streams, dict(path=path, kind=kind, gap=gap, spacing=spacing, silent=silent)
+
+
+def blockage_symbols(first, last, silent):
+    path0 = regular(first, last, 4)
+    if silent is not None:
+        path0 = [cycle for cycle in path0 if not silent[0] + first <= cycle < silent[1] + first]
+    path1 = drop_boundary(path0, regular(first, last, 4, 2))
+    return symbol_plan(path0, path1)
+
+
+def wait_errors(bench, given_up_keys):
+    """Every verdict leaves within 104 pulses and three cycles of its END, and one given up no earlier
+    than the 104th pulse."""
+    errors = []
+    end = None
+    for cycle, token in bench.outputs:
+        if token.kind == sm.END:
+            end = cycle
+        elif token.kind in sm.VERDICTS and end is not None:
+            limit = pulse_after(bench.symbol_out, end, VERDICT_SYMBOLS)
+            if limit is not None and cycle > limit + GIVE_UP_CYCLES:
+                errors.append(f"verdict of {token.desc} out at {cycle}, the limit pulse is at {limit}")
+            if token.desc.key in given_up_keys and (limit is None or cycle < limit):
+                errors.append(f"verdict of {token.desc} given up at {cycle}, before the limit pulse at {limit}")
+            end = None
+    return errors
+
+
+@cocotb.test()
+async def random_blockage(dut):
+    """Random frames in which one path is cut by a blockage: a burst's verdict held until the path
+    returns 100 to 2,000 cycles later, or its bytes cut with ABORT, then MISSING tokens for the
+    bursts it lost, or none when the path restarts (path 0's symbols then stop in most draws).
+    The selected stream is predicted by the selector model extended with the verdict timer. A
+    verdict close to the limit, or a draw the model cannot call, is drawn again."""
+    from model.bglmodel.selector_timer import TimerSelectorModel
+
+    bench = await timer_bench(dut, SEED + 20)
+    rng = random.Random(SEED + 20)
+    errors = []
+    kinds = {}
+    given_up = 0
+    for number in range(12):
+        timeout = rng.randint(20, 100)
+        for attempt in range(40):
+            # the model runs in stimulus cycles, which the bench shifts by a constant
+            streams, info = blockage_draw(rng, timeout)
+            last = max(stream[-1][0] for stream in streams) + 3000
+            plan = blockage_symbols(0, last, info["silent"])
+            pulses = stand_in_reference(plan, -1, last)
+            model = TimerSelectorModel(timeout, pulses)
+            expected = model.run(streams)
+            if not (expected.ambiguous or expected.force_risk or any(model.left) or model.stray):
+                break
+        else:
+            raise AssertionError(f"draw {number}: no predictable stimulus in 40 attempts")
+        await bench.restart(timeout)
+        base = bench.cycle + 2
+        bench.load(streams)
+        bench.use_symbols({cycle + base: bits for cycle, bits in plan.items()})
+        await bench.run_until(bench.last_cycle + 3000)
+        found = bench.check(expected, tolerate_late_split=True) + wait_errors(bench, model.given_up_keys)
+        verdicts = [burst.tokens[-1].kind for burst in expected.bursts]
+        dut._log.info("draw %d: %s, timeout %d, %d bursts, %d SLIPPED, absent %d, verdicts given up %d", number,
+                      info, timeout, len(expected.bursts), verdicts.count(sm.SLIPPED), expected.absent,
+                      len(model.given_up))
+        given_up += len(model.given_up)
+        key = (info["kind"], info["gap"] > 600)
+        kinds[key] = kinds.get(key, 0) + 1
+        errors += [f"draw {number} ({info['kind']} on path {info['path']}): {text}" for text in found]
+    dut._log.info("blockages drawn (kind, gap over 600 cycles): %s, verdicts given up %d", kinds, given_up)
+    if not given_up:
+        errors.append("stimulus: no verdict was given up in any draw")
+    finish(dut, errors)

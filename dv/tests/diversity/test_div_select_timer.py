@@ -21,6 +21,7 @@ TESTS = [
     "stand_in_after_reset",
     "stand_in_drives_timer",
     "reset_with_timer_running",
+    "random_blockage",
 ]
 
 

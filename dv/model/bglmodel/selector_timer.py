@@ -1,0 +1,163 @@
+import bisect
+
+from .selector import (ABORT, CLEAN, COPY_MIXED, COPY_NONE, COPY_PATH0, COPY_PATH1, END, MISSING, SLIPPED, START,
+                       VISIBLE, Burst, Report, SelectorModel, Token, better)
+
+VERDICT_SYMBOLS = 104
+END_SPREAD = 2  # cycles either side of the estimated END output
+TIMER_MARGIN = 6  # verdicts closer than this to the limit are not predicted
+
+
+class TimerSelectorModel(SelectorModel):
+    """The selector model with the verdict timer.
+
+    pulses holds the output cycles of sel_dil_symbol_o. After END leaves, a supplier's verdict is
+    waited for until the 104th later pulse. A verdict that has not reached its FIFO head by then is
+    given up, and the other copy's verdict decides: CLEAN when it ended with END and its CLEAN was in
+    by the limit, SLIPPED otherwise. A verdict near the limit is listed as ambiguous.
+    """
+
+    def __init__(self, timeout, pulses, force_margin=12):
+        super().__init__(timeout, force_margin)
+        self.pulses = sorted(pulses)
+        self.timer_notes = []
+        self.given_up = []  # (copy, limit pulse)
+        self.given_up_keys = set()
+
+    def run(self, events):
+        self.timer_notes = []
+        self.given_up = []
+        self.given_up_keys = set()
+        out = super().run(events)
+        out.ambiguous += self.timer_notes
+        return out
+
+    def limit(self, end_out):
+        index = bisect.bisect_right(self.pulses, end_out) + VERDICT_SYMBOLS - 1
+        return self.pulses[index] if index < len(self.pulses) else None
+
+    def verdict_state(self, copy, end_out):
+        """("taken", cycle it can leave), ("given up", limit) or ("wait", None) for a copy that ended
+        with END; an ambiguous case is noted and read as taken."""
+        early = self.limit(end_out - END_SPREAD)
+        late = self.limit(end_out + END_SPREAD)
+        arrival = copy.verdict_time
+        if late is None:
+            if arrival is None:
+                return "wait", None
+            return "taken", arrival + VISIBLE + 1
+        if arrival is None or arrival > late + TIMER_MARGIN:
+            self.given_up.append((copy, late))
+            return "given up", late
+        if arrival + VISIBLE + 1 < early - TIMER_MARGIN:
+            return "taken", arrival + VISIBLE + 1
+        self.timer_notes.append(f"verdict of {copy.desc} on path {copy.path} in at {arrival}, limit pulse "
+                                f"between {early} and {late}")
+        return "taken", arrival + VISIBLE + 1
+
+    def decide(self, voters, others, end_out):
+        """Verdict kind and the cycle it leaves; voters supplied bytes and ended with END, others are
+        the remaining copies of the burst."""
+        states = {id(copy): self.verdict_state(copy, end_out) for copy in voters}
+        if any(state == "wait" for state, _ in states.values()):
+            return None, None
+        if all(state == "taken" for state, _ in states.values()):
+            kinds = [copy.verdict for copy in voters]
+            leave = max([end_out + 1] + [cycle for _, cycle in states.values()])
+            return (SLIPPED if SLIPPED in kinds else CLEAN), leave
+        limit = max(cycle for state, cycle in states.values() if state == "given up")
+        self.given_up_keys.add(voters[0].key)
+        witnesses = [copy for copy in voters if states[id(copy)][0] == "taken"]
+        for copy in others:
+            if copy.kind == START and copy.end == END:
+                state, _ = self.verdict_state(copy, end_out)
+                if state == "taken":
+                    witnesses.append(copy)
+        kind = witnesses[0].verdict if len(witnesses) == 1 else SLIPPED
+        return kind, limit + 2
+
+    def _alone(self, copy, when, index, ready, pops, absent):
+        if copy.kind == MISSING or copy.end != END:
+            return super()._alone(copy, when, index, ready, pops, absent)
+        path = copy.path
+        tokens = [Token(START, copy.desc)]
+        t = when + 1
+        first_pop = len(pops[path])
+        for token, arrival in copy.bytes:
+            t = max(t + 1, arrival + VISIBLE + 1)
+            pops[path].append(t - 1)
+            tokens.append(token)
+        count = len(copy.bytes)
+        tokens.append(Token(END, copy.desc))
+        t = max(t + 1, copy.end_time + VISIBLE + 1)
+        voters = [copy] if count else []
+        others = [] if count else [copy]
+        kind, leave = self.decide(voters, others, t) if voters else (CLEAN, t + 1)
+        if kind is None:
+            kind, leave = CLEAN, 10 ** 9
+            self.timer_notes.append(f"{copy.desc} waits for its verdict past the last pulse")
+        tokens.append(Token(kind, copy.desc))
+        t = max(t + 1, leave)
+        self._consume(copy, index, ready, max(t, copy.last_time() + VISIBLE + 1))
+        self._pop_controls(copy, when, pops[path][first_pop:])
+        counts = [0, 0]
+        counts[path] = count
+        copy_kind = COPY_NONE if count == 0 else (COPY_PATH0 if path == 0 else COPY_PATH1)
+        return Burst(tokens, Report(copy.desc, copy_kind, counts[0], counts[1]), "", when, (copy,)), t + 1
+
+    def _matched(self, a, b, when, index, ready, pops):
+        desc = a.desc
+        size = desc.payload
+        tokens = [Token(START, desc)]
+        counts = [0, 0]
+        t = when + 1
+        position = 0
+        copies = (a, b)
+        copy_pops = ([], [])
+        while position < size:
+            able = [c for c in copies if position < len(c.bytes)]
+            if not able:
+                break
+            waits = []
+            for c in copies:
+                if position < len(c.bytes):
+                    waits.append(c.bytes[position][1])
+                elif c.end_time is not None:
+                    waits.append(c.end_time)
+            t = max([t + 1] + [w + VISIBLE + 1 for w in waits])
+            winner = (a if better(a.bytes[position][0], b.bytes[position][0]) else b) if len(able) == 2 else able[0]
+            for c in able:
+                pops[c.path].append(t - 1)
+                copy_pops[c.path].append(t - 1)
+            tokens.append(winner.bytes[position][0])
+            counts[winner.path] += 1
+            position += 1
+        if position == size and any(c.end == END for c in copies):
+            tokens.append(Token(END, desc))
+            ends = [c.end_time + VISIBLE + 1 for c in copies if c.end == END]
+            t = max([t + 1] + ends)
+            voters = [c for c in copies if c.end == END and counts[c.path] > 0]
+            others = [c for c in copies if c not in voters]
+            kind, leave = self.decide(voters, others, t)
+            if kind is None:
+                kind, leave = CLEAN, 10 ** 9
+                self.timer_notes.append(f"{desc} waits for its verdict past the last pulse")
+            tokens.append(Token(kind, desc))
+            t = max(t + 1, leave)
+        else:
+            tokens.append(Token(ABORT, desc))
+            ends = [c.end_time for c in copies if c.end_time is not None]
+            t = max([t + 1] + [e + VISIBLE + 1 for e in ends])
+        for c in copies:
+            self._consume(c, index, ready, max(t, c.last_time() + VISIBLE + 1))
+            self._pop_controls(c, when, copy_pops[c.path])
+        if counts[0] and counts[1]:
+            copy_kind = COPY_MIXED
+        elif counts[0]:
+            copy_kind = COPY_PATH0
+        elif counts[1]:
+            copy_kind = COPY_PATH1
+        else:
+            copy_kind = COPY_NONE
+        burst = Burst(tokens, Report(desc, copy_kind, counts[0], counts[1]), "matched", when, copies)
+        return burst, t + 1, desc.key
