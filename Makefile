@@ -22,9 +22,13 @@ ci: venv
 	  trap 'kill -- -$$tests 2> /dev/null; exit 130' INT TERM; \
 	  status=0; \
 	  $(MAKE) --no-print-directory lint || status=1; \
+	  echo "ci: lint ended at $$SECONDS s"; \
 	  $(MAKE) --no-print-directory elab || status=1; \
+	  echo "ci: elab ended at $$SECONDS s"; \
 	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) || status=1; \
+	  echo "ci: mutants ended at $$SECONDS s"; \
 	  wait $$tests || status=1; \
+	  echo "ci: test ended at $$SECONDS s"; \
 	  cat $(BUILD)/ci/test.log; \
 	  exit $$status
 
