@@ -12,9 +12,9 @@ class TimerSelectorModel(SelectorModel):
     """The selector model with the verdict timer.
 
     pulses holds the output cycles of sel_dil_symbol_o. After END leaves, a supplier's verdict is
-    waited for until the 104th later pulse. A verdict that has not reached its FIFO head by then is
-    given up, and the other copy's verdict decides: CLEAN when it ended with END and its CLEAN was in
-    by the limit, SLIPPED otherwise. A verdict near the limit is listed as ambiguous.
+    waited for until the 104th later pulse, and past it while no copy's verdict is in. A verdict that
+    has not reached its FIFO head by then is given up, and the copy that is in decides. A verdict
+    near the limit is listed as ambiguous.
     """
 
     def __init__(self, timeout, pulses, force_margin=12):
@@ -23,11 +23,13 @@ class TimerSelectorModel(SelectorModel):
         self.timer_notes = []
         self.given_up = []  # (copy, limit pulse)
         self.given_up_keys = set()
+        self.waited_keys = set()  # bursts whose count started again at a verdict after the limit
 
     def run(self, events):
         self.timer_notes = []
         self.given_up = []
         self.given_up_keys = set()
+        self.waited_keys = set()
         out = super().run(events)
         out.ambiguous += self.timer_notes
         return out
@@ -36,45 +38,59 @@ class TimerSelectorModel(SelectorModel):
         index = bisect.bisect_right(self.pulses, end_out) + VERDICT_SYMBOLS - 1
         return self.pulses[index] if index < len(self.pulses) else None
 
-    def verdict_state(self, copy, end_out):
-        """("taken", cycle it can leave), ("given up", limit) or ("wait", None) for a copy that ended
-        with END; an ambiguous case is noted and read as taken."""
-        early = self.limit(end_out - END_SPREAD)
-        late = self.limit(end_out + END_SPREAD)
+    def limits(self, origin):
+        """Earliest and latest cycle of the 104th pulse counted from an origin known within END_SPREAD."""
+        return self.limit(origin - END_SPREAD), self.limit(origin + END_SPREAD)
+
+    def verdict_state(self, copy, limits):
+        """"taken" or "given up" for a copy's verdict against the limit; a case near it is noted and
+        read as taken."""
+        early, late = limits
         arrival = copy.verdict_time
-        if late is None:
-            if arrival is None:
-                return "wait", None
-            return "taken", arrival + VISIBLE + 1
         if arrival is None or arrival > late + TIMER_MARGIN:
-            self.given_up.append((copy, late))
-            return "given up", late
+            return "given up"
         if arrival + VISIBLE + 1 < early - TIMER_MARGIN:
-            return "taken", arrival + VISIBLE + 1
+            return "taken"
         self.timer_notes.append(f"verdict of {copy.desc} on path {copy.path} in at {arrival}, limit pulse "
                                 f"between {early} and {late}")
-        return "taken", arrival + VISIBLE + 1
+        return "taken"
 
     def decide(self, voters, others, end_out):
-        """Verdict kind and the cycle it leaves; voters supplied bytes and ended with END, others are
-        the remaining copies of the burst."""
-        states = {id(copy): self.verdict_state(copy, end_out) for copy in voters}
-        if any(state == "wait" for state, _ in states.values()):
+        """Verdict kind and the cycle it leaves, or (None, None) while it would wait past the pulses.
+
+        voters supplied bytes and ended with END, others are the remaining copies. The count starts
+        when END leaves. While no copy's verdict is in, the selector waits, and a first verdict after
+        the limit starts the count again. Once a verdict is in and the limit has passed, the missing
+        ones are given up and the copy that is in decides.
+        """
+        enders = voters + [copy for copy in others if copy.kind == START and copy.end == END]
+        arrivals = [copy.verdict_time for copy in enders if copy.verdict_time is not None]
+        if not arrivals:
             return None, None
-        if all(state == "taken" for state, _ in states.values()):
+        first = min(arrivals)
+        limits = self.limits(end_out)
+        if None in limits:
+            return None, None
+        if first > limits[1] + TIMER_MARGIN:
+            self.waited_keys.add(enders[0].key)
+            limits = self.limits(first + VISIBLE)
+            if None in limits:
+                return None, None
+        elif first + VISIBLE + 1 >= limits[0] - TIMER_MARGIN:
+            self.timer_notes.append(f"first verdict of {enders[0].desc} in at {first}, limit pulse between "
+                                    f"{limits[0]} and {limits[1]}")
+        states = {id(copy): self.verdict_state(copy, limits) for copy in enders}
+        if all(states[id(copy)] == "taken" for copy in voters):
             kinds = [copy.verdict for copy in voters]
-            leave = max([end_out + 1] + [cycle for _, cycle in states.values()])
+            leave = max([end_out + 1] + [copy.verdict_time + VISIBLE + 1 for copy in voters])
             return (SLIPPED if SLIPPED in kinds else CLEAN), leave
-        limit = max(cycle for state, cycle in states.values() if state == "given up")
-        self.given_up_keys.add(voters[0].key)
-        witnesses = [copy for copy in voters if states[id(copy)][0] == "taken"]
-        for copy in others:
-            if copy.kind == START and copy.end == END:
-                state, _ = self.verdict_state(copy, end_out)
-                if state == "taken":
-                    witnesses.append(copy)
+        for copy in enders:
+            if states[id(copy)] == "given up":
+                self.given_up.append((copy, limits[1]))
+        self.given_up_keys.add(enders[0].key)
+        witnesses = [copy for copy in enders if states[id(copy)] == "taken"]
         kind = witnesses[0].verdict if len(witnesses) == 1 else SLIPPED
-        return kind, limit + 2
+        return kind, limits[1] + 2
 
     def _alone(self, copy, when, index, ready, pops, absent):
         if copy.kind == MISSING or copy.end != END:

@@ -464,10 +464,10 @@ async def timer_boundary_cycles(dut):
 # A VERDICT HELD BY A BLOCKAGE
 @cocotb.test()
 async def verdict_held_other_clean(dut):
-    """One supplier's SLIPPED verdict is held until long after the limit. At the limit it is given up and
-    the other copy decides: CLEAN when that copy ended with END and sent CLEAN, whether or not it
-    supplied a byte. The held verdict is flushed when it comes. Tried on either path, with the other
-    copy supplying and not supplying."""
+    """One supplier's SLIPPED verdict is held until long after the limit while the other copy's CLEAN
+    is in. At the limit the held verdict is given up and the copy that is in decides, CLEAN whether
+    or not it supplied a byte. The held verdict is flushed when it comes. Tried on either path, with
+    the other copy supplying and not supplying."""
     bench = await timer_bench(dut, SEED + 3)
     errors = []
     for late in range(2):
@@ -483,10 +483,11 @@ async def verdict_held_other_clean(dut):
 
 @cocotb.test()
 async def verdict_held_other_slipped(dut):
-    """One supplier's CLEAN verdict is held until long after the limit and the other copy sent SLIPPED: the burst leaves SLIPPED at
-    the limit. When the other copy supplied no byte its slip would not vote, but once the supplier's
-    verdict is given up the other copy's verdict decides, so the burst is still SLIPPED. The
-    selector waits for the supplier's verdict until the limit even when the other verdict is SLIPPED."""
+    """One supplier's CLEAN verdict is held until long after the limit and the other copy sent SLIPPED.
+    The burst leaves SLIPPED at the limit. When the other copy supplied no byte its slip would not
+    vote, but once the supplier's verdict is given up the copy that is in decides, so the burst is
+    still SLIPPED. The selector waits for the supplier's verdict until the limit even when the
+    other verdict is SLIPPED."""
     bench = await timer_bench(dut, SEED + 4)
     errors = []
     for late in range(2):
@@ -501,29 +502,64 @@ async def verdict_held_other_slipped(dut):
 
 
 @cocotb.test()
-async def verdicts_both_missing(dut):
-    """A burst that no path has checked is erased. With CLEAN verdicts of both copies coming long after
-    the limit or just after it, and with path 0's CLEAN held while path 1 is MISSING, absent or
-    aborted after four bytes, the verdicts are given up at the limit and the burst leaves SLIPPED."""
+async def held_verdict_of_non_supplier(dut):
+    """A copy that supplied no byte does not vote, and the selector waits only for the verdicts of the
+    copies that supplied bytes. With path 1 erased throughout and its SLIPPED verdict held, the
+    burst leaves with path 0's verdict as soon as that is in, long before the limit, and path 1's
+    verdict is flushed when it comes."""
+    bench = await timer_bench(dut, SEED + 14)
+    errors = []
+    for verdict in (sm.CLEAN, sm.SLIPPED):
+        copies = [Copy(verdict=verdict), Copy(verdict=sm.SLIPPED, when=LATE, supplies=False)]
+        found, outcome = await expect_burst(dut, bench, f"path 0 {sm.KIND_NAMES[verdict]}", copies, steady(4),
+                                            verdict, False, seed=SEED + 14)
+        if outcome.pulses_to_verdict() > 20:
+            found.append(f"path 0 {sm.KIND_NAMES[verdict]}: verdict {outcome.pulses_to_verdict()} pulses after END, "
+                         f"path 0's came {outcome.placed[0] - outcome.end_cycle} cycles after it")
+        errors += found
+    finish(dut, errors)
+
+
+@cocotb.test()
+async def verdicts_none_in(dut):
+    """While no copy's verdict is in, the selector waits as one path would, and a first verdict after
+    the 104 pulses starts the count again. A lone copy (path 1 MISSING, aborted after four bytes or
+    absent) whose CLEAN comes 160 pulses after END leaves CLEAN just after it. With both verdicts
+    held to 160 pulses the two are taken together. With path 0's CLEAN at 150 pulses, path 1's
+    SLIPPED 50 pulses later is still taken, and one 150 pulses later is given up about 104 pulses
+    after path 0's, so the burst leaves CLEAN."""
     bench = await timer_bench(dut, SEED + 5)
     errors = []
-    late = ("pulse", 110, 2)
     cases = [
-        ("both held", [held(sm.CLEAN), held(sm.CLEAN)], 0),
-        ("both after the limit", [Copy(when=late), Copy(when=("pulse", 111, 5))], 0),
-        ("path 1 MISSING", [held(sm.CLEAN), Copy(close=sm.MISSING)], 0),
-        ("path 1 aborted", [held(sm.CLEAN), Copy(close=sm.ABORT, abort_at=4)], 0),
+        ("path 1 MISSING", [held(sm.CLEAN), Copy(close=sm.MISSING)], sm.CLEAN, 0),
+        ("path 1 aborted", [held(sm.CLEAN), Copy(close=sm.ABORT, abort_at=4)], sm.CLEAN, 0),
+        ("both held", [held(sm.CLEAN), held(sm.SLIPPED)], sm.SLIPPED, 0),
+        ("second 50 pulses later", [Copy(when=("pulse", 150, 1)), Copy(verdict=sm.SLIPPED, when=("pulse", 200, 1))],
+         sm.SLIPPED, 0),
+        ("second 150 pulses later", [Copy(when=("pulse", 150, 1)), Copy(verdict=sm.SLIPPED, when=("pulse", 300, 1))],
+         sm.CLEAN, 0),
+        ("path 1 absent", [held(sm.CLEAN), Copy(silent=True)], sm.CLEAN, 1),
     ]
-    for label, copies, absent in cases:
-        found, _ = await expect_burst(dut, bench, label, copies, steady(4), sm.SLIPPED, True, absent=absent,
-                                      seed=SEED + 5)
+    for label, copies, verdict, absent in cases:
+        # a short timeout lets path 0's copy leave alone when path 1 sends nothing
+        bench.timeout = 4 if absent else TIMEOUT
+        found, outcome = await expect_burst(dut, bench, label, copies, steady(4), verdict, False, absent=absent,
+                                            seed=SEED + 5)
+        first = min(cycle for cycle in outcome.placed if cycle is not None)
+        if outcome.verdict_cycle <= first:
+            found.append(f"{label}: verdict out at {outcome.verdict_cycle}, before the first verdict came in at "
+                         f"{first}")
+        if label == "second 150 pulses later":
+            low = pulse_after(bench.symbol_out, first, VERDICT_SYMBOLS - 1)
+            high = pulse_after(bench.symbol_out, first + 4, VERDICT_SYMBOLS) + GIVE_UP_CYCLES
+            dut._log.info("%s: %d pulses from path 0's verdict in to the burst's verdict out", label,
+                          sum(1 for cycle in bench.symbol_out if first < cycle <= outcome.verdict_cycle))
+            if not low <= outcome.verdict_cycle <= high:
+                found.append(f"{label}: verdict out at {outcome.verdict_cycle}, expected {low} to {high}")
+        elif outcome.verdict_cycle > max(cycle for cycle in outcome.placed if cycle is not None) + 8:
+            found.append(f"{label}: verdict out at {outcome.verdict_cycle}, the last verdict came in at "
+                         f"{max(cycle for cycle in outcome.placed if cycle is not None)}")
         errors += found
-    # path 1 absent: a short timeout lets path 0's copy leave alone
-    bench.timeout = 4
-    copies = [held(sm.CLEAN), Copy(silent=True)]
-    found, _ = await expect_burst(dut, bench, "path 1 absent", copies, steady(4), sm.SLIPPED, True, absent=1,
-                                  seed=SEED + 5)
-    errors += found
     finish(dut, errors)
 
 
@@ -768,7 +804,7 @@ def split_bursts(stream):
     return groups
 
 
-def block_path(rng, stream, kind, gap):
+def block_path(rng, stream, kind, gap, number=None):
     """One path's stream cut by a blockage: kind "verdict" holds a burst's verdict (sent as SLIPPED), "cut" ends a burst
     with ABORT in its bytes, "restart" does that and loses the following bursts without MISSING.
     The path returns gap cycles after the cut, sends the held verdict and MISSING tokens for the
@@ -777,7 +813,7 @@ def block_path(rng, stream, kind, gap):
     groups = split_bursts(stream)
     choices = [number for number, group in enumerate(groups[:-1]) if number and group[0][1].kind == sm.START and
                any(token.kind == sm.END for _, token in group)]
-    number = rng.choice(choices)
+    number = rng.choice(choices) if number is None else number
     group = groups[number]
     desc = group[0][1].desc
     held = None
@@ -804,7 +840,7 @@ def block_path(rng, stream, kind, gap):
             t += 1
             out.append((t, sm.Token(sm.MISSING, later[0][1].desc)))
     out += [item for later in resumed for item in later]
-    return out, cut
+    return out, cut, number
 
 
 def blockage_draw(rng, timeout):
@@ -816,10 +852,17 @@ def blockage_draw(rng, timeout):
     shape = Shape(spacing=spacing, verdict_gap=(20, 240), header_gap=(200, 600), skew=rng.randint(-3, 3) * spacing)
     streams = build_streams(rng, plans, shape)
     path = rng.randrange(2)
-    kind = rng.choice(["verdict", "verdict", "cut", "restart"])
+    kind = rng.choice(["verdict", "verdict", "cut", "restart", "both", "both"])
     # half the gaps end near the verdict limit, about 416 cycles after END at a pulse every 4 cycles
     gap = rng.randint(300, 600) if rng.random() < 0.5 else rng.randint(100, 2000)
-    streams[path], cut = block_path(rng, streams[path], kind, gap)
+    if kind == "both":
+        # both paths lose the unique word after one burst and return apart
+        streams[path], cut, number = block_path(rng, streams[path], "verdict", gap)
+        other = rng.randint(100, 2000)
+        streams[1 - path], _, _ = block_path(rng, streams[1 - path], "verdict", other, number)
+        return followed_by(streams, build_streams(rng, closing_plans(rng, plans[-1].desc), Shape(spacing=spacing)),
+                           800), dict(path=path, kind=kind, gap=(gap, other), spacing=spacing, silent=None)
+    streams[path], cut, _ = block_path(rng, streams[path], kind, gap)
     tail = build_streams(rng, closing_plans(rng, plans[-1].desc), Shape(spacing=spacing))
     streams = followed_by(streams, tail, 800)
     silent = (cut, cut + gap) if path == 0 and gap > 1100 and rng.random() < 0.6 else None
@@ -834,9 +877,9 @@ def blockage_symbols(first, last, silent):
     return symbol_plan(path0, path1)
 
 
-def wait_errors(bench, given_up_keys):
-    """Every verdict leaves within 104 pulses and three cycles of its END, and one given up no earlier
-    than the 104th pulse."""
+def wait_errors(bench, given_up_keys, waited_keys):
+    """A verdict leaves within 104 pulses and three cycles of its END unless no copy's verdict was in
+    by then, and one given up at the first limit leaves no earlier than its 104th pulse."""
     errors = []
     end = None
     for cycle, token in bench.outputs:
@@ -844,9 +887,10 @@ def wait_errors(bench, given_up_keys):
             end = cycle
         elif token.kind in sm.VERDICTS and end is not None:
             limit = pulse_after(bench.symbol_out, end, VERDICT_SYMBOLS)
-            if limit is not None and cycle > limit + GIVE_UP_CYCLES:
+            waited = token.desc.key in waited_keys
+            if limit is not None and cycle > limit + GIVE_UP_CYCLES and not waited:
                 errors.append(f"verdict of {token.desc} out at {cycle}, the limit pulse is at {limit}")
-            if token.desc.key in given_up_keys and (limit is None or cycle < limit):
+            if token.desc.key in given_up_keys and (limit is None or cycle < limit) and not waited:
                 errors.append(f"verdict of {token.desc} given up at {cycle}, before the limit pulse at {limit}")
             end = None
     return errors
@@ -856,7 +900,9 @@ def wait_errors(bench, given_up_keys):
 async def random_blockage(dut):
     """Random frames in which one path is cut by a blockage: a burst's verdict held until the path
     returns 100 to 2,000 cycles later, or its bytes cut with ABORT, then MISSING tokens for the
-    bursts it lost, or none when the path restarts (path 0's symbols then stop in most draws).
+    bursts it lost, or none when the path restarts. Path 0's symbols stop during its own long
+    blockages in some draws. In a third of the draws both paths hold the same burst's verdict and
+    return apart.
     The selected stream is predicted by the selector model extended with the verdict timer. A
     verdict close to the limit, or a draw the model cannot call, is drawn again."""
     from model.bglmodel.selector_timer import TimerSelectorModel
@@ -866,7 +912,7 @@ async def random_blockage(dut):
     errors = []
     kinds = {}
     given_up = 0
-    for number in range(12):
+    for number in range(16):
         timeout = rng.randint(20, 100)
         for attempt in range(40):
             # the model runs in stimulus cycles, which the bench shifts by a constant
@@ -885,13 +931,13 @@ async def random_blockage(dut):
         bench.load(streams)
         bench.use_symbols({cycle + base: bits for cycle, bits in plan.items()})
         await bench.run_until(bench.last_cycle + 3000)
-        found = bench.check(expected, tolerate_late_split=True) + wait_errors(bench, model.given_up_keys)
+        found = bench.check(expected, tolerate_late_split=True) + wait_errors(bench, model.given_up_keys, model.waited_keys)
         verdicts = [burst.tokens[-1].kind for burst in expected.bursts]
-        dut._log.info("draw %d: %s, timeout %d, %d bursts, %d SLIPPED, absent %d, verdicts given up %d", number,
-                      info, timeout, len(expected.bursts), verdicts.count(sm.SLIPPED), expected.absent,
-                      len(model.given_up))
+        dut._log.info("draw %d: %s, timeout %d, %d bursts, %d SLIPPED, absent %d, verdicts given up %d, count "
+                      "started again %d", number, info, timeout, len(expected.bursts), verdicts.count(sm.SLIPPED),
+                      expected.absent, len(model.given_up), len(model.waited_keys))
         given_up += len(model.given_up)
-        key = (info["kind"], info["gap"] > 600)
+        key = (info["kind"], min(info["gap"]) > 600 if info["kind"] == "both" else info["gap"] > 600)
         kinds[key] = kinds.get(key, 0) + 1
         errors += [f"draw {number} ({info['kind']} on path {info['path']}): {text}" for text in found]
     dut._log.info("blockages drawn (kind, gap over 600 cycles): %s, verdicts given up %d", kinds, given_up)
