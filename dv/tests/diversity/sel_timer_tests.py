@@ -563,6 +563,81 @@ async def verdicts_none_in(dut):
     finish(dut, errors)
 
 
+# FORCE LEVEL
+async def force_case(dut, bench, label, matched, path1_verdict_at):
+    """Burst (900,0) of 120 bytes one a cycle from path 1, and from path 0 too when matched (else
+    path 0 sends MISSING). Path 0 then sends 12 MISSING tokens of later bursts, so it holds 12
+    control entries, the force level, while the burst waits for verdicts. Returns the errors of
+    the burst's own tokens and the output cycles of its END and verdict."""
+    await bench.restart(160)
+    rng = random.Random(SEED + 30)
+    desc = make_desc(0, frame_count=900, code=(120, 8, 1, 4))
+    later = [make_desc(b % 4, frame_count=900 + (b // 4), code=(120, 8, 1, 4)) for b in range(1, 13)]
+    values = [[sm.Token(sm.BYTE, data=rng.randrange(256), erased=0, reliability=rng.randrange(256))
+               for _ in range(desc.payload)] for _ in range(2)]
+    streams = [[], []]
+    streams[1] = [(0, sm.Token(sm.START, desc))] + [(1 + i, values[1][i]) for i in range(desc.payload)]
+    streams[1] += [(121, sm.Token(sm.END, desc)), (path1_verdict_at, sm.Token(sm.CLEAN, desc))]
+    if matched:
+        streams[0] = [(0, sm.Token(sm.START, desc))] + [(1 + i, values[0][i]) for i in range(desc.payload)]
+        streams[0] += [(121, sm.Token(sm.END, desc)), (123, sm.Token(sm.CLEAN, desc))]
+        first = 124
+    else:
+        streams[0] = [(122, sm.Token(sm.MISSING, desc))]
+        first = 123
+    streams[0] += [(first + i, sm.Token(sm.MISSING, key)) for i, key in enumerate(later)]
+    bench.load(streams)
+    bench.use_symbols(steady(4)(bench.cycle + 2))
+    await bench.run_until(bench.last_cycle + 1500)
+    outputs = [(cycle, token) for cycle, token in bench.outputs if token.desc == desc or token.kind == sm.BYTE]
+    chosen = [values[0][i] if matched and sm.better(values[0][i], values[1][i]) else values[1][i]
+              for i in range(desc.payload)]
+    errors = []
+    kinds = [token for _, token in outputs[:desc.payload + 3]]
+    wanted = [sm.Token(sm.START, desc)] + chosen + [sm.Token(sm.END, desc)]
+    for index, token in enumerate(wanted):
+        if index >= len(kinds) or not kinds[index].same(token):
+            errors.append(f"{label}: token {index} is {kinds[index] if index < len(kinds) else None}, expected "
+                          f"{token}")
+            break
+    end_cycle = next((cycle for cycle, token in outputs if token.kind == sm.END), None)
+    verdict = next(((cycle, token.kind) for cycle, token in outputs if token.kind in sm.VERDICTS), (None, None))
+    overflows = [cycle for cycle in bench.event_cycles["overflow"] if verdict[0] and cycle <= verdict[0]]
+    dut._log.info("%s: END out at %s, verdict %s at %s, overflow pulses %s (up to the verdict %s), absent %d",
+                  label, end_cycle, sm.KIND_NAMES[verdict[1]] if verdict[1] is not None else None, verdict[0],
+                  len(bench.event_cycles["overflow"]), overflows, len(bench.event_cycles["absent"]))
+    return [text for text in bench.errors] + errors, end_cycle, verdict, overflows
+
+
+@cocotb.test()
+async def force_level_verdicts(dut):
+    """A path at the force level stops the wait for the other path's verdict at once, whatever the
+    count. Path 0 holds 12 control entries while the burst waits. Matched, with path 0's CLEAN in
+    and path 1's verdict 500 cycles away, path 1's is given up: CLEAN (the copy that is in), one
+    overflow pulse, long before 104 pulses. Path 1 alone against path 0's MISSING, with its CLEAN
+    already at its FIFO head, the verdict is taken: CLEAN and no overflow. With its CLEAN 500 cycles
+    away, it is given up with no copy's verdict in: SLIPPED and one overflow pulse."""
+    bench = await timer_bench(dut, SEED + 30)
+    errors = []
+    cases = [
+        ("matched, path 1 held", True, 621, sm.CLEAN, 1),
+        ("path 1 alone, verdict at its head", False, 122, sm.CLEAN, 0),
+        ("path 1 alone, verdict held", False, 621, sm.SLIPPED, 1),
+    ]
+    for label, matched, at, wanted, overflows in cases:
+        found, end_cycle, (cycle, kind), pulses = await force_case(dut, bench, label, matched, at)
+        if kind != wanted:
+            found.append(f"{label}: verdict {sm.KIND_NAMES[kind] if kind is not None else None}, expected "
+                         f"{sm.KIND_NAMES[wanted]}")
+        elif cycle - end_cycle > 40:
+            found.append(f"{label}: verdict {cycle - end_cycle} cycles after END, the force level did not cut the "
+                         "wait")
+        if len(pulses) != overflows:
+            found.append(f"{label}: {len(pulses)} overflow pulses up to the verdict, expected {overflows}")
+        errors += found
+    finish(dut, errors)
+
+
 # SYMBOLS, NOT CYCLES
 @cocotb.test()
 async def timer_counts_symbols(dut):

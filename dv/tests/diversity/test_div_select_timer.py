@@ -15,6 +15,7 @@ TESTS = [
     "verdict_held_other_slipped",
     "held_verdict_of_non_supplier",
     "verdicts_none_in",
+    "force_level_verdicts",
     "timer_counts_symbols",
     "timer_holds_without_symbols",
     "wait_with_other_path_ahead",
