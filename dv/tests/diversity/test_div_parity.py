@@ -49,7 +49,18 @@ SHARED = [
     (TOP / "bdm_directed.py", "write_effect_cycle"),
     (TOP / "bdm_directed.py", "strobe_insert_mid_codeword"),
     (TOP / "bdm_directed.py", "strobe_skip_mid_codeword"),
+    (TOP / "bdm_write_order.py", "address_ahead_of_data"),
+    (TOP / "bdm_write_order.py", "response_held"),
+    (TOP / "bdm_write_order.py", "random_channel_timing"),
     (INTEGRITY / "integrity_cases.py", "silent_frame_backstop"),
+]
+
+# the same for the reacquisition and eighth-power search cases, run with pytest -m target
+SHARED_TARGETS = [
+    (TOP / "bdm_directed.py", "first_burst_after_blockage"),
+    (TOP / "bdm_directed.py", "warm_return_into_8psk"),
+    (TOP / "bdm_directed.py", "weaker_return_after_blockage"),
+    (TOP / "bdm_directed.py", "m_acq_8_two_lines"),
 ]
 
 
@@ -66,4 +77,10 @@ def test_div_parity_long(testcase):
 
 @pytest.mark.parametrize("module, testcase", SHARED, ids=[case for _, case in SHARED])
 def test_div_shared(module, testcase):
+    run_top(module, testcase, num_paths=2)
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("module, testcase", SHARED_TARGETS, ids=[case for _, case in SHARED_TARGETS])
+def test_div_shared_long(module, testcase):
     run_top(module, testcase, num_paths=2)
