@@ -205,11 +205,11 @@ not restart the count.
 A burst that has ended but has no verdict when its frame is closed early, by
 the backstop or by another frame, is read as erased, because its rotation was
 never checked. In the single-path build this costs ceil(n/D) erasures per
-codeword, as a lost burst does. In the diversity build the selector gives every
-burst its verdict within 104 symbols of the burst's end, slipped when no path
-could check the burst, so a frame normally has every verdict before its
-backstop while either path still sends symbols. A verdict that arrives after
-its frame has closed is ignored.
+codeword, as a lost burst does. In the diversity build the selector gives a
+burst its verdict within 104 symbols of the burst's end whenever one path
+still reports it, so the backstop finds a burst without a verdict only when
+neither path could check it in time, as in the single-path build. A verdict
+that arrives after its frame has closed is ignored.
 
 In the diversity build the pulses on ``symbol_i`` come from path 1 once path
 0 has been silent for 1,024 cycles, so a frame is still closed when path 0's

@@ -337,16 +337,19 @@ handles the copies of each later burst as follows.
 - The burst is slipped, and erased whole, when a copy that supplied at least
   one byte of it reports a slip at the next unique word. A slip of a copy that
   supplied no byte is ignored.
-- The selector waits for the verdict of a burst for at most 104 symbols
-  (counted as the deinterleaver's backstop counts them) after the burst's
-  end leaves it. A verdict still missing then is given up, as when its path
-  lost the unique word after the burst to a blockage, and is dropped when it
-  comes. The burst is then clean if the other copy ended and reported clean,
-  whether or not it supplied bytes, and slipped otherwise (the other copy
-  slipped, or it has no verdict because it was absent, missing or aborted, or
-  its verdict is also missing). So every verdict leaves within 104 symbols of
-  its burst's end, and a frame has all its verdicts before the
-  deinterleaver's backstop whenever one path still delivers.
+- Once the verdict of one copy of a burst is in and 104 symbols (counted as
+  the deinterleaver's backstop counts them) have passed since the burst's
+  end left the selector, a verdict of the other copy that has not arrived is
+  given up, as when its path lost the unique word after the burst to a
+  blockage, and is dropped when it comes. The burst is then clean or slipped
+  as the copy that is in reports, whether or not that copy supplied bytes.
+  With one path delivering, every verdict thus leaves within 104 symbols of
+  its burst's end, and the frame has all its verdicts before the
+  deinterleaver's backstop. While no copy's verdict is in (both paths lost
+  the unique word, or one copy alone did), the selector waits as one path
+  would, and a first verdict after the 104 symbols starts the count again.
+  A verdict given up under the buffer limit below leaves the burst slipped
+  when no copy's verdict is in.
 - A burst is missing only when it is missing on both paths, or missing on one
   and absent on the other. A missing copy against a received one passes the
   received one.

@@ -185,38 +185,40 @@ bytes has no verdict and does not vote either.
 
 A path that loses the unique word after a burst holds that burst's verdict
 until it finds a later unique word or restarts, which after a blockage can be
-a whole frame later. The selector therefore waits for verdicts for at most
-104 symbol pulses of ``sel_dil_symbol_o``, counted from the cycle in which
-END leaves. A path that still delivers sends its verdict once the 64-symbol
-unique word after its END is in, and its next START once the header after
-that is decoded. In the top-level test ``one_path_frame_blocked`` (QPSK, 100
-Msym/s) these came 52 and 157 symbols after the path's END, so the limit lies
-between the two with about 50 symbols of margin on each side. END leaves only after
-the last byte of every copy, so the skew between the paths does not add to
-the wait.
+a whole frame later. When the other path still delivers, the selector does not
+wait that long. It counts the symbol pulses of ``sel_dil_symbol_o`` from the
+cycle in which END leaves, and once 104 have passed and the verdict of one
+copy is in, it gives up the verdicts still missing. A path that still
+delivers sends its verdict once the 64-symbol unique word after its END is
+in, and its next START once the header after that is decoded. In the
+top-level test ``one_path_frame_blocked`` (QPSK, 100 Msym/s) these came 52
+and 157 symbols after the path's END, so the limit lies between the two with
+about 50 symbols of margin on each side. END leaves only after the last byte
+of every copy, so the skew between the paths does not add to the wait.
 
-When the limit is reached, every verdict not yet at the head of its control
-FIFO is given up and flushed when it arrives. A verdict at the head is taken
-in that cycle. The other copy's verdict then decides the burst:
+A given-up verdict is flushed when it arrives, and one that is already at the
+head of its control FIFO is taken instead. The burst's verdict is then the
+verdict of the copy that is in: CLEAN when it is CLEAN, whether or not that
+copy supplied a byte, and SLIPPED when it is SLIPPED. We accept that the
+bytes of the copy whose verdict was given up are not checked for a slip,
+because such a path has nearly always lost its unique word to a blockage, and
+erasing the burst would erase the good copy too.
 
-- CLEAN when the other copy ended with END and sent CLEAN, whether or not it
-  supplied a byte;
-- SLIPPED when the other copy sent SLIPPED;
-- SLIPPED when the other copy has no verdict (it was absent or missing,
-  aborted, or its verdict is missing too).
+While no copy's verdict is in, as when both paths lose the same unique word
+or a copy alone loses it, the selector waits as a single path would, for the
+verdicts of the next unique word found or of a restart. If the first verdict
+comes after the limit, the count starts again from it, so the other path's
+verdict, one skew later, is still taken. If the frame's backstop runs out
+first, the deinterleaver reads the burst as erased and ignores the late
+verdict. The force rule gives up a missing verdict at once, whatever the
+count. The burst's verdict is then that of the copy that is in, or SLIPPED
+when no copy's verdict is in.
 
-So a burst that no path has checked is erased, as the single-path build
-erases a burst without a verdict at its backstop. The bytes of a copy whose
-verdict was given up are not checked for a slip when the other copy vouches
-for the burst. We accept that because such a path has nearly always lost its
-unique word to a blockage, and erasing the burst would erase the good copy
-too. A verdict wait that the force rule cuts follows the same rule.
-
-The verdict of every burst thus leaves within 104 symbols and three cycles of
-its END. In an all-BPSK frame, the tightest case, the deinterleaver's
-backstop runs out about 157 symbols after the END of the last burst, so the
-frame has every verdict before its backstop whenever one path still
-delivers. Giving up a verdict is not counted as an overflow.
+With one path delivering, the verdict of every burst thus leaves within 104
+symbols and three cycles of its END. In an all-BPSK frame, the tightest case,
+the deinterleaver's backstop runs out about 157 symbols after the END of the
+last burst, so the frame has every verdict before its backstop. Giving up a
+verdict is not counted as an overflow.
 
 Header mismatch
 ~~~~~~~~~~~~~~~
@@ -402,8 +404,9 @@ checks:
   bytes of the burst, and a copy field that agrees with them;
 - that ``sel_dil_symbol_o`` is path 0's pulse of the cycle before, or path
   1's after 1,024 cycles without a pulse of path 0;
-- that the verdict of a burst leaves within 109 symbol pulses of its END (104
-  and the pulses of the cycles the give-up takes);
+- that the verdict of a burst leaves within 109 symbol pulses counted while
+  the verdict of one of its copies is in (104 and the pulses of the cycles
+  the give-up takes);
 - known values on every output.
 
 In the top-level builds ``bgl_fifo_sva`` is also bound to all four FIFOs.
@@ -500,8 +503,11 @@ Limits
   other copy vouches for the burst, so a slip of that copy just before a
   blockage reaches the decoder as errors.
 - A verdict later than 104 symbols after its END is given up even from a
-  healthy path. Frame sync's verdict latency, about 52 symbols, keeps well
-  inside that.
+  healthy path when the other copy's verdict is in. Frame sync's verdict
+  latency, about 52 symbols, keeps well inside that.
+- A lone copy whose next unique word is lost holds the selector, and with it
+  the other path's later bursts, until its verdict comes or the force rule
+  cuts it.
 - After a long gap on both paths, a transmitted frame counter that lands 1 to
   15 frames behind the last one sent makes both copies late until the counter
   passes it, as in the deinterleaver.

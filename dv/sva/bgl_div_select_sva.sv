@@ -23,6 +23,7 @@ module bgl_div_select_sva
     input logic        [1:0] flush_grant,
     input logic        [1:0] reader_flush_request,
     input logic              send_byte,
+    input logic              verdict_in,
     input logic              choose_second
 );
 
@@ -219,13 +220,13 @@ module bgl_div_select_sva
       verdict_symbols_q <= '0;
     end else if (sel_dil_tok_valid_o && (sel_dil_tok_o.kind == TOK_END)) begin
       verdict_symbols_q <= '0;
-    end else if ((grammar_q[OUTPUT] == GRAMMAR_VERDICT) && sel_dil_symbol_o
+    end else if ((grammar_q[OUTPUT] == GRAMMAR_VERDICT) && sel_dil_symbol_o && verdict_in
                  && (verdict_symbols_q != '1)) begin
       verdict_symbols_q <= verdict_symbols_q + 8'd1;
     end
   end
 
-  // a verdict leaves within VERDICT_SYMBOLS symbols of its END
+  // once a copy's verdict is in, the burst's verdict leaves within VERDICT_SYMBOLS symbols
   assert property (grammar_q[OUTPUT] == GRAMMAR_VERDICT
                    |-> verdict_symbols_q <= 8'(VERDICT_SYMBOLS + VERDICT_SLACK));
 
@@ -262,5 +263,6 @@ bind bgl_div_select bgl_div_select_sva u_sva (
     .flush_grant         (flush_grant),
     .reader_flush_request(reader_flush_request),
     .send_byte           (send_byte),
+    .verdict_in          (verdict_in),
     .choose_second       (choose_second)
 );

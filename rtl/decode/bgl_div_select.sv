@@ -280,28 +280,42 @@ module bgl_div_select
                             > {!input_byte[0].erased, input_byte[0].reliability}));
 
   // VERDICT TIMER
-  // A copy's verdict comes one UW after its END. A verdict still missing after
-  // VERDICT_SYMBOLS is given up, which ends the wait before the next header of
-  // a path that is still delivering, and so before the backstop.
+  // A copy's verdict comes one UW after its END. Once another copy's verdict is
+  // in, a verdict still missing after VERDICT_SYMBOLS is given up, which ends
+  // the wait before the next header of the path that is still delivering, and
+  // so before the backstop. With no verdict in, the wait goes on as on one path,
+  // and a first verdict after the limit starts it again, so the verdict of the
+  // other path, one skew later, is still taken.
   logic [VERDICT_WIDTH-1:0] verdict_symbols_q;
   logic                     verdict_expired;
   logic [        PATHS-1:0] unknown_q;  // copies whose verdict was given up
+  logic                     verdict_in;  // some copy of the burst has its verdict
+  logic                     verdict_in_q;
+  logic                     verdict_restart;
+  logic                     give_up;
 
   assign verdict_expired = verdict_symbols_q == VERDICT_WIDTH'(VERDICT_SYMBOLS);
+  assign verdict_restart = verdict_expired && verdict_in && !verdict_in_q;
+  assign give_up = verdict_expired && verdict_in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       verdict_symbols_q <= '0;
-    end else if (state_q == SELECT_END) begin
-      verdict_symbols_q <= '0;
-    end else if ((state_q == SELECT_VERDICT) && symbol && !verdict_expired) begin
-      verdict_symbols_q <= verdict_symbols_q + 1'b1;
+      verdict_in_q      <= 1'b0;
+    end else begin
+      verdict_in_q <= verdict_in;
+      if ((state_q == SELECT_END) || verdict_restart) begin
+        verdict_symbols_q <= '0;
+      end else if ((state_q == SELECT_VERDICT) && symbol && !verdict_expired) begin
+        verdict_symbols_q <= verdict_symbols_q + 1'b1;
+      end
     end
   end
 
   // suppliers vote; once a supplier's verdict is given up, the other copy's
   // verdict decides, and with none the burst is taken as slipped
   assign witness = part_q & reader_done & reader_verdict & ~unknown_q;
+  assign verdict_in = |(part_q & reader_done & reader_verdict);
   assign slipped = (unknown_q != '0) ? ((witness == '0) || |(witness & reader_slipped))
       : |(supplier & reader_done & reader_slipped);
 
@@ -429,7 +443,7 @@ module bgl_div_select
         // a verdict at its FIFO head is taken in this cycle, so it is never cut
         for (int p = 0; p < PATHS; p++) begin
           copy_cut[p] = verdict_wait[p] && !reader_verdict_ready[p]
-              && (force_q[PATHS-1-p] || verdict_expired);
+              && (force_q[PATHS-1-p] || give_up);
           forced_steps[1+p] = verdict_wait[p] && !reader_verdict_ready[p] && force_q[PATHS-1-p];
         end
         if (verdict_wait == '0) begin

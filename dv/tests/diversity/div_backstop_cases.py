@@ -62,9 +62,10 @@ async def blocked_after_last_bpsk_burst(dut):
 
 @cocotb.test()
 async def both_paths_lose_uw_after_last_burst(dut):
-    """All-BPSK frames, both paths blocked over the unique word after a frame's last burst: no path
-    can check that burst, so it leaves the selector slipped when the verdict timer runs out and is
-    erased (12 erasures a codeword against p = 16), and burst 0 of the next frame is lost."""
+    """All-BPSK frames, both paths blocked over the unique word after a frame's last burst: neither
+    path can check that burst before the backstop, and the selector waits for their verdicts as one
+    path would, so the burst is erased (12 erasures a codeword against p = 16), by the backstop or by
+    a slipped verdict at a restart; burst 0 of the next frame is lost."""
     seed = SEED + 61
     rng = np.random.default_rng(seed)
     warm = warm_up(rng)

@@ -150,12 +150,28 @@ async def verdict_given_up_witness_without_bytes(dut):
 
 
 @cocotb.test()
-async def verdict_given_up_no_witness(dut):
-    """Path 0 alone against path 1's MISSING, and its verdict does not come: the burst leaves SLIPPED
-    104 symbols after its END."""
-    kind, pulses, bench = await run_pair(dut, SEED + 43, (True, False), (None, None), (20, 20), alone=True)
+async def verdict_waits_without_witness(dut):
+    """Both copies supply bytes and neither verdict has come 104 symbols after END, as when both paths
+    lose the unique word: the selector waits as one path would. Path 0's CLEAN 150 symbols after its
+    END starts the limit again, so path 1's SLIPPED a few cycles later decides; when path 1's
+    verdict does not come, it is given up 104 symbols after path 0's and the burst leaves CLEAN."""
+    late = 150 * SYMBOL_PERIOD
+    kind, pulses, bench = await run_pair(dut, SEED + 43, (True, True), (sm.CLEAN, sm.SLIPPED), (late, late))
     assert kind == sm.SLIPPED, sm.KIND_NAMES[kind]
-    assert VERDICT_SYMBOLS <= pulses <= VERDICT_SYMBOLS + 2, f"verdict {pulses} symbols after END"
+    assert pulses > VERDICT_SYMBOLS + 30, f"verdict {pulses} symbols after END"
+    kind, pulses, _ = await run_pair(dut, SEED + 48, (True, True), (sm.CLEAN, None), (late, late), bench=bench)
+    assert kind == sm.CLEAN, sm.KIND_NAMES[kind]
+    assert 150 + VERDICT_SYMBOLS - 2 <= pulses <= 150 + VERDICT_SYMBOLS + 4, f"verdict {pulses} symbols after END"
+
+
+@cocotb.test()
+async def verdict_alone_waits(dut):
+    """Path 0 alone against path 1's MISSING, its CLEAN verdict 200 symbols after its END: with no
+    other copy the selector waits for it and the burst leaves CLEAN."""
+    late = 200 * SYMBOL_PERIOD
+    kind, pulses, _ = await run_pair(dut, SEED + 47, (True, False), (sm.CLEAN, None), (late, 20), alone=True)
+    assert kind == sm.CLEAN, sm.KIND_NAMES[kind]
+    assert pulses > VERDICT_SYMBOLS + 80, f"verdict {pulses} symbols after END"
 
 
 @cocotb.test()

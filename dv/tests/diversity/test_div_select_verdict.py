@@ -10,7 +10,8 @@ SOURCES = file_list("common.f") + file_list("div.f") + file_list("dv/sva/div.f")
 TESTS = [
     "verdict_given_up_witness_clean",
     "verdict_given_up_witness_without_bytes",
-    "verdict_given_up_no_witness",
+    "verdict_waits_without_witness",
+    "verdict_alone_waits",
     "verdict_timer_boundary",
     "symbol_stand_in",
 ]
