@@ -366,14 +366,16 @@ Synthesis
 ~~~~~~~~~
 
 The unit alone was synthesized with the unit run of ``make synth``
-(``syn/synth.sh bgl_div_select``) with the selector RTL of commit ``366c543``, which
-has the verdict timer and the symbol stand-in. It came to 43,728 cells (area
-6,360) with a worst setup slack of 1,053 ps against the 2,500 ps clock at the
-slow corner, before placement, with no latch, no memory over 4,096 bits and
-no check problem. The worst path runs from the timeout configuration through
-the head decision to the count of a control FIFO. Most of the cells are the
-two buffers in flops and their read multiplexers. Before the verdict timer
-the same run gave 42,193 cells and 1,006 ps.
+(``syn/synth.sh bgl_div_select``) with the selector RTL of commit
+``a94a4f0``, which has the verdict limit and the symbol stand-in. It came to
+42,452 cells (area 6,278) with a worst setup slack of 1,026 ps against the
+2,500 ps clock at the slow corner, before placement, with no latch, no memory
+over 4,096 bits and no check problem. The worst path runs from the timeout
+configuration through the head decision to the count of a control FIFO. Most
+of the cells are the two buffers in flops and their read multiplexers. The
+same run gave 42,193 cells and 1,006 ps before the verdict limit, and 43,728
+cells and 1,053 ps at commit ``366c543``, so the change is within the spread
+of the tool from run to run.
 
 Reset and configuration
 -----------------------
