@@ -374,8 +374,9 @@ over 4,096 bits and no check problem. The worst path runs from the timeout
 configuration through the head decision to the count of a control FIFO. Most
 of the cells are the two buffers in flops and their read multiplexers. The
 same run gave 42,193 cells and 1,006 ps before the verdict limit, and 43,728
-cells and 1,053 ps at commit ``366c543``, so the change is within the spread
-of the tool from run to run.
+cells and 1,053 ps at commit ``366c543``. The counts move by more than the
+few flops and gates that were added, so they do not measure a change this
+small.
 
 Reset and configuration
 -----------------------
