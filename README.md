@@ -61,7 +61,8 @@ The target measurements have their own targets: `make acquisition`,
 whole builds to ASAP7 and times them at the slow corner. It needs `FLOW_HOME`
 and takes about three hours on one core. `make prove` runs the eqy proofs of
 the mutant rows listed in `dv/mutants/proved.tsv`. It is not part of `make ci`
-because one proof takes about 20 minutes.
+because its three proofs take about 33 minutes. `make diversity-gain` measures
+the selection gain of the diversity build.
 
 ## Features
 
@@ -98,6 +99,7 @@ because one proof takes about 20 minutes.
 | carrier lock drops of a locked loop, QPSK and BPSK 6 dB, 8PSK 14 dB, register reset counts (enter 1, leave 8) | none | none in 4,752, 4,752 and 1,752 windows | `make targets` (`carrier/bench::lock_missed_default`) |
 | offset store drift learned from a steady drift, store bench | (reported) | 37.36 FCW per tick for 37.3 | `make test` (`store`) |
 | symbol errors with unequal Es/N0 per path (QPSK 9.0 and 10.5 dB), diversity build | fewer than either path | 25 (path 0), 1 (path 1), 0 (selected) | `make targets` (`diversity/top::unequal_esn0`) |
+| RS symbol errors, path 0 alone / path 1 alone / selected, diversity build, 48 codewords of RS(64,32) per run, one seed: QPSK at 7 and 7, 7 and 9, 6 and 10 dB, 8PSK at 12 and 12, 11 and 14 dB | selected fewer than the better path alone | 280/300/102, 314/44/34, 531/20/32 (not met, listed), 279/265/101, 426/66/47 | `make diversity-gain` |
 | EVM against the floating-point receiver at Es/N0 30 dB (QPSK) | -40 dB | -74.3 dB | `make evm` |
 | implementation loss at SER 1e-2, QPSK | 0.5 dB | 0.07 dB | `make implementation-loss` |
 | implementation loss at SER 1e-2, 8PSK | 0.5 dB | 0.22 dB | `make implementation-loss` |
@@ -120,9 +122,10 @@ went in.
 | reacquisition runs | 11 of the 24 defined runs of `make reacquisition` were made; second seeds for most cases, 1 Msym/s at roll-offs other than 0.20, and the diversity build for BPSK and 8PSK were not run. The gaps are compressed (one bench tick stands for 100 us) and blockages are a dead input, so the top level never sees an age above about 20,000 ticks; large ages are covered by the store bench only |
 | offset store drift learning is noisy | with the test settings (update every 16 ticks) the learned drift wanders by several hundred FCW per tick around the true value, and a path whose lock detector keeps dropping learns nothing. The drift update saturates but is not counted in the saturation count, because the store has no saturation output |
 | the burst before a long gap is erased | a burst whose following unique word was lost in a gap that ends in a restart has no verdict and is given slipped, so it costs ceil(n/D) erasures per codeword even when it was good |
-| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits; a slipped copy that supplied any byte erases the whole burst; a header error that passes the CRC is caught only when the other path decoded the same burst; input drops into a full FIFO are not tested |
+| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits; a slipped copy that supplied any byte erases the whole burst; a header error that passes the CRC is caught only when the other path decoded the same burst. Input drops and cuts at a full FIFO are tested from the ports with paths that send one token a cycle; we have not shown whether paths at one byte in eight cycles ever reach them. A verdict of the other path that is already received is dropped when the waiting path reaches the force level, so that burst can leave clean where it should leave slipped (`diversity/select::verdict_received_at_force_level` is a listed failure) |
+| selection gain with paths 4 dB apart | at QPSK 6 and 10 dB the selected stream has 32 RS symbol errors against 20 on path 1 alone. The byte choice compares the copies' reliabilities as they are, without weighing them by each path's Es/N0. The measurement uses one seed and 48 codewords per pair, and with the erasure threshold at its reset value it does not exercise the choice of the unerased copy. `diversity/top::qpsk_6_10` is a listed failure |
 | deinterleaver backstop | it counts the symbols of path 0, so a frame whose input samples stop altogether is closed only by the next frame or a reset. A burst whose verdict has not come when the backstop closes its frame (an all-BPSK frame whose next two unique words are missed, or a diversity-build burst whose verdict waits for a blocked path) is read as received, so an undetected slip there reaches the decoder unerased; erasing it instead erased good copies in the diversity build |
-| mutants | two survivors are open and keep their units out of CI (M36 in `bgl_regs_axil`, M38 in `bgl_regs`): both look equivalent, but the eqy proof of the whole register file did not finish in 25 minutes, and M24 and M25 already take the two waivers by reading (`dv/mutants/README.md`) |
+| mutants | no survivor is open and all 44 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M38 is proved on the register file with its three children as black boxes, because the flattened proof did not finish in 25 minutes (`dv/mutants/README.md`) |
 | whole-block synthesis of both builds with the offset store and the selector | started on this tree, both builds passed memory inference with no latch and no memory over 4,096 bits, but neither finished technology mapping within the time available, so their cells and slack are not known |
 | layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
