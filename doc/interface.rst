@@ -337,9 +337,9 @@ handles the copies of each later burst as follows.
 - The burst is slipped, and erased whole, when a copy that supplied at least
   one byte of it reports a slip at the next unique word. A slip of a copy that
   supplied no byte is ignored.
-- Once the verdict of one copy of a burst is in and 104 symbols (counted as
-  the deinterleaver's backstop counts them) have passed since the burst's
-  end left the selector, a verdict of the other copy that has not arrived is
+- Once the verdict of one copy of a burst is in and 104 symbols (the pulses
+  the deinterleaver's backstop counts, from the cycle after the burst's end
+  left the selector) have passed, a verdict of the other copy that has not arrived is
   given up, as when its path lost the unique word after the burst to a
   blockage, and is dropped when it comes. The burst is then clean or slipped
   as the copy that is in reports, whether or not that copy supplied bytes.

@@ -140,7 +140,9 @@ per cycle in this order:
    in its byte FIFO count, of this burst or later ones), once its path has
    sent a MISSING after it, or at once when its path's buffer is at the force
    level. The timeout is ``cfg_i.timeout_bytes`` clamped at 160 (see Force
-   rule). A timeout of 0 never waits.
+   rule). A timeout of 0 never waits. A head released by the force level
+   alone is a forced step. One that the timeout bytes or a later MISSING also
+   release is not.
 
 A path that is flushing a dropped copy shows no head until the flush is done.
 A path absent for a burst pulses ``absent`` once. If that path later delivers
@@ -187,7 +189,7 @@ A path that loses the unique word after a burst holds that burst's verdict
 until it finds a later unique word or restarts, which after a blockage can be
 a whole frame later. When the other path still delivers, the selector does not
 wait that long. It counts the symbol pulses of ``sel_dil_symbol_o`` from the
-cycle in which END leaves, and once 104 have passed and the verdict of one
+cycle after END leaves, and once 104 have passed and the verdict of one
 copy is in, it gives up the verdicts still missing. A path that still
 delivers sends its verdict once the 64-symbol unique word after its END is
 in, and its next START once the header after that is decoded. In the
@@ -218,7 +220,17 @@ With one path delivering, the verdict of every burst thus leaves within 104
 symbols and three cycles of its END. In an all-BPSK frame, the tightest case,
 the deinterleaver's backstop runs out about 157 symbols after the END of the
 last burst, so the frame has every verdict before its backstop. Giving up a
-verdict is not counted as an overflow.
+verdict is not counted as an overflow. The wait runs to the limit even when
+the verdict that is in is SLIPPED and already decides the burst.
+
+For verification, let e be the cycle in which END is on ``sel_dil_tok_o``
+and t the cycle of the 104th pulse on ``sel_dil_symbol_o`` after e, counting
+from e + 1. A verdict presented at a path's input in cycle t - 2 or earlier is
+taken. When another copy's verdict was presented in cycle t - 4 or earlier, a
+verdict presented in cycle t - 1 or later is given up and the burst's verdict
+is on ``sel_dil_tok_o`` in cycle t + 2. When the first verdict in is presented
+in cycle f later than t - 4, the count starts again and the pulses are counted
+from cycle f + 5, with the same rule from there.
 
 Header mismatch
 ~~~~~~~~~~~~~~~
@@ -290,6 +302,9 @@ Symbol pulses
 timer. It repeats path 0's symbol pulse one cycle later. When path 0 has given
 no pulse for 1,024 cycles, path 1's pulses are passed instead, until path 0
 pulses again. One path is passed at a time, so no symbol is counted twice.
+For verification, a pulse of path 1 in cycle c is passed (on
+``sel_dil_symbol_o`` in cycle c + 1) when path 0 gave no pulse in cycles
+c - 1,024 to c. Reset acts as a pulse of path 0 in its last cycle.
 
 A symbol at 1 Msym/s lasts 400 cycles (500 with an inserted sample), so path 1
 never stands in while path 0 runs. When path 0's samples stop, the count
