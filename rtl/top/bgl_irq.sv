@@ -8,18 +8,25 @@ module bgl_irq #(
     input  logic               enable_write_i,
     input  logic               clear_write_i,
     input  logic [SOURCES-1:0] write_data_i,
+    input  logic [SOURCES-1:0] write_mask_i,    // byte strobe of each bit
     output logic [SOURCES-1:0] raw_o,
     output logic [SOURCES-1:0] enable_o,
     output logic [SOURCES-1:0] status_o,
     output logic               irq_o
 );
 
+  logic [SOURCES-1:0] clear_bits;
+  logic [SOURCES-1:0] enable_next;
+
+  assign clear_bits  = write_data_i & write_mask_i;
+  assign enable_next = (enable_o & ~write_mask_i) | (write_data_i & write_mask_i);
+
   // a hardware set in the same cycle as a clear wins, so no event is lost
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_o <= '0;
     end else if (clear_write_i || |event_i) begin
-      raw_o <= (raw_o & ~(clear_write_i ? write_data_i : '0)) | event_i;
+      raw_o <= (raw_o & ~(clear_write_i ? clear_bits : '0)) | event_i;
     end
   end
 
@@ -27,7 +34,7 @@ module bgl_irq #(
     if (!rst_ni) begin
       enable_o <= '0;
     end else if (enable_write_i) begin
-      enable_o <= write_data_i;
+      enable_o <= enable_next;
     end
   end
 
