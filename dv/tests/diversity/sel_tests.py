@@ -640,20 +640,20 @@ def verdict_at_force_level(rng, frame_count, verdict_time):
 
 @cocotb.test()
 async def verdict_late_at_force_level(dut):
-    """A verdict not yet received when path 0 is at the force level is not used: the burst from path 1
-    leaves CLEAN although path 1 reports SLIPPED later, overflow counts the forced step once, and
-    the late verdict is flushed."""
+    """A verdict not yet received when path 0 is at the force level is given up: with no other copy's
+    verdict in, the burst from path 1 leaves SLIPPED, overflow counts the forced step once, and the late
+    verdict is flushed."""
     rng = random.Random(SEED + 24)
     timeout = 160
     desc, streams = verdict_at_force_level(rng, 1700, 400)
     streams = followed_by(streams, later_traffic(rng, 1702), 300)
-    # the model sees the copy as the selector keeps it, with a verdict that does not vote
-    unused = [(152, sm.Token(sm.CLEAN, desc)) if token.kind == sm.SLIPPED and token.desc == desc else (time, token)
+    # the model sees the copy as the selector keeps it, a given-up verdict with none other in is SLIPPED
+    unused = [(152, sm.Token(sm.SLIPPED, desc)) if token.kind == sm.SLIPPED and token.desc == desc else (time, token)
               for time, token in streams[1]]
     kept = [streams[0], unused]
     _, expected = admitted_case(kept, timeout)
     assert expected.overflows == 0, expected.overflows
-    assert expected.bursts[0].report.desc == desc and expected.bursts[0].tokens[-1].kind == sm.CLEAN
+    assert expected.bursts[0].report.desc == desc and expected.bursts[0].tokens[-1].kind == sm.SLIPPED
     expected.overflows += 1
     await run_streams(dut, streams, expected, timeout, SEED + 24)
 
