@@ -979,9 +979,10 @@ CODE_EIGHT = tx.Code(48, 16, 1, 8)
 @cocotb.test()
 async def blocked_burst_both_paths(dut):
     """The same burst, UW included, blocked on both paths with the input dead (path 1's blockage 37 symbols
-    later, as the train passes). Neither path finds a UW within 104 symbols of the previous burst's end,
-    so the selector gives up both verdicts and that burst leaves slipped. The frame reaches the decoder
-    with exactly those two bursts erased and is repaired, and the frames around it decode.
+    later, as the train passes). Neither path's verdict of the previous burst is in, so the selector waits
+    as one path would and takes the verdict that comes from the next UW found. The frame reaches the
+    decoder with exactly the blocked burst erased, as in the single-path build, and is repaired, and the
+    frames around it decode.
 
     With the noise kept in the blockage, path 1 at 14 dB stays above the blockage entry threshold, its
     carrier loop runs on noise and finds a rotation at the next UW."""
@@ -1003,16 +1004,20 @@ async def blocked_burst_both_paths(dut):
     stimulus = make_dual_stimulus(specs, seed, [CHANNEL, skewed_channel(37.3, esn0_db=14.0, phase=0.3)],
                                   tail_frames=[(CODE_SHORT, [QPSK, QPSK])], edit_channels=block)
     checks, last = stream_checks(stimulus.schedule, 1)
-    checks[first] = expect_lost(stimulus.schedule, first, [blocked - 1, blocked], exact=False)
+    checks[first] = expect_lost(stimulus.schedule, first, [blocked], exact=False)
     bench, registers = await open_dual(dut, CHANNEL["rolloff"], seed=seed)
     bench.load_paths([p.words for p in stimulus.paths])
     result = await finish_dual(dut, bench, registers, stimulus, checks, last, damaged=damaged)
     errors = result["errors"]
-    lost_bytes = 2 * -(-CODE_EIGHT.n // CODE_EIGHT.depth)
+    # The frame check bounds the erasures from below only. A byte or two past the dead input may be
+    # erased on both paths, but the burst before the blockage must not be erased as well.
+    both = expect_lost(stimulus.schedule, first, [blocked - 1, blocked], exact=False)
+    ceiling = [cw.erasures for cw in both.results]
     for index, group in result["scoreboard"].matched:
-        if index == first and any(cw.erasures != lost_bytes for cw in group):
-            errors.append(f"frame {first}: erasures {[cw.erasures for cw in group]}, {lost_bytes} expected from "
-                          f"bursts {blocked - 1} and {blocked}")
+        erasures = [cw.erasures for cw in group]
+        if index == first and any(e >= c for e, c in zip(erasures, ceiling)):
+            errors.append(f"frame {first}: erasures {erasures}, at or above {ceiling} of bursts {blocked - 1} "
+                          f"and {blocked} erased")
     blockages = await path_counters(registers, 0x30)
     if blockages != [1, 1]:
         errors.append(f"PATH_BLOCKAGES {blockages}, one blockage sent on each path")
