@@ -161,7 +161,7 @@ Nothing was run for them by the reviewers.
      - A slip in the last burst of a frame is found only at the next UW, after reading of the frame has begun with the burst marked good.
      - serious
      - Frame sync sends a verdict for each burst after the next UW; a frame becomes readable only when every burst has its verdict, or when it is closed.
-     - ``dil`` last_burst_verdict, backstop_burst_without_verdict; ``framing`` slip, slip_before_missed_uw, slip_before_missed_uw_hunt, missed_uw_then_restart; ``top`` cycle_slips; ``integrity`` slip_then_missed_uw in both builds. A verdict pending at a restart is given slipped. A burst with no verdict when its frame closes early by the backstop is still read as received (listed).
+     - ``dil`` last_burst_verdict, backstop_burst_without_verdict; ``framing`` slip, slip_before_missed_uw, slip_before_missed_uw_hunt, missed_uw_then_restart; ``top`` cycle_slips; ``integrity`` slip_then_missed_uw in both builds. A verdict pending at a restart is given slipped. A burst with no verdict when its frame closes early is read as erased (``dil`` test_dil_verdict). In the diversity build a missing verdict is given up 104 symbols after the burst's end once the other copy's verdict is in (``diversity/select`` test_div_select_verdict, ``diversity/top`` test_div_backstop).
    * - S3
      - Burst 0 of a frame with a new code is lost; the later bursts are rejected because their code differs from the open frame.
      - serious

@@ -245,7 +245,8 @@ sent and ``failed`` is clear. Otherwise the output is a codeword with
 ``failed`` clear, or the received bytes with ``failed`` set. It is never a
 non-codeword with ``failed`` clear. A byte is erased when any symbol under it
 was blocked, unreliable or received while the path was unconfirmed, or when its
-burst was missing, slipped or aborted. A byte of a missing, slipped or aborted
+burst was missing, slipped or aborted, or had ended without a verdict when its
+frame was closed early by the deinterleaver's backstop or by a later frame. A byte of a missing, slipped or aborted
 burst enters the decoder as 0x00, so a failed codeword delivers 0x00 in its
 place.
 

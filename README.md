@@ -121,12 +121,13 @@ went in.
 | roll-off 0.05 after a return | both locks come within 183 symbols, but the first burst after a return can fail: the tracking gear carries a timing error of about +0.23 samples for some 2,600 symbols after a cold lock at 0.05 (it learns the 50 ppm rate slowly), and the held phase keeps it through the gap. Warm relock is within 256 symbols in 19 of 20 returns (worst 328). Two attempts were made (window weights per roll-off, then each loop taking its tracking gear on its own lock); `reacq::qpsk_r005_100m_s1`, `top::timing_warm_rolloff_005` and `timing/bench::warm_rate_r005` are listed failures |
 | reacquisition runs | 11 of the 24 defined runs of `make reacquisition` were made; second seeds for most cases, 1 Msym/s at roll-offs other than 0.20, and the diversity build for BPSK and 8PSK were not run. The gaps are compressed (one bench tick stands for 100 us) and blockages are a dead input, so the top level never sees an age above about 20,000 ticks; large ages are covered by the store bench only |
 | offset store drift learning is noisy | with the test settings (update every 16 ticks) the learned drift wanders by several hundred FCW per tick around the true value, and a path whose lock detector keeps dropping learns nothing. The drift update saturates but is not counted in the saturation count, because the store has no saturation output |
-| the burst before a long gap is erased | a burst whose following unique word was lost in a gap that ends in a restart has no verdict and is given slipped, so it costs ceil(n/D) erasures per codeword even when it was good |
-| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits; a slipped copy that supplied any byte erases the whole burst; a header error that passes the CRC is caught only when the other path decoded the same burst. Input drops and cuts at a full FIFO are tested from the ports with paths that send one token a cycle; we have not shown whether paths at one byte in eight cycles ever reach them. A verdict of the other path that is already received is dropped when the waiting path reaches the force level, so that burst can leave clean where it should leave slipped (`diversity/select::verdict_received_at_force_level` is a listed failure) |
+| the burst before a long gap is erased | a burst whose following unique word was lost in a gap that ends in a restart has no verdict and is given slipped, so it costs ceil(n/D) erasures per codeword even when it was good. In the diversity build this happens only when both paths lose that unique word; when one path still reports, its verdict decides the burst |
+| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s. A lone copy whose next unique word is lost holds the other path's later bursts until its verdict comes or the force rule cuts it. A header error that passes the CRC is caught only when the other path decoded the same burst. Input drops and cuts at a full FIFO are tested from the ports with paths that send one token a cycle; we have not shown whether paths at one byte in eight cycles ever reach them |
 | selection gain with paths 4 dB apart | at QPSK 6 and 10 dB the selected stream has 32 RS symbol errors against 20 on path 1 alone. The byte choice compares the copies' reliabilities as they are, without weighing them by each path's Es/N0. The measurement uses one seed and 48 codewords per pair, and with the erasure threshold at its reset value it does not exercise the choice of the unerased copy. `diversity/top::qpsk_6_10` is a listed failure |
-| deinterleaver backstop | it counts the symbols of path 0, so a frame whose input samples stop altogether is closed only by the next frame or a reset. A burst whose verdict has not come when the backstop closes its frame (an all-BPSK frame whose next two unique words are missed, or a diversity-build burst whose verdict waits for a blocked path) is read as received, so an undetected slip there reaches the decoder unerased; erasing it instead erased good copies in the diversity build |
+| deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased, so a good burst of an all-BPSK frame whose next two unique words are missed (on both paths in the diversity build) costs ceil(n/D) erasures per codeword |
 | mutants | no survivor is open and all 44 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M38 is proved on the register file with its three children as black boxes, because the flattened proof did not finish in 25 minutes (`dv/mutants/README.md`) |
 | whole-block synthesis of both builds with the offset store and the selector | started on this tree, both builds passed memory inference with no latch and no memory over 4,096 bits, but neither finished technology mapping within the time available, so their cells and slack are not known |
+| diversity-build tests not run | the ten reacquisition corner tests of the single-path build (`reacq/test_corners.py`) have no diversity counterpart, because their bench drives one path. The register race tests run on the diversity build but race path 0's interrupt bit only |
 | layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
 | CI time | `make ci` takes longer than the ten minutes it aims at, because the diversity and reacquisition top-level tests and the top-level mutant rows each build and run the whole block |
