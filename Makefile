@@ -105,7 +105,7 @@ diversity-gain: venv
 	$(PYTHON) -m pytest -n 2 --dist load -m target dv/tests/diversity/test_div_gain.py; status=$$?; \
 	cat $(BUILD)/div_gain/results.md || status=1; exit $$status
 
-# whole-design synthesis and static timing, about 70 minutes; needs FLOW_HOME
+# whole-design synthesis and static timing of every unit and both builds, several hours on one core; needs FLOW_HOME
 synth:
 	syn/synth.sh
 

@@ -306,13 +306,35 @@ over 4,096 bits and no check problem. The selector's skew FIFOs and the
 offset store's 16 entries are in flops, with their read multiplexers, which
 we take to be most of their cells. The cell breakdown was not read.
 
-The two whole builds (``bgl_bdm`` with ``NUM_PATHS`` of 1 and 2) were started
-on the same clone. Both passed elaboration and memory inference with no latch
-and no memory over 4,096 bits (the selector's skew FIFOs are 3,264 and 800
-bits each), but neither had finished technology mapping after more than 80
-CPU-minutes of abc each on the shared machine, so their cells and slack were
-not measured, and the runs were stopped. The last whole single-path figures
-are those above, from before the offset store and the selector.
+The selector was run again alone after its verdict timer went in (commit
+``a94a4f0``): 42,452 cells, 6,278 um2 and +1,026 ps, in 50 s.
+
+The whole single-path build (``syn/synth.sh bgl_bdm``) was run on a clone of
+commit ``8d642bb``, which has the offset store and the split register file.
+Later commits changed the deinterleaver's early close, the interrupt enable
+strobes and the selector, which the single-path build does not contain.
+
+================================  ==========
+Whole single-path build           Result
+================================  ==========
+Cells                             459,216
+Flops                             46,272
+Area (um2, with macros)           89,225
+Macros                            8 fakeram, 4 regfile
+Worst setup slack (ps)            +718.0
+Worst input-to-register (ps)      +953.6
+Run (s)                           6,780
+================================  ==========
+
+There is no latch, no memory over 4,096 bits and no check problem, so the run
+passes. The worst path is the one of the earlier whole build: the per-rail
+coefficient register ``coeff_re_q`` in ``bgl_matched_filter`` through two
+buffers into a tap multiply of ``bgl_fir_rail``. Next come two CORDIC
+micro-rotations of the carrier recovery (+723.2 ps) and the configuration
+register into the ingest DC filter (+726.8 ps). The worst input path is the
+block's tick input into the 32-bit tick counter. The run shared the machine
+with simulations and the diversity build, and abc alone took more than 65
+CPU-minutes.
 
 Memories and tables
 -------------------
