@@ -309,32 +309,42 @@ we take to be most of their cells. The cell breakdown was not read.
 The selector was run again alone after its verdict timer went in (commit
 ``a94a4f0``): 42,452 cells, 6,278 um2 and +1,026 ps, in 50 s.
 
-The whole single-path build (``syn/synth.sh bgl_bdm``) was run on a clone of
-commit ``8d642bb``, which has the offset store and the split register file.
-Later commits changed the deinterleaver's early close, the interrupt enable
-strobes and the selector, which the single-path build does not contain.
+The two whole builds (``syn/synth.sh bgl_bdm`` and ``syn/synth.sh bgl_bdm
+NUM_PATHS=2``) were run side by side on clones of commit ``8d642bb``, which has
+the offset store, the split register file and the selector. Later commits
+changed the selector's verdict wait, the deinterleaver's early close and the
+interrupt enable strobes. They were not run again as whole builds, but the
+selector alone still meets the period with the verdict timer (above).
 
-================================  ==========
-Whole single-path build           Result
-================================  ==========
-Cells                             459,216
-Flops                             46,272
-Area (um2, with macros)           89,225
-Macros                            8 fakeram, 4 regfile
-Worst setup slack (ps)            +718.0
-Worst input-to-register (ps)      +953.6
-Run (s)                           6,780
-================================  ==========
+================================  ====================  ====================
+Whole build                       Single-path           Diversity
+================================  ====================  ====================
+Cells                             459,216               880,427
+Flops                             46,272                92,402
+Area (um2, with macros)           89,225                145,936
+Macros                            8 fakeram, 4 regfile  8 fakeram, 5 regfile
+Worst setup slack (ps)            +718.0                +688.6
+Worst input-to-register (ps)      +953.6                +967.7
+Run (s)                           6,780                 11,212
+================================  ====================  ====================
 
-There is no latch, no memory over 4,096 bits and no check problem, so the run
-passes. The worst path is the one of the earlier whole build: the per-rail
-coefficient register ``coeff_re_q`` in ``bgl_matched_filter`` through two
-buffers into a tap multiply of ``bgl_fir_rail``. Next come two CORDIC
-micro-rotations of the carrier recovery (+723.2 ps) and the configuration
-register into the ingest DC filter (+726.8 ps). The worst input path is the
-block's tick input into the 32-bit tick counter. The run shared the machine
-with simulations and the diversity build, and abc alone took more than 65
-CPU-minutes.
+Both builds have no latch, no memory over 4,096 bits and no check problem, so
+both runs pass. The worst path of the single-path build is the one of the
+earlier whole build: the per-rail coefficient register ``coeff_re_q`` in
+``bgl_matched_filter`` through two buffers into a tap multiply of
+``bgl_fir_rail``. Next come two CORDIC micro-rotations of the carrier recovery
+(+723.2 ps) and the configuration register into the ingest DC filter
+(+726.8 ps). In the diversity build the worst path is those two CORDIC
+micro-rotations in path 1 (``u_carrier_rec.u_cordic.vector_q``), and no
+endpoint in the selector is among the 50 worst register-to-register endpoints. The worst input path of both builds
+is the block's tick input into the 32-bit tick counter. The diversity build
+adds a second path, the selector and the wider register file, so it is about
+1.9 times the single-path build in cells.
+
+The runs shared the machine with simulations, so the run times are long. abc
+alone took more than 65 CPU-minutes for the single-path build and more than
+130 for the diversity build, which is why the earlier attempt at both builds
+was stopped before it finished.
 
 Memories and tables
 -------------------

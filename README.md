@@ -77,9 +77,9 @@ the selection gain of the diversity build.
 | carrier recovery with an M-th power seed, a two-gear decision-directed loop and a lock detector with hysteresis | built, unit tests |
 | demapper with reliability, erasures and M2M4 Es/N0 | built, unit tests |
 | frame sync, Golay header, descrambling, token stream, burst verdicts from the next unique word found | built, unit tests |
-| deinterleaver with two banks, erasure bits and a backstop counted in symbols | built, own bench |
+| deinterleaver with two banks, erasure bits and a backstop counted in symbols, erasing a burst with no verdict at an early close | built, own bench |
 | RS errors-and-erasures decoder at one byte per cycle | built, own bench |
-| diversity selector with skew FIFOs and byte-level choice | built, own bench and top-level tests of the diversity build |
+| diversity selector with skew FIFOs, byte-level choice and a verdict timer | built, own bench, top-level tests of the diversity build for every single-path top-level test except the reacquisition corner tests, selection gain measured |
 | registers, counters, interrupts, report stream with selection reports | built, top-level tests |
 | single-path and diversity builds from samples to decoded bytes | run end to end in the top-level tests |
 | acquisition trials during long blockages | built, unit and path tests |
@@ -107,7 +107,7 @@ the selection gain of the diversity build.
 | timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | 0.0 % and +0.2 % | `make targets` |
 | derotator worst spur over 8 FCWs | below -80 dBc | -100.2 dBc | `make targets` |
 | RS decoder throughput at n = 33, p = 32 and n = 255 | 1 byte per cycle | 1.000 byte per cycle | `make test` |
-| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +746.8 ps (whole single-path block, on the tree before the offset store and the selector); every unit run again with them meets it, worst +510.8 ps in a matched-filter rail (`doc/implementation.rst`) | `make synth` |
+| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +718.0 ps, whole single-path block with the offset store (459,216 cells); every unit meets it, worst +510.8 ps in a matched-filter rail; whole diversity build +688.6 ps (880,427 cells) (`doc/implementation.rst`) | `make synth` |
 
 The loop bandwidths, EVM and implementation loss were measured again after
 the offset store, the lock detector hysteresis and the timing changes for gaps
@@ -126,8 +126,8 @@ went in.
 | selection gain with paths 4 dB apart | at QPSK 6 and 10 dB the selected stream has 32 RS symbol errors against 20 on path 1 alone. The byte choice compares the copies' reliabilities as they are, without weighing them by each path's Es/N0. The measurement uses one seed and 48 codewords per pair, and with the erasure threshold at its reset value it does not exercise the choice of the unerased copy. `diversity/top::qpsk_6_10` is a listed failure |
 | deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased, so a good burst of an all-BPSK frame whose next two unique words are missed (on both paths in the diversity build) costs ceil(n/D) erasures per codeword |
 | mutants | no survivor is open and all 44 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M38 is proved on the register file with its three children as black boxes, because the flattened proof did not finish in 25 minutes (`dv/mutants/README.md`) |
-| whole-block synthesis of both builds with the offset store and the selector | started on this tree, both builds passed memory inference with no latch and no memory over 4,096 bits, but neither finished technology mapping within the time available, so their cells and slack are not known |
 | diversity-build tests not run | the ten reacquisition corner tests of the single-path build (`reacq/test_corners.py`) have no diversity counterpart, because their bench drives one path. The register race tests run on the diversity build but race path 0's interrupt bit only |
+| whole builds not run again after the last RTL changes | both whole builds were synthesized on the tree before the selector's verdict timer, the deinterleaver's early close and the interrupt strobe fix; the selector alone was run again with the timer and meets the period |
 | layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
-| CI time | `make ci` takes longer than the ten minutes it aims at, because the diversity and reacquisition top-level tests and the top-level mutant rows each build and run the whole block |
+| CI time | `make ci` took 28 minutes on a clean clone of this tree (lint, elab, then the 44 mutant rows beside the 372 tests, with ccache), against the ten minutes it aims at. The run is about 170 CPU-minutes, most of it inside the whole-block simulations of the top-level, diversity and reacquisition tests and the top-level mutant rows, so eight cores cannot bring it near ten minutes. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
