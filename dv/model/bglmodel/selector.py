@@ -512,13 +512,8 @@ class SelectorModel:
             position += 1
         if position == size and any(c.end == END for c in copies):
             tokens.append(Token(END, desc))
-            t += 1
-            voters = [c for c in copies if c.end == END and counts[c.path] > 0]
-            verdicts = [c.verdict for c in voters]
-            for c in voters:
-                if c.verdict_time is not None:
-                    t = max(t + 1, c.verdict_time + VISIBLE + 1)
-            tokens.append(Token(SLIPPED if SLIPPED in verdicts else CLEAN, desc))
+            verdict, t = self._matched_verdict(copies, counts, desc, t)
+            tokens.append(Token(verdict, desc))
         else:
             tokens.append(Token(ABORT, desc))
             ends = [c.end_time for c in copies if c.end_time is not None]
@@ -536,6 +531,16 @@ class SelectorModel:
             kind = COPY_NONE
         burst = Burst(tokens, Report(desc, kind, counts[0], counts[1]), "matched", when, copies)
         return burst, t + 1, desc.key
+
+    def _matched_verdict(self, copies, counts, desc, t):
+        """The verdict of a matched burst whose END left in cycle t, and the cycle it leaves."""
+        t += 1
+        voters = [c for c in copies if c.end == END and counts[c.path] > 0]
+        verdicts = [c.verdict for c in voters]
+        for c in voters:
+            if c.verdict_time is not None:
+                t = max(t + 1, c.verdict_time + VISIBLE + 1)
+        return (SLIPPED if SLIPPED in verdicts else CLEAN), t
 
 
 # INPUT STAGE

@@ -1,7 +1,7 @@
 import bisect
 
-from .selector import (ABORT, CLEAN, COPY_MIXED, COPY_NONE, COPY_PATH0, COPY_PATH1, END, MISSING, SLIPPED, START,
-                       VISIBLE, Burst, Report, SelectorModel, Token, better)
+from .selector import (CLEAN, COPY_NONE, COPY_PATH0, COPY_PATH1, END, MISSING, SLIPPED, START, VISIBLE, Burst,
+                       Report, SelectorModel, Token)
 
 VERDICT_SYMBOLS = 104
 END_SPREAD = 2  # cycles either side of the estimated END output
@@ -121,59 +121,13 @@ class TimerSelectorModel(SelectorModel):
         copy_kind = COPY_NONE if count == 0 else (COPY_PATH0 if path == 0 else COPY_PATH1)
         return Burst(tokens, Report(copy.desc, copy_kind, counts[0], counts[1]), "", when, (copy,)), t + 1
 
-    def _matched(self, a, b, when, index, ready, pops):
-        desc = a.desc
-        size = desc.payload
-        tokens = [Token(START, desc)]
-        counts = [0, 0]
-        t = when + 1
-        position = 0
-        copies = (a, b)
-        copy_pops = ([], [])
-        while position < size:
-            able = [c for c in copies if position < len(c.bytes)]
-            if not able:
-                break
-            waits = []
-            for c in copies:
-                if position < len(c.bytes):
-                    waits.append(c.bytes[position][1])
-                elif c.end_time is not None:
-                    waits.append(c.end_time)
-            t = max([t + 1] + [w + VISIBLE + 1 for w in waits])
-            winner = (a if better(a.bytes[position][0], b.bytes[position][0]) else b) if len(able) == 2 else able[0]
-            for c in able:
-                pops[c.path].append(t - 1)
-                copy_pops[c.path].append(t - 1)
-            tokens.append(winner.bytes[position][0])
-            counts[winner.path] += 1
-            position += 1
-        if position == size and any(c.end == END for c in copies):
-            tokens.append(Token(END, desc))
-            ends = [c.end_time + VISIBLE + 1 for c in copies if c.end == END]
-            t = max([t + 1] + ends)
-            voters = [c for c in copies if c.end == END and counts[c.path] > 0]
-            others = [c for c in copies if c not in voters]
-            kind, leave = self.decide(voters, others, t)
-            if kind is None:
-                kind, leave = CLEAN, 10 ** 9
-                self.timer_notes.append(f"{desc} waits for its verdict past the last pulse")
-            tokens.append(Token(kind, desc))
-            t = max(t + 1, leave)
-        else:
-            tokens.append(Token(ABORT, desc))
-            ends = [c.end_time for c in copies if c.end_time is not None]
-            t = max([t + 1] + [e + VISIBLE + 1 for e in ends])
-        for c in copies:
-            self._consume(c, index, ready, max(t, c.last_time() + VISIBLE + 1))
-            self._pop_controls(c, when, copy_pops[c.path])
-        if counts[0] and counts[1]:
-            copy_kind = COPY_MIXED
-        elif counts[0]:
-            copy_kind = COPY_PATH0
-        elif counts[1]:
-            copy_kind = COPY_PATH1
-        else:
-            copy_kind = COPY_NONE
-        burst = Burst(tokens, Report(desc, copy_kind, counts[0], counts[1]), "matched", when, copies)
-        return burst, t + 1, desc.key
+    def _matched_verdict(self, copies, counts, desc, t):
+        ends = [c.end_time + VISIBLE + 1 for c in copies if c.end == END]
+        t = max([t + 1] + ends)
+        voters = [c for c in copies if c.end == END and counts[c.path] > 0]
+        others = [c for c in copies if c not in voters]
+        kind, leave = self.decide(voters, others, t)
+        if kind is None:
+            kind, leave = CLEAN, 10 ** 9
+            self.timer_notes.append(f"{desc} waits for its verdict past the last pulse")
+        return kind, max(t + 1, leave)
