@@ -7,7 +7,7 @@ from bdm_directed import expect_lost
 from div_bench import (DualBench, DualStimulus, check_path_reports, check_selection_reports, make_dual_stimulus,
                        split_reports)
 from div_top_cases import (BURST_OVERHEAD, CLEAN, block_symbols, burst_position, exact_checks, open_dual,
-                           payload_span, report, run_dual, skewed, touched)
+                           path1_frame_blocked, payload_span, report, run_dual, skewed, touched)
 from model.bglmodel import channel as chm
 from model.bglmodel import scoreboard as sb
 from model.bglmodel import transaction as tx
@@ -27,28 +27,8 @@ async def blocked_after_last_bpsk_burst(dut):
     the unique word after a frame's last burst, for a whole frame. Path 1's verdict of that burst
     never comes, so path 0's verdict decides it 104 symbols after its end, before the backstop; every
     codeword decodes from path 0 with no erasure."""
-    seed = SEED + 60
-    rng = np.random.default_rng(seed)
-    warm = warm_up(rng)
-    first = len(warm)
-    specs = warm + [(CODE_DEEP, [BPSK] * 4) for _ in range(3)]
-    blocked = first + 1
-    damaged = {0: [], 1: []}
-
-    def block(schedule, channels):
-        start = schedule.burst_start[burst_position(schedule, blocked)] - 20
-        end = schedule.burst_start[burst_position(schedule, blocked + 1)] + 10
-        block_symbols(channels[1], start, end)
-        damaged[1] += touched(schedule, start, end)
-
-    stimulus = make_dual_stimulus(specs, seed, [CLEAN, skewed(CLEAN)], tail_frames=[(CODE_SHORT, [QPSK, QPSK])],
-                                  edit_channels=block)
+    stimulus, checks, last, damaged, first = path1_frame_blocked(SEED + 60, BPSK)
     schedule = stimulus.schedule
-    checks, last = stream_checks(schedule, 1)
-    exact_checks(schedule, checks)
-    # path 1 may hunt after the blockage and take a while to relock
-    for index in range(blocked + 1, len(schedule.frames)):
-        damaged[1] += [(index, b) for b in range(schedule.frames[index].code.depth)]
     before = schedule.frames[first].frame_count
 
     def expect(position, selection):

@@ -189,15 +189,14 @@ async def mast_blockages(dut):
     report(dut, result["errors"])
 
 
-@cocotb.test()
-async def one_path_frame_blocked(dut):
-    """Path 1 blocked for a whole interleaver frame: every codeword of it decodes from path 0 with no
-    erasure, and every burst of it is reported as taken from path 0."""
-    seed = SEED + 2
+def path1_frame_blocked(seed, modulation):
+    """Three frames of CODE_DEEP in one modulation after the warm-up, path 1 blocked from 20 symbols
+    before the second frame to 10 symbols into the third, both paths clean otherwise. Returns the
+    stimulus, exact checks, the last frame checked, the damaged bursts and the first frame's index."""
     rng = np.random.default_rng(seed)
     warm = warm_up(rng)
     first = len(warm)
-    specs = warm + [(CODE_DEEP, [QPSK] * 4) for _ in range(3)]
+    specs = warm + [(CODE_DEEP, [modulation] * 4) for _ in range(3)]
     blocked = first + 1
     damaged = {0: [], 1: []}
 
@@ -212,10 +211,19 @@ async def one_path_frame_blocked(dut):
     schedule = stimulus.schedule
     checks, last = stream_checks(schedule, 1)
     exact_checks(schedule, checks)
-    # path 1 may hunt after four missed UWs and take a while to relock
+    # path 1 may hunt after the blockage and take a while to relock
     for index in range(blocked + 1, len(schedule.frames)):
         damaged[1] += [(index, b) for b in range(schedule.frames[index].code.depth)]
-    frame_count = schedule.frames[blocked].frame_count
+    return stimulus, checks, last, damaged, first
+
+
+@cocotb.test()
+async def one_path_frame_blocked(dut):
+    """Path 1 blocked for a whole interleaver frame: every codeword of it decodes from path 0 with no
+    erasure, and every burst of it is reported as taken from path 0."""
+    stimulus, checks, last, damaged, first = path1_frame_blocked(SEED + 2, QPSK)
+    schedule = stimulus.schedule
+    frame_count = schedule.frames[first + 1].frame_count
 
     def expect(position, selection):
         if selection.frame_count == frame_count and (selection.copy, selection.path1_bytes) != (1, 0):
