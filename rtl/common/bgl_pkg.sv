@@ -10,6 +10,7 @@ package bgl_pkg;
   localparam int unsigned FCW_WIDTH = 32;  // cycles per sample * 2**32
   localparam int unsigned SEQ_WIDTH = 16;  // symbol sequence number
   localparam int unsigned REL_WIDTH = 8;  // symbol and byte reliability
+  localparam int unsigned QUALITY_WIDTH = 8;  // short-window Es/N0, log2 in Q4.4
   localparam int unsigned ESN0_WIDTH = 16;  // signed dB * 256
   localparam int unsigned COUNT_WIDTH = 32;  // statistics counters
   localparam int unsigned MAX_PATHS = 2;
@@ -93,15 +94,17 @@ package bgl_pkg;
 
   // demapper output
   typedef struct packed {
-    seq_t                    seq;
-    logic                    blocked;
-    logic                    erased;
-    section_e                section;
-    mod_e                    modulation;
-    logic [2:0]              bits;         // Gray bits, MSB first, left-aligned
-    logic [REL_WIDTH-1:0]    reliability;
-    logic [PHASE_WIDTH-1:0]  phase;
-    logic [SAMPLE_WIDTH-1:0] magnitude;
+    seq_t                     seq;
+    logic                     blocked;
+    logic                     erased;
+    section_e                 section;
+    mod_e                     modulation;
+    logic [2:0]               bits;           // Gray bits, MSB first, left-aligned
+    logic [REL_WIDTH-1:0]     reliability;
+    logic [QUALITY_WIDTH-1:0] quality;        // running Es/N0 over about 64 symbols
+    logic                     quality_valid;  // estimate filled since the last restart
+    logic [PHASE_WIDTH-1:0]   phase;
+    logic [SAMPLE_WIDTH-1:0]  magnitude;
   } demap_symbol_t;
 
   // ---------------------------------------------------------------------------

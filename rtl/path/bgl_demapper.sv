@@ -214,15 +214,17 @@ module bgl_demapper
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      demap_fs_symbol_o.seq         <= product_q.seq;
-      demap_fs_symbol_o.blocked     <= product_q.blocked;
-      demap_fs_symbol_o.erased      <= erased;
-      demap_fs_symbol_o.section     <= product_q.section;
-      demap_fs_symbol_o.modulation  <= product_q.modulation;
-      demap_fs_symbol_o.bits        <= product_q.bits;
-      demap_fs_symbol_o.reliability <= reliability_unsigned;
-      demap_fs_symbol_o.phase       <= product_q.phase;
-      demap_fs_symbol_o.magnitude   <= product_q.magnitude;
+      demap_fs_symbol_o.seq           <= product_q.seq;
+      demap_fs_symbol_o.blocked       <= product_q.blocked;
+      demap_fs_symbol_o.erased        <= erased;
+      demap_fs_symbol_o.section       <= product_q.section;
+      demap_fs_symbol_o.modulation    <= product_q.modulation;
+      demap_fs_symbol_o.bits          <= product_q.bits;
+      demap_fs_symbol_o.reliability   <= reliability_unsigned;
+      demap_fs_symbol_o.quality       <= '0;
+      demap_fs_symbol_o.quality_valid <= 1'b0;
+      demap_fs_symbol_o.phase         <= product_q.phase;
+      demap_fs_symbol_o.magnitude     <= product_q.magnitude;
     end
   end
 
