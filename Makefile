@@ -8,10 +8,11 @@ BUILDS := 1 2
 JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= 6
 CI_MUTANT_JOBS ?= 4
+FORMAL_JOBS ?= 2
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
+.PHONY: ci venv lint test elab formal mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
 
 # The test run starts first and runs beside lint, elab and the mutant rows, whose builds then find the
 # tests' configurations in the compiler cache. Its log is printed last, so its summary closes the log,
@@ -25,6 +26,8 @@ ci: venv
 	  echo "ci: lint ended at $$SECONDS s"; \
 	  $(MAKE) --no-print-directory elab || status=1; \
 	  echo "ci: elab ended at $$SECONDS s"; \
+	  $(MAKE) --no-print-directory formal || status=1; \
+	  echo "ci: formal ended at $$SECONDS s"; \
 	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) || status=1; \
 	  echo "ci: mutants ended at $$SECONDS s"; \
 	  wait $$tests || status=1; \
@@ -41,7 +44,7 @@ $(VENV)/.installed: dv/requirements.txt
 	touch $@
 
 # every SystemVerilog file of the design, the checkers and the benches
-SV_FILES = $(wildcard rtl/*/*.sv dv/sva/*.sv) $(shell find dv/tests -name '*.sv')
+SV_FILES = $(wildcard rtl/*/*.sv dv/sva/*.sv dv/formal/*.sv) $(shell find dv/tests -name '*.sv')
 
 lint: venv
 	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format missing"; exit 1; }
@@ -68,6 +71,10 @@ elab: venv
 	  BGL_SOURCES=$(BUILD)/elab/sources.txt NUM_PATHS=$$n \
 	    yosys -q -l $(BUILD)/elab/elab_$$n.log -c syn/elab.tcl || exit 1; \
 	done
+
+# SymbiYosys proofs in dv/formal; a proof listed in dv/formal/known_failures.txt is reported, not failed
+formal: venv
+	$(PYTHON) dv/formal/run_formal.py --jobs $(FORMAL_JOBS)
 
 mutants: venv
 	$(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(MUTANT_JOBS)
