@@ -67,6 +67,37 @@ def describe(sby, task):
     return bound, engine
 
 
+def descendants(pid):
+    """Every process below pid; sby starts its engines in process groups of their own."""
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    found = []
+    stack = [pid]
+    while stack:
+        for child in children.get(stack.pop(), []):
+            found.append(child)
+            stack.append(child)
+    return found
+
+
+RUNNING = set()
+
+
+def stop(signum, frame):
+    for pid in list(RUNNING):
+        for child in descendants(pid) + [pid]:
+            try:
+                os.kill(child, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+    sys.exit(128 + signum)
+
+
 def run(name, sby, task):
     workdir = BUILD / name
     command = ["sby", "-f", "-d", str(workdir), sby.name] + ([task] if task else [])
@@ -75,16 +106,23 @@ def run(name, sby, task):
         process = subprocess.Popen(
             command, cwd=FORMAL, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
         )
+        RUNNING.add(process.pid)
         deadline = start + WALL_LIMIT
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 break
             if time.monotonic() > deadline:
-                os.killpg(process.pid, signal.SIGKILL)
+                for child in descendants(process.pid):
+                    try:
+                        os.kill(child, signal.SIGKILL)
+                    except ProcessLookupError:
+                        pass
+                os.kill(process.pid, signal.SIGKILL)
                 pid, status, usage = os.wait4(process.pid, 0)
                 break
             time.sleep(0.2)
+    RUNNING.discard(process.pid)
     wall = time.monotonic() - start
     cpu = usage.ru_utime + usage.ru_stime
     result = "TIMEOUT" if wall > WALL_LIMIT else "ERROR"
@@ -102,6 +140,8 @@ def main():
     parser.add_argument("proofs", nargs="*", help="run only proofs whose name contains one of these")
     args = parser.parse_args()
 
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     if shutil.which("sby") is None:
         print("formal: sby missing")
         return 1
