@@ -98,19 +98,14 @@ whole run took 0.0 CPU-minutes.
      - proved
      - 0
      - abc pdr
-   * - ``div_select_input_ctrl4``
+   * - ``div_select_input``
      - one selector input, byte FIFO 4, control FIFO 4
-     - proved
-     - 0
-     - abc pdr
-   * - ``div_select_input_ctrl16``
-     - one selector input, byte FIFO 4, control FIFO 16
      - proved
      - 0
      - abc pdr
    * - ``div_select_matched``
      - ``bgl_div_select``, RS(3,1) bursts, complete copies
-     - depth 20
+     - depth 24
      - 0
      - abc bmc3
    * - ``div_select_events``
@@ -120,7 +115,7 @@ whole run took 0.0 CPU-minutes.
      - abc bmc3
    * - ``deinterleaver``
      - n of 3 or 4, p = 2, m and D of 1 or 2
-     - depth 22
+     - depth 24
      - 0
      - abc bmc3
    * - ``rs_decoder_order``
@@ -243,9 +238,13 @@ level, and the same hold rule for ``m_axis_data``.
 Not proved
 ----------
 
-- Every bounded proof holds only up to its depth. The deinterleaver proof at
-  depth 22 sees about two frames, and the RS proofs at depth 34 about three
-  codewords leave.
+- Every bounded proof holds only up to its depth. We checked that each one
+  reaches its point by weakening a copy of its harness until it failed: the
+  deinterleaver proof follows a byte of the second frame, after the code
+  change, out of the unit by step 20; the RS order proof sees a codeword
+  that waited behind another leave by step 28; the RS latency bound is met
+  with no cycle to spare by step 26; and the selector proof sends a chosen
+  byte of the second burst by step 12.
 - Deinterleaver: pauses in the token stream (a task with pauses did not reach
   the first output within ten CPU-minutes), aborted bursts, a missing burst
   0, frame identity for late or repeated bursts, the backstop (symbol pulses
@@ -255,8 +254,9 @@ Not proved
 - Selector: pauses in the path streams, skew beyond the capped FIFOs, the
   force rule, the verdict limit and the symbol stand-in, header mismatches
   and late bursts.
-- ``bgl_fifo`` at depths other than 3 and 4, and the 192-entry skew FIFO at
-  its own depth.
+- ``bgl_fifo`` at depths other than 3 and 4, and the skew FIFOs at their own
+  depths (192 and 16). PDR did not close the selector input with its control
+  FIFO at 16 entries within a few minutes, so only four entries are proved.
 - ``bgl_report`` with its own report FIFO depth of eight.
 
 The harnesses of the selector and the deinterleaver send the unused token

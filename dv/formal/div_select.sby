@@ -4,7 +4,7 @@ events
 
 [options]
 mode bmc
-matched: depth 20
+matched: depth 24
 events: depth 11
 
 [engines]

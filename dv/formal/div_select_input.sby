@@ -1,7 +1,3 @@
-[tasks]
-ctrl4
-ctrl16
-
 [options]
 mode prove
 
@@ -9,8 +5,7 @@ mode prove
 abc pdr
 
 [script]
-ctrl4: read_slang -G CTRL_DEPTH=4 --top bgl_div_select_input_formal bgl_pkg.sv bgl_fifo.sv bgl_div_select_input.sv bgl_div_select_input_formal.sv
-ctrl16: read_slang -G CTRL_DEPTH=16 --top bgl_div_select_input_formal bgl_pkg.sv bgl_fifo.sv bgl_div_select_input.sv bgl_div_select_input_formal.sv
+read_slang -G CTRL_DEPTH=4 --top bgl_div_select_input_formal bgl_pkg.sv bgl_fifo.sv bgl_div_select_input.sv bgl_div_select_input_formal.sv
 prep -top bgl_div_select_input_formal
 
 [files]

@@ -200,6 +200,119 @@ module bgl_rs_decoder_sva
   assert property (disable iff (!rst_ni || !armed) out_valid_o && out_user_o.failed |-> out_user_o.corrected == '0);
 
   // ---------------------------------------------------------------------------
+  // CODEWORD ORDER AND LATENCY
+  // ---------------------------------------------------------------------------
+  // Every codeword taken whole is queued with its k, erasure count and frame
+  // flag. The codewords must leave in that order, each with exactly k bytes and
+  // its own status. A codeword that found the decoder empty at its first byte,
+  // and whose output was never stalled, must send its first byte within
+  // 16 + n + p + min(f, p) + p / 2 cycles of the edge that took its last byte.
+  localparam int unsigned EXPECT_DEPTH = 32;
+
+  typedef struct packed {
+    logic [7:0]  k;
+    logic [7:0]  erasures;
+    logic        frame_first;
+    logic        idle;
+    logic [31:0] deadline;
+  } expect_t;
+
+  expect_t            expect_q          [EXPECT_DEPTH];
+  int unsigned        expect_head_q;
+  int unsigned        expect_tail_q;
+  int unsigned        expect_count_q;
+  logic        [ 7:0] expect_erasures_q;
+  logic               expect_idle_q;
+  logic        [ 7:0] expect_sent_q;
+  logic               expect_stalled_q;
+  logic        [31:0] cycle_q;
+  logic        [ 7:0] expect_erasures;
+  logic        [ 7:0] expect_minimum;
+  logic               expect_push;
+  logic               expect_pop;
+  expect_t            expect_head;
+
+  assign expect_erasures = (cw_i.cw_first ? 8'd0 : expect_erasures_q) + 8'(cw_i.erased);
+  assign expect_minimum  = (expect_erasures < 8'(cw_i.p)) ? expect_erasures : 8'(cw_i.p);
+  assign expect_push     = accept && cw_i.cw_last;
+  assign expect_pop      = out_fire && out_last_o;
+  assign expect_head     = expect_q[expect_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_head_q     <= 0;
+      expect_tail_q     <= 0;
+      expect_count_q    <= 0;
+      expect_erasures_q <= '0;
+      expect_idle_q     <= 1'b0;
+      expect_sent_q     <= '0;
+      expect_stalled_q  <= 1'b0;
+      cycle_q           <= '0;
+    end else begin
+      cycle_q <= cycle_q + 32'd1;
+      if (accept) begin
+        expect_erasures_q <= expect_erasures;
+      end
+      if (accept && cw_i.cw_first) begin
+        expect_idle_q <= (expect_count_q == 0) && !out_valid_o;
+      end
+      if (expect_push) begin
+        expect_q[expect_tail_q] <= '{
+            k: cw_i.n - 8'(cw_i.p),
+            erasures: expect_erasures,
+            frame_first: cw_i.frame_first,
+            idle: cw_i.cw_first ? (expect_count_q == 0) && !out_valid_o : expect_idle_q,
+            deadline:
+            cycle_q
+            + 32'd16 + 32'(
+            cw_i.n
+            ) + 32'(
+            cw_i.p
+            ) + 32'(
+            expect_minimum
+            ) + 32'(
+            cw_i.p >> 1
+            )
+        };
+        expect_tail_q <= (expect_tail_q == EXPECT_DEPTH - 1) ? 0 : expect_tail_q + 1;
+      end
+      if (expect_pop) begin
+        expect_head_q <= (expect_head_q == EXPECT_DEPTH - 1) ? 0 : expect_head_q + 1;
+      end
+      expect_count_q <= expect_count_q + (expect_push ? 1 : 0) - (expect_pop ? 1 : 0);
+      if (out_fire) begin
+        expect_sent_q <= out_last_o ? '0 : expect_sent_q + 8'd1;
+      end
+      if (expect_pop || (expect_count_q == 0)) begin
+        expect_stalled_q <= 1'b0;
+      end else if (!out_ready_i) begin
+        expect_stalled_q <= 1'b1;
+      end
+    end
+  end
+
+  a_order_room :
+  assert property (disable iff (!rst_ni || !armed) expect_count_q < EXPECT_DEPTH);
+
+  a_order_no_early_byte :
+  assert property (disable iff (!rst_ni || !armed) out_valid_o |-> expect_count_q != 0);
+
+  a_order_k_bytes :
+  assert property (disable iff (!rst_ni || !armed)
+    out_valid_o |-> expect_sent_q < expect_head.k &&
+      out_last_o == (expect_sent_q == expect_head.k - 8'd1));
+
+  a_order_status :
+  assert property (disable iff (!rst_ni || !armed)
+    out_valid_o |-> out_user_o.erasures == expect_head.erasures &&
+      out_user_o.frame_first == expect_head.frame_first);
+
+  a_latency_idle :
+  assert property (disable iff (!rst_ni || !armed)
+    expect_count_q != 0 && expect_head.idle && expect_sent_q == '0 && !expect_stalled_q &&
+      out_ready_i |-> out_valid_o || cycle_q < expect_head.deadline);
+
+  // ---------------------------------------------------------------------------
   // DATA RING OWNERSHIP
   // ---------------------------------------------------------------------------
   logic [        DATA_WORDS-1:0] data_owned_q;
