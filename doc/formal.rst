@@ -67,7 +67,7 @@ Results
 
 The times were measured with ``make formal`` (two proofs at a time) on a
 shared eight-core machine under heavy load, so the wall times are long. The
-whole run took 0.0 CPU-minutes.
+whole run took 4.1 CPU-minutes (249 s) and 4.2 minutes of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -81,52 +81,52 @@ whole run took 0.0 CPU-minutes.
    * - ``fifo_depth3``
      - ``bgl_fifo``, 2 bits, depth 3
      - proved
-     - 0
+     - 1.3
      - abc pdr
    * - ``fifo_depth4``
      - ``bgl_fifo``, 2 bits, depth 4
      - proved
-     - 0
+     - 1.9
      - abc pdr
    * - ``axil``
      - ``bgl_regs_axil``
      - proved
-     - 0
+     - 1.8
      - abc pdr
    * - ``report``
      - ``bgl_report``, two paths, FIFO depth 2
      - proved
-     - 0
+     - 2.0
      - abc pdr
    * - ``div_select_input``
      - one selector input, byte FIFO 4, control FIFO 4
      - proved
-     - 0
+     - 7.9
      - abc pdr
    * - ``div_select_matched``
      - ``bgl_div_select``, RS(3,1) bursts, complete copies
      - depth 24
-     - 0
+     - 9.3
      - abc bmc3
    * - ``div_select_events``
      - the same with missing and aborted copies
      - depth 11
-     - 0
+     - 13.8
      - abc bmc3
    * - ``deinterleaver``
      - n of 3 or 4, p = 2, m and D of 1 or 2
      - depth 24
-     - 0
+     - 61.0
      - abc bmc3
    * - ``rs_decoder_order``
      - RS(3,1), free products and buffer words
      - depth 34
-     - 0
+     - 91.1
      - abc bmc3
    * - ``rs_decoder_latency``
      - the same with the output never stalled
      - depth 34
-     - 0
+     - 58.7
      - abc bmc3
 
 What each proof shows
