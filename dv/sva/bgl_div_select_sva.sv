@@ -231,6 +231,55 @@ module bgl_div_select_sva
                    |-> verdict_symbols_q <= 8'(VERDICT_SYMBOLS + VERDICT_SLACK));
 
   // ---------------------------------------------------------------------------
+  // BURST END
+  // ---------------------------------------------------------------------------
+  // While both paths present a token at least every END_GAP cycles, a burst
+  // whose START has left sends its last token (verdict or ABORT) within
+  // END_GAP (P + 2) + 4 cycles of its START.
+  localparam int unsigned END_GAP = 2;
+
+  logic [ 1:0][1:0] path_idle_q;
+  logic             open_q;
+  logic             open_dense_q;
+  logic [15:0]      open_age_q;
+  logic [15:0]      open_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_idle_q  <= '0;
+      open_q       <= 1'b0;
+      open_dense_q <= 1'b0;
+      open_age_q   <= '0;
+      open_limit_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (path_sel_tok_valid_i[p]) begin
+          path_idle_q[p] <= '0;
+        end else if (path_idle_q[p] != 2'd3) begin
+          path_idle_q[p] <= path_idle_q[p] + 2'd1;
+        end
+      end
+      if (open_age_q != '1) begin
+        open_age_q <= open_age_q + 16'd1;
+      end
+      if (sel_dil_tok_valid_o && (sel_dil_tok_o.kind == TOK_START)) begin
+        open_q <= 1'b1;
+        open_dense_q <= 1'b1;
+        open_age_q <= '0;
+        open_limit_q <= 16'(END_GAP) * ((16'(sel_dil_tok_o.desc.m_minus1) + 16'd1) * 16'(sel_dil_tok_o.desc.n) + 16'd2) + 16'd4;
+      end else if (output_closes) begin
+        open_q <= 1'b0;
+      end
+      if ((path_idle_q[0] >= 2'(END_GAP - 1) && !path_sel_tok_valid_i[0])
+          || (path_idle_q[1] >= 2'(END_GAP - 1) && !path_sel_tok_valid_i[1])) begin
+        open_dense_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (open_q && open_dense_q |-> open_age_q < open_limit_q);
+
+  // ---------------------------------------------------------------------------
   // KNOWN VALUES
   // ---------------------------------------------------------------------------
   assert property (!$isunknown(sel_dil_tok_valid_o));
