@@ -5,7 +5,6 @@ module bgl_deinterleaver_formal
     parameter int unsigned SHORT_N = 3,  // the two codes of a frame, p = 2, m and D of 1 or 2
     parameter int unsigned LONG_N = 4,
     parameter bit UNVERIFIED = 1'b0,  // also send kind 7 as a verdict that keeps the burst
-    parameter bit MULTI = 1'b1,  // m and D of 1 or 2, else 1
     parameter bit GAPS = 1'b1  // pauses in the token stream, else a token every cycle
 ) (
     input logic          clk_i,
@@ -68,8 +67,8 @@ module bgl_deinterleaver_formal
       desc.frame_count = sent_q ? desc_q.frame_count + 1'b1 : desc_q.frame_count;
       desc.n           = n_long_i ? 8'(LONG_N) : 8'(SHORT_N);
       desc.p           = 6'(MIN_PARITY);
-      desc.m_minus1    = 3'(MULTI && m_long_i);
-      desc.d_minus1    = 4'(MULTI && d_long_i);
+      desc.m_minus1    = 3'(m_long_i);
+      desc.d_minus1    = 4'(d_long_i);
       desc.modulation  = MOD_QPSK;
     end
 
