@@ -27,7 +27,7 @@ Engines
 - ``abc bmc3`` gives a bounded proof from reset, and the depth is the number
   of cycles checked. We use it where PDR did not close within a few minutes.
 
-Harnesses that use ``abc bmc3`` flatten and map the design in their script
+The harnesses of the larger units flatten and map the design in their script
 and turn every unknown constant (``'x``) into a free value, because the AIGER
 writer refuses unknown bits. A free value covers every value the simulator
 could pick, so this only widens what is checked.

@@ -425,9 +425,17 @@ checks:
 - that the verdict of a burst leaves within 109 symbol pulses counted while
   the verdict of one of its copies is in (104 and the pulses of the cycles
   the give-up takes);
+- that a burst whose START has left sends its last token within
+  2 (P + 2) + 4 cycles while both paths present a token at least every
+  second cycle;
 - known values on every output.
 
-In the top-level builds ``bgl_fifo_sva`` is also bound to all four FIFOs.
+``bgl_div_select_input_sva`` is bound to each input. It checks that neither
+FIFO is pushed when full and that each END or ABORT entry carries the number
+of bytes its burst put into the byte FIFO. In the top-level builds
+``bgl_fifo_sva`` is also bound to all four FIFOs and checks their order
+against a reference copy. The formal proofs of the selector are described
+under Formal proofs.
 
 Measured selection gain
 -----------------------
