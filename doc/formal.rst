@@ -66,7 +66,7 @@ Results
 -------
 
 The times were measured with ``make formal`` (two proofs at a time) on a
-shared eight-core machine under heavy load, so the wall times are long. The
+eight-core machine busy with other jobs, so the wall times are long. The
 whole run took 4.1 CPU-minutes (249 s) and 4.2 minutes of wall time.
 
 .. list-table::

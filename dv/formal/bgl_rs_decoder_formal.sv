@@ -2,9 +2,8 @@
 module bgl_rs_decoder_formal
   import bgl_pkg::*;
 #(
-    parameter int unsigned MAX_N      = 4,     // longest code driven
-    parameter bit          READY_HIGH = 1'b0,  // output never stalled
-    parameter int unsigned LATENCY    = 64     // last input byte to first output byte
+    parameter int unsigned MAX_N      = 4,    // longest code driven
+    parameter bit          READY_HIGH = 1'b0  // output never stalled
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -17,17 +16,6 @@ module bgl_rs_decoder_formal
     input logic       out_ready_i,
     input logic       track_i         // follow the codeword completed in this cycle
 );
-
-  localparam int unsigned QUEUE_DEPTH = 16;
-  localparam int unsigned QUEUE_WIDTH = $clog2(QUEUE_DEPTH);
-  localparam int unsigned STAMP_WIDTH = 8;
-
-  typedef struct packed {
-    logic [7:0]             k;
-    logic [7:0]             erasures;
-    logic                   frame_first;
-    logic [STAMP_WIDTH-1:0] stamp;        // cycle of the last input byte
-  } expect_t;
 
   // ---------------------------------------------------------------------------
   // INPUT STREAM
