@@ -110,7 +110,9 @@ A burst is accepted when its start belongs to the open frame and the frame has
 a bank. From then on its bytes are written at b·P, b·P + 1 and so on, and bytes
 past the P-th are ignored. The burst end sets the burst's present bit if
 exactly P bytes were received. A slipped verdict clears the present bit, and an
-aborted burst never sets it. A burst that is not present is read as erased.
+aborted burst never sets it. A burst that is not present is read as erased. An
+unverified verdict (its next unique word was blocked and the quality held)
+acts exactly as a clean one, so the burst is read as received.
 
 Write packing
 ~~~~~~~~~~~~~
@@ -158,11 +160,13 @@ bursts. This is what keeps a frame readable on time when burst 0 is lost at a
 code change. A frame that sees only missing bursts never takes a bank and
 delivers nothing.
 
-Clean, slipped and abort verdicts apply only to the open frame. A verdict for
-a frame that has closed is ignored. Frame sync sends the verdict of a burst
-before any token of a later burst. When the unique word after a burst is
-missed, the verdict comes from the next unique word found, and the
-missing-burst tokens of the words missed meanwhile follow it. The normal
+Clean, unverified, slipped and abort verdicts apply only to the open frame. A
+verdict for a frame that has closed is ignored. Frame sync sends the verdict of
+a burst before any token of a later burst. It decides the verdict at the
+expected position of the next unique word, blocked or not. Only when that
+unique word is missed unblocked does the verdict come from the next unique
+word found, and the missing-burst tokens of the words missed meanwhile follow
+it. The normal
 stream therefore never loses a verdict, and a frame never closes on a later
 frame's token while one of its verdicts is outstanding.
 
@@ -170,10 +174,11 @@ Readable rule
 ~~~~~~~~~~~~~
 
 A frame becomes readable when it closes, or as soon as every one of its D
-bursts has a verdict (clean, slipped, missing or abort). The end token of a
-burst is not a verdict. A slip in the last burst of a frame is only known at
-the next unique word, so the frame waits for it and the slipped burst leaves
-as erasures instead of errors. A frame with all its verdicts is closed, so a
+bursts has a verdict (clean, unverified, slipped, missing or abort). The end
+token of a burst is not a verdict. A slip in the last burst of a frame is only
+known at the next unique word, so the frame waits for it and the slipped burst
+leaves as erasures instead of errors. This holds at D = 1 and for a blocked
+next unique word too, whose verdict comes at its expected position. A frame with all its verdicts is closed, so a
 later start of the same frame is dropped.
 
 Backstop
@@ -198,9 +203,10 @@ not restart the count.
   of the previous frame's last burst, which comes only at the unique word of
   burst 1. A frame opened that way starts its count a burst late and gets its
   last verdict well before the limit.
-- When the unique word after the last burst is also missed, the verdict comes
-  a burst later, and for an all-BPSK frame the backstop closes the frame
-  first.
+- When the unique word after the last burst is missed unblocked, the verdict
+  comes a burst later, and for an all-BPSK frame the backstop closes the frame
+  first. A blocked one gives the verdict at its position, well before the
+  limit.
 
 A burst that has ended but has no verdict when its frame is closed early, by
 the backstop or by another frame, is read as erased, because its rotation was
@@ -321,7 +327,8 @@ Testbench
 The bench in ``dv/tests/dil`` has a transaction model written from the rules
 above, a stream generator and a scoreboard. The model answers "either" for a
 bank race inside the window given under Overflow, and the bench then reads the
-outcome from the overflow pulse. The driver holds tokens back from the 8-cycle
+outcome from the overflow pulse. The random streams give every fifth clean
+burst (by frame counter plus burst index) an unverified verdict instead. The driver holds tokens back from the 8-cycle
 window around a backstop instant, so the model never has to guess it. The
 scoreboard checks every beat against the model, fails a beat of a frame the
 model does not yet hold readable, and checks each event pulse against the
@@ -384,6 +391,16 @@ token that caused it.
    * - ``verdict_before_backstop_kept``
      - 10
      - a clean verdict four symbols before the backstop keeps the burst
+   * - ``unverified_read_as_received``
+     - 1
+     - an unverified burst is read as received and a slipped one as erased
+   * - ``unverified_depth_one``
+     - 1
+     - D = 1, the frame is read only after its burst's unverified verdict, 66
+       symbols after its end
+   * - ``unverified_last_burst``
+     - 1
+     - D = 4, the same for the last burst of the frame
    * - ``backstop_opened_by_missing``
      - 10
      - a frame opened by a missing burst 0 whose first start changes the code
@@ -413,7 +430,7 @@ and 100 Msym/s, and the random tests one every three to five cycles.
 
 Every test runs from random initial state with a cycle watchdog. The tests run
 with ``pytest dv/tests/dil``. The three tests of the verdict at an early close
-are in ``test_dil_verdict.py``.
+and the three of the unverified verdict are in ``test_dil_verdict.py``.
 
 Limits and what is not covered
 ------------------------------

@@ -30,11 +30,13 @@ increase by one, and nothing in the unit stalls.
    * - ``cfg_i``
      - in
      - ``frame_cfg_t``
-     - UW threshold and miss limit (register ``FRAME``)
+     - UW threshold and miss limit (register ``FRAME``), verdict quality
+       (register ``VERDICT``)
    * - ``symbol_valid_i``, ``symbol_i``
      - in
      - ``demap_symbol_t``
-     - demapped symbols
+     - demapped symbols with the short-window Es/N0 (``quality``,
+       ``quality_valid``)
    * - ``esn0_valid_i``, ``esn0_i``
      - in
      - 16 bits
@@ -54,7 +56,7 @@ increase by one, and nothing in the unit stalls.
    * - ``fs_report_valid_o``, ``fs_report_o``
      - out
      - ``burst_report_t``
-     - one report per verdict, frequency left zero
+     - one report per verdict with the verdict, frequency left zero
    * - ``fs_acq_locked_o``
      - out
      - 1
@@ -84,7 +86,7 @@ increase by one, and nothing in the unit stalls.
    * - ``fs_stat_events_o``
      - out
      - ``path_events_t``
-     - pulses: burst, uw_miss, header_fail, slip (other bits zero)
+     - pulses: burst, uw_miss, header_fail, slip, unverified (other bits zero)
    * - ``saturate_o``
      - out
      - 4
@@ -182,6 +184,11 @@ windows touch, and the shared position belongs to the 8PSK window.
      - a pending verdict, SLIPPED when the rotation is not zero, else CLEAN,
        then the held MISSING tokens; a non-zero rotation counts a slip
      - HEADER
+   * - every window of a search empty, the UW position blocked and a
+       verdict open
+     - UNVERIFIED or SLIPPED by the quality rule, then MISSING for the
+       expected burst; counts a UW miss
+     - as the row below
    * - every window of a search empty
      - MISSING for the expected burst, held while a verdict is pending; counts
        a UW miss
@@ -200,8 +207,9 @@ windows touch, and the shared position belongs to the 8PSK window.
      - MISSING
      - WINDOW, three candidates from this UW end
    * - restart
-     - ABORT if a payload is being read, SLIPPED if a verdict is pending,
-       then the held MISSING tokens
+     - ABORT if a payload is being read, a verdict if one is pending
+       (SLIPPED when deferred, else by the quality rule), then the held
+       MISSING tokens
      - HUNT
 
 When all three candidates miss, the flywheel assumes the burst had the last
@@ -209,22 +217,62 @@ known modulation and searches three candidates from there again. The miss
 counter is cleared by any UW found in lock. A header failure does not count as
 a miss.
 
-A verdict is pending from the end of a burst's payload until the next UW is
-found. The verdict of a burst whose following UW is missed therefore comes
-from the next UW found, in lock or after a return to hunting, and a rotation
-there marks the burst slipped. The MISSING tokens of the UWs missed meanwhile
-are held (up to ``miss_limit``, at most 15) and sent one per cycle right after
-the verdict, so the deinterleaver sees every verdict of a frame before any
-token of a later burst, and the frame is not closed early by the next
-frame's MISSING token.
+Verdicts
+~~~~~~~~
 
-A restart re-seeds the carrier, so no later UW can check a pending verdict,
-and it is given as SLIPPED at the restart. No verdict is left pending across
-a restart. A burst of unknown rotation then leaves erased, at the cost of
-ceil(n/D) erasures per codeword, the cost of a lost burst. This happens only
-at a restart, where the gap before it has already cost more. Without a restart, frame sync may hunt for a
-long time with a verdict pending. The deinterleaver's backstop then closes the
-frame, and the late verdict is ignored.
+A verdict is pending from the end of a burst's payload to the verdict point,
+where the one window searched after its valid header is decided. That is the
+expected position of the next UW, and it is reached whether the path is
+blocked there or not, because blocked symbols still arrive and are counted.
+The search there gives the verdict:
+
+- a UW found with zero rotation gives CLEAN (verified), and one found with a
+  rotation gives SLIPPED and counts a slip;
+- a miss with the UW position blocked gives UNVERIFIED when the quality rule
+  below holds and SLIPPED otherwise, and the MISSING token of the lost burst
+  follows in the same cycle, behind the verdict;
+- a miss with no blocked symbol defers the verdict to the next UW found, in
+  lock or after a return to hunting, and a rotation there marks the burst
+  slipped.
+
+The UW position is blocked when any symbol with ``blocked`` set arrives from
+the first symbol of the earliest candidate UW (window start minus 63) until the
+search is decided. The decision comes nine cycles after the window's last
+symbol, so up to three later symbols may also count. A UW is looked for in
+blocked symbols too, and a partly blocked UW that is still found gives CLEAN
+or SLIPPED as usual.
+
+The quality rule looks at the last 64 payload symbols of the burst that were
+not blocked, or at all of them when fewer than 64 were. It holds when every
+one of them had ``quality_valid`` set and ``quality`` (unsigned, log2 of the
+short-window Es/N0 in Q4.4) at or above ``VERDICT[7:0]``, and at least one
+unblocked payload symbol was seen. The payload unit keeps a count of good
+unblocked symbols since the last bad one, saturating at 64, and a flag for a
+bad one in this payload, so no window of past values is stored. The compare
+with the register is made as each symbol enters frame sync, so a register
+write applies from the next symbol. The rule is there because the lock
+detector works on M times the phase error and cannot see a slip of 2 pi/M,
+whereas a slip in a fade comes with a drop of the short-window Es/N0.
+
+The MISSING tokens of UWs missed while a verdict is deferred are held (up to
+``miss_limit``, at most 15) and sent one per cycle right after the verdict,
+so the deinterleaver sees every verdict of a frame before any token of a
+later burst, and the frame is not closed early by the next frame's MISSING
+token.
+
+A restart re-seeds the carrier, and after it the symbol count can no longer
+place the UW, so no verdict is left pending across a restart:
+
+- a restart after the verdict point finds the verdict already given and
+  changes nothing;
+- a restart before the verdict point gives the verdict at once by the quality
+  rule, UNVERIFIED or SLIPPED, as a blocked UW position would;
+- a restart while the verdict is deferred gives SLIPPED, because the missed
+  UW was not blocked and the burst has no other check.
+
+Without a restart, frame sync may hunt for a long time with a deferred
+verdict. The deinterleaver's backstop then closes the frame, and the late
+verdict is ignored.
 
 The expected burst (frame counter and b) advances by one for every valid or
 missing burst, with the open frame's D. It names the MISSING tokens, whose n,
@@ -405,13 +453,16 @@ and its reliability is the lowest of those symbols. Pad bits of the last
 8PSK symbol are dropped.
 
 The token stream per burst is START, P bytes, END and then a verdict, or
-START, some bytes and ABORT, or MISSING alone. The verdict of a burst (CLEAN or
-SLIPPED) is sent when the next UW is found, or at a restart (see Lock and
-flywheel). A burst that ends in the restart cycle still gets END and SLIPPED. A restart while a header is being decoded sends nothing for
-that burst. ``bgl_token_sva`` checks the grammar, the byte count and that END,
+START, some bytes and ABORT, or MISSING alone. The verdict of a burst
+(CLEAN, UNVERIFIED or SLIPPED) is sent at the verdict point, after a deferral
+at the next UW found, or at a restart (see Verdicts). A burst that ends in
+the restart cycle still gets END and its verdict by the quality rule. A
+restart while a header is being decoded sends nothing for that burst. ``bgl_token_sva`` checks the grammar, the byte count and that END,
 ABORT and the verdict repeat START's descriptor.
 
-A report (descriptor, Es/N0, frequency zero) goes out with every verdict. The
+A report (descriptor, verdict, Es/N0, frequency zero) goes out with every
+verdict. The verdict field is 0 for CLEAN, 1 for UNVERIFIED and 2 for
+SLIPPED. The
 Es/N0 is the last value from the demapper, which reports a payload section
 when it ends. For a burst with a verdict that is its own payload, because the
 section ends at the next UW start and the verdict follows at least 64 symbols
@@ -422,7 +473,9 @@ of its own.
 The queue in front of the token output holds four tokens and emits one a
 cycle. Payload tokens come at most two per symbol (the last byte and END), and
 control tokens at most two per UW decision. Held MISSING tokens follow a
-verdict one per cycle, while no payload runs, so the queue never fills.
+verdict one per cycle, while no payload runs, so the queue never fills. At a blocked UW
+position the verdict and the MISSING token are pushed in one cycle, verdict
+first by port order.
 
 .. list-table:: Latency at three cycles per symbol
    :header-rows: 1
@@ -498,19 +551,38 @@ pulses are counted against the symbols driven.
      - one lost UW bridged, three lost in a row return to hunting
    * - symbol_count_shift
      - UWs one symbol late, two early and two late, inside the window
-   * - restart_mid_burst, restart_before_verdict, restart_at_last_byte,
-       restart_at_end
-     - ABORT, SLIPPED for a pending verdict, and both outcomes at the end
-       token
+   * - restart_mid_burst, restart_at_last_byte, restart_at_end
+     - ABORT, and both outcomes at the end token (UNVERIFIED by the quality
+       rule when END is sent)
    * - slip_before_missed_uw
-     - a pi/4 slip in an 8PSK burst whose next UW is lost: SLIPPED from the
-       UW after, then the held MISSING token
+     - a pi/4 slip in an 8PSK burst whose next UW is missed unblocked (random
+       symbols in its place): SLIPPED from the UW after, then the held
+       MISSING token
    * - slip_before_missed_uw_hunt
      - the same with a miss limit of 1: the verdict comes from the UW found
        by hunting, with no slip counted
    * - missed_uw_then_restart
-     - a restart after a lost UW gives the burst before it SLIPPED, then the
-       held MISSING token
+     - a restart after a UW missed unblocked gives the burst before it
+       SLIPPED, then the held MISSING token
+   * - blocked_uw_after_burst
+     - a blockage from the symbol after a burst's last one over the next UW:
+       UNVERIFIED with the burst's bytes unerased, MISSING right after
+   * - blocked_uw_inside_burst
+     - a blockage from 100 symbols before a burst's end over the next UW: the
+       quality is taken before the blockage, the blocked bytes are erased
+   * - blocked_uw_quality
+     - a low quality outside the last 64 symbols (UNVERIFIED), inside them
+       (SLIPPED), an invalid estimate (SLIPPED) and a 16-symbol payload
+       (UNVERIFIED)
+   * - blocked_uw_threshold
+     - quality equal to ``VERDICT`` holds, one LSB below does not
+   * - slip_before_blocked_uw
+     - an 8PSK slip in the last symbols before a blocked UW with the quality
+       dipping around it: SLIPPED
+   * - restart_after_blocked_verdict, restart_before_verdict,
+       restart_before_verdict_low_quality
+     - a restart after the verdict point changes nothing, one before it gives
+       UNVERIFIED or SLIPPED by the quality rule
    * - long_latency
      - carrier recovery 20 symbols ahead, symbols 3 to 6 cycles apart
    * - long_hunt

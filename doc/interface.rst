@@ -210,6 +210,68 @@ last and is shortened by leading zeros, so k = n - p. Byte 0 of a codeword is
 its highest-degree coefficient and is sent first. This is reedsolo's default
 (fcr = 0). The galois package must be given c = 0, because its default is 1.
 
+Burst verdicts
+--------------
+
+A burst whose header a path accepted is checked for a cycle slip at the
+expected end of the next unique word, its verdict point. That is the UW end
+given by the burst's header plus the burst's length, searched within +-2
+symbols. The point is reached whether or not the path is blocked there,
+because blocked symbols still count. The verdict decides whether the burst's
+bytes are passed as received or erased whole.
+
+.. list-table:: Verdict at the verdict point
+   :header-rows: 1
+
+   * - At the verdict point
+     - Verdict
+     - Bytes of the burst
+   * - UW found with zero rotation
+     - verified
+     - as received
+   * - UW found with a rotation
+     - slipped, counted in ``PATH_SLIPS``
+     - erased
+   * - UW not found, position blocked, quality rule holds
+     - unverified, counted in ``PATH_UNVERIFIED``
+     - as received
+   * - UW not found, position blocked, quality rule fails
+     - slipped
+     - erased
+   * - UW not found, position not blocked
+     - deferred
+     - decided later
+
+The UW position is blocked when any symbol received while the path was
+blocked falls between the first symbol of a UW ending at the early edge of the
+window (expected end minus 65) and the late edge (expected end plus 2). A
+blocked symbol up to three symbols after the late edge may also count.
+
+The quality rule holds when at least one payload symbol of the burst was
+received unblocked, and the last 64 payload symbols received unblocked (all
+of them, if fewer) each had a valid short-window Es/N0 estimate at or above
+``VERDICT[7:0]``. The estimate is the path's running Es/N0 over about 64
+symbols, log2 of the linear ratio in Q4.4 (16 per doubling, so 0x20 is
+6.02 dB), compared unsigned. It is valid once it has filled since the path's
+last restart. A value of 0 in ``VERDICT`` therefore requires only a valid
+estimate.
+
+A deferred verdict is given at the next UW found, in lock or after a return
+to hunting: verified at zero rotation, slipped otherwise, and a rotation
+there slips every deferred burst since the last verdict. A path restart (warm
+or cold search, search retry, lock loss, or ``COMMAND`` restart) gives every
+pending verdict at once:
+
+- a deferred verdict is slipped;
+- a verdict whose verdict point has not been reached follows the quality rule
+  (unverified or slipped), because after the restart the UW position is no
+  longer known and the carrier has been re-seeded;
+- a restart after the verdict point has no effect on that burst, whose
+  verdict was already given.
+
+``PATH_SLIPS`` counts rotations found at a UW in lock, so a burst slipped by
+the quality rule or at a restart is not counted there.
+
 Decoded data stream
 -------------------
 
@@ -274,8 +336,9 @@ stay in the block and are sent with the next accepted report.
      - 7:0, 13:8, 16:14, 20:17, 24:21, 26:25, 27, 29:28
      - n, p, m - 1, D - 1, b, modulation, path, packet kind (0)
    * - 1
-     - 11:0, 31:16
-     - frame counter, Es/N0 in dB times 256 (signed)
+     - 11:0, 13:12, 31:16
+     - frame counter, verdict (0 verified, 1 unverified, 2 slipped), Es/N0 in
+       dB times 256 (signed)
    * - 2
      - 31:0
      - total carrier frequency (derotator FCW plus the carrier loop
@@ -335,19 +398,24 @@ handles the copies of each later burst as follows.
 - A copy that ends early (its path restarted) leaves the rest of the burst to
   the other copy. A burst is aborted only when no copy has the next byte, and
   then it is erased whole.
-- The burst is slipped, and erased whole, when a copy that supplied at least
-  one byte of it reports a slip at the next unique word. A slip of a copy that
-  supplied no byte is ignored.
+- The burst's verdict comes from the copies that supplied at least one byte
+  and ended with all their bytes. It is slipped, and the burst erased whole,
+  when any of them is slipped. Otherwise it is verified when any of them is
+  verified, and unverified only when all of them are unverified, so a
+  verified copy beats an unverified one. A copy that supplied no byte does
+  not vote, so its slip erases nothing. The bytes are chosen before the
+  verdicts are known, so an unverified copy's bytes that won the choice pass
+  as received even when the other copy is verified.
 - Once the verdict of one copy of a burst is in and 104 symbols (the pulses
   the deinterleaver's backstop counts, from the cycle after the burst's end
   left the selector) have passed, a verdict of the other copy that has not arrived is
-  given up, as when its path lost the unique word after the burst to a
-  blockage, and is dropped when it comes. The burst is then clean or slipped
-  as the copy that is in reports, whether or not that copy supplied bytes.
+  given up, as when its path missed the unique word after the burst
+  unblocked and deferred the verdict, and is dropped when it comes. The burst then takes the verdict of
+  the copy that is in, whether or not that copy supplied bytes.
   With one path delivering, every verdict thus leaves within 104 symbols of
   its burst's end, and the frame has all its verdicts before the
-  deinterleaver's backstop. While no copy's verdict is in (both paths lost
-  the unique word, or one copy alone did), the selector waits as one path
+  deinterleaver's backstop. While no copy's verdict is in (both paths
+  deferred it, or one copy alone did), the selector waits as one path
   would, and a first verdict after the 104 symbols starts the count again.
   A verdict given up under the buffer limit below leaves the burst slipped
   when no copy's verdict is in.
@@ -555,6 +623,13 @@ read-write register. Bits not listed read as zero and ignore writes.
      - RO
      - 0
      - ticks of ``time_tick_i`` since reset, wrapping at 2^32
+   * - 0x06C
+     - VERDICT
+     - RW
+     - 0x00000020
+     - [7:0] lowest short-window Es/N0 of an unverified burst, log2 in Q4.4
+       (see Burst verdicts). Sampled per symbol, so a write applies from the
+       next symbol of each path.
 
 .. list-table:: Interrupts
    :header-rows: 1
@@ -637,6 +712,11 @@ read-write register. Bits not listed read as zero and ignore writes.
      - sticky mask of the points that saturated, 36 bits, four per unit from
        bit 0: ingest, derotator, matched filter, frequency search, timing,
        interpolator, carrier recovery, demapper, frame sync
+   * - 0x18
+     - PATH_UNVERIFIED
+     - RO
+     - unverified verdicts given by the path (see Burst verdicts), a counter
+       like the PATH counters below
    * - 0x20 to 0x3C
      - PATH counters
      - RO

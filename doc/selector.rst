@@ -9,12 +9,14 @@ takes every payload byte from the better copy, and sends the burst on with a
 selection report. Nothing pushes back into a path. A path's tokens are always
 taken, and a FIFO that fills costs that path's copy, never a stall.
 
-The unit is ``bgl_div_select`` with two submodules:
+The unit is ``bgl_div_select`` with three submodules:
 
 - ``bgl_div_select_input``: one per path, the input register, the grammar
   tracking and the two FIFOs of the skew buffer;
 - ``bgl_div_select_reader``: one per path, the state of that path's copy of the
-  burst being selected, and the flush of copies that are dropped.
+  burst being selected, and the flush of copies that are dropped;
+- ``bgl_div_select_verdict``: the vote of the copies' verdicts and the timer
+  that gives up a missing one.
 
 The burst decisions, the byte choice, the output stream and the report sit in
 ``bgl_div_select`` itself. Only the diversity build instantiates it, so the
@@ -180,14 +182,32 @@ Verdict
 ~~~~~~~
 
 After END the selector waits for the verdict of every copy that supplied at
-least one byte and ended with END. The burst leaves SLIPPED when one of those
-verdicts is SLIPPED and CLEAN otherwise. A copy that supplied no byte does not
-vote, so its slip erases nothing, and a copy that aborted or was cut in its
-bytes has no verdict and does not vote either.
+least one byte and ended with END. These copies vote:
 
-A path that loses the unique word after a burst holds that burst's verdict
-until it finds a later unique word or restarts, which after a blockage can be
-a whole frame later. When the other path still delivers, the selector does not
+.. list-table::
+   :header-rows: 1
+
+   * - Votes of the copies that supplied bytes
+     - Burst verdict
+   * - any SLIPPED
+     - SLIPPED
+   * - no SLIPPED, any CLEAN
+     - CLEAN
+   * - only UNVERIFIED
+     - UNVERIFIED
+
+So a verified copy beats an unverified one, and a slip of a supplier beats
+both. A copy that supplied no byte does not vote, so its slip erases nothing,
+and a copy that aborted or was cut in its bytes has no verdict and does not
+vote either. The bytes are chosen before any verdict is known, so when one
+copy is CLEAN and the other UNVERIFIED, the bytes taken from the unverified
+copy still pass unchecked. Holding the bytes back until both verdicts are in
+would take a buffer of a whole burst per path.
+
+A path gives each verdict at the expected position of the next unique word,
+blocked or not (UNVERIFIED or SLIPPED when that position is blocked). Only a
+path that misses the unique word unblocked holds the burst's verdict until it
+finds a later unique word or restarts, which can be a whole frame later. When the other path still delivers, the selector does not
 wait that long. It counts the symbol pulses of ``sel_dil_symbol_o`` from the
 cycle after END leaves, and once 104 have passed and the verdict of one
 copy is in, it gives up the verdicts still missing. A path that still
@@ -200,11 +220,10 @@ of every copy, so the skew between the paths does not add to the wait.
 
 A given-up verdict is flushed when it arrives, and one that is already at the
 head of its control FIFO is taken instead. The burst's verdict is then the
-verdict of the copy that is in: CLEAN when it is CLEAN, whether or not that
-copy supplied a byte, and SLIPPED when it is SLIPPED. We accept that the
-bytes of the copy whose verdict was given up are not checked for a slip,
-because such a path has nearly always lost its unique word to a blockage, and
-erasing the burst would erase the good copy too.
+verdict of the copy that is in (CLEAN, UNVERIFIED or SLIPPED), whether or not
+that copy supplied a byte. We accept that the bytes of the copy whose verdict
+was given up are not checked for a slip, because erasing the burst would erase
+the good copy too.
 
 While no copy's verdict is in, as when both paths lose the same unique word
 or a copy alone loses it, the selector waits as a single path would, for the
@@ -518,8 +537,9 @@ Limits
   the silence lasts. A copy that stops in the middle of its bytes holds the
   burst in the same way until the force rule cuts it.
 - The bytes of a copy whose verdict was given up are passed unchecked when the
-  other copy vouches for the burst, so a slip of that copy just before a
-  blockage reaches the decoder as errors.
+  other copy vouches for the burst, and so are the bytes of an unverified copy
+  matched with a verified one, so an undetected slip of that copy reaches the
+  decoder as errors.
 - A verdict later than 104 symbols after its END is given up even from a
   healthy path when the other copy's verdict is in. Frame sync's verdict
   latency, about 52 symbols, keeps well inside that.

@@ -5,5 +5,3 @@ lint_off -rule SYNCASYNCNET -file "*/bgl_reset_sync.sv"
 // the skew FIFO limit is a package constant read only by the diversity
 // selector, which the single-path build does not contain
 lint_off -rule UNUSEDPARAM -file "*/bgl_pkg.sv" -match "*SEL_FIFO_BITS*"
-// the short-window quality reaches frame sync ahead of the verdict logic that reads it
-lint_off -rule UNUSEDSIGNAL -file "*/bgl_frame_sync.sv" -match "*in_symbol_q*"

@@ -53,6 +53,8 @@
 #define BGL_DIVERSITY               0x05Cu /* RW, reset 0x00000080, diversity build only */
 #define BGL_DIVERSITY_TIMEOUT_MASK  0x000001FFu /* [8:0] selector timeout, bytes */
 #define BGL_TICK_COUNT              0x060u /* RO, time_tick_i count, wraps at 2^32 */
+#define BGL_VERDICT                 0x06Cu /* RW, reset 0x00000020 */
+#define BGL_VERDICT_QUALITY_MASK    0x000000FFu /* [7:0] lowest short-window Es/N0 of an unverified burst, log2 Q4.4 */
 
 /* INTERRUPTS */
 #define BGL_IRQ_STATUS              0x080u /* RW1C, raw and enable */
@@ -82,6 +84,7 @@
 #define BGL_PATH_SATURATIONS(p)     (BGL_PATH(p) + 0x0Cu) /* RO */
 #define BGL_PATH_SAT_MASK(p)        (BGL_PATH(p) + 0x10u) /* RO */
 #define BGL_PATH_SAT_MASK_HIGH(p)   (BGL_PATH(p) + 0x14u) /* RO */
+#define BGL_PATH_UNVERIFIED(p)      (BGL_PATH(p) + 0x18u) /* RO, unverified verdicts */
 #define BGL_PATH_BURSTS(p)          (BGL_PATH(p) + 0x20u) /* RO */
 #define BGL_PATH_UW_MISSES(p)       (BGL_PATH(p) + 0x24u)
 #define BGL_PATH_HEADER_FAILS(p)    (BGL_PATH(p) + 0x28u)
@@ -135,6 +138,14 @@ enum bgl_acq_state {
 #define BGL_REPORT_KIND_PATH        0u
 #define BGL_REPORT_KIND_SELECTION   1u     /* diversity build only */
 #define BGL_REPORT_COPY_SHIFT       30u    /* selection report beat 0 [31:30] */
+#define BGL_REPORT_VERDICT_SHIFT    12u    /* path report beat 1 [13:12] */
+#define BGL_REPORT_VERDICT_MASK     0x00003000u
+
+enum bgl_verdict {
+  BGL_VERDICT_VERIFIED = 0,
+  BGL_VERDICT_UNVERIFIED = 1,
+  BGL_VERDICT_SLIPPED = 2
+};
 
 enum bgl_sel_copy {
   BGL_SEL_COPY_NONE = 0,
@@ -145,7 +156,7 @@ enum bgl_sel_copy {
 
 struct bgl_report {
   uint32_t code;      /* [7:0] n, [13:8] p, [16:14] m-1, [20:17] D-1, [24:21] b, [26:25] modulation, [27] path, [29:28] kind 0 */
-  uint32_t frame;     /* [11:0] frame counter, [31:16] Es/N0 in dB * 256, signed */
+  uint32_t frame;     /* [11:0] frame counter, [13:12] verdict, [31:16] Es/N0 in dB * 256, signed */
   int32_t frequency;  /* total frequency, cycles per sample * 2^32 */
   uint32_t codewords; /* [9:0] ok, [19:10] corrected, [29:20] failed since the previous report */
 };

@@ -83,8 +83,9 @@ module bgl_deinterleaver_sva
   assign tok_m     = int'(tok_i.desc.m_minus1) + 1;
   assign tok_depth = int'(tok_i.desc.d_minus1) + 1;
 
+  // every kind value is defined, so only an unknown one is flagged
   a_tok_kind :
-  assert property (tok_valid_i |-> tok_i.kind <= TOK_ABORT)
+  assert property (tok_valid_i |-> !$isunknown(tok_i.kind))
   else $error("unknown token kind");
 
   a_tok_code :

@@ -74,7 +74,7 @@ module bgl_deinterleaver_write_sva
   logic [15:0] verdict_seen;
 
   assign verdict_seen = frame_verdict_q | ((code_valid_q && in_frame &&
-                                            (code_kind inside {TOK_CLEAN, TOK_SLIPPED, TOK_ABORT})) ?
+                                            (code_kind inside {TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED, TOK_ABORT})) ?
                                            (16'd1 << code_b) : '0);
 
   a_close_unchecked :

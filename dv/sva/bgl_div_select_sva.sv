@@ -78,7 +78,7 @@ module bgl_div_select_sva
           TOK_BYTE: grammar_bytes_q[s] <= grammar_bytes_q[s] + 11'd1;
           TOK_END: grammar_q[s] <= GRAMMAR_VERDICT;
           TOK_MISSING: grammar_bytes_q[s] <= '0;
-          TOK_CLEAN, TOK_SLIPPED, TOK_ABORT: grammar_q[s] <= GRAMMAR_IDLE;
+          TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED, TOK_ABORT: grammar_q[s] <= GRAMMAR_IDLE;
           default: ;
         endcase
       end
@@ -88,16 +88,15 @@ module bgl_div_select_sva
                      |-> grammar_q[s] == GRAMMAR_IDLE);
     assert property (stream_valid[s] && (stream_token[s].kind inside {TOK_BYTE, TOK_END, TOK_ABORT})
                      |-> grammar_q[s] == GRAMMAR_BURST);
-    assert property (stream_valid[s] && (stream_token[s].kind inside {TOK_CLEAN, TOK_SLIPPED})
+    assert property (stream_valid[s] && (stream_token[s].kind inside {TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED})
                      |-> grammar_q[s] == GRAMMAR_VERDICT);
     assert property (stream_valid[s] && (stream_token[s].kind == TOK_BYTE)
                      |-> grammar_bytes_q[s] < grammar_payload[s]);
     assert property (stream_valid[s] && (stream_token[s].kind == TOK_END)
                      |-> grammar_bytes_q[s] == grammar_payload[s]);
     assert property (stream_valid[s]
-                     && (stream_token[s].kind inside {TOK_END, TOK_ABORT, TOK_CLEAN, TOK_SLIPPED})
+                     && (stream_token[s].kind inside {TOK_END, TOK_ABORT, TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED})
                      |-> stream_token[s].desc == grammar_desc_q[s]);
-    assert property (stream_valid[s] |-> stream_token[s].kind != 3'd7);
   end
 
   // ---------------------------------------------------------------------------
@@ -172,7 +171,7 @@ module bgl_div_select_sva
   logic output_closes;
 
   assign output_closes = sel_dil_tok_valid_o
-      && (sel_dil_tok_o.kind inside {TOK_CLEAN, TOK_SLIPPED, TOK_ABORT, TOK_MISSING});
+      && (sel_dil_tok_o.kind inside {TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED, TOK_ABORT, TOK_MISSING});
 
   assert property (sel_report_valid_o == output_closes);
   assert property (sel_report_valid_o |-> sel_report_o.desc == sel_dil_tok_o.desc);

@@ -25,10 +25,9 @@ module bgl_frame_lock_sva (
   endclocking
   default disable iff (!rst_ni || !reset_seen);
 
-  // A MISSING token never overtakes the verdict of an earlier burst, and a
-  // verdict and a MISSING token never leave in one cycle.
-  assert property (missing_valid_o |-> !verdict_pending_q);
-  assert property (!(missing_valid_o && verdict_valid_o));
+  // A MISSING token never overtakes the verdict of an earlier burst. At a
+  // blocked UW both leave in one cycle, the verdict first by its queue port.
+  assert property (missing_valid_o |-> !verdict_pending_q || verdict_valid_o);
 
   // the held count never wraps
   assert property (missing_token && hold |-> held_count_q != 4'hF);

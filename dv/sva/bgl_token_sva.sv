@@ -35,7 +35,7 @@ module bgl_token_sva
         end
         TOK_BYTE: bytes_q <= bytes_q + 11'd1;
         TOK_END: state_q <= GRAMMAR_VERDICT;
-        TOK_CLEAN, TOK_SLIPPED, TOK_ABORT: state_q <= GRAMMAR_IDLE;
+        TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED, TOK_ABORT: state_q <= GRAMMAR_IDLE;
         default: ;
       endcase
     end
@@ -61,14 +61,13 @@ module bgl_token_sva
   assert property (token_valid_i && (token_i.kind == TOK_BYTE) |-> state_q == GRAMMAR_BURST);
   assert property (token_valid_i && (token_i.kind == TOK_END) |-> state_q == GRAMMAR_BURST);
   assert property (token_valid_i && (token_i.kind == TOK_ABORT) |-> state_q == GRAMMAR_BURST);
-  assert property (token_valid_i && ((token_i.kind == TOK_CLEAN) || (token_i.kind == TOK_SLIPPED))
+  assert property (token_valid_i && (token_i.kind inside {TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED})
                    |-> state_q == GRAMMAR_VERDICT);
-  assert property (token_valid_i |-> token_i.kind != 3'd7);
 
   // COUNT AND IDENTITY
   assert property (token_valid_i && (token_i.kind == TOK_BYTE) |-> bytes_q < payload_bytes);
   assert property (token_valid_i && (token_i.kind == TOK_END) |-> bytes_q == payload_bytes);
-  assert property (token_valid_i && (token_i.kind inside {TOK_END, TOK_ABORT, TOK_CLEAN, TOK_SLIPPED})
+  assert property (token_valid_i && (token_i.kind inside {TOK_END, TOK_ABORT, TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED})
                    |-> token_i.desc == desc_q);
 
   // KNOWN VALUES

@@ -147,13 +147,14 @@ package bgl_pkg;
   // BYTE TOKEN STREAM (frame sync / selector -> deinterleaver)
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    TOK_START   = 3'd0,  // burst start, desc valid
-    TOK_BYTE    = 3'd1,  // payload byte, data valid
-    TOK_END     = 3'd2,  // all payload bytes of the burst sent
-    TOK_CLEAN   = 3'd3,  // verdict: next UW showed no slip
-    TOK_SLIPPED = 3'd4,  // verdict: slip found at the next UW, erase the burst
-    TOK_MISSING = 3'd5,  // burst lost (UW missed or header failed)
-    TOK_ABORT   = 3'd6   // burst cut short by a restart
+    TOK_START      = 3'd0,  // burst start, desc valid
+    TOK_BYTE       = 3'd1,  // payload byte, data valid
+    TOK_END        = 3'd2,  // all payload bytes of the burst sent
+    TOK_CLEAN      = 3'd3,  // verdict: next UW showed no slip
+    TOK_SLIPPED    = 3'd4,  // verdict: slip or no check, erase the burst
+    TOK_MISSING    = 3'd5,  // burst lost (UW missed or header failed)
+    TOK_ABORT      = 3'd6,  // burst cut short by a restart
+    TOK_UNVERIFIED = 3'd7   // verdict: next UW blocked, burst passed as received
   } token_e;
 
   typedef struct packed {
@@ -199,8 +200,16 @@ package bgl_pkg;
   // ---------------------------------------------------------------------------
   // REPORTS AND EVENTS
   // ---------------------------------------------------------------------------
+  // burst verdict as reported
+  typedef enum logic [1:0] {
+    VERDICT_VERIFIED   = 2'd0,
+    VERDICT_UNVERIFIED = 2'd1,
+    VERDICT_SLIPPED    = 2'd2
+  } verdict_e;
+
   typedef struct packed {
     burst_desc_t                  desc;
+    verdict_e                     verdict;
     logic signed [ESN0_WIDTH-1:0] esn0;       // dB * 256
     logic signed [FCW_WIDTH-1:0]  frequency;  // FCW plus loop integrator
   } burst_report_t;
@@ -215,6 +224,7 @@ package bgl_pkg;
     logic cold_acq;
     logic warm_acq;
     logic warm_fail;
+    logic unverified;
   } path_events_t;
 
   typedef struct packed {
@@ -227,7 +237,7 @@ package bgl_pkg;
   } decode_events_t;
 
   // counters of the register file
-  localparam int unsigned PATH_COUNTERS = 8;  // one per path_events_t bit, burst first
+  localparam int unsigned PATH_COUNTERS = 9;  // one per path_events_t bit, burst first
 
   typedef enum int unsigned {
     DECODE_CW_OK          = 0,
@@ -298,7 +308,8 @@ package bgl_pkg;
 
   typedef struct packed {
     logic [15:0] uw_threshold;  // correlation magnitude threshold
-    logic [3:0]  miss_limit;    // UW misses in lock before hunting
+    logic [3:0] miss_limit;  // UW misses in lock before hunting
+    logic [QUALITY_WIDTH-1:0] verdict_quality;  // lowest quality of an unverified burst
   } frame_cfg_t;
 
   typedef struct packed {

@@ -275,7 +275,7 @@ module bgl_deinterleaver_write
           end
         end
 
-        TOK_CLEAN, TOK_SLIPPED, TOK_ABORT: begin
+        TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED, TOK_ABORT: begin
           if (in_frame && b_in_depth) begin
             frame_verdict_d = frame_verdict_q | b_onehot;
             if (code_tok_q.kind == TOK_SLIPPED) begin
@@ -375,6 +375,7 @@ module bgl_deinterleaver_write
   // backstop or by another frame) may be rotated, so it is read as erased.
   assign closing_verdict = frame_verdict_q | ((code_valid_q && in_frame && b_in_depth &&
                                                ((code_tok_q.kind == TOK_CLEAN) ||
+                                                (code_tok_q.kind == TOK_UNVERIFIED) ||
                                                 (code_tok_q.kind == TOK_SLIPPED) ||
                                                 (code_tok_q.kind == TOK_ABORT))) ? b_onehot : '0);
 

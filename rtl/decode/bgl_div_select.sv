@@ -32,7 +32,6 @@ module bgl_div_select
   localparam int unsigned SILENCE_CYCLES = 1024;  // over one symbol at the lowest rate
   localparam int unsigned SILENCE_WIDTH = $clog2(SILENCE_CYCLES + 1);
   localparam int unsigned VERDICT_SYMBOLS = 104;  // UW and latency, short of the next header
-  localparam int unsigned VERDICT_WIDTH = $clog2(VERDICT_SYMBOLS + 1);
 
   typedef enum logic [1:0] {
     SELECT_IDLE,
@@ -62,6 +61,7 @@ module bgl_div_select
   logic   [PATHS-1:0]                       reader_verdict_ready;
   logic   [PATHS-1:0]                       reader_verdict;
   logic   [PATHS-1:0]                       reader_slipped;
+  logic   [PATHS-1:0]                       reader_unverified;
   logic   [PATHS-1:0]                       reader_flush_request;
   logic   [PATHS-1:0]                       reader_late_byte;
   logic   [PATHS-1:0]                       head_take;
@@ -114,6 +114,7 @@ module bgl_div_select
         .verdict_ready_o (reader_verdict_ready[p]),
         .verdict_o       (reader_verdict[p]),
         .slipped_o       (reader_slipped[p]),
+        .unverified_o    (reader_unverified[p]),
         .cut_i           (copy_cut[p]),
         .release_i       (copy_release[p]),
         .flush_request_o (reader_flush_request[p]),
@@ -255,9 +256,9 @@ module bgl_div_select
   logic        [        PATHS-1:0]                    byte_wait;
   logic        [        PATHS-1:0]                    verdict_wait;
   logic        [        PATHS-1:0]                    supplier;
-  logic        [        PATHS-1:0]                    witness;  // copies with a verdict that stands
   logic                                               choose_second;
   logic                                               slipped;
+  logic                                               unverified;
   logic                                               alone;  // one path's head leaves alone
   logic                                               alone_path;
   logic                                               event_absent;
@@ -279,45 +280,35 @@ module bgl_div_select
       || (byte_ready[1] && ({!input_byte[1].erased, input_byte[1].reliability}
                             > {!input_byte[0].erased, input_byte[0].reliability}));
 
-  // VERDICT TIMER
-  // A copy's verdict comes one UW after its END. Once another copy's verdict is
-  // in, a verdict still missing after VERDICT_SYMBOLS is given up, which ends
-  // the wait before the next header of the path that is still delivering, and
-  // so before the backstop. With no verdict in, the wait goes on as on one path,
-  // and a first verdict after the limit starts it again, so the verdict of the
-  // other path, one skew later, is still taken.
-  logic [VERDICT_WIDTH-1:0] verdict_symbols_q;
-  logic                     verdict_expired;
-  logic [        PATHS-1:0] unknown_q;  // copies whose verdict was given up
-  logic                     verdict_in;  // some copy of the burst has its verdict
-  logic                     verdict_in_q;
-  logic                     verdict_restart;
-  logic                     give_up;
+  // VERDICT
+  // whether a verdict is in is read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic verdict_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic give_up;
 
-  assign verdict_expired = verdict_symbols_q == VERDICT_WIDTH'(VERDICT_SYMBOLS);
-  assign verdict_restart = verdict_expired && verdict_in && !verdict_in_q;
-  assign give_up = verdict_expired && verdict_in_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      verdict_symbols_q <= '0;
-      verdict_in_q      <= 1'b0;
-    end else begin
-      verdict_in_q <= verdict_in;
-      if ((state_q == SELECT_END) || verdict_restart) begin
-        verdict_symbols_q <= '0;
-      end else if ((state_q == SELECT_VERDICT) && symbol && !verdict_expired) begin
-        verdict_symbols_q <= verdict_symbols_q + 1'b1;
-      end
-    end
-  end
-
-  // suppliers vote; once a supplier's verdict is given up, the other copy's
-  // verdict decides, and with none the burst is taken as slipped
-  assign witness = part_q & reader_done & reader_verdict & ~unknown_q;
-  assign verdict_in = |(part_q & reader_done & reader_verdict);
-  assign slipped = (unknown_q != '0) ? ((witness == '0) || |(witness & reader_slipped))
-      : |(supplier & reader_done & reader_slipped);
+  bgl_div_select_verdict #(
+      .PATHS          (PATHS),
+      .VERDICT_SYMBOLS(VERDICT_SYMBOLS)
+  ) u_verdict (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .end_i              (state_q == SELECT_END),
+      .wait_i             (state_q == SELECT_VERDICT),
+      .open_i             (open_burst),
+      .symbol_i           (symbol),
+      .copy_cut_i         (copy_cut),
+      .part_i             (part_q),
+      .supplier_i         (supplier),
+      .reader_done_i      (reader_done),
+      .reader_verdict_i   (reader_verdict),
+      .reader_slipped_i   (reader_slipped),
+      .reader_unverified_i(reader_unverified),
+      .verdict_in_o       (verdict_in),
+      .give_up_o          (give_up),
+      .slipped_o          (slipped),
+      .unverified_o       (unverified)
+  );
 
   always_comb begin
     state          = state_q;
@@ -450,7 +441,7 @@ module bgl_div_select
           finish       = 1'b1;
           copy_release = part_q;
           out_valid    = 1'b1;
-          out_kind     = slipped ? TOK_SLIPPED : TOK_CLEAN;
+          out_kind     = slipped ? TOK_SLIPPED : unverified ? TOK_UNVERIFIED : TOK_CLEAN;
           state        = SELECT_IDLE;
         end
       end
@@ -468,16 +459,9 @@ module bgl_div_select
       last_valid_q <= 1'b0;
       last_frame_q <= '0;
       last_b_q     <= '0;
-      unknown_q    <= '0;
     end else begin
       state_q <= state;
       part_q  <= part;
-
-      if (open_burst) begin
-        unknown_q <= '0;
-      end else if (state_q == SELECT_VERDICT) begin
-        unknown_q <= unknown_q | copy_cut;
-      end
 
       if (open_burst) begin
         index_q    <= '0;

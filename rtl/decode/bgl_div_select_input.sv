@@ -137,7 +137,7 @@ module bgl_div_select_input
           end
         end
 
-        TOK_CLEAN, TOK_SLIPPED: begin
+        TOK_CLEAN, TOK_SLIPPED, TOK_UNVERIFIED: begin
           ctrl_push   = verdict_due_q;
           verdict_due = 1'b0;
         end

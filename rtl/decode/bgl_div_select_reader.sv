@@ -25,6 +25,7 @@ module bgl_div_select_reader
     output logic         verdict_ready_o,   // the verdict is at the head, taken this cycle
     output logic         verdict_o,         // with done_o: the copy sent its verdict
     output logic         slipped_o,         // with verdict_o: the verdict was SLIPPED
+    output logic         unverified_o,      // with verdict_o: the verdict was UNVERIFIED
     input  logic         cut_i,             // stop the copy, flush the rest of it
     input  logic         release_i,         // the burst has left
     // flush
@@ -48,6 +49,7 @@ module bgl_div_select_reader
   logic        flush_late_q;
   logic        verdict_q;
   logic        slipped_q;
+  logic        unverified_q;
   logic        head_start;
   logic        head_verdict;
   logic        head_close;
@@ -56,7 +58,7 @@ module bgl_div_select_reader
   logic        flush_pop;
 
   assign head_start = ctrl_valid_i && (ctrl_kind_i inside {TOK_START, TOK_MISSING});
-  assign head_verdict = ctrl_valid_i && (ctrl_kind_i inside {TOK_CLEAN, TOK_SLIPPED});
+  assign head_verdict = ctrl_valid_i && (ctrl_kind_i inside {TOK_CLEAN, TOK_SLIPPED, TOK_UNVERIFIED});
   assign head_close = ctrl_valid_i && (ctrl_kind_i inside {TOK_END, TOK_ABORT});
 
   // every byte of the copy is popped once its END or ABORT is at the head
@@ -75,6 +77,7 @@ module bgl_div_select_reader
   assign verdict_ready_o = (state_q == READ_VERDICT) && head_verdict;
   assign verdict_o = verdict_q;
   assign slipped_o = slipped_q;
+  assign unverified_o = unverified_q;
 
   assign flush_request_o = (state_q == READ_FLUSH) && !copy_complete && byte_valid_i;
   assign flush_pop = flush_request_o && flush_grant_i;
@@ -157,6 +160,7 @@ module bgl_div_select_reader
       flush_late_q <= 1'b0;
       verdict_q    <= 1'b0;
       slipped_q    <= 1'b0;
+      unverified_q <= 1'b0;
     end else begin
       state_q <= state;
 
@@ -173,11 +177,13 @@ module bgl_div_select_reader
       end
 
       if ((state_q == READ_HEAD) && head_take_i) begin
-        verdict_q <= 1'b0;
-        slipped_q <= 1'b0;
+        verdict_q    <= 1'b0;
+        slipped_q    <= 1'b0;
+        unverified_q <= 1'b0;
       end else if ((state_q == READ_VERDICT) && head_verdict && !cut_i && !release_i) begin
-        verdict_q <= 1'b1;
-        slipped_q <= ctrl_kind_i == TOK_SLIPPED;
+        verdict_q    <= 1'b1;
+        slipped_q    <= ctrl_kind_i == TOK_SLIPPED;
+        unverified_q <= ctrl_kind_i == TOK_UNVERIFIED;
       end
     end
   end

@@ -4,47 +4,53 @@ module bgl_frame_lock
 #(
     parameter int unsigned SPAN_WIDTH = 15
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic        [3:0]                 miss_limit_i,
-    input  logic                              restart_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [3:0] miss_limit_i,
+    input logic restart_i,
+    // newest symbol
+    input logic symbol_valid_i,
+    input seq_t symbol_seq_i,
+    input logic symbol_blocked_i,
     // correlator
-    input  logic                              peak_valid_i,
-    input  logic                              peak_found_i,
-    input  seq_t                              peak_seq_i,
-    input  logic        [2:0]                 peak_rotation_i,
-    output logic                              hunt_o,
-    output logic                              window_valid_o,
-    output seq_t                              window_first_o,
-    output seq_t                              window_last_o,
+    input logic peak_valid_i,
+    input logic peak_found_i,
+    input seq_t peak_seq_i,
+    input logic [2:0] peak_rotation_i,
+    output logic hunt_o,
+    output logic window_valid_o,
+    output seq_t window_first_o,
+    output seq_t window_last_o,
     // header and payload
-    input  logic                              desc_busy_i,      // descriptor waiting
-    input  logic                              result_valid_i,
-    input  logic                              result_ok_i,
-    input  header_t                           result_header_i,
-    input  header_t                           open_header_i,
-    input  logic        [2:0][SPAN_WIDTH-1:0] open_span_i,
-    input  logic                              payload_done_i,
-    input  burst_desc_t                       payload_desc_i,
+    input logic desc_busy_i,  // descriptor waiting
+    input logic result_valid_i,
+    input logic result_ok_i,
+    input header_t result_header_i,
+    input header_t open_header_i,
+    input logic [2:0][SPAN_WIDTH-1:0] open_span_i,
+    input logic payload_done_i,
+    input burst_desc_t payload_desc_i,
+    input logic payload_quality_ok_i,  // with payload_done_i
     // events of this cycle
-    output logic                              accept_o,
-    output logic                              miss_o,
-    output logic                              slip_o,
-    output logic                              header_good_o,
-    output logic                              header_bad_o,
-    output logic                              hunt_again_o,
-    output logic                              three_windows_o,
-    output logic                              confirm_o,
-    output logic                              header_wait_o,
-    output logic                              in_window_o,
-    output seq_t                              anchor_o,
-    output logic                              locked_o,
+    output logic accept_o,
+    output logic miss_o,
+    output logic slip_o,
+    output logic unverified_o,
+    output logic header_good_o,
+    output logic header_bad_o,
+    output logic hunt_again_o,
+    output logic three_windows_o,
+    output logic confirm_o,
+    output logic header_wait_o,
+    output logic in_window_o,
+    output seq_t anchor_o,
+    output logic locked_o,
     // control tokens
-    output logic                              verdict_held_o,   // UW missed after the pending burst
-    output logic                              verdict_valid_o,
-    output token_t                            verdict_o,
-    output logic                              missing_valid_o,
-    output token_t                            missing_o
+    output logic verdict_held_o,  // UW missed after the pending burst
+    output logic verdict_valid_o,
+    output token_t verdict_o,
+    output logic missing_valid_o,
+    output token_t missing_o
 );
 
   localparam int unsigned WINDOW_HALF = 2;
@@ -68,6 +74,9 @@ module bgl_frame_lock
   mod_e               last_modulation_q;
   logic               verdict_pending_q;
   burst_desc_t        verdict_desc_q;
+  logic               verdict_quality_q;  // quality held over the burst's last symbols
+  logic               uw_blocked_q;  // a symbol of a candidate UW was blocked
+  seq_t               uw_first_q;  // first symbol of the earliest candidate UW
   logic        [ 3:0] held_count_q;  // missing tokens held behind the verdict
   burst_desc_t        held_desc_q;  // first of them
   seq_t               anchor_q;
@@ -101,6 +110,9 @@ module bgl_frame_lock
   logic               hunt_again;
   logic               give_verdict;
   logic               verdict_slip;
+  logic               blocked_verdict;
+  logic               verdict_open;  // pending and not deferred by an unblocked miss
+  logic               verdict_missed;  // a UW was missed since the pending burst
   logic               missing_token;
   logic               three_windows;
   seq_t               three_base;
@@ -122,17 +134,18 @@ module bgl_frame_lock
       };
 
   always_comb begin
-    accept        = 1'b0;
-    miss          = 1'b0;
-    slip          = 1'b0;
-    header_good   = 1'b0;
-    header_bad    = 1'b0;
-    hunt_again    = 1'b0;
-    give_verdict  = 1'b0;
-    verdict_slip  = 1'b0;
-    missing_token = 1'b0;
-    three_windows = 1'b0;
-    three_base    = anchor_q;
+    accept          = 1'b0;
+    miss            = 1'b0;
+    slip            = 1'b0;
+    header_good     = 1'b0;
+    header_bad      = 1'b0;
+    hunt_again      = 1'b0;
+    give_verdict    = 1'b0;
+    verdict_slip    = 1'b0;
+    blocked_verdict = 1'b0;
+    missing_token   = 1'b0;
+    three_windows   = 1'b0;
+    three_base      = anchor_q;
     if (!restart_i) begin
       unique case (state_q)
         CTRL_HUNT: begin
@@ -160,11 +173,12 @@ module bgl_frame_lock
             give_verdict = verdict_pending_q;
             verdict_slip = slip;
           end else if (peak_valid_i && (window_index_q + 2'd1 >= window_count_q)) begin
-            miss          = 1'b1;
-            missing_token = 1'b1;
-            hunt_again    = miss_count_q + 4'd1 >= miss_limit_i;
-            three_windows = !hunt_again;
-            three_base    = fallback_q;
+            miss            = 1'b1;
+            missing_token   = 1'b1;
+            blocked_verdict = verdict_open && uw_blocked_q;
+            hunt_again      = miss_count_q + 4'd1 >= miss_limit_i;
+            three_windows   = !hunt_again;
+            three_base      = fallback_q;
           end
         end
       endcase
@@ -174,6 +188,7 @@ module bgl_frame_lock
   assign accept_o        = accept;
   assign miss_o          = miss;
   assign slip_o          = accept && slip;
+  assign unverified_o    = verdict_valid_o && (verdict_o.kind == TOK_UNVERIFIED);
   assign header_good_o   = header_good;
   assign header_bad_o    = header_bad;
   assign hunt_again_o    = hunt_again;
@@ -221,7 +236,7 @@ module bgl_frame_lock
         if (payload_done_i) begin
           verdict_pending_q <= 1'b1;
         end
-        if (give_verdict) begin
+        if (give_verdict || blocked_verdict) begin
           verdict_pending_q <= 1'b0;
         end
         if (accept) begin
@@ -282,6 +297,35 @@ module bgl_frame_lock
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_quality_q <= 1'b0;
+    end else if (payload_done_i) begin
+      verdict_quality_q <= payload_quality_ok_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BLOCKED UW
+  // ---------------------------------------------------------------------------
+  // Any blocked symbol from the first symbol of the earliest candidate UW up to
+  // the search decision marks the UW position blocked.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uw_blocked_q <= 1'b0;
+    end else if (window_setup_q || (state_q != CTRL_WINDOW)) begin
+      uw_blocked_q <= 1'b0;
+    end else if (symbol_valid_i && symbol_blocked_i && seq_reached(symbol_seq_i, uw_first_q)) begin
+      uw_blocked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_setup_q) begin
+      uw_first_q <= window_centre_q[0] - seq_t'(WINDOW_HALF + UW_LENGTH - 1);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // WINDOWS
   // ---------------------------------------------------------------------------
@@ -329,25 +373,28 @@ module bgl_frame_lock
   // ---------------------------------------------------------------------------
   // CONTROL TOKENS
   // ---------------------------------------------------------------------------
-  // A burst's verdict comes from the next UW found, so the missing tokens of
-  // UWs missed meanwhile are held and sent after it, one per cycle. The
-  // deinterleaver then sees every verdict of a frame before a later burst.
-  // A restart re-seeds the carrier, so no later UW can check a pending
-  // verdict. It is given slipped at the restart, so that a burst of unknown
-  // rotation leaves erased.
-  logic        verdict_missed;  // a UW was missed since the pending burst
+  // A verdict deferred by an unblocked miss comes from the next UW found, so
+  // the missing tokens of UWs missed meanwhile are held and sent after it, one
+  // per cycle. The deinterleaver then sees every verdict of a frame before a
+  // later burst. A restart re-seeds the carrier, so no later UW can check a
+  // pending verdict. A deferred one is given slipped there, and one still open
+  // is decided by the quality as at a blocked UW.
   logic        hold;
   logic        release_held;
   logic        restart_verdict;
+  logic        restart_quality;
   burst_desc_t restart_desc;
   burst_desc_t held_next;
 
-  assign verdict_missed  = held_count_q != '0;
-  assign verdict_held_o  = verdict_missed;
-  assign hold            = verdict_pending_q || verdict_missed;
-  assign release_held    = verdict_missed && !verdict_pending_q;
+  assign verdict_missed = held_count_q != '0;
+  assign verdict_open = verdict_pending_q && !verdict_missed;
+  assign verdict_held_o = verdict_missed;
+  assign hold = (verdict_pending_q && !blocked_verdict) || verdict_missed;
+  assign release_held = verdict_missed && !verdict_pending_q;
   assign restart_verdict = restart_i && (verdict_pending_q || payload_done_i);
-  assign restart_desc    = payload_done_i ? payload_desc_i : verdict_desc_q;
+  assign restart_desc = payload_done_i ? payload_desc_i : verdict_desc_q;
+  assign restart_quality = payload_done_i ? payload_quality_ok_i
+                                          : verdict_quality_q && !verdict_missed;
 
   always_comb begin
     held_next   = held_desc_q;
@@ -377,13 +424,15 @@ module bgl_frame_lock
   end
 
   always_comb begin
-    verdict_valid_o = restart_verdict || give_verdict;
+    verdict_valid_o = restart_verdict || give_verdict || blocked_verdict;
     verdict_o       = '0;
     verdict_o.kind  = TOK_CLEAN;
     verdict_o.desc  = verdict_desc_q;
     if (restart_verdict) begin
-      verdict_o.kind = TOK_SLIPPED;
+      verdict_o.kind = restart_quality ? TOK_UNVERIFIED : TOK_SLIPPED;
       verdict_o.desc = restart_desc;
+    end else if (blocked_verdict) begin
+      verdict_o.kind = verdict_quality_q ? TOK_UNVERIFIED : TOK_SLIPPED;
     end else if (verdict_slip) begin
       verdict_o.kind = TOK_SLIPPED;
     end

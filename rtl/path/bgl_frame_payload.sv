@@ -16,10 +16,13 @@ module bgl_frame_payload
     input  logic        [          2:0] symbol_bits_i,
     input  logic                        symbol_erased_i,
     input  logic        [REL_WIDTH-1:0] symbol_reliability_i,
+    input  logic                        symbol_blocked_i,
+    input  logic                        symbol_quality_i,      // quality at the verdict threshold
     // tokens
     output logic                        token_valid_o,
     output token_t                      token_o,
     output logic                        done_o,                // end token sent
+    output logic                        quality_ok_o,          // with done_o
     output logic                        busy_o
 );
 
@@ -171,5 +174,37 @@ module bgl_frame_payload
   end
 
   assign busy_o = state_q != PAY_IDLE;
+
+  // ---------------------------------------------------------------------------
+  // QUALITY OVER THE LAST SYMBOLS
+  // ---------------------------------------------------------------------------
+  // The quality holds when the last QUALITY_SYMBOLS unblocked symbols of the
+  // payload, or all of them in a shorter payload, had it. Blocked symbols are
+  // skipped. A run count does this without a window of past values.
+  localparam int unsigned QUALITY_SYMBOLS = 64;
+  localparam int unsigned RUN_WIDTH = $clog2(QUALITY_SYMBOLS + 1);
+
+  logic [RUN_WIDTH-1:0] quality_run_q;
+  logic                 quality_broken_q;  // an unblocked symbol of this payload lacked it
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quality_run_q    <= '0;
+      quality_broken_q <= 1'b0;
+    end else if (start_valid_i) begin
+      quality_run_q    <= '0;
+      quality_broken_q <= 1'b0;
+    end else if (symbol_take && !symbol_blocked_i) begin
+      if (!symbol_quality_i) begin
+        quality_run_q    <= '0;
+        quality_broken_q <= 1'b1;
+      end else if (quality_run_q != RUN_WIDTH'(QUALITY_SYMBOLS)) begin
+        quality_run_q <= quality_run_q + RUN_WIDTH'(1);
+      end
+    end
+  end
+
+  assign quality_ok_o = (quality_run_q == RUN_WIDTH'(QUALITY_SYMBOLS)) ||
+                        (!quality_broken_q && (quality_run_q != '0));
 
 endmodule

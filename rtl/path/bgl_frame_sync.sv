@@ -88,7 +88,11 @@ module bgl_frame_sync
   logic [PAYLOAD_TAP:1]                line_erased_q;
   logic [PAYLOAD_TAP:1][          2:0] line_bits_q;
   logic [PAYLOAD_TAP:1][REL_WIDTH-1:0] line_reliability_q;
+  logic [PAYLOAD_TAP:1]                line_quality_q;  // quality valid and at the threshold
   logic [ HEADER_TAP:1][          2:0] line_sector_q;
+  logic                                in_quality;
+
+  assign in_quality = in_symbol_q.quality_valid && (in_symbol_q.quality >= cfg_i.verdict_quality);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,6 +108,7 @@ module bgl_frame_sync
       line_erased_q      <= {line_erased_q[PAYLOAD_TAP-1:1], in_symbol_q.erased};
       line_bits_q        <= {line_bits_q[PAYLOAD_TAP-1:1], in_symbol_q.bits};
       line_reliability_q <= {line_reliability_q[PAYLOAD_TAP-1:1], in_symbol_q.reliability};
+      line_quality_q     <= {line_quality_q[PAYLOAD_TAP-1:1], in_quality};
       line_sector_q      <= {line_sector_q[HEADER_TAP-1:1], in_symbol_q.phase[15:13]};
     end
   end
@@ -214,6 +219,7 @@ module bgl_frame_sync
   logic        payload_token_valid;
   token_t      payload_token;
   logic        payload_done;
+  logic        payload_quality_ok;
   logic        payload_busy;
 
   assign result_desc = '{
@@ -239,9 +245,12 @@ module bgl_frame_sync
       .symbol_bits_i       (line_bits_q[PAYLOAD_TAP]),
       .symbol_erased_i     (line_erased_q[PAYLOAD_TAP]),
       .symbol_reliability_i(line_reliability_q[PAYLOAD_TAP]),
+      .symbol_blocked_i    (line_blocked_q[PAYLOAD_TAP]),
+      .symbol_quality_i    (line_quality_q[PAYLOAD_TAP]),
       .token_valid_o       (payload_token_valid),
       .token_o             (payload_token),
       .done_o              (payload_done),
+      .quality_ok_o        (payload_quality_ok),
       .busy_o              (payload_busy)
   );
 
@@ -251,6 +260,7 @@ module bgl_frame_sync
   logic   accept;
   logic   miss;
   logic   slip;
+  logic   unverified;
   logic   header_good;
   logic   header_bad;
   logic   hunt_again;
@@ -272,43 +282,48 @@ module bgl_frame_sync
   bgl_frame_lock #(
       .SPAN_WIDTH(SPAN_WIDTH)
   ) u_frame_lock (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .miss_limit_i   (cfg_i.miss_limit),
-      .restart_i      (restart),
-      .peak_valid_i   (peak_valid),
-      .peak_found_i   (peak_found),
-      .peak_seq_i     (peak_seq),
-      .peak_rotation_i(peak_rotation),
-      .hunt_o         (hunt),
-      .window_valid_o (window_valid),
-      .window_first_o (window_first),
-      .window_last_o  (window_last),
-      .desc_busy_i    (desc_busy),
-      .result_valid_i (result_valid),
-      .result_ok_i    (result_ok),
-      .result_header_i(result_header),
-      .open_header_i  (open_header),
-      .open_span_i    (open_span),
-      .payload_done_i (payload_done),
-      .payload_desc_i (payload_token.desc),
-      .accept_o       (accept),
-      .miss_o         (miss),
-      .slip_o         (slip),
-      .header_good_o  (header_good),
-      .header_bad_o   (header_bad),
-      .hunt_again_o   (hunt_again),
-      .three_windows_o(three_windows),
-      .confirm_o      (confirm),
-      .header_wait_o  (header_wait),
-      .in_window_o    (in_window),
-      .anchor_o       (anchor_q),
-      .locked_o       (locked),
-      .verdict_held_o (verdict_held),
-      .verdict_valid_o(verdict_valid),
-      .verdict_o      (verdict_token),
-      .missing_valid_o(missing_valid),
-      .missing_o      (missing_token)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .miss_limit_i        (cfg_i.miss_limit),
+      .restart_i           (restart),
+      .symbol_valid_i      (in_valid_q),
+      .symbol_seq_i        (newest_seq),
+      .symbol_blocked_i    (in_symbol_q.blocked),
+      .peak_valid_i        (peak_valid),
+      .peak_found_i        (peak_found),
+      .peak_seq_i          (peak_seq),
+      .peak_rotation_i     (peak_rotation),
+      .hunt_o              (hunt),
+      .window_valid_o      (window_valid),
+      .window_first_o      (window_first),
+      .window_last_o       (window_last),
+      .desc_busy_i         (desc_busy),
+      .result_valid_i      (result_valid),
+      .result_ok_i         (result_ok),
+      .result_header_i     (result_header),
+      .open_header_i       (open_header),
+      .open_span_i         (open_span),
+      .payload_done_i      (payload_done),
+      .payload_desc_i      (payload_token.desc),
+      .payload_quality_ok_i(payload_quality_ok),
+      .accept_o            (accept),
+      .miss_o              (miss),
+      .slip_o              (slip),
+      .unverified_o        (unverified),
+      .header_good_o       (header_good),
+      .header_bad_o        (header_bad),
+      .hunt_again_o        (hunt_again),
+      .three_windows_o     (three_windows),
+      .confirm_o           (confirm),
+      .header_wait_o       (header_wait),
+      .in_window_o         (in_window),
+      .anchor_o            (anchor_q),
+      .locked_o            (locked),
+      .verdict_held_o      (verdict_held),
+      .verdict_valid_o     (verdict_valid),
+      .verdict_o           (verdict_token),
+      .missing_valid_o     (missing_valid),
+      .missing_o           (missing_token)
   );
 
   assign header_start  = accept;
@@ -383,6 +398,15 @@ module bgl_frame_sync
   // Es/N0 is kept for a verdict held past a missed UW, because the payload
   // section run for the lost burst brings an estimate of its own.
   logic signed [ESN0_WIDTH-1:0] esn0_q;
+  verdict_e                     report_verdict;
+
+  always_comb begin
+    unique case (verdict_token.kind)
+      TOK_UNVERIFIED: report_verdict = VERDICT_UNVERIFIED;
+      TOK_SLIPPED:    report_verdict = VERDICT_SLIPPED;
+      default:        report_verdict = VERDICT_VERIFIED;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -412,6 +436,7 @@ module bgl_frame_sync
       fs_stat_events_o.uw_miss     <= miss;
       fs_stat_events_o.header_fail <= header_bad;
       fs_stat_events_o.slip        <= slip;
+      fs_stat_events_o.unverified  <= unverified;
       if (accept) begin
         fs_stat_rotation_o <= peak_rotation;
       end
@@ -429,6 +454,7 @@ module bgl_frame_sync
   always_ff @(posedge clk_i) begin
     if (verdict_valid) begin
       fs_report_o.desc      <= verdict_token.desc;
+      fs_report_o.verdict   <= report_verdict;
       fs_report_o.esn0      <= esn0_q;
       fs_report_o.frequency <= '0;
     end

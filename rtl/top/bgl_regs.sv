@@ -73,6 +73,7 @@ module bgl_regs
     RW_TRIAL_PERIOD,
     RW_STORE,
     RW_DIVERSITY,
+    RW_VERDICT,
     RW_COUNT
   } rw_index_e;
 
@@ -99,7 +100,8 @@ module bgl_regs
       12'h050,  // TRIAL_DELAY
       12'h054,  // TRIAL_PERIOD
       12'h058,  // STORE
-      12'h05C  // DIVERSITY
+      12'h05C,  // DIVERSITY
+      12'h06C  // VERDICT
   };
 
   // ---------------------------------------------------------------------------
@@ -126,6 +128,7 @@ module bgl_regs
   localparam logic [31:0] TRIAL_PERIOD_RESET = 32'h0000_2710;  // 10 ms
   localparam logic [31:0] STORE_RESET = 32'h0000_0318;  // beta 3, alpha 1, update every 256 ticks
   localparam logic [31:0] DIVERSITY_RESET = 32'h0000_0080;  // selector timeout 128 bytes
+  localparam logic [31:0] VERDICT_RESET = 32'h0000_0020;  // quality 2.0 (6 dB)
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
       CTRL_RESET,
@@ -148,7 +151,8 @@ module bgl_regs
       TRIAL_DELAY_RESET,
       TRIAL_PERIOD_RESET,
       STORE_RESET,
-      DIVERSITY_RESET
+      DIVERSITY_RESET,
+      VERDICT_RESET
   };
 
   // implemented bits; the others read as zero
@@ -173,7 +177,8 @@ module bgl_regs
       32'h00FF_FFFF,
       32'h0000_FFFF,
       32'h0000_0FFF,
-      32'h0000_01FF
+      32'h0000_01FF,
+      32'h0000_00FF
   };
 
   // ---------------------------------------------------------------------------
@@ -320,6 +325,7 @@ module bgl_regs
 
     path_cfg_o.frame.uw_threshold     = rw_q[RW_FRAME][15:0];
     path_cfg_o.frame.miss_limit       = rw_q[RW_FRAME][19:16];
+    path_cfg_o.frame.verdict_quality  = rw_q[RW_VERDICT][7:0];
 
     path_cfg_o.acq.base_fcw           = rw_q[RW_BASE_FCW];
     path_cfg_o.acq.short_gap_ticks    = rw_q[RW_GAP][15:0];

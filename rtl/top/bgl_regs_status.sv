@@ -47,7 +47,9 @@ module bgl_regs_status
   localparam int unsigned PATH_SATURATIONS = 3;
   localparam int unsigned PATH_SAT_MASK = 4;
   localparam int unsigned PATH_SAT_MASK_HIGH = 5;
+  localparam int unsigned PATH_UNVERIFIED = 6;
   localparam int unsigned PATH_COUNTER_BASE = 8;
+  localparam int unsigned PATH_BLOCK_COUNTERS = 8;  // the others have their own offsets
 
   localparam int unsigned SEL_COUNTERS = $bits(sel_events_t);
   localparam int unsigned SEL_COUNTER_BASE = DECODE_COUNTERS;  // word offsets from 0x200
@@ -187,9 +189,10 @@ module bgl_regs_status
         PATH_SATURATIONS:   read_data_o = read_status.saturations;
         PATH_SAT_MASK:      read_data_o = read_status.saturation_mask[31:0];
         PATH_SAT_MASK_HIGH: read_data_o = 32'(read_status.saturation_mask[35:32]);
+        PATH_UNVERIFIED:    read_data_o = path_count[path_index][PATH_BLOCK_COUNTERS];
         default: begin
           if (int'(path_offset) >= PATH_COUNTER_BASE &&
-              int'(path_offset) < PATH_COUNTER_BASE + PATH_COUNTERS) begin
+              int'(path_offset) < PATH_COUNTER_BASE + PATH_BLOCK_COUNTERS) begin
             read_data_o = path_count[path_index][int'(path_offset)-PATH_COUNTER_BASE];
           end else begin
             read_hit_o = 1'b0;

@@ -183,7 +183,7 @@ module bgl_report
       path_desc.p,
       path_desc.n
     };
-    path_packet[1] = {path_report.esn0, 4'd0, path_desc.frame_count};
+    path_packet[1] = {path_report.esn0, 2'd0, path_report.verdict, path_desc.frame_count};
     path_packet[2] = path_report.frequency;
     path_packet[3] = {2'd0, cw_failed_q, cw_corrected_q, cw_ok_q};
 

@@ -2,9 +2,19 @@ import bisect
 from dataclasses import dataclass, field
 
 # TOKENS (token_t, burst_desc_t, sel_report_t and sel_events_t of the package)
-START, BYTE, END, CLEAN, SLIPPED, MISSING, ABORT = range(7)
-KIND_NAMES = ("START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT")
-VERDICTS = (CLEAN, SLIPPED)
+START, BYTE, END, CLEAN, SLIPPED, MISSING, ABORT, UNVERIFIED = range(8)
+KIND_NAMES = ("START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT", "UNVERIFIED")
+VERDICTS = (CLEAN, SLIPPED, UNVERIFIED)
+
+
+def combine_verdicts(kinds):
+    """Verdict of a burst from its voting copies: a slip wins, then a verified copy, and the burst is
+    unverified only when every voter is. With no voter the burst is clean."""
+    if SLIPPED in kinds:
+        return SLIPPED
+    if kinds and all(kind == UNVERIFIED for kind in kinds):
+        return UNVERIFIED
+    return CLEAN
 
 COPY_NONE, COPY_PATH0, COPY_PATH1, COPY_MIXED = range(4)
 
@@ -540,7 +550,7 @@ class SelectorModel:
         for c in voters:
             if c.verdict_time is not None:
                 t = max(t + 1, c.verdict_time + VISIBLE + 1)
-        return (SLIPPED if SLIPPED in verdicts else CLEAN), t
+        return combine_verdicts(verdicts), t
 
 
 # INPUT STAGE

@@ -1,7 +1,7 @@
 import bisect
 
 from .selector import (CLEAN, COPY_NONE, COPY_PATH0, COPY_PATH1, END, MISSING, SLIPPED, START, VISIBLE, Burst,
-                       Report, SelectorModel, Token)
+                       Report, SelectorModel, Token, combine_verdicts)
 
 VERDICT_SYMBOLS = 104
 END_SPREAD = 2  # cycles either side of the estimated END output
@@ -83,7 +83,7 @@ class TimerSelectorModel(SelectorModel):
         if all(states[id(copy)] == "taken" for copy in voters):
             kinds = [copy.verdict for copy in voters]
             leave = max([end_out + 1] + [copy.verdict_time + VISIBLE + 1 for copy in voters])
-            return (SLIPPED if SLIPPED in kinds else CLEAN), leave
+            return combine_verdicts(kinds), leave
         for copy in enders:
             if states[id(copy)] == "given up":
                 self.given_up.append((copy, limits[1]))

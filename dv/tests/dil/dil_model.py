@@ -1,7 +1,7 @@
 from collections import deque
 from dataclasses import dataclass, field
 
-TOK_START, TOK_BYTE, TOK_END, TOK_CLEAN, TOK_SLIPPED, TOK_MISSING, TOK_ABORT = range(7)
+TOK_START, TOK_BYTE, TOK_END, TOK_CLEAN, TOK_SLIPPED, TOK_MISSING, TOK_ABORT, TOK_UNVERIFIED = range(8)
 
 CLOSED_FRAMES = 16        # counters 1..15 behind the last frame are closed
 BURST_OVERHEAD = 64 + 96  # UW and header symbols
@@ -247,7 +247,7 @@ class DeinterleaverModel:
                 self.verdict = {token.b} if token.b < token.d else set()
                 self.load_code(token, cycle, restart=True)
 
-        elif kind in (TOK_CLEAN, TOK_SLIPPED, TOK_ABORT):
+        elif kind in (TOK_CLEAN, TOK_UNVERIFIED, TOK_SLIPPED, TOK_ABORT):
             if in_frame and token.b < self.code[3]:
                 self.verdict.add(token.b)
                 if kind == TOK_SLIPPED and self.frame is not None:

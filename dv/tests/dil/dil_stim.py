@@ -1,7 +1,7 @@
 from dataclasses import dataclass
 
 from dil_model import (TOK_ABORT, TOK_BYTE, TOK_CLEAN, TOK_END, TOK_MISSING, TOK_SLIPPED,
-                       TOK_START, Token)
+                       TOK_START, TOK_UNVERIFIED, Token)
 
 MAX_PAYLOAD = 2040
 
@@ -142,6 +142,9 @@ class RandomStream:
                     items += burst(rng, fc, b, code, erase_rate=rng.choice([0, 0.02, 0.3]),
                                    spacing=self.spacing)
                     verdict = TOK_SLIPPED if self.event(0.08) else TOK_CLEAN
+                    # every fifth clean burst is unverified, with no extra draw so that the seeds hold
+                    if verdict == TOK_CLEAN and (fc + b) % 5 == 0:
+                        verdict = TOK_UNVERIFIED
                     items.append(desc(verdict, fc, b, code))
                     if not last and self.event(0.02):
                         items += burst(rng, fc, b, code, spacing=self.spacing)

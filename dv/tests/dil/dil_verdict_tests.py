@@ -1,6 +1,6 @@
 import cocotb
 
-from dil_model import BURST_OVERHEAD, TOK_CLEAN
+from dil_model import BURST_OVERHEAD, TOK_CLEAN, TOK_SLIPPED, TOK_UNVERIFIED
 from dil_stim import Code, burst, desc, whole_frame
 from dil_tb import PERIOD_10MSYM, PERIOD_100MSYM, always, new_bench
 
@@ -89,3 +89,54 @@ async def verdict_before_backstop_kept(dut):
     bench.check_events()
     bench.check_drained()
     assert_erased(bench, 0, code, 0, erased=False)
+
+
+@cocotb.test()
+async def unverified_read_as_received(dut):
+    """A frame of three bursts whose middle burst is UNVERIFIED and whose last is SLIPPED: the unverified
+    burst is read as received, like a clean one, and only the slipped one is erased."""
+    bench = await new_bench(dut, seed=34, watchdog=60_000)
+    rng = bench.rng
+    code = Code(12, 4, 1, 3)
+    items = whole_frame(rng, 70, code, verdicts={1: TOK_UNVERIFIED, 2: TOK_SLIPPED}, erase_rate=0.0)
+    items += whole_frame(rng, 71, code, verdicts={0: TOK_UNVERIFIED})
+    bench.load(items)
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    assert len(bench.frame_spans()) == 2
+    assert_erased(bench, 0, code, 0, erased=False)
+    assert_erased(bench, 0, code, 1, erased=False)
+    assert_erased(bench, 0, code, 2, erased=True)
+
+
+async def verdict_gates_read(dut, seed, code, verdict_b):
+    """Every burst of a frame with its verdict except the last, which ends and gets UNVERIFIED only
+    after a wait: nothing is read before that verdict, and the burst is read as received."""
+    bench = await new_bench(dut, seed=seed, watchdog=80_000)
+    rng = bench.rng
+    items = whole_frame(rng, 80, code, verdicts={verdict_b: TOK_UNVERIFIED}, erase_rate=0.0)
+    verdict = items.pop()
+    bench.load(items)
+    await bench.run(always(1), drain=False)
+    # a blocked UW decides the verdict about 66 symbols after the end, 26,400 cycles at 1 Msym/s
+    await bench.run(always(1), cycles=26_400)
+    assert not bench.beats, "frame read before the verdict of its last burst"
+    bench.load([verdict])
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    assert len(bench.frame_spans()) == 1
+    assert_erased(bench, 0, code, verdict_b, erased=False)
+
+
+@cocotb.test()
+async def unverified_depth_one(dut):
+    """D = 1: the frame is its one burst, and it is read only once the UNVERIFIED verdict is in."""
+    await verdict_gates_read(dut, 35, Code(40, 8, 2, 1), 0)
+
+
+@cocotb.test()
+async def unverified_last_burst(dut):
+    """D = 4: the last burst of the frame gets UNVERIFIED late, and the frame waits for it."""
+    await verdict_gates_read(dut, 36, Code(30, 8, 1, 4), 3)

@@ -11,6 +11,9 @@ TESTS = [
     "next_frame_closes_unchecked_burst",
     "verdict_after_backstop_ignored",
     "verdict_before_backstop_kept",
+    "unverified_read_as_received",
+    "unverified_depth_one",
+    "unverified_last_burst",
 ]
 
 

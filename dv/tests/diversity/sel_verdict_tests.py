@@ -75,7 +75,8 @@ async def run_pair(dut, seed, supplies, verdicts, verdict_delay, alone=False, be
     """One burst from both paths (or path 0 alone, path 1 missing), then a normal closing burst.
 
     supplies[path]: the path's bytes win every choice (True) or are erased (False).
-    verdicts[path]: CLEAN, SLIPPED or None (the verdict comes only 3000 cycles later, as after a return).
+    verdicts[path]: CLEAN, UNVERIFIED, SLIPPED or None (the verdict comes only 3000 cycles later, as after a
+    return).
     verdict_delay[path]: cycles from the path's END to its verdict when it comes in time.
     A bench passed in is reset and reused. Returns (verdict kind, symbol pulses from the END to the
     verdict, bench).
@@ -217,3 +218,36 @@ async def symbol_stand_in(dut):
     dut._log.info("%d pulses out, %d of them from path 1", len(observed), stood_in)
     # path 0 is silent between its pulses at 1,992 and 6,000, and path 1 stands in 1,024 cycles into that
     assert stood_in == len([c for c in path1 if path0[249] + SILENCE_CYCLES < c < path0[250]])
+
+
+@cocotb.test()
+async def verdict_combinations(dut):
+    """The burst's verdict from its copies' verdicts, one case per run on a reset unit: a verified copy
+    beats an unverified one, a slip of a copy that supplied bytes beats both, a copy without bytes does
+    not vote, a lone copy keeps its own, and a given-up verdict leaves the one that is in."""
+    C, U, S = sm.CLEAN, sm.UNVERIFIED, sm.SLIPPED
+    cases = [
+        # supplies, verdicts, alone, expected
+        ((True, True), (C, U), False, C),
+        ((True, True), (U, C), False, C),
+        ((True, True), (U, U), False, U),
+        ((True, True), (U, S), False, S),
+        ((True, True), (S, U), False, S),
+        ((False, True), (S, U), False, U),
+        ((True, False), (U, C), False, U),
+        ((True, True), (U, None), False, U),
+        ((True, True), (None, C), False, C),
+        ((True, True), (U, S), True, U),
+    ]
+    bench = None
+    errors = []
+    for index, (supplies, verdicts, alone, want) in enumerate(cases):
+        got, _, bench = await run_pair(dut, SEED + 60 + index, supplies, verdicts, (40, 50), alone=alone,
+                                       bench=bench)
+        text = (f"case {index}: supplies {supplies}, verdicts "
+                f"{[None if v is None else sm.KIND_NAMES[v] for v in verdicts]}, alone {alone}: "
+                f"{sm.KIND_NAMES[got]}, expected {sm.KIND_NAMES[want]}")
+        dut._log.info(text)
+        if got != want:
+            errors.append(text)
+    assert not errors, errors

@@ -10,6 +10,7 @@ SOURCES = file_list("common.f") + file_list("div.f") + file_list("dv/sva/div.f")
 TESTS = [
     "random_matched",
     "random_events",
+    "random_unverified",
     "random_skew_limit",
     "random_absent_late",
     "random_heavy_loss",

@@ -14,6 +14,7 @@ TESTS = [
     "verdict_alone_waits",
     "verdict_timer_boundary",
     "symbol_stand_in",
+    "verdict_combinations",
 ]
 
 

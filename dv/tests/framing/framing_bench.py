@@ -38,14 +38,16 @@ class Packed:
 
 
 DEMAP_SYMBOL = Packed(("seq", 16), ("blocked", 1), ("erased", 1), ("section", 2), ("modulation", 2),
-                      ("bits", 3), ("reliability", 8), ("phase", 16), ("magnitude", 16))
+                      ("bits", 3), ("reliability", 8), ("quality", 8), ("quality_valid", 1), ("phase", 16),
+                      ("magnitude", 16))
 SECTION_DESC = Packed(("start", 16), ("section", 2), ("modulation", 2), ("rotation", 3), ("confirm", 1))
 BURST_DESC = Packed(("fc", 12), ("b", 4), ("n", 8), ("p", 6), ("m_minus1", 3), ("d_minus1", 4),
                     ("modulation", 2))
 TOKEN = Packed(("kind", 3), ("desc", BURST_DESC.width), ("data", 8), ("erased", 1), ("reliability", 8))
-REPORT = Packed(("desc", BURST_DESC.width), ("esn0", 16), ("frequency", 32))
+REPORT = Packed(("desc", BURST_DESC.width), ("verdict", 2), ("esn0", 16), ("frequency", 32))
 EVENTS = Packed(("burst", 1), ("uw_miss", 1), ("header_fail", 1), ("slip", 1), ("blockage", 1),
-                ("cold_acq", 1), ("warm_acq", 1), ("warm_fail", 1))
+                ("cold_acq", 1), ("warm_acq", 1), ("warm_fail", 1), ("unverified", 1))
+FRAME_CFG = Packed(("uw_threshold", 16), ("miss_limit", 4), ("verdict_quality", 8))
 
 
 def burst_desc(word):
@@ -97,6 +99,7 @@ class CarrierStub:
             section=self.section, modulation=modulation,
             bits=fm.demap_bits(phase, modulation),
             reliability=0 if blocked else s.reliability[position],
+            quality=s.quality[position], quality_valid=int(s.quality_valid[position]),
             phase=phase, magnitude=0x4000)
 
     def apply(self, desc):
@@ -119,7 +122,7 @@ class CarrierStub:
 class FrameSyncBench:
     def __init__(self, dut, stream, *, latency=6, spacing=(3, 3), seq0=0, miss_limit=2,
                  threshold=40, restart_at=None, restart_delay=0, rng=None,
-                 hunt_modulation=fm.MOD_QPSK):
+                 hunt_modulation=fm.MOD_QPSK, verdict_quality=0x20):
         self.dut = dut
         self.stream = stream
         self.latency = latency
@@ -127,6 +130,7 @@ class FrameSyncBench:
         self.seq0 = seq0
         self.miss_limit = miss_limit
         self.threshold = threshold
+        self.verdict_quality = verdict_quality
         self.restart_at = restart_at
         self.restart_delay = restart_delay  # extra cycles between the symbol and the restart
         self.rng = rng
@@ -135,7 +139,7 @@ class FrameSyncBench:
         self.tokens = []
         self.descriptors = []   # (desc, newest position at arrival)
         self.reports = []
-        self.events = dict(burst=0, uw_miss=0, header_fail=0, slip=0)
+        self.events = dict(burst=0, uw_miss=0, header_fail=0, slip=0, unverified=0)
         self.uw_found = 0
         self.confirms = []
         self.symbols_in = 0
@@ -158,7 +162,8 @@ class FrameSyncBench:
         dut.esn0_valid_i.value = 0
         dut.esn0_i.value = 0
         dut.acq_fs_restart_i.value = 0
-        dut.cfg_i.value = (self.threshold << 4) | self.miss_limit
+        dut.cfg_i.value = FRAME_CFG.pack(uw_threshold=self.threshold, miss_limit=self.miss_limit,
+                                         verdict_quality=self.verdict_quality)
         await ClockCycles(dut.clk_i, 5)
         dut.rst_ni.value = 1
         await ClockCycles(dut.clk_i, 3)
@@ -184,7 +189,7 @@ class FrameSyncBench:
             if dut.fs_report_valid_o.value:
                 word = REPORT.unpack(int(dut.fs_report_o.value))
                 esn0 = word["esn0"]
-                self.reports.append((burst_desc(word["desc"]), esn0, word["frequency"]))
+                self.reports.append((burst_desc(word["desc"]), esn0, word["verdict"], word["frequency"]))
             events = EVENTS.unpack(int(dut.fs_stat_events_o.value))
             for name in self.events:
                 self.events[name] += events[name]
@@ -244,7 +249,7 @@ class FrameSyncBench:
                           f"expected {expected.tokens[first:first + 4]} "
                           f"({len(got)} tokens, {len(want)} expected)")
         errors += self.check_descriptors(expected)
-        want_reports = [(d, (e + self.seq0) & SEQ_MASK, 0) for d, e in expected.reports]
+        want_reports = [(d, (e + self.seq0) & SEQ_MASK, v, 0) for d, e, v in expected.reports]
         if self.reports != want_reports:
             errors.append(f"reports {self.reports} expected {want_reports}")
         if self.events != expected.events:

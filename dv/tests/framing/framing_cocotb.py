@@ -37,7 +37,7 @@ def sprinkle(rng, stream, bursts, erased=0.03, blocked=0.01):
 async def check(dut, stream, **options):
     bench = FrameSyncBench(dut, stream, **options)
     expected = fm.model_frame_sync(stream, bench.miss_limit, bench.restart_at, bench.restart_delay,
-                                   bench.threshold)
+                                   bench.threshold, bench.verdict_quality)
     await bench.run()
     bench.check(expected, dut._log)
     return bench, expected
@@ -201,12 +201,13 @@ async def restart_mid_burst(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def restart_before_verdict(dut):
-    """A restart between a burst's end and the next UW gives a slipped verdict, as nothing can check it."""
+    """A restart between a burst's end and the next UW decides the verdict by the quality rule, unverified here."""
     rng = random.Random(10)
     bursts = make_frame(rng, 61, 4, 100, 20, 2, [fm.MOD_QPSK] * 4)
     stream = fm.Stream(rng, bursts)
     restart = bursts[2].start + 30
-    await check(dut, stream, latency=6, restart_at=restart)
+    _, expected = await check(dut, stream, latency=6, restart_at=restart)
+    assert any(t.kind == fm.TOK_UNVERIFIED and t.desc.b == 1 for t in expected.tokens)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -248,7 +249,7 @@ async def restart_at_last_byte(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def restart_at_end(dut):
-    """A restart in the cycle of the end token still gives that burst a verdict, slipped."""
+    """A restart in the cycle of the end token still gives that burst a verdict, unverified by its quality."""
     rng = random.Random(13)
     bursts = make_frame(rng, 62, 4, 90, 10, 1, [fm.MOD_8PSK] * 4)
     stream = fm.Stream(rng, bursts)
@@ -256,7 +257,7 @@ async def restart_at_end(dut):
     _, expected = await check(dut, stream, latency=6, restart_at=restart, restart_delay=1)
     kinds = [t.kind for t in expected.tokens]
     assert fm.TOK_ABORT not in kinds
-    assert any(t.kind == fm.TOK_SLIPPED and t.desc.b == 1 for t in expected.tokens)
+    assert any(t.kind == fm.TOK_UNVERIFIED and t.desc.b == 1 for t in expected.tokens)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -290,10 +291,10 @@ async def crc_fail_after_hunt(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def slip_before_missed_uw(dut):
-    """A slip before a lost UW is found at the next UW, and the lost burst is reported after that verdict."""
+    """A slip before a UW missed unblocked is found at the next UW, and the lost burst is reported after that verdict."""
     rng = random.Random(16)
     bursts = make_frame(rng, 40, 6, 60, 16, 1, [fm.MOD_8PSK] * 6)
-    bursts[2].uw_blocked = True
+    bursts[2].uw_hidden = True
     stream = fm.Stream(rng, bursts)
     stream.rotate_from(bursts[1].payload_start + 30, 1)
     _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng, miss_limit=3)
@@ -307,7 +308,7 @@ async def slip_before_missed_uw_hunt(dut):
     """After a lost UW sends frame sync hunting, the UW it finds gives the pending verdict."""
     rng = random.Random(17)
     bursts = make_frame(rng, 41, 6, 60, 16, 1, [fm.MOD_8PSK] * 6)
-    bursts[2].uw_blocked = True
+    bursts[2].uw_hidden = True
     stream = fm.Stream(rng, bursts)
     stream.rotate_from(bursts[1].payload_start + 30, 7)
     _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng, miss_limit=1)
@@ -318,12 +319,144 @@ async def slip_before_missed_uw_hunt(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def missed_uw_then_restart(dut):
-    """A restart after a lost UW gives the burst before it SLIPPED, then the held MISSING token."""
+    """A restart after a UW missed unblocked gives the burst before it SLIPPED, then the held MISSING token."""
     rng = random.Random(18)
     bursts = make_frame(rng, 42, 6, 60, 16, 1, [fm.MOD_QPSK] * 6)
-    bursts[2].uw_blocked = True
+    bursts[2].uw_hidden = True
     stream = fm.Stream(rng, bursts)
     restart = bursts[2].payload_start + 20
     _, expected = await check(dut, stream, latency=6, restart_at=restart, miss_limit=3)
     keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
     assert keys.index((fm.TOK_SLIPPED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))
+
+
+# ---------------------------------------------------------------------------
+# VERDICTS AT A BLOCKED UW
+# ---------------------------------------------------------------------------
+def verdicts(expected):
+    return [(t.kind, t.desc.fc, t.desc.b) for t in expected.tokens
+            if t.kind in (fm.TOK_CLEAN, fm.TOK_SLIPPED, fm.TOK_UNVERIFIED)]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def blocked_uw_after_burst(dut):
+    """A blockage from the symbol after a burst's last one covers the next UW: the burst is unverified,
+    its bytes pass unerased, and the lost burst's MISSING token follows the verdict at once."""
+    rng = random.Random(30)
+    bursts = make_frame(rng, 30, 4, 60, 12, 1, [fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_QPSK, fm.MOD_BPSK])
+    stream = fm.Stream(rng, bursts)
+    stream.block(bursts[2].start, 300)
+    bench, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng)
+    keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
+    assert keys.index((fm.TOK_UNVERIFIED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))
+    assert expected.events["unverified"] == 1 and expected.events["slip"] == 0
+    start = keys.index((fm.TOK_START, 1))
+    assert not any(t.erased for t in bench.tokens[start + 1:start + 61])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def blocked_uw_inside_burst(dut):
+    """A blockage that starts 100 symbols before a burst's end and covers the next UW: the quality is
+    taken over the unblocked symbols before it, the blocked bytes are erased and the rest pass."""
+    rng = random.Random(31)
+    bursts = make_frame(rng, 31, 4, 60, 12, 1, [fm.MOD_QPSK] * 4)
+    stream = fm.Stream(rng, bursts)
+    end = bursts[1].payload_start + bursts[1].payload_symbols()
+    stream.block(end - 100, 400)
+    for position in range(end - 100, end):
+        stream.quality[position] = 0  # the estimate after the signal is gone does not count
+    bench, expected = await check(dut, stream, latency=6)
+    assert verdicts(expected)[:2] == [(fm.TOK_CLEAN, 31, 0), (fm.TOK_UNVERIFIED, 31, 1)]
+    assert expected.events["unverified"] == 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def blocked_uw_quality(dut):
+    """The quality rule at a blocked UW: a low symbol 70 unblocked symbols before the end is outside
+    the last 64 (unverified), one 20 before the end (slipped), an estimate not yet valid (slipped),
+    and a short 8PSK payload of 16 symbols, all of them good (unverified)."""
+    rng = random.Random(32)
+    bursts = (make_frame(rng, 32, 8, 40, 8, 1, [fm.MOD_QPSK] * 8)
+              + make_frame(rng, 33, 6, 6, 2, 1, [fm.MOD_8PSK] * 6))
+    stream = fm.Stream(rng, bursts)
+
+    def last_symbol(burst):
+        return burst.payload_start + burst.payload_symbols() - 1
+
+    stream.quality[last_symbol(bursts[0]) - 69] = 0x1F
+    stream.block(bursts[1].start, 64)
+    stream.quality[last_symbol(bursts[2]) - 19] = 0x1F
+    stream.block(bursts[3].start, 64)
+    stream.quality_valid[last_symbol(bursts[4]) - 40] = False
+    stream.block(bursts[5].start, 64)
+    stream.block(bursts[10].start, 64)
+    bench, expected = await check(dut, stream, latency=6, spacing=(3, 5), rng=rng, miss_limit=3)
+    got = verdicts(expected)
+    assert (fm.TOK_UNVERIFIED, 32, 0) in got and (fm.TOK_SLIPPED, 32, 2) in got
+    assert (fm.TOK_SLIPPED, 32, 4) in got and (fm.TOK_UNVERIFIED, 33, 1) in got
+    assert expected.events["unverified"] == 2 and expected.events["slip"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def blocked_uw_threshold(dut):
+    """A quality equal to BGL_VERDICT holds, one LSB below does not, with the register at 0x30."""
+    rng = random.Random(33)
+    bursts = make_frame(rng, 34, 6, 40, 8, 1, [fm.MOD_QPSK] * 6)
+    stream = fm.Stream(rng, bursts)
+    for position in range(len(stream.quality)):
+        stream.quality[position] = 0x30
+    end = bursts[2].payload_start + bursts[2].payload_symbols()
+    stream.quality[end - 5] = 0x2F
+    stream.block(bursts[1].start, 64)
+    stream.block(bursts[3].start, 64)
+    _, expected = await check(dut, stream, latency=6, verdict_quality=0x30, miss_limit=3)
+    got = verdicts(expected)
+    assert (fm.TOK_UNVERIFIED, 34, 0) in got and (fm.TOK_SLIPPED, 34, 2) in got
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def slip_before_blocked_uw(dut):
+    """An 8PSK slip in the last symbols of a burst whose next UW is blocked, with the short-window
+    quality dipping below the register around it: the burst is slipped at the blocked UW, and the
+    rotation counts as a slip at the next UW found, which has no verdict left to give."""
+    rng = random.Random(34)
+    bursts = make_frame(rng, 35, 4, 60, 16, 1, [fm.MOD_8PSK] * 4)
+    stream = fm.Stream(rng, bursts)
+    end = bursts[1].payload_start + bursts[1].payload_symbols()
+    stream.rotate_from(end - 30, 1)
+    for position in range(end - 40, end - 25):
+        stream.quality[position] = 0x10
+    stream.block(bursts[2].start, 200)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng)
+    assert (fm.TOK_SLIPPED, 35, 1) in verdicts(expected)
+    assert expected.events["slip"] == 1 and expected.events["unverified"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def restart_after_blocked_verdict(dut):
+    """A restart inside the blockage, after the verdict point, leaves the unverified verdict as it was
+    and adds no verdict; frame sync then hunts and relocks on the next frame."""
+    rng = random.Random(35)
+    bursts = (make_frame(rng, 36, 4, 60, 12, 1, [fm.MOD_QPSK] * 4)
+              + make_frame(rng, 37, 4, 60, 12, 1, [fm.MOD_QPSK] * 4))
+    stream = fm.Stream(rng, bursts)
+    stream.block(bursts[2].start, 500)
+    restart = bursts[2].start + 300
+    _, expected = await check(dut, stream, latency=6, restart_at=restart)
+    got = verdicts(expected)
+    assert got[1] == (fm.TOK_UNVERIFIED, 36, 1)
+    assert sum(1 for kind, fc, b in got if (fc, b) == (36, 1)) == 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def restart_before_verdict_low_quality(dut):
+    """A restart before the verdict point with the quality below the register in the burst's last
+    symbols gives SLIPPED."""
+    rng = random.Random(36)
+    bursts = make_frame(rng, 38, 4, 100, 20, 2, [fm.MOD_QPSK] * 4)
+    stream = fm.Stream(rng, bursts)
+    end = bursts[1].payload_start + bursts[1].payload_symbols()
+    stream.quality[end - 1] = 0
+    restart = bursts[2].start + 30
+    _, expected = await check(dut, stream, latency=6, restart_at=restart)
+    assert (fm.TOK_SLIPPED, 38, 1) in verdicts(expected)

@@ -14,8 +14,11 @@ MOD_BPSK, MOD_QPSK, MOD_8PSK, MOD_RSVD = 0, 1, 2, 3
 BITS_PER_SYMBOL = {MOD_BPSK: 1, MOD_QPSK: 2, MOD_8PSK: 3}
 
 SEC_HUNT, SEC_UW, SEC_HEADER, SEC_PAYLOAD = 0, 1, 2, 3
-TOK_START, TOK_BYTE, TOK_END, TOK_CLEAN, TOK_SLIPPED, TOK_MISSING, TOK_ABORT = range(7)
-TOKEN_NAMES = ["START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT"]
+TOK_START, TOK_BYTE, TOK_END, TOK_CLEAN, TOK_SLIPPED, TOK_MISSING, TOK_ABORT, TOK_UNVERIFIED = range(8)
+TOKEN_NAMES = ["START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT", "UNVERIFIED"]
+# report verdict field
+VERDICT_VERIFIED, VERDICT_UNVERIFIED, VERDICT_SLIPPED = range(3)
+REPORT_VERDICT = {TOK_CLEAN: VERDICT_VERIFIED, TOK_UNVERIFIED: VERDICT_UNVERIFIED, TOK_SLIPPED: VERDICT_SLIPPED}
 
 # Gray labels to 8PSK grid index k (phase k*pi/4)
 GRAY_TO_K = {
@@ -32,6 +35,7 @@ PAYLOAD_OFFSET = HEADER_SYMBOLS + 1
 DESC_LEAD = 24
 HEADER_TAP = 10
 WINDOW_HALF = 2
+QUALITY_SYMBOLS = 64  # unblocked payload symbols an unverified verdict looks back over
 
 
 # ---------------------------------------------------------------------------
@@ -241,6 +245,7 @@ class Burst:
     data: bytes
     flips: tuple = ()              # header symbol indices sent inverted
     uw_blocked: bool = False       # whole UW blocked, so it is not found
+    uw_hidden: bool = False        # random points in place of the UW, not blocked, so it is not found
     header_blocked: tuple = ()     # header symbol indices blocked
     tx_modulation: int = None      # payload modulation when the header lies about it
     start: int = 0                 # position of the first UW symbol, set by Stream
@@ -263,9 +268,9 @@ class Burst:
     def length(self):
         return UW_LENGTH + HEADER_SYMBOLS + self.payload_symbols()
 
-    def points(self):
-        return (uw_points() + header_points(self.header.bits(), self.flips)
-                + payload_points(self.data, self.modulation))
+    def points(self, rng=None):
+        uw = [rng.randrange(8) for _ in range(UW_LENGTH)] if self.uw_hidden else uw_points()
+        return uw + header_points(self.header.bits(), self.flips) + payload_points(self.data, self.modulation)
 
 
 class Stream:
@@ -276,7 +281,7 @@ class Stream:
         self.points = [rng.randrange(8) for _ in range(lead_in)]
         for burst in bursts:
             burst.start = len(self.points)
-            self.points += burst.points()
+            self.points += burst.points(rng)
         self.points += [rng.randrange(8) for _ in range(tail)]
         size = len(self.points)
         self.rotation = [0] * size       # channel rotation in pi/4 steps
@@ -284,6 +289,8 @@ class Stream:
         self.erased = [False] * size     # erased by the demapper for low reliability
         self.reliability = [rng.randrange(40, 256) for _ in range(size)]
         self.jitter = [rng.randrange(-2500, 2500) for _ in range(size)]
+        self.quality = [0x40] * size     # short-window Es/N0, log2 in Q4.4
+        self.quality_valid = [True] * size
         for burst in bursts:
             if burst.uw_blocked:
                 for i in range(burst.start, burst.start + UW_LENGTH):
@@ -293,14 +300,15 @@ class Stream:
 
     def shift(self, rng, position, count):
         """Insert count random symbols at position, or delete -count symbols there."""
-        lists = ("points", "rotation", "blocked", "erased", "reliability", "jitter")
+        lists = ("points", "rotation", "blocked", "erased", "reliability", "jitter", "quality", "quality_valid")
         for name in lists:
             values = getattr(self, name)
             if count > 0:
                 fill = {"points": [rng.randrange(8) for _ in range(count)],
                         "rotation": [values[position]] * count, "blocked": [False] * count,
                         "erased": [False] * count, "reliability": [200] * count,
-                        "jitter": [0] * count}[name]
+                        "jitter": [0] * count, "quality": [values[position]] * count,
+                        "quality_valid": [values[position]] * count}[name]
                 values[position:position] = fill
             else:
                 del values[position:position - count]
@@ -312,6 +320,24 @@ class Stream:
         for i in range(position, len(self.rotation)):
             self.rotation[i] = (self.rotation[i] + steps) % 8
 
+    def block(self, first, count):
+        for i in range(first, first + count):
+            self.blocked[i] = True
+
+    def uw_lost(self, burst):
+        """The UW is not found: hidden, or blocked whole. A partly blocked UW is not modelled."""
+        blocked = sum(self.blocked[burst.start:burst.start + UW_LENGTH])
+        if 0 < blocked < UW_LENGTH:
+            raise ValueError(f"UW of burst {burst.header.b} partly blocked")
+        return burst.uw_hidden or blocked == UW_LENGTH
+
+    def quality_held(self, burst, threshold):
+        """Quality rule of an unverified verdict over the burst's last unblocked payload symbols."""
+        first = burst.payload_start
+        unblocked = [i for i in range(first, first + burst.payload_symbols()) if not self.blocked[i]]
+        last = unblocked[-QUALITY_SYMBOLS:]
+        return bool(last) and all(self.quality_valid[i] and self.quality[i] >= threshold for i in last)
+
 
 # ---------------------------------------------------------------------------
 # Burst-level model of frame sync
@@ -320,8 +346,8 @@ class Stream:
 class Expected:
     tokens: list = field(default_factory=list)
     descriptors: list = field(default_factory=list)  # (kind, start or (low, high), section, mod, rot, confirm)
-    reports: list = field(default_factory=list)      # (desc, esn0)
-    events: dict = field(default_factory=lambda: dict(burst=0, uw_miss=0, header_fail=0, slip=0))
+    reports: list = field(default_factory=list)      # (desc, esn0, verdict)
+    events: dict = field(default_factory=lambda: dict(burst=0, uw_miss=0, header_fail=0, slip=0, unverified=0))
     uw_found: int = 0
     confirms: list = field(default_factory=list)     # modulation of each carrier confirmation
     locked_at_end: bool = False
@@ -333,7 +359,7 @@ def burst_spans(open_header):
             for mod in (MOD_BPSK, MOD_QPSK, MOD_8PSK)}
 
 
-def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, threshold=40):
+def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, threshold=40, verdict_quality=0x20):
     """Tokens, descriptors, reports and events that frame sync must produce.
 
     restart_at is the position of the newest symbol when the restart pulse
@@ -342,7 +368,10 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
     that is one cycle late). The restart clears the correlator, so a UW is
     found after it when at least threshold of its symbols follow the restart. The model follows the lock rules of the framing notes burst by
     burst, with exact UW positions, so every candidate either hits a burst's
-    UW end or misses.
+    UW end or misses. A verdict is given at the next UW position: clean or
+    slipped by the rotation of a UW found there, unverified or slipped by the
+    quality rule when the position is blocked, and deferred to the next UW
+    found when it is missed unblocked.
     """
     exp = Expected()
     by_end = {burst.uw_end: burst for burst in stream.bursts}
@@ -352,6 +381,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
     last_mod = None
     pending = None        # desc awaiting its verdict
     pending_esn0 = None
+    pending_quality = False
     held = []             # missing bursts sent after the pending verdict
     state = "HUNT"
     windows = []
@@ -395,14 +425,19 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
         nonlocal pending, held
         if pending is not None:
             exp.tokens.append(Token(kind, pending))
-            exp.reports.append((pending, pending_esn0))
+            exp.reports.append((pending, pending_esn0, REPORT_VERDICT[kind]))
+            exp.events["unverified"] += int(kind == TOK_UNVERIFIED)
             pending = None
         exp.tokens.extend(Token(TOK_MISSING, desc) for desc in held)
         held = []
 
+    def quality_verdict():
+        return TOK_UNVERIFIED if pending_quality else TOK_SLIPPED
+
     def restart_verdict():
-        # no UW after the re-seed can check a pending verdict
-        give_verdict(TOK_SLIPPED)
+        # no UW after the re-seed can check a pending verdict; one deferred by
+        # an unblocked miss is slipped, one still open is judged by its quality
+        give_verdict(TOK_SLIPPED if held else quality_verdict())
 
     position_events = []
     # walk UW candidates in time order
@@ -411,7 +446,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
     while True:
         if state == "HUNT":
             candidates = [b for b in stream.bursts
-                          if b.uw_end >= search_from and not b.uw_blocked]
+                          if b.uw_end >= search_from and not stream.uw_lost(b)]
             if not candidates:
                 break
             burst = candidates[0]
@@ -430,7 +465,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
             for centre in windows:
                 for offset in (0, -1, 1, -2, 2):
                     hit = by_end.get(centre + offset)
-                    if hit is not None and not hit.uw_blocked:
+                    if hit is not None and not stream.uw_lost(hit):
                         found = hit
                         break
                 if found is not None:
@@ -445,6 +480,10 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
                 continue
             if found is None:
                 exp.events["uw_miss"] += 1
+                first_uw = min(windows) - WINDOW_HALF - (UW_LENGTH - 1)
+                uw_blocked = any(stream.blocked[first_uw:last_window + WINDOW_HALF + 1])
+                if pending is not None and not held and uw_blocked:
+                    give_verdict(quality_verdict())
                 if pending is not None:
                     held.append(missing_desc())
                 else:
@@ -507,6 +546,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
             exp.tokens.append(Token(TOK_END, desc))
             pending = desc
             pending_esn0 = (u + PAYLOAD_OFFSET) & 0xFFFF
+            pending_quality = stream.quality_held(burst, verdict_quality)
             state = "WINDOW"
             windows = [u + span]
             fallback = u + span

@@ -29,7 +29,7 @@ async def payload_late_start(dut):
     dut.rst_ni.value = 0
     for name in ("abort_i", "start_valid_i", "start_seq_i", "start_desc_i", "start_bytes_i",
                  "symbol_valid_i", "symbol_seq_i", "symbol_bits_i", "symbol_erased_i",
-                 "symbol_reliability_i"):
+                 "symbol_reliability_i", "symbol_blocked_i", "symbol_quality_i"):
         getattr(dut, name).value = 0
     await ClockCycles(dut.clk_i, 3)
     dut.rst_ni.value = 1

@@ -14,7 +14,9 @@ FRAME_SYNC_TESTS = ["lock_clean", "odd_ambiguity", "slip", "header_errors",
                     "missing_bursts", "restart_mid_burst", "restart_before_verdict", "long_latency",
                     "symbol_count_shift", "restart_at_last_byte", "restart_at_end", "long_hunt",
                     "crc_fail_after_hunt", "slip_before_missed_uw", "slip_before_missed_uw_hunt",
-                    "missed_uw_then_restart"]
+                    "missed_uw_then_restart", "blocked_uw_after_burst", "blocked_uw_inside_burst",
+                    "blocked_uw_quality", "blocked_uw_threshold", "slip_before_blocked_uw",
+                    "restart_after_blocked_verdict", "restart_before_verdict_low_quality"]
 UNIT_TESTS = [("bgl_golay_dec", "golay_cocotb", "golay_words"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_hunt"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_windows"),

@@ -311,6 +311,7 @@ FIELD_MASKS = {
     "CARRIER_TRACK_GAIN": GAIN_MASK, "CARRIER_LOCK": 0xFFFFFF1F, "DEMAP": 0xFF, "FRAME": 0x000FFFFF,
     "BASE_FCW": 0xFFFFFFFF, "GAP": 0xFFFF, "STALE": 0x00FFFFFF, "RETRY": 0xFFFF, "TRIAL_DELAY": 0x00FFFFFF,
     "TRIAL_PERIOD": 0xFFFF, "STORE": 0x00000FFF, "DIVERSITY": 0x000001FF, "TICK_COUNT": 0xFFFFFFFF,
+    "VERDICT": 0xFF,
 }
 # registers of the diversity build only; the single-path build answers SLVERR
 DIVERSITY_ONLY = ("DIVERSITY",)
@@ -361,6 +362,7 @@ def register_map(num_paths=1):
             Register(f"PATH{path}_SATURATIONS", base + 0x0C, "RO", 0),
             Register(f"PATH{path}_SAT_MASK", base + 0x10, "RO", 0),
             Register(f"PATH{path}_SAT_MASK_HIGH", base + 0x14, "RO", 0, 0xF),
+            Register(f"PATH{path}_UNVERIFIED", base + 0x18, "RO", 0),
         ]
         for index, name in enumerate(("BURSTS", "UW_MISSES", "HEADER_FAILS", "SLIPS", "BLOCKAGES",
                                       "COLD_ACQS", "WARM_ACQS", "WARM_FAILS")):
@@ -453,7 +455,7 @@ def decode_report(packet):
         n=code & 0xFF, p=(code >> 8) & 0x3F, m=((code >> 14) & 7) + 1, depth=((code >> 17) & 0xF) + 1,
         b=(code >> 21) & 0xF, modulation=(code >> 25) & 3, path=(code >> 27) & 1, code_high=code >> 28,
         kind=(code >> 28) & 3, copy=code >> 30,
-        frame_count=frame & 0xFFF, frame_gap=(frame >> 12) & 0xF,
+        frame_count=frame & 0xFFF, verdict=(frame >> 12) & 3, frame_gap=(frame >> 14) & 3,
         esn0_db=(esn0 - 0x10000 if esn0 & 0x8000 else esn0) / 256,
         frequency=(frequency - (1 << 32) if frequency & 0x80000000 else frequency) / 2**32,
         ok=counts & 0x3FF, corrected=(counts >> 10) & 0x3FF, failed=(counts >> 20) & 0x3FF, counts_high=counts >> 30,
@@ -492,7 +494,8 @@ def check_reports(packets, stimulus, strict_frames, damaged=(), codewords=None, 
             continue
         if report["kind"] == 1 and paths > 1:
             continue
-        if report["code_high"] or report["frame_gap"] or report["counts_high"] or report["path"] >= paths:
+        if (report["code_high"] or report["frame_gap"] or report["counts_high"] or report["path"] >= paths
+                or report["verdict"] == 3):
             errors.append(f"report {index}: unlisted bits or path set ({report})")
             continue
         per_path[report["path"]].append((index, report))
