@@ -455,7 +455,10 @@ and its reliability is the lowest of those symbols. Pad bits of the last
 The token stream per burst is START, P bytes, END and then a verdict, or
 START, some bytes and ABORT, or MISSING alone. The verdict of a burst
 (CLEAN, UNVERIFIED or SLIPPED) is sent at the verdict point, after a deferral
-at the next UW found, or at a restart (see Verdicts). A burst that ends in
+at the next UW found, or at a restart (see Verdicts). A SLIPPED token that no
+UW showed (by the quality rule, or a deferred verdict at a restart) has its
+``erased`` field set, which the diversity selector reads. CLEAN and
+UNVERIFIED carry it clear, and the other control tokens leave it undefined. A burst that ends in
 the restart cycle still gets END and its verdict by the quality rule. A
 restart while a header is being decoded sends nothing for that burst. ``bgl_token_sva`` checks the grammar, the byte count and that END,
 ABORT and the verdict repeat START's descriptor.

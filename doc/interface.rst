@@ -400,9 +400,12 @@ handles the copies of each later burst as follows.
   then it is erased whole.
 - The burst's verdict comes from the copies that supplied at least one byte
   and ended with all their bytes. It is slipped, and the burst erased whole,
-  when any of them is slipped. Otherwise it is verified when any of them is
-  verified, and unverified only when all of them are unverified, so a
-  verified copy beats an unverified one. A copy that supplied no byte does
+  when any of them found a rotation at the next UW. Otherwise it is verified
+  when any of them is verified. Otherwise it is slipped when any of them is
+  slipped without a UW that showed it (by the quality rule, or a deferred
+  verdict at a restart), and unverified when all of them are unverified. So a
+  verified copy beats an unverified one and one slipped by the quality
+  rule. A copy that supplied no byte does
   not vote, so its slip erases nothing. The bytes are chosen before the
   verdicts are known, so an unverified copy's bytes that won the choice pass
   as received even when the other copy is verified.

@@ -69,7 +69,7 @@ Skew buffer
 
 A path's stream is split into two ``bgl_fifo`` instances in flops. Bytes and
 control tokens go to separate FIFOs because a byte needs 17 bits and a control
-token 50, and a 256-byte buffer of whole tokens would be far over the
+token 51, and a 256-byte buffer of whole tokens would be far over the
 4,096-bit limit that synthesis puts on one memory.
 
 .. list-table::
@@ -84,11 +84,11 @@ token 50, and a 256-byte buffer of whole tokens would be far over the
      - 192
      - 3,264
    * - control
-     - kind (3), descriptor (39), byte count (8)
+     - kind (3), descriptor (39), byte count (8), unshown slip (1)
      - 16
-     - 800
+     - 816
 
-One path's buffer is 4,064 bits, so it stays within the limit even counted as
+One path's buffer is 4,080 bits, so it stays within the limit even counted as
 one FIFO. The 192 bytes are short of the 256 bytes the architecture asked for,
 because 256 bytes of 17 bits alone come to 4,352 bits.
 
@@ -189,15 +189,23 @@ least one byte and ended with END. These copies vote:
 
    * - Votes of the copies that supplied bytes
      - Burst verdict
-   * - any SLIPPED
+   * - any SLIPPED shown at a UW
      - SLIPPED
-   * - no SLIPPED, any CLEAN
+   * - otherwise any CLEAN
      - CLEAN
-   * - only UNVERIFIED
+   * - otherwise any SLIPPED that no UW showed
+     - SLIPPED
+   * - otherwise (only UNVERIFIED)
      - UNVERIFIED
 
-So a verified copy beats an unverified one, and a slip of a supplier beats
-both. A copy that supplied no byte does not vote, so its slip erases nothing,
+Frame sync sets the erased flag of a SLIPPED token that no UW showed: one
+given at a blocked UW position or at a restart because the quality rule
+failed, and a deferred one given at a restart. Such a copy may or may not have
+slipped. Its bytes were weighed by the same short-window Es/N0 that failed the
+rule, so where the quality was low the other copy's bytes won the choice, and
+a verified copy therefore beats it. A slip shown at a UW is certain and
+erases the burst whatever the other copy says, and a verified copy beats an
+unverified one. A copy that supplied no byte does not vote, so its slip erases nothing,
 and a copy that aborted or was cut in its bytes has no verdict and does not
 vote either. The bytes are chosen before any verdict is known, so when one
 copy is CLEAN and the other UNVERIFIED, the bytes taken from the unverified

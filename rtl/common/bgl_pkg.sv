@@ -171,7 +171,7 @@ package bgl_pkg;
     token_e               kind;
     burst_desc_t          desc;         // START, END, verdicts, MISSING, ABORT
     logic [7:0]           data;         // BYTE
-    logic                 erased;       // BYTE
+    logic                 erased;       // BYTE, or SLIPPED with no UW that showed the slip
     logic [REL_WIDTH-1:0] reliability;  // BYTE
   } token_t;
 

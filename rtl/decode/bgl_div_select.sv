@@ -61,6 +61,7 @@ module bgl_div_select
   logic   [PATHS-1:0]                       reader_verdict_ready;
   logic   [PATHS-1:0]                       reader_verdict;
   logic   [PATHS-1:0]                       reader_slipped;
+  logic   [PATHS-1:0]                       reader_unchecked;
   logic   [PATHS-1:0]                       reader_unverified;
   logic   [PATHS-1:0]                       reader_flush_request;
   logic   [PATHS-1:0]                       reader_late_byte;
@@ -100,6 +101,7 @@ module bgl_div_select
         .ctrl_valid_i    (input_ctrl_valid[p]),
         .ctrl_kind_i     (input_ctrl[p].kind),
         .ctrl_count_i    (input_ctrl[p].data),
+        .ctrl_unchecked_i(input_ctrl[p].erased),
         .byte_pop_o      (reader_byte_pop[p]),
         .ctrl_pop_o      (reader_ctrl_pop[p]),
         .head_valid_o    (reader_head_valid[p]),
@@ -114,6 +116,7 @@ module bgl_div_select
         .verdict_ready_o (reader_verdict_ready[p]),
         .verdict_o       (reader_verdict[p]),
         .slipped_o       (reader_slipped[p]),
+        .unchecked_o     (reader_unchecked[p]),
         .unverified_o    (reader_unverified[p]),
         .cut_i           (copy_cut[p]),
         .release_i       (copy_release[p]),
@@ -303,6 +306,7 @@ module bgl_div_select
       .reader_done_i      (reader_done),
       .reader_verdict_i   (reader_verdict),
       .reader_slipped_i   (reader_slipped),
+      .reader_unchecked_i (reader_unchecked),
       .reader_unverified_i(reader_unverified),
       .verdict_in_o       (verdict_in),
       .give_up_o          (give_up),

@@ -27,7 +27,7 @@ module bgl_div_select_input
 
   localparam int unsigned BYTE_WIDTH = 8 + 1 + REL_WIDTH;
   localparam int unsigned COUNT_WIDTH_BYTES = 8;
-  localparam int unsigned CTRL_WIDTH = $bits(token_e) + $bits(burst_desc_t) + COUNT_WIDTH_BYTES;
+  localparam int unsigned CTRL_WIDTH = $bits(token_e) + $bits(burst_desc_t) + COUNT_WIDTH_BYTES + 1;
   localparam int unsigned CTRL_LEVEL_WIDTH = $clog2(CTRL_DEPTH + 1);
   localparam int unsigned START_ROOM = 3;  // START, END and verdict
 
@@ -52,6 +52,7 @@ module bgl_div_select_input
     token_e                       kind;
     burst_desc_t                  desc;
     logic [COUNT_WIDTH_BYTES-1:0] count;
+    logic                         unchecked;  // SLIPPED with no UW that showed the slip
   } ctrl_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -100,17 +101,18 @@ module bgl_div_select_input
   assign ctrl_room  = ctrl_count_o != CTRL_LEVEL_WIDTH'(CTRL_DEPTH);
 
   always_comb begin
-    in_burst         = in_burst_q;
-    drop             = drop_q;
-    cut              = cut_q;
-    verdict_due      = verdict_due_q;
-    count            = count_q;
-    byte_push        = 1'b0;
-    ctrl_push        = 1'b0;
-    overflow         = 1'b0;
-    ctrl_entry.kind  = in_tok_q.kind;
-    ctrl_entry.desc  = in_tok_q.desc;
-    ctrl_entry.count = count_q;
+    in_burst             = in_burst_q;
+    drop                 = drop_q;
+    cut                  = cut_q;
+    verdict_due          = verdict_due_q;
+    count                = count_q;
+    byte_push            = 1'b0;
+    ctrl_push            = 1'b0;
+    overflow             = 1'b0;
+    ctrl_entry.kind      = in_tok_q.kind;
+    ctrl_entry.desc      = in_tok_q.desc;
+    ctrl_entry.count     = count_q;
+    ctrl_entry.unchecked = (in_tok_q.kind == TOK_SLIPPED) && in_tok_q.erased;
 
     if (in_valid_q) begin
       unique case (in_tok_q.kind)
@@ -249,10 +251,11 @@ module bgl_div_select_input
   );
 
   always_comb begin
-    ctrl_o      = '0;
-    ctrl_o.kind = ctrl_out.kind;
-    ctrl_o.desc = ctrl_out.desc;
-    ctrl_o.data = ctrl_out.count;
+    ctrl_o        = '0;
+    ctrl_o.kind   = ctrl_out.kind;
+    ctrl_o.desc   = ctrl_out.desc;
+    ctrl_o.data   = ctrl_out.count;
+    ctrl_o.erased = ctrl_out.unchecked;
   end
 
   // MISSING COUNT

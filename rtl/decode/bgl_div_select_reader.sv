@@ -9,6 +9,7 @@ module bgl_div_select_reader
     input  logic         ctrl_valid_i,
     input  token_e       ctrl_kind_i,
     input  logic   [7:0] ctrl_count_i,      // byte count of END and ABORT
+    input  logic         ctrl_unchecked_i,  // SLIPPED with no UW that showed the slip
     output logic         byte_pop_o,
     output logic         ctrl_pop_o,
     // head decision
@@ -24,7 +25,8 @@ module bgl_div_select_reader
     output logic         done_o,            // copy ended and its verdict, if any, is known
     output logic         verdict_ready_o,   // the verdict is at the head, taken this cycle
     output logic         verdict_o,         // with done_o: the copy sent its verdict
-    output logic         slipped_o,         // with verdict_o: the verdict was SLIPPED
+    output logic         slipped_o,         // with verdict_o: the verdict was SLIPPED at a UW
+    output logic         unchecked_o,       // with verdict_o: SLIPPED with no UW that showed it
     output logic         unverified_o,      // with verdict_o: the verdict was UNVERIFIED
     input  logic         cut_i,             // stop the copy, flush the rest of it
     input  logic         release_i,         // the burst has left
@@ -49,6 +51,7 @@ module bgl_div_select_reader
   logic        flush_late_q;
   logic        verdict_q;
   logic        slipped_q;
+  logic        unchecked_q;
   logic        unverified_q;
   logic        head_start;
   logic        head_verdict;
@@ -77,6 +80,7 @@ module bgl_div_select_reader
   assign verdict_ready_o = (state_q == READ_VERDICT) && head_verdict;
   assign verdict_o = verdict_q;
   assign slipped_o = slipped_q;
+  assign unchecked_o = unchecked_q;
   assign unverified_o = unverified_q;
 
   assign flush_request_o = (state_q == READ_FLUSH) && !copy_complete && byte_valid_i;
@@ -160,6 +164,7 @@ module bgl_div_select_reader
       flush_late_q <= 1'b0;
       verdict_q    <= 1'b0;
       slipped_q    <= 1'b0;
+      unchecked_q  <= 1'b0;
       unverified_q <= 1'b0;
     end else begin
       state_q <= state;
@@ -179,10 +184,12 @@ module bgl_div_select_reader
       if ((state_q == READ_HEAD) && head_take_i) begin
         verdict_q    <= 1'b0;
         slipped_q    <= 1'b0;
+        unchecked_q  <= 1'b0;
         unverified_q <= 1'b0;
       end else if ((state_q == READ_VERDICT) && head_verdict && !cut_i && !release_i) begin
         verdict_q    <= 1'b1;
-        slipped_q    <= ctrl_kind_i == TOK_SLIPPED;
+        slipped_q    <= (ctrl_kind_i == TOK_SLIPPED) && !ctrl_unchecked_i;
+        unchecked_q  <= (ctrl_kind_i == TOK_SLIPPED) && ctrl_unchecked_i;
         unverified_q <= ctrl_kind_i == TOK_UNVERIFIED;
       end
     end

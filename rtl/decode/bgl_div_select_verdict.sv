@@ -14,7 +14,8 @@ module bgl_div_select_verdict #(
     input  logic [PATHS-1:0] supplier_i,           // copies that supplied bytes
     input  logic [PATHS-1:0] reader_done_i,
     input  logic [PATHS-1:0] reader_verdict_i,
-    input  logic [PATHS-1:0] reader_slipped_i,
+    input  logic [PATHS-1:0] reader_slipped_i,     // slip shown at a UW
+    input  logic [PATHS-1:0] reader_unchecked_i,   // slipped with no UW that showed it
     input  logic [PATHS-1:0] reader_unverified_i,
     output logic             verdict_in_o,         // some copy of the burst has its verdict
     output logic             give_up_o,
@@ -68,17 +69,21 @@ module bgl_div_select_verdict #(
   // VOTE
   // ---------------------------------------------------------------------------
   // Suppliers vote, and once a supplier's verdict is given up the other copy's
-  // verdict decides, with none the burst is taken as slipped. A slip wins, then
-  // a verified copy, so the burst is unverified only when no voter verified it.
+  // verdict decides, with none the burst is taken as slipped. A slip shown at a
+  // UW wins, then a verified copy. A slip given with no UW to show it (blocked
+  // UW, restart) loses to a verified copy, because its bytes were weighed by the
+  // same short-window Es/N0 that failed the quality rule.
   logic [PATHS-1:0] witness;  // copies with a verdict that stands
   logic [PATHS-1:0] voter;
+  logic [PATHS-1:0] verified;
 
   assign witness = part_i & reader_done_i & reader_verdict_i & ~unknown_q;
   assign verdict_in = |(part_i & reader_done_i & reader_verdict_i);
   assign voter = (unknown_q != '0) ? witness : (supplier_i & reader_done_i & reader_verdict_i);
-  assign slipped_o = (unknown_q != '0) ? ((witness == '0) || |(witness & reader_slipped_i))
-      : |(supplier_i & reader_done_i & reader_slipped_i);
-  assign unverified_o = |(voter & reader_unverified_i) && !(|(voter & ~reader_unverified_i));
+  assign verified = voter & ~reader_slipped_i & ~reader_unchecked_i & ~reader_unverified_i;
+  assign slipped_o = ((unknown_q != '0) && (witness == '0)) || |(voter & reader_slipped_i)
+      || ((verified == '0) && |(voter & reader_unchecked_i));
+  assign unverified_o = (verified == '0) && |(voter & reader_unverified_i);
   assign verdict_in_o = verdict_in;
 
 endmodule

@@ -428,11 +428,14 @@ module bgl_frame_lock
     verdict_o       = '0;
     verdict_o.kind  = TOK_CLEAN;
     verdict_o.desc  = verdict_desc_q;
+    // a slip that no UW showed is flagged in the erased bit
     if (restart_verdict) begin
-      verdict_o.kind = restart_quality ? TOK_UNVERIFIED : TOK_SLIPPED;
-      verdict_o.desc = restart_desc;
+      verdict_o.kind   = restart_quality ? TOK_UNVERIFIED : TOK_SLIPPED;
+      verdict_o.desc   = restart_desc;
+      verdict_o.erased = !restart_quality;
     end else if (blocked_verdict) begin
-      verdict_o.kind = verdict_quality_q ? TOK_UNVERIFIED : TOK_SLIPPED;
+      verdict_o.kind   = verdict_quality_q ? TOK_UNVERIFIED : TOK_SLIPPED;
+      verdict_o.erased = !verdict_quality_q;
     end else if (verdict_slip) begin
       verdict_o.kind = TOK_SLIPPED;
     end

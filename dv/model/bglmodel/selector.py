@@ -7,12 +7,18 @@ KIND_NAMES = ("START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT", "U
 VERDICTS = (CLEAN, SLIPPED, UNVERIFIED)
 
 
-def combine_verdicts(kinds):
-    """Verdict of a burst from its voting copies: a slip wins, then a verified copy, and the burst is
-    unverified only when every voter is. With no voter the burst is clean."""
-    if SLIPPED in kinds:
+def combine_verdicts(voters):
+    """Verdict of a burst from its voting copies. A slip shown at a UW wins, then a verified copy. A slip
+    that no UW showed (the erased flag of SLIPPED) loses to a verified copy and beats an unverified one.
+    The burst is unverified only when every voter is, and clean when there is no voter."""
+    kinds = [(copy.verdict, copy.unchecked) for copy in voters]
+    if (SLIPPED, False) in kinds:
         return SLIPPED
-    if kinds and all(kind == UNVERIFIED for kind in kinds):
+    if any(kind == CLEAN for kind, _ in kinds):
+        return CLEAN
+    if (SLIPPED, True) in kinds:
+        return SLIPPED
+    if kinds:
         return UNVERIFIED
     return CLEAN
 
@@ -153,6 +159,7 @@ class Copy:
     end_time: int | None = None
     verdict: int | None = None
     verdict_time: int | None = None
+    unchecked: bool = False  # SLIPPED with no UW that showed the slip
 
     @property
     def key(self):
@@ -191,6 +198,7 @@ def parse_path(path, events):
         elif token.kind in VERDICTS and waiting_verdict is not None:
             waiting_verdict.verdict = token.kind
             waiting_verdict.verdict_time = time
+            waiting_verdict.unchecked = token.kind == SLIPPED and bool(token.erased)
             waiting_verdict = None
         else:
             stray.append((time, token))
@@ -546,11 +554,10 @@ class SelectorModel:
         """The verdict of a matched burst whose END left in cycle t, and the cycle it leaves."""
         t += 1
         voters = [c for c in copies if c.end == END and counts[c.path] > 0]
-        verdicts = [c.verdict for c in voters]
         for c in voters:
             if c.verdict_time is not None:
                 t = max(t + 1, c.verdict_time + VISIBLE + 1)
-        return combine_verdicts(verdicts), t
+        return combine_verdicts(voters), t
 
 
 # INPUT STAGE

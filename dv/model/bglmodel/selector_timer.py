@@ -81,9 +81,8 @@ class TimerSelectorModel(SelectorModel):
                                     f"{limits[0]} and {limits[1]}")
         states = {id(copy): self.verdict_state(copy, limits) for copy in enders}
         if all(states[id(copy)] == "taken" for copy in voters):
-            kinds = [copy.verdict for copy in voters]
             leave = max([end_out + 1] + [copy.verdict_time + VISIBLE + 1 for copy in voters])
-            return combine_verdicts(kinds), leave
+            return combine_verdicts(voters), leave
         for copy in enders:
             if states[id(copy)] == "given up":
                 self.given_up.append((copy, limits[1]))

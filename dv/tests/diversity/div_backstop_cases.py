@@ -19,6 +19,7 @@ CYCLES_PER_SYMBOL = 4
 # path 1's pulses stand in for path 0's after 1,024 cycles without a pulse of path 0
 STAND_IN_SYMBOLS = 1024 // CYCLES_PER_SYMBOL
 CODE_TRIPLE = tx.Code(30, 10, 1, 3)
+VERDICT = 0x06C  # register: quality threshold of an unverified verdict
 
 
 @cocotb.test()
@@ -42,10 +43,11 @@ async def blocked_after_last_bpsk_burst(dut):
 
 @cocotb.test()
 async def both_paths_lose_uw_after_last_burst(dut):
-    """All-BPSK frames, both paths blocked over the unique word after a frame's last burst: neither
-    path can check that burst before the backstop, and the selector waits for their verdicts as one
-    path would, so the burst is erased (12 erasures a codeword against p = 16), by the backstop or by
-    a slipped verdict at a restart; burst 0 of the next frame is lost."""
+    """All-BPSK frames, both paths blocked over the unique word after a frame's last burst: each path
+    gives that burst its verdict at the blocked UW position by the quality rule. VERDICT is set to 0xFF,
+    which the short-window Es/N0 of this run does not reach, so both verdicts are SLIPPED and the burst
+    is erased (12 erasures a codeword against p = 16); burst 0 of the next frame is lost. The
+    unverified branch of the rule is the subject of the verdict tests."""
     seed = SEED + 61
     rng = np.random.default_rng(seed)
     warm = warm_up(rng)
@@ -74,7 +76,11 @@ async def both_paths_lose_uw_after_last_burst(dut):
             return [f"burst 3 of frame {target} left with no byte taken ({selection})"]
         return []
 
-    bench, registers, result = await run_dual(dut, stimulus, checks, last, damaged=damaged, expect_selection=expect)
+    async def setup(registers):
+        assert await registers.write(VERDICT, 0xFF) == 0
+
+    bench, registers, result = await run_dual(dut, stimulus, checks, last, setup=setup, damaged=damaged,
+                                              expect_selection=expect)
     report(dut, result["errors"])
 
 

@@ -18,7 +18,7 @@ class Plan:
     """One burst as sent, and what each path makes of it."""
 
     desc: sm.Desc
-    fates: list = field(default_factory=lambda: ["normal", "normal"])  # normal, missing, drop, abort, slip, unverified
+    fates: list = field(default_factory=lambda: ["normal", "normal"])  # normal, missing, drop, abort, slip, unchecked, unverified
     abort_at: list = field(default_factory=lambda: [0, 0])
     other_desc: sm.Desc | None = None  # path 1's header when it disagrees
 
@@ -101,7 +101,7 @@ def build_streams(rng, plans, shape):
         byte_times = [first_byte + i * shape.spacing for i in range(size)]
         end = byte_times[-1] + 1
         verdict = end + rng.randint(*shape.verdict_gap)
-        verdict_kind = [sm.SLIPPED if plan.fates[path] == "slip" else
+        verdict_kind = [sm.SLIPPED if plan.fates[path] in ("slip", "unchecked") else
                         sm.UNVERIFIED if plan.fates[path] == "unverified" else sm.CLEAN for path in range(2)]
         for path in range(2):
             shift = shape.skew if path == 1 else 0
@@ -121,7 +121,8 @@ def build_streams(rng, plans, shape):
                 out.append(((byte_times[count] if count < size else end) + shift, sm.Token(sm.ABORT, desc)))
                 continue
             out.append((end + shift, sm.Token(sm.END, desc)))
-            out.append((verdict + shift, sm.Token(verdict_kind[path], desc)))
+            unchecked = int(fate == "unchecked")
+            out.append((verdict + shift, sm.Token(verdict_kind[path], desc, erased=unchecked)))
         t = verdict + rng.randint(*shape.header_gap)
     low = min(time for stream in streams for time, _ in stream) if any(streams) else 0
     result = []

@@ -107,13 +107,13 @@ async def random_events(dut):
 
 @cocotb.test()
 async def random_unverified(dut):
-    """Unverified and slipped verdicts on either path with missing, dropped and aborted copies: a slip
-    of a copy that supplied bytes wins, then a verified copy, and the burst is unverified only when
-    every voting copy is."""
+    """Unverified verdicts, and slips shown or not shown at a UW, on either path with missing, dropped and
+    aborted copies: a shown slip of a copy that supplied bytes wins, then a verified copy, then an
+    unshown slip, and the burst is unverified only when every voting copy is."""
     def shape(rng):
         spacing = rng.randint(2, 4)
         return Shape(spacing=spacing, skew=rng.randint(-20, 20) * spacing)
-    rates = dict(unverified=0.3, slip=0.1, missing=0.06, drop=0.06, abort=0.06)
+    rates = dict(unverified=0.3, slip=0.1, unchecked=0.15, missing=0.06, drop=0.06, abort=0.06)
     await random_case(dut, SEED + 7, 14, shape, rates, lambda rng: rng.randint(80, 176))
 
 

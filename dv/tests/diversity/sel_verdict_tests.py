@@ -13,6 +13,7 @@ SILENCE_CYCLES = 1024
 SYMBOL_PERIOD = 4  # cycles, 100 Msym/s
 TIMEOUT = 100
 CODE = (12, 4, 1, 2)
+UNSHOWN = "unshown"  # SLIPPED with the erased flag: no UW showed the slip
 
 
 def make_desc(frame_count, b, code=CODE):
@@ -75,8 +76,8 @@ async def run_pair(dut, seed, supplies, verdicts, verdict_delay, alone=False, be
     """One burst from both paths (or path 0 alone, path 1 missing), then a normal closing burst.
 
     supplies[path]: the path's bytes win every choice (True) or are erased (False).
-    verdicts[path]: CLEAN, UNVERIFIED, SLIPPED or None (the verdict comes only 3000 cycles later, as after a
-    return).
+    verdicts[path]: CLEAN, UNVERIFIED, SLIPPED, UNSHOWN or None (the verdict comes only 3000 cycles later,
+    as after a return).
     verdict_delay[path]: cycles from the path's END to its verdict when it comes in time.
     A bench passed in is reset and reused. Returns (verdict kind, symbol pulses from the END to the
     verdict, bench).
@@ -105,7 +106,8 @@ async def run_pair(dut, seed, supplies, verdicts, verdict_delay, alone=False, be
             continue
         late = verdicts[path] is None
         kind = sm.CLEAN if late else verdicts[path]
-        streams[path].append((ends[path] + (3000 if late else verdict_delay[path]), sm.Token(kind, desc)))
+        token = sm.Token(sm.SLIPPED, desc, erased=1) if kind == UNSHOWN else sm.Token(kind, desc)
+        streams[path].append((ends[path] + (3000 if late else verdict_delay[path]), token))
     closing = make_desc(700, 1)
     start = max(time for stream in streams for time, _ in stream) + 200
     values = byte_values(rng, closing.payload)
@@ -224,8 +226,9 @@ async def symbol_stand_in(dut):
 async def verdict_combinations(dut):
     """The burst's verdict from its copies' verdicts, one case per run on a reset unit: a verified copy
     beats an unverified one, a slip of a copy that supplied bytes beats both, a copy without bytes does
-    not vote, a lone copy keeps its own, and a given-up verdict leaves the one that is in."""
-    C, U, S = sm.CLEAN, sm.UNVERIFIED, sm.SLIPPED
+    not vote, a lone copy keeps its own, and a given-up verdict leaves the one that is in. A slip that
+    no UW showed (Q) loses to a verified copy and beats an unverified one."""
+    C, U, S, Q = sm.CLEAN, sm.UNVERIFIED, sm.SLIPPED, UNSHOWN
     cases = [
         # supplies, verdicts, alone, expected
         ((True, True), (C, U), False, C),
@@ -238,6 +241,13 @@ async def verdict_combinations(dut):
         ((True, True), (U, None), False, U),
         ((True, True), (None, C), False, C),
         ((True, True), (U, S), True, U),
+        ((True, True), (C, Q), False, C),
+        ((True, True), (Q, U), False, S),
+        ((True, True), (Q, Q), False, S),
+        ((True, True), (Q, S), False, S),
+        ((True, True), (Q, U), True, S),
+        ((True, True), (Q, None), False, S),
+        ((True, True), (None, Q), False, S),
     ]
     bench = None
     errors = []
@@ -245,7 +255,7 @@ async def verdict_combinations(dut):
         got, _, bench = await run_pair(dut, SEED + 60 + index, supplies, verdicts, (40, 50), alone=alone,
                                        bench=bench)
         text = (f"case {index}: supplies {supplies}, verdicts "
-                f"{[None if v is None else sm.KIND_NAMES[v] for v in verdicts]}, alone {alone}: "
+                f"{[v if v in (None, UNSHOWN) else sm.KIND_NAMES[v] for v in verdicts]}, alone {alone}: "
                 f"{sm.KIND_NAMES[got]}, expected {sm.KIND_NAMES[want]}")
         dut._log.info(text)
         if got != want:

@@ -185,7 +185,7 @@ class FrameSyncBench:
                     self.tokens.append(fm.Token(kind, data=word["data"], erased=word["erased"],
                                                 reliability=word["reliability"]))
                 else:
-                    self.tokens.append(fm.Token(kind, burst_desc(word["desc"])))
+                    self.tokens.append(fm.Token(kind, burst_desc(word["desc"]), erased=word["erased"]))
             if dut.fs_report_valid_o.value:
                 word = REPORT.unpack(int(dut.fs_report_o.value))
                 esn0 = word["esn0"]

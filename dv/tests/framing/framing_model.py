@@ -231,11 +231,14 @@ class Token:
         if self.kind == TOK_BYTE:
             return f"BYTE({self.data:02x},e{self.erased},r{self.reliability})"
         d = self.desc
-        return f"{TOKEN_NAMES[self.kind]}(fc{d.fc},b{d.b},n{d.n},p{d.p},m{d.m_minus1 + 1},D{d.d_minus1 + 1},mod{d.modulation})"
+        flag = ",unshown" if self.erased and self.kind == TOK_SLIPPED else ""
+        return f"{TOKEN_NAMES[self.kind]}{flag}(fc{d.fc},b{d.b},n{d.n},p{d.p},m{d.m_minus1 + 1},D{d.d_minus1 + 1},mod{d.modulation})"
 
     def key(self):
         if self.kind == TOK_BYTE:
             return (self.kind, self.data, self.erased, self.reliability)
+        if self.kind in (TOK_CLEAN, TOK_SLIPPED, TOK_UNVERIFIED):
+            return (self.kind, self.desc, self.erased)
         return (self.kind, self.desc)
 
 
@@ -421,10 +424,11 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
     def restart_check(position):
         return restart_at is not None and position >= restart_at
 
-    def give_verdict(kind):
+    def give_verdict(kind, unshown=False):
+        # unshown: SLIPPED with no UW that showed the slip, flagged in the erased bit
         nonlocal pending, held
         if pending is not None:
-            exp.tokens.append(Token(kind, pending))
+            exp.tokens.append(Token(kind, pending, erased=int(unshown)))
             exp.reports.append((pending, pending_esn0, REPORT_VERDICT[kind]))
             exp.events["unverified"] += int(kind == TOK_UNVERIFIED)
             pending = None
@@ -432,12 +436,18 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
         held = []
 
     def quality_verdict():
-        return TOK_UNVERIFIED if pending_quality else TOK_SLIPPED
+        if pending_quality:
+            give_verdict(TOK_UNVERIFIED)
+        else:
+            give_verdict(TOK_SLIPPED, unshown=True)
 
     def restart_verdict():
         # no UW after the re-seed can check a pending verdict; one deferred by
         # an unblocked miss is slipped, one still open is judged by its quality
-        give_verdict(TOK_SLIPPED if held else quality_verdict())
+        if held:
+            give_verdict(TOK_SLIPPED, unshown=True)
+        else:
+            quality_verdict()
 
     position_events = []
     # walk UW candidates in time order
@@ -483,7 +493,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
                 first_uw = min(windows) - WINDOW_HALF - (UW_LENGTH - 1)
                 uw_blocked = any(stream.blocked[first_uw:last_window + WINDOW_HALF + 1])
                 if pending is not None and not held and uw_blocked:
-                    give_verdict(quality_verdict())
+                    quality_verdict()
                 if pending is not None:
                     held.append(missing_desc())
                 else:

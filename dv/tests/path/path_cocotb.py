@@ -449,8 +449,8 @@ async def warm_step_tracking(dut):
                       "before it on (limit %.1f)", before, worst, STEP_PHASE_LIMIT_DEG)
         if not worst < STEP_PHASE_LIMIT_DEG:
             errors.append(f"phase error transient of {worst:.1f} deg at the FCW step")
-    # The burst whose next UW fell in the gap has no verdict when the warm search restarts the path,
-    # and frame sync gives it SLIPPED then, before the first burst start after the return. Any other
+    # The burst whose next UW fell in the gap gets its verdict at that blocked UW position, SLIPPED
+    # unless its short-window Es/N0 held, before the first burst start after the return. Any other
     # slipped verdict, or a slip counted at a UW, is a slip.
     if obs.slip_events:
         errors.append(f"{len(obs.slip_events)} slips counted at a unique word")
