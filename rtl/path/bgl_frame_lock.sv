@@ -4,53 +4,53 @@ module bgl_frame_lock
 #(
     parameter int unsigned SPAN_WIDTH = 15
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic [3:0] miss_limit_i,
-    input logic restart_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic        [3:0]                 miss_limit_i,
+    input  logic                              restart_i,
     // newest symbol
-    input logic symbol_valid_i,
-    input seq_t symbol_seq_i,
-    input logic symbol_blocked_i,
+    input  logic                              symbol_valid_i,
+    input  seq_t                              symbol_seq_i,
+    input  logic                              symbol_blocked_i,
     // correlator
-    input logic peak_valid_i,
-    input logic peak_found_i,
-    input seq_t peak_seq_i,
-    input logic [2:0] peak_rotation_i,
-    output logic hunt_o,
-    output logic window_valid_o,
-    output seq_t window_first_o,
-    output seq_t window_last_o,
+    input  logic                              peak_valid_i,
+    input  logic                              peak_found_i,
+    input  seq_t                              peak_seq_i,
+    input  logic        [2:0]                 peak_rotation_i,
+    output logic                              hunt_o,
+    output logic                              window_valid_o,
+    output seq_t                              window_first_o,
+    output seq_t                              window_last_o,
     // header and payload
-    input logic desc_busy_i,  // descriptor waiting
-    input logic result_valid_i,
-    input logic result_ok_i,
-    input header_t result_header_i,
-    input header_t open_header_i,
-    input logic [2:0][SPAN_WIDTH-1:0] open_span_i,
-    input logic payload_done_i,
-    input burst_desc_t payload_desc_i,
-    input logic payload_quality_ok_i,  // with payload_done_i
+    input  logic                              desc_busy_i,        // descriptor waiting
+    input  logic                              result_valid_i,
+    input  logic                              result_ok_i,
+    input  header_t                           result_header_i,
+    input  header_t                           open_header_i,
+    input  logic        [2:0][SPAN_WIDTH-1:0] open_span_i,
+    input  logic                              payload_done_i,
+    input  burst_desc_t                       payload_desc_i,
+    input  logic                              payload_quality_i,
     // events of this cycle
-    output logic accept_o,
-    output logic miss_o,
-    output logic slip_o,
-    output logic unverified_o,
-    output logic header_good_o,
-    output logic header_bad_o,
-    output logic hunt_again_o,
-    output logic three_windows_o,
-    output logic confirm_o,
-    output logic header_wait_o,
-    output logic in_window_o,
-    output seq_t anchor_o,
-    output logic locked_o,
+    output logic                              accept_o,
+    output logic                              miss_o,
+    output logic                              slip_o,
+    output logic                              unverified_o,
+    output logic                              header_good_o,
+    output logic                              header_bad_o,
+    output logic                              hunt_again_o,
+    output logic                              three_windows_o,
+    output logic                              confirm_o,
+    output logic                              header_wait_o,
+    output logic                              in_window_o,
+    output seq_t                              anchor_o,
+    output logic                              locked_o,
     // control tokens
-    output logic verdict_held_o,  // UW missed after the pending burst
-    output logic verdict_valid_o,
-    output token_t verdict_o,
-    output logic missing_valid_o,
-    output token_t missing_o
+    output logic                              verdict_held_o,     // verdict deferred by a missed UW
+    output logic                              verdict_valid_o,
+    output token_t                            verdict_o,
+    output logic                              missing_valid_o,
+    output token_t                            missing_o
 );
 
   localparam int unsigned WINDOW_HALF = 2;
@@ -301,7 +301,7 @@ module bgl_frame_lock
     if (!rst_ni) begin
       verdict_quality_q <= 1'b0;
     end else if (payload_done_i) begin
-      verdict_quality_q <= payload_quality_ok_i;
+      verdict_quality_q <= payload_quality_i;
     end
   end
 
@@ -383,18 +383,19 @@ module bgl_frame_lock
   logic        release_held;
   logic        restart_verdict;
   logic        restart_quality;
+  logic        open_quality;  // quality of a pending verdict that is not deferred
   burst_desc_t restart_desc;
   burst_desc_t held_next;
 
-  assign verdict_missed = held_count_q != '0;
-  assign verdict_open = verdict_pending_q && !verdict_missed;
-  assign verdict_held_o = verdict_missed;
-  assign hold = (verdict_pending_q && !blocked_verdict) || verdict_missed;
-  assign release_held = verdict_missed && !verdict_pending_q;
+  assign verdict_missed  = held_count_q != '0;
+  assign verdict_open    = verdict_pending_q && !verdict_missed;
+  assign verdict_held_o  = verdict_missed;
+  assign hold            = (verdict_pending_q && !blocked_verdict) || verdict_missed;
+  assign release_held    = verdict_missed && !verdict_pending_q;
   assign restart_verdict = restart_i && (verdict_pending_q || payload_done_i);
-  assign restart_desc = payload_done_i ? payload_desc_i : verdict_desc_q;
-  assign restart_quality = payload_done_i ? payload_quality_ok_i
-                                          : verdict_quality_q && !verdict_missed;
+  assign restart_desc    = payload_done_i ? payload_desc_i : verdict_desc_q;
+  assign open_quality    = verdict_quality_q && !verdict_missed;
+  assign restart_quality = payload_done_i ? payload_quality_i : open_quality;
 
   always_comb begin
     held_next   = held_desc_q;
