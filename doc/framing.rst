@@ -582,6 +582,9 @@ pulses are counted against the symbols driven.
    * - slip_before_blocked_uw
      - an 8PSK slip in the last symbols before a blocked UW with the quality
        dipping around it: SLIPPED
+   * - blocked_uw_depth_one
+     - D = 1, the UW after a frame's only burst blocked: UNVERIFIED, then
+       the next frame's MISSING token
    * - restart_after_blocked_verdict, restart_before_verdict,
        restart_before_verdict_low_quality
      - a restart after the verdict point changes nothing, one before it gives

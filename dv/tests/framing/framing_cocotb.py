@@ -460,3 +460,19 @@ async def restart_before_verdict_low_quality(dut):
     restart = bursts[2].start + 30
     _, expected = await check(dut, stream, latency=6, restart_at=restart)
     assert (fm.TOK_SLIPPED, 38, 1) in verdicts(expected)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def blocked_uw_depth_one(dut):
+    """D = 1 frames, the UW after a frame's only burst blocked: the burst is UNVERIFIED at the blocked
+    position, before the MISSING token of the next frame, and the flywheel finds the frame after."""
+    rng = random.Random(37)
+    bursts = []
+    for fc in range(40, 44):
+        bursts += make_frame(rng, fc, 1, 40, 8, 1, [fm.MOD_QPSK])
+    stream = fm.Stream(rng, bursts)
+    stream.block(bursts[2].start, 120)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng)
+    keys = [(t.kind, t.desc.fc if t.desc else None) for t in expected.tokens]
+    assert keys.index((fm.TOK_UNVERIFIED, 41)) + 1 == keys.index((fm.TOK_MISSING, 42))
+    assert (fm.TOK_START, 43) in keys

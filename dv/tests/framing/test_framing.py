@@ -16,7 +16,8 @@ FRAME_SYNC_TESTS = ["lock_clean", "odd_ambiguity", "slip", "header_errors",
                     "crc_fail_after_hunt", "slip_before_missed_uw", "slip_before_missed_uw_hunt",
                     "missed_uw_then_restart", "blocked_uw_after_burst", "blocked_uw_inside_burst",
                     "blocked_uw_quality", "blocked_uw_threshold", "slip_before_blocked_uw",
-                    "restart_after_blocked_verdict", "restart_before_verdict_low_quality"]
+                    "restart_after_blocked_verdict", "restart_before_verdict_low_quality",
+                    "blocked_uw_depth_one"]
 UNIT_TESTS = [("bgl_golay_dec", "golay_cocotb", "golay_words"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_hunt"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_windows"),
