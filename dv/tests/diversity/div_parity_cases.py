@@ -979,8 +979,8 @@ CODE_EIGHT = tx.Code(48, 16, 1, 8)
 @cocotb.test()
 async def blocked_burst_both_paths(dut):
     """The same burst, UW included, blocked on both paths with the input dead (path 1's blockage 37 symbols
-    later, as the train passes). Neither path's verdict of the previous burst is in, so the selector waits
-    as one path would and takes the verdict that comes from the next UW found. The frame reaches the
+    later, as the train passes). Each path gives the previous burst its verdict at the blocked UW
+    position, unverified when its short-window Es/N0 held, so the burst is kept. The frame reaches the
     decoder with exactly the blocked burst erased, as in the single-path build, and is repaired, and the
     frames around it decode.
 
