@@ -2,9 +2,25 @@ import bisect
 from dataclasses import dataclass, field
 
 # TOKENS (token_t, burst_desc_t, sel_report_t and sel_events_t of the package)
-START, BYTE, END, CLEAN, SLIPPED, MISSING, ABORT = range(7)
-KIND_NAMES = ("START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT")
-VERDICTS = (CLEAN, SLIPPED)
+START, BYTE, END, CLEAN, SLIPPED, MISSING, ABORT, UNVERIFIED = range(8)
+KIND_NAMES = ("START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT", "UNVERIFIED")
+VERDICTS = (CLEAN, SLIPPED, UNVERIFIED)
+
+
+def combine_verdicts(voters):
+    """Verdict of a burst from its voting copies. A slip shown at a UW wins, then a verified copy. A slip
+    that no UW showed (the erased flag of SLIPPED) loses to a verified copy and beats an unverified one.
+    The burst is unverified only when every voter is, and clean when there is no voter."""
+    kinds = [(copy.verdict, copy.unchecked) for copy in voters]
+    if (SLIPPED, False) in kinds:
+        return SLIPPED
+    if any(kind == CLEAN for kind, _ in kinds):
+        return CLEAN
+    if (SLIPPED, True) in kinds:
+        return SLIPPED
+    if kinds:
+        return UNVERIFIED
+    return CLEAN
 
 COPY_NONE, COPY_PATH0, COPY_PATH1, COPY_MIXED = range(4)
 
@@ -143,6 +159,7 @@ class Copy:
     end_time: int | None = None
     verdict: int | None = None
     verdict_time: int | None = None
+    unchecked: bool = False  # SLIPPED with no UW that showed the slip
 
     @property
     def key(self):
@@ -181,6 +198,7 @@ def parse_path(path, events):
         elif token.kind in VERDICTS and waiting_verdict is not None:
             waiting_verdict.verdict = token.kind
             waiting_verdict.verdict_time = time
+            waiting_verdict.unchecked = token.kind == SLIPPED and bool(token.erased)
             waiting_verdict = None
         else:
             stray.append((time, token))
@@ -536,11 +554,10 @@ class SelectorModel:
         """The verdict of a matched burst whose END left in cycle t, and the cycle it leaves."""
         t += 1
         voters = [c for c in copies if c.end == END and counts[c.path] > 0]
-        verdicts = [c.verdict for c in voters]
         for c in voters:
             if c.verdict_time is not None:
                 t = max(t + 1, c.verdict_time + VISIBLE + 1)
-        return (SLIPPED if SLIPPED in verdicts else CLEAN), t
+        return combine_verdicts(voters), t
 
 
 # INPUT STAGE
