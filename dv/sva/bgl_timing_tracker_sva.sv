@@ -3,6 +3,12 @@ module bgl_timing_tracker_sva (
     input logic clk_i,
     input logic rst_ni,
     input logic restart_i,
+    input logic prior_allow_i,
+    input logic rate_load_i,
+    input logic [19:0] rate_i,
+    input logic measure_q,
+    input logic slope_valid_q,
+    input logic rate_set,
     input logic gear_i,
     input logic phase_valid_q,
     input logic prior_active_q,
@@ -31,7 +37,7 @@ module bgl_timing_tracker_sva (
   default disable iff (!rst_ni || !armed);
 
   // the held phase exists only after a restart of a tracker that had a phase
-  assert property (restart_i |=> prior_active_q == $past(phase_valid_q));
+  assert property (restart_i |=> prior_active_q == $past(phase_valid_q && prior_allow_i));
   assert property (!phase_valid_q |-> !prior_active_q);
 
   // it serves the acquisition gear while the window is shorter than L, and
@@ -39,6 +45,12 @@ module bgl_timing_tracker_sva (
   assert property (valid_s2 && use_prior |-> !gear_i && !full_s2);
   assert property (valid_s2 && (gear_i || full_s2) && !restart_i |=> !prior_active_q);
   assert property (valid_s6 && prior_s6 && !jump_s6 && !restart_i |=> rate_q == $past(rate_q));
+
+  // the rate changes outside the loop only by a load at a restart or by the
+  // cold slope, and a loaded rate is the stored one
+  assert property (rate_set |-> (restart_i && rate_load_i) || (!restart_i && slope_valid_q));
+  assert property (restart_i && rate_load_i |=> rate_q == {{12{$past(rate_i[19])}}, $past(rate_i)});
+  assert property (slope_valid_q |-> $past(measure_q, 2));
 
   // consecutive estimates that lock against a disagreeing held phase drop it
   // and move the tracker to the estimate
@@ -51,6 +63,12 @@ bind bgl_timing_tracker bgl_timing_tracker_sva u_bgl_timing_tracker_sva (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .restart_i     (restart_i),
+    .prior_allow_i (prior_allow_i),
+    .rate_load_i   (rate_load_i),
+    .rate_i        (rate_i),
+    .measure_q     (measure_q),
+    .slope_valid_q (slope_valid_q),
+    .rate_set      (rate_set),
     .gear_i        (gear_i),
     .phase_valid_q (phase_valid_q),
     .prior_active_q(prior_active_q),

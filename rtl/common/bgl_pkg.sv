@@ -275,8 +275,13 @@ package bgl_pkg;
     logic [31:0] warm_window;    // +- window in FCW units
   } search_cfg_t;
 
+  localparam int unsigned TIMING_RATE_WIDTH = 20;
+  typedef logic signed [TIMING_RATE_WIDTH-1:0] timing_rate_t;  // Q6.26 samples per symbol slot
+
   typedef struct packed {
-    logic [1:0] block_log2;  // L = 64 << block_log2
+    logic [1:0] block_log2;      // L = 64 << block_log2
+    logic [7:0] rate_clamp_ppm;  // cold-start rate clamp in ppm of the symbol rate
+    logic [1:0] rate_span_log2;  // cold-start slope over 512 << value symbols
     loop_gain_t acq_kp;
     loop_gain_t acq_ki;
     loop_gain_t track_kp;
@@ -308,6 +313,7 @@ package bgl_pkg;
     rolloff_e    rolloff;
     logic [31:0] base_fcw;
     logic [15:0] short_gap_ticks;     // gaps up to this resume in the tracking gear
+    logic [23:0] phase_gap_ticks;     // gaps up to this keep the held timing phase
     logic [23:0] stale_ticks;         // offset store entries older than this are stale
     // acquisition controller timers, all in ticks, 0 disables
     logic [15:0] retry_ticks;         // no frame lock this long after carrier lock: retry
@@ -351,6 +357,7 @@ package bgl_pkg;
     logic [2:0]                  rotation;
     logic signed [FCW_WIDTH-1:0] fcw;
     logic signed [FCW_WIDTH-1:0] integrator;       // carrier loop integrator, FCW units
+    timing_rate_t                timing_rate;      // tracked timing rate
     logic [COUNT_WIDTH-1:0]      saturations;
     logic [35:0]                 saturation_mask;  // sticky, four bits per unit
   } path_status_t;
@@ -365,6 +372,7 @@ package bgl_pkg;
 
   typedef struct packed {
     logic                        valid;
+    timing_rate_t                rate;   // timing rate of the carrier's transmitter
     mod_e                        order;  // highest modulation seen on the carrier
     logic [TICK_WIDTH-1:0]       stamp;  // tick count at the last write
     logic signed [FCW_WIDTH-1:0] drift;  // FCW per tick * 2**DRIFT_FRAC_BITS

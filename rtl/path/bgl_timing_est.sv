@@ -10,9 +10,14 @@ module bgl_timing_est
     input  logic                acq_timing_restart_i,
     input  logic                acq_timing_gear_i,
     input  logic                acq_timing_hold_i,
+    input  logic                acq_timing_prior_i,
+    input  logic                acq_timing_measure_i,
+    input  logic                acq_timing_rate_load_i,
+    input  timing_rate_t        acq_timing_rate_i,
     input  rolloff_e            rolloff_i,
     output timing_phase_t       timing_interp_phase_o,
     output logic                timing_acq_lock_o,
+    output timing_rate_t        timing_acq_rate_o,
     output logic          [3:0] saturate_o
 );
 
@@ -29,68 +34,76 @@ module bgl_timing_est
   localparam int unsigned CORDIC_WIDTH = 32;
   localparam int unsigned ANGLE_WIDTH = 20;
   localparam int unsigned MIN_WINDOW_SEGMENTS = 8;  // 64 symbols at the shortest block
+  // one ppm is 4e-6 samples per symbol, 268.4375 in Q6.26 (17180 / 64)
+  localparam logic signed [15:0] PPM_SCALE = 16'sd17180;
+  localparam int unsigned PPM_SHIFT = 6;
+  localparam int unsigned CLAMP_PRODUCT_WIDTH = 25;
 
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic        [              1:0] index_q;
+  logic        [                    1:0] index_q;
 
-  logic                            valid_s0;
-  logic        [              1:0] index_s0;
-  logic                            drop_s0;
-  logic signed [ SAMPLE_WIDTH-1:0] re_s0;
-  logic signed [ SAMPLE_WIDTH-1:0] im_s0;
+  logic                                  valid_s0;
+  logic        [                    1:0] index_s0;
+  logic                                  drop_s0;
+  logic signed [       SAMPLE_WIDTH-1:0] re_s0;
+  logic signed [       SAMPLE_WIDTH-1:0] im_s0;
 
-  logic                            valid_s1;
-  logic        [              1:0] index_s1;
-  logic                            drop_s1;
-  logic signed [ SQUARE_WIDTH-1:0] re_square_s1;
-  logic signed [ SQUARE_WIDTH-1:0] im_square_s1;
+  logic                                  valid_s1;
+  logic        [                    1:0] index_s1;
+  logic                                  drop_s1;
+  logic signed [       SQUARE_WIDTH-1:0] re_square_s1;
+  logic signed [       SQUARE_WIDTH-1:0] im_square_s1;
 
-  logic signed [   SQUARE_WIDTH:0] power_sum;
-  logic signed [  POWER_WIDTH-1:0] power_rounded;
-  logic                            power_saturated;
-  logic                            valid_s2;
-  logic        [              1:0] index_s2;
-  logic                            drop_s2;
-  logic signed [  POWER_WIDTH-1:0] power_s2;
+  logic signed [         SQUARE_WIDTH:0] power_sum;
+  logic signed [        POWER_WIDTH-1:0] power_rounded;
+  logic                                  power_saturated;
+  logic                                  valid_s2;
+  logic        [                    1:0] index_s2;
+  logic                                  drop_s2;
+  logic signed [        POWER_WIDTH-1:0] power_s2;
 
-  logic signed [ SYMBOL_WIDTH-1:0] symbol_re_q;
-  logic signed [ SYMBOL_WIDTH-1:0] symbol_im_q;
-  logic                            symbol_drop_q;
-  logic                            symbol_valid_s3;
-  logic                            symbol_keep_s3;
-  logic signed [ SYMBOL_WIDTH-1:0] symbol_re_s3;
-  logic signed [ SYMBOL_WIDTH-1:0] symbol_im_s3;
+  logic signed [       SYMBOL_WIDTH-1:0] symbol_re_q;
+  logic signed [       SYMBOL_WIDTH-1:0] symbol_im_q;
+  logic                                  symbol_drop_q;
+  logic                                  symbol_valid_s3;
+  logic                                  symbol_keep_s3;
+  logic signed [       SYMBOL_WIDTH-1:0] symbol_re_s3;
+  logic signed [       SYMBOL_WIDTH-1:0] symbol_im_s3;
 
-  logic        [              2:0] block_log2_q;
-  logic        [              5:0] segment_last;
-  logic        [              5:0] segment_count_q;
-  logic signed [SEGMENT_WIDTH-1:0] segment_re_q;
-  logic signed [SEGMENT_WIDTH-1:0] segment_im_q;
-  logic                            segment_valid_s4;
-  logic signed [SEGMENT_WIDTH-1:0] segment_re_s4;
-  logic signed [SEGMENT_WIDTH-1:0] segment_im_s4;
+  logic        [                    2:0] block_log2_q;
+  logic        [                    5:0] segment_last;
+  logic        [                    5:0] segment_count_q;
+  logic signed [      SEGMENT_WIDTH-1:0] segment_re_q;
+  logic signed [      SEGMENT_WIDTH-1:0] segment_im_q;
+  logic                                  segment_valid_s4;
+  logic signed [      SEGMENT_WIDTH-1:0] segment_re_s4;
+  logic signed [      SEGMENT_WIDTH-1:0] segment_im_s4;
 
-  logic signed [SEGMENT_WIDTH-1:0] ring_re_q         [SEGMENTS];
-  logic signed [SEGMENT_WIDTH-1:0] ring_im_q         [SEGMENTS];
-  logic        [              3:0] filled_q;
-  logic        [              3:0] needed;
-  logic signed [ WINDOW_WIDTH-1:0] window_re_q;
-  logic signed [ WINDOW_WIDTH-1:0] window_im_q;
-  logic                            estimate_start_s5;
+  logic signed [      SEGMENT_WIDTH-1:0] ring_re_q         [SEGMENTS];
+  logic signed [      SEGMENT_WIDTH-1:0] ring_im_q         [SEGMENTS];
+  logic        [                    3:0] filled_q;
+  logic        [                    3:0] needed;
+  logic signed [       WINDOW_WIDTH-1:0] window_re_q;
+  logic signed [       WINDOW_WIDTH-1:0] window_im_q;
+  logic                                  estimate_start_s5;
 
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
-  logic                            cordic_busy;
+  logic                                  cordic_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            cordic_done;
-  logic        [  ANGLE_WIDTH-1:0] cordic_angle;
-  logic                            estimate_valid_q;
-  logic        [  ANGLE_WIDTH-1:0] estimate_q;
+  logic                                  cordic_done;
+  logic        [        ANGLE_WIDTH-1:0] cordic_angle;
+  logic                                  estimate_valid_q;
+  logic        [        ANGLE_WIDTH-1:0] estimate_q;
 
-  logic        [              1:0] tracker_saturate;
-  logic        [              9:0] window_symbols;
-  logic        [              1:0] window_class;
+  logic        [                    1:0] tracker_saturate;
+  logic signed [CLAMP_PRODUCT_WIDTH-1:0] clamp_product_q;
+  logic signed [                   31:0] clamp_rounded;
+  logic                                  clamp_saturated;
+  logic        [                   31:0] rate_clamp_q;
+  logic        [                    9:0] window_symbols;
+  logic        [                    1:0] window_class;
 
   // ---------------------------------------------------------------------------
   // SAMPLE GRID
@@ -321,6 +334,31 @@ module bgl_timing_est
   end
 
   // ---------------------------------------------------------------------------
+  // RATE CLAMP
+  // ---------------------------------------------------------------------------
+  // The register value settles two cycles after a write, long before a slope
+  // can be taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamp_product_q <= '0;
+      rate_clamp_q    <= '0;
+    end else begin
+      clamp_product_q <= $signed({1'b0, cfg_i.rate_clamp_ppm}) * PPM_SCALE;
+      rate_clamp_q    <= clamp_rounded;
+    end
+  end
+
+  bgl_round_sat #(
+      .IN_WIDTH (CLAMP_PRODUCT_WIDTH),
+      .OUT_WIDTH(32),
+      .SHIFT    (PPM_SHIFT)
+  ) u_clamp_round (
+      .value_i    (clamp_product_q),
+      .value_o    (clamp_rounded),
+      .saturated_o(clamp_saturated)
+  );
+
+  // ---------------------------------------------------------------------------
   // TRACKER
   // ---------------------------------------------------------------------------
   // A segment outlasts the angle, so the fill still describes the window of
@@ -341,13 +379,21 @@ module bgl_timing_est
       .gear_i          (acq_timing_gear_i),
       .rolloff_i       (rolloff_i),
       .restart_i       (acq_timing_restart_i),
+      .prior_allow_i   (acq_timing_prior_i),
+      .measure_i       (acq_timing_measure_i),
+      .rate_load_i     (acq_timing_rate_load_i),
+      .rate_i          (acq_timing_rate_i),
+      .rate_clamp_i    (rate_clamp_q),
+      .span_log2_i     (cfg_i.rate_span_log2),
       .symbol_i        (symbol_valid_s3),
+      .drop_i          (symbol_valid_s3 && !symbol_keep_s3),
       .estimate_valid_i(estimate_valid_q),
       .estimate_i      (estimate_q),
       .window_class_i  (window_class),
       .window_full_i   (filled_q == 4'(SEGMENTS)),
       .phase_o         (timing_interp_phase_o),
       .lock_o          (timing_acq_lock_o),
+      .rate_o          (timing_acq_rate_o),
       .saturate_o      (tracker_saturate)
   );
 
@@ -355,7 +401,7 @@ module bgl_timing_est
     if (!rst_ni) begin
       saturate_o <= '0;
     end else begin
-      saturate_o <= {tracker_saturate, 1'b0, valid_s1 && power_saturated};
+      saturate_o <= {tracker_saturate, clamp_saturated, valid_s1 && power_saturated};
     end
   end
 

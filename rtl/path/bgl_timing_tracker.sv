@@ -14,13 +14,21 @@ module bgl_timing_tracker
     input logic gear_i,
     input rolloff_e rolloff_i,
     input logic restart_i,
+    input logic prior_allow_i,  // with restart_i: the held phase may be weighted
+    input logic measure_i,  // with restart_i: measure the rate from the slope
+    input logic rate_load_i,
+    input timing_rate_t rate_i,
+    input logic [31:0] rate_clamp_i,  // Q6.26, magnitude of the measured rate
+    input logic [1:0] span_log2_i,  // slope over 512 << span_log2_i symbols
     input logic symbol_i,
+    input logic drop_i,  // a symbol left out of its segment
     input logic estimate_valid_i,
     input logic [ESTIMATE_WIDTH-1:0] estimate_i,
     input logic [1:0] window_class_i,  // 64, 128 or 256 symbols and longer
     input logic window_full_i,
     output timing_phase_t phase_o,
     output logic lock_o,
+    output timing_rate_t rate_o,
     output logic [1:0] saturate_o
 );
 
@@ -41,6 +49,10 @@ module bgl_timing_tracker
   localparam int unsigned RATE_STEP_WIDTH = PRODUCT_WIDTH + RATE_SHIFT_MAX;
   localparam int unsigned OUT_SHIFT = TRACK_FRACTION - 16;
   localparam int unsigned OUT_IN_WIDTH = TRACK_FRACTION + 3;
+  localparam int unsigned SPAN_LOG2_BASE = 9;  // shortest slope span, 512 symbols
+  localparam int unsigned SPAN_LOG2_MAX = SPAN_LOG2_BASE + 3;
+  localparam int unsigned SPAN_COUNT_WIDTH = 10;
+  localparam int unsigned SLOPE_IN_WIDTH = TRACK_WIDTH + 3;
 
   // lock: LOCK_COUNT estimates within LOCK_TOLERANCE, lost after LOCK_COUNT
   // estimates outside UNLOCK_TOLERANCE
@@ -75,88 +87,109 @@ module bgl_timing_tracker
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic        [     TRACK_WIDTH-1:0] phase_q;
-  logic signed [     TRACK_WIDTH-1:0] rate_q;
-  logic        [     TRACK_WIDTH-1:0] reference_q;
-  logic                               reference_valid_q;
-  logic                               phase_valid_q;
-  logic        [     TRACK_WIDTH-1:0] prior_q;
-  logic                               prior_active_q;
-  prior_rule_t                        rule;
+  logic         [     TRACK_WIDTH-1:0] phase_q;
+  logic signed  [     TRACK_WIDTH-1:0] rate_q;
+  logic         [     TRACK_WIDTH-1:0] reference_q;
+  logic                                reference_valid_q;
+  logic                                phase_valid_q;
+  logic         [     TRACK_WIDTH-1:0] prior_q;
+  logic                                prior_active_q;
+  prior_rule_t                         rule;
 
-  logic                               valid_s1;
-  logic signed [  ESTIMATE_WIDTH-1:0] difference_s1;
-  logic        [     TRACK_WIDTH-1:0] reference_s1;
-  logic                               consecutive_s1;
-  logic        [                 1:0] class_s1;
-  logic                               full_s1;
-  logic                               valid_s2;
-  logic        [     TRACK_WIDTH-1:0] unwrapped_s2;
-  logic                               jump_s2;
-  logic                               step_inside_s2;
-  logic        [                 1:0] class_s2;
-  logic                               full_s2;
-  logic                               use_prior;
-  logic                               valid_s3;
-  logic signed [     TRACK_WIDTH-1:0] error_s3;
-  logic signed [     TRACK_WIDTH-1:0] prior_error_s3;
-  logic                               jump_s3;
-  logic                               step_inside_s3;
-  logic                               prior_s3;
-  logic        [                 1:0] class_s3;
-  logic                               full_s3;
-  logic                               valid_s4;
-  logic signed [     ERROR_WIDTH-1:0] error_s4;
-  logic                               inside_s4;
-  logic                               outside_s4;
-  logic                               prior_inside_s4;
-  logic                               prior_s4;
-  logic        [                 1:0] weight_shift_s4;
-  logic                               jump_s4;
-  logic                               valid_s5;
-  logic signed [   PRODUCT_WIDTH-1:0] phase_product_s5;
-  logic signed [   PRODUCT_WIDTH-1:0] rate_product_s5;
-  logic        [                 4:0] phase_shift_s5;
-  logic        [                 5:0] rate_shift_s5;
-  logic                               prior_s5;
-  logic                               valid_s6;
-  logic signed [     TRACK_WIDTH-1:0] phase_step_s6;
-  logic signed [     TRACK_WIDTH-1:0] rate_step_s6;
-  logic                               prior_s6;
-  logic                               jump_s5;
-  logic                               jump_s6;
-  logic        [     TRACK_WIDTH-1:0] jump_phase_s3;
-  logic        [     TRACK_WIDTH-1:0] jump_phase_s4;
-  logic        [     TRACK_WIDTH-1:0] jump_phase_s5;
-  logic        [     TRACK_WIDTH-1:0] jump_phase_s6;
+  logic                                valid_s1;
+  logic signed  [  ESTIMATE_WIDTH-1:0] difference_s1;
+  logic         [     TRACK_WIDTH-1:0] reference_s1;
+  logic         [     TRACK_WIDTH-1:0] unwrap_base;
+  logic signed  [  ESTIMATE_WIDTH-1:0] step_difference_s1;
+  logic                                consecutive_s1;
+  logic         [                 1:0] class_s1;
+  logic                                full_s1;
+  logic                                valid_s2;
+  logic         [     TRACK_WIDTH-1:0] unwrapped_s2;
+  logic                                jump_s2;
+  logic                                step_inside_s2;
+  logic         [                 1:0] class_s2;
+  logic                                full_s2;
+  logic                                use_prior;
+  logic                                valid_s3;
+  logic signed  [     TRACK_WIDTH-1:0] error_s3;
+  logic signed  [     TRACK_WIDTH-1:0] prior_error_s3;
+  logic                                jump_s3;
+  logic                                step_inside_s3;
+  logic                                prior_s3;
+  logic         [                 1:0] class_s3;
+  logic                                full_s3;
+  logic                                valid_s4;
+  logic signed  [     ERROR_WIDTH-1:0] error_s4;
+  logic                                inside_s4;
+  logic                                outside_s4;
+  logic                                prior_inside_s4;
+  logic                                prior_s4;
+  logic         [                 1:0] weight_shift_s4;
+  logic                                jump_s4;
+  logic                                valid_s5;
+  logic signed  [   PRODUCT_WIDTH-1:0] phase_product_s5;
+  logic signed  [   PRODUCT_WIDTH-1:0] rate_product_s5;
+  logic         [                 4:0] phase_shift_s5;
+  logic         [                 5:0] rate_shift_s5;
+  logic                                prior_s5;
+  logic                                valid_s6;
+  logic signed  [     TRACK_WIDTH-1:0] phase_step_s6;
+  logic signed  [     TRACK_WIDTH-1:0] rate_step_s6;
+  logic                                prior_s6;
+  logic                                jump_s5;
+  logic                                jump_s6;
+  logic         [     TRACK_WIDTH-1:0] jump_phase_s3;
+  logic         [     TRACK_WIDTH-1:0] jump_phase_s4;
+  logic         [     TRACK_WIDTH-1:0] jump_phase_s5;
+  logic         [     TRACK_WIDTH-1:0] jump_phase_s6;
 
-  logic signed [     TRACK_WIDTH-1:0] error_selected;
-  logic signed [     ERROR_WIDTH-1:0] error_rounded;
-  logic                               error_saturated;
-  loop_gain_t                         kp;
-  loop_gain_t                         ki;
-  logic signed [PHASE_STEP_WIDTH-1:0] phase_step_wide;
-  logic signed [ RATE_STEP_WIDTH-1:0] rate_step_wide;
-  logic signed [     TRACK_WIDTH-1:0] phase_step;
-  logic signed [     TRACK_WIDTH-1:0] rate_step;
-  logic                               phase_step_saturated;
-  logic                               rate_step_saturated;
-  logic signed [       TRACK_WIDTH:0] rate_sum;
-  logic signed [     TRACK_WIDTH-1:0] rate_next;
-  logic                               rate_saturated;
-  logic        [     TRACK_WIDTH-1:0] phase_advance;
-  logic signed [    OUT_IN_WIDTH-1:0] phase_out_wide;
-  logic                               phase_out_saturated;
+  logic signed  [     TRACK_WIDTH-1:0] error_selected;
+  logic signed  [     ERROR_WIDTH-1:0] error_rounded;
+  logic                                error_saturated;
+  loop_gain_t                          kp;
+  loop_gain_t                          ki;
+  logic signed  [PHASE_STEP_WIDTH-1:0] phase_step_wide;
+  logic signed  [ RATE_STEP_WIDTH-1:0] rate_step_wide;
+  logic signed  [     TRACK_WIDTH-1:0] phase_step;
+  logic signed  [     TRACK_WIDTH-1:0] rate_step;
+  logic                                phase_step_saturated;
+  logic                                rate_step_saturated;
+  logic signed  [       TRACK_WIDTH:0] rate_sum;
+  logic signed  [     TRACK_WIDTH-1:0] rate_next;
+  logic                                rate_saturated;
+  logic         [     TRACK_WIDTH-1:0] phase_advance;
+  logic signed  [    OUT_IN_WIDTH-1:0] phase_out_wide;
+  logic                                phase_out_saturated;
   /* verilator lint_off UNUSEDSIGNAL */  // bits above Q2.16 are the modulo carry
-  logic signed [                19:0] phase_out_rounded;
+  logic signed  [                19:0] phase_out_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                               lock_q;
-  logic        [LOCK_COUNT_WIDTH-1:0] agree_count_q;
-  logic        [LOCK_COUNT_WIDTH-1:0] disagree_count_q;
-  logic                               lock_by_prior;
-  logic                               lock_by_steps;
-  logic                               reject_prior;
+  logic                                measure_q;
+  logic                                first_taken_q;
+  logic         [     TRACK_WIDTH-1:0] first_q;
+  logic         [SPAN_COUNT_WIDTH-1:0] span_count_q;
+  logic         [                 1:0] span_log2_q;
+  logic         [SPAN_COUNT_WIDTH-1:0] span_last;
+  logic                                slope_difference_valid_q;
+  logic signed  [     TRACK_WIDTH-1:0] slope_difference_q;
+  logic signed  [  SLOPE_IN_WIDTH-1:0] slope_wide;
+  logic signed  [     TRACK_WIDTH-1:0] slope;
+  logic                                slope_saturated;
+  logic                                slope_valid_q;
+  logic signed  [     TRACK_WIDTH-1:0] slope_q;
+  logic                                slope_rounding_saturated_q;
+  logic                                rate_set;
+  logic signed  [     TRACK_WIDTH-1:0] rate_set_value;
+  timing_rate_t                        rate_out;
+  logic                                rate_out_saturated;
+
+  logic                                lock_q;
+  logic         [LOCK_COUNT_WIDTH-1:0] agree_count_q;
+  logic         [LOCK_COUNT_WIDTH-1:0] disagree_count_q;
+  logic                                lock_by_prior;
+  logic                                lock_by_steps;
+  logic                                reject_prior;
 
   assign rule = prior_rule(rolloff_i);
 
@@ -164,7 +197,10 @@ module bgl_timing_tracker
   // UNWRAP
   // ---------------------------------------------------------------------------
   // The first estimate after a restart is unwrapped against the tracker phase,
-  // later ones against the previous estimate.
+  // later ones against the previous estimate. While the held phase is in use
+  // every estimate is unwrapped against it instead, because a chain of noisy
+  // short windows can otherwise walk a whole cycle away from it. The step
+  // between consecutive estimates is taken apart for the lock detector.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s1 <= 1'b0;
@@ -177,19 +213,21 @@ module bgl_timing_tracker
     end
   end
 
+  assign unwrap_base = prior_active_q ? prior_q : reference_valid_q ? reference_q : phase_q;
+
   always_ff @(posedge clk_i) begin
     if (estimate_valid_i) begin
-      reference_s1 <= reference_valid_q ? reference_q : phase_q;
-      difference_s1 <= estimate_i - (reference_valid_q ? reference_q[TRACK_FRACTION+1-:ESTIMATE_WIDTH]
-                                                       : phase_q[TRACK_FRACTION+1-:ESTIMATE_WIDTH]);
+      reference_s1 <= unwrap_base;
+      difference_s1 <= estimate_i - unwrap_base[TRACK_FRACTION+1-:ESTIMATE_WIDTH];
+      step_difference_s1 <= estimate_i - reference_q[TRACK_FRACTION+1-:ESTIMATE_WIDTH];
       consecutive_s1 <= reference_valid_q;
       class_s1 <= window_class_i;
       full_s1 <= window_full_i;
     end
     if (valid_s1) begin
       unwrapped_s2 <= reference_s1 + TRACK_WIDTH'(32'(difference_s1) <<< ESTIMATE_SHIFT);
-      step_inside_s2 <= consecutive_s1 && (difference_s1 < STEP_TOLERANCE) &&
-          (difference_s1 > -STEP_TOLERANCE);
+      step_inside_s2 <= consecutive_s1 && (step_difference_s1 < STEP_TOLERANCE) &&
+          (step_difference_s1 > -STEP_TOLERANCE);
       class_s2 <= class_s1;
       full_s2 <= full_s1;
     end
@@ -382,6 +420,11 @@ module bgl_timing_tracker
       end else if (symbol_i) begin
         phase_q <= phase_q + phase_advance;
       end
+
+      // a measured or loaded rate replaces any loop step of the same cycle
+      if (rate_set) begin
+        rate_q <= rate_set_value;
+      end
     end
   end
 
@@ -398,9 +441,100 @@ module bgl_timing_tracker
 
       // retired by a full window, the tracking gear or a lock on consecutive estimates
       if (restart_i) begin
-        prior_active_q <= phase_valid_q;
+        prior_active_q <= phase_valid_q && prior_allow_i;
       end else if ((valid_s2 && (gear_i || full_s2)) || reject_prior) begin
         prior_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COLD RATE
+  // ---------------------------------------------------------------------------
+  // After a cold restart the rate is the slope between the first estimate of
+  // a full window and the estimate a power-of-two span later, so both windows
+  // have the same length and the slope is a shift. A restart, or a symbol
+  // dropped after the first estimate, abandons the measurement, because the
+  // segments then no longer count the symbols in between.
+  assign span_last = SPAN_COUNT_WIDTH'((1 << (6'(SPAN_LOG2_BASE) + 6'(span_log2_q)
+      - 6'(segment_log2_i))) - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      measure_q                <= 1'b0;
+      first_taken_q            <= 1'b0;
+      first_q                  <= '0;
+      span_count_q             <= '0;
+      span_log2_q              <= '0;
+      slope_difference_valid_q <= 1'b0;
+      slope_difference_q       <= '0;
+    end else begin
+      slope_difference_valid_q <= 1'b0;
+      if (restart_i) begin
+        measure_q     <= measure_i;
+        first_taken_q <= 1'b0;
+      end else if (drop_i && first_taken_q) begin
+        measure_q <= 1'b0;
+      end else if (valid_s2 && measure_q && full_s2) begin
+        if (!first_taken_q) begin
+          first_taken_q <= 1'b1;
+          first_q       <= unwrapped_s2;
+          span_count_q  <= '0;
+          span_log2_q   <= span_log2_i;
+        end else if (span_count_q == span_last) begin
+          measure_q                <= 1'b0;
+          slope_difference_valid_q <= 1'b1;
+          slope_difference_q       <= unwrapped_s2 - first_q;
+        end else begin
+          span_count_q <= span_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The span is taken with the first estimate, so a register write never
+  // splits a measurement. Left-align by the span, then one rounding.
+  assign slope_wide = SLOPE_IN_WIDTH'(slope_difference_q) <<< (4'(SPAN_LOG2_MAX - SPAN_LOG2_BASE)
+      - 4'(span_log2_q));
+
+  bgl_round_sat #(
+      .IN_WIDTH (SLOPE_IN_WIDTH),
+      .OUT_WIDTH(TRACK_WIDTH),
+      .SHIFT    (SPAN_LOG2_MAX)
+  ) u_slope_round (
+      .value_i    (slope_wide),
+      .value_o    (slope),
+      .saturated_o(slope_saturated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_valid_q              <= 1'b0;
+      slope_q                    <= '0;
+      slope_rounding_saturated_q <= 1'b0;
+    end else begin
+      slope_valid_q              <= slope_difference_valid_q && !restart_i;
+      slope_rounding_saturated_q <= slope_difference_valid_q && slope_saturated;
+      if (slope_difference_valid_q) begin
+        slope_q <= slope;
+      end
+    end
+  end
+
+  // the clamp is a limit of the register, not a requantization
+  always_comb begin
+    rate_set       = 1'b0;
+    rate_set_value = TRACK_WIDTH'(rate_i);
+    if (restart_i) begin
+      rate_set = rate_load_i;
+    end else if (slope_valid_q) begin
+      rate_set = 1'b1;
+      if (slope_q > $signed(rate_clamp_i)) begin
+        rate_set_value = $signed(rate_clamp_i);
+      end else if (slope_q < -$signed(rate_clamp_i)) begin
+        rate_set_value = -$signed(rate_clamp_i);
+      end else begin
+        rate_set_value = slope_q;
       end
     end
   end
@@ -466,17 +600,30 @@ module bgl_timing_tracker
       .saturated_o(phase_out_saturated)
   );
 
+  bgl_round_sat #(
+      .IN_WIDTH (TRACK_WIDTH),
+      .OUT_WIDTH(TIMING_RATE_WIDTH),
+      .SHIFT    (0)
+  ) u_rate_out_round (
+      .value_i    (rate_q),
+      .value_o    (rate_out),
+      .saturated_o(rate_out_saturated)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_o    <= '0;
       lock_o     <= 1'b0;
+      rate_o     <= '0;
       saturate_o <= '0;
     end else begin
       phase_o <= phase_out_rounded[17:0];
       lock_o <= lock_q;
+      rate_o <= rate_out;
       saturate_o <= {
-        (valid_s6 && rate_saturated) || phase_out_saturated,
+        (valid_s6 && rate_saturated) || phase_out_saturated || rate_out_saturated,
         (valid_s3 && error_saturated) || (valid_s5 && (phase_step_saturated || rate_step_saturated))
+            || slope_rounding_saturated_q
       };
     end
   end

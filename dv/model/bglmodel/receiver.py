@@ -449,6 +449,8 @@ class PathSettings:
     timing_acq_ki: tuple = (0, 0)
     timing_track_kp: tuple = (8, 6)
     timing_track_ki: tuple = (8, 11)
+    timing_rate_clamp_ppm: int = 64
+    timing_rate_span: int = 1024  # symbols between the two full windows of the cold slope
     carrier_acq_kp: tuple = (14, 8)
     carrier_acq_ki: tuple = (12, 13)
     carrier_track_kp: tuple = (14, 10)
@@ -579,6 +581,8 @@ def path_timing(y, settings, tracking_from):
     rate = 0.0
     phase_valid = False
     reference = None
+    slope_first = None
+    slope_done = False
     locked = False
     agree = disagree = 0
     lock_index = None
@@ -624,6 +628,16 @@ def path_timing(y, settings, tracking_from):
             error = unwrapped - phase
             phase += kp[gear] * error
             rate += ki[gear] * error / segment
+            # cold rate: the slope between the first full window and the one a span later
+            # replaces the rate, and the loop step of that estimate still adds to it
+            if len(ring) == 8 and slope_first is None:
+                slope_first = (index, unwrapped)
+            elif slope_first is not None and not slope_done and \
+                    (index - slope_first[0]) * segment == settings.timing_rate_span:
+                clamp = settings.timing_rate_clamp_ppm * 4e-6
+                slope = (unwrapped - slope_first[1]) / settings.timing_rate_span
+                rate = min(max(slope, -clamp), clamp) + ki[gear] * error / segment
+                slope_done = True
             estimates.append((end_index, unwrapped, error, gear))
             if locked:
                 disagree = disagree + 1 if abs(error) >= 0.5 else 0

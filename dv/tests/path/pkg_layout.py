@@ -144,6 +144,8 @@ def path_config(**overrides):
         },
         "timing": {
             "block_log2": regs["TIMING"] & 3,
+            "rate_clamp_ppm": regs.get("TIMING_RATE", 0) & 0xFF,
+            "rate_span_log2": (regs.get("TIMING_RATE", 0) >> 8) & 3,
             "acq_kp": gain(regs["TIMING_ACQ_GAIN"]),
             "acq_ki": gain(regs["TIMING_ACQ_GAIN"] >> 16),
             "track_kp": gain(regs["TIMING_TRACK_GAIN"]),
@@ -168,6 +170,7 @@ def path_config(**overrides):
             "rolloff": (ctrl >> 8) & 3,
             "base_fcw": regs["BASE_FCW"],
             "short_gap_ticks": regs["GAP"] & 0xFFFF,
+            "phase_gap_ticks": regs.get("PHASE_GAP", 0) & 0xFFFFFF,
             "stale_ticks": regs["STALE"] & 0xFFFFFF,
             "retry_ticks": regs["RETRY"] & 0xFFFF,
             "trial_delay_ticks": regs.get("TRIAL_DELAY", 0) & 0xFFFFFF,

@@ -199,6 +199,8 @@ def mirror_settings(cfg, rolloff, m_acq):
         timing_acq_ki=pair(timing["acq_ki"]),
         timing_track_kp=pair(timing["track_kp"]),
         timing_track_ki=pair(timing["track_ki"]),
+        timing_rate_clamp_ppm=timing["rate_clamp_ppm"],
+        timing_rate_span=512 << timing["rate_span_log2"],
         carrier_acq_kp=pair(carrier["acq_kp"]),
         carrier_acq_ki=pair(carrier["acq_ki"]),
         carrier_track_kp=pair(carrier["track_kp"]),

@@ -20,18 +20,23 @@ module bgl_timing_est_sat
 );
 
   bgl_timing_est u_dut (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cfg_i                (cfg_i),
-      .sample_valid_i       (sample_valid_i),
-      .sample_i             (sample_i),
-      .acq_timing_restart_i (acq_timing_restart_i),
-      .acq_timing_gear_i    (acq_timing_gear_i),
-      .acq_timing_hold_i    (acq_timing_hold_i),
-      .rolloff_i            (rolloff_i),
-      .timing_interp_phase_o(timing_interp_phase_o),
-      .timing_acq_lock_o    (timing_acq_lock_o),
-      .saturate_o           (saturate_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg_i),
+      .sample_valid_i        (sample_valid_i),
+      .sample_i              (sample_i),
+      .acq_timing_restart_i  (acq_timing_restart_i),
+      .acq_timing_gear_i     (acq_timing_gear_i),
+      .acq_timing_hold_i     (acq_timing_hold_i),
+      .acq_timing_prior_i    (1'b1),
+      .acq_timing_measure_i  (1'b0),
+      .acq_timing_rate_load_i(1'b0),
+      .acq_timing_rate_i     ('0),
+      .rolloff_i             (rolloff_i),
+      .timing_interp_phase_o (timing_interp_phase_o),
+      .timing_acq_lock_o     (timing_acq_lock_o),
+      .timing_acq_rate_o     (),
+      .saturate_o            (saturate_o)
   );
 
   // FORCED SITES

@@ -20,9 +20,16 @@ module bgl_timing_tb
     input  logic                             restart_i,
     input  logic                             gear_i,
     input  logic                             hold_i,
+    input  logic                             prior_i,
+    input  logic                             measure_i,
+    input  logic                             rate_load_i,
+    input  timing_rate_t                     rate_i,
+    input  logic          [             7:0] rate_clamp_ppm_i,
+    input  logic          [             1:0] rate_span_log2_i,
     input  logic          [             1:0] rolloff_i,
     output timing_phase_t                    timing_phase_o,
     output logic                             timing_lock_o,
+    output timing_rate_t                     timing_rate_o,
     output logic                             symbol_valid_o,
     output logic signed   [SAMPLE_WIDTH-1:0] symbol_re_o,
     output logic signed   [SAMPLE_WIDTH-1:0] symbol_im_o,
@@ -36,6 +43,8 @@ module bgl_timing_tb
   symbol_t     symbol;
 
   assign cfg.block_log2        = block_log2_i;
+  assign cfg.rate_clamp_ppm    = rate_clamp_ppm_i;
+  assign cfg.rate_span_log2    = rate_span_log2_i;
   assign cfg.acq_kp.mantissa   = acq_kp_mantissa_i;
   assign cfg.acq_kp.shift      = acq_kp_shift_i;
   assign cfg.acq_ki.mantissa   = acq_ki_mantissa_i;
@@ -50,18 +59,23 @@ module bgl_timing_tb
   assign sample.iq.im          = sample_im_i;
 
   bgl_timing_est u_timing_est (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cfg_i                (cfg),
-      .sample_valid_i       (sample_valid_i),
-      .sample_i             (sample),
-      .acq_timing_restart_i (restart_i),
-      .acq_timing_gear_i    (gear_i),
-      .acq_timing_hold_i    (hold_i),
-      .rolloff_i            (rolloff_e'(rolloff_i)),
-      .timing_interp_phase_o(timing_phase_o),
-      .timing_acq_lock_o    (timing_lock_o),
-      .saturate_o           (saturate_o[3:0])
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .sample_valid_i        (sample_valid_i),
+      .sample_i              (sample),
+      .acq_timing_restart_i  (restart_i),
+      .acq_timing_gear_i     (gear_i),
+      .acq_timing_hold_i     (hold_i),
+      .acq_timing_prior_i    (prior_i),
+      .acq_timing_measure_i  (measure_i),
+      .acq_timing_rate_load_i(rate_load_i),
+      .acq_timing_rate_i     (rate_i),
+      .rolloff_i             (rolloff_e'(rolloff_i)),
+      .timing_interp_phase_o (timing_phase_o),
+      .timing_acq_lock_o     (timing_lock_o),
+      .timing_acq_rate_o     (timing_rate_o),
+      .saturate_o            (saturate_o[3:0])
   );
 
   bgl_interpolator u_interpolator (

@@ -42,6 +42,10 @@ class Scenario:
     start_restart: bool = True  # restart the window with the first sample
     order: int = 4  # 2, 4 or 8 phase states
     shift: int = 0  # samples of the gap the receiver never sees, so its timing moves by them
+    prior: bool = True  # a restart after the first may weight the held phase (gap within the limit)
+    rate_clamp_ppm: int = 64
+    rate_span_log2: int = 1  # cold slope over 512 << value symbols
+    load_rate: float | None = None  # rate loaded at a return, samples per symbol (a stored carrier's)
 
 
 def make_samples(scenario):
@@ -111,6 +115,7 @@ class Record:
     phase: list = field(default_factory=list)
     saturations: int = 0
     sample_cycles: list = field(default_factory=list)
+    rate: list = field(default_factory=list)  # (sample, tracked rate in samples per symbol)
 
 
 async def run_bench(dut, scenario, re, im, blocked, restart_at=(), hold=None, track_from=None, observe=None):
@@ -137,6 +142,12 @@ async def run_bench(dut, scenario, re, im, blocked, restart_at=(), hold=None, tr
     dut.restart_i.value = 0
     dut.gear_i.value = 0
     dut.hold_i.value = 0
+    dut.prior_i.value = 0
+    dut.measure_i.value = 0
+    dut.rate_load_i.value = 0
+    dut.rate_i.value = 0
+    dut.rate_clamp_ppm_i.value = scenario.rate_clamp_ppm
+    dut.rate_span_log2_i.value = scenario.rate_span_log2
     for _ in range(4):
         await RisingEdge(dut.clk_i)
     dut.rst_ni.value = 1
@@ -161,6 +172,12 @@ async def run_bench(dut, scenario, re, im, blocked, restart_at=(), hold=None, tr
             pending_restart = True
             restart_at.discard(sample)
         dut.restart_i.value = int(pending_restart)
+        # the first restart is a cold start, later ones are returns
+        dut.measure_i.value = int(pending_restart and not record.restarts)
+        dut.prior_i.value = int(pending_restart and bool(record.restarts) and scenario.prior)
+        load = pending_restart and bool(record.restarts) and scenario.load_rate is not None
+        dut.rate_load_i.value = int(load)
+        dut.rate_i.value = round(scenario.load_rate * 2 ** 26) if load else 0
         if pending_restart:
             gear = 0
             armed = False
@@ -199,6 +216,7 @@ async def run_bench(dut, scenario, re, im, blocked, restart_at=(), hold=None, tr
             record.saturations += 1
         if cycle % 64 == 0:
             record.phase.append((sample, int(dut.timing_phase_o.value) / PHASE_SCALE))
+            record.rate.append((sample, dut.timing_rate_o.value.to_signed() * 2.0 ** -26))
         cycle += 1
         await RisingEdge(dut.clk_i)
     dut.sample_valid_i.value = 0
@@ -422,6 +440,11 @@ async def warm_return(dut, scenario, limit=ACQUISITION_LIMIT, check=True):
     cold = record.lock_symbol[0]
     relock = record.lock_symbol[1] - back / SPS
     if not check:
+        result = analyse(record, labels, channel, re, im, blocked, 0)
+        first_blocked = int(np.flatnonzero(blocked)[0])
+        before = (result["samples"] < first_blocked) & (result["samples"] >= first_blocked - 256 * SPS)
+        dut._log.info("seed %d: timing error %.3f samples over the 256 symbols before the gap, relock %.0f",
+                      scenario.seed, float(np.mean(result["timing_error"][before])), relock)
         return relock
     dut._log.info("cold lock %.0f symbols, relock %.0f symbols after return", cold, relock)
     assert cold <= COLD_LIMIT, f"cold lock after {cold:.0f} symbols"
@@ -663,3 +686,154 @@ async def bandwidth_acquisition(dut):
 async def bandwidth_tracking(dut):
     """Target: tracking-gear noise bandwidth within 10% of design."""
     await loop_bandwidth(dut, 1)
+
+
+def true_rate(channel, symbols):
+    """Channel timing rate in samples per symbol slot, the tracker's unit."""
+    k = np.arange(100, symbols - 100)
+    return float(np.mean(np.diff(channel.sample_of_symbol(k)))) - SPS
+
+
+def rate_at(record, sample):
+    """Tracked rate read last at or before the sample."""
+    before = [rate for s, rate in record.rate if s <= sample]
+    return before[-1] if before else 0.0
+
+
+async def cold_rate(dut, scenario):
+    """Cold start: rate at the gear change and after the slope, timing error 512 symbols after the gear change."""
+    labels, channel, re, im, blocked = make_samples(scenario)
+    tracker = dut.u_timing_est.u_tracker
+    loads = []
+
+    def observe(cycle, sample):
+        if int(tracker.slope_valid_q.value):
+            loads.append(sample)
+
+    record = await run_bench(dut, scenario, re, im, blocked, observe=observe)
+    assert record.lock_symbol, "no lock"
+    truth = true_rate(channel, scenario.symbols)
+    gear_sample = int(record.lock_symbol[0] * SPS)
+    result = analyse(record, labels, channel, re, im, blocked, 0)
+    near = np.abs(result["samples"] - (gear_sample + 512 * SPS)) < 32 * SPS
+    assert np.any(near), "the run ends before 512 symbols after the gear change"
+    after_512 = float(np.mean(result["timing_error"][near]))
+    to_ppm = 1e6 / SPS
+    # tracked rate over the last 1,024 symbols of the run, long after the slope
+    late = [rate for s, rate in record.rate if s >= len(re) - 1024 * SPS]
+    figures = dict(track_rms=float(np.sqrt(np.mean((np.array(late) - truth) ** 2))) * to_ppm,
+                   gear=record.lock_symbol[0], gear_error=(rate_at(record, gear_sample) - truth) * to_ppm,
+                   load=loads[0] / SPS if loads else None,
+                   load_error=(rate_at(record, loads[0] + 64 * SPS) - truth) * to_ppm if loads else None,
+                   timing_512=after_512)
+    return figures
+
+
+@cocotb.test()
+async def rate_measured(dut):
+    """The cold slope over two full windows reads the clock offset, not half of it (design review T1)."""
+    scenario = Scenario(rolloff=0.35, esn0_db=20.0, symbols=1600, block_log2=1, ppm=50.0, timing=1.1, seed=91,
+                        rate_span_log2=0)
+    figures = await cold_rate(dut, scenario)
+    dut._log.info("slope taken at %s symbols, rate error %.1f ppm after it", figures["load"], figures["load_error"])
+    assert figures["load"] is not None, "no slope taken"
+    # first full window at 128 symbols, the second 512 symbols later, then the pipeline
+    assert 640 <= figures["load"] <= 700, f"slope at {figures['load']} symbols"
+    assert abs(figures["load_error"]) < 5.0, f"measured rate {figures['load_error']:.1f} ppm off the clock"
+
+
+@cocotb.test()
+async def rate_clamped(dut):
+    """A slope beyond the register is clamped to it, and the tracking gear starts from the clamp."""
+    scenario = Scenario(rolloff=0.35, esn0_db=20.0, symbols=1600, block_log2=1, ppm=50.0, timing=1.1, seed=91,
+                        rate_span_log2=0, rate_clamp_ppm=20)
+    labels, channel, re, im, blocked = make_samples(scenario)
+    tracker = dut.u_timing_est.u_tracker
+    loaded = []
+
+    def observe(cycle, sample):
+        if int(tracker.slope_valid_q.value):
+            loaded.append(cycle)
+        elif loaded and len(loaded) == 1:
+            loaded.append(tracker.rate_q.value.to_signed() * 2.0 ** -26)
+
+    await run_bench(dut, scenario, re, im, blocked, observe=observe)
+    assert len(loaded) == 2, "no slope taken"
+    truth = true_rate(channel, scenario.symbols)
+    expected = np.sign(truth) * 20 * SPS * 1e-6
+    dut._log.info("rate after the slope %.3e, clamp %.3e", loaded[1], expected)
+    assert abs(loaded[1] - expected) < 2 ** -24, "rate not clamped to the register"
+
+
+async def rate_table(dut, esn0_db, seeds):
+    table = []
+    for rolloff, block_log2 in ((0.05, 3), (0.10, 2), (0.20, 2), (0.35, 1)):
+        for seed in seeds:
+            scenario = Scenario(rolloff=rolloff, esn0_db=esn0_db, symbols=4200, block_log2=block_log2, ppm=50.0,
+                                timing=0.7 * seed % 4, seed=300 + seed)
+            figures = await cold_rate(dut, scenario)
+            table.append((rolloff, seed, figures))
+            dut._log.info("roll-off %.2f L %d seed %d: gear change at %.0f symbols with rate error %.1f ppm; "
+                          "slope at %s symbols, rate error %.1f ppm after it; timing error %.3f samples 512 "
+                          "symbols after the gear change; tracked rate %.1f ppm RMS over the last 1,024 symbols",
+                          rolloff, 64 << block_log2, seed, figures["gear"], figures["gear_error"], figures["load"],
+                          figures["load_error"] or float("nan"), figures["timing_512"], figures["track_rms"])
+    return table
+
+
+@cocotb.test()
+async def rate_cold_6db(dut):
+    """Target figures: rate error at the gear change and timing error 512 symbols later, every roll-off, 6 dB.
+
+    The check is that every cold start takes its slope within the run and
+    that the slope leaves the rate nearer the clock than the 50 ppm of a
+    tracker starting from zero.
+    """
+    table = await rate_table(dut, 6.0, range(3))
+    for rolloff, seed, figures in table:
+        assert figures["load"] is not None, f"roll-off {rolloff}, seed {seed}: no slope taken"
+    worst = max(abs(f["load_error"]) for _, _, f in table)
+    assert worst < 50.0, f"worst rate error after the slope {worst:.1f} ppm"
+
+
+@cocotb.test()
+async def gap_limit(dut):
+    """A return beyond the gap limit restarts with no held phase, keeps or loads the rate, and relocks.
+
+    The timing moves by two samples over the gap, as it may after a long gap.
+    The restart has the held phase disallowed and loads the rate of the
+    carrier from the store (here the channel's own rate, rounded to the
+    stored width).
+    """
+    probe = Scenario(rolloff=0.10, esn0_db=8.5, block_log2=2, timing=2.4, seed=79, shift=2, **WARM)
+    _, channel, _, _, _ = make_samples(Scenario(rolloff=0.10, esn0_db=8.5, block_log2=2, timing=2.4, seed=79,
+                                                **WARM))
+    stored = round(true_rate(channel, probe.symbols) * 2 ** 26) * 2.0 ** -26
+    scenario = Scenario(rolloff=0.10, esn0_db=8.5, block_log2=2, timing=2.4, seed=79, shift=2, prior=False,
+                        load_rate=stored, **WARM)
+    tracker = dut.u_timing_est.u_tracker
+    trace = dict(prior=0, restarts=0, rate_after=None)
+
+    def observe(cycle, sample):
+        if int(dut.restart_i.value):
+            trace["restarts"] += 1
+        if trace["restarts"] >= 2:
+            trace["prior"] |= int(tracker.prior_active_q.value)
+            if trace["rate_after"] is None:
+                trace["rate_after"] = "next"
+            elif trace["rate_after"] == "next":
+                trace["rate_after"] = tracker.rate_q.value.to_signed() * 2.0 ** -26
+
+    labels, channel, re, im, blocked = make_samples(scenario)
+    hold = blocked.copy()
+    back = int(np.flatnonzero(blocked)[-1]) + 1
+    record = await run_bench(dut, scenario, re, im, blocked, restart_at=(back,), hold=hold, observe=observe)
+    assert trace["restarts"] == 2, f"{trace['restarts']} restarts"
+    assert trace["prior"] == 0, "held phase taken beyond the gap limit"
+    dut._log.info("rate after the return %.4e, loaded %.4e", trace["rate_after"], stored)
+    assert trace["rate_after"] == stored, "stored rate not loaded at the return"
+    assert len(record.lock_symbol) == 2, f"lock events {record.lock_symbol}"
+    relock = record.lock_symbol[1] - back / SPS
+    dut._log.info("relock %.0f symbols after the return with no held phase", relock)
+    assert relock <= COLD_LIMIT, f"relock {relock:.0f} symbols after return"
+

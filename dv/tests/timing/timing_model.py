@@ -11,6 +11,7 @@ LOCK_TOLERANCE = 0.25  # samples
 UNLOCK_TOLERANCE = 0.5
 LOCK_COUNT = 2
 MAX_STEP = 1.0  # samples per symbol
+PPM = 4e-6  # samples per symbol slot per ppm of the symbol rate
 
 
 def gain(mantissa, shift):
@@ -49,6 +50,8 @@ class TimingModel:
 
     block_log2: int = 2
     gains: Gains = field(default_factory=Gains)
+    rate_clamp_ppm: int = 64
+    rate_span_log2: int = 1  # cold slope over 512 << value symbols
 
     def __post_init__(self):
         self.segment = 8 << self.block_log2
@@ -58,6 +61,9 @@ class TimingModel:
         self.lock = False
         self.agree = 0
         self.disagree = 0
+        self.measure = False
+        self.first = None
+        self.rate_before = 0.0
         self.restart()
         # interpolator
         self.applied = 0.0
@@ -67,7 +73,11 @@ class TimingModel:
         self.symbol_sum = 0j
         self.symbol_drop = False
 
-    def restart(self):
+    def restart(self, measure=False, rate=None):
+        """Empty the window; a cold restart measures the rate, a return may load a stored one."""
+        self.measure, self.first, self.span_count = measure, None, 0
+        if rate is not None:
+            self.rate = rate
         self.segment_sum = 0j
         self.segment_count = 0
         self.ring = []
@@ -89,8 +99,10 @@ class TimingModel:
             kp = gain(*(self.gains.track_kp if gear else self.gains.acq_kp))
             ki = gain(*(self.gains.track_ki if gear else self.gains.acq_ki))
             self.phase += kp * error
+            self.rate_before = self.rate
             self.rate += ki * error / self.segment
         self.errors.append(error)
+        self._slope(unwrapped)
         if self.lock:
             self.agree = 0
             self.disagree = self.disagree + 1 if abs(error) >= UNLOCK_TOLERANCE else 0
@@ -102,7 +114,23 @@ class TimingModel:
             if self.agree == LOCK_COUNT:
                 self.lock, self.agree = True, 0
 
-    def run(self, y, blocked=None, gear=None, restart_at=(), hold=None):
+    def _slope(self, unwrapped):
+        """Cold rate: slope between full windows a power-of-two span apart, clamped to the register."""
+        if not self.measure or len(self.ring) < SEGMENTS:
+            return
+        span = 512 << self.rate_span_log2
+        if self.first is None:
+            self.first, self.span_count = unwrapped, 0
+            return
+        self.span_count += 1
+        if self.span_count * self.segment == span:
+            # the loop step of this estimate still adds to the measured rate
+            clamp = self.rate_clamp_ppm * PPM
+            step = self.rate - self.rate_before
+            self.rate = float(np.clip((unwrapped - self.first) / span, -clamp, clamp)) + step
+            self.measure = False
+
+    def run(self, y, blocked=None, gear=None, restart_at=(), hold=None, measure_at=()):
         """Run over matched-filter samples y.
 
         gear: None to switch to the tracking gear at lock, else a per-sample
@@ -119,7 +147,7 @@ class TimingModel:
         gear_now = False
         for n in range(n_samples):
             if n in restart_at:
-                self.restart()
+                self.restart(measure=n in measure_at)
                 self.symbol_drop = True
                 self.lock, self.agree, self.disagree = False, 0, 0
                 gear_now = False
@@ -152,7 +180,9 @@ class TimingModel:
             self.symbol_drop |= bool(blocked[n] or hold[n])
             if index == SPS - 1:
                 self.phase += self.rate
-                if not self.symbol_drop:
+                if self.symbol_drop:
+                    self.measure = self.measure and self.first is None
+                else:
                     self.segment_sum += self.symbol_sum
                     self.segment_count += 1
                     if self.segment_count == self.segment:
