@@ -2,27 +2,29 @@
 module bgl_offset_store
   import bgl_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  acq_cfg_t                            cfg_i,
-    input  logic                                tick_i,
-    input  logic        [       TICK_WIDTH-1:0] tick_count_i,
-    input  logic        [STORE_INDEX_WIDTH-1:0] acq_store_carrier_i,
-    input  logic                                acq_store_confirm_i,
-    input  mod_e                                acq_store_confirm_mod_i,
-    input  logic                                acq_store_track_i,
-    input  logic signed [        FCW_WIDTH-1:0] acq_store_total_fcw_i,
-    input  logic                                acq_store_predict_i,
-    output logic                                store_acq_predict_done_o,
-    output logic                                store_acq_hit_o,
-    output logic signed [        FCW_WIDTH-1:0] store_acq_fcw_o,
-    output mod_e                                store_acq_order_o,
-    input  logic                                regs_store_write_i,
-    input  logic        [                  5:0] regs_store_addr_i,
-    input  logic        [                 31:0] regs_store_wdata_i,
-    input  logic        [                  3:0] regs_store_wstrb_i,
-    input  logic        [                  5:0] regs_store_raddr_i,
-    output logic        [                 31:0] store_regs_rdata_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  acq_cfg_t                             cfg_i,
+    input  logic                                 tick_i,
+    input  logic         [       TICK_WIDTH-1:0] tick_count_i,
+    input  logic         [STORE_INDEX_WIDTH-1:0] acq_store_carrier_i,
+    input  logic                                 acq_store_confirm_i,
+    input  mod_e                                 acq_store_confirm_mod_i,
+    input  logic                                 acq_store_track_i,
+    input  logic signed  [        FCW_WIDTH-1:0] acq_store_total_fcw_i,
+    input  timing_rate_t                         timing_store_rate_i,
+    input  logic                                 acq_store_predict_i,
+    output logic                                 store_acq_predict_done_o,
+    output logic                                 store_acq_hit_o,
+    output logic signed  [        FCW_WIDTH-1:0] store_acq_fcw_o,
+    output mod_e                                 store_acq_order_o,
+    output timing_rate_t                         store_acq_rate_o,
+    input  logic                                 regs_store_write_i,
+    input  logic         [                  5:0] regs_store_addr_i,
+    input  logic         [                 31:0] regs_store_wdata_i,
+    input  logic         [                  3:0] regs_store_wstrb_i,
+    input  logic         [                  5:0] regs_store_raddr_i,
+    output logic         [                 31:0] store_regs_rdata_o
 );
 
   localparam int unsigned UPDATE_COUNT_WIDTH = 16;
@@ -33,6 +35,7 @@ module bgl_offset_store
   localparam int unsigned TERM_WIDTH = RESIDUAL_WIDTH + DRIFT_FRAC_BITS;
   localparam int unsigned CLAMP_WIDTH = FCW_WIDTH + 2;  // drift term after its clamp
   localparam int unsigned INFO_STALE_BIT = 8;
+  localparam int unsigned INFO_RATE_LSB = 12;
   localparam logic signed [TERM_WIDTH-1:0] TERM_MAX = TERM_WIDTH'(signed'({
     1'b0, {(CLAMP_WIDTH - 1) {1'b1}}
   }));
@@ -50,6 +53,7 @@ module bgl_offset_store
       cfg_i.rolloff,
       cfg_i.base_fcw,
       cfg_i.short_gap_ticks,
+      cfg_i.phase_gap_ticks,
       cfg_i.retry_ticks,
       cfg_i.trial_delay_ticks,
       cfg_i.trial_period_ticks
@@ -277,6 +281,7 @@ module bgl_offset_store
           entries_q[e].stamp <= tick_count_i;
           entries_q[e].order <= (!entries_q[e].valid || acq_store_confirm_mod_i > entries_q[e].order) ?
               acq_store_confirm_mod_i : entries_q[e].order;
+          entries_q[e].rate <= timing_store_rate_i;
           stale_q[e] <= 1'b0;
         end else begin
           if (acq_store_carrier_i == STORE_INDEX_WIDTH'(e) && acq_store_confirm_i &&
@@ -286,6 +291,7 @@ module bgl_offset_store
           if (update_write && update_entry_q == STORE_INDEX_WIDTH'(e)) begin
             entries_q[e].fcw   <= update_new_fcw_q;
             entries_q[e].drift <= update_new_drift_q;
+            entries_q[e].rate  <= timing_store_rate_i;
             entries_q[e].stamp <= tick_count_i;
             stale_q[e]         <= 1'b0;
           end else begin
@@ -302,22 +308,23 @@ module bgl_offset_store
   // fcw + (drift * age) >>> 16, with age saturated at the stale limit. The
   // product is built one age bit per cycle, LSB first, in a high half that
   // takes the drift and a low half that shifts the age out.
-  logic                              predict_read_q;
-  logic                              predict_run_q;
-  logic        [MUL_COUNT_WIDTH-1:0] predict_steps_q;
-  logic                              predict_sum_q;
-  logic                              predict_valid_q;  // entry valid and not stale
-  logic                              predict_stale_q;  // sticky stale, age at the limit
-  mod_e                              predict_order_q;
-  logic signed [      FCW_WIDTH-1:0] predict_fcw_q;
-  logic signed [      FCW_WIDTH-1:0] predict_drift_q;
-  logic        [     TICK_WIDTH-1:0] predict_age_q;
-  logic signed [        FCW_WIDTH:0] product_high_q;
-  logic        [     TICK_WIDTH-1:0] product_low_q;
-  logic        [     TICK_WIDTH-1:0] age_limit;
-  logic                              age_at_limit;
-  logic signed [        FCW_WIDTH:0] product_sum;
-  logic signed [      FCW_WIDTH-1:0] product_scaled;
+  logic                               predict_read_q;
+  logic                               predict_run_q;
+  logic         [MUL_COUNT_WIDTH-1:0] predict_steps_q;
+  logic                               predict_sum_q;
+  logic                               predict_valid_q;  // entry valid and not stale
+  logic                               predict_stale_q;  // sticky stale, age at the limit
+  mod_e                               predict_order_q;
+  timing_rate_t                       predict_rate_q;
+  logic signed  [      FCW_WIDTH-1:0] predict_fcw_q;
+  logic signed  [      FCW_WIDTH-1:0] predict_drift_q;
+  logic         [     TICK_WIDTH-1:0] predict_age_q;
+  logic signed  [        FCW_WIDTH:0] product_high_q;
+  logic         [     TICK_WIDTH-1:0] product_low_q;
+  logic         [     TICK_WIDTH-1:0] age_limit;
+  logic                               age_at_limit;
+  logic signed  [        FCW_WIDTH:0] product_sum;
+  logic signed  [      FCW_WIDTH-1:0] product_scaled;
 
   assign age_limit = TICK_WIDTH'(cfg_i.stale_ticks);
   assign age_at_limit = (cfg_i.stale_ticks != '0) && (predict_age_q >= age_limit);
@@ -337,6 +344,7 @@ module bgl_offset_store
       predict_valid_q          <= 1'b0;
       predict_stale_q          <= 1'b0;
       predict_order_q          <= MOD_BPSK;
+      predict_rate_q           <= '0;
       predict_fcw_q            <= '0;
       predict_drift_q          <= '0;
       predict_age_q            <= '0;
@@ -346,6 +354,7 @@ module bgl_offset_store
       store_acq_hit_o          <= 1'b0;
       store_acq_fcw_o          <= '0;
       store_acq_order_o        <= MOD_BPSK;
+      store_acq_rate_o         <= '0;
     end else begin
       store_acq_predict_done_o <= 1'b0;
 
@@ -357,6 +366,7 @@ module bgl_offset_store
         predict_valid_q <= entries_q[acq_store_carrier_i].valid;
         predict_stale_q <= stale_q[acq_store_carrier_i];
         predict_order_q <= entries_q[acq_store_carrier_i].order;
+        predict_rate_q  <= entries_q[acq_store_carrier_i].rate;
         predict_fcw_q   <= entries_q[acq_store_carrier_i].fcw;
         predict_drift_q <= entries_q[acq_store_carrier_i].drift;
         predict_age_q   <= tick_count_i - entries_q[acq_store_carrier_i].stamp;
@@ -389,6 +399,7 @@ module bgl_offset_store
         store_acq_hit_o          <= predict_valid_q;
         store_acq_fcw_o          <= predict_fcw_q + product_scaled;
         store_acq_order_o        <= predict_order_q;
+        store_acq_rate_o         <= predict_rate_q;
       end
     end
   end
@@ -409,10 +420,11 @@ module bgl_offset_store
         STORE_WORD_DRIFT: store_regs_rdata_o <= read_entry.drift;
         STORE_WORD_STAMP: store_regs_rdata_o <= read_entry.stamp;
         default: begin
-          store_regs_rdata_o                 <= '0;
-          store_regs_rdata_o[0]              <= read_entry.valid;
-          store_regs_rdata_o[2:1]            <= read_entry.order;
-          store_regs_rdata_o[INFO_STALE_BIT] <= stale_q[regs_store_raddr_i[5:2]];
+          store_regs_rdata_o                                   <= '0;
+          store_regs_rdata_o[0]                                <= read_entry.valid;
+          store_regs_rdata_o[2:1]                              <= read_entry.order;
+          store_regs_rdata_o[INFO_STALE_BIT]                   <= stale_q[regs_store_raddr_i[5:2]];
+          store_regs_rdata_o[INFO_RATE_LSB+:TIMING_RATE_WIDTH] <= read_entry.rate;
         end
       endcase
     end

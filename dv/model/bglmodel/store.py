@@ -16,6 +16,8 @@ TICK_MASK = (1 << TICK_BITS) - 1
 WORD_FCW, WORD_DRIFT, WORD_STAMP, WORD_INFO = range(4)
 INFO_VALID = 1 << 0
 INFO_STALE = 1 << 8
+INFO_RATE_SHIFT = 12  # timing rate, 20 bits
+RATE_MASK = 0xFFFFF
 
 
 def wrap(value, bits=FCW_BITS):
@@ -52,6 +54,7 @@ class Entry:
     drift: int = 0
     fcw: int = 0
     stale: bool = False
+    rate: int = 0  # timing rate of the carrier, Q6.26 in 20 bits, signed
 
     def word(self, index):
         """Register word as read through the window, unsigned."""
@@ -61,7 +64,8 @@ class Entry:
             return self.drift & 0xFFFFFFFF
         if index == WORD_STAMP:
             return self.stamp & TICK_MASK
-        return int(self.valid) | (self.order << 1) | (INFO_STALE if self.stale else 0)
+        return (int(self.valid) | (self.order << 1) | (INFO_STALE if self.stale else 0)
+                | (self.rate & RATE_MASK) << INFO_RATE_SHIFT)
 
 
 @dataclass
@@ -78,6 +82,7 @@ class Prediction:
     fcw: int
     order: int
     age: int
+    rate: int
 
 
 def merge_bytes(old, new, strobe):
@@ -127,7 +132,7 @@ class OffsetStore:
                 entry.stale = True
 
     # HARDWARE WRITES
-    def confirm(self, index, modulation, total_fcw, now, track):
+    def confirm(self, index, modulation, total_fcw, now, track, rate=0):
         """Frame sync accepted a UW and a valid header on the carrier being acquired."""
         entry = self.entries[index]
         if track:
@@ -135,7 +140,7 @@ class OffsetStore:
             return
         order = max(entry.order, modulation) if entry.valid else modulation
         drift = entry.drift if entry.valid else 0
-        self.entries[index] = Entry(True, order, now & TICK_MASK, drift, wrap(total_fcw), False)
+        self.entries[index] = Entry(True, order, now & TICK_MASK, drift, wrap(total_fcw), False, rate)
 
     def set_track(self, track):
         if track and not self.track:
@@ -166,10 +171,10 @@ class OffsetStore:
                                                    self.rounding))
         return predicted, fcw, drift
 
-    def track_update(self, index, measured, now):
+    def track_update(self, index, measured, now, rate=0):
         entry = self.entries[index]
         _, fcw, drift = self.tracker_terms(entry, wrap(measured))
-        self.entries[index] = replace(entry, fcw=fcw, drift=drift, stamp=now & TICK_MASK, stale=False)
+        self.entries[index] = replace(entry, fcw=fcw, drift=drift, stamp=now & TICK_MASK, stale=False, rate=rate)
 
     # PREDICTION
     def predict(self, index, now):
@@ -178,7 +183,7 @@ class OffsetStore:
         stale = entry.stale or (self.config.stale_ticks != 0
                                 and ((now - entry.stamp) & TICK_MASK) >= self.config.stale_ticks)
         offset = (entry.drift * age) >> DRIFT_FRAC_BITS
-        return Prediction(entry.valid and not stale, wrap(entry.fcw + offset), entry.order, age)
+        return Prediction(entry.valid and not stale, wrap(entry.fcw + offset), entry.order, age, entry.rate)
 
     # REGISTER WINDOW
     def register_write(self, address, data, strobe, now):

@@ -35,6 +35,7 @@ class StoreBench:
         self.cfg_layout = pkg_layout.package().layout("acq_cfg_t")
         self.now = 0
         self.total = 0
+        self.rate = 0
         self.carrier = 0
         self.track = False
         self.cycle = 0
@@ -49,7 +50,7 @@ class StoreBench:
         for name in ("tick_i", "acq_store_confirm_i", "acq_store_track_i", "acq_store_predict_i",
                      "regs_store_write_i", "regs_store_wstrb_i", "regs_store_addr_i", "regs_store_wdata_i",
                      "regs_store_raddr_i", "acq_store_carrier_i", "acq_store_confirm_mod_i",
-                     "acq_store_total_fcw_i", "tick_count_i"):
+                     "acq_store_total_fcw_i", "tick_count_i", "timing_store_rate_i"):
             getattr(dut, name).value = 0
         self.drive_config()
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
@@ -101,7 +102,8 @@ class StoreBench:
                     self.error(f"cycle {self.cycle}: predict done with no request")
                 self.done_events.append((self.cycle, int(dut.store_acq_hit_o.value),
                                          dut.store_acq_fcw_o.value.to_signed(),
-                                         int(dut.store_acq_order_o.value)))
+                                         int(dut.store_acq_order_o.value),
+                                         dut.store_acq_rate_o.value.to_signed()))
                 requested = None
 
     def error(self, text):
@@ -110,8 +112,11 @@ class StoreBench:
         self.errors.append(text)
 
     # OPERATIONS
-    async def set_inputs(self, carrier=None, total=None, track=None):
+    async def set_inputs(self, carrier=None, total=None, track=None, rate=None):
         dut = self.dut
+        if rate is not None:
+            self.rate = rate
+            dut.timing_store_rate_i.value = rate & sm.RATE_MASK
         if carrier is not None:
             self.carrier = carrier
             dut.acq_store_carrier_i.value = carrier
@@ -156,7 +161,7 @@ class StoreBench:
             entry = self.model.entries[self.carrier]
             self.model.entries[self.carrier] = replace(entry, fcw=expected[0], drift=expected[1],
                                                        stamp=stamp if stamp in (before, self.now) else self.now,
-                                                       stale=False)
+                                                       stale=False, rate=self.rate)
         self.model.update_stale(self.now)
 
     async def confirm(self, carrier, modulation, total, track=None):
@@ -168,7 +173,7 @@ class StoreBench:
         dut.acq_store_confirm_i.value = 1
         await self.cycles(1)
         dut.acq_store_confirm_i.value = 0
-        self.model.confirm(carrier, modulation, self.total, self.now, self.track)
+        self.model.confirm(carrier, modulation, self.total, self.now, self.track, self.rate)
         await self.cycles(SETTLE_CYCLES)
 
     async def predict(self, carrier, what=""):
@@ -187,12 +192,14 @@ class StoreBench:
         if len(self.done_events) == count:
             self.error(f"{what}: no predict done within {PREDICT_LIMIT_CYCLES} cycles")
             return None
-        cycle, hit, fcw, order = self.done_events[-1]
+        cycle, hit, fcw, order, rate = self.done_events[-1]
         latency = cycle - start
         if latency > PREDICT_LIMIT_CYCLES:
             self.error(f"{what}: predict done {latency} cycles after the request, limit {PREDICT_LIMIT_CYCLES}")
         observed = (hit, fcw, order)
         wanted = (int(expected.hit), expected.fcw, expected.order)
+        if rate != expected.rate:
+            self.error(f"{what}: predict entry {carrier}: rate {rate}, model {expected.rate}")
         if observed != wanted:
             self.error(f"{what}: predict entry {carrier} at tick {self.now} (age {expected.age}): hit, fcw, order "
                        f"{observed}, model {wanted}")

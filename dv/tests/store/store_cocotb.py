@@ -430,3 +430,34 @@ async def store_random_2(dut):
 @cocotb.test()
 async def store_random_3(dut):
     await random_sequence(dut, 3)
+
+
+# TIMING RATE
+@cocotb.test()
+async def store_timing_rate(dut):
+    """The timing rate is written with the entry at a confirm and at each tracking update, read in
+    STORE_INFO[31:12] and given with the prediction; a register write leaves it alone."""
+    bench = await open_bench(dut, update_log2=2, stale_ticks=0)
+    await bench.set_inputs(rate=-13421)
+    await bench.confirm(3, QPSK, 0x0100_0000, track=False)
+    await bench.set_inputs(rate=9000)
+    await bench.confirm(5, BPSK, 0x0200_0000, track=False)
+    await bench.check_all("after two confirms")
+    await bench.predict(3, "entry 3 after its confirm")
+
+    # a confirm while tracked changes only the order, a tracking update takes the present rate
+    await bench.set_inputs(carrier=5, rate=-524288, track=True)
+    await bench.confirm(5, PSK8, 0x0200_0000)
+    await bench.check_all("after a confirm while tracked")
+    for _ in range(4):
+        await bench.tick()
+    await bench.check_all("after a tracking update")
+    await bench.predict(5, "entry 5 after its update")
+    await bench.set_inputs(track=False)
+
+    # software writes keep the rate
+    await bench.write(5, sm.WORD_FCW, 0x0300_0000)
+    await bench.write(5, sm.WORD_INFO, 0xFFFF_F003)
+    await bench.check_all("after register writes")
+    await bench.predict(5, "entry 5 after register writes")
+    bench.finish()

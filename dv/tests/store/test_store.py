@@ -21,6 +21,7 @@ TESTS = [
     "store_random_1",
     "store_random_2",
     "store_random_3",
+    "store_timing_rate",
 ]
 
 
