@@ -53,6 +53,10 @@
 #define BGL_DIVERSITY               0x05Cu /* RW, reset 0x00000080, diversity build only */
 #define BGL_DIVERSITY_TIMEOUT_MASK  0x000001FFu /* [8:0] selector timeout, bytes */
 #define BGL_TICK_COUNT              0x060u /* RO, time_tick_i count, wraps at 2^32 */
+#define BGL_TIMING_RATE             0x064u /* RW, reset 0x00000140 */
+#define BGL_TIMING_RATE_CLAMP_MASK  0x000000FFu /* [7:0] cold-start rate clamp, ppm */
+#define BGL_TIMING_RATE_SPAN_SHIFT  8u     /* [9:8] cold slope over 512 << value symbols */
+#define BGL_PHASE_GAP               0x068u /* RW, [23:0] longest gap that keeps the held timing phase, ticks */
 
 /* INTERRUPTS */
 #define BGL_IRQ_STATUS              0x080u /* RW1C, raw and enable */
@@ -82,6 +86,7 @@
 #define BGL_PATH_SATURATIONS(p)     (BGL_PATH(p) + 0x0Cu) /* RO */
 #define BGL_PATH_SAT_MASK(p)        (BGL_PATH(p) + 0x10u) /* RO */
 #define BGL_PATH_SAT_MASK_HIGH(p)   (BGL_PATH(p) + 0x14u) /* RO */
+#define BGL_PATH_TIMING_RATE(p)     (BGL_PATH(p) + 0x1Cu) /* RO, samples per symbol * 2^26, signed */
 #define BGL_PATH_BURSTS(p)          (BGL_PATH(p) + 0x20u) /* RO */
 #define BGL_PATH_UW_MISSES(p)       (BGL_PATH(p) + 0x24u)
 #define BGL_PATH_HEADER_FAILS(p)    (BGL_PATH(p) + 0x28u)
@@ -126,6 +131,7 @@ enum bgl_acq_state {
 #define BGL_STORE_INFO_ORDER_SHIFT  1u     /* [2:1] highest modulation seen, as the header field */
 #define BGL_STORE_INFO_ORDER_MASK   0x00000006u
 #define BGL_STORE_INFO_STALE        (1u << 8) /* RO */
+#define BGL_STORE_INFO_RATE_SHIFT   12u    /* [31:12] timing rate, as BGL_PATH_TIMING_RATE, RO */
 #define BGL_STORE_DRIFT_FRAC_BITS   16u
 
 /* REPORT PACKETS, four beats of 32 bits; beat 0 [29:28] is the packet kind */

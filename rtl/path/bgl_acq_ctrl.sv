@@ -27,6 +27,7 @@ module bgl_acq_ctrl
     input  logic                                 store_acq_hit_i,
     input  logic signed  [        FCW_WIDTH-1:0] store_acq_fcw_i,
     input  mod_e                                 store_acq_order_i,
+    input  timing_rate_t                         store_acq_rate_i,
     output logic         [STORE_INDEX_WIDTH-1:0] acq_store_carrier_o,
     output logic                                 acq_store_confirm_o,
     output mod_e                                 acq_store_confirm_mod_o,
@@ -43,6 +44,10 @@ module bgl_acq_ctrl
     output logic                                 acq_timing_restart_o,
     output logic                                 acq_timing_gear_o,
     output logic                                 acq_timing_hold_o,
+    output logic                                 acq_timing_prior_o,
+    output logic                                 acq_timing_measure_o,
+    output logic                                 acq_timing_rate_load_o,
+    output timing_rate_t                         acq_timing_rate_o,
     output logic                                 acq_crec_reseed_o,
     output logic                                 acq_crec_gear_o,
     output logic                                 acq_crec_hold_o,
@@ -183,6 +188,7 @@ module bgl_acq_ctrl
   logic trial_over_q;  // the present trial has had its period
   logic retry_expired_q;
   logic short_gap_q;
+  logic phase_gap_q;  // the held timing phase is still worth weighting
   logic trial_expired;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,6 +197,7 @@ module bgl_acq_ctrl
       trial_over_q    <= 1'b0;
       retry_expired_q <= 1'b0;
       short_gap_q     <= 1'b1;
+      phase_gap_q     <= 1'b1;
     end else begin
       trial_due_q <= !enter_blocked && !trial_start && (cfg_i.trial_delay_ticks != '0) &&
           (gap_ticks_q >= cfg_i.trial_delay_ticks) &&
@@ -200,6 +207,7 @@ module bgl_acq_ctrl
       retry_expired_q <= !retry_clear && (cfg_i.retry_ticks != '0) &&
           (retry_ticks_q >= cfg_i.retry_ticks);
       short_gap_q <= enter_blocked || (gap_ticks_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
+      phase_gap_q <= enter_blocked || (gap_ticks_q <= cfg_i.phase_gap_ticks);
     end
   end
 
@@ -293,6 +301,7 @@ module bgl_acq_ctrl
   logic    locked;
   logic    predict_pending_q;
   logic    same_carrier;
+  logic    carrier_change_q;  // the return is onto another carrier than the timing rate's
 
   assign same_carrier = (cfg_i.carrier_select == acq_store_carrier_o);
 
@@ -434,6 +443,7 @@ module bgl_acq_ctrl
     if (!rst_ni) begin
       confirmed_q             <= 1'b0;
       predict_pending_q       <= 1'b0;
+      carrier_change_q        <= 1'b0;
       acq_store_carrier_o     <= '0;
       acq_store_confirm_o     <= 1'b0;
       acq_store_confirm_mod_o <= MOD_BPSK;
@@ -461,6 +471,10 @@ module bgl_acq_ctrl
       end
 
       if (action == GO_PREDICT) begin
+        carrier_change_q <= !same_carrier;
+      end
+
+      if (action == GO_PREDICT) begin
         predict_pending_q <= 1'b1;
       end else if (blocked || action != GO_NONE) begin
         predict_pending_q <= 1'b0;
@@ -473,38 +487,45 @@ module bgl_acq_ctrl
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q              <= ACQ_IDLE;
-      trial_q              <= 1'b0;
-      trial_started_q      <= 1'b0;
-      resume_track_q       <= 1'b0;
-      base_q               <= '0;
-      cold_offset_q        <= '0;
-      cold_m_log2_q        <= 2'd2;
-      cold_result_q        <= 1'b0;
-      retry_done_q         <= 1'b0;
-      acq_ingest_reload_o  <= 1'b0;
-      acq_derot_fcw_o      <= '0;
-      acq_mf_rolloff_o     <= ROLLOFF_035;
-      acq_search_start_o   <= 1'b0;
-      acq_search_warm_o    <= 1'b0;
-      acq_search_m_log2_o  <= 2'd2;
-      acq_timing_restart_o <= 1'b0;
-      acq_timing_gear_o    <= 1'b0;
-      acq_timing_hold_o    <= 1'b1;
-      acq_crec_reseed_o    <= 1'b0;
-      acq_crec_gear_o      <= 1'b0;
-      acq_crec_hold_o      <= 1'b1;
-      acq_crec_m_hunt_o    <= MOD_QPSK;
-      acq_fs_restart_o     <= 1'b0;
-      acq_stat_events_o    <= '0;
+      state_q                <= ACQ_IDLE;
+      trial_q                <= 1'b0;
+      trial_started_q        <= 1'b0;
+      resume_track_q         <= 1'b0;
+      base_q                 <= '0;
+      cold_offset_q          <= '0;
+      cold_m_log2_q          <= 2'd2;
+      cold_result_q          <= 1'b0;
+      retry_done_q           <= 1'b0;
+      acq_ingest_reload_o    <= 1'b0;
+      acq_derot_fcw_o        <= '0;
+      acq_mf_rolloff_o       <= ROLLOFF_035;
+      acq_search_start_o     <= 1'b0;
+      acq_search_warm_o      <= 1'b0;
+      acq_search_m_log2_o    <= 2'd2;
+      acq_timing_restart_o   <= 1'b0;
+      acq_timing_gear_o      <= 1'b0;
+      acq_timing_hold_o      <= 1'b1;
+      acq_timing_prior_o     <= 1'b0;
+      acq_timing_measure_o   <= 1'b0;
+      acq_timing_rate_load_o <= 1'b0;
+      acq_timing_rate_o      <= '0;
+      acq_crec_reseed_o      <= 1'b0;
+      acq_crec_gear_o        <= 1'b0;
+      acq_crec_hold_o        <= 1'b1;
+      acq_crec_m_hunt_o      <= MOD_QPSK;
+      acq_fs_restart_o       <= 1'b0;
+      acq_stat_events_o      <= '0;
     end else begin
       // pulses
-      acq_ingest_reload_o  <= 1'b0;
-      acq_search_start_o   <= 1'b0;
-      acq_timing_restart_o <= 1'b0;
-      acq_crec_reseed_o    <= 1'b0;
-      acq_fs_restart_o     <= 1'b0;
-      acq_stat_events_o    <= '0;
+      acq_ingest_reload_o    <= 1'b0;
+      acq_search_start_o     <= 1'b0;
+      acq_timing_restart_o   <= 1'b0;
+      acq_timing_prior_o     <= 1'b0;
+      acq_timing_measure_o   <= 1'b0;
+      acq_timing_rate_load_o <= 1'b0;
+      acq_crec_reseed_o      <= 1'b0;
+      acq_fs_restart_o       <= 1'b0;
+      acq_stat_events_o      <= '0;
 
       if (fcw_write) begin
         acq_derot_fcw_o <= next_fcw;
@@ -545,6 +566,7 @@ module bgl_acq_ctrl
         acq_search_m_log2_o         <= m_acq_log2;
         acq_crec_m_hunt_o           <= mod_e'(m_acq_log2 - 2'd1);
         acq_timing_restart_o        <= 1'b1;
+        acq_timing_measure_o        <= 1'b1;
         acq_timing_gear_o           <= 1'b0;
         acq_timing_hold_o           <= 1'b0;
         acq_crec_gear_o             <= 1'b0;
@@ -566,20 +588,23 @@ module bgl_acq_ctrl
         end
 
         GO_WARM: begin
-          state_q              <= ACQ_WARM;
-          cold_result_q        <= 1'b0;
-          acq_search_start_o   <= 1'b1;
-          acq_search_warm_o    <= 1'b1;
-          acq_search_m_log2_o  <= stored_m_log2;
-          acq_crec_m_hunt_o    <= mod_e'(stored_m_log2 - 2'd1);
-          acq_mf_rolloff_o     <= cfg_i.rolloff;
-          acq_timing_restart_o <= 1'b1;
-          acq_timing_gear_o    <= 1'b0;
-          acq_timing_hold_o    <= 1'b0;
-          acq_crec_reseed_o    <= 1'b1;
-          acq_crec_gear_o      <= 1'b0;
-          acq_crec_hold_o      <= 1'b0;
-          acq_fs_restart_o     <= 1'b1;
+          state_q                <= ACQ_WARM;
+          cold_result_q          <= 1'b0;
+          acq_search_start_o     <= 1'b1;
+          acq_search_warm_o      <= 1'b1;
+          acq_search_m_log2_o    <= stored_m_log2;
+          acq_crec_m_hunt_o      <= mod_e'(stored_m_log2 - 2'd1);
+          acq_mf_rolloff_o       <= cfg_i.rolloff;
+          acq_timing_restart_o   <= 1'b1;
+          acq_timing_prior_o     <= phase_gap_q;
+          acq_timing_rate_load_o <= carrier_change_q;
+          acq_timing_rate_o      <= store_acq_rate_i;
+          acq_timing_gear_o      <= 1'b0;
+          acq_timing_hold_o      <= 1'b0;
+          acq_crec_reseed_o      <= 1'b1;
+          acq_crec_gear_o        <= 1'b0;
+          acq_crec_hold_o        <= 1'b0;
+          acq_fs_restart_o       <= 1'b1;
         end
 
         GO_BLOCKED: begin

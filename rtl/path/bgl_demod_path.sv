@@ -93,6 +93,12 @@ module bgl_demod_path
   logic                                    acq_timing_restart;
   logic                                    acq_timing_gear;
   logic                                    acq_timing_hold;
+  logic                                    acq_timing_prior;
+  logic                                    acq_timing_measure;
+  logic                                    acq_timing_rate_load;
+  timing_rate_t                            acq_timing_rate;
+  timing_rate_t                            timing_acq_rate;
+  timing_rate_t                            store_acq_rate;
   logic                                    acq_crec_reseed;
   logic                                    acq_crec_gear;
   logic                                    acq_crec_hold;
@@ -175,18 +181,23 @@ module bgl_demod_path
   // TIMING
   // ---------------------------------------------------------------------------
   bgl_timing_est u_timing_est (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cfg_i                (cfg_i.timing),
-      .rolloff_i            (acq_mf_rolloff),
-      .sample_valid_i       (mf_valid),
-      .sample_i             (mf_sample),
-      .acq_timing_restart_i (acq_timing_restart),
-      .acq_timing_gear_i    (acq_timing_gear),
-      .acq_timing_hold_i    (acq_timing_hold),
-      .timing_interp_phase_o(timing_interp_phase),
-      .timing_acq_lock_o    (timing_acq_lock),
-      .saturate_o           (timing_saturate)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg_i.timing),
+      .rolloff_i             (acq_mf_rolloff),
+      .sample_valid_i        (mf_valid),
+      .sample_i              (mf_sample),
+      .acq_timing_restart_i  (acq_timing_restart),
+      .acq_timing_gear_i     (acq_timing_gear),
+      .acq_timing_hold_i     (acq_timing_hold),
+      .acq_timing_prior_i    (acq_timing_prior),
+      .acq_timing_measure_i  (acq_timing_measure),
+      .acq_timing_rate_load_i(acq_timing_rate_load),
+      .acq_timing_rate_i     (acq_timing_rate),
+      .timing_interp_phase_o (timing_interp_phase),
+      .timing_acq_lock_o     (timing_acq_lock),
+      .timing_acq_rate_o     (timing_acq_rate),
+      .saturate_o            (timing_saturate)
   );
 
   bgl_interpolator u_interpolator (
@@ -300,6 +311,7 @@ module bgl_demod_path
       .store_acq_hit_i         (store_acq_hit),
       .store_acq_fcw_i         (store_acq_fcw),
       .store_acq_order_i       (store_acq_order),
+      .store_acq_rate_i        (store_acq_rate),
       .acq_store_carrier_o     (acq_store_carrier),
       .acq_store_confirm_o     (acq_store_confirm),
       .acq_store_confirm_mod_o (acq_store_confirm_mod),
@@ -316,6 +328,10 @@ module bgl_demod_path
       .acq_timing_restart_o    (acq_timing_restart),
       .acq_timing_gear_o       (acq_timing_gear),
       .acq_timing_hold_o       (acq_timing_hold),
+      .acq_timing_prior_o      (acq_timing_prior),
+      .acq_timing_measure_o    (acq_timing_measure),
+      .acq_timing_rate_load_o  (acq_timing_rate_load),
+      .acq_timing_rate_o       (acq_timing_rate),
       .acq_crec_reseed_o       (acq_crec_reseed),
       .acq_crec_gear_o         (acq_crec_gear),
       .acq_crec_hold_o         (acq_crec_hold),
@@ -338,11 +354,13 @@ module bgl_demod_path
       .acq_store_confirm_mod_i (acq_store_confirm_mod),
       .acq_store_track_i       (acq_store_track),
       .acq_store_total_fcw_i   (acq_store_total_fcw),
+      .timing_store_rate_i     (timing_acq_rate),
       .acq_store_predict_i     (acq_store_predict),
       .store_acq_predict_done_o(store_acq_predict_done),
       .store_acq_hit_o         (store_acq_hit),
       .store_acq_fcw_o         (store_acq_fcw),
       .store_acq_order_o       (store_acq_order),
+      .store_acq_rate_o        (store_acq_rate),
       .regs_store_write_i      (regs_store_write_i),
       .regs_store_addr_i       (regs_store_addr_i),
       .regs_store_wdata_i      (regs_store_wdata_i),
@@ -400,6 +418,7 @@ module bgl_demod_path
     end else begin
       path_stat_status_o.state           <= acq_stat_state;
       path_stat_status_o.timing_lock     <= timing_acq_lock;
+      path_stat_status_o.timing_rate     <= timing_acq_rate;
       path_stat_status_o.carrier_lock    <= crec_acq_lock;
       path_stat_status_o.frame_lock      <= fs_acq_locked;
       path_stat_status_o.blocked         <= ingest_acq_blocked;

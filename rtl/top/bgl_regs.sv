@@ -73,6 +73,8 @@ module bgl_regs
     RW_TRIAL_PERIOD,
     RW_STORE,
     RW_DIVERSITY,
+    RW_TIMING_RATE,
+    RW_PHASE_GAP,
     RW_COUNT
   } rw_index_e;
 
@@ -99,7 +101,9 @@ module bgl_regs
       12'h050,  // TRIAL_DELAY
       12'h054,  // TRIAL_PERIOD
       12'h058,  // STORE
-      12'h05C  // DIVERSITY
+      12'h05C,  // DIVERSITY
+      12'h064,  // TIMING_RATE
+      12'h068  // PHASE_GAP
   };
 
   // ---------------------------------------------------------------------------
@@ -126,6 +130,8 @@ module bgl_regs
   localparam logic [31:0] TRIAL_PERIOD_RESET = 32'h0000_2710;  // 10 ms
   localparam logic [31:0] STORE_RESET = 32'h0000_0318;  // beta 3, alpha 1, update every 256 ticks
   localparam logic [31:0] DIVERSITY_RESET = 32'h0000_0080;  // selector timeout 128 bytes
+  localparam logic [31:0] TIMING_RATE_RESET = 32'h0000_0140;  // slope over 1,024 symbols, clamp 64 ppm
+  localparam logic [31:0] PHASE_GAP_RESET = 32'h0000_0014;  // 20 us, from 30 ppm of tracked rate error
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
       CTRL_RESET,
@@ -148,7 +154,9 @@ module bgl_regs
       TRIAL_DELAY_RESET,
       TRIAL_PERIOD_RESET,
       STORE_RESET,
-      DIVERSITY_RESET
+      DIVERSITY_RESET,
+      TIMING_RATE_RESET,
+      PHASE_GAP_RESET
   };
 
   // implemented bits; the others read as zero
@@ -173,7 +181,9 @@ module bgl_regs
       32'h00FF_FFFF,
       32'h0000_FFFF,
       32'h0000_0FFF,
-      32'h0000_01FF
+      32'h0000_01FF,
+      32'h0000_03FF,
+      32'h00FF_FFFF
   };
 
   // ---------------------------------------------------------------------------
@@ -302,6 +312,8 @@ module bgl_regs
     path_cfg_o.search.warm_window     = rw_q[RW_SEARCH_WINDOW];
 
     path_cfg_o.timing.block_log2      = rw_q[RW_TIMING][1:0];
+    path_cfg_o.timing.rate_clamp_ppm  = rw_q[RW_TIMING_RATE][7:0];
+    path_cfg_o.timing.rate_span_log2  = rw_q[RW_TIMING_RATE][9:8];
     path_cfg_o.timing.acq_kp          = gain_field(rw_q[RW_TIMING_ACQ_GAIN][8:0]);
     path_cfg_o.timing.acq_ki          = gain_field(rw_q[RW_TIMING_ACQ_GAIN][24:16]);
     path_cfg_o.timing.track_kp        = gain_field(rw_q[RW_TIMING_TRACK_GAIN][8:0]);
@@ -323,6 +335,7 @@ module bgl_regs
 
     path_cfg_o.acq.base_fcw           = rw_q[RW_BASE_FCW];
     path_cfg_o.acq.short_gap_ticks    = rw_q[RW_GAP][15:0];
+    path_cfg_o.acq.phase_gap_ticks    = rw_q[RW_PHASE_GAP][23:0];
     path_cfg_o.acq.stale_ticks        = rw_q[RW_STALE][23:0];
     path_cfg_o.acq.retry_ticks        = rw_q[RW_RETRY][15:0];
     path_cfg_o.acq.trial_delay_ticks  = rw_q[RW_TRIAL_DELAY][23:0];

@@ -47,6 +47,7 @@ module bgl_regs_status
   localparam int unsigned PATH_SATURATIONS = 3;
   localparam int unsigned PATH_SAT_MASK = 4;
   localparam int unsigned PATH_SAT_MASK_HIGH = 5;
+  localparam int unsigned PATH_TIMING_RATE = 7;
   localparam int unsigned PATH_COUNTER_BASE = 8;
 
   localparam int unsigned SEL_COUNTERS = $bits(sel_events_t);
@@ -187,6 +188,7 @@ module bgl_regs_status
         PATH_SATURATIONS:   read_data_o = read_status.saturations;
         PATH_SAT_MASK:      read_data_o = read_status.saturation_mask[31:0];
         PATH_SAT_MASK_HIGH: read_data_o = 32'(read_status.saturation_mask[35:32]);
+        PATH_TIMING_RATE:   read_data_o = 32'(read_status.timing_rate);
         default: begin
           if (int'(path_offset) >= PATH_COUNTER_BASE &&
               int'(path_offset) < PATH_COUNTER_BASE + PATH_COUNTERS) begin

@@ -10,7 +10,8 @@ from acq_bench import start
 INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "search_done_i",
           "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
           "frame_locked_i", "frame_uw_found_i", "frame_confirm_i", "frame_confirm_mod_i",
-          "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i", "store_acq_order_i")
+          "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i", "store_acq_order_i",
+          "store_acq_rate_i")
 
 # parameters of the bench build (test_acq.py): sample valids, then cycles, from an FCW move to its step
 STEP_DELAY_SAMPLES = 6
@@ -36,11 +37,11 @@ PREDICT_CYCLES = 35
 # acq_cfg_t fields, least significant first: (name, width)
 CFG_FIELDS = [("store_beta_shift", 4), ("store_alpha_shift", 4), ("store_update_log2", 4),
               ("trial_period_ticks", 16), ("trial_delay_ticks", 24), ("retry_ticks", 16),
-              ("stale_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
+              ("stale_ticks", 24), ("phase_gap_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
               ("rolloff", 2), ("carrier_select", 4), ("restart", 1), ("enable", 1)]
 
 DEFAULT_CFG = dict(enable=1, restart=0, carrier_select=0, rolloff=ROLLOFF_010, base_fcw=0x0123_4567,
-                   short_gap_ticks=20, stale_ticks=200, retry_ticks=100,
+                   short_gap_ticks=20, phase_gap_ticks=50, stale_ticks=200, retry_ticks=100,
                    trial_delay_ticks=0, trial_period_ticks=0, store_update_log2=8, store_alpha_shift=1,
                    store_beta_shift=3)
 
@@ -133,6 +134,7 @@ class Bench:
                     if entry is not None:
                         dut.store_acq_fcw_i.value = entry[0] & 0xFFFFFFFF
                         dut.store_acq_order_i.value = entry[1]
+                        dut.store_acq_rate_i.value = (entry[2] if len(entry) > 2 else 0) & 0xFFFFF
                     dut.store_acq_predict_done_i.value = 1
 
     async def confirm(self, modulation):
@@ -162,6 +164,10 @@ class Bench:
                 timing_restart=int(dut.acq_timing_restart_o.value),
                 timing_gear=int(dut.acq_timing_gear_o.value),
                 timing_hold=int(dut.acq_timing_hold_o.value),
+                timing_prior=int(dut.acq_timing_prior_o.value),
+                timing_measure=int(dut.acq_timing_measure_o.value),
+                rate_load=int(dut.acq_timing_rate_load_o.value),
+                rate=dut.acq_timing_rate_o.value.to_signed(),
                 reseed=int(dut.acq_crec_reseed_o.value),
                 crec_gear=int(dut.acq_crec_gear_o.value),
                 crec_hold=int(dut.acq_crec_hold_o.value),
@@ -765,4 +771,51 @@ async def ctrl_retry_flapping(dut):
         entry["cycle"] - found["cycle"]
     assert entry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset - RS_8)
     assert entry["fs_restart"] and not entry["start"]
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_timing_rate(dut):
+    """Cold starts measure the rate; a warm return weights the held phase only up to the gap limit
+    and loads the stored rate only onto another carrier."""
+    bench = Bench(dut)
+    await bench.begin()
+    entry = await bench.until(lambda e: e["timing_restart"], 100, "cold restart")
+    assert entry["timing_measure"] and not entry["timing_prior"] and not entry["rate_load"]
+    await bench.acquire(RS_8 // 5, started=True)
+    dut.frame_locked_i.value = 1
+    bench.store[0] = (0x0100_0000, MOD_QPSK, -13000)
+    bench.store[5] = (0x0200_0000, MOD_QPSK, 9000)
+
+    async def gap(ticks):
+        dut.blocked_i.value = 1
+        await bench.settle()
+        await bench.cycles(ticks * TICK_CYCLES)
+        dut.blocked_i.value = 0
+        found = await bench.until(lambda e: e["timing_restart"], PREDICT_CYCLES + 20, "warm restart")
+        assert found["state"] == WARM and found["warm"]
+        await bench.search_result(1, 0)
+        await bench.locks()
+        await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+        return found
+
+    # within the gap limit: the held phase, the same carrier's rate kept
+    entry = await gap(DEFAULT_CFG["phase_gap_ticks"] - 10)
+    assert entry["timing_prior"] and not entry["timing_measure"] and not entry["rate_load"]
+
+    # beyond it: no held phase, the rate still kept
+    entry = await gap(DEFAULT_CFG["phase_gap_ticks"] + 10)
+    assert not entry["timing_prior"] and not entry["timing_measure"] and not entry["rate_load"]
+
+    # onto another carrier: its stored rate is loaded
+    bench.write_cfg(carrier_select=5)
+    entry = await gap(DEFAULT_CFG["phase_gap_ticks"] - 10)
+    assert entry["rate_load"] and entry["rate"] == 9000 and entry["timing_prior"]
+
+    # a restart is a cold start and measures again
+    bench.write_cfg(restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    entry = await bench.until(lambda e: e["timing_restart"], 20, "cold restart")
+    assert entry["timing_measure"] and not entry["timing_prior"]
     bench.check()

@@ -311,6 +311,7 @@ FIELD_MASKS = {
     "CARRIER_TRACK_GAIN": GAIN_MASK, "CARRIER_LOCK": 0xFFFFFF1F, "DEMAP": 0xFF, "FRAME": 0x000FFFFF,
     "BASE_FCW": 0xFFFFFFFF, "GAP": 0xFFFF, "STALE": 0x00FFFFFF, "RETRY": 0xFFFF, "TRIAL_DELAY": 0x00FFFFFF,
     "TRIAL_PERIOD": 0xFFFF, "STORE": 0x00000FFF, "DIVERSITY": 0x000001FF, "TICK_COUNT": 0xFFFFFFFF,
+    "TIMING_RATE": 0x000003FF, "PHASE_GAP": 0x00FFFFFF,
 }
 # registers of the diversity build only; the single-path build answers SLVERR
 DIVERSITY_ONLY = ("DIVERSITY",)
@@ -361,6 +362,7 @@ def register_map(num_paths=1):
             Register(f"PATH{path}_SATURATIONS", base + 0x0C, "RO", 0),
             Register(f"PATH{path}_SAT_MASK", base + 0x10, "RO", 0),
             Register(f"PATH{path}_SAT_MASK_HIGH", base + 0x14, "RO", 0, 0xF),
+            Register(f"PATH{path}_TIMING_RATE", base + 0x1C, "RO", None),
         ]
         for index, name in enumerate(("BURSTS", "UW_MISSES", "HEADER_FAILS", "SLIPS", "BLOCKAGES",
                                       "COLD_ACQS", "WARM_ACQS", "WARM_FAILS")):
