@@ -555,6 +555,19 @@ read-write register. Bits not listed read as zero and ignore writes.
      - RO
      - 0
      - ticks of ``time_tick_i`` since reset, wrapping at 2^32
+   * - 0x064
+     - TIMING_RATE
+     - RW
+     - 0x00000140
+     - cold-start timing rate: [7:0] clamp in ppm of the symbol rate,
+       [9:8] span, the slope is taken over 512 x 2^value symbols
+   * - 0x068
+     - PHASE_GAP
+     - RW
+     - 0x00000014
+     - [23:0] a warm return after a gap of at most this many ticks weights
+       the held timing phase against its first estimates, a longer gap
+       restarts the timing window with no prior
 
 .. list-table:: Interrupts
    :header-rows: 1
@@ -637,6 +650,11 @@ read-write register. Bits not listed read as zero and ignore writes.
      - sticky mask of the points that saturated, 36 bits, four per unit from
        bit 0: ingest, derotator, matched filter, frequency search, timing,
        interpolator, carrier recovery, demapper, frame sync
+   * - 0x1C
+     - PATH_TIMING_RATE
+     - RO
+     - tracked timing rate in samples per symbol slot times 2^26, signed,
+       20 bits sign-extended (268.4 per ppm of the symbol rate)
    * - 0x20 to 0x3C
      - PATH counters
      - RO
@@ -728,16 +746,21 @@ their unit benches force them.
      - timing
      - squared envelope ``|x|^2 / 2^14``
      - no. A 16-bit sample gives at most 2^17.
+   * - 17
+     - timing
+     - ppm clamp conversion
+     - no. 255 ppm is 68,452 in Q6.26.
    * - 18
      - timing
-     - tracker error (+-8 samples), phase and rate steps
+     - tracker error (+-8 samples), phase and rate steps, cold slope
      - no. The error is formed from a phase unwrapped against the tracker's
-       own phase, and the gains are below 1.
+       own phase, the gains are below 1, and the slope of at most 64
+       samples over 512 symbols fits.
    * - 19
      - timing
-     - tracker rate, timing phase output
-     - no. The rate stays near the clock offset, and the phase is taken
-       modulo four samples.
+     - tracker rate, timing phase output, 20-bit rate output
+     - no. The rate stays near the clock offset, the rate output holds
+       +-1,953 ppm, and the phase is taken modulo four samples.
    * - 20
      - interpolator
      - Farrow internal terms (scaled sum, O3, products, Q, R)
@@ -863,12 +886,16 @@ answer SLVERR in the single-path build.
      - STORE_INFO
      - RW
      - [0] valid, [2:1] highest modulation seen (as the header field),
-       [8] stale (read-only)
+       [8] stale (read-only), [31:12] timing rate of the carrier, as
+       PATH_TIMING_RATE (read-only)
 
 Every word of the window resets to 0. A write to STORE_FCW or STORE_DRIFT
 changes the strobed bytes, sets STORE_STAMP to the present tick count and
 clears stale. A write to STORE_INFO sets valid and the order from the strobed
-bytes, and writing valid as 0 invalidates the entry. An entry is stale once
+bytes, and writing valid as 0 invalidates the entry. The timing rate of an
+entry is written by the path only, at each confirm that rewrites the entry
+and at each tracking update, with the path's tracked rate. An entry that
+software wrote and the path never confirmed keeps rate 0. An entry is stale once
 TICK_COUNT minus its stamp (modulo 2^32) has reached STALE, and it stays stale
 until it is written again. STALE at 0 makes no entry stale. The window of a
 path that the build does not have answers SLVERR.
@@ -896,6 +923,10 @@ changes behaviour is:
   filter set, which is at the end of a cold search, and M_acq, the search
   frames and the window apply to the next search started;
 - the timing block length applies at the next timing restart;
+- TIMING_RATE.span applies from the first full-window estimate after the
+  next cold search start, and the clamp to the next slope taken;
+- PHASE_GAP is compared with the gap when the blockage ends, so a write
+  applies to the next return;
 - BASE_FCW applies at the next cold search;
 - CTRL.carrier select is latched at each search start (cold start, return
   from blockage, restart), so a change while tracking applies at the next

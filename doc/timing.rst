@@ -63,8 +63,11 @@ Unwrap
 The tracker works on an unwrapped phase. Each estimate is unwrapped against
 the previous estimate, taking the difference modulo four samples into
 [-2, 2). The first estimate after a restart is unwrapped against the tracker
-phase instead, which is the extrapolated phase after a gap. The unwrapped
-phase is Q6.26 and wraps silently at 64 samples, because only differences of
+phase instead, which is the extrapolated phase after a gap. While the held
+phase is in use (below), every estimate is unwrapped against the held phase,
+so that a chain of noisy short windows cannot walk a whole cycle away from
+it. The lock detector still compares consecutive estimates with each other.
+The unwrapped phase is Q6.26 and wraps silently at 64 samples, because only differences of
 it are ever used.
 
 Tracker
@@ -92,6 +95,37 @@ acquisition gear jumps to each estimate (``kp`` = 1) and, with the values
 below, holds the rate, so a rate learned before a gap survives the
 reacquisition. The tracking gear follows the estimates with a narrow
 bandwidth.
+
+Rate
+~~~~
+
+The symbol-clock offset belongs to the carrier's transmitter, so the rate is
+kept through every gap and restart and is changed outside the loop in two
+ways only.
+
+- A cold restart (``acq_timing_measure_i`` with the restart, at every cold
+  search start) measures it. The first estimate of a full window (``W = L``)
+  after the restart is kept as ``z0``, and the estimate ``N = 512 << span``
+  symbols later, also over a full window, gives ``z1``. The rate becomes
+  ``(z1 - z0) / N``, clamped to +-``rate_clamp_ppm``, and the loop step of
+  that estimate still adds to it. ``N`` is a power of two and a whole number
+  of segments, so the slope is a shift and one rounding. Both windows have
+  the same length, so their centres are exactly ``N`` symbols apart.
+- A return onto another carrier (``acq_timing_rate_load_i`` with the restart)
+  loads the rate stored with that carrier's offset store entry.
+
+A restart, or a symbol dropped between the two estimates (blocked or held),
+abandons a measurement in progress, because the segments then no longer
+count the symbols in between. The rate stays as it was in that case. A
+measurement is not repeated until the next cold restart.
+
+The ppm clamp is converted once per cycle to Q6.26 as ``ppm * 17180 / 64``
+(268.4375 per ppm against 268.435 exactly, one ppm of the symbol rate being
+4e-6 samples per symbol slot).
+
+``timing_acq_rate_o`` is the tracker rate rounded to 20 bits (Q6.26, +-1,953
+ppm). It is what the offset store keeps with the entry and what
+``PATH_TIMING_RATE`` reads.
 
 Recommended gains and design noise bandwidths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -183,12 +217,29 @@ the next estimate. A cold search runs with the 0.35 set, so its restart
 jumps to the estimates, and the weights of the configured roll-off apply
 from the first estimate after the set is switched.
 
-The tracker cannot tell how long the gap was. An extrapolation is only as
-good as the held rate times the gap in symbols, so after a long gap at a
-high symbol rate the held phase can be wrong by any amount. The weights keep
-that case working at the cost of time: the estimates pull the phase over at
-the weights above, or two consecutive estimates that agree with each other
-take over at once, and the window reaches ``L`` in any case.
+The held phase is taken only when ``acq_timing_prior_i`` is high with the
+restart. The acquisition controller raises it for a warm return whose gap is
+at most ``phase_gap_ticks``, and never for a cold search. After a longer gap
+the window restarts with no prior: the first estimate is unwrapped against
+the extrapolated tracker phase, the acquisition gear jumps to every estimate,
+and lock needs two consecutive estimates that agree. The rate is kept either
+way.
+
+An extrapolation is only as good as the held rate times the gap in symbols.
+We allow a quarter sample of extrapolation error, the error that the weights
+above assume. With a rate error of ``d`` ppm and the top symbol rate of
+100 Msym/s, a gap of ``g`` ticks (microseconds) moves the phase by
+``4 * d * 1e-6 * 100 * g`` samples, so the limit is
+
+.. code-block:: text
+
+   phase_gap_ticks = 0.25 / (4e-4 * d) = 625 / d
+
+For example, 0.1 ppm gives 6,250 ticks, and the 0.4 sample after 10 ms of the
+same error is already beyond it. At lower symbol rates the same limit is
+conservative by the ratio of the rates, and software may raise it. The reset
+value takes ``d`` from the RMS rate error of the tracking gear that we
+measured (under Verification).
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -282,6 +333,9 @@ segment sum          26 bit (64 symbols)
 window sum           29 bit, into a 32-bit CORDIC
 angle                20 bit, 2*pi = 2**20
 tracker phase, rate  Q6.26 samples
+cold slope           Q6.26, one rounding after the span shift
+rate out, stored     Q6.26 in 20 bits, saturating (+-1,953 ppm)
+ppm clamp            Q6.26, ``ppm * 17180`` rounded by 2^6
 error into gains     Q4.12, saturating at +-8 samples
 timing phase out     Q2.16, rounded modulo four samples
 ===================  ====================================================
@@ -301,9 +355,9 @@ Saturation flags
 unit          bit  source
 ============  ===  =======================================
 timing_est    0    ``|x|^2`` rounding
-timing_est    1    unused (0)
-timing_est    2    error, phase step or rate step rounding
-timing_est    3    rate, output phase rounding
+timing_est    1    ppm clamp conversion
+timing_est    2    error, phase step, rate step or cold slope rounding
+timing_est    3    rate, rate output, output phase rounding
 interpolator  0    Farrow operands, either rail
 interpolator  1    Farrow output, either rail
 interpolator  3:2  unused (0)
@@ -339,9 +393,14 @@ port                       dir  type                meaning
 ``acq_timing_restart_i``   in   1 bit               one-cycle pulse, empties the window
 ``acq_timing_gear_i``      in   1 bit               0 acquisition, 1 tracking
 ``acq_timing_hold_i``      in   1 bit               no accumulation, phase extrapolated
+``acq_timing_prior_i``     in   1 bit               with the restart, the held phase may be weighted
+``acq_timing_measure_i``   in   1 bit               with the restart, a cold start that measures the rate
+``acq_timing_rate_load_i`` in   1 bit               with the restart, load ``acq_timing_rate_i``
+``acq_timing_rate_i``      in   ``timing_rate_t``   stored rate of the carrier returned to
 ``rolloff_i``              in   ``rolloff_e``       matched-filter set in use, selects the restart weights
 ``timing_interp_phase_o``  out  ``timing_phase_t``  registered timing phase
 ``timing_acq_lock_o``      out  1 bit               registered lock
+``timing_acq_rate_o``      out  ``timing_rate_t``   registered tracker rate, Q6.26, 20 bits
 ``saturate_o``             out  4 bits              registered flags
 =========================  ===  ==================  =====================================
 
@@ -408,7 +467,7 @@ restart of a tracker with a phase, serves only the acquisition gear while the
 window is shorter than L, holds the rate, and is dropped with a jump when
 consecutive estimates lock against it.
 
-Results (``make test`` runs all but the last four rows, ``make targets`` runs
+Results (``make test`` runs all but the last five rows, ``make targets`` runs
 those):
 
 ==============================  ==================================================  ==========================  =======================================================
@@ -433,10 +492,15 @@ test                            conditions                                      
 ``warm_r005_shifted``           0.05, L 512, QPSK 8.5 dB, timing moved 2 samples    265, then 264 after return  within the cold budget
 ``warm_r010_shifted``           0.10, L 256, QPSK 8.5 dB, timing moved 2 samples    137, then 136 after return  within the cold budget
 ``first_estimate_after_reset``  0.35, L 64, QPSK 13 dB, no restart after reset                                  first estimate within 0.002 samples of the float line
+``rate_measured``               0.35, L 128, QPSK 20 dB, +50 ppm, span 512          slope at 648 symbols        rate 3.5 ppm off the clock after the slope
+``rate_clamped``                as ``rate_measured``, clamp 20 ppm                                              rate at the clamp after the slope
+``gap_limit``                   0.10, L 256, QPSK 8.5 dB, timing moved 2 samples,   136 after return            no held phase taken, stored rate loaded exactly
+                                no prior, stored rate loaded
 ``bandwidth_acquisition``       0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.562e-2 (design 1.562e-2)
 ``bandwidth_tracking``          0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.257e-3 (design 1.255e-3)
-``warm_rate_r005``              0.05, L 512, QPSK 8.5 dB, 20 returns                median 136, worst 328       19 of 20 within 256 (missed, listed as a known failure)
+``warm_rate_r005``              0.05, L 512, QPSK 8.5 dB, 20 returns                median 136, worst 201       20 of 20 within 256
 ``warm_rate_r010``              0.10, L 256, QPSK 8.5 dB, 20 returns                median 73, worst 168        20 of 20 within 256
+``rate_cold_6db``               every roll-off, QPSK 6 dB, +50 ppm, 3 seeds each    see below                   rate and timing error at the gear change (table below)
 ==============================  ==================================================  ==========================  =======================================================
 
 The bandwidth targets fit a second-order model from the unwrapped estimate to
@@ -446,15 +510,60 @@ also fit the estimates against the 50 ppm ramp of the transmitted timing and
 find a slope of 0.99.
 
 The ``warm_rate`` targets repeat a return after a 300-symbol gap over 20
-channel seeds and require every relock within 256 symbols.
+channel seeds and require every relock within 256 symbols. The lock and
+result columns of the rows above ``rate_measured`` and the ``warm_rate_r010``
+row were measured before the cold slope and the unwrap against the held phase
+went in. Those tests still pass, but their lock figures were not read again.
+
+``rate_cold_6db`` starts cold at Es/N0 6 dB, the lowest that the
+specification names, with the register reset values (slope over 1,024
+symbols, clamp 64 ppm), and reads the rate error against the channel's
+50 ppm at the gear change, 64 symbols after the slope, and as an RMS over the
+last 1,024 of 4,200 symbols, and the mean timing error over the 64 symbols
+around 512 symbols after the gear change. The gear change comes on the cold
+lock, hundreds of symbols before the second full window of the slope, so the
+tracking gear starts from the rate held at the restart (zero after reset).
+
+========  ====  ======================  ========================  =====================  ======================
+roll-off  L     gear change (symbols)   rate error after slope    timing error 512       tracked rate error
+                and its rate error      (ppm, 3 seeds)            symbols after the      (RMS, ppm)
+                                                                  gear change (samples)
+========  ====  ======================  ========================  =====================  ======================
+0.05      512   201 to 393, 50 ppm      +52.9, -5.8, +26.4        +0.045, +0.200, +0.181  12.8, 19.7, 5.4
+0.10      256   137 to 169, 50 ppm      +83.1, -12.9, -12.3       -0.011, +0.111, +0.125  10.4, 12.6, 20.9
+0.20      256   137, 50 ppm             +39.7, -6.5, -21.7        +0.093, +0.141, +0.113  8.3, 12.7, 14.8
+0.35      128   105, 50 ppm             -13.5, +12.3, +21.6       +0.146, +0.085, +0.045  21.9, 29.9, 29.7
+========  ====  ======================  ========================  =====================  ======================
+
+The test requires a slope in every run and a rate error below 50 ppm after
+it, so that the slope is never worse than starting from zero. It fails at
+roll-off 0.10 (83.1 ppm) and is a listed failure. Two estimates a span ``N``
+apart with a spread of ``s`` samples each give a slope spread of
+``sqrt(2) * s / N``, which at 6 dB and ``N`` = 1,024 is 40 to 80 ppm
+(``s`` = 0.24 samples for a 512-symbol window at roll-off 0.05, 0.10 for a
+256-symbol window at 0.20). A cold slope at the lowest Es/N0 therefore needs
+a span of 4,096 symbols to come near 20 ppm, and it then arrives after the
+tracking gear has learned the rate on its own.
+
+The reset value of PHASE_GAP takes the worst tracked rate error above,
+30 ppm, so ``625 / 30`` gives 20 ticks.
 
 Limits and open points
 ----------------------
 
-- At roll-off 0.05 a quiet return locks at the 128-symbol estimate when it
-  agrees with the extrapolation within 3/4 sample, which at 6 to 8.5 dB it
-  does not always do. The 192-symbol estimate is the last chance inside the
-  budget, because the 256-symbol estimate is taken right at 256 symbols.
+- At roll-off 0.05 a quiet return locks at the 128- or 192-symbol estimate
+  when it agrees with the extrapolation within 3/4 sample. The 256-symbol
+  estimate is taken right at 256 symbols, so it is too late for the budget.
+- The PHASE_GAP reset value (20 ticks) is below the GAP reset value (100
+  ticks), so with both at reset every warm return restarts with no prior and
+  relocks on consecutive estimates only. At roll-off 0.05 that took 264
+  symbols in ``warm_r005_shifted``, beyond the 256-symbol budget. A gap up to
+  GAP resumes in the tracking gear with no restart and trusts the held phase
+  fully, although 100 ticks at 100 Msym/s and 30 ppm move it by 1.2 samples.
+- The tracked rate error that sets the gap limit is the loop's own noise at
+  6 dB, 5 to 30 ppm, far above the 0.1 ppm of the architecture's example. A
+  rate averaged over seconds, such as a filtered copy in the offset store,
+  would allow a gap limit of milliseconds, and is not built.
 - After a gap that the held rate cannot bridge (a long gap at a high symbol
   rate), the held phase can be wrong by any amount and the restart takes as
   long as a cold acquisition, 264 symbols in ``warm_r005_shifted``.
@@ -462,15 +571,16 @@ Limits and open points
   which come at 128 symbols at the earliest and took 201 to 585 symbols at
   6 to 10 dB.
 - The tracking gear takes thousands of symbols to learn a 50 ppm rate from
-  zero, so a gap soon after a cold start is bridged with a partly learned
-  rate. At roll-off 0.05 (L = 512) it lags meanwhile: in ``warm_r005_qpsk``
-  the timing error over the 2,600 symbols from 64 symbols after the cold
-  lock averaged +0.23 samples (standard deviation 0.27), and the EVM was
-  0.76 dB worse than the genie receiver's. The warm tests therefore score
+  zero, and the cold slope replaces the rate only one span after the first
+  full window, so a gap soon after a cold start is bridged with a partly
+  learned rate. At roll-off 0.05 (L = 512) it lags meanwhile: in
+  ``warm_r005_qpsk``, before the cold slope was built, the timing error over
+  the 2,600 symbols from 64 symbols after the cold lock averaged +0.23
+  samples (standard deviation 0.27), and the EVM was 0.76 dB worse than the
+  genie receiver's. The warm tests therefore score
   from one block after the cold lock. The held phase carries such a lag
   across a gap, because the restart weights keep it.
 - Samples that never arrive during a gap (thinned valids) do not advance the
   tracker, which extrapolates per sample, not per unit of time.
-- The tracker cannot tell a warm restart from a cold search that the
-  controller starts while the tracker still has a phase, and uses the held
-  phase for both.
+- The controller allows the held phase only for a warm return within the
+  gap limit, never for a cold search.
