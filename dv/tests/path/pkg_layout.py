@@ -60,7 +60,7 @@ class Package:
         for body, name in re.findall(r"typedef\s+struct\s+packed\s*\{(.*?)\}\s*(\w+)\s*;", text, re.S):
             self.structs[name] = body
         self.aliases = {}
-        for width, name in re.findall(r"typedef\s+logic\s*\[([^\]]+)\]\s*(\w+)\s*;", text):
+        for width, name in re.findall(r"typedef\s+logic(?:\s+signed)?\s*\[([^\]]+)\]\s*(\w+)\s*;", text):
             self.aliases[name] = self._range_width(width)
 
     def _eval(self, expression):
