@@ -758,9 +758,9 @@ their unit benches force them.
        samples over 512 symbols fits.
    * - 19
      - timing
-     - tracker rate, timing phase output, 20-bit rate output
-     - no. The rate stays near the clock offset, the rate output holds
-       +-1,953 ppm, and the phase is taken modulo four samples.
+     - tracker rate (20 bits, +-1,953 ppm), timing phase output
+     - no. The rate stays near the clock offset, and the phase is taken
+       modulo four samples.
    * - 20
      - interpolator
      - Farrow internal terms (scaled sum, O3, products, Q, R)

@@ -123,9 +123,9 @@ The ppm clamp is converted once per cycle to Q6.26 as ``ppm * 17180 / 64``
 (268.4375 per ppm against 268.435 exactly, one ppm of the symbol rate being
 4e-6 samples per symbol slot).
 
-``timing_acq_rate_o`` is the tracker rate rounded to 20 bits (Q6.26, +-1,953
-ppm). It is what the offset store keeps with the entry and what
-``PATH_TIMING_RATE`` reads.
+The rate saturates at 20 bits (Q6.26, +-1,953 ppm), so ``timing_acq_rate_o``
+is the tracker rate itself, registered at each write. It is what the offset
+store keeps with the entry and what ``PATH_TIMING_RATE`` reads.
 
 Recommended gains and design noise bandwidths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -334,7 +334,7 @@ window sum           29 bit, into a 32-bit CORDIC
 angle                20 bit, 2*pi = 2**20
 tracker phase, rate  Q6.26 samples
 cold slope           Q6.26, one rounding after the span shift
-rate out, stored     Q6.26 in 20 bits, saturating (+-1,953 ppm)
+rate                 saturates at 20 bits (+-1,953 ppm), kept in 32
 ppm clamp            Q6.26, ``ppm * 17180`` rounded by 2^6
 error into gains     Q4.12, saturating at +-8 samples
 timing phase out     Q2.16, rounded modulo four samples
@@ -357,7 +357,7 @@ unit          bit  source
 timing_est    0    ``|x|^2`` rounding
 timing_est    1    ppm clamp conversion
 timing_est    2    error, phase step, rate step or cold slope rounding
-timing_est    3    rate, rate output, output phase rounding
+timing_est    3    rate, output phase rounding
 interpolator  0    Farrow operands, either rail
 interpolator  1    Farrow output, either rail
 interpolator  3:2  unused (0)

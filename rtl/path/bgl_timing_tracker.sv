@@ -157,6 +157,7 @@ module bgl_timing_tracker
   logic                                rate_step_saturated;
   logic signed  [       TRACK_WIDTH:0] rate_sum;
   logic signed  [     TRACK_WIDTH-1:0] rate_next;
+  timing_rate_t                        rate_limited;
   logic                                rate_saturated;
   logic         [     TRACK_WIDTH-1:0] phase_advance;
   logic signed  [    OUT_IN_WIDTH-1:0] phase_out_wide;
@@ -181,8 +182,9 @@ module bgl_timing_tracker
   logic                                slope_rounding_saturated_q;
   logic                                rate_set;
   logic signed  [     TRACK_WIDTH-1:0] rate_set_value;
-  timing_rate_t                        rate_out;
-  logic                                rate_out_saturated;
+  logic                                loop_rate_write;
+  logic                                rate_write;
+  timing_rate_t                        rate_written;
 
   logic                                lock_q;
   logic         [LOCK_COUNT_WIDTH-1:0] agree_count_q;
@@ -391,15 +393,18 @@ module bgl_timing_tracker
   // is taken at each restart and advances the same way.
   assign rate_sum = {rate_q[TRACK_WIDTH-1], rate_q} + {rate_step_s6[TRACK_WIDTH-1], rate_step_s6};
 
+  // The rate saturates at the 20 bits that the offset store keeps, +-1,953 ppm.
   bgl_round_sat #(
       .IN_WIDTH (TRACK_WIDTH + 1),
-      .OUT_WIDTH(TRACK_WIDTH),
+      .OUT_WIDTH(TIMING_RATE_WIDTH),
       .SHIFT    (0)
   ) u_rate_sat (
       .value_i    (rate_sum),
-      .value_o    (rate_next),
+      .value_o    (rate_limited),
       .saturated_o(rate_saturated)
   );
+
+  assign rate_next = TRACK_WIDTH'(rate_limited);
 
   assign phase_advance = symbol_i ? rate_q : '0;
 
@@ -600,15 +605,9 @@ module bgl_timing_tracker
       .saturated_o(phase_out_saturated)
   );
 
-  bgl_round_sat #(
-      .IN_WIDTH (TRACK_WIDTH),
-      .OUT_WIDTH(TIMING_RATE_WIDTH),
-      .SHIFT    (0)
-  ) u_rate_out_round (
-      .value_i    (rate_q),
-      .value_o    (rate_out),
-      .saturated_o(rate_out_saturated)
-  );
+  assign loop_rate_write = valid_s6 && !restart_i && !jump_s6 && !prior_s6;
+  assign rate_write = rate_set || loop_rate_write;
+  assign rate_written = rate_set ? timing_rate_t'(rate_set_value) : rate_limited;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -618,10 +617,12 @@ module bgl_timing_tracker
       saturate_o <= '0;
     end else begin
       phase_o <= phase_out_rounded[17:0];
-      lock_o <= lock_q;
-      rate_o <= rate_out;
+      lock_o  <= lock_q;
+      if (rate_write) begin
+        rate_o <= rate_written;
+      end
       saturate_o <= {
-        (valid_s6 && rate_saturated) || phase_out_saturated || rate_out_saturated,
+        (valid_s6 && rate_saturated) || phase_out_saturated,
         (valid_s3 && error_saturated) || (valid_s5 && (phase_step_saturated || rate_step_saturated))
             || slope_rounding_saturated_q
       };
