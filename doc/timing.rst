@@ -496,8 +496,8 @@ test                            conditions                                      
 ``rate_clamped``                as ``rate_measured``, clamp 20 ppm                                              rate at the clamp after the slope
 ``gap_limit``                   0.10, L 256, QPSK 8.5 dB, timing moved 2 samples,   136 after return            no held phase taken, stored rate loaded exactly
                                 no prior, stored rate loaded
-``bandwidth_acquisition``       0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.562e-2 (design 1.562e-2)
-``bandwidth_tracking``          0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.257e-3 (design 1.255e-3)
+``bandwidth_acquisition``       0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.563e-2 (design 1.562e-2)
+``bandwidth_tracking``          0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.264e-3 (design 1.255e-3)
 ``warm_rate_r005``              0.05, L 512, QPSK 8.5 dB, 20 returns                median 136, worst 201       20 of 20 within 256
 ``warm_rate_r010``              0.10, L 256, QPSK 8.5 dB, 20 returns                median 73, worst 168        20 of 20 within 256
 ``rate_cold_6db``               every roll-off, QPSK 6 dB, +50 ppm, 3 seeds each    see below                   rate and timing error at the gear change (table below)
