@@ -169,7 +169,10 @@ async def warm(dut, rolloff, seed, gap_symbols=400):
         return None
 
     stimulus = edited_stimulus(case, gap)
-    bench = LockBench(dut, stimulus, path_config(case, GAP=5), seed=seed)
+    # A tick is 64 cycles here, so the 400-symbol gap spans 25 ticks although the timing moves only by
+    # 400 symbols of the 50 ppm clock; PHASE_GAP is raised to keep the held phase, as a real gap of
+    # 400 symbols would.
+    bench = LockBench(dut, stimulus, path_config(case, GAP=5, PHASE_GAP=64), seed=seed)
     await bench.start()
     watcher = cocotb.start_soon(bench.lock_after(marks["back"], 4 * WARM_TARGET_SYMBOLS))
     await bench.run(len(stimulus.re) + 20000)
