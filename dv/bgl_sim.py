@@ -3,6 +3,7 @@
 import fcntl
 import json
 import os
+import resource
 import shutil
 import time
 from pathlib import Path
@@ -32,6 +33,9 @@ VERILATOR_ARGS = [
 # make jobs of one model's C++ compile
 BUILD_JOBS = int(os.environ.get("BGL_BUILD_JOBS", "4"))
 
+# left in a build folder whose Verilator or C++ step failed; run_mutants.py reads it
+BUILD_FAILED = ".build_failed"
+
 
 class _Verilator(Verilator):
     """The cocotb Verilator runner, with the make jobs above and ccache when it is installed.
@@ -43,12 +47,29 @@ class _Verilator(Verilator):
 
     def _build_command(self):
         verilate, make = super()._build_command()
+        # Sources and include folders are named relative to the build folder, because Verilator writes
+        # their names into the model text. A mutant copy then produces the tree's text for every
+        # file the mutant did not change, and ccache serves those files.
+        verilate = [_relative_to(arg, self.build_dir) for arg in verilate]
         make = [make[0], "-j", str(BUILD_JOBS)] + make[3:]
         if shutil.which("ccache") and os.environ.get("BGL_CCACHE", "1") != "0":
             make.append("OBJCACHE=ccache")
             self.env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
             self.env.setdefault("CCACHE_BASEDIR", str(ROOT))
         return [verilate, make]
+
+
+def _relative_to(arg, build_dir):
+    flag = "-I" if arg.startswith("-I") else ""
+    path = Path(arg[len(flag):])
+    if not path.is_absolute() or ROOT not in path.parents or BUILD in path.parents:
+        return arg
+    return flag + os.path.relpath(path, build_dir)
+
+
+def _child_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def file_list(name):
@@ -89,8 +110,14 @@ def build(name, toplevel, sources, parameters=None, defines=None, extra_args=())
         start = time.monotonic()
         fcntl.flock(lock, fcntl.LOCK_EX)
         locked = time.monotonic()
-        _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args)
-        record_time("build", time.monotonic() - locked, build=name, waited=locked - start)
+        cpu = _child_cpu()
+        (build_dir / BUILD_FAILED).unlink(missing_ok=True)
+        try:
+            _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args)
+        except (RuntimeError, SystemExit) as error:
+            (build_dir / BUILD_FAILED).write_text(f"{error}\n")
+            raise
+        record_time("build", time.monotonic() - locked, build=name, waited=locked - start, cpu=_child_cpu() - cpu)
     return runner, build_dir
 
 
@@ -154,6 +181,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     results = build_dir / f"results_{testcase}.xml"
     results.unlink(missing_ok=True)
     start = time.monotonic()
+    cpu = _child_cpu()
     try:
         runner.test(
             test_module=Path(test_module).stem,
@@ -169,7 +197,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     except SystemExit:
         # the runner exits on a failed test under pytest; the results file says which
         pass
-    record_time("run", time.monotonic() - start, build=name)
+    record_time("run", time.monotonic() - start, build=name, cpu=_child_cpu() - cpu)
     if not results.exists():
         pytest.fail(f"{name}::{testcase}: the simulation left no results")
     total, failed = get_results(results)

@@ -11,16 +11,21 @@ import fnmatch
 import json
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).parent
 WORK = ROOT / "build" / "mutants"
+BUILD_FAILED = ".build_failed"
 DURATIONS = ROOT / "dv" / "tests" / "durations.json"
 MAX_WAIVERS = 2
+TIMEOUT_SECONDS = 1800
 
 
 def read_tsv(path):
@@ -60,6 +65,7 @@ def row_environment():
 
 
 def run_one(row):
+    start = time.monotonic()
     work = WORK / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -73,27 +79,39 @@ def run_one(row):
     # the drawn line may have moved since the draw; take the nearest exact match
     matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
-        return row, "line gone", ""
+        return row, "line gone", "", ""
     index = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    sys.path.insert(0, str(ROOT / "dv"))
-    import bgl_sim
-    sources = [str(work / p.relative_to(ROOT)) for p in bgl_sim.file_list("bdm.f")]
-    lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-         f"-I{work / 'rtl' / 'common'}", "--top-module", "bgl_bdm"] + sources,
-        cwd=work, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row, "does not build", lint.stderr[-2000:]
+    # a build that fails leaves a marker in its folder (bgl_sim.BUILD_FAILED), so it is never taken for a kill
+    log = work / "pytest.log"
+    with open(log, "w") as out:
+        test = subprocess.Popen(
+            [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + row["test"].split(),
+            cwd=work, env=row_environment(), stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        expired = threading.Event()
 
-    test = subprocess.run(
-        [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + row["test"].split(),
-        cwd=work, env=row_environment(), capture_output=True, text=True, timeout=1800)
-    status = "killed" if test.returncode != 0 else "survived"
-    return row, status, test.stdout[-2000:]
+        def stop():
+            expired.set()
+            os.killpg(test.pid, signal.SIGKILL)
+
+        timer = threading.Timer(TIMEOUT_SECONDS, stop)
+        timer.start()
+        # wait4 rather than wait, for the CPU time of the row's whole process tree
+        _, code, usage = os.wait4(test.pid, 0)
+        test.returncode = os.waitstatus_to_exitcode(code)
+        timer.cancel()
+    text = log.read_text()
+    cost = f"{time.monotonic() - start:.0f} s, {usage.ru_utime + usage.ru_stime:.0f} CPU-s"
+    if expired.is_set():
+        status = f"timed out after {TIMEOUT_SECONDS} s"
+    elif any((work / "build").rglob(BUILD_FAILED)):
+        status = "does not build"
+    else:
+        status = "killed" if test.returncode != 0 else "survived"
+    return row, status, cost, text[-2000:]
 
 
 def main():
@@ -126,8 +144,8 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row) for row in ordered]
         for future in as_completed(futures):
-            row, status, log = future.result()
-            line = f"{row['id']} {row['unit']}:{row['line']} {status}"
+            row, status, cost, log = future.result()
+            line = f"{row['id']} {row['unit']}:{row['line']} {status} ({cost})"
             if status == "survived" and row["id"] in waivers:
                 line += f" (waived: {waivers[row['id']]})"
             elif status == "survived" and row["id"] in proved:
