@@ -13,23 +13,32 @@ SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl
 
 .PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
 
+# one ci stage under /usr/bin/time, which keeps its wall and CPU seconds for the table at the end
+CI_STAGE = /usr/bin/time -o $(BUILD)/ci/$(1).time -f "%e %U %S" $(MAKE) --no-print-directory $(1)
+
 # The test run starts first and runs beside lint, elab and the mutant rows, whose builds then find the
 # tests' configurations in the compiler cache. Its log is printed last, so its summary closes the log,
-# and every step runs even after another has failed.
+# and every step runs even after another has failed. The stage times close the log.
 ci: venv
-	@mkdir -p $(BUILD)/ci
-	@setsid -w $(MAKE) --no-print-directory test > $(BUILD)/ci/test.log 2>&1 & tests=$$!; \
+	@command -v /usr/bin/time > /dev/null || { echo "ci: /usr/bin/time missing"; exit 1; }
+	@rm -rf $(BUILD)/ci && mkdir -p $(BUILD)/ci
+	@setsid -w $(call CI_STAGE,test) > $(BUILD)/ci/test.log 2>&1 & tests=$$!; \
 	  trap 'kill -- -$$tests 2> /dev/null; exit 130' INT TERM; \
 	  status=0; \
-	  $(MAKE) --no-print-directory lint || status=1; \
+	  $(call CI_STAGE,lint) || status=1; \
 	  echo "ci: lint ended at $$SECONDS s"; \
-	  $(MAKE) --no-print-directory elab || status=1; \
+	  $(call CI_STAGE,elab) || status=1; \
 	  echo "ci: elab ended at $$SECONDS s"; \
-	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) || status=1; \
+	  $(call CI_STAGE,mutants) MUTANT_JOBS=$(CI_MUTANT_JOBS) || status=1; \
 	  echo "ci: mutants ended at $$SECONDS s"; \
 	  wait $$tests || status=1; \
 	  echo "ci: test ended at $$SECONDS s"; \
 	  cat $(BUILD)/ci/test.log; \
+	  for file in $(BUILD)/ci/*.time; do echo "$$(basename $$file .time) $$(tail -n 1 $$file)"; done | \
+	    awk -v wall=$$SECONDS 'NF != 4 { print "ci: no time for " $$1; bad = 1; next } \
+	      { printf "ci: %-8s wall %6.0f s  CPU %7.0f s\n", $$1, $$2, $$3 + $$4; cpu += $$3 + $$4 } \
+	      END { printf "ci: all      wall %6.0f s  CPU %7.0f s (%.1f CPU-minutes)\n", wall, cpu, cpu / 60; exit bad }' \
+	    || status=1; \
 	  exit $$status
 
 venv: $(VENV)/.installed
