@@ -38,7 +38,8 @@ async def measure(dut, bench, modulation, m_acq_log2, offset_rs, seed):
     channel = dict(rolloff=0.20, esn0_db=ESN0_DB, frequency=offset_rs, clock_ppm=50.0,
                    phase=float(seed % 7), timing=0.37, level=400.0)
     stimulus = make_stimulus(frames(modulation, LIMIT_SYMBOLS + 512), seed, channel)
-    path = dut.g_path[0].u_demod_path
+    # by name, as the model makes public only the path signals in dv/tests/top/bgl_bdm_public.vlt
+    path = dut._id("g_path[0]", extended=False).u_demod_path
     bench.load(stimulus.words)
     first = bench.position
     state, timing, carrier = None, 0, 0

@@ -107,7 +107,9 @@ class ReacqBench(Bench):
         self.status_layout = pkg_layout.package().layout("path_status_t")
 
     def path(self, index):
-        return self.dut.g_path[index].u_demod_path
+        # by name, as the model makes public only the path signals in dv/tests/top/bgl_bdm_public.vlt
+        # and g_path is then not an array to cocotb
+        return self.dut._id(f"g_path[{index}]", extended=False).u_demod_path
 
     async def _tick(self):
         dut = self.dut
