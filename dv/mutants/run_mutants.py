@@ -11,7 +11,6 @@ import fnmatch
 import json
 import os
 import shutil
-import signal
 import subprocess
 import sys
 import threading
@@ -90,12 +89,12 @@ def run_one(row):
     with open(log, "w") as out:
         test = subprocess.Popen(
             [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider"] + row["test"].split(),
-            cwd=work, env=row_environment(), stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+            cwd=work, env=row_environment(), stdout=out, stderr=subprocess.STDOUT)
         expired = threading.Event()
 
         def stop():
             expired.set()
-            os.killpg(test.pid, signal.SIGKILL)
+            test.kill()
 
         timer = threading.Timer(TIMEOUT_SECONDS, stop)
         timer.start()
