@@ -30,13 +30,12 @@ VERILATOR_ARGS = [
 ]
 
 
-# A model makes public only the signals its benches read, instead of every signal
-# (--public-flat-rw): every public signal keeps Verilator from optimizing it, and the whole block
-# ran about six times slower with all of them public. The whole block lists its signals in a
-# control file, and a unit opens the signals of its top module. The benches of the units below
-# reach into submodules, so these keep every signal public.
+# The whole block makes public only the signals its benches read, listed in a control file,
+# instead of every signal (--public-flat-rw). Every public signal keeps Verilator from optimizing
+# it, and the whole block ran about six times slower with all of them public. The units keep every
+# signal public, because their benches reach into submodules and the random initial state of a
+# model changes with its set of variables.
 PUBLIC_SIGNALS = {"bgl_bdm": ROOT / "dv" / "tests" / "top" / "bgl_bdm_public.vlt"}
-ALL_PUBLIC = {"bgl_timing_tb", "bgl_carrier_tb", "bgl_perf_tb", "bgl_rs_decoder"}
 
 # make jobs of one model's C++ compile
 BUILD_JOBS = int(os.environ.get("BGL_BUILD_JOBS", "4"))
@@ -55,16 +54,9 @@ class _Verilator(Verilator):
 
     def _build_command(self):
         verilate, make = super()._build_command()
-        top = self.hdl_toplevel
-        if top in PUBLIC_SIGNALS:
-            verilate = [arg for arg in verilate if arg != "--public-flat-rw"] + [str(PUBLIC_SIGNALS[top])]
-        elif top not in ALL_PUBLIC and not top.endswith("_sat"):
-            control = Path(self.build_dir) / "public.vlt"
-            text = f'`verilator_config\npublic_flat_rw -module "{top}" -var "*"\n'
-            # rewritten only when it changes, as Verilator rebuilds when an input's date moves
-            if not control.exists() or control.read_text() != text:
-                control.write_text(text)
-            verilate = [arg for arg in verilate if arg != "--public-flat-rw"] + [control.name]
+        if self.hdl_toplevel in PUBLIC_SIGNALS:
+            public = str(PUBLIC_SIGNALS[self.hdl_toplevel])
+            verilate = [arg for arg in verilate if arg != "--public-flat-rw"] + [public]
         # Sources and include folders are named relative to the build folder, because Verilator writes
         # their names into the model text. A mutant copy then produces the tree's text for every
         # file the mutant did not change, and ccache serves those files.
