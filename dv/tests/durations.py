@@ -2,7 +2,8 @@
 
 Run the tests with BGL_TIMES=<file> (make test does not set it), then
 `python dv/tests/durations.py <file>`. The conftest hook reads the table to
-start the longest tests and the slowest builds first.
+start the longest tests and the slowest builds first. Builds and simulations
+are entered by their CPU seconds where the file has them.
 """
 
 import json
@@ -28,20 +29,28 @@ def main(paths):
         for line in Path(path).read_text().splitlines():
             record = json.loads(line)
             test = record["test"]
-            entry = tests.setdefault(test, {"build": None, "call": 0.0, "setup": 0.0})
+            entry = tests.setdefault(test, {"build": None, "call": 0.0, "setup": 0.0, "cpu": None})
             if record["step"] == "call":
                 entry["call"] = record["seconds"]
                 continue
             entry["build"] = record["build"]
             if record["step"] == "build":
                 entry["setup"] += record["seconds"] + record["waited"]
-                builds[record["build"]] = max(builds.get(record["build"], 0.0), record["seconds"])
+                seconds = record.get("cpu", record["seconds"])
+                builds[record["build"]] = max(builds.get(record["build"], 0.0), seconds)
+            elif record["step"] == "run" and "cpu" in record:
+                entry["cpu"] = record["cpu"]
 
-    # a test's own time leaves out the build it did or waited for
+    # A test's own time is its simulation's CPU time where it was recorded, as a loaded machine
+    # stretches wall times unevenly; otherwise its call time less the build it did or waited for.
+    def seconds(entry):
+        own = entry["cpu"] if entry["cpu"] is not None else entry["call"] - entry["setup"]
+        return round(max(own, 0.1), 1)
+
     table = {
         "builds": {name: round(seconds, 1) for name, seconds in sorted(builds.items())},
         "tests": {
-            test: {"build": entry["build"], "seconds": round(max(entry["call"] - entry["setup"], 0.1), 1)}
+            test: {"build": entry["build"], "seconds": seconds(entry)}
             for test, entry in sorted(tests.items()) if test
         },
     }
