@@ -12,5 +12,5 @@ HERE = Path(__file__).parent
 @pytest.mark.target
 @pytest.mark.parametrize("testcase", ["cold_bpsk", "cold_qpsk", "cold_8psk"])
 def test_cold_acquisition(testcase):
-    run("acq_target", "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "cocotb_target.py", testcase,
+    run("top", "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "cocotb_target.py", testcase,
         parameters={"NUM_PATHS": 1})

@@ -9,9 +9,11 @@ HERE = Path(__file__).resolve().parent
 
 
 def run_case(name, paths):
-    build = "reacq" if paths == 1 else "reacq_div"
+    # the top-level tests' builds of the same configuration; the results keep their own build labels
+    build = "top" if paths == 1 else "diversity/top"
+    label = "reacq" if paths == 1 else "reacq_div"
     run(build, "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "reacq_cocotb.py", name,
-        parameters={"NUM_PATHS": paths}, extra_env={"REACQ_PATHS": str(paths), "REACQ_BUILD": build})
+        parameters={"NUM_PATHS": paths}, extra_env={"REACQ_PATHS": str(paths), "REACQ_BUILD": label})
 
 
 @pytest.mark.target
