@@ -8,7 +8,9 @@ applied to a copy of the tree in `build/mutants/`, never to the product.
 `run_mutants.py --ci` runs the rows of the units listed in `enabled.txt`
 against the test named in the row. A mutant is killed when that test fails. A
 mutant that does not build is no kill; its row leaves the table, as does a row
-whose line is gone. A survivor needs a new test or a proof of equivalence, and
+whose line is gone. A failed Verilator or C++ build leaves a marker in its
+build folder, and the row is then reported as not building, whatever the test
+reported. Each row's line gives its wall and CPU time. A survivor needs a new test or a proof of equivalence, and
 at most two may be waived in `waivers.tsv`, each with a reason. A survivor
 proved equivalent by `prove_equivalent.py` (eqy) is listed in `proved.tsv`.
 `make prove` runs every proof listed there and fails when a proof does not
@@ -25,8 +27,12 @@ defined in the mutated file is refused.
 
 The register file, report, interrupt and counter units are tested only at the
 top level, so their rows name short top-level tests as the catching tests, and
-each of their mutants costs a build of the whole block (about a minute on four
-threads) on top of its test.
+each of their mutants builds the whole block. The simulator builds name their
+sources relative to the build folder, so a copy's model text differs from the
+tree's only where the mutant changed it, and ccache serves the other files. The
+build of a top-level row then takes about one CPU-minute, most of it in
+Verilator, where a whole build took about four CPU-minutes (both on a loaded
+8-core machine).
 
 ## Removed and added rows
 
@@ -47,6 +53,22 @@ the tests named at the draw cannot see their faults:
   report per burst, instead of a single-path report test.
 - M48 and M49 (frame lock held at reset) name the frame lock test from reset
   instead of the frame sync tests, which check the lock only at their end.
+
+Six killed rows were later narrowed to the one test of their former list that
+kills them at the lowest cost. Each was run again after the change and killed.
+The RS rows named every RS decoder test, so they ran `random_codes` first. M09
+and M26 stall the decoder, and `latency` has the shortest cycle watchdog. M33
+named `register_access`, which passes on it, ahead of `write_effect_cycle`.
+CPU seconds are per row with its build, measured on a loaded 8-core machine:
+
+| row | test now | before | now |
+|---|---|---|---|
+| M02 | `test_rs[throughput_short]` | 36 | 13 |
+| M09 | `test_rs[latency]` | 204 | 38 |
+| M11 | `test_rs[throughput_short]` | 45 | 15 |
+| M14 | `test_rs[small_codes]` | 66 | 19 |
+| M26 | `test_rs[latency]` | 201 | 34 |
+| M33 | `test_directed[write_effect_cycle]` | 47 | 31 |
 
 ## Top-level rows
 
