@@ -54,11 +54,13 @@ the tests named at the draw cannot see their faults:
 - M48 and M49 (frame lock held at reset) name the frame lock test from reset
   instead of the frame sync tests, which check the lock only at their end.
 
-Six killed rows were later narrowed to the one test of their former list that
+Seven killed rows were later narrowed to the one test of their former list that
 kills them at the lowest cost. Each was run again after the change and killed.
 The RS rows named every RS decoder test, so they ran `random_codes` first. M09
-and M26 stall the decoder, and `latency` has the shortest cycle watchdog. M33
-named `register_access`, which passes on it, ahead of `write_effect_cycle`.
+and M26 stall the decoder, and `latency` has the shortest cycle watchdog. M32
+named every timing test and was killed only by the last,
+`first_estimate_after_reset`. M33 named `register_access`, which passes on it,
+ahead of `write_effect_cycle`.
 CPU seconds are per row with its build, measured on a loaded 8-core machine:
 
 | row | test now | before | now |
@@ -68,7 +70,8 @@ CPU seconds are per row with its build, measured on a loaded 8-core machine:
 | M11 | `test_rs[throughput_short]` | 45 | 15 |
 | M14 | `test_rs[small_codes]` | 66 | 19 |
 | M26 | `test_rs[latency]` | 201 | 34 |
-| M33 | `test_directed[write_effect_cycle]` | 47 | 31 |
+| M32 | `test_timing[first_estimate_after_reset]` | 221 | 20 |
+| M33 | `test_directed[write_effect_cycle]` | 61 | 31 |
 
 ## Top-level rows
 
