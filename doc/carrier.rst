@@ -269,12 +269,108 @@ Decisions and reliability
 The point index is ``psi`` rounded to a multiple of 2*pi/M, because every
 constellation has a point at phase 0. Its Gray label is ``index ^ (index >>
 1)``, which gives the maps of the framing, and is left-aligned in ``bits``.
-The reliability is the euclidean distance to the nearest decision boundary,
-``r * sin(pi/M - |e|)``, with the sine from the same quarter-wave table
-indexed in pi/512 steps. One reliability step is 128 magnitude units, so the
-8-bit value covers magnitudes up to 32640 and saturates above, which counts as
-a saturation. A symbol is erased when it is blocked, unconfirmed, or its
-reliability is below ``erase_threshold``.
+The angle e to the decided point is the low bits of ``psi`` taken as signed,
+and the euclidean distance to the nearest decision boundary is
+``d = r * sin(pi/M - |e|)``.
+
+The reliability is the log-likelihood ratio of the decision against the
+nearest point across that boundary. With amplitude A and noise variance
+sigma^2 per dimension, both points lie ``A sin(pi/M)`` from the boundary, so
+
+.. code-block:: text
+
+   LLR = 2 d A sin(pi/M) / sigma^2 = d * sin(pi/M) * w,   w = 2 A / sigma^2
+
+The weight w is the path's own, from the running estimate below. The AGC
+scales d and A together and sigma^2 by the square, so the LLR does not depend
+on the AGC level, and the LLRs of two paths can be compared as they are.
+
+The reliability code is ``128 + 8 log2(LLR)``, rounded half to even and
+saturated to 0 to 255, so one code step is 1/8 of a doubling (0.38 dB) and
+code 128 is an LLR of 1. It spans LLRs from 2^-16 to 2^15.9, which no symbol
+of a signal between 0 and 40 dB leaves. The sum is formed in log2 in Q.11:
+
+.. code-block:: text
+
+   log2 LLR = log2 r - L[s] + S[M] + W
+
+- ``log2 r`` comes from the leading one of the 16-bit magnitude and the
+  256-entry table ``log2(1 + (k + 0.5)/256)`` in Q0.11 that the Es/N0 unit
+  uses.
+- ``L[s] = -log2 sin((s + 0.5) pi/512)`` in Q4.11 is a generated table
+  (``bgl_demap_logsin_rom``), read at the same index s as the quarter-wave
+  table, that is the distance in pi/512 steps with s = 255 from a quarter turn
+  up.
+- ``S[M] = log2 sin(pi/M)`` is 0, -1024 and -2839 for BPSK, QPSK and 8PSK.
+- W is the log2 weight in Q.11 (below).
+
+A zero magnitude has no logarithm and gives code 0, which counts as a
+saturation. A symbol is erased when it is blocked, unconfirmed, or its
+reliability code is below ``erase_threshold``, so the threshold is a bound on
+the weighted LLR, 2^((T - 128)/8), the same in both builds and for every
+modulation. The reset value 0 erases nothing for reliability.
+
+Running estimate and weight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bgl_demap_quality`` keeps two leaky sums over the symbols that are not
+blocked, of every section:
+
+.. code-block:: text
+
+   a = round(r cos|e| / 2^15)        amplitude along the decided point, 16 bits
+   q = round(r sin|e| / 2^15)        decision error across it, 16 bits
+   p = round(q^2 / 2^8)              24 bits
+   SA += a - round(SA / 64)          22 bits
+   SE += p - round(SE / 64)          30 bits
+
+with cos and sin from the quarter-wave table at ``|e|`` in pi/512 steps (255
+from a quarter turn up). Every rounding is half to even. The first 64 symbols
+after a restart are summed without the leak, so a filled sum is 64 times the
+mean from the start and the estimate needs no divide to settle. Then
+``A = SA/64`` and ``sigma^2 = 4 SE``, and with ``log2`` of the two sums from
+the leading one and the same log2 table (a zero sum is read as 1):
+
+.. code-block:: text
+
+   W       = log2 SA - log2 SE - 7                  log2 of 2 A / sigma^2
+   quality = 2 log2 SA - log2 SE - 15               log2 of A^2 / (2 sigma^2)
+
+``quality`` is rounded half to even to Q4.4 and saturated to 0 to 255, so
+``demap_fs_symbol_o.quality`` reads the short-window Es/N0 from 0 to 48 dB,
+16 codes per doubling. A value below 0 dB (noise alone) or above 48 dB
+saturates and counts.
+
+``quality_valid`` is set once 64 symbols have been summed since the last
+restart. Until then the quality reads 0 and W is the neutral weight -15584
+(Q.11), the weight of a signal at Es/N0 of 10 dB whose symbols have magnitude
+8192, the AGC's reset target.
+
+A restart is a pulse of ``acq_demap_restart_i``, which the path drives with
+every timing restart and every carrier reseed of the acquisition controller.
+It clears the sums and the count and makes the weight neutral. Blocked symbols
+leave the sums, the count and the weight as they are, so a gap that ends
+without a restart resumes with the estimate from before it. Symbols that had
+already entered carrier recovery when the pulse came (at most five) are still
+summed after it.
+
+The estimate is formed in a pipeline of ten cycles after the log-distance
+stage, so the demapper keeps the results of the last four symbols in four
+slots. Symbol n writes slot ``n mod 4`` and reads it before that write, so
+every symbol is weighted with the estimate after the symbol four before it,
+whatever the spacing. For verification, with the symbol presented at the
+demapper input in cycle k and the restart pulse in cycle t:
+
+- a symbol with k <= t - 7 is summed before the clear, one with k = t - 6 is
+  dropped, and one with k >= t - 5 is summed after it;
+- a symbol with k >= t - 1 reads the neutral weight, quality 0 and
+  ``quality_valid`` 0, and so does every later one until the results of
+  symbols summed after the clear are in.
+
+The estimate is decision-directed, so at low Es/N0 the wrapped decisions bias
+sigma^2 low and the quality high (for QPSK noise alone reads about 2 dB, for
+8PSK about 9 dB). At the working points of the paths the bias is a few tenths
+of a dB.
 
 M2M4 Es/N0
 ~~~~~~~~~~
@@ -319,6 +415,7 @@ Path                                           Cycles
 CORDIC, input to output                        12
 ``symbol_valid_i`` to ``crec_demap_valid_o``   14
 demapper, input to ``demap_fs_valid_o``        4
+running estimate, input to its slot            12
 symbol in to demapped symbol out               18
 loop closure                                   3
 next section's first symbol to the estimate    45 at most
@@ -332,10 +429,15 @@ Saturation flags
 =====  ======================================  ====================================
 Bit    ``bgl_carrier_rec``                     ``bgl_demapper``
 =====  ======================================  ====================================
-0      CORDIC output rounding                  reliability above 255
+0      CORDIC output rounding                  reliability code (LLR below 2^-16 or
+                                               above 2^15.9, or a zero magnitude),
+                                               not blocked
 1      gain products                           r^2 / 2^15 above 65535
 2      integrator or NCO rounding              Es/N0 sequence
-3      seed terms and block averages           unused
+3      seed terms and block averages           quality code (below 0 dB or above
+                                               48 dB, filled, not blocked); the
+                                               projections, energy and leaks,
+                                               which cannot saturate
 =====  ======================================  ====================================
 
 Verification
@@ -357,7 +459,7 @@ lock_8psk                offsets of 2.5e-3, -3e-3 and 1.5e-3 cycles per
                          symbol; decisions up to the M-fold ambiguity within
                          four times the theoretical symbol errors; integrator
                          within 2e-4 of the offset; bits and reliability
-                         against the model; latency 18
+                         and quality against the model; latency 18
 hunt_order               8PSK locks with M = 8 and never with M = 4
 sections                 M and section per symbol across a sequence wrap
 rotation_exact           a rotation with confirm fixes QPSK and 8PSK exactly
@@ -375,6 +477,17 @@ loop_response            noise-free phase steps follow the design response
 reset_midstream          nothing of the symbols in flight comes out, relock
 lock_hysteresis          lock follows the window verdicts by the enter and
                          leave counts, for (1, 4), (3, 2), (0, 0), (2, 15)
+weight_restart           a restart mid-stream: neutral weight and no valid
+                         estimate from the pulse until 64 symbols are
+                         summed, refilled quality within 1 dB of the channel
+weight_fill              blocked symbols left out of the fill, valid four
+                         symbols after the 64th unblocked one, neutral
+                         weight within one code of floating point before it
+weight_code_change       QPSK then 8PSK under one descriptor: the estimate
+                         carries over, within 1 dB on both sides
+weight_fade              a 6 dB fade without a blocked tag: quality 6 dB
+                         lower within 1.5 dB, reliability 12 to 20 codes
+                         lower, back after the fade
 =======================  ===================================================
 
 The noise bandwidths are measured by ``make targets``
@@ -394,8 +507,12 @@ tracking       400,000    0.00504    0.00503  1.002
 Weaknesses
 ----------
 
-- The reliability scale is fixed at 128 magnitude units, so its meaning
-  depends on the AGC target.
+- The running estimate is decision-directed, so below about 3 dB (QPSK) or
+  9 dB (8PSK) it reads high, and a path in such a state gets more weight than
+  its decisions deserve.
+- The weight before the estimate fills assumes 10 dB at magnitude 8192. A path
+  far from that (a changed AGC target, or a much weaker signal) is misjudged
+  for those symbols, which are nearly always unconfirmed and erased anyway.
 - With enter 1 noise holds a false lock in about 8 % of the windows. The
   reset leave count of 8 keeps a QPSK loop at 6 dB locked in the runs above,
   at the cost of 128 more symbols than leave 4 to notice a real loss. Enter 2

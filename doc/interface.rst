@@ -244,7 +244,8 @@ When 2 e + f <= p, for e byte errors and f erasures, the data bytes are those
 sent and ``failed`` is clear. Otherwise the output is a codeword with
 ``failed`` clear, or the received bytes with ``failed`` set. It is never a
 non-codeword with ``failed`` clear. A byte is erased when any symbol under it
-was blocked, unreliable or received while the path was unconfirmed, or when its
+was blocked, had a reliability code below ``DEMAP[7:0]`` or was received while
+the path was unconfirmed, or when its
 burst was missing, slipped or aborted, or had ended without a verdict when its
 frame was closed early by the deinterleaver's backstop or by a later frame. A byte of a missing, slipped or aborted
 burst enters the decoder as 0x00, so a failed codeword delivers 0x00 in its
@@ -318,6 +319,35 @@ the previous one still waits replaces it. The replaced one is counted in
      - 10:0
      - late bytes dropped
 
+Reliability
+-----------
+
+Each symbol's reliability is the log-likelihood ratio (LLR) of its decision
+against the nearest point across the decision boundary,
+``LLR = d sin(pi/M) 2A / sigma^2``, where d is the symbol's distance to the
+boundary and A and sigma^2 are the path's signal amplitude and noise variance
+per dimension from a running estimate over about 64 symbols. The estimate
+follows each path's own signal, fades without a blockage tag included, and
+does not depend on the AGC level. It is carried as the 8-bit code
+``128 + 8 log2(LLR)``, rounded and saturated to 0 to 255, so 8 codes are one
+doubling and code 128 is an LLR of 1. A byte's reliability is the lowest code
+of the symbols under it.
+
+- A symbol is erased for low reliability when its code is below
+  ``DEMAP[7:0]``. The register is thus a bound on the weighted LLR,
+  2^((T - 128)/8), the same in the single-path and the diversity build and for
+  every modulation. Blocked and unconfirmed symbols are erased whatever their
+  code.
+- In the diversity build the selector compares the codes of the two copies as
+  they are, which compares their LLRs.
+- After a restart of a path (a new search or a carrier reseed), until 64
+  symbols that are not blocked have been received, the path's weight is that
+  of a signal at Es/N0 of 10 dB with symbols at magnitude 8192. Blocked
+  symbols leave the estimate unchanged.
+
+The estimate, its fixed-point steps and the cycle rules for verification are
+specified in the demapper section of the carrier recovery and demapper notes.
+
 Diversity selection
 -------------------
 
@@ -329,9 +359,10 @@ index (its key). The selector keeps the key of the last burst it passed on and
 handles the copies of each later burst as follows.
 
 - Two copies with the same key and the same header are matched. Each payload
-  byte is taken from the unerased copy, or from the more reliable copy when
-  both are unerased or both erased, from path 0 on a tie. The byte keeps the
-  erasure flag and reliability of its copy.
+  byte is taken from the unerased copy, or from the copy with the larger
+  reliability code (see Reliability) when both are unerased or both erased,
+  from path 0 on a tie. The byte keeps the erasure flag and reliability of its
+  copy.
 - A copy that ends early (its path restarted) leaves the rest of the burst to
   the other copy. A burst is aborted only when no copy has the next byte, and
   then it is erased whole.
@@ -499,7 +530,8 @@ read-write register. Bits not listed read as zero and ignore writes.
      - DEMAP
      - RW
      - 0x00000000
-     - [7:0] reliability below which a symbol is erased
+     - [7:0] reliability code below which a symbol is erased (see
+       Reliability), 0 erases none
    * - 0x03C
      - FRAME
      - RW
@@ -767,9 +799,10 @@ their unit benches force them.
      - no. Each term is at most the symbol magnitude, and so is the average.
    * - 28
      - demapper
-     - symbol reliability (8 bits)
-     - yes, for a symbol magnitude above 32,640, which needs an overload
-       ahead of the AGC.
+     - symbol reliability code (8 bits), counted for symbols not blocked
+     - yes, for a symbol of zero magnitude that is not blocked. An LLR
+       above 2^15.9 or below 2^-16 otherwise needs an Es/N0 above about
+       40 dB.
    * - 29
      - demapper
      - symbol power ``r^2 / 2^15`` for the M2M4 sums
@@ -782,6 +815,13 @@ their unit benches force them.
        right-shift requantizer only for a negative alignment shift, which no
        input produces because N S4 is at least S2 squared, so that site is
        checked only by forcing it in its unit test.
+   * - 31
+     - demapper
+     - short-window Es/N0 code (quality), counted for filled estimates and
+       symbols not blocked; the projections, decision-error energy and leaks
+       of the running estimate share the bit and cannot saturate
+     - yes, for an Es/N0 estimate below 0 dB (noise alone, or a carrier
+       loop that has not locked) or above 48 dB.
 
 .. list-table:: Decoder counters
    :header-rows: 1

@@ -171,6 +171,14 @@ more reliable wins between two unerased copies (and between two erased ones),
 and the byte leaves with the erased flag and reliability of its copy. The other
 copy is discarded.
 
+The reliability of a byte is the lowest reliability code of its symbols, and
+each path's demapper forms that code as ``128 + 8 log2`` of the symbol's
+log-likelihood ratio, weighted by the path's own amplitude over noise variance
+from a running estimate over about 64 symbols. Two codes therefore compare the
+likelihoods of the two copies, whatever the AGC has done to each path, and the
+compare above needs no weight of its own. The scale and the estimate are
+specified in the interface specification (Reliability) and the demapper notes.
+
 A copy can still deliver byte i until its END or ABORT is at the head with all
 its bytes taken. A copy that aborted early leaves the remaining bytes to the
 other copy. The burst leaves END after P = m n bytes and then its verdict, or

@@ -1,4 +1,4 @@
-// Demapper spacing, label alignment and Es/N0 sequencing checks.
+// Demapper spacing, label alignment, running estimate and Es/N0 sequencing checks.
 module bgl_demapper_sva
   import bgl_pkg::*;
 (
@@ -36,6 +36,11 @@ module bgl_demapper_sva
   assert property (demap_fs_valid_o && demap_fs_symbol_o.modulation == MOD_QPSK |->
                    demap_fs_symbol_o.bits[0] == 1'b0);
   assert property (demap_fs_valid_o && demap_fs_symbol_o.blocked |-> demap_fs_symbol_o.erased);
+
+  // RUNNING ESTIMATE
+  // an estimate that has not filled reads zero
+  assert property (demap_fs_valid_o && !demap_fs_symbol_o.quality_valid |->
+                   demap_fs_symbol_o.quality == '0);
 
   // ES/N0
   // a section never ends while the previous estimate is still being worked out

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the quarter-wave cosine ROM and the log2 ROM used by carrier recovery and the demapper."""
+"""Write the quarter-wave cosine ROM and the log2 and log-sine ROMs used by carrier recovery and the demapper."""
 
 import math
 import shutil
@@ -24,6 +24,13 @@ def cos_table():
 def log2_table():
     scale = 1 << LOG2_FRACTION
     return [round(scale * math.log2(1 + (k + 0.5) / LOG2_ENTRIES)) for k in range(LOG2_ENTRIES)]
+
+
+def log_sine_table():
+    # -log2 of the sine at the midpoints of the cosine ROM's steps
+    scale = 1 << LOG2_FRACTION
+    step = (math.pi / 2) / COS_ENTRIES
+    return [round(-scale * math.log2(math.sin((k + 0.5) * step))) for k in range(COS_ENTRIES)]
 
 
 def rom(name, sentence, addr_width, data_width, signed, data_name, values):
@@ -52,13 +59,16 @@ def rom(name, sentence, addr_width, data_width, signed, data_name, values):
 
 
 def main():
-    files = [RTL / "bgl_cos_rom.sv", RTL / "bgl_demap_log2_rom.sv"]
+    files = [RTL / "bgl_cos_rom.sv", RTL / "bgl_demap_log2_rom.sv", RTL / "bgl_demap_logsin_rom.sv"]
     files[0].write_text(
         rom("bgl_cos_rom", "Quarter-wave cosine at midpoints, Q1.15.", 8, 16, True, "cos",
             cos_table()))
     files[1].write_text(
         rom("bgl_demap_log2_rom", "Fraction of log2(1 + (k + 0.5) / 256), Q0.11.", 8, 11, False,
             "log2", log2_table()))
+    files[2].write_text(
+        rom("bgl_demap_logsin_rom", "-log2(sin((k + 0.5) * pi / 512)), Q4.11.", 8, 15, False,
+            "log_sine", log_sine_table()))
     formatter = shutil.which("verible-verilog-format")
     if formatter is None:
         raise SystemExit("verible-verilog-format not found; the tables must be formatted")

@@ -233,6 +233,7 @@ module bgl_demod_path
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .cfg_i                (cfg_i.demap),
+      .acq_demap_restart_i  (acq_timing_restart || acq_crec_reseed),
       .symbol_valid_i       (crec_demap_valid),
       .symbol_i             (crec_demap_symbol),
       .demap_fs_valid_o     (demap_fs_valid),

@@ -233,6 +233,94 @@ def decide(phase, modulation):
     return k, reliability
 
 
+# LIKELIHOOD
+QUALITY_SPAN = 64  # symbols of the running estimate
+WEIGHT_DELAY = 4  # symbol n is weighted with the estimate after symbol n - 4
+NEUTRAL_ESN0 = 10.0  # linear Es/N0 of the weight used before the estimate has filled
+NEUTRAL_MAGNITUDE = 8192.0
+
+
+class RunningQuality:
+    """Running means of the amplitude along the decided point and of the squared error across it.
+
+    Plain means over the first 64 symbols after a restart, then a leak of 1/64 per symbol; blocked
+    symbols are left out. The weight 2 A / sigma^2 turns a distance to the decision boundary into a
+    log-likelihood ratio, and A^2 / (2 sigma^2) is Es/N0.
+    """
+
+    def __init__(self, span=QUALITY_SPAN):
+        self.span = span
+        self.restart()
+
+    def restart(self):
+        self.amplitude = 0.0
+        self.energy = 0.0
+        self.count = 0
+
+    def update(self, magnitude, error):
+        """One unblocked symbol: its magnitude and its angle to the decided point (radians)."""
+        amplitude = magnitude * np.cos(error)
+        energy = (magnitude * np.sin(error)) ** 2
+        self.count += 1
+        rate = 1.0 / min(self.count, self.span)
+        self.amplitude += rate * (amplitude - self.amplitude)
+        self.energy += rate * (energy - self.energy)
+
+    @property
+    def filled(self):
+        return self.count >= self.span
+
+    def esn0(self):
+        return self.amplitude ** 2 / (2 * self.energy) if self.energy > 0 else np.inf
+
+    def weight(self):
+        if not self.filled:
+            return neutral_weight()
+        return 2 * self.amplitude / self.energy if self.energy > 0 else np.inf
+
+
+def neutral_weight():
+    """2 A / sigma^2 of a signal at Es/N0 10 dB whose symbols have magnitude 8192."""
+    amplitude = NEUTRAL_MAGNITUDE * np.sqrt(NEUTRAL_ESN0 / (1 + NEUTRAL_ESN0))
+    variance = NEUTRAL_MAGNITUDE ** 2 / (2 * (1 + NEUTRAL_ESN0))
+    return 2 * amplitude / variance
+
+
+def boundary_llr(distance, modulation, weight):
+    """Log-likelihood ratio of the decision against the nearest point across the boundary, for a euclidean
+    distance to the boundary, 2 d delta / sigma^2 with delta = A sin(pi/M)."""
+    order = 2 ** tx.bits_per_symbol(modulation)
+    return distance * np.sin(np.pi / order) * weight
+
+
+def reliability_code(llr):
+    """The token's 8-bit reliability: 128 + 8 log2 of the log-likelihood ratio, rounded and clipped."""
+    llr = np.asarray(llr, dtype=float)
+    with np.errstate(divide="ignore"):
+        code = 128 + np.round(8 * np.log2(llr))
+    return np.clip(np.nan_to_num(code, neginf=0, posinf=255), 0, 255).astype(int)
+
+
+def weighted_reliabilities(r, modulations, blocked=None, quality=None):
+    """Reliability codes of a symbol stream (complex, at any scale) with the running estimate carried
+    through it; quality carries the estimate from a stream before, and is updated in place."""
+    quality = quality if quality is not None else RunningQuality()
+    r = np.asarray(r)
+    blocked = np.zeros(len(r), bool) if blocked is None else np.asarray(blocked)
+    weights = [quality.weight()] * WEIGHT_DELAY
+    codes = np.zeros(len(r), dtype=int)
+    for n, (value, modulation) in enumerate(zip(r, modulations)):
+        step = 8 >> tx.bits_per_symbol(modulation)
+        spacing = step * np.pi / 4
+        error = np.angle(value) - np.round(np.angle(value) / spacing) * spacing
+        distance = np.abs(value) * np.sin(spacing / 2 - abs(error))
+        codes[n] = reliability_code(boundary_llr(distance, modulation, weights[-WEIGHT_DELAY]))
+        if not blocked[n]:
+            quality.update(np.abs(value), error)
+        weights.append(quality.weight())
+    return codes
+
+
 def m2m4_esn0(r):
     """M2M4 Es/N0 (linear) from the magnitudes of PSK symbols."""
     magnitude = np.abs(np.asarray(r))
@@ -298,8 +386,9 @@ class Receiver:
     search_frames: int = 16
     timing_block: int = 256
     uw_threshold: float = 0.6  # fraction of the ideal correlation
-    erase_reliability: float = 0.0
+    erase_threshold: int = 0  # reliability code below which a symbol is erased
     carrier: CarrierLoop = field(default_factory=CarrierLoop)
+    quality: RunningQuality = field(default_factory=RunningQuality)
     log: dict = field(default_factory=dict)
 
     def symbols(self, x):
@@ -388,9 +477,11 @@ class Receiver:
         order = 2 ** tx.bits_per_symbol(header.modulation)
         phases = np.array([loop.step(r[k + i], order) for i in range(count)])
         corrected_phases[k:k + count] = phases
-        ks, reliability = decide(phases, header.modulation)
+        ks, _ = decide(phases, header.modulation)
         payload = tx.k_to_payload(ks, header.modulation, size)
-        symbol_erased = reliability < self.erase_reliability
+        corrected = np.abs(r[k:k + count]) * np.exp(1j * phases)
+        codes = weighted_reliabilities(corrected, [header.modulation] * count, quality=self.quality)
+        symbol_erased = codes < self.erase_threshold
         bit_erased = np.repeat(symbol_erased, tx.bits_per_symbol(header.modulation))[: 8 * size]
         erased = bit_erased.reshape(size, 8).any(axis=1)
         esn0 = m2m4_esn0(r[k:k + count])

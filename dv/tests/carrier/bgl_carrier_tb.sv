@@ -55,6 +55,7 @@ module bgl_carrier_tb
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .cfg_i                (demap_cfg_t'(demap_cfg_i)),
+      .acq_demap_restart_i  (reseed_i),
       .symbol_valid_i       (crec_valid_o),
       .symbol_i             (crec_symbol),
       .demap_fs_valid_o     (demap_valid_o),

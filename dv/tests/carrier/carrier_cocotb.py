@@ -27,7 +27,8 @@ DESC_FIELDS = [("start_seq", 16), ("section", 2), ("modulation", 2), ("rotation"
 CREC_FIELDS = [("seq", 16), ("blocked", 1), ("unconfirmed", 1), ("section", 2), ("modulation", 2),
                ("phase", 16), ("magnitude", 16)]
 DEMAP_FIELDS = [("seq", 16), ("blocked", 1), ("erased", 1), ("section", 2), ("modulation", 2),
-                ("bits", 3), ("reliability", 8), ("phase", 16), ("magnitude", 16)]
+                ("bits", 3), ("reliability", 8), ("quality", 8), ("quality_valid", 1), ("phase", 16),
+                ("magnitude", 16)]
 CARRIER_CFG_FIELDS = [("acq_kp_mantissa", 4), ("acq_kp_shift", 5), ("acq_ki_mantissa", 4),
                       ("acq_ki_shift", 5), ("track_kp_mantissa", 4), ("track_kp_shift", 5),
                       ("track_ki_mantissa", 4), ("track_ki_shift", 5), ("seed_log2", 5),
@@ -80,6 +81,7 @@ class Record:
     demap: list = field(default_factory=list)
     esn0: list = field(default_factory=list)
     input_cycle: dict = field(default_factory=dict)
+    restarts: list = field(default_factory=list)  # cycles of the reseed pulses
     saturations: int = 0
 
 
@@ -167,6 +169,7 @@ class Bench:
             dut.desc_i.value = pack(DESC_FIELDS, value)
         elif kind == "reseed":
             dut.reseed_i.value = 1
+            self.record.restarts.append(self.cycle)
         elif kind == "step":
             dut.step_valid_i.value = 1
             dut.step_i.value = int(value) & 0xFFFFFFFF
@@ -284,17 +287,42 @@ def hunt_stream(modulation, count, esn0_db, frequency, phase, rng, slips=None):
     return stream, tx, carrier
 
 
+def model_outputs(record, erase_threshold=0):
+    """The fixed-point model run over the demapper's own inputs, with the bench's restarts.
+
+    A restart in cycle t clears the sums ahead of the first input of cycle t - 5 or later and drops
+    the update of an input of cycle t - 6, which falls in the restart cycle. Every input of cycle
+    t - 1 or later reads its weight after the restart and finds it neutral.
+    """
+    model = cm.DemapQuality()
+    sums = list(record.restarts)
+    weights = list(record.restarts)
+    outputs = []
+    for symbol in record.crec:
+        lost = False
+        while sums and symbol["cycle"] >= sums[0] - 6:
+            lost = symbol["cycle"] == sums[0] - 6
+            model.restart()
+            sums.pop(0)
+        while weights and symbol["cycle"] >= weights[0] - 1:
+            model.neutral()
+            weights.pop(0)
+        outputs.append(model.step(symbol, erase_threshold, lost)[0])
+    return outputs
+
+
 def check_demap_against_model(record, erase_threshold=0):
-    """Bits exactly and reliability within one step of the model, from the demapper's own inputs."""
-    mismatches = 0
-    for out in record.demap:
-        bits, reliability = cm.demap(out["phase"], out["magnitude"], out["modulation"])
-        expected = min(255, int(np.round(reliability)))
-        assert out["bits"] == bits, f"seq {out['seq']}: bits {out['bits']} != {bits}"
-        if abs(out["reliability"] - expected) > 1:
-            mismatches += 1
+    """Bits, reliability, erasure, quality and its valid flag exactly as the fixed-point model gives
+    them from the demapper's own inputs."""
+    expected = model_outputs(record, erase_threshold)
+    assert len(expected) == len(record.demap), f"{len(record.demap)} outputs for {len(expected)} inputs"
+    mismatches = []
+    for out, model in zip(record.demap, expected):
+        for name in ("bits", "reliability", "erased", "quality", "quality_valid"):
+            if out[name] != model[name]:
+                mismatches.append(f"seq {out['seq']}: {name} {out[name]}, model {model[name]}")
         assert out["erased"] >= out["blocked"]
-    assert mismatches == 0, f"{mismatches} reliabilities off the model by more than one step"
+    assert not mismatches, f"{len(mismatches)} fields off the model, first: {mismatches[:5]}"
 
 
 def check_latency(record):
@@ -560,6 +588,151 @@ async def hold_and_blocked(dut):
     for begin, end, kind in gaps:
         diff = (points[end:end + 200] - tx[end:end + 200]) % 8
         assert np.all(diff == rotation), f"decisions off after the {kind} gap"
+
+
+# ---------------------------------------------------------------------------
+# RUNNING ESTIMATE AND WEIGHT
+# ---------------------------------------------------------------------------
+def quality_db(code):
+    return code / 16 * 10 * np.log10(2)
+
+
+def mean_quality_db(demapped, begin, end):
+    codes = [d["quality"] for d in demapped[begin:end]]
+    assert all(d["quality_valid"] for d in demapped[begin:end]), f"estimate not valid over {begin}..{end}"
+    return quality_db(np.mean(codes))
+
+
+def first_valid(demapped, begin):
+    return next(i for i in range(begin, len(demapped)) if demapped[i]["quality_valid"])
+
+
+def faded_channel(points, esn0_db, gains, frequency, phase, rng):
+    """Complex int16 pairs with the signal scaled per symbol and the noise of the unfaded level."""
+    count = len(points)
+    carrier = phase + frequency * np.arange(count)
+    sigma = AMPLITUDE * np.sqrt(0.5 / 10 ** (esn0_db / 10))
+    noisy = AMPLITUDE * gains * np.exp(2j * np.pi * (points / 8.0 + carrier))
+    noisy = noisy + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    return np.round(noisy.real).astype(int), np.round(noisy.imag).astype(int)
+
+
+@cocotb.test()
+async def weight_restart(dut):
+    """A restart mid-stream: every field against the model, the weight neutral and quality_valid low
+    from the first symbol that reads after the pulse until 64 symbols have been summed after it, and the
+    refilled estimate within 1 dB of the channel's Es/N0."""
+    rng = np.random.default_rng(90)
+    bench = Bench(dut, seed=10)
+    await bench.start()
+    count, restart = 1800, 900
+    stream, _, _ = hunt_stream(cm.MOD_QPSK, count, 14.0, 1.0e-3, 0.2, rng)
+    stream.at(restart, "reseed")
+    first = await bench.run(stream, spacing=(3, 6))
+    check_demap_against_model(bench.record)
+    demapped = by_index(bench.record.demap, first, count)
+    valid = first_valid(demapped, restart)
+    # up to five symbols inside carrier recovery at the pulse are summed after it
+    assert 64 - 5 <= valid - restart <= 64 + 4, f"estimate valid again {valid - restart} symbols after the restart"
+    assert not any(d["quality_valid"] for d in demapped[restart + 6:valid])
+    before, after = mean_quality_db(demapped, 500, restart), mean_quality_db(demapped, valid + 300, count)
+    dut._log.info(f"valid again {valid - restart} symbols after the restart; quality {before:.2f} dB before, "
+                  f"{after:.2f} dB after, channel 14 dB")
+    for value in (before, after):
+        assert abs(value - 14.0) < 1.0
+
+
+@cocotb.test()
+async def weight_fill(dut):
+    """Blocked symbols are left out of the fill: quality_valid rises four symbols after the 64th
+    unblocked symbol since the restart, and until then every reliability uses the neutral weight."""
+    rng = np.random.default_rng(91)
+    bench = Bench(dut, seed=11)
+    await bench.start()
+    count = 900
+    stream, _, _ = hunt_stream(cm.MOD_QPSK, count, 14.0, 1.0e-3, 0.4, rng)
+    stream.blocked[20:60] = True
+    first = await bench.run(stream, spacing=(3, 5))
+    check_demap_against_model(bench.record)
+    demapped = by_index(bench.record.demap, first, count)
+    crec = by_index(bench.record.crec, first, count)
+    unblocked = np.flatnonzero(~stream.blocked)
+    expected = unblocked[63] + cm.WEIGHT_DELAY
+    valid = first_valid(demapped, 0)
+    assert valid == expected, f"quality_valid from symbol {valid}, expected {expected}"
+    # the neutral weight in floating point: 2 A / sigma^2 of 10 dB at magnitude 8192
+    neutral = 4 * np.sqrt(10 * 11) / 8192
+    off = 0
+    for c, d in zip(crec[4:valid], demapped[4:valid]):
+        if c["blocked"]:
+            continue
+        _, _, distance = cm.demap(c["phase"], c["magnitude"], c["modulation"])
+        llr = distance * np.sin(np.pi / 4) * neutral
+        off += abs(d["reliability"] - cm.reliability_code(llr)) > 1
+    assert off == 0, f"{off} reliabilities before the fill are off the neutral weight by more than one code"
+
+
+@cocotb.test()
+async def weight_code_change(dut):
+    """QPSK then 8PSK payload at the same Es/N0 under one descriptor: the estimate carries over the
+    change (valid throughout, mean within 1 dB on both sides), and the reliability takes the 8PSK
+    spacing from the first 8PSK symbol, as the model gives it."""
+    rng = np.random.default_rng(92)
+    bench = Bench(dut, seed=12)
+    await bench.start()
+    count, change = 1600, 900
+    tx = np.concatenate([cm.random_points(cm.MOD_QPSK, change, rng),
+                         cm.random_points(cm.MOD_8PSK, count - change, rng)])
+    re, im, _ = cm.channel(tx, 17.0, AMPLITUDE, 1.0e-3, 0.3, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(0, "reseed")
+    stream.at(400, "gear", 1)
+    head = Stream(re[:600], im[:600], actions=stream.actions)
+    first = await bench.run(head, drain=False)
+    rest = Stream(re[600:], im[600:])
+    rest.at(0, "desc", {"start_seq": (first + change) & 0xFFFF, "section": cm.SEC_PAYLOAD,
+                        "modulation": cm.MOD_8PSK, "rotation": 0, "confirm": 0})
+    await bench.run(rest, spacing=(3, 4))
+    check_demap_against_model(bench.record)
+    demapped = by_index(bench.record.demap, first, count)
+    assert [d["modulation"] for d in demapped[change - 1:change + 1]] == [cm.MOD_QPSK, cm.MOD_8PSK]
+    before = mean_quality_db(demapped, change - 400, change)
+    after = mean_quality_db(demapped, change, change + 400)
+    dut._log.info(f"quality {before:.2f} dB before the change, {after:.2f} dB after, channel 17 dB")
+    assert abs(before - 17.0) < 1.0 and abs(after - 17.0) < 1.0
+
+
+@cocotb.test()
+async def weight_fade(dut):
+    """The signal fades by 6 dB for 400 symbols with the noise unchanged and no blocked tag: the quality
+    follows within 150 symbols to 6 dB below, within 1.5 dB, and back after the fade, and every field
+    stays on the model."""
+    rng = np.random.default_rng(93)
+    bench = Bench(dut, seed=13)
+    await bench.start()
+    count, fade_start, fade_end = 2200, 1000, 1400
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    gains = np.ones(count)
+    gains[fade_start:fade_end] = 10 ** (-6 / 20)
+    re, im = faded_channel(tx, 18.0, gains, 1.0e-3, 0.7, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(0, "reseed")
+    stream.at(400, "gear", 1)
+    first = await bench.run(stream, spacing=(3, 8))
+    check_demap_against_model(bench.record)
+    demapped = by_index(bench.record.demap, first, count)
+    before = mean_quality_db(demapped, fade_start - 400, fade_start)
+    inside = mean_quality_db(demapped, fade_start + 150, fade_end)
+    after = mean_quality_db(demapped, fade_end + 150, fade_end + 550)
+    dut._log.info(f"quality {before:.2f} dB before the fade, {inside:.2f} dB in it, {after:.2f} dB after")
+    assert abs(before - 18.0) < 1.0 and abs(after - 18.0) < 1.0
+    assert abs(inside - 12.0) < 1.5
+    weight_gap = np.mean([d["reliability"] for d in demapped[fade_start - 250:fade_start]]) - \
+        np.mean([d["reliability"] for d in demapped[fade_start + 150:fade_end]])
+    # the log-likelihood ratio scales with A^2 / sigma^2, 4 times lower, 16 codes
+    assert 12 <= weight_gap <= 20, f"reliability fell by {weight_gap:.1f} codes in the fade"
 
 
 # ---------------------------------------------------------------------------

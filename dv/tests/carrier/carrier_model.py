@@ -30,7 +30,8 @@ DESIGN_GAINS = {
 DESIGN_MODULATION = MOD_QPSK
 DESIGN_ESN0_DB = 10.0
 
-REL_LSB = 128.0  # magnitude units per reliability step
+REL_OFFSET = 128  # reliability code of a log-likelihood ratio of 1
+REL_PER_DOUBLING = 8
 
 
 def gain(pair):
@@ -185,15 +186,59 @@ class CarrierModel:
 # DEMAPPER
 # ---------------------------------------------------------------------------
 def demap(phase_lsb, magnitude, modulation):
-    """Gray bits (left-aligned in 3 bits) and reliability before rounding, from 16-bit phase."""
+    """Gray bits (left-aligned in 3 bits), the angle to the decided point and the euclidean distance
+    to the nearest boundary, from the 16-bit phase, in floating point."""
     order = ORDER[modulation]
     sector = 65536 // order
     index = ((int(phase_lsb) + sector // 2) % 65536) // sector
     k = index * (8 // order)
     bits = GRAY[modulation][k] << (3 - BITS[modulation])
-    error = wrap(float(phase_lsb), float(sector))
-    distance = (sector / 2 - abs(error)) * 2 * np.pi / 65536
-    return bits, magnitude * np.sin(distance) / REL_LSB
+    error = wrap(float(phase_lsb), float(sector)) * 2 * np.pi / 65536
+    distance = (np.pi / order - abs(error))
+    return bits, error, magnitude * np.sin(distance)
+
+
+def reliability_code(llr):
+    """Reliability code of a log-likelihood ratio: 128 + 8 log2, rounded and clipped to 0..255."""
+    if llr <= 0:
+        return 0
+    return int(min(255, max(0, REL_OFFSET + np.round(REL_PER_DOUBLING * np.log2(llr)))))
+
+
+class RunningQuality:
+    """Floating-point running estimate: means of the in-phase amplitude and of the squared
+    quadrature error over 64 symbols (plain means until 64 have been taken), blocked symbols left
+    out. The weight 2 A / sigma^2 times sin(pi/M) times the distance is the log-likelihood ratio."""
+
+    def __init__(self, span=64):
+        self.span = span
+        self.restart()
+
+    def restart(self):
+        self.amplitude = 0.0
+        self.energy = 0.0
+        self.count = 0
+
+    def update(self, magnitude, error):
+        amplitude = magnitude * np.cos(error)
+        energy = (magnitude * np.sin(error)) ** 2
+        if self.count < self.span:
+            self.count += 1
+            self.amplitude += (amplitude - self.amplitude) / self.count
+            self.energy += (energy - self.energy) / self.count
+        else:
+            self.amplitude += (amplitude - self.amplitude) / self.span
+            self.energy += (energy - self.energy) / self.span
+
+    @property
+    def filled(self):
+        return self.count >= self.span
+
+    def esn0(self):
+        return self.amplitude ** 2 / (2 * self.energy)
+
+    def weight(self):
+        return 2 * self.amplitude / self.energy
 
 
 def m2m4_db(magnitudes):
@@ -316,3 +361,119 @@ def esn0_fixed(sum2, sum4, count):
         return ESN0_MAX
     delta = log2_fixed(signal) - log2_fixed(noise)
     return max(ESN0_MIN, min(ESN0_MAX, round_half_even(delta * 12330, 15)))
+
+
+# ---------------------------------------------------------------------------
+# RUNNING ESTIMATE AND RELIABILITY IN FIXED POINT
+# ---------------------------------------------------------------------------
+COS_TABLE = [round(32767 * np.cos((k + 0.5) * np.pi / 512)) for k in range(256)]
+LOG_SINE_TABLE = [round(-2048 * np.log2(np.sin((k + 0.5) * np.pi / 512))) for k in range(256)]
+SPACING_LOG = {MOD_BPSK: 0, MOD_QPSK: -1024, MOD_8PSK: -2839, 3: -2839}  # log2 sin(pi/M), Q.11
+NEUTRAL_WEIGHT = -15584  # log2 weight of Es/N0 10 dB at magnitude 8192, Q.11
+WEIGHT_OFFSET = -7 * 2048  # weight = SA / (128 SE)
+QUALITY_OFFSET = -15 * 2048  # Es/N0 = SA^2 / (2**15 SE)
+FILL = 64
+WEIGHT_DELAY = 4  # symbol n is weighted with the estimate after symbol n - 4
+
+
+def log2_q11(value):
+    """log2 in Q.11 from the leading one and the table; zero is read as one."""
+    value = max(int(value), 1)
+    length = value.bit_length()
+    if length > 9:
+        index = (value >> (length - 9)) & 0xFF
+    else:
+        index = (value << (9 - length)) & 0xFF
+    return ((length - 1) << 11) + LOG2_TABLE[index]
+
+
+def clip(value, low, high):
+    return max(low, min(high, value))
+
+
+def demap_fixed(phase, magnitude, modulation):
+    """Bits, |e| ROM index, log2 distance in Q.11 (None for a zero magnitude) of one symbol."""
+    modulation = MOD_8PSK if modulation == 3 else modulation
+    order = ORDER[modulation]
+    sector = 65536 // order
+    half = sector // 2
+    error = ((int(phase) + half) % sector) - half
+    size = abs(error)
+    error_index = 255 if size >= 16384 else size >> 6
+    distance = half - size
+    sine_address = 255 if distance >= 16384 else distance >> 6
+    index = ((int(phase) + half) % 65536) // sector
+    bits = GRAY[modulation][(index * (8 // order)) % 8] << (3 - BITS[modulation])
+    if magnitude == 0:
+        return bits, error_index, None
+    return bits, error_index, log2_q11(magnitude) - LOG_SINE_TABLE[sine_address]
+
+
+class DemapQuality:
+    """The demapper's running estimate and reliability, symbol by symbol, in fixed point."""
+
+    def __init__(self):
+        self.amplitude_sum = 0
+        self.energy_sum = 0
+        self.fill = 0
+        self.results = [(NEUTRAL_WEIGHT, 0, False)] * WEIGHT_DELAY
+
+    def restart(self):
+        """Clear the sums and the fill count."""
+        self.amplitude_sum = 0
+        self.energy_sum = 0
+        self.fill = 0
+
+    def neutral(self):
+        """Make the pending weights neutral, as a restart does for every symbol that reads after it."""
+        self.results = [(NEUTRAL_WEIGHT, 0, False)] * WEIGHT_DELAY
+
+    def result(self):
+        if self.fill < FILL:
+            return NEUTRAL_WEIGHT, 0, False
+        log_amplitude = log2_q11(self.amplitude_sum)
+        log_energy = log2_q11(self.energy_sum)
+        weight = log_amplitude - log_energy + WEIGHT_OFFSET
+        quality = clip(round_half_even(2 * log_amplitude - log_energy + QUALITY_OFFSET, 7) - 128, -128, 127)
+        return weight, quality + 128, True
+
+    def step(self, symbol, erase_threshold=0, lost=False):
+        """One demapper input (dict with phase, magnitude, modulation, blocked, unconfirmed).
+
+        Returns the output fields and whether the quality code saturated. lost drops the symbol's
+        own update, as a restart in its update cycle does.
+        """
+        bits, error_index, log_distance = demap_fixed(symbol["phase"], symbol["magnitude"],
+                                                      symbol["modulation"])
+        weight, quality, valid = self.results[-WEIGHT_DELAY]
+        if log_distance is None:
+            reliability, saturated = 0, True
+        else:
+            weighted = log_distance + weight + SPACING_LOG[symbol["modulation"]]
+            rounded = round_half_even(weighted, 8)
+            saturated = not -128 <= rounded <= 127
+            reliability = clip(rounded, -128, 127) + 128
+        erased = bool(symbol["blocked"] or symbol["unconfirmed"] or reliability < erase_threshold)
+
+        quality_saturated = False
+        if not symbol["blocked"] and not lost:
+            magnitude = int(symbol["magnitude"])
+            amplitude = round_half_even(magnitude * COS_TABLE[error_index], 15)
+            quadrature = round_half_even(magnitude * COS_TABLE[255 - error_index], 15)
+            energy = round_half_even(quadrature * quadrature, 8)
+            if self.fill < FILL:
+                self.amplitude_sum += amplitude
+                self.energy_sum += energy
+                self.fill += 1
+            else:
+                self.amplitude_sum += amplitude - round_half_even(self.amplitude_sum, 6)
+                self.energy_sum += energy - round_half_even(self.energy_sum, 6)
+        result = self.result()
+        if result[2] and not symbol["blocked"]:
+            log_amplitude = log2_q11(self.amplitude_sum)
+            log_energy = log2_q11(self.energy_sum)
+            raw = round_half_even(2 * log_amplitude - log_energy + QUALITY_OFFSET, 7) - 128
+            quality_saturated = not -128 <= raw <= 127
+        self.results = self.results[1:] + [result]
+        return dict(bits=bits, reliability=reliability, erased=erased, quality=quality,
+                    quality_valid=int(valid)), saturated and not symbol["blocked"], quality_saturated

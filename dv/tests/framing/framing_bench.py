@@ -38,7 +38,8 @@ class Packed:
 
 
 DEMAP_SYMBOL = Packed(("seq", 16), ("blocked", 1), ("erased", 1), ("section", 2), ("modulation", 2),
-                      ("bits", 3), ("reliability", 8), ("phase", 16), ("magnitude", 16))
+                      ("bits", 3), ("reliability", 8), ("quality", 8), ("quality_valid", 1), ("phase", 16),
+                      ("magnitude", 16))
 SECTION_DESC = Packed(("start", 16), ("section", 2), ("modulation", 2), ("rotation", 3), ("confirm", 1))
 BURST_DESC = Packed(("fc", 12), ("b", 4), ("n", 8), ("p", 6), ("m_minus1", 3), ("d_minus1", 4),
                     ("modulation", 2))

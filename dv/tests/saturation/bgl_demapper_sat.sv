@@ -5,6 +5,7 @@ module bgl_demapper_sat
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  demap_cfg_t                       cfg_i,
+    input  logic                             restart_i,
     input  logic                             symbol_valid_i,
     input  carrier_symbol_t                  symbol_i,
     // [0] mantissa, [1] scaled moment, [2] root, [3] dB, [4] alignment shift to ALIGN_RIGHT
@@ -21,6 +22,7 @@ module bgl_demapper_sat
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .cfg_i                (cfg_i),
+      .acq_demap_restart_i  (restart_i),
       .symbol_valid_i       (symbol_valid_i),
       .symbol_i             (symbol_i),
       .demap_fs_valid_o     (demap_fs_valid_o),

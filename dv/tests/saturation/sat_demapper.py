@@ -13,10 +13,11 @@ SPACING = 4
 ESN0_LATENCY = 45  # next section's first symbol to the estimate, at most
 
 
-def pack_symbol(seq, section, phase, magnitude):
+def pack_symbol(seq, section, phase, magnitude, modulation=MOD_QPSK, blocked=0):
     """carrier_symbol_t: seq, blocked, unconfirmed, section, modulation, phase, magnitude."""
     value = seq
-    for field, width in ((0, 1), (0, 1), (section, 2), (MOD_QPSK, 2), (phase & 0xFFFF, 16), (magnitude, 16)):
+    for field, width in ((blocked, 1), (0, 1), (section, 2), (modulation, 2), (phase & 0xFFFF, 16),
+                         (magnitude, 16)):
         value = (value << width) | field
     return value
 
@@ -29,6 +30,7 @@ async def demapper_esn0_sites(dut):
     together with a negative alignment shift, the only case in which its requantizer output is used."""
     bench = SatBench(dut)
     dut.cfg_i.value = 0
+    dut.restart_i.value = 0
     dut.symbol_valid_i.value = 0
     dut.symbol_i.value = 0
     await bench.start()
@@ -72,4 +74,68 @@ async def demapper_esn0_sites(dut):
         else:
             fixed.append(name)
     dut._log.info("requantizers that stayed in range at both extremes: %s", fixed or "none")
+    assert not errors, "\n".join(errors)
+
+
+RELIABILITY, QUALITY = 0, 3
+MOD_BPSK = 0
+
+
+@cocotb.test()
+async def demapper_weight_sites(dut):
+    """The reliability code saturates for a zero magnitude that is not blocked, once per symbol on bit 0
+    (mask bit 28), never for a blocked one. The quality code saturates on bit 3 (mask bit 31) for noise
+    alone (BPSK decisions on random phases read about -4 dB), at most once per symbol, and not while the
+    estimate refills after a restart."""
+    bench = SatBench(dut)
+    dut.cfg_i.value = 0
+    dut.restart_i.value = 0
+    dut.symbol_valid_i.value = 0
+    dut.symbol_i.value = 0
+    await bench.start()
+    errors = []
+    state = {"seq": 0}
+
+    async def send(count, magnitude=None, noise=False, blocked=0):
+        for _ in range(count):
+            await bench.cycles(SPACING - 1)
+            state["seq"] = (state["seq"] + 1) & 0xFFFF
+            value = 8000 + bench.rng.randint(-1500, 1500) if magnitude is None else magnitude
+            if noise:
+                phase, modulation = bench.rng.randrange(65536), MOD_BPSK
+            else:
+                phase, modulation = 0x4000 * bench.rng.randrange(4) + bench.rng.randint(-900, 900), MOD_QPSK
+            dut.symbol_i.value = pack_symbol(state["seq"], SEC_PAYLOAD, phase, value, modulation, blocked)
+            dut.symbol_valid_i.value = 1
+            await bench.cycles(1)
+            dut.symbol_valid_i.value = 0
+        await bench.cycles(20)
+
+    await send(150)
+    before = bench.snapshot()
+    await send(10, magnitude=0, blocked=1)
+    if bench.delta(before)[1]:
+        errors.append(f"blocked zero magnitudes flagged: {bench.delta(before)}")
+    before = bench.snapshot()
+    await send(10, magnitude=0)
+    flags, total = bench.delta(before)
+    if flags != {RELIABILITY: 10} or total != 10:
+        errors.append(f"ten zero magnitudes gave {flags}, expected bit 0 ten times")
+    await send(150)
+    before = bench.snapshot()
+    await send(400, noise=True)
+    flags, total = bench.delta(before)
+    dut._log.info("noise alone: %s", flags)
+    if set(flags) != {QUALITY} or not 100 <= flags[QUALITY] <= 400:
+        errors.append(f"400 noise symbols gave {flags}, expected bit 3 on most of them")
+
+    # a restart empties the estimate; nothing is flagged until 64 symbols are in again
+    await bench.cycles(1)
+    dut.restart_i.value = 1
+    await bench.cycles(1)
+    dut.restart_i.value = 0
+    before = bench.snapshot()
+    await send(60, noise=True)
+    if bench.delta(before)[1]:
+        errors.append(f"flags while the estimate refills: {bench.delta(before)}")
     assert not errors, "\n".join(errors)

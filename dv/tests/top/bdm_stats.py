@@ -116,7 +116,7 @@ async def report_fifo_full(dut):
 # SATURATION AT THE SAMPLE INPUT
 # PATH_SAT_MASK bits the specification marks as never reached from the sample input (bit 30 is left open)
 UNREACHABLE_BITS = (0, 6, 13, 14, 15, 16, 18, 19, 20, 24, 25, 26, 27)
-LISTED_BITS = (0, 1, 2, 3, 4, 5, 6, 8, 9, 12, 13, 14, 15, 16, 18, 19, 20, 21, 24, 25, 26, 27, 28, 29, 30)
+LISTED_BITS = (0, 1, 2, 3, 4, 5, 6, 8, 9, 12, 13, 14, 15, 16, 18, 19, 20, 21, 24, 25, 26, 27, 28, 29, 30, 31)
 # reached by this stimulus by the specification's own conditions
 REQUIRED_BITS = (1, 2, 3)
 
