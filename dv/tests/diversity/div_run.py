@@ -43,11 +43,11 @@ def clean_start_seed(build_dir, first=1, tries=32):
     raise AssertionError(f"every seed from {first} to {first + tries - 1} fails a checker at time 0")
 
 
-def run_diversity_top(test_module, testcase):
+def run_diversity_top(test_module, testcase, extra_env=None):
     """One test on the diversity build of the top level, from a random initial state that passes time 0."""
     parameters = {"NUM_PATHS": 2}
     _, build_dir = build(NAME, "bgl_bdm", sources(), parameters)
     seed = clean_start_seed(build_dir)
     if seed != 1:
         print(f"{NAME}::{testcase} runs with seed {seed}: seeds 1 to {seed - 1} fail a checker at time 0")
-    run(NAME, "bgl_bdm", sources(), test_module, testcase, parameters=parameters, seed=seed)
+    run(NAME, "bgl_bdm", sources(), test_module, testcase, parameters=parameters, seed=seed, extra_env=extra_env)

@@ -9,51 +9,76 @@ from div_run import run_diversity_top
 CASES = Path(__file__).with_name("div_gain_cases.py")
 RESULTS = Path(__file__).resolve().parents[3] / "build" / "div_gain"
 
-# the Es/N0 pairs of div_gain_cases.PAIRS, in table order
-PAIRS = ["qpsk_7_7", "qpsk_7_9", "qpsk_6_10", "psk8_12_12", "psk8_11_14"]
+# the pairs of div_gain_cases.PAIRS in table order, the first qpsk_6_10 as it is the hardest
+PAIRS = ["qpsk_6_10", "qpsk_11_8_fade", "qpsk_7_9_erase", "psk8_12_12_erase", "qpsk_7_7", "qpsk_7_9",
+         "psk8_12_12", "psk8_11_14"]
+SEEDS = 3
+CASE_NAMES = [name if seed == 0 else f"{name}_s{seed}" for name in PAIRS for seed in range(SEEDS)]
 
 RUN_LABELS = ("path 0 alone", "path 1 alone", "selected")
 
 
-def cell(figures):
-    return f"{figures['total']} ({figures['corrected']} + {figures['erased']} + {figures['failed_wrong']})"
+def records(name):
+    found = []
+    for seed in range(SEEDS):
+        path = RESULTS / f"{name}_s{seed}.json"
+        if path.exists():
+            found.append(json.loads(path.read_text()))
+    return found
+
+
+def conditions(record):
+    text = f"{record['modulation']} {record['esn0_db'][0]:g}, {record['esn0_db'][1]:g}"
+    if record["erase_threshold"]:
+        text += f", erasure below {record['erase_threshold']}"
+    if record["fade_db"]:
+        text += f", path 0 fades {record['fade_db']:g} dB"
+    return text
 
 
 def results_table():
     lines = [
-        "| pair | Es/N0 path 0, path 1 (dB) | path 0 alone | path 1 alone | selected "
-        "| failed codewords (path 0, path 1, selected) | codewords | bytes taken from path 0, path 1 | result |",
-        "|---|---|---|---|---|---|---|---|---|",
+        "| pair | conditions (Es/N0 path 0, path 1 in dB) | seeds | codewords per run | path 0 alone | path 1 alone "
+        "| selected | per seed (path 0 / path 1 / selected) | failed codewords (path 0, path 1, selected) "
+        "| bytes taken from path 0, path 1 | result |",
+        "|---|---|---|---|---|---|---|---|---|---|---|",
     ]
     for name in PAIRS:
-        path = RESULTS / f"{name}.json"
-        if not path.exists():
-            lines.append(f"| {name} | | | | | | | | no result (not run, or the run ended early) |")
+        found = records(name)
+        if not found:
+            lines.append(f"| {name} | | 0 | | | | | | | | no result (not run, or the run ended early) |")
             continue
-        record = json.loads(path.read_text())
-        runs = record["runs"]
-        if record["gain"] and not record["bench_errors"]:
-            result = "pass"
-        elif record["gain"]:
-            result = f"FAIL: {record['bench_errors']} bench errors"
+        totals = {label: sum(r["runs"][label]["total"] for r in found) for label in RUN_LABELS}
+        failed = {label: sum(r["runs"][label]["failed"] for r in found) for label in RUN_LABELS}
+        codewords = sorted({r["runs"]["selected"]["codewords"] for r in found})
+        per_seed = "; ".join(" / ".join(str(r["runs"][label]["total"]) for label in RUN_LABELS) for r in found)
+        taken = [sum(r["taken"][p] for r in found) for p in range(2)]
+        best = min(totals["path 0 alone"], totals["path 1 alone"])
+        if any(r["bench_errors"] and r["gain"] for r in found):
+            result = "FAIL: bench errors"
+        elif totals["selected"] < best and all(r["gain"] for r in found):
+            result = "met"
+        elif totals["selected"] < best:
+            result = "met over the seeds, not in every seed"
         else:
-            result = "FAIL: no gain"
+            result = "not met"
+        if len(found) < SEEDS:
+            result += f" ({len(found)} of {SEEDS} seeds)"
         lines.append(
-            f"| {name} | {record['modulation']} {record['esn0_db'][0]:g}, {record['esn0_db'][1]:g} | "
-            + " | ".join(cell(runs[label]) for label in RUN_LABELS)
-            + " | " + ", ".join(str(runs[label]["failed"]) for label in RUN_LABELS)
-            + f" | {runs['selected']['codewords']} | {record['taken'][0]}, {record['taken'][1]} | {result} |")
-    note = ("Symbol errors per run as total (corrected + erased + wrong data bytes of failed codewords), "
+            f"| {name} | {conditions(found[0])} | {len(found)} | {', '.join(map(str, codewords))} | "
+            + " | ".join(str(totals[label]) for label in RUN_LABELS)
+            + f" | {per_seed} | " + ", ".join(str(failed[label]) for label in RUN_LABELS)
+            + f" | {taken[0]}, {taken[1]} | {result} |")
+    note = ("Symbol errors summed over the seeds as corrected + erased + wrong data bytes of failed codewords, "
             f"over the traffic frames, {record_code()}.")
     return "\n".join(lines) + "\n\n" + note + "\n"
 
 
 def record_code():
     for name in PAIRS:
-        path = RESULTS / f"{name}.json"
-        if path.exists():
-            record = json.loads(path.read_text())
-            return f"{record['frames']} frames of {record['code']} per run"
+        found = records(name)
+        if found:
+            return f"{found[0]['frames']} frames of {found[0]['code']} per run and seed"
     return "no run recorded"
 
 
@@ -68,13 +93,13 @@ def write_table():
 
 
 @pytest.mark.target
-@pytest.mark.parametrize("pair", PAIRS)
-def test_div_gain(pair):
-    """Selection gain of the diversity build. The requirements (Two builds) have the selector take the
-    unerased copy of each byte, or the more reliable copy when both are there, so for every Es/N0 pair
-    the selected stream must have fewer RS symbol errors than the better path alone over the same
-    samples."""
+@pytest.mark.parametrize("case", CASE_NAMES)
+def test_div_gain(case):
+    """Selection gain of the diversity build for one pair and seed. The requirements (Two builds) have the
+    selector take the unerased copy of each byte, or the more reliable copy when both are there, so for every
+    Es/N0 pair the selected stream must have fewer RS symbol errors than the better path alone over the same
+    samples. Each seed is held to that on its own."""
     try:
-        run_diversity_top(CASES, pair)
+        run_diversity_top(CASES, case)
     finally:
         write_table()
