@@ -19,7 +19,7 @@ CODE = tx.Code(64, 32, 2, 4)  # up to 16 byte errors per codeword
 TRAFFIC_FRAMES = 6
 SEEDS = 3  # seed k of a pair runs as the test named pair, pair_s1, pair_s2
 DEMAP = 0x038
-PATH_BLOCKAGES = (0x130, 0x230)
+PATH_BLOCKAGES = (0x130, 0x170)  # 0x100 + 0x40 p + 0x30
 
 
 @dataclasses.dataclass(frozen=True)

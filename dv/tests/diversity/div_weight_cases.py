@@ -7,7 +7,7 @@ from div_top_cases import (BURST_OVERHEAD, PATH_WARM_ACQS, SEARCH, SEED, block_s
                            payload_span, report, run_dual, skewed, touched)
 from model.bglmodel import transaction as tx
 
-PATH_BLOCKAGES = (0x130, 0x230)
+PATH_BLOCKAGES = (0x130, 0x170)  # 0x100 + 0x40 p + 0x30
 
 
 def path1_shares(selections, schedule, frames):
