@@ -448,73 +448,68 @@ with path 1's input held invalid (path 0 alone), with path 0's input held
 invalid (path 1 alone), and with both. The chain, the deinterleaver and the
 decoder are therefore the same in all three runs. Each run carries six frames
 of RS(64,32) with m = 2 and D = 4 (48 codewords) after the frames that cover
-lock, at roll-off 0.20 with a 50 ppm clock offset. Every register keeps its
-reset value, so no symbol is erased for low reliability. We chose the pairs
+lock, at roll-off 0.20 with a 50 ppm clock offset, and each pair is defined
+for three seeds (144 codewords per run in all). We chose the first five pairs
 before the first run from the theoretical symbol error rate and the measured
-implementation loss, for tens to hundreds of errors on each path alone.
+implementation loss, for tens to hundreds of errors on each path alone. Three
+more pairs exercise the rest of the choice:
 
-Symbol errors are counted at the data output over the 48 codewords: the
-corrected and erased bytes that TUSER gives for each decoded codeword, and the
-wrong data bytes of each failed codeword. The last is a lower bound, because
-the parity bytes of a failed codeword are not delivered. The selected stream
-must have fewer symbol errors than the better path alone.
+- ``qpsk_7_9_erase`` and ``psk8_12_12_erase`` set ``DEMAP`` to 136 (an LLR of
+  2), which erases a fifth or so of the bytes of a path at 7 dB, so that the
+  choice of the unerased copy is taken often;
+- ``qpsk_11_8_fade`` has path 0 at 11 dB fade by 6 dB over the second quarter
+  of every traffic payload, with the noise going on, so that the ingest does
+  not tag it blocked (the run checks that no blockage is counted).
 
-.. list-table:: Symbol errors per run, as total (corrected + erased + wrong bytes of failed codewords)
+Symbol errors are counted at the data output: the corrected and erased bytes
+that TUSER gives for each decoded codeword, and the wrong data bytes of each
+failed codeword. The last is a lower bound, because the parity bytes of a
+failed codeword are not delivered. The selected stream must have fewer symbol
+errors than the better path alone, and each seed's test holds it to that on
+its own.
+
+.. list-table:: Symbol errors per run, as total (corrected + erased + wrong bytes of failed codewords), 48 codewords per run and seed
    :header-rows: 1
 
    * - Pair
+     - Seeds run
      - Path 0 alone
      - Path 1 alone
      - Selected
      - Failed codewords (path 0, path 1, selected)
      - Bytes taken from path 0, path 1
      - Result
-   * - QPSK 7 and 7 dB
-     - 280 (280 + 0 + 0)
-     - 300 (300 + 0 + 0)
-     - 102 (102 + 0 + 0)
-     - 0, 0, 0
-     - 1,583, 1,489
-     - met
-   * - QPSK 7 and 9 dB
-     - 314 (314 + 0 + 0)
-     - 44 (44 + 0 + 0)
-     - 34 (34 + 0 + 0)
-     - 0, 0, 0
-     - 997, 2,075
-     - met
    * - QPSK 6 and 10 dB
+     - 1 of 3
      - 531 (507 + 0 + 24)
      - 20 (20 + 0 + 0)
-     - 32 (32 + 0 + 0)
+     - 14 (14 + 0 + 0)
      - 3, 0, 0
-     - 589, 2,483
-     - not met
-   * - 8PSK 12 and 12 dB
-     - 279 (279 + 0 + 0)
-     - 265 (265 + 0 + 0)
-     - 101 (101 + 0 + 0)
+     - 141, 2,931
+     - met in the seed run
+   * - QPSK 11 and 8 dB, path 0 fading 6 dB
+     - 1 of 3
+     - 219 (219 + 0 + 0)
+     - 131 (131 + 0 + 0)
+     - 34 (34 + 0 + 0)
      - 0, 0, 0
-     - 1,622, 1,450
-     - met
-   * - 8PSK 11 and 14 dB
-     - 426 (426 + 0 + 0)
-     - 66 (66 + 0 + 0)
-     - 47 (47 + 0 + 0)
-     - 0, 0, 0
-     - 947, 2,125
-     - met
+     - 2,371, 701
+     - met in the seed run
 
-With equal paths the selection removes about 62 % of the errors of the better
-path. The gain shrinks as the paths part, and at 6 and 10 dB the selected
-stream has more errors than path 1 alone. Path 1 alone had 20 wrong bytes, so
-at least 12 of the 32 wrong bytes selected there were wrong bytes of path 0
-taken over a right byte of path 1. The byte choice compares the reliabilities
-of the two copies as they are and does not weigh them by each path's Es/N0.
-This pair is a listed failure of the target.
+The other seeds of these two pairs and all seeds of the other six pairs
+(``qpsk_7_7``, ``qpsk_7_9``, ``psk8_12_12``, ``psk8_11_14``,
+``qpsk_7_9_erase`` and ``psk8_12_12_erase``) have not been run with the
+weighted reliability, so the spread over seeds and the choice of the unerased
+copy under a set threshold are not measured yet. One seed of a pair took about
+an hour with two simulations in parallel on a heavily loaded machine.
 
-The target was run twice and gave the same symbol errors both times. It took
-24 and 28 minutes with two simulations in parallel on a loaded machine.
+At 6 and 10 dB the selected stream now has 14 symbol errors against 20 on path
+1 alone over the same samples, and takes 95 % of its bytes from path 1. The
+samples are those of the earlier single-seed measurement, in which the choice
+by raw distance after the AGC gave 32.
+
+The raw distance failed there because the AGC normalizes signal plus noise,
+so the same distance means a larger likelihood on the stronger path.
 
 Limits
 ------
