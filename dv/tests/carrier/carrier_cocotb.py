@@ -635,7 +635,7 @@ async def weight_restart(dut):
     # up to five symbols inside carrier recovery at the pulse are summed after it
     assert 64 - 5 <= valid - restart <= 64 + 4, f"estimate valid again {valid - restart} symbols after the restart"
     assert not any(d["quality_valid"] for d in demapped[restart + 6:valid])
-    before, after = mean_quality_db(demapped, 500, restart), mean_quality_db(demapped, valid + 300, count)
+    before, after = mean_quality_db(demapped, 500, restart - 8), mean_quality_db(demapped, valid + 300, count)
     dut._log.info(f"valid again {valid - restart} symbols after the restart; quality {before:.2f} dB before, "
                   f"{after:.2f} dB after, channel 14 dB")
     for value in (before, after):
