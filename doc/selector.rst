@@ -468,7 +468,7 @@ failed codeword are not delivered. The selected stream must have fewer symbol
 errors than the better path alone, and each seed's test holds it to that on
 its own.
 
-.. list-table:: Symbol errors per run, as total (corrected + erased + wrong bytes of failed codewords), 48 codewords per run and seed
+.. list-table:: Symbol errors as total (corrected + erased + wrong bytes of failed codewords), 48 codewords per run and seed, summed over the seeds run
    :header-rows: 1
 
    * - Pair
@@ -476,37 +476,43 @@ its own.
      - Path 0 alone
      - Path 1 alone
      - Selected
+     - Per seed (path 0 / path 1 / selected)
      - Failed codewords (path 0, path 1, selected)
      - Bytes taken from path 0, path 1
      - Result
    * - QPSK 6 and 10 dB
-     - 1 of 3
-     - 531 (507 + 0 + 24)
-     - 20 (20 + 0 + 0)
-     - 14 (14 + 0 + 0)
-     - 3, 0, 0
-     - 141, 2,931
-     - met in the seed run
+     - 2 of 3
+     - 1,062 (1,009 + 0 + 53)
+     - 49 (49 + 0 + 0)
+     - 31 (31 + 0 + 0)
+     - 531 / 20 / 14, 531 / 29 / 17
+     - 6, 0, 0
+     - 285, 5,859
+     - met in each seed run
    * - QPSK 11 and 8 dB, path 0 fading 6 dB
-     - 1 of 3
-     - 219 (219 + 0 + 0)
-     - 131 (131 + 0 + 0)
-     - 34 (34 + 0 + 0)
+     - 2 of 3
+     - 439 (439 + 0 + 0)
+     - 314 (314 + 0 + 0)
+     - 74 (74 + 0 + 0)
+     - 219 / 131 / 34, 220 / 183 / 40
      - 0, 0, 0
-     - 2,371, 701
-     - met in the seed run
+     - 4,767, 1,377
+     - met in each seed run
 
-The other seeds of these two pairs and all seeds of the other six pairs
+The third seed of these two pairs and all seeds of the other six pairs
 (``qpsk_7_7``, ``qpsk_7_9``, ``psk8_12_12``, ``psk8_11_14``,
 ``qpsk_7_9_erase`` and ``psk8_12_12_erase``) have not been run with the
-weighted reliability, so the spread over seeds and the choice of the unerased
-copy under a set threshold are not measured yet. One seed of a pair took about
-an hour with two simulations in parallel on a heavily loaded machine.
+weighted reliability, so the choice of the unerased copy under a set
+threshold is not measured yet, and two seeds give only a first idea of the
+spread. One seed of a pair took between 20 minutes and an hour with two
+simulations in parallel, depending on the load of the machine.
 
-At 6 and 10 dB the selected stream now has 14 symbol errors against 20 on path
-1 alone over the same samples, and takes 95 % of its bytes from path 1. The
-samples are those of the earlier single-seed measurement, in which the choice
-by raw distance after the AGC gave 32.
+At 6 and 10 dB the selected stream has 31 symbol errors against 49 on path 1
+alone over two seeds and takes 95 % of its bytes from path 1. The samples of
+the first seed are those of the earlier single-seed measurement, in which the
+choice by raw distance after the AGC gave 32 against 20. With the fade the
+selection keeps about 80 % of its bytes from path 0, the stronger path outside
+the fades, and removes about three quarters of the errors of path 1 alone.
 
 The raw distance failed there because the AGC normalizes signal plus noise,
 so the same distance means a larger likelihood on the stronger path.
