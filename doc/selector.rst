@@ -511,7 +511,7 @@ At 6 and 10 dB the selected stream has 31 symbol errors against 49 on path 1
 alone over two seeds and takes 95 % of its bytes from path 1. The samples of
 the first seed are those of the earlier single-seed measurement, in which the
 choice by raw distance after the AGC gave 32 against 20. With the fade the
-selection keeps about 80 % of its bytes from path 0, the stronger path outside
+selection takes 78 % of its bytes from path 0, the stronger path outside
 the fades, and removes about three quarters of the errors of path 1 alone.
 
 The raw distance failed there because the AGC normalizes signal plus noise,
