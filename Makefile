@@ -8,14 +8,17 @@ BUILDS := 1 2
 JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= 6
 CI_MUTANT_JOBS ?= 4
+COVERAGE_DATA := $(BUILD)/coverage/data
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
+.PHONY: ci venv lint test elab mutants coverage prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
 
 # The test run starts first and runs beside lint, elab and the mutant rows, whose builds then find the
 # tests' configurations in the compiler cache. Its log is printed last, so its summary closes the log,
-# and every step runs even after another has failed.
+# and every step runs even after another has failed. Coverage is on in every build of the run, the
+# mutant copies' included, so that they share the compiler cache with the tests' builds.
+ci: export BGL_COVERAGE := 1
 ci: venv
 	@mkdir -p $(BUILD)/ci
 	@setsid -w $(MAKE) --no-print-directory test > $(BUILD)/ci/test.log 2>&1 & tests=$$!; \
@@ -30,6 +33,7 @@ ci: venv
 	  wait $$tests || status=1; \
 	  echo "ci: test ended at $$SECONDS s"; \
 	  cat $(BUILD)/ci/test.log; \
+	  $(MAKE) --no-print-directory coverage || status=1; \
 	  exit $$status
 
 venv: $(VENV)/.installed
@@ -58,7 +62,12 @@ lint: venv
 
 # slowest builds and longest tests first, one test handed out at a time
 test: venv
+	@if [ "$$BGL_COVERAGE" = 1 ]; then rm -rf $(COVERAGE_DATA); fi
 	$(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 --longest-first -m "not target" dv/tests
+
+# line, branch and cover-point figures from the data of the last test run with BGL_COVERAGE=1
+coverage: venv
+	$(PYTHON) dv/coverage_report.py --data $(COVERAGE_DATA)
 
 elab: venv
 	@mkdir -p $(BUILD)/elab

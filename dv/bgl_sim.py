@@ -32,6 +32,11 @@ VERILATOR_ARGS = [
 # make jobs of one model's C++ compile
 BUILD_JOBS = int(os.environ.get("BGL_BUILD_JOBS", "4"))
 
+# line, branch and cover-point data of every run, read by dv/coverage_report.py
+COVERAGE = os.environ.get("BGL_COVERAGE", "0") == "1"
+COVERAGE_DATA = BUILD / "coverage" / "data"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 
 class _Verilator(Verilator):
     """The cocotb Verilator runner, with the make jobs above and ccache when it is installed.
@@ -131,10 +136,21 @@ def _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args
         hdl_toplevel=toplevel,
         parameters=parameters or {},
         defines=defines or {},
-        build_args=VERILATOR_ARGS + list(extra_args),
+        build_args=VERILATOR_ARGS + (COVERAGE_ARGS if COVERAGE else []) + list(extra_args),
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
+
+
+def coverage_file(name, testcase, seed):
+    """Data file of one run, or None with coverage off.
+
+    Each run writes its own file, so parallel workers never share one.
+    """
+    if not COVERAGE:
+        return None
+    stem = f"{name.replace('/', '.')}__{testcase}__{seed}"
+    return COVERAGE_DATA / f"{stem}.dat"
 
 
 def run(name, toplevel, sources, test_module, testcase, parameters=None,
@@ -153,6 +169,12 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     env.update(extra_env or {})
     results = build_dir / f"results_{testcase}.xml"
     results.unlink(missing_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    coverage = coverage_file(name, testcase, seed)
+    if coverage:
+        coverage.parent.mkdir(parents=True, exist_ok=True)
+        coverage.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage}")
     start = time.monotonic()
     try:
         runner.test(
@@ -162,7 +184,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
             seed=seed,
             build_dir=build_dir,
             test_dir=build_dir / f"run_{testcase}",
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env=env,
             results_xml=str(results),
         )
@@ -174,6 +196,8 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
         pytest.fail(f"{name}::{testcase}: the simulation left no results")
     total, failed = get_results(results)
     known = f"{name}::{testcase}" in known_failures()
+    if coverage and not failed and total and not coverage.exists():
+        pytest.fail(f"{name}::{testcase}: coverage is on but the simulation wrote no {coverage.name}")
     if failed or total == 0:
         if known:
             pytest.xfail(f"listed known failure {name}::{testcase}")
