@@ -1,1 +1,2 @@
 dv/sva/bgl_div_select_sva.sv
+dv/sva/bgl_div_cover.sv

@@ -10,7 +10,8 @@ HERE = Path(__file__).parent
 
 
 def sources():
-    return file_list("common.f") + file_list("acq.f") + file_list("dv/sva/acq.f")
+    return (file_list("common.f") + file_list("acq.f") + file_list("dv/sva/acq.f")
+            + [HERE.resolve().parents[1] / "sva" / "bgl_saturate_cover.sv"])
 
 
 FFT_TESTS = ["fft_noise_dense", "fft_noise_sparse", "fft_tones", "fft_overload"]

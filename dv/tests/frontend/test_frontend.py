@@ -11,6 +11,8 @@ RTL = file_list("common.f") + file_list("frontend.f")
 SVA_DIR = Path(__file__).resolve().parents[2] / "sva"
 SVA = {unit: [SVA_DIR / f"bgl_{unit}_sva.sv"] for unit in ("derotator", "matched_filter")}
 SVA["ingest"] = [SVA_DIR / "bgl_ingest_blockage_sva.sv", SVA_DIR / "bgl_ingest_sva.sv"]
+for checkers in SVA.values():
+    checkers.append(SVA_DIR / "bgl_saturate_cover.sv")
 
 DEROTATOR_TESTS = ["derot_exact", "derot_latency", "derot_spurs"]
 MF_TESTS = ["mf_rolloff_005", "mf_rolloff_010", "mf_rolloff_020", "mf_rolloff_035", "mf_switch", "mf_scaling"]

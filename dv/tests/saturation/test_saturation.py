@@ -5,6 +5,7 @@ import pytest
 from bgl_sim import file_list, run
 
 HERE = Path(__file__).resolve().parent
+COVER = HERE.parents[1] / "sva" / "bgl_saturate_cover.sv"
 
 # unit, wrapper, source list, cocotb module, tests
 UNITS = {
@@ -23,5 +24,5 @@ CASES = [(unit, test) for unit, (_, _, _, tests) in UNITS.items() for test in te
 @pytest.mark.parametrize("unit,testcase", CASES)
 def test_saturation(unit, testcase):
     wrapper, sources, module, _ = UNITS[unit]
-    files = file_list("common.f") + file_list(sources) + [HERE / f"{wrapper}.sv"]
+    files = file_list("common.f") + file_list(sources) + [HERE / f"{wrapper}.sv", COVER]
     run(f"saturation/{unit}", wrapper, files, HERE / module, testcase)

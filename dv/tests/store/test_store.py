@@ -7,6 +7,7 @@ from bgl_sim import ROOT, file_list, run
 HERE = Path(__file__).resolve().parent
 DESIGN = ROOT / "rtl" / "path" / "bgl_offset_store.sv"
 CHECKER = ROOT / "dv" / "sva" / "bgl_offset_store_sva.sv"
+COVER = ROOT / "dv" / "sva" / "bgl_store_cover.sv"
 
 TESTS = [
     "store_reset_values",
@@ -28,5 +29,5 @@ TESTS = [
 def test_store(testcase):
     if not DESIGN.exists():
         pytest.fail(f"{DESIGN.relative_to(ROOT)} is missing")
-    sources = file_list("common.f") + [DESIGN] + ([CHECKER] if CHECKER.exists() else [])
+    sources = file_list("common.f") + [DESIGN] + ([CHECKER] if CHECKER.exists() else []) + [COVER]
     run("store", "bgl_offset_store", sources, HERE / "store_cocotb.py", testcase)

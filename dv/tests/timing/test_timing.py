@@ -6,7 +6,7 @@ from bgl_sim import file_list, run
 
 HERE = Path(__file__).resolve().parent
 SOURCES = (file_list("common.f") + file_list("timing.f") + file_list("dv/sva/timing.f")
-           + [HERE / "bgl_timing_tb.sv"])
+           + [HERE.parents[1] / "sva" / "bgl_saturate_cover.sv", HERE / "bgl_timing_tb.sv"])
 TESTS = ["acquire_r020", "acquire_r035", "acquire_r020_low_snr", "strobe_skip", "strobe_insert", "gap_return",
          "acquire_r005_cold_qpsk", "acquire_r005_cold_bpsk", "acquire_r010_cold_qpsk", "acquire_r010_cold_bpsk",
          "warm_r005_bpsk", "warm_r005_qpsk", "warm_r005_8psk", "warm_r010_bpsk", "warm_r010_qpsk",

@@ -1,0 +1,97 @@
+// Cover points of the saturation sites of one unit's flag bits.
+module bgl_saturate_cover #(
+    parameter logic [3:0] SITES = 4'b1111  // flag bits that have a site
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [3:0] saturate_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  if (SITES[0]) begin : g_site0
+    site0 :
+    cover property (saturate_i[0]);
+  end
+  if (SITES[1]) begin : g_site1
+    site1 :
+    cover property (saturate_i[1]);
+  end
+  if (SITES[2]) begin : g_site2
+    site2 :
+    cover property (saturate_i[2]);
+  end
+  if (SITES[3]) begin : g_site3
+    site3 :
+    cover property (saturate_i[3]);
+  end
+
+endmodule
+
+// PATH_SAT_MASK bits that are never set have no cover point
+bind bgl_ingest bgl_saturate_cover #(
+    .SITES(4'b1111)
+) u_ingest_saturate_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .saturate_i(saturate_o)
+);
+
+bind bgl_derotator bgl_saturate_cover #(
+    .SITES(4'b0111)
+) u_derotator_saturate_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .saturate_i(saturate_o)
+);
+
+bind bgl_matched_filter bgl_saturate_cover #(
+    .SITES(4'b0011)
+) u_matched_filter_saturate_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .saturate_i(saturate_o)
+);
+
+bind bgl_freq_search bgl_saturate_cover #(
+    .SITES(4'b1111)
+) u_freq_search_saturate_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .saturate_i(saturate_o)
+);
+
+bind bgl_timing_est bgl_saturate_cover #(
+    .SITES(4'b1101)
+) u_timing_saturate_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .saturate_i(saturate_o)
+);
+
+bind bgl_interpolator bgl_saturate_cover #(
+    .SITES(4'b0011)
+) u_interpolator_saturate_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .saturate_i(saturate_o)
+);
+
+bind bgl_carrier_rec bgl_saturate_cover #(
+    .SITES(4'b1111)
+) u_carrier_saturate_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .saturate_i(saturate_o)
+);
+
+bind bgl_demapper bgl_saturate_cover #(
+    .SITES(4'b0111)
+) u_demapper_saturate_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .saturate_i(saturate_o)
+);
