@@ -14,6 +14,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+from bgl_sim import file_list
+
 ROOT = Path(__file__).resolve().parents[1]
 TARGET = 90.0
 
@@ -54,12 +56,12 @@ def unit_of(path):
     raise ReportError(f"{path} belongs to no unit of the report")
 
 
-def relative(path):
+def relative(path, root=ROOT):
     resolved = Path(path)
     if not resolved.is_absolute():
         return str(resolved)
     try:
-        return str(resolved.resolve().relative_to(ROOT))
+        return str(resolved.resolve().relative_to(root))
     except ValueError:
         return str(resolved)
 
@@ -84,7 +86,7 @@ def merge(data, merged):
 POINT = re.compile(r"^C '(?P<key>[^']*)' (?P<count>\d+)$")
 
 
-def parse(merged):
+def parse(merged, root):
     points = []
     for number, line in enumerate(merged.read_text(errors="replace").splitlines(), 1):
         if not line or line.startswith("#"):
@@ -104,7 +106,7 @@ def parse(merged):
             if name not in fields:
                 raise ReportError(f"{merged.name}:{number}: point without '{name}': {line[:120]!r}")
         fields["count"] = int(match["count"])
-        fields["file"] = relative(fields["f"])
+        fields["file"] = relative(fields["f"], root)
         points.append(fields)
     if not points:
         raise ReportError(f"{merged.name} holds no coverage points")
@@ -223,12 +225,13 @@ def main():
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "coverage_known.txt")
     parser.add_argument("--plan", type=Path, default=ROOT / "doc" / "test_plan.rst")
     parser.add_argument("--files", action="store_true", help="print the figures of every RTL file")
+    parser.add_argument("--root", type=Path, default=ROOT, help="tree whose builds wrote the data")
     args = parser.parse_args()
 
     failures = []
     try:
         runs = merge(args.data, args.merged)
-        points = parse(args.merged)
+        points = parse(args.merged, args.root.resolve())
         exclusions = read_exclusions(args.exclusions)
         known = read_known(args.known)
         plan = read_plan(args.plan)
@@ -268,6 +271,12 @@ def main():
                 failures.append(f"unit {name}: lines {line_figure:.1f} %, branches {branch_figure:.1f} %")
         print(f"{name:44} {lines_hit:5}/{lines_total:5} {line_figure:5.1f} % "
               f"{branches_hit:5}/{branches_total:5} {branch_figure:5.1f} %  {status}".rstrip())
+    design = sorted({relative(path) for path in file_list("bdm.f")})
+    silent = [name for name in design if name not in figures]
+    for unit in sorted({unit_of(name) for name in design} - set(units)):
+        failures.append(f"unit {unit} has no coverage point in any build of the run")
+    if silent:
+        print(f"files with no line or branch point (no procedural code, or in no build): {', '.join(silent)}")
     for name in known["unit"]:
         if name not in units and name != "whole":
             failures.append(f"{args.known.name} lists unit {name}, which the report does not have")
