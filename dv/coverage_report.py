@@ -185,11 +185,14 @@ def code_figures(points, exclusions):
             for number in line_span(point):
                 lines[point["file"]][number] += point["count"]
     files = sorted(set(lines) | set(branches))
+    missed = {name: (sorted(n for n, c in lines[name].items() if not c),
+                     sorted(f"{line}:{kind}" for (line, _, kind), c in branches[name].items() if not c))
+              for name in files}
     figures = {}
     for name in files:
         figures[name] = (sum(1 for c in lines[name].values() if c), len(lines[name]),
                          sum(1 for c in branches[name].values() if c), len(branches[name]))
-    return figures
+    return figures, missed
 
 
 def cover_name(point):
@@ -213,6 +216,16 @@ def cover_points(points):
     return counts
 
 
+def spans(numbers):
+    parts = []
+    for number in numbers:
+        if parts and parts[-1][1] == number - 1:
+            parts[-1][1] = number
+        else:
+            parts.append([number, number])
+    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in parts)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -225,6 +238,7 @@ def main():
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "coverage_known.txt")
     parser.add_argument("--plan", type=Path, default=ROOT / "doc" / "test_plan.rst")
     parser.add_argument("--files", action="store_true", help="print the figures of every RTL file")
+    parser.add_argument("--missed", action="store_true", help="print the lines and branches not hit")
     parser.add_argument("--root", type=Path, default=ROOT, help="tree whose builds wrote the data")
     args = parser.parse_args()
 
@@ -235,7 +249,7 @@ def main():
         exclusions = read_exclusions(args.exclusions)
         known = read_known(args.known)
         plan = read_plan(args.plan)
-        figures = code_figures(points, exclusions)
+        figures, missed = code_figures(points, exclusions)
         counts = cover_points(points)
         units = defaultdict(lambda: [0, 0, 0, 0])
         for name, figure in figures.items():
@@ -271,6 +285,10 @@ def main():
                 failures.append(f"unit {name}: lines {line_figure:.1f} %, branches {branch_figure:.1f} %")
         print(f"{name:44} {lines_hit:5}/{lines_total:5} {line_figure:5.1f} % "
               f"{branches_hit:5}/{branches_total:5} {branch_figure:5.1f} %  {status}".rstrip())
+    if args.missed:
+        for name, (lines, branches) in sorted(missed.items()):
+            if lines or branches:
+                print(f"{name}: lines {spans(lines)}; branches {' '.join(branches)}")
     design = sorted({relative(path) for path in file_list("bdm.f")})
     silent = [name for name in design if name not in figures]
     for unit in sorted({unit_of(name) for name in design} - set(units)):
