@@ -19,7 +19,11 @@ There is no second pass. ``make coverage`` merges the files of the last
 ``make test`` run with ``verilator_coverage --write`` and prints the figures of
 the RTL per unit and for the whole block, then every cover point of this plan
 that was not hit. The line and branch figures count only the files under
-``rtl/``. Testbench modules and the checkers are left out.
+``rtl/``. Testbench modules and the checkers are left out. Outside CI the same
+data come from ``BGL_COVERAGE=1 make test``, and
+``python dv/coverage_report.py --files --missed`` adds the figures of every file
+and the lines and branches that were not hit. A simulation stopped by a failed
+assertion writes no data, so its coverage is not counted.
 
 We count coverage the way Verilator instruments it:
 
