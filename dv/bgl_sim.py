@@ -3,6 +3,7 @@
 import fcntl
 import json
 import os
+import resource
 import shutil
 import time
 from pathlib import Path
@@ -94,8 +95,10 @@ def build(name, toplevel, sources, parameters=None, defines=None, extra_args=())
         start = time.monotonic()
         fcntl.flock(lock, fcntl.LOCK_EX)
         locked = time.monotonic()
+        cpu = child_cpu_seconds()
         _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args)
-        record_time("build", time.monotonic() - locked, build=name, waited=locked - start)
+        record_time("build", time.monotonic() - locked, build=name, waited=locked - start,
+                    cpu=child_cpu_seconds() - cpu)
     return runner, build_dir
 
 
@@ -112,6 +115,12 @@ def _wait_for_origin(name):
     if path.exists():
         with open(path) as lock:
             fcntl.flock(lock, fcntl.LOCK_SH)
+
+
+def child_cpu_seconds():
+    """User and system time of the finished child processes, the compiler and simulator runs."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def record_time(step, seconds, test=None, **fields):
@@ -176,6 +185,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
         coverage.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{coverage}")
     start = time.monotonic()
+    cpu = child_cpu_seconds()
     try:
         runner.test(
             test_module=Path(test_module).stem,
@@ -191,7 +201,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     except SystemExit:
         # the runner exits on a failed test under pytest; the results file says which
         pass
-    record_time("run", time.monotonic() - start, build=name)
+    record_time("run", time.monotonic() - start, build=name, cpu=child_cpu_seconds() - cpu)
     if not results.exists():
         pytest.fail(f"{name}::{testcase}: the simulation left no results")
     total, failed = get_results(results)
