@@ -22,8 +22,8 @@ that was not hit. The line and branch figures count only the files under
 ``rtl/``. Testbench modules and the checkers are left out. Outside CI the same
 data come from ``BGL_COVERAGE=1 make test``, and
 ``python dv/coverage_report.py --files --missed`` adds the figures of every file
-and the lines and branches that were not hit. A simulation stopped by a failed
-assertion writes no data, so its coverage is not counted.
+and the lines and branches that were not hit. The data of a failed test, a
+listed known failure included, are deleted, so its coverage is not counted.
 
 We count coverage the way Verilator instruments it:
 

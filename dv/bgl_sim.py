@@ -206,7 +206,10 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
         pytest.fail(f"{name}::{testcase}: the simulation left no results")
     total, failed = get_results(results)
     known = f"{name}::{testcase}" in known_failures()
-    if coverage and not failed and total and not coverage.exists():
+    if coverage and (failed or total == 0):
+        # a failed run counts for no coverage, listed known failures included
+        coverage.unlink(missing_ok=True)
+    elif coverage and not coverage.exists():
         pytest.fail(f"{name}::{testcase}: coverage is on but the simulation wrote no {coverage.name}")
     if failed or total == 0:
         if known:
