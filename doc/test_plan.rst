@@ -276,7 +276,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``top::saturation_overdrive``
    * - ``u_freq_search_saturate_cover.site0``
      - bit 12, normalizer
-     - ``saturation/freq_search::freq_search_sites``
+     - ``top::saturation_overdrive``
    * - ``u_freq_search_saturate_cover.site1``
      - bit 13, squaring stages and rail limit
      - ``saturation/freq_search::freq_search_sites``
@@ -318,7 +318,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``top::saturation_overdrive``
    * - ``u_demapper_saturate_cover.site1``
      - bit 29, symbol power
-     - ``saturation/demapper::demapper_esn0_sites``
+     - ``top::saturation_overdrive``
    * - ``u_demapper_saturate_cover.site2``
      - bit 30, Es/N0 mantissa, fourth moment, square root, dB output
      - ``saturation/demapper::demapper_esn0_sites``
