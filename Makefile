@@ -9,17 +9,21 @@ JOBS ?= $(shell nproc)
 MUTANT_JOBS ?= 6
 CI_MUTANT_JOBS ?= 4
 FORMAL_JOBS ?= 2
+COVERAGE_DATA := $(BUILD)/coverage/data
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab formal mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
+.PHONY: ci venv lint test elab formal mutants coverage prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
 
 # one ci stage under /usr/bin/time, which keeps its wall and CPU seconds for the table at the end
 CI_STAGE = /usr/bin/time -o $(BUILD)/ci/$(1).time -f "%e %U %S" $(MAKE) --no-print-directory $(1)
 
-# The test run starts first and runs beside lint, elab and the mutant rows, whose builds then find the
-# tests' configurations in the compiler cache. Its log is printed last, so its summary closes the log,
-# and every step runs even after another has failed. The stage times close the log.
+# The test run starts first and runs beside lint, elab, formal and the mutant rows, whose builds then
+# find the tests' configurations in the compiler cache. Its log is printed last, so its summary closes
+# the log, and every step runs even after another has failed. Coverage is on in every build of the
+# run, the mutant copies' included, so that they share the compiler cache with the tests' builds. The
+# stage times close the log.
+ci: export BGL_COVERAGE := 1
 ci: venv
 	@command -v /usr/bin/time > /dev/null || { echo "ci: /usr/bin/time missing"; exit 1; }
 	@rm -rf $(BUILD)/ci && mkdir -p $(BUILD)/ci
@@ -37,6 +41,7 @@ ci: venv
 	  wait $$tests || status=1; \
 	  echo "ci: test ended at $$SECONDS s"; \
 	  cat $(BUILD)/ci/test.log; \
+	  $(call CI_STAGE,coverage) || status=1; \
 	  for file in $(BUILD)/ci/*.time; do echo "$$(basename $$file .time) $$(tail -n 1 $$file)"; done | \
 	    awk -v wall=$$SECONDS 'NF != 4 { print "ci: no time for " $$1; bad = 1; next } \
 	      { printf "ci: %-8s wall %6.0f s  CPU %7.0f s\n", $$1, $$2, $$3 + $$4; cpu += $$3 + $$4 } \
@@ -70,7 +75,12 @@ lint: venv
 
 # slowest builds and longest tests first, one test handed out at a time
 test: venv
+	@if [ "$$BGL_COVERAGE" = 1 ]; then rm -rf $(COVERAGE_DATA); fi
 	$(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 --longest-first -m "not target" dv/tests
+
+# line, branch and cover-point figures from the data of the last test run with BGL_COVERAGE=1
+coverage: venv
+	$(PYTHON) dv/coverage_report.py --data $(COVERAGE_DATA)
 
 elab: venv
 	@mkdir -p $(BUILD)/elab

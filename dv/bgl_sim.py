@@ -42,6 +42,10 @@ BUILD_JOBS = int(os.environ.get("BGL_BUILD_JOBS", "4"))
 
 # left in a build folder whose Verilator or C++ step failed; run_mutants.py reads it
 BUILD_FAILED = ".build_failed"
+# line, branch and cover-point data of every run, read by dv/coverage_report.py
+COVERAGE = os.environ.get("BGL_COVERAGE", "0") == "1"
+COVERAGE_DATA = BUILD / "coverage" / "data"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 class _Verilator(Verilator):
@@ -75,11 +79,6 @@ def _relative_to(arg, build_dir):
     if not path.is_absolute() or ROOT not in path.parents or BUILD in path.parents:
         return arg
     return flag + os.path.relpath(path, build_dir)
-
-
-def _child_cpu():
-    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    return usage.ru_utime + usage.ru_stime
 
 
 def file_list(name):
@@ -120,14 +119,15 @@ def build(name, toplevel, sources, parameters=None, defines=None, extra_args=())
         start = time.monotonic()
         fcntl.flock(lock, fcntl.LOCK_EX)
         locked = time.monotonic()
-        cpu = _child_cpu()
+        cpu = child_cpu_seconds()
         (build_dir / BUILD_FAILED).unlink(missing_ok=True)
         try:
             _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args)
         except (RuntimeError, SystemExit) as error:
             (build_dir / BUILD_FAILED).write_text(f"{error}\n")
             raise
-        record_time("build", time.monotonic() - locked, build=name, waited=locked - start, cpu=_child_cpu() - cpu)
+        record_time("build", time.monotonic() - locked, build=name, waited=locked - start,
+                    cpu=child_cpu_seconds() - cpu)
     return runner, build_dir
 
 
@@ -144,6 +144,12 @@ def _wait_for_origin(name):
     if path.exists():
         with open(path) as lock:
             fcntl.flock(lock, fcntl.LOCK_SH)
+
+
+def child_cpu_seconds():
+    """User and system time of the finished child processes, the compiler and simulator runs."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def record_time(step, seconds, test=None, **fields):
@@ -168,10 +174,21 @@ def _build(runner, build_dir, toplevel, sources, parameters, defines, extra_args
         hdl_toplevel=toplevel,
         parameters=parameters or {},
         defines=defines or {},
-        build_args=VERILATOR_ARGS + list(extra_args),
+        build_args=VERILATOR_ARGS + (COVERAGE_ARGS if COVERAGE else []) + list(extra_args),
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
+
+
+def coverage_file(name, testcase, seed):
+    """Data file of one run, or None with coverage off.
+
+    Each run writes its own file, so parallel workers never share one.
+    """
+    if not COVERAGE:
+        return None
+    stem = f"{name.replace('/', '.')}__{testcase}__{seed}"
+    return COVERAGE_DATA / f"{stem}.dat"
 
 
 def run(name, toplevel, sources, test_module, testcase, parameters=None,
@@ -190,8 +207,14 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     env.update(extra_env or {})
     results = build_dir / f"results_{testcase}.xml"
     results.unlink(missing_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    coverage = coverage_file(name, testcase, seed)
+    if coverage:
+        coverage.parent.mkdir(parents=True, exist_ok=True)
+        coverage.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage}")
     start = time.monotonic()
-    cpu = _child_cpu()
+    cpu = child_cpu_seconds()
     try:
         runner.test(
             test_module=Path(test_module).stem,
@@ -200,18 +223,23 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
             seed=seed,
             build_dir=build_dir,
             test_dir=build_dir / f"run_{testcase}",
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env=env,
             results_xml=str(results),
         )
     except SystemExit:
         # the runner exits on a failed test under pytest; the results file says which
         pass
-    record_time("run", time.monotonic() - start, build=name, cpu=_child_cpu() - cpu)
+    record_time("run", time.monotonic() - start, build=name, cpu=child_cpu_seconds() - cpu)
     if not results.exists():
         pytest.fail(f"{name}::{testcase}: the simulation left no results")
     total, failed = get_results(results)
     known = f"{name}::{testcase}" in known_failures()
+    if coverage and (failed or total == 0):
+        # a failed run counts for no coverage, listed known failures included
+        coverage.unlink(missing_ok=True)
+    elif coverage and not coverage.exists():
+        pytest.fail(f"{name}::{testcase}: coverage is on but the simulation wrote no {coverage.name}")
     if failed or total == 0:
         if known:
             pytest.xfail(f"listed known failure {name}::{testcase}")
