@@ -66,16 +66,31 @@ class Channel:
     seed: int = 1
     blockages: list = field(default_factory=list)
     slips: list = field(default_factory=list)  # (sample, radians)
+    timing_steps: list = field(default_factory=list)  # (sample, symbols), at most one symbol forward each
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
 
     # transmitter time, in symbols, of receiver sample n
     def symbol_time(self, n):
-        return self.timing + np.asarray(n, dtype=float) / SAMPLES_PER_SYMBOL * (1 + self.clock_ppm * 1e-6)
+        n = np.asarray(n, dtype=float)
+        t = self.timing + n / SAMPLES_PER_SYMBOL * (1 + self.clock_ppm * 1e-6)
+        for sample, symbols in self.timing_steps:
+            t = t + np.where(n >= sample, symbols, 0.0)
+        return t
 
     def sample_of_symbol(self, k):
-        return (np.asarray(k, dtype=float) - self.timing) * SAMPLES_PER_SYMBOL / (1 + self.clock_ppm * 1e-6)
+        """Receiver sample of transmitter time k. A time skipped by a timing step maps to the samples
+        before the step."""
+        k = np.asarray(k, dtype=float)
+        scale = SAMPLES_PER_SYMBOL / (1 + self.clock_ppm * 1e-6)
+        n = (k - self.timing) * scale
+        offset = 0.0
+        for sample, symbols in sorted(self.timing_steps):
+            offset += symbols
+            after = self.timing + sample / scale + offset
+            n = np.where(k >= after, (k - self.timing - offset) * scale, n)
+        return n
 
     def sample_count(self, symbols):
         return int(np.floor(self.sample_of_symbol(symbols)))
@@ -97,6 +112,13 @@ class Channel:
 
     def add_slip(self, sample, radians):
         self.slips.append((int(sample), float(radians)))
+
+    def add_timing_step(self, sample, symbols):
+        """Move the transmitter time forward by symbols (0 to 1) from sample on, as a long gap does to
+        the timing phase."""
+        if not 0.0 <= symbols < 1.0:
+            raise ValueError("a timing step is 0 to 1 symbol forward")
+        self.timing_steps.append((int(sample), float(symbols)))
 
     def frequency_at(self, n, ticks=None):
         """Carrier frequency in cycles per symbol at sample n."""

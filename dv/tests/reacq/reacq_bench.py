@@ -30,16 +30,19 @@ ESN0_DB = {BPSK: 6.0, QPSK: 8.5, PSK8: 14.0}
 
 # REGISTERS
 CTRL = 0x008
+BLOCK_THRESHOLD = 0x010
 SEARCH = 0x018
 SEARCH_WINDOW = 0x01C
 GAP = 0x044
 STALE = 0x048
 STORE = 0x058
 TICK_COUNT = 0x060
+PHASE_GAP = 0x068
 PATH_STATE = 0x100
 PATH_COLD_ACQS = 0x134
 PATH_WARM_ACQS = 0x138
 PATH_WARM_FAILS = 0x13C
+PATH_STRIDE = 0x40
 SEARCH_COLD = 0x0200_0010  # reset value: threshold 2.0, 16 frames
 SEARCH_WARM = 0x0200_0001  # one 64-symbol frame, as in the reacquisition timeline
 
@@ -67,6 +70,35 @@ def gap_ticks(seconds):
     return round(seconds * 1e6 / TICK_US)
 
 
+# GAP MODEL
+# A blockage takes BLOCK_ATTENUATION_DB off the signal and leaves the noise at its level, as a
+# roof antenna under a mast still delivers the receiver's own noise. The detector thresholds are
+# then set from the Es/N0 (noise_block_threshold), because the reset values (enter 1/8, exit 1/2)
+# never see a gap that leaves the noise at QPSK 8.5 dB or BPSK 6 dB.
+BLOCK_ATTENUATION_DB = 30.0
+DETECTOR_WINDOW = 64  # samples
+
+# The bench cannot run the samples of a real gap, so after a gap of PHASE_GAP_TICKS or more it
+# moves the channel's timing phase by a random fraction of a symbol at the pause, and the same
+# limit is written to PHASE_GAP. At 9 ms every gap of the target set (10 ms and above) is past it,
+# with a margin for the block's own count of the gap.
+PHASE_GAP_TICKS = 90
+
+
+def noise_block_threshold(esn0_db):
+    """BLOCK_THRESHOLD for a gap that leaves only the noise: the entry ratio as many window standard
+    deviations above the blocked level as below the unblocked one, the exit halfway to 1."""
+    noise = chm.SAMPLES_PER_SYMBOL / 10 ** (esn0_db / 10)
+    total = 1.0 + noise
+    blocked = noise / total
+    sigma_blocked = noise / np.sqrt(DETECTOR_WINDOW) / total
+    sigma_open = np.sqrt(noise * (noise + 2.0)) / np.sqrt(DETECTOR_WINDOW) / total
+    spread = (1.0 - blocked) / (sigma_blocked + sigma_open)
+    enter = blocked + spread * sigma_blocked
+    leave = (enter + 1.0) / 2
+    return round(enter * 65536) | round(leave * 65536) << 16
+
+
 @dataclass
 class Gap:
     """One blockage: its length, where the signal returns and what the test does around it."""
@@ -86,6 +118,20 @@ class Gap:
     cold: int | None = None
     warm_fails: int | None = None
     counters: list = field(default_factory=list)
+    skew: int = 0  # symbols by which path 1's blockage follows path 0's
+    blocked_paths: tuple = (0, 1)  # paths of the build that lose the signal
+    timing_steps: dict = field(default_factory=dict)  # path -> timing phase step drawn at the pause, symbols
+    path_counters: dict = field(default_factory=dict)  # path -> (warm, cold, warm fails) over the return
+    first_clean: bool | None = None  # first whole burst after the return decoded with no erasure
+    stray_erasures: int = 0  # erased bytes in the later bursts before the next blockage
+
+    def block_symbols(self, path):
+        """(first blocked, first back) symbols of one path."""
+        shift = self.skew if path == 1 else 0
+        return self.block_symbol + shift, self.return_symbol + shift
+
+    def blocks(self, path, paths):
+        return path < paths and path in self.blocked_paths
 
 
 class ReacqBench(Bench):
@@ -167,12 +213,8 @@ class ReacqBench(Bench):
                 self.cycle += idle
             if self.position in self.watch:
                 self.watch[self.position] = self.ticks
-            word = int(self.words[self.position])
-            data = 0
-            for path in range(self.paths):
-                data |= word << (32 * path)
             dut.s_axis_sample_tvalid.value = valid
-            dut.s_axis_sample_tdata.value = data
+            dut.s_axis_sample_tdata.value = self.sample_word(self.position)
             presented = True
 
     def release(self):
@@ -193,32 +235,33 @@ class ReacqBench(Bench):
     async def lock_watch(self, return_position, limit_symbols):
         """Samples from the return to both locks on each path, counted once a lock has been seen low
         after the return; None when no lock within the limit. A path whose locks never drop is
-        counted at 0 and reported."""
+        counted at 0 and reported. return_position is one sample for every path or a dict of
+        path -> sample for the paths to watch."""
+        if not isinstance(return_position, dict):
+            return_position = {path: return_position for path in range(self.paths)}
+        watched = sorted(return_position)
         result = {}
-        dropped = {path: False for path in range(self.paths)}
+        dropped = {path: False for path in watched}
         notes = []
-        while len(result) < self.paths:
+        while len(result) < len(watched):
             await RisingEdge(self.dut.clk_i)
             await ReadOnly()
-            if self.position < return_position:
-                continue
-            elapsed = self.position - return_position
-            for path in range(self.paths):
-                if path in result:
+            for path in watched:
+                if path in result or self.position < return_position[path]:
                     continue
+                elapsed = self.position - return_position[path]
                 timing, carrier, _ = self.locks(path)
                 if not (timing and carrier):
                     dropped[path] = True
                 elif dropped[path]:
                     result[path] = elapsed / 4
-            if elapsed > limit_symbols * 4:
-                for path in range(self.paths):
-                    if path not in result:
-                        if not dropped[path]:
-                            notes.append(f"path {path}: the locks never dropped after the return")
-                            result[path] = 0.0
-                        else:
-                            result[path] = None
+                    continue
+                if elapsed > limit_symbols * 4:
+                    if not dropped[path]:
+                        notes.append(f"path {path}: the locks never dropped after the return")
+                        result[path] = 0.0
+                    else:
+                        result[path] = None
         return result, notes
 
 
@@ -233,41 +276,67 @@ class Stream:
     base_frequency: float  # Rs
     first_checked: int  # frames before it are lenient
     tail_index: int
+    noise_blockage: bool = True  # False: the input is dead over a blockage
+    paths: int = 1
+    phase_gap_ticks: int | None = PHASE_GAP_TICKS  # None: the held phase always holds
     symbols: np.ndarray | None = None
     count: int = 0
 
     def __post_init__(self):
         self.symbols = tx.k_to_complex(self.schedule.symbols_k())
-        self.count = chm.Channel(**self.channel_args).sample_count(len(self.symbols))
+        self.count = self.timebase(0).sample_count(len(self.symbols))
 
-    def channel(self):
+    def timebase(self, path):
+        """Channel of one path with its timing steps, no blockage."""
+        args = dict(self.channel_args)
+        args["seed"] = args["seed"] + 7919 * path  # each antenna has its own noise
+        channel = chm.Channel(**args)
+        for gap in self.gaps:
+            if path in gap.timing_steps:
+                channel.add_timing_step(self.pause_sample(gap), gap.timing_steps[path])
+        return channel
+
+    def pause_sample(self, gap):
+        """Sample at which both paths pause for the ticks of the gap, on path 0's time base before the
+        step of that gap."""
         channel = chm.Channel(**self.channel_args)
+        for earlier in self.gaps:
+            if earlier is gap:
+                break
+            if 0 in earlier.timing_steps:
+                channel.add_timing_step(self.pause_sample(earlier), earlier.timing_steps[0])
+        return int(channel.sample_of_symbol(gap.pause_symbol))
+
+    def channel(self, path=0):
+        channel = self.timebase(path)
         channel.drift = 1.0  # the frequency profile comes in through the tick argument, in Rs
         for gap in self.gaps:
-            first = int(channel.sample_of_symbol(gap.block_symbol))
-            back = int(channel.sample_of_symbol(gap.return_symbol))
-            channel.add_blockage(first, back - first, zero_noise=True)
+            if not gap.blocks(path, self.paths):
+                continue
+            first, back = (int(channel.sample_of_symbol(symbol)) for symbol in gap.block_symbols(path))
+            if self.noise_blockage:
+                channel.add_blockage(first, back - first, attenuation_db=BLOCK_ATTENUATION_DB)
+            else:
+                channel.add_blockage(first, back - first, zero_noise=True)
         return channel
 
     def frequency_profile(self):
         """Channel frequency offset from the base, Rs, per sample: the traffic drift by ticks, and over
-        each blockage the move given by the stored drift."""
-        channel = chm.Channel(**self.channel_args)
+        each blockage the move given by the stored drift, at the pause."""
         n = np.arange(self.count, dtype=float)
         offset = n * self.ticks_per_sample * self.drift_fcw
         for gap in self.gaps:
-            back = int(channel.sample_of_symbol(gap.return_symbol))
-            offset[back:] += gap.frequency_step
+            offset[self.pause_sample(gap):] += gap.frequency_step
         return offset / FCW_PER_RS
 
-    def words(self):
-        channel = self.channel()
+    def words(self, path=0):
+        channel = self.channel(path)
         x = channel.run(self.symbols, self.count, self.frequency_profile())
         re, im, _ = chm.quantize(x)
         return chm.pack_samples(re, im)
 
-    def sample(self, symbol):
-        return int(chm.Channel(**self.channel_args).sample_of_symbol(symbol))
+    def sample(self, symbol, path=0):
+        return int(self.timebase(path).sample_of_symbol(symbol))
 
 
 def burst_code(modulation, index):
@@ -286,7 +355,8 @@ def payload_start(schedule, frame_index):
 
 def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_symbols=1600,
                  after_symbols=1600, esn0_db=None, drift_fcw=200.0, frequency=0.05, return_offset=(200, 264),
-                 pre_symbols=128, post_symbols=8, order_choices=None):
+                 pre_symbols=128, post_symbols=8, order_choices=None, noise_blockage=True, paths=1,
+                 phase_gap_ticks=PHASE_GAP_TICKS):
     """Warm-up bursts (BPSK and QPSK, for the cold search with M_acq = 4), bursts of the case's
     modulation to confirm and learn, then per gap a burst in which the signal returns mid-payload
     followed by after_symbols of bursts, and two tail frames."""
@@ -321,15 +391,36 @@ def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_sy
         gap.return_symbol = payload_start(schedule, gap.frame) + int(rng.integers(*return_offset))
         gap.block_symbol = gap.return_symbol - pre_symbols - post_symbols
         gap.pause_symbol = gap.return_symbol - post_symbols
+    draw_timing_steps(gaps, np.random.default_rng([seed, 6]), paths, phase_gap_ticks)
     channel_args = dict(seed=seed, rolloff=rolloff, esn0_db=esn0_db if esn0_db is not None else ESN0_DB[modulation],
                         frequency=frequency, clock_ppm=50.0, phase=float(rng.uniform(0, 6.28)), timing=0.37,
                         level=400.0)
     return Stream(schedule, channel_args, gaps, 1.0 / TRAFFIC_TICK_CYCLES, drift_fcw, frequency, first_checked,
-                  tail_index)
+                  tail_index, noise_blockage, paths, phase_gap_ticks)
+
+
+def draw_timing_steps(gaps, rng, paths, phase_gap_ticks=PHASE_GAP_TICKS):
+    """A random timing phase at the return of each blocked path past the gap limit (None: the held
+    phase always holds). A path that keeps the signal keeps its timing."""
+    for gap in gaps:
+        gap.timing_steps = {}
+        if phase_gap_ticks is None or gap_ticks(gap.seconds) < phase_gap_ticks:
+            continue
+        for path in range(paths):
+            if gap.blocks(path, paths):
+                gap.timing_steps[path] = float(rng.uniform(0.0, 1.0))
+
+
+def load_stream(bench, stream):
+    """Sample words of every path into the bench."""
+    words = stream.words(0)
+    bench.load(words, words_other=stream.words(1) if stream.paths > 1 else None)
 
 
 # RUN
-async def open_run(dut, seed, rolloff, paths=1, sparse_cycles=1, store=(4, 1, 3), setup=None):
+async def open_run(dut, seed, rolloff, paths=1, sparse_cycles=1, store=(4, 1, 3), setup=None, stream=None):
+    """Start the bench and program it for the stream: detector thresholds for a gap that leaves the
+    noise, and the held-phase gap limit of the stream where the block has the register."""
     bench = ReacqBench(dut, seed, paths, sparse_cycles)
     await bench.start()
     registers = RegisterAccess(bench.axil)
@@ -337,6 +428,17 @@ async def open_run(dut, seed, rolloff, paths=1, sparse_cycles=1, store=(4, 1, 3)
     update_log2, alpha, beta = store
     assert await registers.write(STORE, update_log2 | alpha << 4 | beta << 8) == 0, "STORE write refused"
     assert await registers.write(GAP, GAP_TICKS) == 0, "GAP write refused"
+    if stream is not None and stream.noise_blockage:
+        threshold = noise_block_threshold(stream.channel_args["esn0_db"])
+        assert await registers.write(BLOCK_THRESHOLD, threshold) == 0, "BLOCK_THRESHOLD write refused"
+        dut._log.info("BLOCK_THRESHOLD %#010x for a gap that leaves the noise at Es/N0 %.1f dB", threshold,
+                      stream.channel_args["esn0_db"])
+    bench.phase_gap_register = None
+    if stream is not None and stream.phase_gap_ticks is not None:
+        bench.phase_gap_register = await registers.write(PHASE_GAP, stream.phase_gap_ticks) == 0
+        if not bench.phase_gap_register:
+            dut._log.warning("PHASE_GAP (%#05x) answers SLVERR: the block holds no gap limit for the held phase",
+                             PHASE_GAP)
     if setup is not None:
         await setup(registers)
     return bench, registers
@@ -344,35 +446,41 @@ async def open_run(dut, seed, rolloff, paths=1, sparse_cycles=1, store=(4, 1, 3)
 
 async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=4 * TARGET_SYMBOLS,
                    sparse_window=True, before_return=None, frequency_move=None):
-    """Drive up to the pause, check the blockage is seen, read the entry, set the channel's move
-    over the gap (from the stored drift unless frequency_move gives it in FCW), run the ticks,
-    then watch the locks from the return."""
+    """Drive up to the pause, check the blockage is seen on every blocked path, read the entry, set
+    the channel's move over the gap (from the stored drift unless frequency_move gives it in FCW),
+    run the ticks, then watch the locks of the blocked paths from their own returns."""
     errors = []
-    block_sample = stream.sample(gap.block_symbol)
-    pause_sample = stream.sample(gap.pause_symbol)
-    return_sample = stream.sample(gap.return_symbol)
+    paths = [path for path in range(bench.paths) if gap.blocks(path, bench.paths)]
+    lead = paths[0]
+    block_sample = stream.sample(gap.block_symbols(lead)[0], lead)
+    pause_sample = stream.pause_sample(gap)
+    return_samples = {path: stream.sample(gap.block_symbols(path)[1], path) for path in paths}
+    return_sample = min(return_samples.values())
     bench.watch[block_sample] = None
     bench.watch[return_sample] = None
     bench.hold_at = pause_sample
     await bench.wait_position(pause_sample, 40 * (pause_sample - bench.position) + 100_000, "blockage pause")
     await bench.wait_cycles(64)
-    state, _ = await registers.read(PATH_STATE)
-    if not state >> 7 & 1:
-        errors.append(f"{gap.seconds} s gap: PATH_STATE {state:#x} shows no blockage {pause_sample - block_sample} "
-                      "samples into it")
-    gap.stored_fcw = signed32((await registers.read(store_address(0, carrier, 0)))[0])
-    gap.stored_drift = signed32((await registers.read(store_address(0, carrier, 1)))[0])
+    for path in paths:
+        state, _ = await registers.read(PATH_STATE + PATH_STRIDE * path)
+        if not state >> 7 & 1:
+            errors.append(f"{gap.seconds} s gap: path {path} PATH_STATE {state:#x} shows no blockage "
+                          f"{pause_sample - stream.sample(gap.block_symbols(path)[0], path)} samples into it")
+    gap.stored_fcw = signed32((await registers.read(store_address(lead, carrier, 0)))[0])
+    gap.stored_drift = signed32((await registers.read(store_address(lead, carrier, 1)))[0])
     if frequency_move is None:
         gap.frequency_step = gap.stored_drift / 2**16 * gap.ticks
     else:
         gap.frequency_step = frequency_move
-    gap.counters = await acquisition_counters(registers)
+    gap.counters = {path: await acquisition_counters(registers, path) for path in range(bench.paths)}
     tick_before, _ = await registers.read(TICK_COUNT)
     ticks_before = bench.ticks
 
     # the rest of the stream at the frequency the stored drift gives after the gap
-    words = stream.words()
-    bench.words[pause_sample:] = words[pause_sample:]
+    words = [stream.words(path) for path in range(stream.paths)]
+    bench.words[pause_sample:] = words[0][pause_sample:]
+    if bench.words_other is not None:
+        bench.words_other[pause_sample:] = words[1][pause_sample:]
     spacing = bench.sparse_cycles if sparse_window else 1
     post_ticks = round((return_sample - pause_sample) * spacing / TRAFFIC_TICK_CYCLES)
     elapsed = bench.ticks - bench.watch[block_sample]
@@ -384,7 +492,7 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     if before_return is not None:
         await before_return(registers)
     bench.sparse = sparse_window and bench.sparse_cycles > 1
-    watcher = cocotb.start_soon(bench.lock_watch(return_sample, limit_symbols))
+    watcher = cocotb.start_soon(bench.lock_watch(return_samples, limit_symbols))
     bench.release()
     # the position passes the return sample once it has been taken
     await bench.wait_position(return_sample + 1, 200 * (return_sample - pause_sample) + 10_000, "return")
@@ -397,27 +505,35 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
         await bench.wait_position(bench.position + 64, 64 * (bench.sparse_cycles + 4), "sparse window end")
         bench.sparse = False
     # the warm search ends about 200 symbols after the return, after the locks
-    await bench.wait_position(return_sample + 4 * COUNT_AFTER_SYMBOLS, 8 * COUNT_AFTER_SYMBOLS + 100_000,
+    last_return = max(return_samples.values())
+    await bench.wait_position(last_return + 4 * COUNT_AFTER_SYMBOLS, 8 * COUNT_AFTER_SYMBOLS + 100_000,
                               "acquisition count")
     await count_acquisitions(registers, gap)
-    dut._log.info("%g s gap: %d ticks (target %d), stored FCW %d drift %.3f FCW per tick, channel moved %.0f FCW; "
-                  "both locks after %s symbols, warm acquisitions %d, cold %d", gap.seconds, gap.measured_ticks,
-                  gap.ticks, gap.stored_fcw, gap.stored_drift / 2**16, gap.frequency_step, gap.lock_symbols,
-                  gap.warm, gap.cold)
+    steps = ", ".join(f"path {path} {step:.3f}" for path, step in sorted(gap.timing_steps.items())) or "none"
+    dut._log.info("%g s gap: %d ticks (target %d), stored FCW %d drift %.3f FCW per tick, channel moved %.0f FCW, "
+                  "timing steps (symbols) %s; both locks after %s symbols, warm acquisitions %d, cold %d", gap.seconds,
+                  gap.measured_ticks, gap.ticks, gap.stored_fcw, gap.stored_drift / 2**16, gap.frequency_step, steps,
+                  gap.lock_symbols, gap.warm, gap.cold)
     return errors
 
 
 COUNT_AFTER_SYMBOLS = 600
 
 
-async def acquisition_counters(registers):
-    return [(await registers.read(address))[0] for address in (PATH_WARM_ACQS, PATH_COLD_ACQS, PATH_WARM_FAILS)]
+async def acquisition_counters(registers, path=0):
+    base = PATH_STRIDE * path
+    return [(await registers.read(address + base))[0] for address in (PATH_WARM_ACQS, PATH_COLD_ACQS,
+                                                                      PATH_WARM_FAILS)]
 
 
 async def count_acquisitions(registers, gap):
-    """Warm and cold acquisitions and failed warm searches since the blockage."""
-    now = await acquisition_counters(registers)
-    gap.warm, gap.cold, gap.warm_fails = [(a - b) & 0xFFFFFFFF for a, b in zip(now, gap.counters)]
+    """Warm and cold acquisitions and failed warm searches since the blockage, per path; warm, cold
+    and warm_fails hold those of the first blocked path."""
+    for path, before in gap.counters.items():
+        now = await acquisition_counters(registers, path)
+        gap.path_counters[path] = tuple((a - b) & 0xFFFFFFFF for a, b in zip(now, before))
+    lead = min(p for p in gap.path_counters if p in gap.blocked_paths)
+    gap.warm, gap.cold, gap.warm_fails = gap.path_counters[lead]
 
 
 async def finish(dut, bench, registers, stream, checks):
@@ -433,21 +549,32 @@ async def finish(dut, bench, registers, stream, checks):
     return dict(scoreboard.matched), errors
 
 
-def first_burst_errors(stream, delivered, gap, next_frame, first=None):
+def first_burst_errors(stream, delivered, gap, next_frame, first=None, stray_allowed=False):
     """Every frame whose burst starts after the return (or from frame first on), up to the next
     blockage, must be delivered and decoded with no erasure (D = 1, so the blocked burst is the only
-    one with erased bytes)."""
+    one with erased bytes). With stray_allowed, erased bytes in the frames after the first one (a
+    blockage detected where the signal was not blocked) are only counted, in gap.stray_erasures."""
     errors = []
     schedule = stream.schedule
-    for index in range(gap.frame + 1 if first is None else first, next_frame):
+    first = gap.frame + 1 if first is None else first
+    gap.stray_erasures = 0
+    for index in range(first, next_frame):
         frame = schedule.frames[index]
         if index not in delivered:
             errors.append(f"{gap.seconds} s gap: frame {index} after the return was not delivered")
+            if index == first:
+                gap.first_clean = False
             continue
+        clean = True
         for c, (cw, data) in enumerate(zip(delivered[index], frame.data)):
-            if cw.failed or cw.erasures or cw.data != data:
+            if cw.failed or cw.data != data or (cw.erasures and (index == first or not stray_allowed)):
+                clean = False
                 errors.append(f"{gap.seconds} s gap: frame {index} codeword {c} after the return: {cw.describe()}, "
                               f"data {'right' if cw.data == data else 'wrong'}; expected no erasure")
+            elif cw.erasures:
+                gap.stray_erasures += cw.erasures
+        if index == first:
+            gap.first_clean = clean
     return errors
 
 

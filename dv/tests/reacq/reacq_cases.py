@@ -4,6 +4,7 @@ BPSK, QPSK, PSK8 = 0, 1, 2
 MOD_LABELS = {BPSK: "bpsk", QPSK: "qpsk", PSK8: "8psk"}
 GAPS_S = (0.01, 0.1, 1.0, 2.0)
 SPARSE_CYCLES = {100: 1, 1: 100}  # cycles per sample at 100 and 1 Msym/s
+NOISE, DEAD = "noise", "dead"  # blockage leaves the noise, or a dead input
 
 
 @dataclass(frozen=True)
@@ -12,15 +13,26 @@ class Case:
     rolloff: float
     rate_msym: int
     seed: int
+    blockage: str = NOISE
 
     @property
     def name(self):
-        return f"{MOD_LABELS[self.modulation]}_r{round(self.rolloff * 100):03d}_{self.rate_msym}m_s{self.seed}"
+        suffix = "" if self.blockage == NOISE else f"_{self.blockage}"
+        return f"{MOD_LABELS[self.modulation]}_r{round(self.rolloff * 100):03d}_{self.rate_msym}m_s{self.seed}{suffix}"
 
 
 PAIRS = [(BPSK, 0.20), (QPSK, 0.20), (PSK8, 0.20), (QPSK, 0.05), (QPSK, 0.10), (QPSK, 0.35)]
-# two seeds at 100 Msym/s; one at 1 Msym/s, where a run takes about four times as long
-SEEDS = {100: (1, 2), 1: (1,)}
+RATES = (100, 1)
+SEEDS = (1, 2)
 
-SINGLE = [Case(m, r, rate, seed) for m, r in PAIRS for rate in (100, 1) for seed in SEEDS[rate]]
-DIVERSITY = [Case(m, 0.20, 100, 1) for m in (BPSK, QPSK, PSK8)]
+# the 24 runs (six pairs, two rates, two builds), each with two seeds; the first seed of every run
+# comes first, so that a cut campaign still covers every run once
+TARGET = [Case(m, r, rate, seed) for seed in SEEDS for rate in RATES for m, r in PAIRS]
+# dead-input blockages, kept beside the target runs
+DEAD_INPUT = [Case(QPSK, 0.20, 100, 1, DEAD), Case(PSK8, 0.20, 1, 1, DEAD)]
+
+BUILDS = {1: "reacq", 2: "reacq_div"}
+RUNS = [(paths, case) for case in TARGET for paths in BUILDS] + [(paths, case) for case in DEAD_INPUT
+                                                                  for paths in BUILDS]
+SINGLE = [case for paths, case in RUNS if paths == 1]
+DIVERSITY = [case for paths, case in RUNS if paths == 2]

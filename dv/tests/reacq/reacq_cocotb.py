@@ -3,9 +3,10 @@ import os
 
 import cocotb
 
-from reacq_bench import (ROOT_RESULTS, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, Gap, build_stream, finish,
-                         first_burst_errors, open_run, pass_gap, payload_start, stream_checks)
-from reacq_cases import DIVERSITY, GAPS_S, MOD_LABELS, SINGLE, SPARSE_CYCLES
+from reacq_bench import (PHASE_GAP_TICKS, ROOT_RESULTS, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, Gap, build_stream,
+                         finish, first_burst_errors, load_stream, noise_block_threshold, open_run, pass_gap,
+                         payload_start, stream_checks)
+from reacq_cases import DIVERSITY, GAPS_S, MOD_LABELS, NOISE, SINGLE, SPARSE_CYCLES
 
 
 async def reacquisition(dut, case):
@@ -13,9 +14,11 @@ async def reacquisition(dut, case):
     path, against 256, and every burst after the return decoded with no erasure."""
     paths = int(os.environ.get("REACQ_PATHS", "1"))
     gaps = [Gap(seconds) for seconds in GAPS_S]
-    stream = build_stream(case.seed, case.modulation, case.rolloff, gaps)
-    bench, registers = await open_run(dut, case.seed, case.rolloff, paths, SPARSE_CYCLES[case.rate_msym])
-    bench.load(stream.words())
+    noise = case.blockage == NOISE
+    stream = build_stream(case.seed, case.modulation, case.rolloff, gaps, noise_blockage=noise, paths=paths)
+    bench, registers = await open_run(dut, case.seed, case.rolloff, paths, SPARSE_CYCLES[case.rate_msym],
+                                      stream=stream)
+    load_stream(bench, stream)
     learn = stream.sample(payload_start(stream.schedule, stream.first_checked))
     await bench.wait_position(learn, 4 * learn + 100_000, "end of the warm-up")
     assert await registers.write(SEARCH, SEARCH_WARM) == 0
@@ -26,16 +29,20 @@ async def reacquisition(dut, case):
     errors += stream_errors
     for index, gap in enumerate(gaps):
         following = gaps[index + 1].frame if index + 1 < len(gaps) else stream.tail_index
-        errors += first_burst_errors(stream, delivered, gap, following)
+        errors += first_burst_errors(stream, delivered, gap, following, stray_allowed=noise)
         for path, symbols in sorted(gap.lock_symbols.items()):
             if symbols is None or symbols > TARGET_SYMBOLS:
                 errors.append(f"{gap.seconds} s gap, path {path}: both locks after {symbols} symbols, target "
                               f"{TARGET_SYMBOLS}")
     record = dict(case=case.name, build=os.environ.get("REACQ_BUILD", "reacq"), paths=paths,
                   modulation=MOD_LABELS[case.modulation], rolloff=case.rolloff, rate_msym=case.rate_msym,
-                  seed=case.seed, esn0_db=stream.channel_args["esn0_db"],
+                  seed=case.seed, esn0_db=stream.channel_args["esn0_db"], blockage=case.blockage,
+                  block_threshold=noise_block_threshold(stream.channel_args["esn0_db"]) if noise else None,
+                  phase_gap_ticks=PHASE_GAP_TICKS, phase_gap_register=bench.phase_gap_register,
                   gaps=[dict(seconds=g.seconds, ticks=g.measured_ticks, lock=g.lock_symbols, warm=g.warm, cold=g.cold,
-                             drift=g.stored_drift, step=g.frequency_step) for g in gaps],
+                             counters=g.path_counters, drift=g.stored_drift, step=g.frequency_step,
+                             timing_steps=g.timing_steps, first_clean=g.first_clean,
+                             stray_erasures=g.stray_erasures) for g in gaps],
                   errors=errors[:10])
     ROOT_RESULTS.mkdir(parents=True, exist_ok=True)
     (ROOT_RESULTS / f"{record['build']}__{case.name}.json").write_text(json.dumps(record, indent=1))

@@ -42,37 +42,57 @@ def main():
         print(f"no results in {RESULTS}")
         return 1
     print()
-    header = "build      case                  Es/N0  " + "  ".join(f"{g:>6g} s" for g in GAPS_S) + "  result"
+    header = ("build      case                       Es/N0  "
+              + "  ".join(f"{g:>7g} s" for g in GAPS_S) + "  result")
     print(header)
     print("-" * len(header))
     worst = {}
     failed = set()
+    unclean = 0
     for record in records:
         cells = []
         for gap in record["gaps"]:
             values = list(gap["lock"].values()) if gap["lock"] else [None]
             value = None if any(v is None for v in values) else max(values)
-            kind = "" if gap.get("warm") == 1 and gap.get("cold") == 0 else "*"
-            cells.append("  none " if value is None else f"{value:6.0f}{kind or ' '}")
-            key = (record["build"], record["modulation"], record["rolloff"], record["rate_msym"], gap["seconds"])
+            counters = gap.get("counters") or {"0": (gap.get("warm"), gap.get("cold"), None)}
+            warm_only = all(c[0] == 1 and c[1] == 0 for c in counters.values())
+            clean = gap.get("first_clean")
+            unclean += clean is not True
+            mark = ("" if warm_only else "*") + ("" if clean else "x" if clean is False else "?")
+            cells.append(f"{'  none' if value is None else f'{value:6.0f}'}{mark:2s}")
+            key = (record["build"], record["modulation"], record["rolloff"], record["rate_msym"],
+                   record.get("blockage", "dead"), gap["seconds"])
             previous = worst.get(key, 0)
             worst[key] = None if value is None or previous is None else max(previous, value)
-        result = "pass" if not record["errors"] else "FAIL: " + record["errors"][0][:60]
+        stray = sum(gap.get("stray_erasures", 0) for gap in record["gaps"])
+        result = ("pass" if not record["errors"] else "FAIL: " + record["errors"][0][:70]) + (
+            f" ({stray} stray erasures)" if stray else "")
         if record["errors"]:
-            failed.add((record["build"], record["modulation"], record["rolloff"], record["rate_msym"]))
-        print(f"{record['build']:10s} {record['case']:20s} {record['esn0_db']:5.1f}  " + "  ".join(cells)
+            failed.add((record["build"], record["modulation"], record["rolloff"], record["rate_msym"],
+                        record.get("blockage", "dead")))
+        print(f"{record['build']:10s} {record['case']:26s} {record['esn0_db']:5.1f}  " + "  ".join(cells)
               + f"  {result}")
-    print("\nsymbols from return to both locks, * when the return was not one warm acquisition")
+    print("\nsymbols from each return to both locks on every path of the build; * when the return was not one "
+          "warm acquisition on every path, x when the first whole burst after the return was not decoded with "
+          "no erasure, ? when it was not checked; stray erasures are erased bytes in later bursts, where no "
+          "blockage was")
     print("\nworst over seeds against 256 symbols (lock), and whether every run of the group passed its other "
           "checks (bursts after each return decoded with no erasure, warm returns, tick count):")
-    groups = sorted({key[:4] for key in worst})
+    groups = sorted({key[:5] for key in worst})
+    overall = 0.0
     for group in groups:
         values = [worst.get(group + (g,)) for g in GAPS_S]
         text = "  ".join("  none " if v is None else f"{v:6.0f} " for v in values)
         met = all(v is not None and v <= TARGET_SYMBOLS for v in values)
-        build, modulation, rolloff, rate = group
-        print(f"  {build:10s} {modulation:5s} roll-off {rolloff:.2f} {rate:3d} Msym/s  {text}  "
+        if group[4] == "noise":
+            overall = None if overall is None or any(v is None for v in values) else max([overall] + values)
+        build, modulation, rolloff, rate, blockage = group
+        print(f"  {build:10s} {modulation:5s} roll-off {rolloff:.2f} {rate:3d} Msym/s {blockage:5s} {text}  "
               f"lock {'met' if met else 'MISSED'}, runs {'failed' if group in failed else 'passed'}")
+    print(f"\nworst symbols to both locks over the runs with the noise through the gap: "
+          f"{'none (a return never locked)' if overall is None else f'{overall:.0f}'} against {TARGET_SYMBOLS}")
+    print(f"returns whose first whole burst was not shown clean: {unclean} of "
+          f"{sum(len(r['gaps']) for r in records)}")
     return 1 if low else 0
 
 

@@ -3,24 +3,20 @@ from pathlib import Path
 import pytest
 
 from bgl_sim import file_list, run
-from reacq_cases import DIVERSITY, SINGLE
+from reacq_cases import BUILDS, RUNS
 
 HERE = Path(__file__).resolve().parent
 
 
 def run_case(name, paths):
-    build = "reacq" if paths == 1 else "reacq_div"
+    build = BUILDS[paths]
     run(build, "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "reacq_cocotb.py", name,
         parameters={"NUM_PATHS": paths}, extra_env={"REACQ_PATHS": str(paths), "REACQ_BUILD": build})
 
 
+# both builds interleaved, so that a worker pool keeps both builds going
 @pytest.mark.target
-@pytest.mark.parametrize("name", [case.name for case in SINGLE])
-def test_reacquisition(name):
-    run_case(name, 1)
-
-
-@pytest.mark.target
-@pytest.mark.parametrize("name", [case.name for case in DIVERSITY])
-def test_reacquisition_diversity(name):
-    run_case(name, 2)
+@pytest.mark.parametrize("paths,name", [(paths, case.name) for paths, case in RUNS],
+                         ids=[f"{BUILDS[paths]}-{case.name}" for paths, case in RUNS])
+def test_reacquisition(paths, name):
+    run_case(name, paths)
