@@ -1,8 +1,11 @@
+from dataclasses import dataclass
+
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import reacq_bench
 from reacq_bench import (CTRL, FCW_PER_RS, PSK8, QPSK, ROLLOFF_CODES, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, Gap,
-                         build_stream, burst_position, count_acquisitions, finish, first_burst_errors, open_run,
+                         burst_position, count_acquisitions, finish, first_burst_errors, load_stream, open_run,
                          pass_gap, payload_start, signed32, store_address, stream_checks)
 from model.bglmodel import scoreboard as sb
 
@@ -14,6 +17,59 @@ ACQ_COLD = 1
 WARM_UP = 2600  # symbols of BPSK and QPSK bursts for the cold acquisition
 
 
+# PATH LAYOUT
+# The single-path build runs each corner with the paths of LAYOUT; the diversity variants below
+# set it before they run the same body.
+@dataclass
+class Layout:
+    paths: int = 1
+    skew: int = 0  # symbols by which path 1's blockage follows path 0's
+    blocked: tuple = (0, 1)
+
+
+LAYOUT = Layout()
+SKEW_SYMBOLS = 48  # the rear antenna reaches the mast later
+
+
+def build_stream(seed, modulation, rolloff, gaps, **args):
+    """Corner stimulus: a dead input over each blockage and the held timing phase kept."""
+    for gap in gaps:
+        gap.skew = LAYOUT.skew
+        gap.blocked_paths = LAYOUT.blocked
+    return reacq_bench.build_stream(seed, modulation, rolloff, gaps, noise_blockage=False, phase_gap_ticks=None,
+                                    paths=LAYOUT.paths, **args)
+
+
+def blocked_paths(gap):
+    return [path for path in range(LAYOUT.paths) if gap.blocks(path, LAYOUT.paths)]
+
+
+def warm_errors(gap):
+    """One warm and no cold acquisition over the return on every blocked path."""
+    errors = []
+    for path in blocked_paths(gap):
+        warm, cold, _ = gap.path_counters[path]
+        if warm != 1 or cold != 0:
+            errors.append(f"path {path}: {warm} warm and {cold} cold acquisitions over the return, expected one warm")
+    return errors
+
+
+def kept_burst_errors(delivered, stream, gap):
+    """With one path blocked alone the other path's copy carries the blocked burst, so its frame is
+    decoded with no erasure."""
+    if LAYOUT.paths == 1 or len(blocked_paths(gap)) == LAYOUT.paths:
+        return []
+    errors = []
+    frame = stream.schedule.frames[gap.frame]
+    if gap.frame not in delivered:
+        return [f"frame {gap.frame}, blocked on path {blocked_paths(gap)} only, was not delivered"]
+    for c, (cw, data) in enumerate(zip(delivered[gap.frame], frame.data)):
+        if cw.failed or cw.erasures or cw.data != data:
+            errors.append(f"frame {gap.frame} codeword {c}, blocked on one path only: {cw.describe()}, data "
+                          f"{'right' if cw.data == data else 'wrong'}; expected no erasure")
+    return errors
+
+
 def report(dut, errors):
     for text in errors[:30]:
         dut._log.error(text)
@@ -21,8 +77,8 @@ def report(dut, errors):
 
 
 async def start(dut, stream, seed, rolloff, warm_frames=True, setup=None, store=(4, 1, 3)):
-    bench, registers = await open_run(dut, seed, rolloff, store=store, setup=setup)
-    bench.load(stream.words())
+    bench, registers = await open_run(dut, seed, rolloff, paths=LAYOUT.paths, store=store, setup=setup)
+    load_stream(bench, stream)
     if warm_frames:
         learn = stream.sample(payload_start(stream.schedule, stream.first_checked))
         await bench.wait_position(learn, 4 * learn + 100_000, "end of the warm-up")
@@ -30,9 +86,12 @@ async def start(dut, stream, seed, rolloff, warm_frames=True, setup=None, store=
     return bench, registers
 
 
-def lock_errors(gap, limit=TARGET_SYMBOLS):
+def lock_errors(gap, limit=TARGET_SYMBOLS, later_limit=None):
+    """later_limit applies to path 1 when its blockage ends after path 0's."""
     errors = []
     for path, symbols in sorted(gap.lock_symbols.items()):
+        if path == 1 and gap.skew and later_limit is not None:
+            limit = later_limit
         if symbols is None or symbols > limit:
             errors.append(f"{gap.seconds} s gap, path {path}: both locks after {symbols} symbols, limit {limit}")
     return errors
@@ -48,8 +107,7 @@ async def single_gap(dut, seed, modulation, rolloff, seconds=0.01, esn0_db=12.0,
     errors += lock_errors(gap)
     delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
     errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
-    if gap.warm != 1 or gap.cold != 0:
-        errors.append(f"{gap.warm} warm and {gap.cold} cold acquisitions over the return, expected one warm")
+    errors += warm_errors(gap)
     return errors
 
 
@@ -87,6 +145,7 @@ async def blockage_in_unique_word(dut):
     dut._log.info("frame %d before the blocked UW: %s", previous,
                   [cw.describe() for cw in delivered[previous]] if previous in delivered else "not delivered")
     errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
+    errors += kept_burst_errors(delivered, stream, gap)
     slips_after, _ = await registers.read(PATH_SLIPS)
     if slips_after != slips_before:
         errors.append(f"PATH_SLIPS went from {slips_before} to {slips_after}; the channel has no slip")
@@ -168,9 +227,10 @@ async def return_mid_payload(dut):
     gap.block_symbol = gap.pause_symbol - 128
     bench, registers = await start(dut, stream, seed, 0.20)
     errors = await pass_gap(dut, bench, registers, stream, gap)
-    errors += lock_errors(gap, 300 - 16)
+    errors += lock_errors(gap, 300 - 16, 300 - 16 - gap.skew)
     delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
     errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
+    errors += kept_burst_errors(delivered, stream, gap)
     report(dut, errors)
 
 
@@ -186,16 +246,18 @@ async def warm_return_8psk_stored_order(dut):
     errors = []
 
     async def check_order(registers):
-        info, _ = await registers.read(store_address(0, 0, 3))
-        if info & 1 != 1 or info >> 1 & 3 != PSK8:
-            errors.append(f"STORE_INFO {info:#x} before the return, expected valid with order 8PSK (2)")
+        for path in blocked_paths(gap):
+            info, _ = await registers.read(store_address(path, 0, 3))
+            if info & 1 != 1 or info >> 1 & 3 != PSK8:
+                errors.append(f"path {path}: STORE_INFO {info:#x} before the return, expected valid with order "
+                              "8PSK (2)")
 
     errors += await pass_gap(dut, bench, registers, stream, gap, before_return=check_order)
     errors += lock_errors(gap)
     delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
     errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
-    if gap.warm != 1 or gap.cold != 0:
-        errors.append(f"{gap.warm} warm and {gap.cold} cold acquisitions over the return, expected one warm")
+    errors += kept_burst_errors(delivered, stream, gap)
+    errors += warm_errors(gap)
     report(dut, errors)
 
 
@@ -215,28 +277,31 @@ async def return_onto_selected_carrier(dut):
     state = {}
 
     async def select(registers):
-        for word, value in ((0, round(other * FCW_PER_RS)), (1, 0), (3, 1 | QPSK << 1)):
-            assert await registers.write(store_address(0, 5, word), value & 0xFFFFFFFF) == 0
+        for path in range(LAYOUT.paths):
+            for word, value in ((0, round(other * FCW_PER_RS)), (1, 0), (3, 1 | QPSK << 1)):
+                assert await registers.write(store_address(path, 5, word), value & 0xFFFFFFFF) == 0
         assert await registers.write(CTRL, 1 | 5 << 4 | ROLLOFF_CODES[0.20] << 8 | 2 << 12) == 0
-        state["entry0"] = [(await registers.read(store_address(0, 0, w)))[0] for w in range(4)]
-        state["stamp5"] = (await registers.read(store_address(0, 5, 2)))[0]
+        for path in range(LAYOUT.paths):
+            state[path, "entry0"] = [(await registers.read(store_address(path, 0, w)))[0] for w in range(4)]
+            state[path, "stamp5"] = (await registers.read(store_address(path, 5, 2)))[0]
 
     errors += await pass_gap(dut, bench, registers, stream, gap, before_return=select,
                              frequency_move=(other - stream.base_frequency) * FCW_PER_RS)
     errors += lock_errors(gap)
     delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
     errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
-    if gap.warm != 1 or gap.cold != 0:
-        errors.append(f"{gap.warm} warm and {gap.cold} cold acquisitions over the return, expected one warm")
-    entry0 = [(await registers.read(store_address(0, 0, w)))[0] for w in range(4)]
-    if entry0[:3] != state["entry0"][:3]:
-        errors.append(f"entry 0 changed after entry 5 was selected: {state['entry0']} then {entry0}")
-    stamp5 = (await registers.read(store_address(0, 5, 2)))[0]
-    fcw5 = signed32((await registers.read(store_address(0, 5, 0)))[0])
-    if stamp5 == state["stamp5"]:
-        errors.append("entry 5 was never written after the return on its carrier")
-    if abs(fcw5 / FCW_PER_RS - other) > 0.002:
-        errors.append(f"entry 5 holds {fcw5 / FCW_PER_RS:+.5f} Rs, the carrier is at {other:+.5f} Rs")
+    errors += warm_errors(gap)
+    for path in range(LAYOUT.paths):
+        entry0 = [(await registers.read(store_address(path, 0, w)))[0] for w in range(4)]
+        if entry0[:3] != state[path, "entry0"][:3]:
+            errors.append(f"path {path}: entry 0 changed after entry 5 was selected: {state[path, 'entry0']} then "
+                          f"{entry0}")
+        stamp5 = (await registers.read(store_address(path, 5, 2)))[0]
+        fcw5 = signed32((await registers.read(store_address(path, 5, 0)))[0])
+        if stamp5 == state[path, "stamp5"]:
+            errors.append(f"path {path}: entry 5 was never written after the return on its carrier")
+        if abs(fcw5 / FCW_PER_RS - other) > 0.002:
+            errors.append(f"path {path}: entry 5 holds {fcw5 / FCW_PER_RS:+.5f} Rs, the carrier is at {other:+.5f} Rs")
     report(dut, errors)
 
 
@@ -273,8 +338,8 @@ async def rolloff_cold(dut, rolloff, seed):
     """Cold acquisition on QPSK at Es/N0 8.5 dB: both locks within 2,048 symbols of the first sample,
     and the learning bursts decode unerased."""
     stream = build_stream(seed, QPSK, rolloff, [], esn0_db=8.5, learn_symbols=1600, warm_up_symbols=2600)
-    bench, registers = await open_run(dut, seed, rolloff)
-    bench.load(stream.words())
+    bench, registers = await open_run(dut, seed, rolloff, paths=LAYOUT.paths)
+    load_stream(bench, stream)
     watcher = cocotb.start_soon(bench.lock_watch(0, 3 * COLD_TARGET_SYMBOLS))
     result, notes = await watcher
     errors = list(notes)
@@ -312,3 +377,33 @@ async def timing_warm_rolloff_005(dut):
 async def timing_warm_rolloff_010(dut):
     """As timing_warm_rolloff_005 at roll-off 0.10."""
     await rolloff_warm(dut, 0.10, SEED + 54)
+
+
+# DIVERSITY BUILD
+STAGGERED = ["blockage_in_unique_word", "return_outside_window", "return_mid_payload", "warm_return_8psk_stored_order",
+             "return_onto_selected_carrier", "drift_learned_then_long_gap", "timing_warm_rolloff_005",
+             "timing_warm_rolloff_010"]
+BOTH_COLD = ["timing_cold_rolloff_005", "timing_cold_rolloff_010"]
+# path 1 (rear) or path 0 (front) blocked while the other keeps the signal
+ONE_PATH = {"blockage_in_unique_word": 1, "return_mid_payload": 0, "warm_return_8psk_stored_order": 1}
+
+
+
+def _variant(name, layout, suffix, text):
+    body = globals()[name].func
+
+    async def test(dut):
+        global LAYOUT
+        LAYOUT = layout
+        await body(dut)
+    test.__name__ = test.__qualname__ = f"{name}_{suffix}"
+    test.__doc__ = f"{name} on the diversity build, {text}."
+    globals()[test.__name__] = cocotb.test()(test)
+
+
+for _name in STAGGERED:
+    _variant(_name, Layout(2, SKEW_SYMBOLS), "staggered", f"path 1 blocked {SKEW_SYMBOLS} symbols after path 0")
+for _name in BOTH_COLD:
+    _variant(_name, Layout(2), "both_paths", "both paths acquiring")
+for _name, _path in ONE_PATH.items():
+    _variant(_name, Layout(2, 0, (_path,)), "one_path", f"path {_path} blocked alone")
