@@ -2,8 +2,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
-from bdm_bench import (CLOCK_NS, Bench, RegisterAccess, check_reports, decoder_counter_errors, log_status,
-                       log_summary, make_stimulus, register_map)
+from bdm_bench import (CLOCK_NS, Bench, RegisterAccess, build_paths, check_reports, decoder_counter_errors,
+                       log_status, log_summary, make_stimulus, register_map)
 from bdm_cases import BPSK, CHANNEL, CODE_DEEP, CODE_SHORT, CODE_SINGLE, LOCK_SYMBOLS, PSK8, QPSK, configure, warm_up
 from model.bglmodel import channel as chm
 from model.bglmodel import scoreboard as sb
@@ -260,21 +260,24 @@ def race_words(seed):
 
 
 class RaceTrials:
-    """Reset, then the same samples from the same cycle, so both blockage events fall on fixed cycles."""
+    """Reset, then the same samples from the same cycle, so both blockage events fall on fixed cycles.
+    The races use the blockage interrupt bit and counter of one path."""
 
-    def __init__(self, dut, bench, registers, words):
+    def __init__(self, dut, bench, registers, words, path=0):
         self.dut = dut
         self.bench = bench
         self.registers = registers
         self.words = words
         self.probe = Probe(dut)
         self.end_cycle = RACE_SAMPLE_START + len(words) + 160
+        self.irq_bit = IRQ_BLOCKAGE + 4 * path
+        self.counter = PATH_BLOCKAGES + 0x40 * path
 
     async def run(self, action=None):
         bench = self.bench
         await bench.reset()
         self.probe.start()
-        assert await self.registers.write(IRQ_ENABLE, 1 << IRQ_BLOCKAGE) == 0, "IRQ_ENABLE write refused"
+        assert await self.registers.write(IRQ_ENABLE, 1 << self.irq_bit) == 0, "IRQ_ENABLE write refused"
         await self.probe.at_cycle(RACE_SAMPLE_START)
         bench.load(self.words)
         task = cocotb.start_soon(action()) if action is not None else None
@@ -284,8 +287,8 @@ class RaceTrials:
             task.cancel()
             raise AssertionError("watchdog: a race trial's register accesses did not finish with its samples")
         raw, _ = await self.registers.read(IRQ_RAW)
-        blockages, _ = await self.registers.read(PATH_BLOCKAGES)
-        return self.probe, raw, blockages
+        blockages, _ = await self.registers.read(self.counter)
+        return self.probe, raw >> self.irq_bit & 1, blockages
 
     async def calibrate(self, clear_after=400):
         """W1C between the two events: gives both set cycles and the write latencies."""
@@ -295,7 +298,7 @@ class RaceTrials:
             await RisingEdge(self.dut.irq_o)
             state["launch"] = len(self.probe.rows) + clear_after
             await self.probe.at_cycle(state["launch"])
-            launch_write(self.bench, IRQ_STATUS, 1 << IRQ_BLOCKAGE)
+            launch_write(self.bench, IRQ_STATUS, 1 << self.irq_bit)
             await collect_responses(self.bench, writes=1)
 
         probe, raw, blockages = await self.run(clear_between)
@@ -323,20 +326,15 @@ def expected_irq_after_race(set2, effect, cycles):
     return status
 
 
-@cocotb.test()
-async def register_races(dut):
-    """W1C against a hardware set, counter reads and clears against an increment, a write and a read
-    presented together, and writes to read-only registers."""
-    bench, registers = await open_bench(dut, CHANNEL["rolloff"])
-    errors = []
-    trials = RaceTrials(dut, bench, registers, race_words(SEED + 20))
-
+async def w1c_races(dut, bench, trials, errors, label):
+    """W1C of the trials' blockage bit against its hardware set, with reads of the blockage counter
+    around the increment. Returns (calibration, set2, B latency, effect lag)."""
     # calibration: status shows event 2 from cycle set2 (irq_o one cycle later); the
     # W1C's effect cycle is taken from irq_o here, and write_effect_cycle checks it
     first = await trials.calibrate()
     dut._log.info("calibration: %s", first)
-    if first["blockages"] != 2 or not first["raw"] >> IRQ_BLOCKAGE & 1:
-        errors.append(f"calibration: PATH_BLOCKAGES {first['blockages']}, IRQ_RAW {first['raw']:#x} after "
+    if first["blockages"] != 2 or not first["raw"]:
+        errors.append(f"{label}calibration: blockage counter {first['blockages']}, IRQ_RAW bit {first['raw']} after "
                       "two blockages")
     set2 = first["set2"]
     b_latency = first["b"] - first["launch"]
@@ -352,13 +350,13 @@ async def register_races(dut):
         async def reads():
             await trials.probe.at_cycle(read_start)
             for _ in range(10):
-                launch_read(bench, PATH_BLOCKAGES)
+                launch_read(bench, trials.counter)
                 await collect_responses(bench, reads=1)
 
         async def race():
             reader = cocotb.start_soon(reads())
             await trials.probe.at_cycle(launch)
-            launch_write(bench, IRQ_STATUS, 1 << IRQ_BLOCKAGE)
+            launch_write(bench, IRQ_STATUS, 1 << trials.irq_bit)
             await collect_responses(bench, writes=1)
             await reader
 
@@ -366,7 +364,7 @@ async def register_races(dut):
         bvalid = probe.rises("s_axil_bvalid")
         rises = probe.rises("irq_o")
         if not rises or rises[0] - 1 != first["set1"]:
-            errors.append(f"W1C race {offset}: first event in cycle {rises[0] - 1 if rises else None}, "
+            errors.append(f"{label}W1C race {offset}: first event in cycle {rises[0] - 1 if rises else None}, "
                           f"calibration {first['set1']}: the trials are not repeatable")
             continue
         effect = bvalid[-1] + effect_lag
@@ -377,36 +375,50 @@ async def register_races(dut):
         expected = expected_irq_after_race(set2, effect, [c - 1 for c in window])
         if observed != expected:
             changes = [c for c, (o, e) in zip(window, zip(observed, expected)) if o != e]
-            errors.append(f"W1C race, effect in cycle {effect}, hardware set in {set2}: irq_o differs from the "
+            errors.append(f"{label}W1C race, effect in cycle {effect}, hardware set in {set2}: irq_o differs from the "
                           f"expected in cycles {changes[:6]}")
         expected_bit = 1 if effect <= set2 else 0
-        if raw >> IRQ_BLOCKAGE & 1 != expected_bit:
-            errors.append(f"W1C race, effect in cycle {effect}, hardware set in {set2}: IRQ_RAW bit "
-                          f"{raw >> IRQ_BLOCKAGE & 1}, expected {expected_bit}")
+        if raw != expected_bit:
+            errors.append(f"{label}W1C race, effect in cycle {effect}, hardware set in {set2}: IRQ_RAW bit {raw}, "
+                          f"expected {expected_bit}")
         if blockages != 2:
-            errors.append(f"W1C race {offset}: PATH_BLOCKAGES {blockages} after two blockages")
+            errors.append(f"{label}W1C race {offset}: blockage counter {blockages} after two blockages")
         ar = [c for c in probe.handshakes("ar")]
         data = [probe.read_data[c] for c in sorted(probe.read_data)]
         # the trailing reads of IRQ_RAW and the counter come after the probe stopped
         for cycle, value in zip(ar, data):
             read_cycles.setdefault(cycle, set()).add(value)
     if not hit_same_cycle:
-        errors.append("no W1C took effect in the cycle of the hardware set")
+        errors.append(f"{label}no W1C took effect in the cycle of the hardware set")
 
     # counter reads around the second increment: old or new only, never back, and kept
     values = [(cycle, read_cycles[cycle]) for cycle in sorted(read_cycles)]
-    dut._log.info("PATH_BLOCKAGES by read cycle: %s", [(c, sorted(v)) for c, v in values])
+    dut._log.info("%sblockage counter by read cycle: %s", label, [(c, sorted(v)) for c, v in values])
     seen_new = False
     for cycle, value in values:
         if len(value) != 1 or not value <= {1, 2}:
-            errors.append(f"counter read accepted in cycle {cycle}: values {sorted(value)} over the trials")
+            errors.append(f"{label}counter read accepted in cycle {cycle}: values {sorted(value)} over the trials")
             continue
         if value == {2}:
             seen_new = True
         elif seen_new:
-            errors.append(f"counter read accepted in cycle {cycle} returned 1 after an earlier read returned 2")
+            errors.append(f"{label}counter read accepted in cycle {cycle} returned 1 after an earlier read returned 2")
     if not seen_new or values[0][1] != {1}:
-        errors.append("the counter reads did not straddle the increment")
+        errors.append(f"{label}the counter reads did not straddle the increment")
+    return first, set2, b_latency, effect_lag
+
+
+@cocotb.test()
+async def register_races(dut):
+    """W1C against a hardware set, counter reads and clears against an increment, a write and a read
+    presented together, and writes to read-only registers."""
+    bench, registers = await open_bench(dut, CHANNEL["rolloff"])
+    errors = []
+    # the W1C and counter read races on every path's blockage bit and counter, the clear race on path 0
+    words = race_words(SEED + 20)
+    for path in reversed(range(build_paths())):
+        trials = RaceTrials(dut, bench, registers, words, path)
+        first, set2, b_latency, effect_lag = await w1c_races(dut, bench, trials, errors, f"path {path} ")
 
     # statistics clear around the increment: 1 while the clear comes first, then 0
     finals = []
