@@ -473,8 +473,10 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     else:
         gap.frequency_step = frequency_move
     gap.counters = {path: await acquisition_counters(registers, path) for path in range(bench.paths)}
+    # a traffic tick can fall inside a register read, so the bench count is taken on both sides of it
+    driven_before = bench.ticks
     tick_before, _ = await registers.read(TICK_COUNT)
-    ticks_before = bench.ticks
+    ticks_before = (driven_before, bench.ticks)
 
     # the rest of the stream at the frequency the stored drift gives after the gap
     words = [stream.words(path) for path in range(stream.paths)]
@@ -485,9 +487,11 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     post_ticks = round((return_sample - pause_sample) * spacing / TRAFFIC_TICK_CYCLES)
     elapsed = bench.ticks - bench.watch[block_sample]
     await bench.tick_burst(gap.ticks - elapsed - post_ticks)
+    driven_after = bench.ticks
     tick_after, _ = await registers.read(TICK_COUNT)
-    if (tick_after - tick_before) & 0xFFFFFFFF != bench.ticks - ticks_before:
-        errors.append(f"TICK_COUNT moved by {(tick_after - tick_before) & 0xFFFFFFFF} over {bench.ticks - ticks_before} "
+    fewest, most = driven_after - ticks_before[1], bench.ticks - ticks_before[0]
+    if not fewest <= (tick_after - tick_before) & 0xFFFFFFFF <= most:
+        errors.append(f"TICK_COUNT moved by {(tick_after - tick_before) & 0xFFFFFFFF} over {fewest} to {most} "
                       "ticks driven")
     if before_return is not None:
         await before_return(registers)
