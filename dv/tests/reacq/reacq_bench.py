@@ -112,6 +112,7 @@ class Gap:
     stored_drift: int | None = None  # STORE_DRIFT read while blocked, FCW per tick * 2^16
     stored_fcw: int | None = None
     frequency_step: float = 0.0  # channel frequency move over the gap, FCW
+    path_steps: dict = field(default_factory=dict)  # path -> its own move, from its own stored drift
     measured_ticks: int | None = None
     lock_symbols: dict = field(default_factory=dict)  # path -> symbols from return to both locks
     warm: int | None = None  # warm acquisitions counted over the return
@@ -320,18 +321,18 @@ class Stream:
                 channel.add_blockage(first, back - first, zero_noise=True)
         return channel
 
-    def frequency_profile(self):
+    def frequency_profile(self, path=0):
         """Channel frequency offset from the base, Rs, per sample: the traffic drift by ticks, and over
-        each blockage the move given by the stored drift, at the pause."""
+        each blockage the move given by the path's stored drift, at the pause."""
         n = np.arange(self.count, dtype=float)
         offset = n * self.ticks_per_sample * self.drift_fcw
         for gap in self.gaps:
-            offset[self.pause_sample(gap):] += gap.frequency_step
+            offset[self.pause_sample(gap):] += gap.path_steps.get(path, gap.frequency_step)
         return offset / FCW_PER_RS
 
     def words(self, path=0):
         channel = self.channel(path)
-        x = channel.run(self.symbols, self.count, self.frequency_profile())
+        x = channel.run(self.symbols, self.count, self.frequency_profile(path))
         re, im, _ = chm.quantize(x)
         return chm.pack_samples(re, im)
 
@@ -469,7 +470,13 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     gap.stored_fcw = signed32((await registers.read(store_address(lead, carrier, 0)))[0])
     gap.stored_drift = signed32((await registers.read(store_address(lead, carrier, 1)))[0])
     if frequency_move is None:
+        # The carrier moves at the stored drift rate. Each blocked path has its own store, so each
+        # path's channel moves by that path's stored drift, and a path that keeps the signal by the
+        # first blocked path's.
         gap.frequency_step = gap.stored_drift / 2**16 * gap.ticks
+        for path in paths[1:]:
+            drift = signed32((await registers.read(store_address(path, carrier, 1)))[0])
+            gap.path_steps[path] = drift / 2**16 * gap.ticks
     else:
         gap.frequency_step = frequency_move
     gap.counters = {path: await acquisition_counters(registers, path) for path in range(bench.paths)}

@@ -41,6 +41,7 @@ async def reacquisition(dut, case):
                   phase_gap_ticks=PHASE_GAP_TICKS, phase_gap_register=bench.phase_gap_register,
                   gaps=[dict(seconds=g.seconds, ticks=g.measured_ticks, lock=g.lock_symbols, warm=g.warm, cold=g.cold,
                              counters=g.path_counters, drift=g.stored_drift, step=g.frequency_step,
+                             path_steps=g.path_steps,
                              timing_steps=g.timing_steps, first_clean=g.first_clean,
                              stray_erasures=g.stray_erasures) for g in gaps],
                   errors=errors[:10])
