@@ -388,7 +388,6 @@ BOTH_COLD = ["timing_cold_rolloff_005", "timing_cold_rolloff_010"]
 ONE_PATH = {"blockage_in_unique_word": 1, "return_mid_payload": 0, "warm_return_8psk_stored_order": 1}
 
 
-
 def _variant(name, layout, suffix, text):
     body = globals()[name].func
 
