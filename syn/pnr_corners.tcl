@@ -5,7 +5,7 @@ set report [open $::env(REPORTS_DIR)/6_bgl_corners.rpt w]
 # Recovery and removal of the reset are in the setup and hold figures.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -corner [sta::find_corner $corner] \
+    set path [lindex [find_timing_paths -corner $corner \
       -path_delay $delay -group_path_count 1 -sort_by_slack] 0]
     if { $path == "" } {
       puts $report "slack $corner $check none"
