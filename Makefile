@@ -11,7 +11,8 @@ CI_MUTANT_JOBS ?= 4
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth clean
+.PHONY: ci venv lint test elab mutants prove targets acquisition reacquisition evm implementation-loss diversity-gain synth \
+  pnr gate-sim gate-reset clean
 
 # The test run starts first and runs beside lint, elab and the mutant rows, whose builds then find the
 # tests' configurations in the compiler cache. Its log is printed last, so its summary closes the log,
@@ -108,6 +109,34 @@ diversity-gain: venv
 # whole-design synthesis and static timing of every unit and both builds, several hours on one core; needs FLOW_HOME
 synth:
 	syn/synth.sh
+
+# layout of every unit, or of one with UNIT=name, in build/pnr/<unit>; hours on a few cores, needs FLOW_HOME
+pnr:
+	syn/pnr.sh $(UNIT)
+
+# GATE-LEVEL CHECKS
+# Both take the single-path netlist of make synth, or another one given as GATE_NETLIST.
+GATE_NETLIST ?= $(BUILD)/synth/bgl_bdm/bgl_bdm.v
+GATE_TEST ?= stream_dense
+STDCELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+# one top-level test in Verilator on the netlist, with the cells read from their Liberty functions
+gate-sim: venv
+	@test -s $(GATE_NETLIST) || { echo "gate-sim: netlist $(GATE_NETLIST) missing, run make synth first"; exit 1; }
+	BGL_GATE_NETLIST=$(abspath $(GATE_NETLIST)) BGL_GATE_TEST=$(GATE_TEST) \
+	  $(PYTHON) -m pytest -p no:cacheprovider dv/gate/test_gate.py
+
+# the netlist in Icarus with the ASAP7 cell models, from unknown state through reset
+gate-reset:
+	@test -s $(GATE_NETLIST) || { echo "gate-reset: netlist $(GATE_NETLIST) missing, run make synth first"; exit 1; }
+	@test -d "$(STDCELL_MODELS)" || { echo "gate-reset: cell models missing, FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	iverilog -g2012 -o $(BUILD)/gate/reset.vvp -s bgl_reset_bench rtl/common/bgl_pkg.sv \
+	  dv/gate/bgl_reset_bench.sv dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv \
+	  $(GATE_NETLIST) $(wildcard $(STDCELL_MODELS)/*RVT*.v) $(STDCELL_MODELS)/empty.v \
+	  2> >(grep -v "ifnone with an edge-sensitive path" >&2)
+	vvp -n $(BUILD)/gate/reset.vvp | tee $(BUILD)/gate/reset.log; status=$${PIPESTATUS[0]}; \
+	  grep -q '^PASS' $(BUILD)/gate/reset.log && exit $$status; exit 1
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,29 @@
+// Behavioural model of the ASAP7 fakeregfile_128x64 macro for netlist simulation.
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] mem_q[128];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (wdata_in & wmask_in) | (mem_q[waddr_in] & ~wmask_in);
+    end
+  end
+
+  // a read of the address being written returns the old data
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_q[raddr_in];
+    end
+  end
+
+endmodule
