@@ -54,9 +54,9 @@ ifeq ($(UNIT),bgl_rs_decoder)
   export CORE_UTILIZATION = 35
 endif
 
-# bgl_fir_rail is 69,600 cells at full width, so it is laid out with 12-bit
-# samples and 11-bit coefficients, which keeps the tap multiplies and the
-# 32-bit adder tree of the full rail.
+# bgl_fir_rail is 69,600 cells at full width, so it is laid out with 10-bit
+# samples and coefficients (34,109 cells from syn/synth.sh). The 65 taps, the
+# pipeline and the 32-bit adder tree stay as at full width.
 ifeq ($(UNIT),bgl_fir_rail)
-  export VERILOG_TOP_PARAMS = SAMPLE_WIDTH 12 COEFF_WIDTH 11
+  export VERILOG_TOP_PARAMS = SAMPLE_WIDTH 10 COEFF_WIDTH 10
 endif
