@@ -6,6 +6,7 @@ module bgl_reset_bench;
 
   localparam int unsigned NUM_PATHS = 1;
   localparam int unsigned HALF_PERIOD_PS = 1250;
+  localparam int unsigned PRE_RESET_CYCLES = 4;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned CHECK_CYCLES = 512;
 
@@ -123,9 +124,11 @@ module bgl_reset_bench;
   // STIMULUS
   // ---------------------------------------------------------------------------
   // Every input is idle and every sink ready, so the outputs show the reset
-  // state alone. The check runs from the last cycle of reset on.
+  // state alone. The clock runs for a few cycles before reset is asserted, so
+  // the unknown state is clocked around first. The check runs from the last
+  // cycle of reset on.
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     s_axis_sample_tvalid = '0;
     s_axis_sample_tdata = '0;
     time_tick = 1'b0;
@@ -143,6 +146,8 @@ module bgl_reset_bench;
     s_axil_arprot = '0;
     s_axil_rready = 1'b1;
 
+    repeat (PRE_RESET_CYCLES) @(posedge clk);
+    rst_n = 1'b0;
     repeat (RESET_CYCLES - 1) @(posedge clk);
     checking = 1'b1;
     @(posedge clk);
