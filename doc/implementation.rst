@@ -7,8 +7,8 @@ with OpenSTA at the slow corner (SS, 0.63 V, 100 C) against one 400 MHz clock
 with no argument, which synthesizes every path and decode unit as a top of its
 own and then ``bgl_bdm`` whole. The unit runs are there so that a critical path
 can be sent back to the designer of the unit that owns it, and the whole run is
-the full-size figure that the requirements ask for. Layout is a separate flow
-(``make pnr``) and is not covered here.
+the full-size figure that the requirements ask for. Layout (``make pnr``) and
+the gate-level checks of the netlist are described at the end.
 
 Flow
 ----
@@ -368,11 +368,201 @@ The layout flow would stop on such tables, so both are now split into banks
 of at most 4,096 bits (128 words each) with the same outputs and latency.
 Yosys proved the old and new tables equal over every address.
 
+Layout
+------
+
+Layout is the stock OpenROAD flow (OpenROAD-flow-scripts in ``FLOW_HOME``)
+on its ASAP7 platform, run unit by unit from one configuration and one SDC.
+The whole block is far past the 40,000 cells that the flow lays out in
+reasonable time and memory, so every unit is its own top, and units past
+40,000 cells are laid out at a reduced size where a parameter allows it.
+``make pnr`` runs ``syn/pnr.sh``, which takes the units one after the other,
+and ``make pnr UNIT=bgl_regs`` runs one. A unit is built in
+``build/pnr/<unit>/``, and ``NUM_CORES`` sets the flow's threads (``nproc`` by
+default). At the end ``syn/pnr_report.py`` reads the reports of every run into
+one table. It fails, and so does ``make pnr``, when a report or a section of
+it is missing, when a line of the corner report cannot be read, or on
+negative setup or hold slack at either corner, a router DRC violation or an
+unrouted net.
+
+The settings in ``syn/config.mk`` that differ from the platform defaults:
+
+========================  ====================================================
+Setting                   Value
+========================  ====================================================
+``DESIGN_NAME``           ``UNIT``, the module laid out
+``VERILOG_FILES``         ``rtl/bdm.f`` with its nested lists
+``VERILOG_DEFINES``       ``-D BGL_ASAP7_MACROS``, so the RAM wrappers
+                          instantiate the macros
+``SYNTH_HDL_FRONTEND``    ``slang``
+``SYNTH_ARGS``            ``-noabc``
+``ADDER_MAP_FILE``        empty, so the Kogge-Stone carry map of ``make synth``
+                          is used and not the platform's full-adder cells
+``CORNER``, ``CORNERS``   ``WC``, and ``WC BC`` (slow and fast corner)
+``ADDITIONAL_LEFS``,      ``fakeram7_2048x39`` and ``fakeregfile_128x64``,
+``ADDITIONAL_LIBS``       whose Liberty files are also in ``WC_LIB_FILES``
+                          and ``BC_LIB_FILES``
+``MACRO_PLACE_HALO``      2 um by 2 um
+``GDS_ALLOW_EMPTY``       ``fake.*``
+``CORE_UTILIZATION``      40 %, 30 % for the deinterleaver and 35 % for the
+                          RS decoder
+``PLACE_DENSITY``         0.60
+``TNS_END_PERCENT``       100, so timing repair works on every failing
+                          endpoint
+========================  ====================================================
+
+``syn/pnr.sdc`` holds the constraints of the layout. The clock is 2500 ps on
+``clk_i``. Every other port, the reset included, has a maximum delay of
+500 ps (a fifth of the period) and a minimum delay of 0, as input or output
+delay, with the input drive and output load of ``syn/constraints.sdc``. There
+is no false path and no other timing exception. The reset is timed as data
+into the asynchronous reset pins: OpenSTA checks recovery and removal by
+default, and the flow has buffered the reset net by then, so a late or early
+release shows in the setup and hold slack.
+
+``syn/pnr_corners.tcl`` runs after the flow's final report, on the routed
+design with its extracted parasitics. It writes ``6_bgl_corners.rpt`` with the
+worst setup and hold slack at each corner and the two ends of that path, the
+number of signal nets and of nets without wires, the cells (without tap and
+filler cells) and the macros. The area and utilization come from the final
+report log, and the DRC count from the router's DRC report, which must agree
+with the count in the router log.
+
+The macro placer put the deinterleaver's eight ``fakeram7_2048x39`` in one row
+along the bottom edge, 4 um apart. The 2 um halo of each macro covers those
+channels, so the rows between two macros are cut whole and no row narrower
+than a tap cell distance is left beside a macro.
+
+Units and sizes
+~~~~~~~~~~~~~~~
+
+Cells are those of ``make synth``, from the tables above.
+
+=====================  =======  ===============================================
+Unit                   Cells    Layout size
+=====================  =======  ===============================================
+``bgl_acq_ctrl``       2,693    default parameters
+``bgl_regs``           5,288    default parameters, with ``bgl_stats``,
+                                ``bgl_irq`` and ``bgl_counter`` inside
+``bgl_report``         n/a      default parameters, not synthesized alone
+``bgl_deinterleaver``  5,377    default parameters, eight ``fakeram7_2048x39``
+``bgl_derotator``      12,018   default parameters
+``bgl_demapper``       12,749   default parameters
+``bgl_timing_est``     14,703   default parameters
+``bgl_offset_store``   19,932   default parameters
+``bgl_interpolator``   20,126   default parameters
+``bgl_frame_sync``     20,346   default parameters
+``bgl_carrier_rec``    22,532   default parameters
+``bgl_ingest``         37,794   default parameters
+``bgl_div_select``     42,452   no size parameter, full size
+``bgl_fft256``         44,965   no size parameter, full size
+``bgl_fir_rail``       69,584   ``SAMPLE_WIDTH=10``, ``COEFF_WIDTH=10``
+                                (34,109 cells)
+``bgl_rs_decoder``     67,467   no size parameter, full size, three
+                                ``fakeregfile_128x64``
+``bgl_freq_search``    93,387   full size, contains ``bgl_fft256``
+=====================  =======  ===============================================
+
+One rail of the matched filter is laid out, as the architecture plans, but it
+is 69,584 cells at full width. It is laid out with 10-bit samples and 10-bit
+coefficients, 34,109 cells from ``syn/synth.sh bgl_fir_rail SAMPLE_WIDTH=10
+COEFF_WIDTH=10`` (+832.4 ps before layout). With 12 and 11 bits it was still
+41,827 cells. The reduced rail keeps the 65 taps, the five pipeline stages
+and the 32-bit adder tree, but its tap multiplies are 11 by 10 bits instead of
+17 by 15, so its layout says little about the timing of the full-width
+multiply.
+
+The RS decoder, the FFT and the selector are past 40,000 cells, and none of
+them has a parameter that reduces its size. The search accumulator is part of
+``bgl_freq_search`` and not a module of its own, so it cannot be laid out
+apart from the FFT without a change to the RTL.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The runs below were made with ``NUM_CORES=3`` on a clone of commit
+``c7abf66`` (the RTL of ``978b786``), two units at a time, on a machine
+shared with other jobs at a load of 40 to 50. The table is the output of
+``syn/pnr_report.py``. Slack is in ps and area in square
+micrometres. Cells count the standard cells of the routed design (with the
+buffers, tie cells and clock tree that the flow adds) without tap and filler
+cells.
+
+================  =====  ====  =====  ========  =======  ========  =======  =====  ========  ===  ======
+Unit              Cells  Area  Util.  WC setup  WC hold  BC setup  BC hold  Nets   Unrouted  DRC  Macros
+================  =====  ====  =====  ========  =======  ========  =======  =====  ========  ===  ======
+``bgl_acq_ctrl``  4,153  497   51 %   +766.8    +26.4    +1,435.8  +5.1     4,360  0         0    0
+================  =====  ====  =====  ========  =======  ========  =======  =====  ========  ===  ======
+
+``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
+violation, and no setup or hold slack is negative at either corner. Its run
+took 6,970 s. The worst setup path at both corners runs from the
+``blocked_i`` port into ``u_step.step_o``, an input path from the same port
+as the worst path before layout. Reading the routed design again in OpenROAD, the reset
+has +1,529.1 ps of recovery slack at the slow corner (``rst_ni`` to a
+``SETN`` pin) and +14.3 ps of removal slack at the fast corner (to a
+``RESETN`` pin of ``u_step.step_o``).
+
+``bgl_deinterleaver`` with its eight macros had passed global routing with a
+worst setup slack of +983.8 ps and no setup or hold violation at either
+corner (``5_global_route.rpt``) when these results were written, and its
+detailed routing had not finished. It is not in the table. ``bgl_regs`` had
+only been synthesized.
+
+Not laid out
+~~~~~~~~~~~~
+
+Every other unit in the table of sizes was not laid out. At the speed of the
+run above there was no time for them. The RS decoder (67,467 cells) and the
+frequency search (93,387 cells) are also past the 45,000 cells that fit in
+memory beside a second layout on a 24 GB machine. ``make pnr`` with no
+``UNIT`` runs every unit in the order of the table, smallest first, and fails
+while any of them has no result.
+
+Gate-level checks
+-----------------
+
+Two make targets check the netlist of ``syn/synth.sh bgl_bdm``, the whole
+single-path build. Both take ``GATE_NETLIST``, by default
+``build/synth/bgl_bdm/bgl_bdm.v``, and fail when it is missing. The macros are
+simulated with the models in ``dv/gate``, which follow the pins of the
+Liberty files: ``fakeram7_2048x39`` is one port with no write mask, and
+``fakeregfile_128x64`` has one read and one write port with a bit mask. Their
+read data holds while no read is made, as in the behavioural branch of
+``bgl_ram_sp`` and ``bgl_ram_1r1w``.
+
+- ``make gate-sim`` runs one top-level test on the netlist in Verilator
+  (``stream_dense`` of ``dv/tests/top/bdm_cases.py`` by default, or
+  ``GATE_TEST``), a cold start and four frames decoded end to end from
+  samples. Verilator cannot run the UDP tables of the ASAP7 cell models, so
+  ``dv/gate/flatten.tcl`` first reads the cells from their Liberty functions
+  in Yosys (``read_liberty -ignore_miss_func``), flattens the netlist and
+  writes it as plain logic.
+- ``make gate-reset`` runs ``dv/gate/bgl_reset_bench.sv`` on the netlist in
+  Icarus with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``), in which
+  every flop starts unknown. The clock runs for four cycles, reset is held for
+  16 cycles and released, and every control output (sample ``tready``, data
+  and report ``tvalid``, the five AXI4-Lite ready and valid outputs, ``bresp``,
+  ``rresp`` and ``irq_o``) must be 0 or 1 from the last reset cycle for 512
+  cycles.
+
+The whole single-path synthesis for these checks was started on a clone of
+commit ``978b786`` and had not written its netlist when these results were
+written (its technology mapping alone ran for more than an hour on the loaded
+machine). So neither check has been run on the whole block. The reset bench
+was run on a hand-written stand-in for ``bgl_bdm`` (it passes with known
+outputs and fails with an unknown ``rresp``), which shows the bench and the
+target, not the netlist. The cell models were run in Icarus on the routed
+netlist of ``bgl_acq_ctrl`` with a throw-away bench of the same kind: with
+reset, none of its 25 outputs was unknown in 200 cycles, and without reset
+they stayed unknown, so the models start from X as intended.
+
 Not run
 -------
 
 - ``bgl_matched_filter``, ``bgl_demod_path`` and the other sub-blocks were not
   run as tops of their own. They are inside the whole build.
-- Hold, the fast corner, recovery and removal were not checked. They belong to
-  the layout flow, after clock and reset trees are built.
-- The gate-level test of the netlist in Icarus was not run.
+- Hold, the fast corner, recovery and removal are checked in layout only, and
+  only ``bgl_acq_ctrl`` has a finished layout (see Layout results).
+- ``make gate-sim`` and ``make gate-reset`` were not run on the whole netlist
+  (see Gate-level checks).
