@@ -442,10 +442,10 @@ Cells are those of ``make synth``, from the tables above.
 Unit                   Cells    Layout size
 =====================  =======  ===============================================
 ``bgl_acq_ctrl``       2,693    default parameters
+``bgl_deinterleaver``  5,377    default parameters, eight ``fakeram7_2048x39``
 ``bgl_regs``           5,288    default parameters, with ``bgl_stats``,
                                 ``bgl_irq`` and ``bgl_counter`` inside
 ``bgl_report``         n/a      default parameters, not synthesized alone
-``bgl_deinterleaver``  5,377    default parameters, eight ``fakeram7_2048x39``
 ``bgl_derotator``      12,018   default parameters
 ``bgl_demapper``       12,749   default parameters
 ``bgl_timing_est``     14,703   default parameters
@@ -516,8 +516,9 @@ Every other unit in the table of sizes was not laid out. At the speed of the
 run above there was no time for them. The RS decoder (67,467 cells) and the
 frequency search (93,387 cells) are also past the 45,000 cells that fit in
 memory beside a second layout on a 24 GB machine. ``make pnr`` with no
-``UNIT`` runs every unit in the order of the table, smallest first, and fails
-while any of them has no result.
+``UNIT`` runs every unit in the order of the table, the deinterleaver second
+and the others about smallest first, and fails while any of them has no
+result.
 
 Gate-level checks
 -----------------
