@@ -506,8 +506,9 @@ has +1,529.1 ps of recovery slack at the slow corner (``rst_ni`` to a
 ``bgl_deinterleaver`` with its eight macros had passed global routing with a
 worst setup slack of +983.8 ps and no setup or hold violation at either
 corner (``5_global_route.rpt``) when these results were written, and its
-detailed routing had not finished. It is not in the table. ``bgl_regs`` had
-only been synthesized.
+detailed routing had not finished. It is not in the table. The run of
+``bgl_regs`` was stopped in global placement to leave the machine to the
+deinterleaver.
 
 Not laid out
 ~~~~~~~~~~~~
