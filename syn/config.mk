@@ -1,4 +1,3 @@
-# Stock OpenROAD flow on ASAP7, one unit of the block as the top (UNIT=<module>).
 BGL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= bgl_acq_ctrl
 

@@ -1,4 +1,4 @@
-# Corner slacks, nets and macros of the finished layout, read by syn/pnr_report.py
+# one line per corner and check, then the net, cell and macro counts
 set report [open $::env(REPORTS_DIR)/6_bgl_corners.rpt w]
 
 # SLACK PER CORNER
