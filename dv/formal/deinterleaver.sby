@@ -6,7 +6,7 @@ depth 24
 abc bmc3
 
 [script]
-read_slang --top bgl_deinterleaver_formal -G GAPS=0 bgl_pkg.sv bgl_ram_sp_tracked.sv bgl_fifo.sv bgl_deinterleaver_write.sv bgl_deinterleaver_pack.sv bgl_deinterleaver_bank.sv bgl_deinterleaver_read.sv bgl_deinterleaver.sv bgl_deinterleaver_formal.sv
+read_slang --top bgl_deinterleaver_formal -G GAPS=0 -G UNVERIFIED=1 bgl_pkg.sv bgl_ram_sp_tracked.sv bgl_fifo.sv bgl_deinterleaver_write.sv bgl_deinterleaver_pack.sv bgl_deinterleaver_bank.sv bgl_deinterleaver_read.sv bgl_deinterleaver.sv bgl_deinterleaver_formal.sv
 prep -top bgl_deinterleaver_formal
 flatten
 opt -full
