@@ -490,28 +490,28 @@ its own.
      - 285, 5,859
      - met in each seed run
    * - QPSK 11 and 8 dB, path 0 fading 6 dB
-     - 2 of 3
-     - 439 (439 + 0 + 0)
-     - 314 (314 + 0 + 0)
-     - 74 (74 + 0 + 0)
-     - 219 / 131 / 34, 220 / 183 / 40
+     - 3 of 3
+     - 650 (650 + 0 + 0)
+     - 443 (443 + 0 + 0)
+     - 106 (106 + 0 + 0)
+     - 219 / 131 / 34, 220 / 183 / 40, 211 / 129 / 32
      - 0, 0, 0
-     - 4,767, 1,377
-     - met in each seed run
+     - 7,132, 2,084
+     - met in each seed
 
-The third seed of these two pairs and all seeds of the other six pairs
+The third seed of the first pair and all seeds of the other six pairs
 (``qpsk_7_7``, ``qpsk_7_9``, ``psk8_12_12``, ``psk8_11_14``,
 ``qpsk_7_9_erase`` and ``psk8_12_12_erase``) have not been run with the
 weighted reliability, so the choice of the unerased copy under a set
-threshold is not measured yet, and two seeds give only a first idea of the
-spread. One seed of a pair took between 20 minutes and an hour with two
+threshold is not measured yet, and two or three seeds give only a first idea
+of the spread. One seed of a pair took between 20 minutes and an hour with two
 simulations in parallel, depending on the load of the machine.
 
 At 6 and 10 dB the selected stream has 31 symbol errors against 49 on path 1
 alone over two seeds and takes 95 % of its bytes from path 1. The samples of
 the first seed are those of the earlier single-seed measurement, in which the
 choice by raw distance after the AGC gave 32 against 20. With the fade the
-selection takes 78 % of its bytes from path 0, the stronger path outside
+selection takes 77 % of its bytes from path 0, the stronger path outside
 the fades, and removes about three quarters of the errors of path 1 alone.
 
 The raw distance failed there because the AGC normalizes signal plus noise,
