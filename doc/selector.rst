@@ -481,14 +481,14 @@ its own.
      - Bytes taken from path 0, path 1
      - Result
    * - QPSK 6 and 10 dB
-     - 2 of 3
-     - 1,062 (1,009 + 0 + 53)
-     - 49 (49 + 0 + 0)
-     - 31 (31 + 0 + 0)
-     - 531 / 20 / 14, 531 / 29 / 17
-     - 6, 0, 0
-     - 285, 5,859
-     - met in each seed run
+     - 3 of 3
+     - 1,604 (1,526 + 0 + 78)
+     - 75 (75 + 0 + 0)
+     - 50 (50 + 0 + 0)
+     - 531 / 20 / 14, 531 / 29 / 17, 542 / 26 / 19
+     - 9, 0, 0
+     - 428, 8,788
+     - met in each seed
    * - QPSK 11 and 8 dB, path 0 fading 6 dB
      - 3 of 3
      - 650 (650 + 0 + 0)
@@ -499,16 +499,17 @@ its own.
      - 7,132, 2,084
      - met in each seed
 
-The third seed of the first pair and all seeds of the other six pairs
+All seeds of the other six pairs
 (``qpsk_7_7``, ``qpsk_7_9``, ``psk8_12_12``, ``psk8_11_14``,
 ``qpsk_7_9_erase`` and ``psk8_12_12_erase``) have not been run with the
 weighted reliability, so the choice of the unerased copy under a set
-threshold is not measured yet, and two or three seeds give only a first idea
-of the spread. One seed of a pair took between 20 minutes and an hour with two
+threshold is not measured yet, and three seeds give only a first idea of the
+spread. One seed of a pair took between 20 minutes and an hour with two
 simulations in parallel, depending on the load of the machine.
 
-At 6 and 10 dB the selected stream has 31 symbol errors against 49 on path 1
-alone over two seeds and takes 95 % of its bytes from path 1. The samples of
+At 6 and 10 dB the selected stream has 50 symbol errors against 75 on path 1
+alone over three seeds (14 to 19 against 20 to 29 per seed) and takes 95 % of
+its bytes from path 1. The samples of
 the first seed are those of the earlier single-seed measurement, in which the
 choice by raw distance after the AGC gave 32 against 20. With the fade the
 selection takes 77 % of its bytes from path 0, the stronger path outside
