@@ -10,9 +10,9 @@ module bgl_div_select_input_sva
     input logic                                          byte_ready,
     input logic                                          ctrl_push,
     input logic                                          ctrl_ready,
-    // only the kind and the byte count are checked
+    // only the kind and the byte count are checked; the entry ends with the count and the unchecked bit
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [$bits(token_e)+$bits(burst_desc_t)+7:0] ctrl_entry,
+    input logic [$bits(token_e)+$bits(burst_desc_t)+8:0] ctrl_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [              $clog2(CTRL_DEPTH+1)-1:0] ctrl_count_o,
     input logic [              $clog2(CTRL_DEPTH+1)-1:0] ctrl_missing_o
@@ -41,7 +41,7 @@ module bgl_div_select_input_sva
   logic   [7:0] burst_bytes_q;
 
   assign entry_kind  = token_e'(ctrl_entry[$bits(ctrl_entry)-1-:$bits(token_e)]);
-  assign entry_count = ctrl_entry[7:0];
+  assign entry_count = ctrl_entry[8:1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
