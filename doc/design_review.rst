@@ -182,3 +182,54 @@ Nothing was run for them by the reviewers.
      - serious
      - Without a valid UW within the retry limit the controller retries Rs/8 away, then restarts cold search; the offset store learns only after a valid UW and header.
      - ``acq_ctrl`` ctrl_retry_m8, ctrl_retry_m4, ctrl_retry_flapping, ctrl_store_confirm; ``perf`` wrong_line_retry_8psk (target). The retry is timed from the FCW set by the last search, so a flapping false lock no longer restarts it.
+
+Third review
+------------
+
+Three changes were read against the requirements and the plan after the first
+measurements of reacquisition and diversity: the timing rate at the gear
+change, selection by likelihood, and the verdict of a burst whose next unique
+word is blocked. Nothing was run for them by the reviewers.
+
+.. list-table:: Findings of the third review
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Roll-off 0.05, estimates at 128 and 256 symbols over windows that start at the return have centres 64 symbols apart, not 128, so a 50 ppm clock reads as 25 ppm.
+     - serious
+     - The cold slope is taken between the first full-window estimate and the one 512 x 2^span symbols later (a shift), clamped to TIMING_RATE.
+     - ``timing/bench`` rate_measured; ``timing/bench`` rate_cold_6db (target, listed: the slope is 40 to 80 ppm noisy at 6 dB and lands after the gear change)
+   * - T2
+     - Two overlapping estimates 64 symbols apart spread by about 110 ppm, and a warm return would replace a rate refined over seconds with that.
+     - serious
+     - The rate is kept through every gap and restart, stored with each offset store entry and loaded on a return onto another carrier. The slope runs only at a cold search start.
+     - ``timing/bench`` rate_clamped, gap_limit; ``acq`` ctrl_timing_rate; ``store`` store_timing_rate; ``timing/bench`` warm_rate_r005 (target, 20 of 20 within 256 symbols)
+   * - T3
+     - 1 Msym/s QPSK, path 0 fades 6 dB for part of a burst without a blockage flag and keeps a weight taken from the last burst, so the selected stream is worse than path 1 alone.
+     - serious
+     - The reliability is 128 + 8 log2 of the nearest-boundary likelihood ratio, weighted per path by a running Es/N0 from leaky sums over 64 symbols (``bgl_demap_quality``), neutral after a restart until filled.
+     - ``carrier`` weight_fade, weight_restart, weight_fill, weight_code_change; ``diversity/select`` test_div_select_weight; ``diversity/top`` fade_code_change, weaker_after_restart, qpsk_6_10; ``make diversity-gain`` (two of eight pairs run)
+   * - T4
+     - 8PSK, a slip in the last 500 symbols of a burst during a mast's fade-in. The lock detector works on M times the phase error and does not see a 2 pi/M slip, so "lock held" would pass about 190 wrong bytes.
+     - serious
+     - A burst whose next unique word position is blocked is unverified only when its last 64 unblocked payload symbols each had a valid short-window Es/N0 at or above VERDICT, and slipped otherwise. In the diversity build a slip shown at a unique word beats a verified copy, and a verified copy beats an unverified one.
+     - ``framing`` blocked_uw_quality, blocked_uw_threshold, slip_before_blocked_uw, restart_before_verdict_low_quality; ``diversity/select`` verdict_combinations, random_unverified; ``top`` and ``diversity/top`` slip_before_blocked_uw
+   * - T5
+     - D = 1, the frame is readable once its burst has ended, so a verdict decided at a return 10 ms later comes after the frame was read.
+     - serious
+     - Every verdict is decided at the expected position of the next unique word, blocked or not. A restart after that point changes nothing, one before it uses the T4 rule, and a deferred verdict is slipped at a restart.
+     - ``framing`` blocked_uw_after_burst, blocked_uw_inside_burst, blocked_uw_depth_one, restart_after_blocked_verdict; ``dil`` unverified_read_as_received, unverified_depth_one, unverified_last_burst; ``top`` and ``diversity/top`` blockage_after_burst_d1, blockage_inside_burst, blocked_uw_after_last_burst
+   * - T6
+     - A 1 s gap is simulated as a few thousand symbols, so the held timing phase is still right at the return. In a terminal 0.1 ppm of rate error over 10 ms at 100 Msym/s moves it 0.4 sample.
+     - serious
+     - The held phase is used only for a warm return whose gap is at most PHASE_GAP ticks (625/d for a rate error of d ppm, 20 ticks at reset for the 30 ppm measured), and estimates are then unwrapped against it. The reacquisition bench keeps the noise through the gap and draws the timing phase at the return at random beyond the limit.
+     - ``timing/bench`` gap_limit; ``make reacquisition`` (15 of 48 runs made, on the tree before the timing and verdict changes; misses listed)
+
+A minor point of the third review is built as well. The weighted reliability
+does not fit a linear 8-bit field, so it is carried on a log2 scale.

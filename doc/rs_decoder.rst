@@ -295,5 +295,9 @@ until taken, that neither FIFO is pushed when full, and ownership of both
 rings: an allocation only covers free words, every write and read hits an
 owned word, and a release gives back owned words in order.
 
-Not done yet: synthesis and timing, coverage, and formal proofs of the ring
-ownership properties.
+The decoder is synthesized and timed with the other units (see Implementation),
+and its line and branch coverage is reported by ``make coverage``. ``make
+formal`` proves codeword order, k data bytes per codeword and an idle latency
+bound at RS(3,1) with the multiplier and the buffer left free (see Formal
+proofs). The ring ownership properties are asserted in simulation only and have
+no proof.
