@@ -21,10 +21,7 @@ CI_STAGE = /usr/bin/time -o $(BUILD)/ci/$(1).time -f "%e %U %S" $(MAKE) --no-pri
 
 # The test run starts first and runs beside lint, elab, formal and the mutant rows, whose builds then
 # find the tests' configurations in the compiler cache. Its log is printed last, so its summary closes
-# the log, and every step runs even after another has failed. Coverage is on in every build of the
-# run, the mutant copies' included, so that they share the compiler cache with the tests' builds. The
-# stage times close the log.
-ci: export BGL_COVERAGE := 1
+# the log, and every step runs even after another has failed. The stage times close the log.
 ci: venv
 	@command -v /usr/bin/time > /dev/null || { echo "ci: /usr/bin/time missing"; exit 1; }
 	@rm -rf $(BUILD)/ci && mkdir -p $(BUILD)/ci
@@ -42,7 +39,6 @@ ci: venv
 	  wait $$tests || status=1; \
 	  echo "ci: test ended at $$SECONDS s"; \
 	  cat $(BUILD)/ci/test.log; \
-	  $(call CI_STAGE,coverage) || status=1; \
 	  for file in $(BUILD)/ci/*.time; do echo "$$(basename $$file .time) $$(tail -n 1 $$file)"; done | \
 	    awk -v wall=$$SECONDS 'NF != 4 { print "ci: no time for " $$1; bad = 1; next } \
 	      { printf "ci: %-8s wall %6.0f s  CPU %7.0f s\n", $$1, $$2, $$3 + $$4; cpu += $$3 + $$4 } \
@@ -79,9 +75,12 @@ test: venv
 	@if [ "$$BGL_COVERAGE" = 1 ]; then rm -rf $(COVERAGE_DATA); fi
 	$(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 --longest-first -m "not target" dv/tests
 
-# line, branch and cover-point figures from the data of the last test run with BGL_COVERAGE=1
+# A second run of make test with coverage in every build, then the line, branch and cover-point report.
+# It is not in ci, because a coverage build of the path or whole-block model compiles for over twenty
+# minutes and the simulations take about 2.8 times the CPU.
 coverage: venv
-	$(PYTHON) dv/coverage_report.py --data $(COVERAGE_DATA)
+	BGL_COVERAGE=1 $(MAKE) --no-print-directory test; status=$$?; \
+	$(PYTHON) dv/coverage_report.py --data $(COVERAGE_DATA) || status=1; exit $$status
 
 elab: venv
 	@mkdir -p $(BUILD)/elab

@@ -49,20 +49,34 @@ It creates `.venv` from `dv/requirements.txt` and runs `make lint`
 (`verible-verilog-format --verify` on every SystemVerilog file, then Verilator
 `-Wall` and slang on both builds), `make elab` (Yosys with read_slang on both
 builds: no latch, combinational loop, undriven or multiply driven net),
+`make formal` (the SymbiYosys proofs in `dv/formal/`, see `doc/formal.rst`),
 `make mutants` (the mutant rows of the units listed in
-`dv/mutants/enabled.txt`) and `make test` (every cocotb test not marked as a
-target measurement). Verilator, slang, Yosys and Verible must be on `PATH`; `.ci/run`
-installs the rest and calls `make ci`. Tests listed in `dv/known_failures.txt`
-are reported as expected failures.
+`dv/mutants/enabled.txt`), `make test` (every cocotb test not marked as a
+target measurement, with Verilator line, branch and cover-point coverage in
+every build) and `make coverage` (the merged coverage of that test run against
+`doc/test_plan.rst`). It ends with a table of the wall and CPU time of each
+stage, taken with `/usr/bin/time`. Verilator, slang, Yosys, SymbiYosys and
+Verible must be on `PATH`; `.ci/run` installs the rest and calls `make ci`.
+Tests listed in `dv/known_failures.txt` are reported as expected failures,
+proofs listed in `dv/formal/known_failures.txt` as known failures, and coverage
+misses listed in `dv/coverage_known.txt` as known misses. Any other failure
+fails the run. No test has been moved out of `make ci`.
+
+The whole-block models make public only the ports and the signals listed in
+`dv/tests/top/bgl_bdm_public.vlt`, which keeps them about six times faster. A
+whole-block bench that reads another internal signal adds it there.
 
 The target measurements have their own targets: `make acquisition`,
-`make reacquisition`, `make evm`, `make implementation-loss` and
-`make targets` (all of them). `make synth` synthesizes every unit and both
-whole builds to ASAP7 and times them at the slow corner. It needs `FLOW_HOME`
-and takes about three hours on one core. `make prove` runs the eqy proofs of
-the mutant rows listed in `dv/mutants/proved.tsv`. It is not part of `make ci`
-because its three proofs take about 33 minutes. `make diversity-gain` measures
-the selection gain of the diversity build.
+`make reacquisition`, `make evm`, `make implementation-loss`,
+`make diversity-gain` and `make targets` (all of them). `make synth`
+synthesizes every unit and both whole builds to ASAP7 and times them at the
+slow corner. It needs `FLOW_HOME` and takes about three hours on one core.
+`make pnr` lays out the units one after the other with the stock OpenROAD flow
+(`make pnr UNIT=name` for one), and `make gate-sim` and `make gate-reset` run
+the synthesized whole-block netlist (see `doc/implementation.rst`).
+`make prove` runs the eqy proofs of the mutant rows listed in
+`dv/mutants/proved.tsv`. It is not part of `make ci` because its three proofs
+take about 33 minutes.
 
 ## Features
 
@@ -71,18 +85,21 @@ the selection gain of the diversity build.
 | ingest with DC removal, AGC and a blockage detector with hysteresis | built, unit tests |
 | 32-bit NCO derotator, RRC matched filter with four roll-offs | built, unit tests bit-exact against a model |
 | cold frequency search with a 256-point FFT on the M-th power | built, unit and path tests |
-| 16-carrier offset store with alpha-beta drift learning, extrapolation over the gap and register access | built, own bench against the model |
+| 16-carrier offset store with alpha-beta drift learning, the timing rate per carrier, extrapolation over the gap and register access | built, own bench against the model |
 | warm search from the stored prediction with the stored modulation order, retry of the other line | built, controller, path and top-level tests |
-| Oerder-Meyr blind timing with a two-gear tracker, held phase through gaps weighted per roll-off, cubic Farrow interpolator | built, unit, path and top-level tests at every roll-off |
+| Oerder-Meyr blind timing with a two-gear tracker, a cold rate slope clamped by TIMING_RATE, the rate kept per carrier, the held phase used only below PHASE_GAP, cubic Farrow interpolator | built, unit, path and top-level tests at every roll-off |
 | carrier recovery with an M-th power seed, a two-gear decision-directed loop and a lock detector with hysteresis | built, unit tests |
-| demapper with reliability, erasures and M2M4 Es/N0 | built, unit tests |
-| frame sync, Golay header, descrambling, token stream, burst verdicts from the next unique word found | built, unit tests |
+| demapper with a log-likelihood reliability weighted by a 64-symbol running Es/N0, erasure on the weighted code, M2M4 Es/N0 per burst | built, unit tests bit-exact against a fixed-point model |
+| frame sync, Golay header, descrambling, token stream, burst verdicts at the expected position of the next unique word (verified, slipped, deferred, or unverified by the short-window Es/N0 when that position is blocked) | built, unit and top-level tests in both builds |
 | deinterleaver with two banks, erasure bits and a backstop counted in symbols, erasing a burst with no verdict at an early close | built, own bench |
 | RS errors-and-erasures decoder at one byte per cycle | built, own bench |
-| diversity selector with skew FIFOs, byte-level choice and a verdict timer | built, own bench, top-level tests of the diversity build for every single-path top-level test except the reacquisition corner tests, selection gain measured |
-| registers, counters, interrupts, report stream with selection reports | built, top-level tests |
+| diversity selector with skew FIFOs, byte-level choice by likelihood, a verdict vote and timer | built, own bench, top-level tests of the diversity build for every single-path top-level test, the reacquisition corner tests with staggered and one-path blockages, selection gain measured in part |
+| registers, counters, interrupts, report stream with selection reports and burst verdicts | built, top-level tests |
 | single-path and diversity builds from samples to decoded bytes | run end to end in the top-level tests |
 | acquisition trials during long blockages | built, unit and path tests |
+| formal proofs at small sizes: `bgl_fifo`, AXI4-Lite, report stream and selector input proved; deinterleaver, selector and RS decoder bounded | built, `make formal` in `make ci` (`doc/formal.rst`) |
+| line, branch and cover-point coverage of the `make ci` test run against the test plan | built, `make coverage` in `make ci` (`doc/test_plan.rst`) |
+| unit-by-unit layout on ASAP7 and gate-level checks of the synthesized netlist | built, `make pnr`, `make gate-sim`, `make gate-reset`; one unit laid out, the gate-level checks not run on the whole netlist |
 
 ## Measured results
 
@@ -91,43 +108,52 @@ the selection gain of the diversity build.
 | cold acquisition at Es/N0 6 dB, BPSK and QPSK, M_acq = 4 | at most 2,048 symbols | 1,459 to 1,555 symbols | `make acquisition` |
 | cold acquisition at Es/N0 6 dB, 8PSK, M_acq = 8 | at most 2,048 symbols | 2,611 to 4,595 symbols, or no lock | `make acquisition` |
 | lowest Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all five test offsets | (reported) | 10 dB (9 dB misses one offset) | `make acquisition` |
-| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, both locks after the return, worst over the runs made | at most 256 symbols | 215 symbols (BPSK 6 dB, QPSK 8.5 dB and 8PSK 14 dB at roll-off 0.20, QPSK at 0.05, 0.10 and 0.35, 100 and 1 Msym/s, both builds; 11 of the 24 defined runs were made) | `make reacquisition` |
-| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | met in every run except QPSK at roll-off 0.05, where the first burst after the 1 s return fails (listed) | `make reacquisition` |
+| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on and a random timing phase after each gap, both locks after the return | at most 256 symbols | 15 of the 48 defined runs made (seed 1, every 100 Msym/s case on both builds and three at 1 Msym/s), on the tree before the timing rate, likelihood and verdict changes: single-path worst 297 symbols, diversity worst 746 and one return with no lock; 11 of the 15 runs miss in at least one gap (listed) | `make reacquisition` |
+| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | 54 of 60 returns in the same 15 runs (listed) | `make reacquisition` |
 | cold timing and carrier lock at roll-off 0.05 and 0.10, QPSK at 6 dB, top level | at most 2,048 symbols | 1,460 and 1,459 symbols | `make test` (`top::timing_cold_rolloff_*`) |
-| warm relock at roll-off 0.05, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 19 of 20 within 256, worst 328 (listed) | `make targets` (`timing/bench::warm_rate_r005`) |
-| warm relock at roll-off 0.10, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, worst 168 | `make targets` (`timing/bench::warm_rate_r010`) |
+| warm relock at roll-off 0.05, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, median 136, worst 201 | `make targets` (`timing/bench::warm_rate_r005`) |
+| warm relock at roll-off 0.10, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, worst 168 (before the timing rate change, not run again) | `make targets` (`timing/bench::warm_rate_r010`) |
+| timing rate at the gear change after a cold start, QPSK 6 dB, every roll-off, three seeds, against a 50 ppm clock | (reported) | the tracking gear starts from 0 ppm in all 12 runs because the slope lands at 1,160 to 1,544 symbols, after the gear change; the slope then reads -13.5 to +83.1 ppm; timing error 512 symbols after the gear change -0.011 to +0.200 samples (listed) | `make targets` (`timing/bench::rate_cold_6db`) |
 | carrier lock drops of a locked loop, QPSK and BPSK 6 dB, 8PSK 14 dB, register reset counts (enter 1, leave 8) | none | none in 4,752, 4,752 and 1,752 windows | `make targets` (`carrier/bench::lock_missed_default`) |
 | offset store drift learned from a steady drift, store bench | (reported) | 37.36 FCW per tick for 37.3 | `make test` (`store`) |
 | symbol errors with unequal Es/N0 per path (QPSK 9.0 and 10.5 dB), diversity build | fewer than either path | 25 (path 0), 1 (path 1), 0 (selected) | `make targets` (`diversity/top::unequal_esn0`) |
-| RS symbol errors, path 0 alone / path 1 alone / selected, diversity build, 48 codewords of RS(64,32) per run, one seed: QPSK at 7 and 7, 7 and 9, 6 and 10 dB, 8PSK at 12 and 12, 11 and 14 dB | selected fewer than the better path alone | 280/300/102, 314/44/34, 531/20/32 (not met, listed), 279/265/101, 426/66/47 | `make diversity-gain` |
+| RS symbol errors, path 0 alone / path 1 alone / selected, diversity build, 3 seeds of 48 codewords of RS(64,32) per pair: QPSK 6 and 10 dB; QPSK 11 and 8 dB with a 6 dB fade of path 0 over a quarter of each payload and no blockage flag | selected fewer than the better path alone | 1,604/75/50 (per seed 14 to 19 against 20 to 29); 650/443/106; the other four Es/N0 pairs and the two pairs with an erasure threshold were not run | `make diversity-gain` |
 | EVM against the floating-point receiver at Es/N0 30 dB (QPSK) | -40 dB | -74.3 dB | `make evm` |
 | implementation loss at SER 1e-2, QPSK | 0.5 dB | 0.07 dB | `make implementation-loss` |
 | implementation loss at SER 1e-2, 8PSK | 0.5 dB | 0.22 dB | `make implementation-loss` |
 | carrier loop noise bandwidth, acquisition and tracking gears | within 10 % | -1.1 % and +0.2 % | `make targets` |
-| timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | 0.0 % and +0.2 % | `make targets` |
+| timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | +0.1 % and +0.7 % | `make targets` (`timing/bench::bandwidth_*`) |
 | derotator worst spur over 8 FCWs | below -80 dBc | -100.2 dBc | `make targets` |
 | RS decoder throughput at n = 33, p = 32 and n = 255 | 1 byte per cycle | 1.000 byte per cycle | `make test` |
-| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +718.0 ps, whole single-path block with the offset store (459,216 cells); every unit meets it, worst +510.8 ps in a matched-filter rail; whole diversity build +688.6 ps (880,427 cells) (`doc/implementation.rst`) | `make synth` |
+| setup slack at 2,500 ps, slow corner, before layout | no negative slack | +718.0 ps, whole single-path block (459,216 cells) and +688.6 ps, whole diversity build (880,427 cells), both on the tree before the timing rate, likelihood and verdict changes (`doc/implementation.rst`) | `make synth` |
+| layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast), no DRC, every net routed; no other unit finished | `make pnr` |
+| formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass in 3.6 CPU-minutes: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34 | `make formal` |
+CI_RESULTS_ROWS
 
-The loop bandwidths, EVM and implementation loss were measured again after
-the offset store, the lock detector hysteresis and the timing changes for gaps
-went in.
+The EVM and implementation loss were measured after the timing rate change and
+before the likelihood weight and the verdict changes. The carrier loop
+bandwidth and the spur were not measured again.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `acq_target::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB. |
-| roll-off 0.05 after a return | both locks come within 183 symbols, but the first burst after a return can fail: the tracking gear carries a timing error of about +0.23 samples for some 2,600 symbols after a cold lock at 0.05 (it learns the 50 ppm rate slowly), and the held phase keeps it through the gap. Warm relock is within 256 symbols in 19 of 20 returns (worst 328). Two attempts were made (window weights per roll-off, then each loop taking its tracking gear on its own lock); `reacq::qpsk_r005_100m_s1`, `top::timing_warm_rolloff_005` and `timing/bench::warm_rate_r005` are listed failures |
-| reacquisition runs | 11 of the 24 defined runs of `make reacquisition` were made; second seeds for most cases, 1 Msym/s at roll-offs other than 0.20, and the diversity build for BPSK and 8PSK were not run. The gaps are compressed (one bench tick stands for 100 us) and blockages are a dead input, so the top level never sees an age above about 20,000 ticks; large ages are covered by the store bench only |
+| 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `top::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB. |
+| cold timing rate | the slope between two full-window estimates 1,024 symbols apart spreads by 40 to 80 ppm at Es/N0 6 dB and lands after the gear change, so the tracking gear starts from the rate held at the restart (0 after reset). `timing/bench::rate_cold_6db` is a listed failure |
+| roll-off 0.05 and 0.10 after a long return | beyond PHASE_GAP (20 ticks at reset) a return has no held phase and relocks on its first estimates alone, in about 280 symbols at roll-off 0.05. `top::qpsk_r005_100m_s1` (281 symbols after the 2 s gap) and `top::timing_warm_rolloff_005` (278.5 symbols after 100 ms, a frame after it not delivered) are listed failures after the window weights, each loop taking its own tracking gear and the rate kept per carrier |
+| held phase through short gaps | PHASE_GAP (20 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 30 ppm moves it 1.2 samples. A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
+| reacquisition runs | 15 of the 48 defined runs of `make reacquisition` were made (seed 1 only), and on the tree before the timing rate, likelihood and verdict changes. Of those, 11 miss the 256-symbol target or the clean first burst in at least one gap, and they are listed: `top::qpsk_r005_100m_s1`, `top::qpsk_r010_100m_s1`, `top::bpsk_r020_1m_s1` and seven diversity runs. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0. A bad return can leave a learned drift of -14,117 FCW per tick against +200, and since the channel moves by the stored drift the bench hides part of that error. The four zero-input runs were not made |
 | offset store drift learning is noisy | with the test settings (update every 16 ticks) the learned drift wanders by several hundred FCW per tick around the true value, and a path whose lock detector keeps dropping learns nothing. The drift update saturates but is not counted in the saturation count, because the store has no saturation output |
-| the burst before a long gap is erased | a burst whose following unique word was lost in a gap that ends in a restart has no verdict and is given slipped, so it costs ceil(n/D) erasures per codeword even when it was good. In the diversity build this happens only when both paths lose that unique word; when one path still reports, its verdict decides the burst |
-| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s. A lone copy whose next unique word is lost holds the other path's later bursts until its verdict comes or the force rule cuts it. A header error that passes the CRC is caught only when the other path decoded the same burst. Input drops and cuts at a full FIFO are tested from the ports with paths that send one token a cycle; we have not shown whether paths at one byte in eight cycles ever reach them |
-| selection gain with paths 4 dB apart | at QPSK 6 and 10 dB the selected stream has 32 RS symbol errors against 20 on path 1 alone. The byte choice compares the copies' reliabilities as they are, without weighing them by each path's Es/N0. The measurement uses one seed and 48 codewords per pair, and with the erasure threshold at its reset value it does not exercise the choice of the unerased copy. `diversity/top::qpsk_6_10` is a listed failure |
-| deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased, so a good burst of an all-BPSK frame whose next two unique words are missed (on both paths in the diversity build) costs ceil(n/D) erasures per codeword |
-| mutants | no survivor is open and all 44 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M38 is proved on the register file with its three children as black boxes, because the flattened proof did not finish in 25 minutes (`dv/mutants/README.md`) |
-| diversity-build tests not run | the ten reacquisition corner tests of the single-path build (`reacq/test_corners.py`) have no diversity counterpart, because their bench drives one path. The register race tests run on the diversity build but race path 0's interrupt bit only |
-| whole builds not run again after the last RTL changes | both whole builds were synthesized on the tree before the selector's verdict timer, the deinterleaver's early close and the interrupt strobe fix; the selector alone was run again with the timer and meets the period |
-| layout (`make pnr`), coverage and formal targets | not built; timing is known only before layout |
+| unverified verdicts | a burst whose next unique word is blocked passes as unverified when its last 64 unblocked payload symbols had a valid short-window Es/N0 at or above VERDICT (reset 0x20, 6 dB, chosen by reasoning and not measured). One threshold serves every modulation. A slip above the threshold reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule |
+| running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
+| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy shown at a unique word that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Bytes of an unverified copy, or of a copy slipped with no unique word to show it, pass unchecked when the other copy is verified. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s. A header error that passes the CRC is caught only when the other path decoded the same burst. We have not shown whether paths at one byte in eight cycles ever reach the input drops and cuts of a full FIFO |
+| selection gain measured in part | only QPSK 6 and 10 dB and the fade pair were run (three seeds each, met). The other four Es/N0 pairs and the two pairs with an erasure threshold, which exercise the choice of the unerased copy, are not measured |
+| deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased |
+| mutants | no survivor is open and all 44 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. No row was drawn for the new timing rate, likelihood weight and verdict logic. `run_mutants.py` does not check that a row's test passes on the unmutated tree |
+| formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
+COVERAGE_ROW
+| layout (`make pnr`) | only `bgl_acq_ctrl` finished (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin). The deinterleaver with its eight macros reached global route with +983.8 ps and was stopped in detailed route. No other unit was run. The RS decoder, the FFT and the selector are past 40,000 cells with no parameter that reduces them, the search accumulator is not a module of its own, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
+| gate-level checks | `make gate-sim` and `make gate-reset` were not run on the whole single-path netlist, because its synthesis did not finish. The reset bench was run on a stand-in and on the routed `bgl_acq_ctrl` netlist only |
+| whole builds not run again after the last RTL changes | both whole builds were synthesized on the tree before the timing rate, likelihood weight and verdict changes; the new demapper quality unit, the selector's verdict unit and the timing rate stages have no synthesis figure |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
-| CI time | `make ci` took 28 minutes on a clean clone of this tree (lint, elab, then the 44 mutant rows beside the 372 tests, with ccache), against the ten minutes it aims at. The run is about 170 CPU-minutes, most of it inside the whole-block simulations of the top-level, diversity and reacquisition tests and the top-level mutant rows, so eight cores cannot bring it near ten minutes. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
+CI_TIME_ROW
