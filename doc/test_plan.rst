@@ -12,18 +12,23 @@ test run has to reach, and how we measure it.
 Coverage collection
 -------------------
 
-``make ci`` sets ``BGL_COVERAGE=1``, so every Verilator build of the run is
-made with ``--coverage-line --coverage-user`` and every simulation writes its
-own data file to ``build/coverage/data`` (one file per build, test and seed).
-There is no second pass. ``make coverage`` merges the files of the last
-``make test`` run with ``verilator_coverage --write`` and prints the figures of
-the RTL per unit and for the whole block, then every cover point of this plan
-that was not hit. The line and branch figures count only the files under
-``rtl/``. Testbench modules and the checkers are left out. Outside CI the same
-data come from ``BGL_COVERAGE=1 make test``, and
-``python dv/coverage_report.py --files --missed`` adds the figures of every file
-and the lines and branches that were not hit. The data of a failed test, a
-listed known failure included, are deleted, so its coverage is not counted.
+``make coverage`` runs ``make test`` again with ``BGL_COVERAGE=1``, so every
+Verilator build of that run is made with ``--coverage-line --coverage-user``
+and every simulation writes its own data file to ``build/coverage/data`` (one
+file per build, test and seed). It then merges the files with
+``verilator_coverage --write`` and prints the figures of the RTL per unit and
+for the whole block, then every cover point of this plan that was not hit. The
+line and branch figures count only the files under ``rtl/``. Testbench modules
+and the checkers are left out. ``python dv/coverage_report.py --files
+--missed`` adds the figures of every file and the lines and branches that were
+not hit. The data of a failed test, a listed known failure included, are
+deleted, so its coverage is not counted.
+
+Coverage is not collected in ``make ci``. In a ``make ci`` run on eight cores the
+coverage build of the path model was still compiling after twenty-two minutes,
+and the whole-block simulations take about 2.8 times the CPU with coverage, so
+``make ci`` with coverage in every build did not fit its time. No full
+coverage run has been made yet.
 
 We count coverage the way Verilator instruments it:
 

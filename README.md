@@ -51,16 +51,13 @@ It creates `.venv` from `dv/requirements.txt` and runs `make lint`
 builds: no latch, combinational loop, undriven or multiply driven net),
 `make formal` (the SymbiYosys proofs in `dv/formal/`, see `doc/formal.rst`),
 `make mutants` (the mutant rows of the units listed in
-`dv/mutants/enabled.txt`), `make test` (every cocotb test not marked as a
-target measurement, with Verilator line, branch and cover-point coverage in
-every build) and `make coverage` (the merged coverage of that test run against
-`doc/test_plan.rst`). It ends with a table of the wall and CPU time of each
+`dv/mutants/enabled.txt`) and `make test` (every cocotb test not marked as a
+target measurement). It ends with a table of the wall and CPU time of each
 stage, taken with `/usr/bin/time`. Verilator, slang, Yosys, SymbiYosys and
 Verible must be on `PATH`; `.ci/run` installs the rest and calls `make ci`.
 Tests listed in `dv/known_failures.txt` are reported as expected failures,
-proofs listed in `dv/formal/known_failures.txt` as known failures, and coverage
-misses listed in `dv/coverage_known.txt` as known misses. Any other failure
-fails the run. No test has been moved out of `make ci`.
+and proofs listed in `dv/formal/known_failures.txt` as known failures. Any
+other failure fails the run. No test has been moved out of `make ci`.
 
 The whole-block models make public only the ports and the signals listed in
 `dv/tests/top/bgl_bdm_public.vlt`, which keeps them about six times faster. A
@@ -74,7 +71,9 @@ slow corner. It needs `FLOW_HOME` and takes about three hours on one core.
 `make pnr` lays out the units one after the other with the stock OpenROAD flow
 (`make pnr UNIT=name` for one), and `make gate-sim` and `make gate-reset` run
 the synthesized whole-block netlist (see `doc/implementation.rst`).
-`make prove` runs the eqy proofs of the mutant rows listed in
+`make coverage` runs `make test` again with Verilator line, branch and
+cover-point coverage in every build and reports the merged figures against
+`doc/test_plan.rst`. `make prove` runs the eqy proofs of the mutant rows listed in
 `dv/mutants/proved.tsv`. It is not part of `make ci` because its three proofs
 take about 33 minutes.
 
@@ -98,7 +97,7 @@ take about 33 minutes.
 | single-path and diversity builds from samples to decoded bytes | run end to end in the top-level tests |
 | acquisition trials during long blockages | built, unit and path tests |
 | formal proofs at small sizes: `bgl_fifo`, AXI4-Lite, report stream and selector input proved; deinterleaver, selector and RS decoder bounded | built, `make formal` in `make ci` (`doc/formal.rst`) |
-| line, branch and cover-point coverage of the `make ci` test run against the test plan | built, `make coverage` in `make ci` (`doc/test_plan.rst`) |
+| line, branch and cover-point coverage of a test run against the test plan | built, `make coverage` outside `make ci` (`doc/test_plan.rst`); no full run yet |
 | unit-by-unit layout on ASAP7 and gate-level checks of the synthesized netlist | built, `make pnr`, `make gate-sim`, `make gate-reset`; one unit laid out, the gate-level checks not run on the whole netlist |
 
 ## Measured results
@@ -151,7 +150,7 @@ bandwidth and the spur were not measured again.
 | deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased |
 | mutants | no survivor is open and all 44 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. No row was drawn for the new timing rate, likelihood weight and verdict logic. `run_mutants.py` does not check that a row's test passes on the unmutated tree |
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
-COVERAGE_ROW
+| coverage | `make coverage` is not part of `make ci`, because a coverage build of the path model was still compiling after 22 minutes in a `make ci` run on eight cores and the whole-block simulations take 2.75 to 2.78 times the CPU with coverage (the RS bench 2.05 times). No full coverage run has been made. Partial data (25 tests of a whole run and 12 runs of mapped tests, on the tree before the timing rate, likelihood and verdict changes) reach 87.8 % of lines and 90.8 % of branches, with the acquisition controller (69.0 % / 71.6 %), demapper (53.3 % of lines), frame sync (79.6 % / 81.8 %) and selector (74.4 % / 71.2 %) under 90 %, and 34 of the 83 cover points of the test plan hit. No test was added for those units. `dv/coverage_known.txt` is not written, so `make coverage` fails on every miss |
 | layout (`make pnr`) | only `bgl_acq_ctrl` finished (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin). The deinterleaver with its eight macros reached global route with +983.8 ps and was stopped in detailed route. No other unit was run. The RS decoder, the FFT and the selector are past 40,000 cells with no parameter that reduces them, the search accumulator is not a module of its own, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
 | gate-level checks | `make gate-sim` and `make gate-reset` were not run on the whole single-path netlist, because its synthesis did not finish. The reset bench was run on a stand-in and on the routed `bgl_acq_ctrl` netlist only |
 | whole builds not run again after the last RTL changes | both whole builds were synthesized on the tree before the timing rate, likelihood weight and verdict changes; the new demapper quality unit, the selector's verdict unit and the timing rate stages have no synthesis figure |
