@@ -15,8 +15,8 @@ from model.bglmodel import transaction as tx
 CLOCK_NS = 2.5
 SEQ_MASK = 0xFFFF
 
-TOK_START, TOK_BYTE, TOK_END, TOK_CLEAN, TOK_SLIPPED, TOK_MISSING, TOK_ABORT = range(7)
-TOKEN_NAMES = ("START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT")
+TOK_START, TOK_BYTE, TOK_END, TOK_CLEAN, TOK_SLIPPED, TOK_MISSING, TOK_ABORT, TOK_UNVERIFIED = range(8)
+TOKEN_NAMES = ("START", "BYTE", "END", "CLEAN", "SLIPPED", "MISSING", "ABORT", "UNVERIFIED")
 STATE_NAMES = ("IDLE", "COLD", "WARM", "SETTLE", "TRACK", "BLOCKED")
 
 
@@ -301,8 +301,8 @@ def check_tokens(tokens, schedule):
     """Token grammar and bytes against the transmitted bursts.
 
     From the first START on, every burst of the schedule must follow in order
-    as START, P bytes, END and CLEAN, except the last, which may lack its
-    verdict. Wrong bits are counted per modulation and judged by the caller.
+    as START, P bytes, END and CLEAN, or UNVERIFIED where the next unique word
+    position was blocked, except the last, which may lack its verdict. Wrong bits are counted per modulation and judged by the caller.
     """
     expected = expected_bursts(schedule)
     index = {(d["frame_count"], d["b"]): i for i, (d, _, _) in enumerate(expected)}
@@ -344,12 +344,13 @@ def check_tokens(tokens, schedule):
         result.bit_errors[modulation] = result.bit_errors.get(modulation, 0) + wrong
         result.bytes_checked[modulation] = result.bytes_checked.get(modulation, 0) + len(payload)
         result.erased += erased
-        for kind in (TOK_END, TOK_CLEAN):
+        for kinds_allowed in ((TOK_END,), (TOK_CLEAN, TOK_UNVERIFIED)):
             if position == len(tokens):
                 break
             token = tokens[position][1]
-            if token["kind"] != kind or token["desc"] != desc:
-                result.errors.append(f"burst {burst}: expected {TOKEN_NAMES[kind]}, got "
+            if token["kind"] not in kinds_allowed or token["desc"] != desc:
+                expected_names = " or ".join(TOKEN_NAMES[kind] for kind in kinds_allowed)
+                result.errors.append(f"burst {burst}: expected {expected_names}, got "
                                      f"{TOKEN_NAMES[token['kind']]} {token['desc']}")
                 return result
             position += 1

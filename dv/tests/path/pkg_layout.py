@@ -162,7 +162,11 @@ def path_config(**overrides):
             "lock_leave": (regs["CARRIER_LOCK"] >> 12) & 0xF,
         },
         "demap": {"erase_threshold": regs["DEMAP"] & 0xFF},
-        "frame": {"uw_threshold": regs["FRAME"] & 0xFFFF, "miss_limit": (regs["FRAME"] >> 16) & 0xF},
+        "frame": {
+            "uw_threshold": regs["FRAME"] & 0xFFFF,
+            "miss_limit": (regs["FRAME"] >> 16) & 0xF,
+            "verdict_quality": regs.get("VERDICT", 0) & 0xFF,
+        },
         "acq": {
             "enable": ctrl & 1,
             "restart": 0,
