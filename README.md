@@ -127,7 +127,7 @@ take about 33 minutes.
 | setup slack at 2,500 ps, slow corner, before layout | no negative slack | +718.0 ps, whole single-path block (459,216 cells) and +688.6 ps, whole diversity build (880,427 cells), both on the tree before the timing rate, likelihood and verdict changes (`doc/implementation.rst`) | `make synth` |
 | layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast), no DRC, every net routed; no other unit finished | `make pnr` |
 | formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass in 3.6 CPU-minutes: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34 | `make formal` |
-| `make ci` (lint, elab, formal, 44 mutant rows, 425 tests) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 150 CPU-minutes | 13.1 minutes and 97.6 CPU-minutes: tests 66.5 (of which whole-block and path builds and simulations most), mutants 25.4, formal 3.7, elab 1.3, lint 0.8; without coverage, which is not in `make ci` | `make ci` |
+| `make ci` (lint, elab, formal, 44 mutant rows, 425 tests) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 150 CPU-minutes | 13.7 minutes and 105.4 CPU-minutes: tests 70.3, mutants 29.2, formal 3.7, elab 1.4, lint 0.9; 422 tests passed and 3 listed failures were xfail; without coverage, which is not in `make ci` | `make ci` |
 
 The EVM and implementation loss were measured after the timing rate change and
 before the likelihood weight and the verdict changes. The carrier loop
@@ -155,4 +155,4 @@ bandwidth and the spur were not measured again.
 | gate-level checks | `make gate-sim` and `make gate-reset` were not run on the whole single-path netlist, because its synthesis did not finish. The reset bench was run on a stand-in and on the routed `bgl_acq_ctrl` netlist only |
 | whole builds not run again after the last RTL changes | both whole builds were synthesized on the tree before the timing rate, likelihood weight and verdict changes; the new demapper quality unit, the selector's verdict unit and the timing rate stages have no synthesis figure |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
-| CI time | `make ci` took 13.1 minutes and 97.6 CPU-minutes on eight cores, so on two cores it needs about 50 minutes. It does not include coverage (see coverage above). The five surviving mutant rows still run every test in their lists. Each test process spends about 6 CPU-seconds importing galois and compiling its field. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
+| CI time | `make ci` took 13.7 minutes and 105.4 CPU-minutes on eight cores, so on two cores it needs at least 53 minutes. It does not include coverage (see coverage above). The five surviving mutant rows still run every test in their lists. Each test process spends about 6 CPU-seconds importing galois and compiling its field. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
