@@ -14,9 +14,16 @@ module bgl_fifo #(
     output logic [$clog2(DEPTH+1)-1:0] count_o
 );
 
-  // byte (17 bits) and control (50 bits) entries of the skew buffer; other FIFOs keep their depth
-  localparam bit SKEW_BYTES = (WIDTH == 17) && (DEPTH > 4);
-  localparam bit SKEW_CONTROL = (WIDTH == 50) && (DEPTH > 4);
+  // byte and control entries of the skew buffer, whose widths follow the package (the control entry
+  // ends with the 8-bit byte count and the unchecked bit); other FIFOs keep their depth
+  localparam int unsigned SKEW_BYTE_WIDTH = 8 + 1 + bgl_pkg::REL_WIDTH;
+  localparam int unsigned SKEW_CONTROL_WIDTH = $bits(
+      bgl_pkg::token_e
+  ) + $bits(
+      bgl_pkg::burst_desc_t
+  ) + 8 + 1;
+  localparam bit SKEW_BYTES = (WIDTH == SKEW_BYTE_WIDTH) && (DEPTH > 4);
+  localparam bit SKEW_CONTROL = (WIDTH == SKEW_CONTROL_WIDTH) && (DEPTH > 4);
   localparam int unsigned HELD = (SKEW_BYTES || SKEW_CONTROL) ? 4 : DEPTH;
   localparam int unsigned PTR_WIDTH = (HELD > 1) ? $clog2(HELD) : 1;
   localparam int unsigned CNT_WIDTH = $clog2(DEPTH + 1);
