@@ -166,6 +166,30 @@ async def unverified_errors(registers, paths, expected):
 
 
 # TESTS
+async def blocked_uw_after_target(dut, seed, paths, specs, target, unerased_what, return_what):
+    """The UW after frame target blocked by 30 dB until a restart: the frame is decoded with no erasure,
+    leaves before the signal returns, and one unverified verdict is counted per path."""
+    state = {}
+
+    def edit(schedule, channel):
+        uw = schedule.burst_start[burst_position(schedule, target + 1)]
+        state["return"] = uw + UW_LEAD + GAP_SYMBOLS
+        block_from(schedule, channel, uw + UW_LEAD)
+
+    stimulus, other = make_paths(specs, seed, paths, edit)
+    schedule = stimulus.schedule
+    checks = lenient_except(schedule, {target - 1})
+    _, registers, delivered, returned, errors = await run_verdict(dut, stimulus, other, checks, target - 1,
+                                                                  state["return"], 12.0, seed)
+    errors += unerased_errors(schedule, delivered, target, unerased_what)
+    errors += before_return_errors(delivered, target, returned, return_what)
+    counted, counts = await unverified_errors(registers, paths, {1})
+    errors += counted
+    dut._log.info("frame %d: %s; unverified counts %s", target,
+                  [cw.describe() for cw in delivered.get(target, [])], counts)
+    report(dut, errors)
+
+
 @cocotb.test()
 async def blockage_after_burst_d1(dut):
     """D = 1 QPSK bursts at 30 dB. The signal drops by 30 dB, the noise going on, from 24 symbols into the
@@ -177,25 +201,8 @@ async def blockage_after_burst_d1(dut):
     specs = warm_up(rng)
     target = len(specs) + 3
     specs += [(code, [QPSK]) for code in solo_codes(6)]
-    state = {}
-
-    def edit(schedule, channel):
-        uw = schedule.burst_start[burst_position(schedule, target + 1)]
-        state["return"] = uw + UW_LEAD + GAP_SYMBOLS
-        block_from(schedule, channel, uw + UW_LEAD)
-
-    stimulus, other = make_paths(specs, seed, paths, edit)
-    schedule = stimulus.schedule
-    checks = lenient_except(schedule, {target - 1})
-    bench, registers, delivered, returned, errors = await run_verdict(dut, stimulus, other, checks, target - 1,
-                                                                      state["return"], 12.0, seed)
-    errors += unerased_errors(schedule, delivered, target, "its next UW blocked")
-    errors += before_return_errors(delivered, target, returned, "D = 1, next UW blocked")
-    counted, counts = await unverified_errors(registers, paths, {1})
-    errors += counted
-    dut._log.info("frame %d: %s; unverified counts %s", target,
-                  [cw.describe() for cw in delivered.get(target, [])], counts)
-    report(dut, errors)
+    await blocked_uw_after_target(dut, seed, paths, specs, target, "its next UW blocked",
+                                  "D = 1, next UW blocked")
 
 
 @cocotb.test()
@@ -298,22 +305,5 @@ async def blocked_uw_after_last_burst(dut):
     target = len(specs)
     specs += [(CODE_DEEP, [QPSK] * CODE_DEEP.depth)]
     specs += [(code, [QPSK]) for code in solo_codes(3)]
-    state = {}
-
-    def edit(schedule, channel):
-        uw = schedule.burst_start[burst_position(schedule, target + 1)]
-        state["return"] = uw + UW_LEAD + GAP_SYMBOLS
-        block_from(schedule, channel, uw + UW_LEAD)
-
-    stimulus, other = make_paths(specs, seed, paths, edit)
-    schedule = stimulus.schedule
-    checks = lenient_except(schedule, {target - 1})
-    bench, registers, delivered, returned, errors = await run_verdict(dut, stimulus, other, checks, target - 1,
-                                                                      state["return"], 12.0, seed)
-    errors += unerased_errors(schedule, delivered, target, "D = 4, the UW after b = 3 blocked")
-    errors += before_return_errors(delivered, target, returned, "D = 4, the UW after b = 3 blocked")
-    counted, counts = await unverified_errors(registers, paths, {1})
-    errors += counted
-    dut._log.info("frame %d: %s; unverified counts %s", target,
-                  [cw.describe() for cw in delivered.get(target, [])], counts)
-    report(dut, errors)
+    await blocked_uw_after_target(dut, seed, paths, specs, target, "D = 4, the UW after b = 3 blocked",
+                                  "D = 4, the UW after b = 3 blocked")
