@@ -14,7 +14,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import bgl_sim  # noqa: E402
-from run_mutants import HERE, ROOT, read_tsv  # noqa: E402
+from run_mutants import HERE, ROOT, misplaced, read_tsv  # noqa: E402
 
 # Children kept as black boxes, for units whose flattened proof does not finish.
 # Both sides read them from the same unchanged sources, so eqy proves the inputs
@@ -35,11 +35,11 @@ def prove(mutant_id):
     target = ROOT / row["file"]
     text = target.read_text()
     lines = text.splitlines(keepends=True)
-    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-    if not matches:
-        print(f"{mutant_id}: line gone from {row['file']}, not proved")
+    faults = misplaced([row])
+    if faults:
+        print(f"{faults[0]}, not proved")
         return 1
-    index = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
+    index = int(row["line"]) - 1
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     (work / "gold.sv").write_text(text)
     lines[index] = indent + row["new"] + "\n"
