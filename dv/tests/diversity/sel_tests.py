@@ -238,6 +238,37 @@ async def slip_of_copy_without_bytes(dut):
 
 
 @cocotb.test()
+async def abort_after_slip(dut):
+    """A copy that supplied bytes and then aborted has no verdict and does not vote, also when its
+    path's burst before it was SLIPPED: the burst takes the other copy's CLEAN."""
+    rng = random.Random(SEED + 28)
+    plans = frame_plans(rng, 2200, (20, 4, 1, 2), {0: ("slip", "normal"), 1: ("abort", "normal")})
+    plans[1].abort_at = [12, 0]
+    streams = build_streams(rng, plans, Shape(spacing=3, skew=6))
+
+    # path 0 wins the bytes before its abort
+    key = plans[1].desc.key
+    for path, erased in ((0, 0), (1, 1)):
+        inside = False
+        stream = streams[path]
+        for i, (time, token) in enumerate(stream):
+            if token.kind == sm.START:
+                inside = token.desc.key == key
+            elif token.kind == sm.BYTE and inside:
+                stream[i] = (time, sm.Token(sm.BYTE, data=token.data, erased=erased, reliability=token.reliability))
+
+    end = max(s[-1][0] for s in streams) + 600
+    tail = with_closing(rng, frame_plans(rng, 2201, (20, 4, 1, 1)), Shape(spacing=3))
+    streams = [s + [(t + end, tok) for t, tok in extra] for s, extra in zip(streams, tail)]
+    model, expected = predict(streams, 100)
+    assert usable(model, expected), expected.ambiguous + expected.force_risk
+    aborted = expected.bursts[1]
+    assert aborted.report.path0_bytes > 0, f"stimulus: path 0 supplied nothing, {aborted.describe()}"
+    assert aborted.tokens[-1].kind == sm.CLEAN, f"stimulus: {aborted.describe()}"
+    await run_streams(dut, streams, expected, 100, SEED + 28)
+
+
+@cocotb.test()
 async def late_keys(dut):
     """Path 1 sends a frame again that has already left (1 to 15 frames behind, and the same frame with a
     lower burst index); its copies are late and dropped."""

@@ -17,6 +17,7 @@ TESTS = [
     "header_mismatch",
     "missing_and_aborts",
     "slip_of_copy_without_bytes",
+    "abort_after_slip",
     "late_keys",
     "key_order",
     "timeout_boundary",
