@@ -24,7 +24,7 @@ BLACK_BOXES = {
 }
 
 
-def prove(mutant_id):
+def prove(mutant_id, jobs):
     rows = [r for r in read_tsv(HERE / "mutants.tsv") if r["id"] == mutant_id]
     if not rows:
         print(f"{mutant_id}: no such row in mutants.tsv, not proved")
@@ -62,7 +62,7 @@ def prove(mutant_id):
         config += f"prep -top {row['unit']}\n\n"
     config += "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n"
     (work / "proof.eqy").write_text(config)
-    result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", "4"], cwd=work, capture_output=True, text=True)
+    result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", str(jobs)], cwd=work, capture_output=True, text=True)
     print(result.stdout[-1500:])
     passed = result.returncode == 0 and "DONE (PASS" in result.stdout
     print(f"{mutant_id}: {'proved equivalent' if passed else 'not proved'}")
@@ -73,6 +73,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids to prove")
     parser.add_argument("--all", action="store_true", help="every row of proved.tsv")
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     ids = list(args.ids)
     if args.all:
@@ -84,7 +85,7 @@ def main():
         if shutil.which(tool) is None:
             print(f"prove: {tool} is not on PATH, so no proof can run")
             return 1
-    failed = [mutant_id for mutant_id in ids if prove(mutant_id) != 0]
+    failed = [mutant_id for mutant_id in ids if prove(mutant_id, args.jobs) != 0]
     print(f"prove: {len(ids) - len(failed)} of {len(ids)} proved" + (f", not proved: {' '.join(failed)}" if failed else ""))
     return 1 if failed else 0
 
