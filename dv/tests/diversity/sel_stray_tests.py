@@ -9,16 +9,17 @@ from sel_tests import SEED, drops, later_traffic, lone_burst, run_streams
 
 @cocotb.test()
 async def stray_verdict_dropped(dut):
-    """A second verdict after END and its verdict is dropped and takes no control entry. While the
-    selector is busy with path 1's burst, path 0 sends a 4-byte burst with END and CLEAN, a second
-    CLEAN and 13 MISSING tokens. The burst's three entries and the 13 MISSING tokens fill the 16
-    control entries exactly, so nothing is dropped. Had the second CLEAN been written, the last
-    MISSING would have been dropped."""
+    """A verdict not following END is dropped and takes no control entry. While the selector is busy
+    with path 1's burst, path 0 sends a 4-byte burst with a CLEAN between its second and third byte,
+    then END, CLEAN, a second CLEAN and 13 MISSING tokens. The burst's three entries and the 13
+    MISSING tokens fill the 16 control entries exactly, so nothing is dropped. Had either stray
+    CLEAN been written, the last MISSING would have been dropped."""
     rng = random.Random(SEED + 29)
     timeout = 100
     _, path0, path1 = lone_burst(rng, 2300)
     short = random_desc(rng, 2301, 0, (4, 2, 1, 1))
-    path0 += copy_tokens(rng, short, 1)
+    copy = copy_tokens(rng, short, 1, spacing=2)
+    path0 += copy[:3] + [(copy[2][0] + 1, sm.Token(sm.CLEAN, short))] + copy[3:]
     path0.append((path0[-1][0] + 1, sm.Token(sm.CLEAN, short)))
     frame = [random_desc(rng, 2302, b, (3, 2, 1, 13)) for b in range(13)]
     path0 += missing_tokens(frame, path0[-1][0] + 2, 1)
@@ -28,7 +29,7 @@ async def stray_verdict_dropped(dut):
     expected = sm.run_admitted(model, streams)
     assert not expected.ambiguous, expected.ambiguous
     assert not any(model.left), "stimulus: tokens left in the model"
-    assert [token.kind for _, _, token in model.stray] == [sm.CLEAN], f"stimulus: stray {model.stray}"
+    assert [token.kind for _, _, token in model.stray] == [sm.CLEAN] * 2, f"stimulus: stray {model.stray}"
     assert drops(model) == [[], []], drops(model)
     left = [burst.report.desc for burst in expected.bursts]
     assert short in left and frame[12] in left, [str(desc) for desc in left]
