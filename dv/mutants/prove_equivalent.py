@@ -1,8 +1,9 @@
 """Prove surviving mutants equivalent to the original unit with eqy.
 
 Writes the original and the mutated unit side by side in build/mutants/proof_<id>/
-and runs eqy on them; exits non-zero unless eqy reports PASS. With --all every
-row of proved.tsv is proved again, and a missing tool or row fails the run.
+and runs eqy on them; exits non-zero unless eqy reports PASS. A row listed in
+SBY_PROOFS is proved by its own SBY harness instead. With --all every row of
+proved.tsv is proved again, and a missing tool or row fails the run.
 """
 
 import argparse
@@ -23,6 +24,25 @@ BLACK_BOXES = {
     "M38": ("bgl_regs_axil", "bgl_regs_status", "bgl_regs_store"),
 }
 
+# A row that differs from its unit only outside the reachable states is proved by SBY on the
+# original unit instead. Its harness carries the mutated line, so the row's new text is checked.
+SBY_PROOFS = {
+    "M58": ("demap_quality_leak.sby", ".value_i    ({1'b1, energy_sum_q}),"),
+}
+
+
+def prove_reachable(row):
+    proof, mutated = SBY_PROOFS[row["id"]]
+    if row["new"] != mutated:
+        print(f"{row['id']}: the harness of {proof} carries {mutated!r}, not the row's new text, not proved")
+        return 1
+    work = ROOT / "build" / "mutants" / f"proof_{row['id']}"
+    result = subprocess.run(["sby", "-f", "-d", str(work), proof], cwd=HERE, capture_output=True, text=True)
+    print(result.stdout[-1500:])
+    passed = result.returncode == 0 and "DONE (PASS" in result.stdout
+    print(f"{row['id']}: {'proved equivalent over the reachable states' if passed else 'not proved'}")
+    return 0 if passed else 1
+
 
 def prove(mutant_id, jobs):
     rows = [r for r in read_tsv(HERE / "mutants.tsv") if r["id"] == mutant_id]
@@ -30,15 +50,17 @@ def prove(mutant_id, jobs):
         print(f"{mutant_id}: no such row in mutants.tsv, not proved")
         return 1
     row = rows[0]
+    faults = misplaced([row])
+    if faults:
+        print(f"{faults[0]}, not proved")
+        return 1
+    if mutant_id in SBY_PROOFS:
+        return prove_reachable(row)
     work = ROOT / "build" / "mutants" / f"proof_{mutant_id}"
     work.mkdir(parents=True, exist_ok=True)
     target = ROOT / row["file"]
     text = target.read_text()
     lines = text.splitlines(keepends=True)
-    faults = misplaced([row])
-    if faults:
-        print(f"{faults[0]}, not proved")
-        return 1
     index = int(row["line"]) - 1
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     (work / "gold.sv").write_text(text)
@@ -81,7 +103,7 @@ def main():
     if not ids:
         print("prove: no mutant to prove")
         return 1
-    for tool in ("eqy", "yosys", "yosys-smtbmc", "bitwuzla"):
+    for tool in ("eqy", "sby", "yosys", "yosys-smtbmc", "bitwuzla"):
         if shutil.which(tool) is None:
             print(f"prove: {tool} is not on PATH, so no proof can run")
             return 1
