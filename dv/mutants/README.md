@@ -18,6 +18,14 @@ pass or cannot run (a missing tool, row or line). It is not part of `make ci`,
 because the M16 proof alone took 20 minutes (25 CPU-minutes) on a loaded
 8-core machine.
 
+A row that differs from its unit only in states the unit never reaches
+cannot be proved by eqy, which takes the matched registers as free inputs.
+Such a row is listed in `SBY_PROOFS` of `prove_equivalent.py` with its own
+SBY harness, which proves on the original unit that every reachable state
+gives the mutated line the same result as the original line. The harness
+carries the mutated line itself, so the script refuses the proof when the
+row's new text differs from it.
+
 A proof normally elaborates the unit flattened with everything below it. A
 unit whose flattened proof does not finish can have its children listed in
 `BLACK_BOXES` of `prove_equivalent.py`. Both sides then read those children as
@@ -34,6 +42,110 @@ build of a top-level row then takes about one CPU-minute, most of it in
 Verilator, where a whole build took about four CPU-minutes (both on a loaded
 8-core machine).
 
+## Line check and relocation
+
+Before any row runs, `run_mutants.py` checks that the old text of every row
+of the table is on the row's line, and fails naming each row that is not.
+A mutant is applied at the row's line only. When the lines of a file move,
+for example after a merge, the rows are moved with
+
+```
+.venv/bin/python dv/mutants/run_mutants.py --relocate M47,M48
+```
+
+which gives each named row the one line within 60 lines of its old line
+that holds its old text. It leaves a row where it is and fails when no line
+or several lines in that window hold the text. The rows that moved are
+written back to `mutants.tsv`, which is then committed. Relocating a row is
+not a new draw: the fault, the old and new text and the catching test stay
+as drawn, and only the line number follows the text.
+
+Up to the line check, a row was applied to the line holding its old text
+nearest to its recorded line, so a row whose text appears more than once
+could land on another line. When the check was added, 24 rows were off
+their lines. We moved each to the line its text moved to by following its
+file's history from the commit where the row's line last held the text
+(a diff of the two versions, with the lines around each line compared).
+Three rows had run on another line holding the same text. M06 and M32 ran
+on the reset branch's copy of their line, and M01 on the reset condition of
+another register block:
+
+| row | drawn line now | line it ran on | run again on its own line |
+|---|---|---|---|
+| M01 | `bgl_timing_tracker.sv` 558 (lock detector) | 326 (pipeline flags) | killed |
+| M06 | `bgl_frame_payload.sv` 108 (default in the clocked branch) | 103 (reset) | killed |
+| M32 | `bgl_timing_est.sv` 226 (default in the clocked branch) | 224 (reset) | killed |
+
+## Unmutated runs of the killing tests
+
+A kill counts only when the test that failed on the mutant passes on the
+unmutated tree. After the rows, `run_mutants.py` takes from each killed
+row's log the first failed test (the rows run with `-x`) and runs each such
+test once on the tree itself. A killed row whose log names no failed test,
+or whose test fails unmutated, fails the run. Survivors need no such run.
+The run uses the tree's own builds, which `make ci` has made for its test
+stage, so it costs the simulation of each distinct killing test and a
+Verilator pass that finds the model up to date.
+
+For the ten new rows below the six distinct killing tests took 32
+CPU-seconds on a loaded 8-core machine (2 to 15 each). For the whole table
+we expect about 29 distinct killing tests with about 170 seconds of
+simulation by `dv/tests/durations.json`, about 3 to 5 CPU-minutes. That
+figure is an estimate and was not measured, because the whole table was not
+run.
+
+## Rows M51 to M60
+
+These rows were drawn from the likelihood weight (`bgl_demap_quality` and the
+demapper that uses it) and the selector's input, reader and verdict units,
+ten rows with five of them on control lines, and committed before their first
+run. No line of `bgl_div_select_verdict` was drawn. Each row was then given
+the one existing test that should see its fault, also before any run. CPU
+seconds are per row with its build in its copy, on a loaded 8-core machine.
+
+| row | line | fault | test | result | CPU-s |
+|---|---|---|---|---|---|
+| M51 | `bgl_div_select_reader.sv` 78 | `busy_o` in every state but READ_LIVE | `test_div_select[key_order]` | killed | 41 |
+| M52 | `bgl_demap_quality.sv` 432 | a written slot is never valid | `test_carrier[weight_fill]` | killed | 63 |
+| M53 | `bgl_demapper.sv` 448 | upper fourth-power sum added on any symbol | `test_carrier[esn0_m2m4]` | killed | 72 |
+| M54 | `bgl_div_select_input.sv` 65 | input register reset inverted | `test_div_select[key_order]` | killed | 41 |
+| M55 | `bgl_div_select_reader.sv` 184 | verdict flags not cleared when a copy is taken | `test_div_select[abort_after_slip]` | killed | 34 |
+| M56 | `bgl_div_select_input.sv` 101 | control FIFO room inverted | `test_div_select[missing_and_aborts]` | killed | 35 |
+| M57 | `bgl_demap_quality.sv` 168 | amplitude product read as negative | `test_carrier[weight_fill]` | killed | 69 |
+| M58 | `bgl_demap_quality.sv` 259 | energy sum read as negative for the leak | `test_carrier[weight_fill]` | proved equivalent | 73 |
+| M59 | `bgl_div_select_input.sv` 150 | START leaves a verdict due | `test_div_select_stray` | killed | 37 |
+| M60 | `bgl_div_select_reader.sv` 102 | control head never popped | `test_div_select[key_order]` | killed | 41 |
+
+Three rows survived their first test, and one more survived a new test:
+
+- M55 survived `cut_burst_verdict_dropped`, two verdict tests and
+  `random_events` (51 CPU-s). The stale flags show only when a copy reaches
+  READ_DONE with no verdict of its own after its path's previous burst had
+  one. The new case `abort_after_slip` sends a SLIPPED burst and then a burst
+  whose path 0 copy supplies bytes and aborts, and it checks the model's
+  CLEAN verdict of the other copy.
+- M56 survived `key_order` (43 CPU-s), which sends no MISSING token. It now
+  names `missing_and_aborts`.
+- M58 survived `weight_fill` (73 CPU-s). The sign bit's weight 2^30 divided
+  by 64 is 2^24, which the truncation to the 24-bit leak drops, so the two
+  lines differ only for an energy sum of 2^30 - 32 or more. With symbols
+  three cycles apart or slower, as the carrier specification states, the sum
+  stays at most 64 (2^24 - 1). The SBY harness
+  `bgl_demap_quality_leak_formal.sv` proves that bound by k-induction at depth
+  4 and shows the mutated leak equal to the original in every such state (2
+  CPU-seconds). As a check that the proof is not vacuous, it was run once
+  without the bound assertion, and once without the spacing assumption and
+  the two helper assertions that follow from it. Both ended in a failed
+  induction step.
+- M59 survived `cut_burst_verdict_dropped` (41 CPU-s) and a first version of
+  `stray_verdict_dropped` that placed its stray verdict after END (33 CPU-s).
+  The fault is seen only when a verdict arrives inside a burst, which a path
+  never sends. The selector specification drops such a verdict, and the
+  stream checker flags it, so `test_div_select_stray.py` builds the selector
+  without `bgl_div_select_sva`. The case places a stray verdict inside a burst
+  and another after the burst's verdict while the control FIFO fills to
+  exactly 16 entries, and checks the model's output with no drop.
+
 ## Removed and added rows
 
 M05, M12, M13 and M21 left the table because their lines are gone from
@@ -41,8 +153,9 @@ M05, M12, M13 and M21 left the table because their lines are gone from
 split. Their replacements M47 to M50 were drawn from `bgl_frame_lock` and
 `bgl_frame_sync` with the frame sync tests as catching tests.
 
-The catching tests of five rows were changed after they survived, because
-the tests named at the draw cannot see their faults:
+The catching tests of eight rows were changed after they survived, because
+the tests named at the draw cannot see their faults. M55, M56 and M59 are
+described under Rows M51 to M60. The other five:
 
 - M35 names the top-level register test `status_after_traffic` instead of
   the reset value and access tests.
@@ -59,7 +172,9 @@ kills them at the lowest cost. Each was run again after the change and killed.
 The RS rows named every RS decoder test, so they ran `random_codes` first. M09
 and M26 stall the decoder, and `latency` has the shortest cycle watchdog. M32
 named every timing test and was killed only by the last,
-`first_estimate_after_reset`. M33 named `register_access`, which passes on it,
+`first_estimate_after_reset`. Those runs of M32 changed the reset branch's copy
+of its line (see Line check and relocation). On its drawn line M32 is killed by
+`first_estimate_after_reset` too (40 CPU-s). M33 named `register_access`, which passes on it,
 ahead of `write_effect_cycle`.
 CPU seconds are per row with its build, measured on a loaded 8-core machine:
 
