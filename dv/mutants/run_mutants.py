@@ -217,6 +217,10 @@ def main():
     if args.rows:
         units = {"rows " + args.rows}
         selected = [r for r in rows if r["id"] in args.rows.split(",")]
+        unknown = set(args.rows.split(",")) - {r["id"] for r in selected}
+        if unknown:
+            print(f"mutants: no such rows {', '.join(sorted(unknown))}")
+            return 1
     elif args.all:
         selected = rows
     else:
