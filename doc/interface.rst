@@ -663,7 +663,9 @@ read-write register. Bits not listed read as zero and ignore writes.
      - RW
      - 0x00000140
      - cold-start timing rate: [7:0] clamp in ppm of the symbol rate,
-       [9:8] span, the slope is taken over 512 x 2^value symbols
+       [9:8] span N = 512 x 2^value symbols, the slope is the mean of the
+       full-window estimates over the second N symbols less the mean over
+       the first N, divided by N
    * - 0x068
      - PHASE_GAP
      - RW

@@ -104,18 +104,21 @@ kept through every gap and restart and is changed outside the loop in two
 ways only.
 
 - A cold restart (``acq_timing_measure_i`` with the restart, at every cold
-  search start) measures it. The first estimate of a full window (``W = L``)
-  after the restart is kept as ``z0``, and the estimate ``N = 512 << span``
-  symbols later, also over a full window, gives ``z1``. The rate becomes
-  ``(z1 - z0) / N``, clamped to +-``rate_clamp_ppm``, and the loop step of
-  that estimate still adds to it. ``N`` is a power of two and a whole number
-  of segments, so the slope is a shift and one rounding. Both windows have
-  the same length, so their centres are exactly ``N`` symbols apart.
+  search start) measures it. From the first estimate of a full window
+  (``W = L``) after the restart, the tracker takes ``2m`` consecutive
+  estimates, ``m = N/S`` for a span of ``N = 512 << span`` symbols. The mean
+  of the last ``m`` less the mean of the first ``m`` is ``N`` times the rate,
+  because every window has the same length and their centres advance by
+  exactly ``S``. The rate becomes that difference over ``N``, clamped to
+  +-``rate_clamp_ppm``, and the loop step of the last estimate still adds to
+  it. ``m`` and ``N`` are powers of two, so the slope is a shift and one
+  rounding. The slope is loaded into the tracker rate in whichever gear is
+  selected when it lands, exactly as a stored rate is loaded at a restart.
 - A return onto another carrier (``acq_timing_rate_load_i`` with the restart)
   loads the rate stored with that carrier's offset store entry.
 
-A restart, or a symbol dropped between the two estimates (blocked or held),
-abandons a measurement in progress, because the segments then no longer
+A restart, or a symbol dropped between the first and the last estimate
+(blocked or held), abandons a measurement in progress, because the segments then no longer
 count the symbols in between. The rate stays as it was in that case. A
 measurement is not repeated until the next cold restart.
 
@@ -126,6 +129,56 @@ The ppm clamp is converted once per cycle to Q6.26 as ``ppm * 17180 / 64``
 The rate saturates at 20 bits (Q6.26, +-1,953 ppm), so ``timing_acq_rate_o``
 is the tracker rate itself, registered at each write. It is what the offset
 store keeps with the entry and what ``PATH_TIMING_RATE`` reads.
+
+Slope span
+~~~~~~~~~~
+
+The span follows from the spread ``s`` of one full-window estimate at the
+lowest Es/N0. The mean of ``m`` consecutive estimates weights each segment by
+the number of windows that cover it, and the two means share seven segments.
+With ``8 s**2`` as the variance of one segment's phase, the slope spread in
+samples per symbol is
+
+.. code-block:: text
+
+   sigma = 4 * s * sqrt(r * (1 - 3.9375 * r)) / N,   r = S / N
+
+It falls as ``N**-1.5``, against ``N**-1`` for two estimates a span apart
+(``sqrt(2) * s / N``), so for the same wait the mean of many spans is the
+better slope.
+
+We require the RMS slope error to be at most a third of the 50 ppm clock
+offset that the specification names, so that a slope is better than starting
+from zero in practically every cold start. The table gives ``s`` at Es/N0
+6 dB and the slope error of the floating-point estimator, predicted by the
+formula and measured by ``test_timing_slope.py`` (``make test``, 60,000
+symbols and three seeds per roll-off). The last column but one is the
+two-point slope that lands at the same time as the mean over 2,048 symbols.
+
+========  ===  =====  ===================  ===================  ===========  ===========
+roll-off  L    s      N = 1,024, ppm:      N = 2,048, ppm:      two points   slope lands
+                      predicted, RMS,      predicted, RMS,      4,096 apart  at N = 2,048
+                      largest              largest              (ppm RMS)    (symbols)
+========  ===  =====  ===================  ===================  ===========  ===========
+0.05      512  0.204  43.3, 37.5, 132      16.5, 13.6, 39       17.0         4,544
+0.10      256  0.170  27.5, 23.8, 84       10.1, 8.5, 26        14.1         4,320
+0.20      256  0.103  16.6, 14.9, 56       6.1, 5.5, 19         8.5          4,320
+0.35      128  0.113  13.3, 12.2, 52       4.8, 4.3, 16         9.1          4,208
+========  ===  =====  ===================  ===================  ===========  ===========
+
+We recommend a span of 2,048 symbols (``span`` = 2) at every roll-off. With
+the reset value of 1,024 symbols single slopes came out 52 to 132 ppm off,
+worse than starting from zero. A span of 4,096 symbols would land after about
+8,400 symbols, when the tracking gear has already learned the rate about as
+well on its own. The slope lands ``L + 2N - S`` symbols after the restart
+when no symbol is dropped.
+
+No slope can be in at the gear change at 6 dB. The cold lock comes 105 to
+585 symbols after the restart, and even a least-squares rate over all ``T``
+symbols before it spreads by ``sqrt(12 * s**2 * L / T**3)``, about 900 ppm at
+roll-off 0.20 with ``T`` = 137. The tracking gear therefore starts from the
+rate held at the restart and learns through its integral path until the slope
+lands.
 
 Recommended gains and design noise bandwidths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -333,7 +386,9 @@ segment sum          26 bit (64 symbols)
 window sum           29 bit, into a 32-bit CORDIC
 angle                20 bit, 2*pi = 2**20
 tracker phase, rate  Q6.26 samples
-cold slope           Q6.26, one rounding after the span shift
+slope term           Q6.16, an estimate less the first, rounded
+slope sum            32 bit, at most 1,023 terms (never overflows)
+cold slope           Q6.26, one rounding after the shift by ``m * N``
 rate                 saturates at 20 bits (+-1,953 ppm), kept in 32
 ppm clamp            Q6.26, ``ppm * 17180`` rounded by 2^6
 error into gains     Q4.12, saturating at +-8 samples
@@ -356,7 +411,7 @@ unit          bit  source
 ============  ===  =======================================
 timing_est    0    ``|x|^2`` rounding
 timing_est    1    ppm clamp conversion
-timing_est    2    error, phase step, rate step or cold slope rounding
+timing_est    2    error, phase step, rate step, slope term or cold slope rounding
 timing_est    3    rate, output phase rounding
 interpolator  0    Farrow operands, either rail
 interpolator  1    Farrow output, either rail
@@ -465,7 +520,8 @@ strobe interval range, ``seq``, the single CORDIC in use, the window fill and
 length of every estimate, and for the held phase that it exists only after a
 restart of a tracker with a phase, serves only the acquisition gear while the
 window is shorter than L, holds the rate, and is dropped with a jump when
-consecutive estimates lock against it.
+consecutive estimates lock against it. They also assert that a measured or
+loaded rate is the tracker rate in the next cycle, in either gear.
 
 Results (``make test`` runs all but the last five rows, ``make targets`` runs
 those):
@@ -492,15 +548,15 @@ test                            conditions                                      
 ``warm_r005_shifted``           0.05, L 512, QPSK 8.5 dB, timing moved 2 samples    265, then 264 after return  within the cold budget
 ``warm_r010_shifted``           0.10, L 256, QPSK 8.5 dB, timing moved 2 samples    137, then 136 after return  within the cold budget
 ``first_estimate_after_reset``  0.35, L 64, QPSK 13 dB, no restart after reset                                  first estimate within 0.002 samples of the float line
-``rate_measured``               0.35, L 128, QPSK 20 dB, +50 ppm, span 512          slope at 648 symbols        rate 3.5 ppm off the clock after the slope
+``rate_measured``               0.35, L 128, QPSK 20 dB, +50 ppm, span 512          slope at 1,145 symbols      rate 2.8 ppm off the clock after the slope
 ``rate_clamped``                as ``rate_measured``, clamp 20 ppm                                              rate at the clamp after the slope
 ``gap_limit``                   0.10, L 256, QPSK 8.5 dB, timing moved 2 samples,   136 after return            no held phase taken, stored rate loaded exactly
                                 no prior, stored rate loaded
 ``bandwidth_acquisition``       0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.563e-2 (design 1.562e-2)
-``bandwidth_tracking``          0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.264e-3 (design 1.255e-3)
+``bandwidth_tracking``          0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.255e-3 (design 1.255e-3)
 ``warm_rate_r005``              0.05, L 512, QPSK 8.5 dB, 20 returns                median 136, worst 201       20 of 20 within 256
-``warm_rate_r010``              0.10, L 256, QPSK 8.5 dB, 20 returns                median 73, worst 168        20 of 20 within 256
-``rate_cold_6db``               every roll-off, QPSK 6 dB, +50 ppm, 3 seeds each    see below                   rate and timing error at the gear change (table below)
+``warm_rate_r010``              0.10, L 256, QPSK 8.5 dB, 20 returns                median 72, worst 168        20 of 20 within 256
+``rate_cold_6db``               every roll-off, QPSK 6 dB, +50 ppm, 3 seeds each    105 to 585                  rate at the slope 1.1 to 14.0 ppm off (table below)
 ==============================  ==================================================  ==========================  =======================================================
 
 The bandwidth targets fit a second-order model from the unwrapped estimate to
@@ -511,42 +567,53 @@ find a slope of 0.99.
 
 The ``warm_rate`` targets repeat a return after a 300-symbol gap over 20
 channel seeds and require every relock within 256 symbols. The lock and
-result columns of the rows above ``rate_measured`` and the ``warm_rate_r010``
-row were measured before the cold slope and the unwrap against the held phase
-went in. Those tests still pass, but their lock figures were not read again.
+result columns of the rows above ``rate_measured`` were measured before the
+cold slope and the unwrap against the held phase went in. Those tests still
+pass, but their lock figures were not read again.
 
 ``rate_cold_6db`` starts cold at Es/N0 6 dB, the lowest that the
-specification names, with the register reset values (slope over 1,024
-symbols, clamp 64 ppm), and reads the rate error against the channel's
-50 ppm at the gear change, 64 symbols after the slope, and as an RMS over the
-last 1,024 of 4,200 symbols, and the mean timing error over the 64 symbols
-around 512 symbols after the gear change. The gear change comes on the cold
-lock, hundreds of symbols before the second full window of the slope, so the
-tracking gear starts from the rate held at the restart (zero after reset).
+specification names, with the recommended block lengths, a span of 2,048
+symbols and a clamp of 64 ppm, and runs 6,400 symbols. It reads the rate
+error against the channel's 50 ppm at the gear change (the cold lock), in the
+cycle before the slope is loaded and in the cycle after, and as an RMS over
+the last 1,024 symbols. It also reads the mean timing error over the 64
+symbols around 512 symbols after the gear change. Every run must lock within
+the cold budget and take its slope, and the rate after every slope must be
+less than 50 ppm off, so that the slope is never worse than starting from
+zero. It passes.
 
-========  ====  ======================  ========================  =====================  ======================
-roll-off  L     gear change (symbols)   rate error after slope    timing error 512       tracked rate error
-                and its rate error      (ppm, 3 seeds)            symbols after the      (RMS, ppm)
-                                                                  gear change (samples)
-========  ====  ======================  ========================  =====================  ======================
-0.05      512   201 to 393, 50 ppm      +52.9, -5.8, +26.4        +0.045, +0.200, +0.181  12.8, 19.7, 5.4
-0.10      256   137 to 169, 50 ppm      +83.1, -12.9, -12.3       -0.011, +0.111, +0.125  10.4, 12.6, 20.9
-0.20      256   137, 50 ppm             +39.7, -6.5, -21.7        +0.093, +0.141, +0.113  8.3, 12.7, 14.8
-0.35      128   105, 50 ppm             -13.5, +12.3, +21.6       +0.146, +0.085, +0.045  21.9, 29.9, 29.7
-========  ====  ======================  ========================  =====================  ======================
+========  ====  ===========  ==============  ==============  ==============  ==================  ===========
+roll-off  L     gear change  rate at gear    rate before     rate after      timing error 512    tracked rate
+                (symbols)    change (ppm)    slope (ppm)     slope (ppm)     symbols after gear  at the end
+                                                                             change (samples)    (ppm RMS)
+========  ====  ===========  ==============  ==============  ==============  ==================  ===========
+0.05      512   265, 585,    +50 in each     -1.8, -14.3,    -13.0, -12.0,   -0.065, -0.008,     7.7, 9.8,
+                457                          -18.0           -14.0           +0.423              8.8
+0.10      256   201, 201,    +50 in each     -25.9, -0.7,    -3.0, -3.4,     -0.034, -0.008,     23.8, 35.1,
+                265                          -24.0           -13.3           +0.260              14.7
+0.20      256   137 in each  +50 in each     -13.7, +10.9,   -7.3, +1.6,     +0.076, +0.090,     14.4, 22.5,
+                                             -16.0           -12.0           +0.237              9.6
+0.35      128   105 in each  +50 in each     -23.9, +28.4,   -12.1, +1.1,    +0.085, -0.019,     44.4, 42.6,
+                                             -25.3           -9.0            +0.128              30.1
+========  ====  ===========  ==============  ==============  ==============  ==================  ===========
 
-The test requires a slope in every run and a rate error below 50 ppm after
-it, so that the slope is never worse than starting from zero. It fails at
-roll-off 0.10 (83.1 ppm) and is a listed failure. Two estimates a span ``N``
-apart with a spread of ``s`` samples each give a slope spread of
-``sqrt(2) * s / N``, which at 6 dB and ``N`` = 1,024 is 40 to 80 ppm
-(``s`` = 0.24 samples for a 512-symbol window at roll-off 0.05, 0.10 for a
-256-symbol window at 0.20). A cold slope at the lowest Es/N0 therefore needs
-a span of 4,096 symbols to come near 20 ppm, and it then arrives after the
-tracking gear has learned the rate on its own.
+The three seeds use the same symbols and noise at every roll-off, so the
+columns are not independent across roll-offs. The slope lands at 4,553,
+4,329, 4,329 and 4,217 symbols. It improves on the rate that the tracking
+gear has learned by then in ten of the twelve runs, by 2 to 27 ppm, and is
+worse by 11 and 3 ppm in the other two.
+The rate at the gear change and the timing error 512 symbols later do not
+depend on the slope, which lands thousands of symbols after both.
 
-The reset value of PHASE_GAP takes the worst tracked rate error above,
-30 ppm, so ``625 / 30`` gives 20 ticks.
+The tracking gear's own rate noise takes over once the slope is in. At
+roll-off 0.35 (L = 128, so twice the tracking bandwidth of L = 256) the rate
+wanders by 30 to 44 ppm RMS over the last 1,024 symbols, more than the slope
+error it started from.
+
+The reset value of PHASE_GAP took 30 ppm as the worst tracked rate error,
+which gives ``625 / 30`` or 20 ticks. That figure was measured before the
+slope over two spans went in, and the runs above reach 44 ppm at roll-off
+0.35, which would give 14 ticks.
 
 Limits and open points
 ----------------------
@@ -561,7 +628,7 @@ Limits and open points
   GAP resumes in the tracking gear with no restart and trusts the held phase
   fully, although 100 ticks at 100 Msym/s and 30 ppm move it by 1.2 samples.
 - The tracked rate error that sets the gap limit is the loop's own noise at
-  6 dB, 5 to 30 ppm, far above the 0.1 ppm of the architecture's example. A
+  6 dB, 8 to 44 ppm, far above the 0.1 ppm of the architecture's example. A
   rate averaged over seconds, such as a filtered copy in the offset store,
   would allow a gap limit of milliseconds, and is not built.
 - After a gap that the held rate cannot bridge (a long gap at a high symbol
@@ -571,9 +638,10 @@ Limits and open points
   which come at 128 symbols at the earliest and took 201 to 585 symbols at
   6 to 10 dB.
 - The tracking gear takes thousands of symbols to learn a 50 ppm rate from
-  zero, and the cold slope replaces the rate only one span after the first
+  zero, and the cold slope replaces the rate only two spans after the first
   full window, so a gap soon after a cold start is bridged with a partly
-  learned rate. At roll-off 0.05 (L = 512) it lags meanwhile: in
+  learned rate. A blockage in that time abandons the slope, and the rate is
+  then learned by the loop alone. At roll-off 0.05 (L = 512) it lags meanwhile: in
   ``warm_r005_qpsk``, before the cold slope was built, the timing error over
   the 2,600 symbols from 64 symbols after the cold lock averaged +0.23
   samples (standard deviation 0.27), and the EVM was 0.76 dB worse than the

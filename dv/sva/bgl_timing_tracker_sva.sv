@@ -9,6 +9,7 @@ module bgl_timing_tracker_sva (
     input logic measure_q,
     input logic slope_valid_q,
     input logic rate_set,
+    input logic [31:0] rate_set_value,
     input logic gear_i,
     input logic phase_valid_q,
     input logic prior_active_q,
@@ -50,7 +51,11 @@ module bgl_timing_tracker_sva (
   // cold slope, and a loaded rate is the stored one
   assert property (rate_set |-> (restart_i && rate_load_i) || (!restart_i && slope_valid_q));
   assert property (restart_i && rate_load_i |=> rate_q == {{12{$past(rate_i[19])}}, $past(rate_i)});
-  assert property (slope_valid_q |-> $past(measure_q, 2));
+  assert property (slope_valid_q |-> $past(measure_q, 3));
+
+  // a measured or loaded rate is the tracker rate in the next cycle, in
+  // either gear
+  assert property (rate_set |=> rate_q == $past(rate_set_value));
 
   // consecutive estimates that lock against a disagreeing held phase drop it
   // and move the tracker to the estimate
@@ -69,6 +74,7 @@ bind bgl_timing_tracker bgl_timing_tracker_sva u_bgl_timing_tracker_sva (
     .measure_q     (measure_q),
     .slope_valid_q (slope_valid_q),
     .rate_set      (rate_set),
+    .rate_set_value(rate_set_value),
     .gear_i        (gear_i),
     .phase_valid_q (phase_valid_q),
     .prior_active_q(prior_active_q),

@@ -51,8 +51,15 @@ module bgl_timing_tracker
   localparam int unsigned OUT_IN_WIDTH = TRACK_FRACTION + 3;
   localparam int unsigned SPAN_LOG2_BASE = 9;  // shortest slope span, 512 symbols
   localparam int unsigned SPAN_LOG2_MAX = SPAN_LOG2_BASE + 3;
-  localparam int unsigned SPAN_COUNT_WIDTH = 10;
-  localparam int unsigned SLOPE_IN_WIDTH = TRACK_WIDTH + 3;
+  localparam int unsigned SPAN_COUNT_WIDTH = 10;  // up to 1,023 estimates after the first
+  localparam int unsigned SEGMENT_LOG2_MIN = 3;
+  localparam int unsigned SEGMENT_LOG2_MAX = 6;
+  localparam int unsigned TERM_FRACTION = 16;
+  localparam int unsigned TERM_WIDTH = TERM_FRACTION + 6;  // Q6.16 samples
+  localparam int unsigned SLOPE_LOG2_MIN = 2 * SPAN_LOG2_BASE - SEGMENT_LOG2_MAX;
+  localparam int unsigned SLOPE_LOG2_MAX = 2 * SPAN_LOG2_MAX - SEGMENT_LOG2_MIN;
+  localparam int unsigned SLOPE_IN_WIDTH = TRACK_WIDTH + SLOPE_LOG2_MAX - SLOPE_LOG2_MIN;
+  localparam int unsigned SLOPE_SHIFT = SLOPE_LOG2_MAX - (TRACK_FRACTION - TERM_FRACTION);
 
   // lock: LOCK_COUNT estimates within LOCK_TOLERANCE, lost after LOCK_COUNT
   // estimates outside UNLOCK_TOLERANCE
@@ -169,11 +176,21 @@ module bgl_timing_tracker
   logic                                measure_q;
   logic                                first_taken_q;
   logic         [     TRACK_WIDTH-1:0] first_q;
-  logic         [SPAN_COUNT_WIDTH-1:0] span_count_q;
+  logic         [SPAN_COUNT_WIDTH-1:0] span_index_q;
   logic         [                 1:0] span_log2_q;
-  logic         [SPAN_COUNT_WIDTH-1:0] span_last;
-  logic                                slope_difference_valid_q;
-  logic signed  [     TRACK_WIDTH-1:0] slope_difference_q;
+  logic         [                 3:0] half_log2;
+  logic         [SPAN_COUNT_WIDTH-1:0] half_count;
+  logic         [SPAN_COUNT_WIDTH-1:0] span_index_last;
+  logic                                slope_estimate;
+  logic                                term_valid_q;
+  logic                                term_second_q;
+  logic                                term_last_q;
+  logic signed  [     TRACK_WIDTH-1:0] term_difference_q;
+  logic signed  [      TERM_WIDTH-1:0] term;
+  logic                                term_saturated;
+  logic signed  [     TRACK_WIDTH-1:0] slope_sum_q;
+  logic                                slope_sum_valid_q;
+  logic         [                 4:0] slope_log2;
   logic signed  [  SLOPE_IN_WIDTH-1:0] slope_wide;
   logic signed  [     TRACK_WIDTH-1:0] slope;
   logic                                slope_saturated;
@@ -456,56 +473,89 @@ module bgl_timing_tracker
   // ---------------------------------------------------------------------------
   // COLD RATE
   // ---------------------------------------------------------------------------
-  // After a cold restart the rate is the slope between the first estimate of
-  // a full window and the estimate a power-of-two span later, so both windows
-  // have the same length and the slope is a shift. A restart, or a symbol
-  // dropped after the first estimate, abandons the measurement, because the
-  // segments then no longer count the symbols in between.
-  assign span_last = SPAN_COUNT_WIDTH'((1 << (6'(SPAN_LOG2_BASE) + 6'(span_log2_q)
-      - 6'(segment_log2_i))) - 1);
+  // After a cold restart the rate is measured over the first 2m estimates of
+  // a full window, m = N/S for a span of N symbols. The mean of the second m
+  // less the mean of the first m is N times the rate, so the slope is the
+  // mean of m two-point slopes N apart and costs one shift. Every term is
+  // taken against the first estimate, so the sum stays small. A restart, or
+  // a symbol dropped after the first estimate, abandons the measurement,
+  // because the segments then no longer count the symbols in between.
+  assign half_log2 = 4'(SPAN_LOG2_BASE) + 4'(span_log2_q) - 4'(segment_log2_i);
+  assign half_count = SPAN_COUNT_WIDTH'(1) << half_log2;
+  assign span_index_last = (half_count << 1) - 1'b1;
+  assign slope_estimate = valid_s2 && measure_q && full_s2 && !restart_i && !(drop_i && first_taken_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      measure_q                <= 1'b0;
-      first_taken_q            <= 1'b0;
-      first_q                  <= '0;
-      span_count_q             <= '0;
-      span_log2_q              <= '0;
-      slope_difference_valid_q <= 1'b0;
-      slope_difference_q       <= '0;
+      measure_q         <= 1'b0;
+      first_taken_q     <= 1'b0;
+      first_q           <= '0;
+      span_index_q      <= '0;
+      span_log2_q       <= '0;
+      term_valid_q      <= 1'b0;
+      term_second_q     <= 1'b0;
+      term_last_q       <= 1'b0;
+      term_difference_q <= '0;
     end else begin
-      slope_difference_valid_q <= 1'b0;
+      term_valid_q <= 1'b0;
+      term_last_q  <= 1'b0;
       if (restart_i) begin
         measure_q     <= measure_i;
         first_taken_q <= 1'b0;
       end else if (drop_i && first_taken_q) begin
         measure_q <= 1'b0;
-      end else if (valid_s2 && measure_q && full_s2) begin
-        if (!first_taken_q) begin
-          first_taken_q <= 1'b1;
-          first_q       <= unwrapped_s2;
-          span_count_q  <= '0;
-          span_log2_q   <= span_log2_i;
-        end else if (span_count_q == span_last) begin
-          measure_q                <= 1'b0;
-          slope_difference_valid_q <= 1'b1;
-          slope_difference_q       <= unwrapped_s2 - first_q;
-        end else begin
-          span_count_q <= span_count_q + 1'b1;
+      end else if (slope_estimate && !first_taken_q) begin
+        first_taken_q <= 1'b1;
+        first_q       <= unwrapped_s2;
+        span_index_q  <= SPAN_COUNT_WIDTH'(1);
+        span_log2_q   <= span_log2_i;
+      end else if (slope_estimate) begin
+        term_valid_q      <= 1'b1;
+        term_second_q     <= span_index_q >= half_count;
+        term_last_q       <= span_index_q == span_index_last;
+        term_difference_q <= unwrapped_s2 - first_q;
+        span_index_q      <= span_index_q + 1'b1;
+        if (span_index_q == span_index_last) begin
+          measure_q <= 1'b0;
         end
       end
     end
   end
 
+  bgl_round_sat #(
+      .IN_WIDTH (TRACK_WIDTH),
+      .OUT_WIDTH(TERM_WIDTH),
+      .SHIFT    (TRACK_FRACTION - TERM_FRACTION)
+  ) u_term_round (
+      .value_i    (term_difference_q),
+      .value_o    (term),
+      .saturated_o(term_saturated)
+  );
+
+  // At most 1,023 terms of 22 bits, so the sum cannot overflow 32 bits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slope_sum_q       <= '0;
+      slope_sum_valid_q <= 1'b0;
+    end else begin
+      slope_sum_valid_q <= term_valid_q && term_last_q && !restart_i;
+      if (slope_estimate && !first_taken_q) begin
+        slope_sum_q <= '0;
+      end else if (term_valid_q) begin
+        slope_sum_q <= term_second_q ? slope_sum_q + TRACK_WIDTH'(term) : slope_sum_q - TRACK_WIDTH'(term);
+      end
+    end
+  end
+
   // The span is taken with the first estimate, so a register write never
-  // splits a measurement. Left-align by the span, then one rounding.
-  assign slope_wide = SLOPE_IN_WIDTH'(slope_difference_q) <<< (4'(SPAN_LOG2_MAX - SPAN_LOG2_BASE)
-      - 4'(span_log2_q));
+  // splits a measurement. Left-align by m N, then one rounding.
+  assign slope_log2 = 5'(half_log2) + 5'(SPAN_LOG2_BASE) + 5'(span_log2_q);
+  assign slope_wide = SLOPE_IN_WIDTH'(slope_sum_q) <<< (5'(SLOPE_LOG2_MAX) - slope_log2);
 
   bgl_round_sat #(
       .IN_WIDTH (SLOPE_IN_WIDTH),
       .OUT_WIDTH(TRACK_WIDTH),
-      .SHIFT    (SPAN_LOG2_MAX)
+      .SHIFT    (SLOPE_SHIFT)
   ) u_slope_round (
       .value_i    (slope_wide),
       .value_o    (slope),
@@ -518,9 +568,10 @@ module bgl_timing_tracker
       slope_q                    <= '0;
       slope_rounding_saturated_q <= 1'b0;
     end else begin
-      slope_valid_q              <= slope_difference_valid_q && !restart_i;
-      slope_rounding_saturated_q <= slope_difference_valid_q && slope_saturated;
-      if (slope_difference_valid_q) begin
+      slope_valid_q <= slope_sum_valid_q && !restart_i;
+      slope_rounding_saturated_q <= (slope_sum_valid_q && slope_saturated) ||
+          (term_valid_q && term_saturated);
+      if (slope_sum_valid_q) begin
         slope_q <= slope;
       end
     end

@@ -701,14 +701,16 @@ def rate_at(record, sample):
 
 
 async def cold_rate(dut, scenario):
-    """Cold start: rate at the gear change and after the slope, timing error 512 symbols after the gear change."""
+    """Cold start: rate at the gear change and at the slope, timing error 512 symbols after the gear change."""
     labels, channel, re, im, blocked = make_samples(scenario)
     tracker = dut.u_timing_est.u_tracker
-    loads = []
+    loads = []  # (sample, rate before the slope, rate the cycle after it)
 
     def observe(cycle, sample):
+        if loads and len(loads[-1]) == 2:
+            loads[-1] = loads[-1] + (tracker.rate_q.value.to_signed() * 2.0 ** -26,)
         if int(tracker.slope_valid_q.value):
-            loads.append(sample)
+            loads.append((sample, tracker.rate_q.value.to_signed() * 2.0 ** -26))
 
     record = await run_bench(dut, scenario, re, im, blocked, observe=observe)
     assert record.lock_symbol, "no lock"
@@ -719,26 +721,32 @@ async def cold_rate(dut, scenario):
     assert np.any(near), "the run ends before 512 symbols after the gear change"
     after_512 = float(np.mean(result["timing_error"][near]))
     to_ppm = 1e6 / SPS
-    # tracked rate over the last 1,024 symbols of the run, long after the slope
+    # tracked rate over the last 1,024 symbols of the run, after the slope
     late = [rate for s, rate in record.rate if s >= len(re) - 1024 * SPS]
     figures = dict(track_rms=float(np.sqrt(np.mean((np.array(late) - truth) ** 2))) * to_ppm,
                    gear=record.lock_symbol[0], gear_error=(rate_at(record, gear_sample) - truth) * to_ppm,
-                   load=loads[0] / SPS if loads else None,
-                   load_error=(rate_at(record, loads[0] + 64 * SPS) - truth) * to_ppm if loads else None,
-                   timing_512=after_512)
+                   load=None, load_error=None, before_error=None, timing_512=after_512)
+    if loads and len(loads[0]) == 3:
+        sample, before, after = loads[0]
+        figures.update(load=sample / SPS, before_error=(before - truth) * to_ppm, load_error=(after - truth) * to_ppm)
     return figures
 
 
 @cocotb.test()
 async def rate_measured(dut):
-    """The cold slope over two full windows reads the clock offset, not half of it (design review T1)."""
+    """The cold slope over full windows reads the clock offset, not half of it (design review T1).
+
+    With L = 128 and a span of 512 symbols the first full window ends 128
+    symbols after the restart and the slope needs 2 * 512 / 16 estimates, so
+    the last one ends 128 + 63 * 16 = 1,136 symbols after the restart.
+    """
     scenario = Scenario(rolloff=0.35, esn0_db=20.0, symbols=1600, block_log2=1, ppm=50.0, timing=1.1, seed=91,
                         rate_span_log2=0)
     figures = await cold_rate(dut, scenario)
     dut._log.info("slope taken at %s symbols, rate error %.1f ppm after it", figures["load"], figures["load_error"])
     assert figures["load"] is not None, "no slope taken"
-    # first full window at 128 symbols, the second 512 symbols later, then the pipeline
-    assert 640 <= figures["load"] <= 700, f"slope at {figures['load']} symbols"
+    # the last estimate of the slope, then the angle and the pipeline
+    assert 1136 <= figures["load"] <= 1200, f"slope at {figures['load']} symbols"
     assert abs(figures["load_error"]) < 5.0, f"measured rate {figures['load_error']:.1f} ppm off the clock"
 
 
@@ -765,35 +773,43 @@ async def rate_clamped(dut):
     assert abs(loaded[1] - expected) < 2 ** -24, "rate not clamped to the register"
 
 
+COLD_BLOCKS = ((0.05, 3), (0.10, 2), (0.20, 2), (0.35, 1))  # recommended block length per roll-off
+COLD_SPAN_LOG2 = 2  # recommended slope span, 2,048 symbols
+
+
 async def rate_table(dut, esn0_db, seeds):
     table = []
-    for rolloff, block_log2 in ((0.05, 3), (0.10, 2), (0.20, 2), (0.35, 1)):
+    for rolloff, block_log2 in COLD_BLOCKS:
         for seed in seeds:
-            scenario = Scenario(rolloff=rolloff, esn0_db=esn0_db, symbols=4200, block_log2=block_log2, ppm=50.0,
-                                timing=0.7 * seed % 4, seed=300 + seed)
+            scenario = Scenario(rolloff=rolloff, esn0_db=esn0_db, symbols=6400, block_log2=block_log2, ppm=50.0,
+                                timing=0.7 * seed % 4, seed=300 + seed, rate_span_log2=COLD_SPAN_LOG2)
             figures = await cold_rate(dut, scenario)
             table.append((rolloff, seed, figures))
-            dut._log.info("roll-off %.2f L %d seed %d: gear change at %.0f symbols with rate error %.1f ppm; "
-                          "slope at %s symbols, rate error %.1f ppm after it; timing error %.3f samples 512 "
-                          "symbols after the gear change; tracked rate %.1f ppm RMS over the last 1,024 symbols",
-                          rolloff, 64 << block_log2, seed, figures["gear"], figures["gear_error"], figures["load"],
-                          figures["load_error"] or float("nan"), figures["timing_512"], figures["track_rms"])
+            dut._log.info("roll-off %.2f L %d span %d seed %d: gear change at %.0f symbols with rate error "
+                          "%.1f ppm; slope at %s symbols, rate error %.1f ppm before it and %.1f ppm after it; "
+                          "timing error %.3f samples 512 symbols after the gear change; tracked rate %.1f ppm RMS "
+                          "over the last 1,024 symbols",
+                          rolloff, 64 << block_log2, 512 << COLD_SPAN_LOG2, seed, figures["gear"], figures["gear_error"],
+                          figures["load"], figures["before_error"] if figures["load"] else float("nan"),
+                          figures["load_error"] if figures["load"] else float("nan"), figures["timing_512"],
+                          figures["track_rms"])
     return table
 
 
 @cocotb.test()
 async def rate_cold_6db(dut):
-    """Target figures: rate error at the gear change and timing error 512 symbols later, every roll-off, 6 dB.
+    """Target figures: rate error at the gear change and at the slope, timing error 512 symbols later, 6 dB.
 
-    The check is that every cold start takes its slope within the run and
-    that the slope leaves the rate nearer the clock than the 50 ppm of a
-    tracker starting from zero.
+    Every cold start must lock within the cold budget, take its slope within
+    the run, and the slope must leave the rate nearer the clock than the
+    50 ppm of a tracker starting from zero.
     """
     table = await rate_table(dut, 6.0, range(3))
     for rolloff, seed, figures in table:
+        assert figures["gear"] <= COLD_LIMIT, f"roll-off {rolloff}, seed {seed}: lock after {figures['gear']:.0f}"
         assert figures["load"] is not None, f"roll-off {rolloff}, seed {seed}: no slope taken"
     worst = max(abs(f["load_error"]) for _, _, f in table)
-    assert worst < 50.0, f"worst rate error after the slope {worst:.1f} ppm"
+    assert worst < 50.0, f"worst rate error at the slope {worst:.1f} ppm"
 
 
 @cocotb.test()

@@ -75,7 +75,7 @@ class TimingModel:
 
     def restart(self, measure=False, rate=None):
         """Empty the window; a cold restart measures the rate, a return may load a stored one."""
-        self.measure, self.first, self.span_count = measure, None, 0
+        self.measure, self.first, self.terms = measure, None, []
         if rate is not None:
             self.rate = rate
         self.segment_sum = 0j
@@ -115,19 +115,20 @@ class TimingModel:
                 self.lock, self.agree = True, 0
 
     def _slope(self, unwrapped):
-        """Cold rate: slope between full windows a power-of-two span apart, clamped to the register."""
+        """Cold rate: the mean of the second m full-window estimates less the mean of the first m, over the span."""
         if not self.measure or len(self.ring) < SEGMENTS:
             return
         span = 512 << self.rate_span_log2
+        half = span // self.segment
         if self.first is None:
-            self.first, self.span_count = unwrapped, 0
-            return
-        self.span_count += 1
-        if self.span_count * self.segment == span:
-            # the loop step of this estimate still adds to the measured rate
+            self.first, self.terms = unwrapped, []
+        self.terms.append(unwrapped)
+        if len(self.terms) == 2 * half:
+            # the loop step of the last estimate still adds to the measured rate
             clamp = self.rate_clamp_ppm * PPM
             step = self.rate - self.rate_before
-            self.rate = float(np.clip((unwrapped - self.first) / span, -clamp, clamp)) + step
+            slope = (np.mean(self.terms[half:]) - np.mean(self.terms[:half])) / span
+            self.rate = float(np.clip(slope, -clamp, clamp)) + step
             self.measure = False
 
     def run(self, y, blocked=None, gear=None, restart_at=(), hold=None, measure_at=()):
