@@ -541,7 +541,7 @@ class PathSettings:
     timing_track_kp: tuple = (8, 6)
     timing_track_ki: tuple = (8, 11)
     timing_rate_clamp_ppm: int = 64
-    timing_rate_span: int = 1024  # symbols between the two full windows of the cold slope
+    timing_rate_span: int = 1024  # symbols, the cold slope compares the means over two such spans
     carrier_acq_kp: tuple = (14, 8)
     carrier_acq_ki: tuple = (12, 13)
     carrier_track_kp: tuple = (14, 10)
@@ -672,7 +672,7 @@ def path_timing(y, settings, tracking_from):
     rate = 0.0
     phase_valid = False
     reference = None
-    slope_first = None
+    slope_terms = []
     slope_done = False
     locked = False
     agree = disagree = 0
@@ -711,6 +711,12 @@ def path_timing(y, settings, tracking_from):
             end_index = spb * (first_symbol + (index + 1) * segment) - 1
             # the gains are picked six cycles before the phase reaches the interpolator
             gear = int(locked and end_index + TIMING_LATENCY - 6 >= tracking_from)
+            # cold rate: the mean of the full-window estimates over the second span less the
+            # mean over the first, divided by the span, replaces the rate, and the loop step
+            # of the last estimate still adds to it
+            half = settings.timing_rate_span // segment
+            if len(ring) == 8 and not slope_done:
+                slope_terms.append(unwrapped)
             if not phase_valid:
                 phase = unwrapped
                 phase_valid = True
@@ -719,14 +725,9 @@ def path_timing(y, settings, tracking_from):
             error = unwrapped - phase
             phase += kp[gear] * error
             rate += ki[gear] * error / segment
-            # cold rate: the slope between the first full window and the one a span later
-            # replaces the rate, and the loop step of that estimate still adds to it
-            if len(ring) == 8 and slope_first is None:
-                slope_first = (index, unwrapped)
-            elif slope_first is not None and not slope_done and \
-                    (index - slope_first[0]) * segment == settings.timing_rate_span:
+            if not slope_done and len(slope_terms) == 2 * half:
                 clamp = settings.timing_rate_clamp_ppm * 4e-6
-                slope = (unwrapped - slope_first[1]) / settings.timing_rate_span
+                slope = (np.mean(slope_terms[half:]) - np.mean(slope_terms[:half])) / settings.timing_rate_span
                 rate = min(max(slope, -clamp), clamp) + ki[gear] * error / segment
                 slope_done = True
             estimates.append((end_index, unwrapped, error, gear))
