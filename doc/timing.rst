@@ -118,9 +118,9 @@ ways only.
   loads the rate stored with that carrier's offset store entry.
 
 A restart, or a symbol dropped between the first and the last estimate
-(blocked or held), abandons a measurement in progress, because the segments then no longer
-count the symbols in between. The rate stays as it was in that case. A
-measurement is not repeated until the next cold restart.
+(blocked or held), abandons a measurement in progress, because the segments
+then no longer count the symbols in between. The rate stays as it was in that
+case. A measurement is not repeated until the next cold restart.
 
 The ppm clamp is converted once per cycle to Q6.26 as ``ppm * 17180 / 64``
 (268.4375 per ppm against 268.435 exactly, one ppm of the symbol rate being
@@ -167,11 +167,12 @@ roll-off  L    s      N = 1,024, ppm:      N = 2,048, ppm:      two points   slo
 ========  ===  =====  ===================  ===================  ===========  ===========
 
 We recommend a span of 2,048 symbols (``span`` = 2) at every roll-off. With
-the reset value of 1,024 symbols single slopes came out 52 to 132 ppm off,
-worse than starting from zero. A span of 4,096 symbols would land after about
-8,400 symbols, when the tracking gear has already learned the rate about as
-well on its own. The slope lands ``L + 2N - S`` symbols after the restart
-when no symbol is dropped.
+the reset value of 1,024 symbols the worst single slopes of the
+floating-point estimator were 52 to 132 ppm off, worse than starting from
+zero. A span of 4,096 symbols would land after about 8,400 symbols, and its
+extra accuracy would soon be lost, because the tracking gear's own rate
+noise at 6 dB (below) is larger than the slope error at 2,048. The slope
+lands ``L + 2N - S`` symbols after the restart when no symbol is dropped.
 
 No slope can be in at the gear change at 6 dB. The cold lock comes 105 to
 585 symbols after the restart, and even a least-squares rate over all ``T``
@@ -601,9 +602,12 @@ The three seeds use the same symbols and noise at every roll-off, so the
 columns are not independent across roll-offs. The slope lands at 4,553,
 4,329, 4,329 and 4,217 symbols. It improves on the rate that the tracking
 gear has learned by then in ten of the twelve runs, by 2 to 27 ppm, and is
-worse by 11 and 3 ppm in the other two.
-The rate at the gear change and the timing error 512 symbols later do not
-depend on the slope, which lands thousands of symbols after both.
+worse by 11 and 3 ppm in the other two. The rate at the gear change and the
+timing error 512 symbols later do not depend on the slope, which lands
+thousands of symbols after both. The timing error 512 symbols after the gear
+change reached 0.42 samples in one run at roll-off 0.05 and 0.26 at 0.10. We
+have not separated the share of the 50 ppm that the tracking gear starts with
+from that of the estimate noise in these figures.
 
 The tracking gear's own rate noise takes over once the slope is in. At
 roll-off 0.35 (L = 128, so twice the tracking bandwidth of L = 256) the rate
@@ -648,6 +652,9 @@ Limits and open points
   genie receiver's. The warm tests therefore score
   from one block after the cold lock. The held phase carries such a lag
   across a gap, because the restart weights keep it.
+- The TIMING_RATE reset value still selects a span of 1,024 symbols, which
+  is too short at 6 dB (Slope span). Software must write a span of 2,048
+  symbols until the reset value follows.
 - Samples that never arrive during a gap (thinned valids) do not advance the
   tracker, which extrapolates per sample, not per unit of time.
 - The controller allows the held phase only for a warm return within the
