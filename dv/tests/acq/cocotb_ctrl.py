@@ -819,3 +819,126 @@ async def ctrl_timing_rate(dut):
     entry = await bench.until(lambda e: e["timing_restart"], 20, "cold restart")
     assert entry["timing_measure"] and not entry["timing_prior"]
     bench.check()
+
+
+@cocotb.test()
+async def ctrl_settle_run_out(dut):
+    """With no lock at all, the retry window runs out in settling: M = 8 retries the other line once,
+    then searches cold. A blockage during a warm search waits for the next return."""
+    bench = Bench(dut)
+    await bench.begin(m_acq_log2=3)
+    offset = (RS_8 * 3) // 4
+    await bench.until(lambda e: e["start"], 100, "search start")
+    await bench.search_result(1, offset)
+    found = await bench.until(lambda e: e["reseed"], 20, "carrier reseed")
+    assert found["state"] == SETTLE
+
+    # first run-out: the other line, still settling
+    entry = await bench.until(lambda e: e["reseed"] and e["cycle"] > found["cycle"], 120 * TICK_CYCLES, "retry")
+    assert entry["state"] == SETTLE and not entry["start"] and entry["fs_restart"]
+    assert abs(entry["cycle"] - found["cycle"] - 100 * TICK_CYCLES) <= 2 * TICK_CYCLES
+    assert entry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset - RS_8)
+    assert all(e["state"] == SETTLE for e in bench.log if found["cycle"] <= e["cycle"] <= entry["cycle"])
+    retried = entry["cycle"]
+
+    # second run-out: no candidate is left, so a cold search follows
+    entry = await bench.until(lambda e: e["start"], 120 * TICK_CYCLES, "cold search after the retry")
+    assert entry["state"] == COLD and entry["fcw"] == DEFAULT_CFG["base_fcw"] and not entry["warm"]
+    assert abs(entry["cycle"] - retried - 100 * TICK_CYCLES) <= 2 * TICK_CYCLES
+
+    # blocked while a warm search runs: BLOCKED, and the next return asks the store again
+    await bench.acquire(RS_8 // 3, m_log2=3, started=True)
+    dut.frame_locked_i.value = 1
+    bench.store[0] = (DEFAULT_CFG["base_fcw"] + RS_8 // 3, MOD_8PSK)
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(60 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    warm = await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "warm search start")
+    assert warm["state"] == WARM
+    mark = bench.cycle
+    dut.blocked_i.value = 1
+    entry = await bench.settle()
+    assert entry["state"] == BLOCKED and entry["timing_hold"] and entry["crec_hold"]
+    assert len([e for e in bench.log if e["cycle"] > mark and e["events"] >> EV_BLOCKAGE & 1]) == 1
+    # a result of the abandoned search is not taken
+    await bench.search_result(1, 12345, delay=5)
+    await bench.cycles(30 * TICK_CYCLES)
+    assert bench.log[-1]["state"] == BLOCKED and not bench.pulses("step_valid", mark)
+    dut.blocked_i.value = 0
+    entry = await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "second warm search")
+    assert len(bench.predictions) == 2
+    await bench.cycles(30 * TICK_CYCLES)
+    assert bench.log[-1]["state"] == WARM, "the new warm search ended without a result"
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_trial_run_out(dut):
+    """A trial whose search is still running at the end of its period, and a trial whose retry window
+    runs out before lock, are both abandoned, and the controller waits in the blockage again."""
+    bench = Bench(dut, trial_delay_ticks=100, trial_period_ticks=50, retry_ticks=20)
+    await bench.begin()
+    await bench.acquire(RS_8 // 4)
+    dut.frame_locked_i.value = 1
+    dut.blocked_i.value = 1
+    entry = await bench.settle()
+    assert entry["state"] == BLOCKED
+    dut.frame_locked_i.value = 0
+    await bench.locks(0, 0)
+
+    # no search result within the period
+    first = await bench.until(lambda e: e["start"], 140 * TICK_CYCLES, "first trial")
+    assert first["state"] == COLD and first["trial"]
+    entry = await bench.until(lambda e: e["state"] == BLOCKED, 80 * TICK_CYCLES, "first trial abandoned")
+    assert abs(entry["cycle"] - first["cycle"] - 50 * TICK_CYCLES) <= 2 * TICK_CYCLES
+    assert not entry["trial"] and entry["timing_hold"] and entry["crec_hold"]
+    assert all(e["state"] == COLD for e in bench.log if first["cycle"] <= e["cycle"] < entry["cycle"])
+    assert not any(e["events"] >> EV_BLOCKAGE & 1 for e in bench.log if e["cycle"] > first["cycle"])
+
+    # a line without lock: the retry window of 20 ticks ends the trial before its period
+    second = await bench.until(lambda e: e["start"], 80 * TICK_CYCLES, "second trial")
+    assert abs(second["cycle"] - first["cycle"] - 50 * TICK_CYCLES) <= 2 * TICK_CYCLES
+    await bench.search_result(1, 3000)
+    found = await bench.until(lambda e: e["reseed"], 20, "reseed in the trial")
+    assert found["state"] == SETTLE and found["trial"]
+    entry = await bench.until(lambda e: e["state"] == BLOCKED, 40 * TICK_CYCLES, "second trial abandoned")
+    assert abs(entry["cycle"] - found["cycle"] - 20 * TICK_CYCLES) <= 2 * TICK_CYCLES
+    assert not entry["trial"]
+    assert not bench.pulses("start", found["cycle"]) and not bench.pulses("reload", first["cycle"])
+    assert len(bench.pulses("reseed", found["cycle"])) == 0
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_blocked_in_search(dut):
+    """A blockage during a cold search and during settling leaves the state for BLOCKED with both
+    loops held, and a return with no stored entry starts a cold search."""
+    bench = Bench(dut)
+    await bench.begin()
+    await bench.until(lambda e: e["start"], 100, "search start")
+
+    async def block_and_return():
+        mark = bench.cycle
+        dut.blocked_i.value = 1
+        entry = await bench.settle()
+        assert entry["state"] == BLOCKED and entry["timing_hold"] and entry["crec_hold"]
+        assert len([e for e in bench.log if e["cycle"] > mark and e["events"] >> EV_BLOCKAGE & 1]) == 1
+        await bench.cycles(60 * TICK_CYCLES)
+        assert all(e["state"] == BLOCKED for e in bench.log if e["cycle"] > mark + 3)
+        dut.blocked_i.value = 0
+        entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "cold search after the return")
+        assert entry["state"] == COLD and not entry["warm"] and entry["fcw"] == DEFAULT_CFG["base_fcw"]
+
+    # in the cold search
+    await bench.cycles(20)
+    await block_and_return()
+
+    # in settling, a line found and no lock yet
+    await bench.search_result(1, RS_8 // 6)
+    found = await bench.until(lambda e: e["reseed"], 20, "carrier reseed")
+    assert found["state"] == SETTLE
+    await bench.cycles(20)
+    await block_and_return()
+    assert len(bench.predictions) == 2
+    bench.check()
