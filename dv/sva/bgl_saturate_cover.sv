@@ -89,7 +89,7 @@ bind bgl_carrier_rec bgl_saturate_cover #(
 );
 
 bind bgl_demapper bgl_saturate_cover #(
-    .SITES(4'b0111)
+    .SITES(4'b1111)
 ) u_demapper_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),

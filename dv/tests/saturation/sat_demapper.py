@@ -139,3 +139,43 @@ async def demapper_weight_sites(dut):
     if bench.delta(before)[1]:
         errors.append(f"flags while the estimate refills: {bench.delta(before)}")
     assert not errors, "\n".join(errors)
+
+
+POWER = 1
+POWER_LIMIT = 46340  # the largest magnitude whose r^2 / 2^15 rounds to at most 65535
+
+
+@cocotb.test()
+async def demapper_power_site(dut):
+    """The symbol power r^2 / 2^15 of the M2M4 sums saturates on bit 1 (mask bit 29) once for every
+    payload symbol above magnitude 46,340, and not at 46,340 itself."""
+    bench = SatBench(dut)
+    dut.cfg_i.value = 0
+    dut.restart_i.value = 0
+    dut.symbol_valid_i.value = 0
+    dut.symbol_i.value = 0
+    await bench.start()
+    errors = []
+    state = {"seq": 0}
+
+    async def send(count, magnitude=None):
+        for _ in range(count):
+            await bench.cycles(SPACING - 1)
+            state["seq"] = (state["seq"] + 1) & 0xFFFF
+            value = 8000 + bench.rng.randint(-1500, 1500) if magnitude is None else magnitude
+            phase = 0x4000 * bench.rng.randrange(4) + bench.rng.randint(-900, 900)
+            dut.symbol_i.value = pack_symbol(state["seq"], SEC_PAYLOAD, phase, value)
+            dut.symbol_valid_i.value = 1
+            await bench.cycles(1)
+            dut.symbol_valid_i.value = 0
+        await bench.cycles(20)
+
+    await send(150)
+    for magnitude, count in ((POWER_LIMIT, 0), (POWER_LIMIT + 1, 12), (65535, 12)):
+        before = bench.snapshot()
+        await send(12, magnitude)
+        flags, _ = bench.delta(before)
+        if flags.get(POWER, 0) != count:
+            errors.append(f"12 symbols of magnitude {magnitude}: bit 1 moved {flags.get(POWER, 0)} times, "
+                          f"expected {count}")
+    assert not errors, "\n".join(errors)

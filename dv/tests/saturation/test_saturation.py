@@ -16,7 +16,8 @@ UNITS = {
     "timing": ("bgl_timing_est_sat", "timing.f", "sat_timing.py", ["timing_sites"]),
     "freq_search": ("bgl_freq_search_sat", "acq.f", "sat_freq_search.py", ["freq_search_sites"]),
     "demapper": ("bgl_demapper_sat", "carrier.f", "sat_demapper.py", ["demapper_esn0_sites",
-                                                                            "demapper_weight_sites"]),
+                                                                            "demapper_weight_sites",
+                                                                            "demapper_power_site"]),
 }
 
 CASES = [(unit, test) for unit, (_, _, _, tests) in UNITS.items() for test in tests]
