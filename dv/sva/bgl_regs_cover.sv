@@ -24,18 +24,22 @@ module bgl_regs_cover
   logic read_counting;
 
   always_comb begin
-    read_counting = 1'b0;
     unique case (s_axil_araddr)
       12'h200: read_counting = decode_events_i.cw_ok;
       12'h204: read_counting = decode_events_i.cw_corrected;
       12'h208: read_counting = decode_events_i.cw_failed;
       12'h20C: read_counting = decode_events_i.erasures != '0;
-      default: begin
-        // path 0 counters at 0x120 to 0x13C, bursts first
-        if (s_axil_araddr[11:5] == 7'h09) begin
-          read_counting = path_events_i[0][7-s_axil_araddr[4:2]];
-        end
-      end
+      // path 0 counters
+      12'h118: read_counting = path_events_i[0].unverified;
+      12'h120: read_counting = path_events_i[0].burst;
+      12'h124: read_counting = path_events_i[0].uw_miss;
+      12'h128: read_counting = path_events_i[0].header_fail;
+      12'h12C: read_counting = path_events_i[0].slip;
+      12'h130: read_counting = path_events_i[0].blockage;
+      12'h134: read_counting = path_events_i[0].cold_acq;
+      12'h138: read_counting = path_events_i[0].warm_acq;
+      12'h13C: read_counting = path_events_i[0].warm_fail;
+      default: read_counting = 1'b0;
     endcase
   end
 
