@@ -1,6 +1,9 @@
 // Cover points of the saturation sites of one unit's flag bits.
 module bgl_saturate_cover #(
-    parameter logic [3:0] SITES = 4'b1111  // flag bits that have a site
+    parameter logic [3:0] SITES = 4'b1111,  // flag bits that have a site
+    // Each unit passes its own group of PATH_SAT_MASK. Without it, the coverage data merge the points
+    // of all units whose SITES are equal into one point per flag bit.
+    parameter int unsigned UNIT = 0
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -33,7 +36,8 @@ endmodule
 
 // PATH_SAT_MASK bits that are never set have no cover point
 bind bgl_ingest bgl_saturate_cover #(
-    .SITES(4'b1111)
+    .SITES(4'b1111),
+    .UNIT (0)
 ) u_ingest_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -41,7 +45,8 @@ bind bgl_ingest bgl_saturate_cover #(
 );
 
 bind bgl_derotator bgl_saturate_cover #(
-    .SITES(4'b0111)
+    .SITES(4'b0111),
+    .UNIT (1)
 ) u_derotator_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -49,7 +54,8 @@ bind bgl_derotator bgl_saturate_cover #(
 );
 
 bind bgl_matched_filter bgl_saturate_cover #(
-    .SITES(4'b0011)
+    .SITES(4'b0011),
+    .UNIT (2)
 ) u_matched_filter_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -57,7 +63,8 @@ bind bgl_matched_filter bgl_saturate_cover #(
 );
 
 bind bgl_freq_search bgl_saturate_cover #(
-    .SITES(4'b1111)
+    .SITES(4'b1111),
+    .UNIT (3)
 ) u_freq_search_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -65,7 +72,8 @@ bind bgl_freq_search bgl_saturate_cover #(
 );
 
 bind bgl_timing_est bgl_saturate_cover #(
-    .SITES(4'b1101)
+    .SITES(4'b1101),
+    .UNIT (4)
 ) u_timing_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -73,7 +81,8 @@ bind bgl_timing_est bgl_saturate_cover #(
 );
 
 bind bgl_interpolator bgl_saturate_cover #(
-    .SITES(4'b0011)
+    .SITES(4'b0011),
+    .UNIT (5)
 ) u_interpolator_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -81,7 +90,8 @@ bind bgl_interpolator bgl_saturate_cover #(
 );
 
 bind bgl_carrier_rec bgl_saturate_cover #(
-    .SITES(4'b1111)
+    .SITES(4'b1111),
+    .UNIT (6)
 ) u_carrier_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -89,7 +99,8 @@ bind bgl_carrier_rec bgl_saturate_cover #(
 );
 
 bind bgl_demapper bgl_saturate_cover #(
-    .SITES(4'b1111)
+    .SITES(4'b1111),
+    .UNIT (7)
 ) u_demapper_saturate_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
