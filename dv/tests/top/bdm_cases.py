@@ -2,7 +2,7 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from bdm_bench import (Bench, RegisterAccess, check_reports, decoder_counter_errors, log_status, log_summary,
                        make_stimulus, register_map, unmapped_addresses)
@@ -350,6 +350,16 @@ async def lost_burst_zero_at_code_change(dut):
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset alone in mid-frame: ports idle in reset, a read in the first cycle after, then relock."""
+    await reset_in_traffic(dut, during_output=False)
+
+
+@cocotb.test()
+async def reset_mid_output(dut):
+    """The same reset, asserted while m_axis_data offers a byte, which it did in the cycle before too."""
+    await reset_in_traffic(dut, during_output=True)
+
+
+async def reset_in_traffic(dut, during_output):
     rng = np.random.default_rng(SEED + 7)
     warm = warm_up(rng)
     first_traffic = len(warm)
@@ -369,6 +379,18 @@ async def reset_mid_traffic(dut):
     bench.load(stimulus.words)
     reset_sample = int(stimulus.channel.sample_of_symbol(reset_symbol))
     await bench.run_until(lambda: bench.position >= reset_sample, 2 * reset_sample, "reset point")
+    if during_output:
+        offered = []
+        while offered[-2:] != [1, 1]:
+            if len(offered) > len(stimulus.words):
+                raise AssertionError("no data byte offered after the reset point")
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            offered.append(int(dut.m_axis_data_tvalid.value))
+        symbols = stimulus.channel.sample_of_symbol(np.arange(len(stimulus.words) // 3))
+        reset_symbol = int(np.searchsorted(symbols, bench.position))
+        dut._log.info("reset with a data byte offered, %d symbols after the reset point",
+                      reset_symbol - (schedule.burst_start[position] + 100))
     before = bench.codewords()
 
     # samples stay offered through the reset; the read is queued at the release

@@ -17,6 +17,7 @@ TESTS = [
     "invalid_header_fields",
     "header_fail_on_modulation_change",
     "reset_mid_traffic",
+    "reset_mid_output",
 ]
 
 # longer streams, the blockage path and further framing cases, run with pytest -m target
