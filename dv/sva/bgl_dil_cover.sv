@@ -34,8 +34,10 @@ module bgl_dil_cover
   logic       [ 1:0] draining;
   logic       [ 1:0] waiting;
   dil_frame_t        other;
+  dil_frame_t        waiting_frame;
   logic       [ 7:0] codewords_out_q;
   logic              changed;
+  logic              changed_from_waiting;
   logic       [15:0] codewords;
 
   for (genvar k = 0; k < DIL_BANKS; k++) begin : g_bank
@@ -48,6 +50,12 @@ module bgl_dil_cover
   assign changed   = start && (tok_i.desc.n != other.n || tok_i.desc.p != other.p
                                || codewords != 16'(other.codewords));
 
+  // A closed frame waits only while the other bank is read, because an idle read side starts on
+  // it in the next cycle, so the waiting frame is compared whatever the other bank does.
+  assign waiting_frame = waiting[1] ? bank_frame_q[1] : bank_frame_q[0];
+  assign changed_from_waiting = start && (|waiting) && (tok_i.desc.n != waiting_frame.n
+      || tok_i.desc.p != waiting_frame.p || codewords != 16'(waiting_frame.codewords));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       codewords_out_q <= '0;
@@ -59,7 +67,7 @@ module bgl_dil_cover
   end
 
   code_change_bank_waiting :
-  cover property (disable iff (!rst_ni) changed && (|waiting) && !(|draining));
+  cover property (disable iff (!rst_ni) changed_from_waiting);
   code_change_drain_first :
   cover property (disable iff (!rst_ni) changed && (|draining) && codewords_out_q == '0);
   code_change_drain_middle :
