@@ -53,3 +53,41 @@ async def derotator_sine_cosine(dut):
     await bench.expect(0b11, 12, SINE_COSINE, 3, 40, errors, "both roundings, a sample every fourth cycle")
     driver.cancel()
     assert not errors, "\n".join(errors)
+
+
+REAL, IMAGINARY = 0, 1
+
+
+@cocotb.test()
+async def derotator_mixer_sites(dut):
+    """The mixer output saturates on bits 0 and 1 (mask bits 4 and 5) when a sample at full scale on
+    both rails is turned, and never for a sample of magnitude below full scale, whatever the angle."""
+    bench = SatBench(dut)
+    dut.fcw_i.value = 1 << 26  # a turn every 64 samples
+    dut.sample_valid_i.value = 0
+    dut.sample_i.value = 0
+    await bench.start()
+    errors = []
+
+    async def constant(re, im, count):
+        for _ in range(count):
+            await bench.cycles(1)
+            dut.sample_valid_i.value = 1
+            dut.sample_i.value = pack_sample(re, im)
+        dut.sample_valid_i.value = 0
+        await bench.cycles(40)
+
+    await constant(20000, 20000, 64)
+    before = bench.snapshot()
+    await constant(20000, -20000, 256)
+    if bench.delta(before)[1]:
+        errors.append(f"magnitude 28,284 over four turns: {bench.delta(before)}, expected no flag")
+    before = bench.snapshot()
+    await constant(32767, 32767, 256)
+    flags, total = bench.delta(before)
+    dut._log.info("full scale on both rails over four turns: %s", flags)
+    if not flags.get(REAL) or not flags.get(IMAGINARY) or set(flags) - {REAL, IMAGINARY}:
+        errors.append(f"full scale on both rails over four turns: {flags}, expected bits 0 and 1 only")
+    elif max(flags.values()) > 256:
+        errors.append(f"full scale on both rails: {flags}, more than one flag per output sample")
+    assert not errors, "\n".join(errors)

@@ -70,3 +70,50 @@ async def freq_search_sites(dut):
         await bench.cycles(400)
     dut._log.info("requantizers that cannot saturate for any input: %s", fixed or "none")
     assert not errors, "\n".join(errors)
+
+
+NORMALIZER = 0
+
+
+@cocotb.test()
+async def freq_search_normalizer_site(dut):
+    """The power-of-two normalizer saturates on bit 0 (mask bit 12) when the input level rises about
+    forty times after the search has taken its gain, and not while the level stays put."""
+    bench = SatBench(dut)
+    dut.cfg_i.value = search_cfg()
+    dut.sample_valid_i.value = 0
+    dut.sample_i.value = 0
+    dut.acq_search_start_i.value = 0
+    dut.acq_search_warm_i.value = 0
+    dut.acq_search_m_log2_i.value = 2
+    await bench.start()
+    errors = []
+    level = {"sigma": 300.0}
+
+    async def drive():
+        while True:
+            await bench.cycles(1)
+            re = max(-32768, min(32767, round(bench.rng.gauss(0, level["sigma"]))))
+            im = max(-32768, min(32767, round(bench.rng.gauss(0, level["sigma"]))))
+            dut.sample_valid_i.value = 1
+            dut.sample_i.value = ((im & 0xFFFF) << 16) | (re & 0xFFFF)
+
+    driver = cocotb.start_soon(drive())
+    await bench.cycles(1000)
+    dut.acq_search_start_i.value = 1
+    await bench.cycles(1)
+    dut.acq_search_start_i.value = 0
+    await bench.cycles(700)
+    before = bench.snapshot()
+    await bench.cycles(300)
+    if bench.delta(before)[1]:
+        errors.append(f"flags at a steady level: {bench.delta(before)}")
+    before = bench.snapshot()
+    level["sigma"] = 12000.0
+    await bench.cycles(200)
+    flags, _ = bench.delta(before)
+    dut._log.info("level step during the search: %s", flags)
+    if not flags.get(NORMALIZER):
+        errors.append(f"level step of forty times during the search: {flags}, expected bit 0")
+    driver.cancel()
+    assert not errors, "\n".join(errors)
