@@ -40,6 +40,10 @@ We count coverage the way Verilator instruments it:
 - Instances and parameter values of one module are merged, so a line is hit
   when any instance ran it. Code of a parameter value that no build uses is
   not elaborated and does not count.
+- Cover properties of instances with equal parameters are merged as well,
+  under a hierarchy name with a wildcard. The saturation cover points are
+  therefore given the unit's mask group as a parameter, so that each unit
+  keeps points of its own.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -170,18 +174,18 @@ write the points as cover properties and keep covergroups out of the checkers.
      - Test
    * - ``u_dil_cover.code_change_bank_waiting``
      - a burst of a new code arrives while the previous frame waits for the
-       read side
+       read side, which is busy with the frame before it
      - ``dil/bench::code_change_while_draining``
    * - ``u_dil_cover.code_change_drain_first``
      - a burst of a new code arrives while the other bank reads its first
        codeword
-     - ``dil/bench::code_change_while_draining``
+     - ``dil/bench::random_tiny_frames``
    * - ``u_dil_cover.code_change_drain_middle``
      - the same while it reads a middle codeword
      - ``dil/bench::code_change_while_draining``
    * - ``u_dil_cover.code_change_drain_last``
      - the same while it reads its last codeword
-     - ``dil/bench::code_change_while_draining``
+     - ``dil/bench::random_tiny_frames``
 
 .. list-table:: Verdicts, decoder results and selector outcomes
    :header-rows: 1
@@ -266,10 +270,10 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``frontend/ingest::ingest_agc``
    * - ``u_derotator_saturate_cover.site0``
      - bit 4, mixer output, real
-     - ``top::saturation_overdrive``
+     - ``saturation/derotator::derotator_mixer_sites``
    * - ``u_derotator_saturate_cover.site1``
      - bit 5, mixer output, imaginary
-     - ``top::saturation_overdrive``
+     - ``saturation/derotator::derotator_mixer_sites``
    * - ``u_derotator_saturate_cover.site2``
      - bit 6, sine and cosine rounding
      - ``saturation/derotator::derotator_sine_cosine``
@@ -281,7 +285,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``top::saturation_overdrive``
    * - ``u_freq_search_saturate_cover.site0``
      - bit 12, normalizer
-     - ``top::saturation_overdrive``
+     - ``saturation/freq_search::freq_search_normalizer_site``
    * - ``u_freq_search_saturate_cover.site1``
      - bit 13, squaring stages and rail limit
      - ``saturation/freq_search::freq_search_sites``
@@ -320,13 +324,16 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``saturation/carrier::carrier_sites``
    * - ``u_demapper_saturate_cover.site0``
      - bit 28, symbol reliability
-     - ``top::saturation_overdrive``
+     - ``saturation/demapper::demapper_weight_sites``
    * - ``u_demapper_saturate_cover.site1``
      - bit 29, symbol power
-     - ``top::saturation_overdrive``
+     - ``saturation/demapper::demapper_power_site``
    * - ``u_demapper_saturate_cover.site2``
      - bit 30, Es/N0 mantissa, fourth moment, square root, dB output
      - ``saturation/demapper::demapper_esn0_sites``
+   * - ``u_demapper_saturate_cover.site3``
+     - bit 31, short-window Es/N0 code
+     - ``saturation/demapper::demapper_weight_sites``
 
 .. list-table:: Requests that meet
    :header-rows: 1
@@ -382,7 +389,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``top::reset_mid_traffic``
    * - ``u_bdm_cover.reset_mid_output``
      - ``rst_ni`` asserted while a data byte is offered
-     - ``top::reset_mid_traffic``
+     - ``top::reset_mid_output``
    * - ``u_bdm_cover.reset_access_first_cycle``
      - an AXI4-Lite request pending in the first cycle after the synchronized
        reset is released
@@ -394,7 +401,8 @@ write the points as cover properties and keep covergroups out of the checkers.
      - reset while a codeword enters or leaves the decoder
      - ``rs/decoder::reset_mid_traffic``
    * - ``u_div_cover.reset_mid_traffic``
-     - reset while a path delivers tokens to the selector
+     - reset while a burst is open on a path, between its start token and
+       its end or abort token
      - ``diversity/select::reset_mid_traffic``
 
 The block has one reset, so the unit points above are that reset seen from
