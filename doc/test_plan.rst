@@ -431,8 +431,9 @@ each unit's own bench.
      - a slipped verdict of an 8PSK burst
      - ``top::cycle_slips``
    * - ``u_bdm_cover.path_blocked_whole_frame``
-     - in the diversity build, one path blocked from one frame start to the
-       next
+     - in the diversity build, every burst of a frame of two or more bursts
+       taken from one path while the other was blocked, judged by the
+       selection reports because they lag the path inputs
      - ``diversity/top::one_path_frame_blocked``
 
 A code change while the deinterleaver drains is the group above.
