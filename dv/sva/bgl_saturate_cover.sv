@@ -3,7 +3,9 @@ module bgl_saturate_cover #(
     parameter logic [3:0] SITES = 4'b1111,  // flag bits that have a site
     // Each unit passes its own group of PATH_SAT_MASK. Without it, the coverage data merge the points
     // of all units whose SITES are equal into one point per flag bit.
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned UNIT = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic       clk_i,
     input logic       rst_ni,
