@@ -726,3 +726,25 @@ async def reset_mid_traffic(dut):
     for text in errors:
         dut._log.error(text)
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+@cocotb.test()
+async def verdict_given_up_after_copy(dut):
+    """Path 1's copy has left whole, and its verdict is still about 250 cycles away, when path 0 reaches the
+    force level: the burst leaves SLIPPED, overflow counts one forced step, and the late verdict
+    changes nothing in the bursts after it."""
+    rng = random.Random(SEED + 26)
+    timeout = 160
+    desc = random_desc(rng, 1900, 0, (150, 8, 1, 1))
+    path1 = copy_tokens(rng, desc, 0, verdict=sm.SLIPPED, verdict_gap=600 - 151)
+    frame = [random_desc(rng, 1901, b, (3, 2, 1, 12)) for b in range(12)]
+    path0 = missing_tokens([desc], 155, 1) + missing_tokens(frame, 330, 1)
+    streams = followed_by([path0, path1], later_traffic(rng, 1902), 300)
+    # the model sees the given-up verdict as received at once, with none other in it is SLIPPED
+    kept = [streams[0], [(152, token) if token.kind == sm.SLIPPED and token.desc == desc else (time, token)
+                         for time, token in streams[1]]]
+    _, expected = admitted_case(kept, timeout)
+    assert expected.overflows == 0, expected.overflows
+    assert expected.bursts[0].report.desc == desc and expected.bursts[0].tokens[-1].kind == sm.SLIPPED
+    expected.overflows += 1
+    await run_streams(dut, streams, expected, timeout, SEED + 26)

@@ -33,6 +33,7 @@ TESTS = [
     "both_paths_cut",
     "verdict_late_at_force_level",
     "verdict_received_at_force_level",
+    "verdict_given_up_after_copy",
     "reset_mid_traffic",
 ]
 
