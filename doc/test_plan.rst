@@ -354,12 +354,12 @@ write the points as cover properties and keep covergroups out of the checkers.
    * - ``u_regs_cover.race_write_with_read_same_address``
      - a write and a read of one address taken in one cycle
      - ``top::register_races``
-   * - ``u_bdm_cover.report_two_paths``
+   * - ``u_report_cover.report_two_paths``
      - reports of both paths in one cycle
-     - ``diversity/top::both_clean``
-   * - ``u_bdm_cover.report_selection_with_path``
+     - ``report::reports_meet``
+   * - ``u_report_cover.report_selection_with_path``
      - a selection report in the cycle of a path report
-     - ``diversity/top::both_clean``
+     - ``report::reports_meet``
    * - ``u_store_cover.race_write_with_confirm``
      - a register write of an entry in the cycle of its confirm
      - ``store::store_register_meets_confirm``

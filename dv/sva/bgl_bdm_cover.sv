@@ -1,4 +1,4 @@
-// Cover points of the whole block: reset in traffic, report races and a blocked path.
+// Cover points of the whole block: reset in traffic and a blocked path.
 module bgl_bdm_cover
   import bgl_pkg::*;
 #(
@@ -12,7 +12,6 @@ module bgl_bdm_cover
     input logic                         s_axil_arvalid,
     input logic                         m_axis_data_tvalid,
     input logic                         dil_busy,
-    input logic         [NUM_PATHS-1:0] path_report_valid,
     input logic                         sel_report_valid,
     input path_status_t [NUM_PATHS-1:0] path_stat_status,
     input sel_report_t                  sel_report
@@ -29,14 +28,6 @@ module bgl_bdm_cover
   cover property (!rst_ni && $past(rst_ni) && $past(m_axis_data_tvalid));
   reset_access_first_cycle :
   cover property (rst_ni && rst_sync_n && !$past(rst_sync_n) && (s_axil_arvalid || s_axil_awvalid));
-
-  // REPORTS THAT MEET
-  report_two_paths :
-  cover property (disable iff (!rst_sync_n) NUM_PATHS > 1 && path_report_valid[0]
-                  && path_report_valid[NUM_PATHS-1]);
-  report_selection_with_path :
-  cover property (disable iff (!rst_sync_n) NUM_PATHS > 1 && sel_report_valid
-                  && (|path_report_valid));
 
   // ONE PATH BLOCKED FOR A WHOLE INTERLEAVER FRAME
   // Every burst of a frame of two or more bursts was taken from the other path alone while the path
@@ -110,7 +101,6 @@ bind bgl_bdm bgl_bdm_cover #(
     .s_axil_arvalid      (s_axil_arvalid),
     .m_axis_data_tvalid  (m_axis_data_tvalid),
     .dil_busy            (dil_busy),
-    .path_report_valid   (path_report_valid),
     .sel_report_valid    (sel_report_valid),
     .path_stat_status    (path_stat_status),
     .sel_report          (sel_report)
