@@ -133,7 +133,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``framing/frame_sync::lock_clean``
    * - ``u_frame_cover.burst_8psk``
      - the same with 8PSK
-     - ``framing/frame_sync::lost_header_high_seq_8psk``
+     - ``framing/frame_sync::lock_clean``
    * - ``u_path_cover.rolloff_005_lock``
      - timing and carrier lock with the matched filter at roll-off 0.05
      - ``path::rolloff_005_cold``
@@ -229,7 +229,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``diversity/select::missing_and_aborts``
    * - ``u_div_cover.copy_path0``
      - every byte of a burst from path 0
-     - ``diversity/select::random_matched``
+     - ``diversity/select::random_absent_late``
    * - ``u_div_cover.copy_path1``
      - every byte of a burst from path 1
      - ``diversity/select::random_absent_late``
@@ -267,7 +267,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``top::saturation_overdrive``
    * - ``u_ingest_saturate_cover.site3``
      - bit 3, AGC error, step or gain clamp
-     - ``frontend/ingest::ingest_agc``
+     - ``saturation/ingest::ingest_dc_sites``
    * - ``u_derotator_saturate_cover.site0``
      - bit 4, mixer output, real
      - ``saturation/derotator::derotator_mixer_sites``
