@@ -9,6 +9,7 @@ DESC_FIELDS = [("frame_count", 12), ("b", 4), ("n", 8), ("p", 6), ("m_minus1", 3
 PATH_FIELDS = [("desc", DESC_FIELDS), ("verdict", 2), ("esn0", 16), ("frequency", 32)]
 SELECTION_FIELDS = [("desc", DESC_FIELDS), ("copy", 2), ("path0_bytes", 11), ("path1_bytes", 11),
                     ("late_bytes", 11)]
+PATH_REPORT_BITS = sum(width for _, width in DESC_FIELDS) + 2 + 16 + 32
 DECODE_FIELDS = [("cw_ok", 1), ("cw_corrected", 1), ("cw_failed", 1), ("erasures", 8), ("frame_overflow", 1),
                  ("burst_dropped", 1)]
 
@@ -94,7 +95,7 @@ class ReportBench:
         valid, word = 0, 0
         for path, report in paths.items():
             valid |= 1 << path
-            word |= pack(PATH_FIELDS, report) << (path * 89)
+            word |= pack(PATH_FIELDS, report) << (path * PATH_REPORT_BITS)
         dut.path_report_valid_i.value = valid
         dut.path_report_i.value = word
         dut.sel_report_valid_i.value = int(selection is not None)
