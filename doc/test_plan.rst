@@ -40,6 +40,10 @@ We count coverage the way Verilator instruments it:
 - Instances and parameter values of one module are merged, so a line is hit
   when any instance ran it. Code of a parameter value that no build uses is
   not elaborated and does not count.
+- Cover properties of instances with equal parameters are merged as well,
+  under a hierarchy name with a wildcard. The saturation cover points are
+  therefore given the unit's mask group as a parameter, so that each unit
+  keeps points of its own.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -129,7 +133,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``framing/frame_sync::lock_clean``
    * - ``u_frame_cover.burst_8psk``
      - the same with 8PSK
-     - ``framing/frame_sync::lost_header_high_seq_8psk``
+     - ``framing/frame_sync::lock_clean``
    * - ``u_path_cover.rolloff_005_lock``
      - timing and carrier lock with the matched filter at roll-off 0.05
      - ``path::rolloff_005_cold``
@@ -170,18 +174,18 @@ write the points as cover properties and keep covergroups out of the checkers.
      - Test
    * - ``u_dil_cover.code_change_bank_waiting``
      - a burst of a new code arrives while the previous frame waits for the
-       read side
+       read side, which is busy with the frame before it
      - ``dil/bench::code_change_while_draining``
    * - ``u_dil_cover.code_change_drain_first``
      - a burst of a new code arrives while the other bank reads its first
        codeword
-     - ``dil/bench::code_change_while_draining``
+     - ``dil/bench::random_tiny_frames``
    * - ``u_dil_cover.code_change_drain_middle``
      - the same while it reads a middle codeword
      - ``dil/bench::code_change_while_draining``
    * - ``u_dil_cover.code_change_drain_last``
      - the same while it reads its last codeword
-     - ``dil/bench::code_change_while_draining``
+     - ``dil/bench::random_tiny_frames``
 
 .. list-table:: Verdicts, decoder results and selector outcomes
    :header-rows: 1
@@ -225,7 +229,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``diversity/select::missing_and_aborts``
    * - ``u_div_cover.copy_path0``
      - every byte of a burst from path 0
-     - ``diversity/select::random_matched``
+     - ``diversity/select::random_absent_late``
    * - ``u_div_cover.copy_path1``
      - every byte of a burst from path 1
      - ``diversity/select::random_absent_late``
@@ -263,13 +267,13 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``top::saturation_overdrive``
    * - ``u_ingest_saturate_cover.site3``
      - bit 3, AGC error, step or gain clamp
-     - ``frontend/ingest::ingest_agc``
+     - ``saturation/ingest::ingest_dc_sites``
    * - ``u_derotator_saturate_cover.site0``
      - bit 4, mixer output, real
-     - ``top::saturation_overdrive``
+     - ``saturation/derotator::derotator_mixer_sites``
    * - ``u_derotator_saturate_cover.site1``
      - bit 5, mixer output, imaginary
-     - ``top::saturation_overdrive``
+     - ``saturation/derotator::derotator_mixer_sites``
    * - ``u_derotator_saturate_cover.site2``
      - bit 6, sine and cosine rounding
      - ``saturation/derotator::derotator_sine_cosine``
@@ -281,7 +285,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``top::saturation_overdrive``
    * - ``u_freq_search_saturate_cover.site0``
      - bit 12, normalizer
-     - ``top::saturation_overdrive``
+     - ``saturation/freq_search::freq_search_normalizer_site``
    * - ``u_freq_search_saturate_cover.site1``
      - bit 13, squaring stages and rail limit
      - ``saturation/freq_search::freq_search_sites``
@@ -320,13 +324,16 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``saturation/carrier::carrier_sites``
    * - ``u_demapper_saturate_cover.site0``
      - bit 28, symbol reliability
-     - ``top::saturation_overdrive``
+     - ``saturation/demapper::demapper_weight_sites``
    * - ``u_demapper_saturate_cover.site1``
      - bit 29, symbol power
-     - ``top::saturation_overdrive``
+     - ``saturation/demapper::demapper_power_site``
    * - ``u_demapper_saturate_cover.site2``
      - bit 30, Es/N0 mantissa, fourth moment, square root, dB output
      - ``saturation/demapper::demapper_esn0_sites``
+   * - ``u_demapper_saturate_cover.site3``
+     - bit 31, short-window Es/N0 code
+     - ``saturation/demapper::demapper_weight_sites``
 
 .. list-table:: Requests that meet
    :header-rows: 1
@@ -347,12 +354,12 @@ write the points as cover properties and keep covergroups out of the checkers.
    * - ``u_regs_cover.race_write_with_read_same_address``
      - a write and a read of one address taken in one cycle
      - ``top::register_races``
-   * - ``u_bdm_cover.report_two_paths``
+   * - ``u_report_cover.report_two_paths``
      - reports of both paths in one cycle
-     - ``diversity/top::both_clean``
-   * - ``u_bdm_cover.report_selection_with_path``
+     - ``report::reports_meet``
+   * - ``u_report_cover.report_selection_with_path``
      - a selection report in the cycle of a path report
-     - ``diversity/top::both_clean``
+     - ``report::reports_meet``
    * - ``u_store_cover.race_write_with_confirm``
      - a register write of an entry in the cycle of its confirm
      - ``store::store_register_meets_confirm``
@@ -382,7 +389,7 @@ write the points as cover properties and keep covergroups out of the checkers.
      - ``top::reset_mid_traffic``
    * - ``u_bdm_cover.reset_mid_output``
      - ``rst_ni`` asserted while a data byte is offered
-     - ``top::reset_mid_traffic``
+     - ``top::reset_mid_output``
    * - ``u_bdm_cover.reset_access_first_cycle``
      - an AXI4-Lite request pending in the first cycle after the synchronized
        reset is released
@@ -394,7 +401,8 @@ write the points as cover properties and keep covergroups out of the checkers.
      - reset while a codeword enters or leaves the decoder
      - ``rs/decoder::reset_mid_traffic``
    * - ``u_div_cover.reset_mid_traffic``
-     - reset while a path delivers tokens to the selector
+     - reset while a burst is open on a path, between its start token and
+       its end or abort token
      - ``diversity/select::reset_mid_traffic``
 
 The block has one reset, so the unit points above are that reset seen from
@@ -423,8 +431,9 @@ each unit's own bench.
      - a slipped verdict of an 8PSK burst
      - ``top::cycle_slips``
    * - ``u_bdm_cover.path_blocked_whole_frame``
-     - in the diversity build, one path blocked from one frame start to the
-       next
+     - in the diversity build, every burst of a frame of two or more bursts
+       taken from one path while the other was blocked, judged by the
+       selection reports because they lag the path inputs
      - ``diversity/top::one_path_frame_blocked``
 
 A code change while the deinterleaver drains is the group above.
