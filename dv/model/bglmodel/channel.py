@@ -39,6 +39,7 @@ class Blockage:
     length: int  # samples
     attenuation_db: float = np.inf  # signal loss, inf for none left
     zero_noise: bool = False  # also silence the noise (dead input)
+    noise_db: float = 0.0  # noise level change over the blockage
 
     def gain(self):
         return 0.0 if np.isinf(self.attenuation_db) else 10 ** (-self.attenuation_db / 20)
@@ -51,6 +52,11 @@ class Channel:
     Frequencies are in cycles per symbol (fractions of Rs), drift in cycles
     per symbol per tick, timing in transmitter symbols. The signal has unit
     power per sample before scaling to level (complex RMS in ADC LSBs).
+
+    The drift is constant over the whole record. Time in ticks runs at
+    ticks_per_sample while samples flow, and a tick burst stands for a stretch
+    of time with no samples (a gap whose ticks are compressed), so the
+    frequency moves by the same drift per tick in traffic and across gaps.
     """
 
     rolloff: float = 0.20
@@ -67,6 +73,8 @@ class Channel:
     blockages: list = field(default_factory=list)
     slips: list = field(default_factory=list)  # (sample, radians)
     timing_steps: list = field(default_factory=list)  # (sample, symbols), at most one symbol forward each
+    tick_bursts: list = field(default_factory=list)  # (sample, ticks) passed just before that sample
+    frequency_steps: list = field(default_factory=list)  # (sample, cycles per symbol)
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
@@ -107,8 +115,8 @@ class Channel:
         wraps += [(int(k) + 1, -1) for k in np.flatnonzero(step > SAMPLES_PER_SYMBOL / 2)]
         return sorted(wraps)
 
-    def add_blockage(self, start, length, attenuation_db=np.inf, zero_noise=False):
-        self.blockages.append(Blockage(int(start), int(length), attenuation_db, zero_noise))
+    def add_blockage(self, start, length, attenuation_db=np.inf, zero_noise=False, noise_db=0.0):
+        self.blockages.append(Blockage(int(start), int(length), attenuation_db, zero_noise, noise_db))
 
     def add_slip(self, sample, radians):
         self.slips.append((int(sample), float(radians)))
@@ -120,19 +128,37 @@ class Channel:
             raise ValueError("a timing step is 0 to 1 symbol forward")
         self.timing_steps.append((int(sample), float(symbols)))
 
-    def frequency_at(self, n, ticks=None):
+    def add_tick_burst(self, sample, ticks):
+        """Let ticks pass between sample - 1 and sample with no sample in between."""
+        self.tick_bursts.append((int(sample), float(ticks)))
+
+    def add_frequency_step(self, sample, step):
+        """Move the carrier by step cycles per symbol from sample on, on top of the drift."""
+        self.frequency_steps.append((int(sample), float(step)))
+
+    def ticks_at(self, n):
+        """Ticks elapsed at sample n since sample 0."""
+        n = np.asarray(n, dtype=float)
+        ticks = n * self.ticks_per_sample
+        for sample, count in self.tick_bursts:
+            ticks = ticks + np.where(n >= sample, count, 0.0)
+        return ticks
+
+    def frequency_at(self, n):
         """Carrier frequency in cycles per symbol at sample n."""
         n = np.asarray(n, dtype=float)
-        elapsed = n * self.ticks_per_sample if ticks is None else np.asarray(ticks, dtype=float)
-        return self.frequency + self.drift * elapsed
+        frequency = self.frequency + self.drift * self.ticks_at(n)
+        for sample, step in self.frequency_steps:
+            frequency = frequency + np.where(n >= sample, step, 0.0)
+        return frequency
 
-    def carrier_phase(self, count, ticks=None):
-        """Carrier phase in radians for samples 0..count-1 (ticks: per-sample tick count)."""
+    def carrier_phase(self, count):
+        """Carrier phase in radians for samples 0..count-1."""
         n = np.arange(count, dtype=float)
-        if ticks is None and self.drift == 0.0:
+        if self.drift == 0.0 and not self.frequency_steps:
             cycles = self.frequency / SAMPLES_PER_SYMBOL * n
         else:
-            per_sample = self.frequency_at(n, ticks) / SAMPLES_PER_SYMBOL
+            per_sample = self.frequency_at(n) / SAMPLES_PER_SYMBOL
             cycles = np.concatenate([[0.0], np.cumsum(per_sample[:-1])])
         phase = self.phase + 2 * np.pi * cycles
         for sample, radians in self.slips:
@@ -160,11 +186,11 @@ class Channel:
             return 0.0
         return SAMPLES_PER_SYMBOL / 10 ** (self.esn0_db / 10)
 
-    def run(self, symbols, count=None, ticks=None):
+    def run(self, symbols, count=None):
         """Complex samples before quantization, in ADC LSBs."""
         if count is None:
             count = self.sample_count(len(symbols))
-        signal = self.shaped(symbols, count) * np.exp(1j * self.carrier_phase(count, ticks))
+        signal = self.shaped(symbols, count) * np.exp(1j * self.carrier_phase(count))
         sigma2 = self.noise_variance()
         noise = np.sqrt(sigma2 / 2) * (self.rng.standard_normal(count) + 1j * self.rng.standard_normal(count))
         for blockage in self.blockages:
@@ -172,6 +198,8 @@ class Channel:
             signal[stretch] *= blockage.gain()
             if blockage.zero_noise:
                 noise[stretch] = 0
+            elif blockage.noise_db:
+                noise[stretch] *= 10 ** (blockage.noise_db / 20)
         self.clean = signal * self.level
         return (signal + noise) * self.level
 

@@ -520,3 +520,16 @@ def test_blind_receiver_decodes_stream():
     assert [b.payload for b in bursts] == [b.payload for b in sent[first:]]
     assert [b.header.pack() for b in bursts] == [b.header.pack() for b in sent[first:]]
     assert all(abs(b.esn0_db - 25.0) < 2.0 for b in bursts)
+
+
+def test_channel_drift_through_tick_burst():
+    channel = chm.Channel(rolloff=0.2, frequency=0.05, drift=2e-6, ticks_per_sample=0.25, seed=16)
+    channel.add_tick_burst(4000, 10_000)
+    channel.add_frequency_step(6000, 0.125)
+    assert np.isclose(channel.ticks_at(3999), 999.75)
+    assert np.isclose(channel.ticks_at(4000), 11_000)
+    assert np.isclose(channel.frequency_at(4000) - channel.frequency_at(3999), 2e-6 * 10_000.25)
+    assert np.isclose(channel.frequency_at(6000) - channel.frequency_at(5999), 0.125 + 2e-6 * 0.25)
+    x = channel.run(np.ones(2000, dtype=complex))
+    rate = np.diff(np.unwrap(np.angle(x[5000:5002])))[0] / (2 * np.pi) * 4
+    assert abs(rate - channel.frequency_at(5000)) < 1e-6

@@ -4,15 +4,14 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import reacq_bench
-from reacq_bench import (CTRL, FCW_PER_RS, PSK8, QPSK, ROLLOFF_CODES, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, Gap,
-                         burst_position, count_acquisitions, finish, first_burst_errors, load_stream, open_run,
+from reacq_bench import (CTRL, FCW_PER_RS, PSK8, QPSK, ROLLOFF_CODES, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, WINDOW_FCW,
+                         Gap, burst_position, count_acquisitions, finish, first_burst_errors, load_stream, open_run,
                          pass_gap, payload_start, signed32, store_address, stream_checks)
 from model.bglmodel import scoreboard as sb
 
 SEED = cocotb.RANDOM_SEED
 COLD_TARGET_SYMBOLS = 2048
 PATH_SLIPS = 0x12C
-WINDOW_FCW = 0x0080_0000  # SEARCH_WINDOW reset value
 ACQ_COLD = 1
 WARM_UP = 2600  # symbols of BPSK and QPSK bursts for the cold acquisition
 
@@ -76,7 +75,7 @@ def report(dut, errors):
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
-async def start(dut, stream, seed, rolloff, warm_frames=True, setup=None, store=(4, 1, 3)):
+async def start(dut, stream, seed, rolloff, warm_frames=True, setup=None, store=None):
     bench, registers = await open_run(dut, seed, rolloff, paths=LAYOUT.paths, store=store, setup=setup)
     load_stream(bench, stream)
     if warm_frames:
@@ -159,14 +158,13 @@ async def return_outside_window(dut):
     drift gives: the warm search finds nothing in its window, a cold search follows and locks within
     2,048 symbols of its start, and the bursts after the cold acquisition budget decode unerased."""
     seed = SEED + 42
-    gap = Gap(0.01)
+    gap = Gap(0.01, frequency_step=3 * WINDOW_FCW / FCW_PER_RS)
     stream = build_stream(seed, QPSK, 0.20, [gap], esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=4800,
                           drift_fcw=0.0)
     bench, registers = await start(dut, stream, seed, 0.20, warm_frames=False)
     return_sample = stream.sample(gap.return_symbol)
     cold_start = cocotb.start_soon(first_cold_search(bench, return_sample))
-    errors = await pass_gap(dut, bench, registers, stream, gap, limit_symbols=3 * COLD_TARGET_SYMBOLS,
-                            frequency_move=3 * WINDOW_FCW)
+    errors = await pass_gap(dut, bench, registers, stream, gap, limit_symbols=3 * COLD_TARGET_SYMBOLS)
     await count_acquisitions(registers, gap)
     fails = gap.warm_fails
     if gap.cold != 1:
@@ -268,12 +266,12 @@ async def return_onto_selected_carrier(dut):
     10 ms blockage. The signal returns on that carrier: the warm search starts from entry 5 and
     locks within 256 symbols, entry 5 is confirmed and entry 0 is left alone."""
     seed = SEED + 45
-    gap = Gap(0.01)
+    gap = Gap(0.01, frequency_step=0.06)
     stream = build_stream(seed, QPSK, 0.20, [gap], esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=1600,
                           drift_fcw=0.0)
     bench, registers = await start(dut, stream, seed, 0.20)
     errors = []
-    other = stream.base_frequency + 0.06
+    other = stream.base_frequency + gap.frequency_step
     state = {}
 
     async def select(registers):
@@ -285,8 +283,7 @@ async def return_onto_selected_carrier(dut):
             state[path, "entry0"] = [(await registers.read(store_address(path, 0, w)))[0] for w in range(4)]
             state[path, "stamp5"] = (await registers.read(store_address(path, 5, 2)))[0]
 
-    errors += await pass_gap(dut, bench, registers, stream, gap, before_return=select,
-                             frequency_move=(other - stream.base_frequency) * FCW_PER_RS)
+    errors += await pass_gap(dut, bench, registers, stream, gap, before_return=select)
     errors += lock_errors(gap)
     delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
     errors += stream_errors + first_burst_errors(stream, delivered, gap, stream.tail_index)
@@ -308,26 +305,24 @@ async def return_onto_selected_carrier(dut):
 # DRIFT LEARNED OVER SEVERAL BLOCKAGES
 @cocotb.test()
 async def drift_learned_then_long_gap(dut):
-    """The carrier drifts at 1,200 FCW per tick throughout, gaps included. Three 10 ms blockages with
-    traffic between them, then a 2 s blockage over which the carrier moves about three
-    SEARCH_WINDOW widths: the learned drift must bring the prediction inside the window, so the
-    return is warm and locks within 256 symbols."""
+    """Ticks at 1 Msym/s and a carrier drifting at 250 FCW per tick throughout, gaps included. Three
+    10 ms blockages with traffic between them, then a 100 ms blockage over which the carrier moves
+    three SEARCH_WINDOW half-widths: the learned drift must bring the prediction inside the window,
+    so the return is warm and locks within 256 symbols. STORE keeps its reset value."""
     seed = SEED + 46
-    drift = 1200.0
-    gaps = [Gap(0.01), Gap(0.01), Gap(0.01), Gap(2.0)]
-    stream = build_stream(seed, QPSK, 0.20, gaps, esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=1600, after_symbols=1200,
-                          drift_fcw=drift)
+    drift = 250.0
+    gaps = [Gap(0.01), Gap(0.01), Gap(0.01), Gap(0.1)]
+    stream = build_stream(seed, QPSK, 0.20, gaps, esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=6000,
+                          after_symbols=1200, rate_msym=1, drift_fcw=drift)
     bench, registers = await start(dut, stream, seed, 0.20)
     errors = []
     for gap in gaps:
-        errors += await pass_gap(dut, bench, registers, stream, gap, frequency_move=drift * gap.ticks)
+        errors += await pass_gap(dut, bench, registers, stream, gap)
     last = gaps[-1]
     learned = last.stored_drift / 2**16
-    dut._log.info("learned drift before the 2 s blockage %.1f FCW per tick, channel %.1f", learned, drift)
+    dut._log.info("learned drift before the 100 ms blockage %.1f FCW per tick, channel %.1f", learned, drift)
     errors += lock_errors(last)
-    if last.warm != 1 or last.cold != 0:
-        errors.append(f"2 s gap: {last.warm} warm and {last.cold} cold acquisitions, expected one warm "
-                      f"(learned drift {learned:.1f} FCW per tick, channel {drift})")
+    errors += warm_errors(last)
     delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
     errors += stream_errors + first_burst_errors(stream, delivered, last, stream.tail_index)
     report(dut, errors)

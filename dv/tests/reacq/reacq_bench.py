@@ -23,6 +23,7 @@ ROLLOFF_CODES = {0.05: 0, 0.10: 1, 0.20: 2, 0.35: 3}
 BURST_OVERHEAD = tx.UW_LENGTH + tx.HEADER_SYMBOLS
 FCW_PER_RS = 2.0**32 / 4
 TARGET_SYMBOLS = 256
+WINDOW_FCW = 0x0080_0000  # SEARCH_WINDOW reset value
 
 # Es/N0 of each modulation in the reacquisition runs (interface specification), at or above the
 # point where its uncoded symbol error rate is 1e-2
@@ -39,10 +40,13 @@ STORE = 0x058
 TICK_COUNT = 0x060
 PHASE_GAP = 0x068
 PATH_STATE = 0x100
+PATH_FCW = 0x104
+PATH_TIMING_RATE = 0x11C
 PATH_COLD_ACQS = 0x134
 PATH_WARM_ACQS = 0x138
 PATH_WARM_FAILS = 0x13C
 PATH_STRIDE = 0x40
+ACQ_COLD, ACQ_WARM, ACQ_TRACK = 1, 2, 4  # PATH_STATE[2:0]
 SEARCH_COLD = 0x0200_0010  # reset value: threshold 2.0, 16 frames
 SEARCH_WARM = 0x0200_0001  # one 64-symbol frame, as in the reacquisition timeline
 
@@ -57,17 +61,38 @@ def signed32(value):
 
 
 # TIME BASE
-# One bench tick stands for TICK_US microseconds of the time base, so that a 2 s blockage is
-# 20,000 ticks, one per cycle while no samples are driven (design review R23). GAP is scaled with
-# it (100 us, 1 tick); STALE, RETRY and TRIAL_DELAY keep their reset values, all longer than
-# any gap here.
-TICK_US = 100
-GAP_TICKS = 1
-TRAFFIC_TICK_CYCLES = 64
+# One tick is one microsecond everywhere. In traffic a tick goes with every 4 x rate_msym-th
+# sample, so the drift per symbol is the channel's own at the run's symbol rate even when the
+# samples are driven back to back. Inside a gap the samples stop and the gap's ticks are driven
+# one per cycle, so a 2 s blockage costs 2,000,000 cycles. GAP, STALE, RETRY and TRIAL_DELAY keep
+# their reset values.
+SAMPLES_PER_SYMBOL = 4
+TICK_CYCLES_IDLE = 400  # one tick per microsecond at 400 MHz, once the samples have run out
+
+
+def samples_per_tick(rate_msym):
+    return SAMPLES_PER_SYMBOL * rate_msym
 
 
 def gap_ticks(seconds):
-    return round(seconds * 1e6 / TICK_US)
+    return round(seconds * 1e6)
+
+
+# CHANNEL DRIFT
+# The nominal drift is a Doppler rate of 300 Hz/s at the carrier, converted per symbol rate. The
+# stress drift of 12 FCW per tick moves the carrier by 2.9 warm window half-widths over a 2 s gap,
+# so only a learned drift brings the warm search onto the line. A learned drift is good enough
+# when its error times the 2 s gap stays within a quarter of the window (1.05 FCW per tick).
+NOMINAL_DRIFT_HZ_PER_S = 300.0
+STRESS_DRIFT_FCW = 12.0
+LONGEST_GAP_TICKS = 2_000_000
+DRIFT_BOUND_FCW = WINDOW_FCW / 4 / LONGEST_GAP_TICKS
+
+
+def nominal_drift_fcw(rate_msym):
+    """FCW per tick of the nominal Doppler rate at four samples per symbol."""
+    sample_rate = SAMPLES_PER_SYMBOL * rate_msym * 1e6
+    return NOMINAL_DRIFT_HZ_PER_S * 1e-6 / sample_rate * 2.0**32
 
 
 # GAP MODEL
@@ -82,7 +107,7 @@ DETECTOR_WINDOW = 64  # samples
 # moves the channel's timing phase by a random fraction of a symbol at the pause, and the same
 # limit is written to PHASE_GAP. At 9 ms every gap of the target set (10 ms and above) is past it,
 # with a margin for the block's own count of the gap.
-PHASE_GAP_TICKS = 90
+PHASE_GAP_TICKS = 9_000
 
 
 def noise_block_threshold(esn0_db):
@@ -104,15 +129,18 @@ class Gap:
     """One blockage: its length, where the signal returns and what the test does around it."""
 
     seconds: float
-    ticks: int = 0  # target length in bench ticks
+    ticks: int = 0  # target length in ticks
+    burst: int = 0  # ticks driven one per cycle at the pause
+    frequency_step: float = 0.0  # channel carrier move at the pause beyond the drift, Rs
     frame: int = 0  # frame index of the burst in which the signal returns
     block_symbol: int = 0  # first blocked symbol
     pause_symbol: int = 0  # samples stop here for the tick burst
     return_symbol: int = 0  # first symbol back
     stored_drift: int | None = None  # STORE_DRIFT read while blocked, FCW per tick * 2^16
     stored_fcw: int | None = None
-    frequency_step: float = 0.0  # channel frequency move over the gap, FCW
-    path_steps: dict = field(default_factory=dict)  # path -> its own move, from its own stored drift
+    stored: dict = field(default_factory=dict)  # path -> the four entry words read while blocked
+    channel_drift: float = 0.0  # FCW per tick
+    prediction_error: dict = field(default_factory=dict)  # path -> warm FCW minus the channel's, Rs
     measured_ticks: int | None = None
     lock_symbols: dict = field(default_factory=dict)  # path -> symbols from return to both locks
     warm: int | None = None  # warm acquisitions counted over the return
@@ -134,20 +162,23 @@ class Gap:
     def blocks(self, path, paths):
         return path < paths and path in self.blocked_paths
 
+    def lead(self):
+        return min(self.blocked_paths)
+
 
 class ReacqBench(Bench):
-    """Bench with a tick that can be held high for a whole gap, a pause of the samples, sample
-    spacing per stretch (one sample every SPARSE cycles at 1 Msym/s), both paths driven with the
-    same samples in the diversity build, and a per-cycle lock watch on each path's status."""
+    """Bench whose ticks follow the samples in traffic and come one per cycle in a gap, with a pause
+    of the samples, sample spacing per stretch (one sample every SPARSE cycles at 1 Msym/s), both
+    paths driven with the same samples in the diversity build, and a per-cycle lock watch on each
+    path's status."""
 
-    def __init__(self, dut, seed, paths=1, sparse_cycles=1):
-        super().__init__(dut, seed=seed, data_pause=0.0, report_pause=0.0, tick_cycles=TRAFFIC_TICK_CYCLES)
+    def __init__(self, dut, seed, paths=1, sparse_cycles=1, tick_samples=400):
+        super().__init__(dut, seed=seed, data_pause=0.0, report_pause=0.0, tick_cycles=TICK_CYCLES_IDLE)
         self.paths = paths
         self.sparse_cycles = sparse_cycles
+        self.tick_samples = tick_samples
         self.sparse = False
         self.ticks = 0
-        self.burst_request = 0
-        self.burst_done = Event()
         self.hold_at = None
         self.resume = Event()
         self.watch = {}  # sample position -> tick count when it was presented
@@ -159,19 +190,12 @@ class ReacqBench(Bench):
         return self.dut._id(f"g_path[{index}]", extended=False).u_demod_path
 
     async def _tick(self):
+        """Ticks at TICK_CYCLES_IDLE once every sample has been driven; before that _drive ticks."""
         dut = self.dut
+        while self.position < len(self.words) or not len(self.words):
+            await Timer(self.tick_cycles * CLOCK_NS, unit="ns")
         await FallingEdge(dut.clk_i)
         while True:
-            if self.burst_request:
-                count = self.burst_request
-                self.burst_request = 0
-                dut.time_tick_i.value = 1
-                await Timer(count * CLOCK_NS, unit="ns")
-                dut.time_tick_i.value = 0
-                self.ticks += count
-                self.burst_done.set()
-                await Timer((self.tick_cycles - 1) * CLOCK_NS, unit="ns")
-                continue
             dut.time_tick_i.value = 1
             await Timer(CLOCK_NS, unit="ns")
             dut.time_tick_i.value = 0
@@ -179,12 +203,14 @@ class ReacqBench(Bench):
             await Timer((self.tick_cycles - 1) * CLOCK_NS, unit="ns")
 
     async def tick_burst(self, count):
-        """Hold time_tick_i high for count cycles, one tick each, at the next tick slot."""
+        """Hold time_tick_i high for count cycles, one tick each, while the samples are held."""
         if count <= 0:
             return
-        self.burst_done.clear()
-        self.burst_request = count
-        await self.burst_done.wait()
+        await FallingEdge(self.dut.clk_i)
+        self.dut.time_tick_i.value = 1
+        await Timer(count * CLOCK_NS, unit="ns")
+        self.dut.time_tick_i.value = 0
+        self.ticks += count
 
     async def _drive(self):
         dut = self.dut
@@ -194,6 +220,7 @@ class ReacqBench(Bench):
         while True:
             await clock_edge
             self.cycle += 1
+            dut.time_tick_i.value = 0
             if presented:
                 ready = int(dut.s_axis_sample_tready.value) & 1
                 if ready or not int(dut.rst_ni.value):
@@ -216,6 +243,10 @@ class ReacqBench(Bench):
                 self.cycle += idle
             if self.position in self.watch:
                 self.watch[self.position] = self.ticks
+            # the tick of each stretch of tick_samples goes with its last sample
+            if self.position % self.tick_samples == self.tick_samples - 1:
+                dut.time_tick_i.value = 1
+                self.ticks += 1
             dut.s_axis_sample_tvalid.value = valid
             dut.s_axis_sample_tdata.value = self.sample_word(self.position)
             presented = True
@@ -274,8 +305,8 @@ class Stream:
     schedule: tx.Schedule
     channel_args: dict
     gaps: list
-    ticks_per_sample: float
-    drift_fcw: float  # physical drift in traffic, FCW per tick
+    tick_samples: int  # samples per tick in traffic
+    drift_fcw: float  # the channel's drift, FCW per tick, through traffic and gaps
     base_frequency: float  # Rs
     first_checked: int  # frames before it are lenient
     tail_index: int
@@ -284,10 +315,18 @@ class Stream:
     phase_gap_ticks: int | None = PHASE_GAP_TICKS  # None: the held phase always holds
     symbols: np.ndarray | None = None
     count: int = 0
+    frequency_steps: list = field(default_factory=list)  # (symbol, Rs) carrier moves in traffic
+    stretches: list = field(default_factory=list)  # (first symbol, symbols, Channel.add_blockage arguments)
 
     def __post_init__(self):
         self.symbols = tx.k_to_complex(self.schedule.symbols_k())
         self.count = self.timebase(0).sample_count(len(self.symbols))
+
+    def burst(self, gap):
+        """Ticks of the gap left for the pause once the traffic ticks of its blocked samples are
+        counted."""
+        first, back = (self.sample(symbol, gap.lead()) for symbol in gap.block_symbols(gap.lead()))
+        return gap.ticks - (back // self.tick_samples - first // self.tick_samples)
 
     def timebase(self, path):
         """Channel of one path with its timing steps, no blockage."""
@@ -311,9 +350,20 @@ class Stream:
         return int(channel.sample_of_symbol(gap.pause_symbol))
 
     def channel(self, path=0):
+        """Channel of one path: drift, the tick bursts of the gaps, carrier steps and blockages."""
         channel = self.timebase(path)
-        channel.drift = 1.0  # the frequency profile comes in through the tick argument, in Rs
+        channel.drift = self.drift_fcw / FCW_PER_RS
+        channel.ticks_per_sample = 1.0 / self.tick_samples
+        for symbol, step in self.frequency_steps:
+            channel.add_frequency_step(int(channel.sample_of_symbol(symbol)), step)
+        for symbol, length, arguments in self.stretches:
+            first, end = (int(channel.sample_of_symbol(k)) for k in (symbol, symbol + length))
+            channel.add_blockage(first, end - first, **arguments)
         for gap in self.gaps:
+            pause = self.pause_sample(gap)
+            channel.add_tick_burst(pause, self.burst(gap))
+            if gap.frequency_step:
+                channel.add_frequency_step(pause, gap.frequency_step)
             if not gap.blocks(path, self.paths):
                 continue
             first, back = (int(channel.sample_of_symbol(symbol)) for symbol in gap.block_symbols(path))
@@ -323,18 +373,13 @@ class Stream:
                 channel.add_blockage(first, back - first, zero_noise=True)
         return channel
 
-    def frequency_profile(self, path=0):
-        """Channel frequency offset from the base, Rs, per sample: the traffic drift by ticks, and over
-        each blockage the move given by the path's stored drift, at the pause."""
-        n = np.arange(self.count, dtype=float)
-        offset = n * self.ticks_per_sample * self.drift_fcw
-        for gap in self.gaps:
-            offset[self.pause_sample(gap):] += gap.path_steps.get(path, gap.frequency_step)
-        return offset / FCW_PER_RS
+    def channel_fcw(self, sample, path=0):
+        """The channel's carrier at a sample, FCW."""
+        return float(self.channel(path).frequency_at(sample)) * FCW_PER_RS
 
     def words(self, path=0):
         channel = self.channel(path)
-        x = channel.run(self.symbols, self.count, self.frequency_profile(path))
+        x = channel.run(self.symbols, self.count)
         re, im, _ = chm.quantize(x)
         return chm.pack_samples(re, im)
 
@@ -357,12 +402,13 @@ def payload_start(schedule, frame_index):
 
 
 def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_symbols=1600,
-                 after_symbols=1600, esn0_db=None, drift_fcw=200.0, frequency=0.05, return_offset=(200, 264),
-                 pre_symbols=128, post_symbols=8, order_choices=None, noise_blockage=True, paths=1,
-                 phase_gap_ticks=PHASE_GAP_TICKS):
+                 after_symbols=1600, esn0_db=None, rate_msym=100, drift_fcw=None, frequency=0.05,
+                 return_offset=(200, 264), pre_symbols=128, post_symbols=8, order_choices=None,
+                 noise_blockage=True, paths=1, phase_gap_ticks=PHASE_GAP_TICKS):
     """Warm-up bursts (BPSK and QPSK, for the cold search with M_acq = 4), bursts of the case's
     modulation to confirm and learn, then per gap a burst in which the signal returns mid-payload
-    followed by after_symbols of bursts, and two tail frames."""
+    followed by after_symbols of bursts (a list gives one length per gap), and two tail frames.
+    The drift is the nominal one of the symbol rate unless drift_fcw gives it."""
     rng = np.random.default_rng(seed)
     specs = []
     count = 0
@@ -381,11 +427,12 @@ def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_sy
             total += 160 + tx.payload_symbol_count(code.payload_bytes, chosen)
 
     add_bursts(learn_symbols)
-    for gap in gaps:
+    following = after_symbols if isinstance(after_symbols, (list, tuple)) else [after_symbols] * len(gaps)
+    for gap, symbols in zip(gaps, following):
         gap.frame = len(specs)
         code = burst_code(modulation, len(specs))
         specs.append((code, [modulation]))
-        add_bursts(after_symbols)
+        add_bursts(symbols)
     tail_index = len(specs)
     specs += [(tx.Code(40, 8, 1, 2), [QPSK, QPSK])] * 2
     schedule = tx.build_schedule(specs, rng)
@@ -398,7 +445,8 @@ def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_sy
     channel_args = dict(seed=seed, rolloff=rolloff, esn0_db=esn0_db if esn0_db is not None else ESN0_DB[modulation],
                         frequency=frequency, clock_ppm=50.0, phase=float(rng.uniform(0, 6.28)), timing=0.37,
                         level=400.0)
-    return Stream(schedule, channel_args, gaps, 1.0 / TRAFFIC_TICK_CYCLES, drift_fcw, frequency, first_checked,
+    drift = nominal_drift_fcw(rate_msym) if drift_fcw is None else drift_fcw
+    return Stream(schedule, channel_args, gaps, samples_per_tick(rate_msym), drift, frequency, first_checked,
                   tail_index, noise_blockage, paths, phase_gap_ticks)
 
 
@@ -418,19 +466,21 @@ def load_stream(bench, stream):
     """Sample words of every path into the bench."""
     words = stream.words(0)
     bench.load(words, words_other=stream.words(1) if stream.paths > 1 else None)
+    bench.tick_samples = stream.tick_samples
 
 
 # RUN
-async def open_run(dut, seed, rolloff, paths=1, sparse_cycles=1, store=(4, 1, 3), setup=None, stream=None):
+async def open_run(dut, seed, rolloff, paths=1, sparse_cycles=1, store=None, setup=None, stream=None):
     """Start the bench and program it for the stream: detector thresholds for a gap that leaves the
-    noise, and the held-phase gap limit of the stream where the block has the register."""
+    noise, and the held-phase gap limit of the stream where the block has the register. STORE keeps
+    its reset value unless store gives (U, alpha, beta)."""
     bench = ReacqBench(dut, seed, paths, sparse_cycles)
     await bench.start()
     registers = RegisterAccess(bench.axil)
     assert await registers.write(CTRL, 1 | ROLLOFF_CODES[rolloff] << 8 | 2 << 12) == 0, "CTRL write refused"
-    update_log2, alpha, beta = store
-    assert await registers.write(STORE, update_log2 | alpha << 4 | beta << 8) == 0, "STORE write refused"
-    assert await registers.write(GAP, GAP_TICKS) == 0, "GAP write refused"
+    if store is not None:
+        update_log2, alpha, beta = store
+        assert await registers.write(STORE, update_log2 | alpha << 4 | beta << 8) == 0, "STORE write refused"
     if stream is not None and stream.noise_blockage:
         threshold = noise_block_threshold(stream.channel_args["esn0_db"])
         assert await registers.write(BLOCK_THRESHOLD, threshold) == 0, "BLOCK_THRESHOLD write refused"
@@ -447,11 +497,42 @@ async def open_run(dut, seed, rolloff, paths=1, sparse_cycles=1, store=(4, 1, 3)
     return bench, registers
 
 
+async def read_entry(registers, path, entry=0):
+    """The four words of an offset store entry, unsigned."""
+    return [(await registers.read(store_address(path, entry, word)))[0] for word in range(4)]
+
+
+def entry_text(words):
+    fcw, drift, stamp, info = words
+    return (f"FCW {signed32(fcw)} drift {signed32(drift) / 2**16:.4f} FCW per tick stamp {stamp} "
+            f"info {info & 0xFFF:#05x} rate {info >> 12:#07x}")
+
+
+async def warm_prediction(bench, registers, stream, gap, path, return_sample):
+    """PATH_FCW once the path is in its warm search after the return: the prediction it loaded, less
+    the channel's carrier at the return, in Rs. None when the return is not warm."""
+    while True:
+        await RisingEdge(bench.dut.clk_i)
+        await ReadOnly()
+        if bench.position < return_sample:
+            continue
+        state = bench.status_layout.unpack(int(bench.path(path).path_stat_status_o.value))["state"]
+        if state == ACQ_WARM:
+            break
+        if state in (ACQ_COLD, ACQ_TRACK) and bench.position > return_sample + 4 * COUNT_AFTER_SYMBOLS:
+            return
+    await RisingEdge(bench.dut.clk_i)
+    fcw = signed32((await registers.read(PATH_FCW + PATH_STRIDE * path))[0])
+    error = signed32(round(fcw - stream.channel_fcw(return_sample, path)))
+    gap.prediction_error[path] = error / FCW_PER_RS
+
+
 async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=4 * TARGET_SYMBOLS,
-                   sparse_window=True, before_return=None, frequency_move=None):
-    """Drive up to the pause, check the blockage is seen on every blocked path, read the entry, set
-    the channel's move over the gap (from the stored drift unless frequency_move gives it in FCW),
-    run the ticks, then watch the locks of the blocked paths from their own returns."""
+                   sparse_window=True, before_return=None):
+    """Drive up to the pause, check the blockage is seen on every blocked path, read the entry for
+    the report, run the gap's ticks, then watch the locks of the blocked paths from their own
+    returns. The channel's carrier has moved by its own drift over the gap, whatever the store
+    holds."""
     errors = []
     paths = [path for path in range(bench.paths) if gap.blocks(path, bench.paths)]
     lead = paths[0]
@@ -459,53 +540,37 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     pause_sample = stream.pause_sample(gap)
     return_samples = {path: stream.sample(gap.block_symbols(path)[1], path) for path in paths}
     return_sample = min(return_samples.values())
-    bench.watch[block_sample] = None
-    bench.watch[return_sample] = None
+    bench.watch.setdefault(block_sample, None)
+    bench.watch.setdefault(return_sample, None)
     bench.hold_at = pause_sample
-    await bench.wait_position(pause_sample, 40 * (pause_sample - bench.position) + 100_000, "blockage pause")
+    await bench.wait_position(pause_sample, 40 * (pause_sample - bench.position) * bench.sparse_cycles + 100_000,
+                              "blockage pause")
     await bench.wait_cycles(64)
     for path in paths:
         state, _ = await registers.read(PATH_STATE + PATH_STRIDE * path)
         if not state >> 7 & 1:
             errors.append(f"{gap.seconds} s gap: path {path} PATH_STATE {state:#x} shows no blockage "
                           f"{pause_sample - stream.sample(gap.block_symbols(path)[0], path)} samples into it")
-    gap.stored_fcw = signed32((await registers.read(store_address(lead, carrier, 0)))[0])
-    gap.stored_drift = signed32((await registers.read(store_address(lead, carrier, 1)))[0])
-    if frequency_move is None:
-        # The carrier moves at the stored drift rate. Each blocked path has its own store, so each
-        # path's channel moves by that path's stored drift, and a path that keeps the signal by the
-        # first blocked path's.
-        gap.frequency_step = gap.stored_drift / 2**16 * gap.ticks
-        for path in paths[1:]:
-            drift = signed32((await registers.read(store_address(path, carrier, 1)))[0])
-            gap.path_steps[path] = drift / 2**16 * gap.ticks
-    else:
-        gap.frequency_step = frequency_move
+    for path in range(bench.paths):
+        gap.stored[path] = await read_entry(registers, path, carrier)
+    gap.stored_fcw = signed32(gap.stored[lead][0])
+    gap.stored_drift = signed32(gap.stored[lead][1])
     gap.counters = {path: await acquisition_counters(registers, path) for path in range(bench.paths)}
-    # a traffic tick can fall inside a register read, so the bench count is taken on both sides of it
-    driven_before = bench.ticks
-    tick_before, _ = await registers.read(TICK_COUNT)
-    ticks_before = (driven_before, bench.ticks)
+    gap.burst = stream.burst(gap)
+    gap.channel_drift = stream.drift_fcw
 
-    # the rest of the stream at the frequency the stored drift gives after the gap
-    words = [stream.words(path) for path in range(stream.paths)]
-    bench.words[pause_sample:] = words[0][pause_sample:]
-    if bench.words_other is not None:
-        bench.words_other[pause_sample:] = words[1][pause_sample:]
-    spacing = bench.sparse_cycles if sparse_window else 1
-    post_ticks = round((return_sample - pause_sample) * spacing / TRAFFIC_TICK_CYCLES)
-    elapsed = bench.ticks - bench.watch[block_sample]
-    await bench.tick_burst(gap.ticks - elapsed - post_ticks)
-    driven_after = bench.ticks
+    tick_before, _ = await registers.read(TICK_COUNT)
+    await bench.tick_burst(gap.burst)
     tick_after, _ = await registers.read(TICK_COUNT)
-    fewest, most = driven_after - ticks_before[1], bench.ticks - ticks_before[0]
-    if not fewest <= (tick_after - tick_before) & 0xFFFFFFFF <= most:
-        errors.append(f"TICK_COUNT moved by {(tick_after - tick_before) & 0xFFFFFFFF} over {fewest} to {most} "
-                      "ticks driven")
+    if (tick_after - tick_before) & 0xFFFFFFFF != gap.burst:
+        errors.append(f"TICK_COUNT moved by {(tick_after - tick_before) & 0xFFFFFFFF} over a burst of {gap.burst} "
+                      "ticks")
     if before_return is not None:
         await before_return(registers)
     bench.sparse = sparse_window and bench.sparse_cycles > 1
     watcher = cocotb.start_soon(bench.lock_watch(return_samples, limit_symbols))
+    predictions = [cocotb.start_soon(warm_prediction(bench, registers, stream, gap, path, return_samples[path]))
+                   for path in paths]
     bench.release()
     # the position passes the return sample once it has been taken
     await bench.wait_position(return_sample + 1, 200 * (return_sample - pause_sample) + 10_000, "return")
@@ -521,12 +586,28 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     last_return = max(return_samples.values())
     await bench.wait_position(last_return + 4 * COUNT_AFTER_SYMBOLS, 8 * COUNT_AFTER_SYMBOLS + 100_000,
                               "acquisition count")
+    for task in predictions:
+        if not task.done():
+            task.cancel()
     await count_acquisitions(registers, gap)
     steps = ", ".join(f"path {path} {step:.3f}" for path, step in sorted(gap.timing_steps.items())) or "none"
-    dut._log.info("%g s gap: %d ticks (target %d), stored FCW %d drift %.3f FCW per tick, channel moved %.0f FCW, "
-                  "timing steps (symbols) %s; both locks after %s symbols, warm acquisitions %d, cold %d", gap.seconds,
-                  gap.measured_ticks, gap.ticks, gap.stored_fcw, gap.stored_drift / 2**16, gap.frequency_step, steps,
-                  gap.lock_symbols, gap.warm, gap.cold)
+    predicted = ", ".join(f"path {path} {error:+.2e}" for path, error in sorted(gap.prediction_error.items()))
+    dut._log.info("%g s gap: %d ticks (target %d), stored FCW %d drift %.4f FCW per tick against the channel's "
+                  "%.4f, prediction error (Rs) %s, timing steps (symbols) %s; both locks after %s symbols, warm "
+                  "acquisitions %d, cold %d", gap.seconds, gap.measured_ticks, gap.ticks, gap.stored_fcw,
+                  gap.stored_drift / 2**16, gap.channel_drift, predicted or "none", steps, gap.lock_symbols,
+                  gap.warm, gap.cold)
+    return errors
+
+
+def drift_errors(gap, paths):
+    """Every blocked path's stored drift within the bound of the channel's."""
+    errors = []
+    for path in paths:
+        stored = signed32(gap.stored[path][1]) / 2**16
+        if abs(stored - gap.channel_drift) > DRIFT_BOUND_FCW:
+            errors.append(f"{gap.seconds} s gap, path {path}: stored drift {stored:.3f} FCW per tick against the "
+                          f"channel's {gap.channel_drift:.3f}, bound {DRIFT_BOUND_FCW:.3f}")
     return errors
 
 

@@ -5,6 +5,7 @@ MOD_LABELS = {BPSK: "bpsk", QPSK: "qpsk", PSK8: "8psk"}
 GAPS_S = (0.01, 0.1, 1.0, 2.0)
 SPARSE_CYCLES = {100: 1, 1: 100}  # cycles per sample at 100 and 1 Msym/s
 NOISE, DEAD = "noise", "dead"  # blockage leaves the noise, or a dead input
+NOMINAL, STRESS = "nominal", "stress"  # channel drift
 
 
 @dataclass(frozen=True)
@@ -14,10 +15,12 @@ class Case:
     rate_msym: int
     seed: int
     blockage: str = NOISE
+    drift: str = NOMINAL
 
     @property
     def name(self):
         suffix = "" if self.blockage == NOISE else f"_{self.blockage}"
+        suffix += "" if self.drift == NOMINAL else f"_{self.drift}"
         return f"{MOD_LABELS[self.modulation]}_r{round(self.rolloff * 100):03d}_{self.rate_msym}m_s{self.seed}{suffix}"
 
 
@@ -30,9 +33,13 @@ SEEDS = (1, 2)
 TARGET = [Case(m, r, rate, seed) for seed in SEEDS for rate in RATES for m, r in PAIRS]
 # dead-input blockages, kept beside the target runs
 DEAD_INPUT = [Case(QPSK, 0.20, 100, 1, DEAD), Case(PSK8, 0.20, 1, 1, DEAD)]
+# The stress drift runs at 1 Msym/s, where the store's reset update interval gives about a hundred
+# updates in the 24 ms of learning traffic. At 100 Msym/s the same learning takes 2.4 million
+# symbols, which the bench cannot drive in a run.
+STRESS_RUNS = [Case(QPSK, 0.20, 1, 1, drift=STRESS)]
+STRESS_LEARN_SYMBOLS = 24_000
 
 BUILDS = {1: "reacq", 2: "reacq_div"}
-RUNS = [(paths, case) for case in TARGET for paths in BUILDS] + [(paths, case) for case in DEAD_INPUT
-                                                                  for paths in BUILDS]
+RUNS = [(paths, case) for case in TARGET + STRESS_RUNS + DEAD_INPUT for paths in BUILDS]
 SINGLE = [case for paths, case in RUNS if paths == 1]
 DIVERSITY = [case for paths, case in RUNS if paths == 2]

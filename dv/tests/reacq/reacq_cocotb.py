@@ -3,28 +3,36 @@ import os
 
 import cocotb
 
-from reacq_bench import (PHASE_GAP_TICKS, ROOT_RESULTS, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, Gap, build_stream,
-                         finish, first_burst_errors, load_stream, noise_block_threshold, open_run, pass_gap,
-                         payload_start, stream_checks)
-from reacq_cases import DIVERSITY, GAPS_S, MOD_LABELS, NOISE, SINGLE, SPARSE_CYCLES
+from reacq_bench import (DRIFT_BOUND_FCW, PHASE_GAP_TICKS, ROOT_RESULTS, SEARCH, SEARCH_WARM, STRESS_DRIFT_FCW,
+                         TARGET_SYMBOLS, Gap, build_stream, drift_errors, finish, first_burst_errors, load_stream,
+                         noise_block_threshold, open_run, pass_gap, payload_start, signed32, stream_checks)
+from reacq_cases import (DIVERSITY, GAPS_S, MOD_LABELS, NOISE, SINGLE, SPARSE_CYCLES, STRESS, STRESS_LEARN_SYMBOLS)
 
 
 async def reacquisition(dut, case):
     """The four blockages in sequence on one stream: symbols from each return to both locks on every
-    path, against 256, and every burst after the return decoded with no erasure."""
+    path, against 256, and every burst after the return decoded with no erasure. A stress run also
+    needs the stored drift within its bound before every gap."""
     paths = int(os.environ.get("REACQ_PATHS", "1"))
     gaps = [Gap(seconds) for seconds in GAPS_S]
     noise = case.blockage == NOISE
-    stream = build_stream(case.seed, case.modulation, case.rolloff, gaps, noise_blockage=noise, paths=paths)
+    stress = case.drift == STRESS
+    stream_args = dict(drift_fcw=STRESS_DRIFT_FCW, learn_symbols=STRESS_LEARN_SYMBOLS) if stress else {}
+    stream = build_stream(case.seed, case.modulation, case.rolloff, gaps, noise_blockage=noise, paths=paths,
+                          rate_msym=case.rate_msym, **stream_args)
     bench, registers = await open_run(dut, case.seed, case.rolloff, paths, SPARSE_CYCLES[case.rate_msym],
                                       stream=stream)
     load_stream(bench, stream)
+    dut._log.info("channel drift %.4f FCW per tick, one tick per %d samples in traffic", stream.drift_fcw,
+                  stream.tick_samples)
     learn = stream.sample(payload_start(stream.schedule, stream.first_checked))
     await bench.wait_position(learn, 4 * learn + 100_000, "end of the warm-up")
     assert await registers.write(SEARCH, SEARCH_WARM) == 0
     errors = []
     for gap in gaps:
         errors += await pass_gap(dut, bench, registers, stream, gap)
+        if stress:
+            errors += drift_errors(gap, [path for path in range(paths) if gap.blocks(path, paths)])
     delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
     errors += stream_errors
     for index, gap in enumerate(gaps):
@@ -36,12 +44,14 @@ async def reacquisition(dut, case):
                               f"{TARGET_SYMBOLS}")
     record = dict(case=case.name, build=os.environ.get("REACQ_BUILD", "reacq"), paths=paths,
                   modulation=MOD_LABELS[case.modulation], rolloff=case.rolloff, rate_msym=case.rate_msym,
-                  seed=case.seed, esn0_db=stream.channel_args["esn0_db"], blockage=case.blockage,
+                  seed=case.seed, esn0_db=stream.channel_args["esn0_db"], blockage=case.blockage, drift=case.drift,
+                  channel_drift=stream.drift_fcw, drift_bound=DRIFT_BOUND_FCW if stress else None,
                   block_threshold=noise_block_threshold(stream.channel_args["esn0_db"]) if noise else None,
                   phase_gap_ticks=PHASE_GAP_TICKS, phase_gap_register=bench.phase_gap_register,
                   gaps=[dict(seconds=g.seconds, ticks=g.measured_ticks, lock=g.lock_symbols, warm=g.warm, cold=g.cold,
-                             counters=g.path_counters, drift=g.stored_drift, step=g.frequency_step,
-                             path_steps=g.path_steps,
+                             counters=g.path_counters, drift=g.stored_drift,
+                             stored_drift={p: signed32(w[1]) / 2**16 for p, w in g.stored.items()},
+                             channel_drift=g.channel_drift, prediction_error=g.prediction_error,
                              timing_steps=g.timing_steps, first_clean=g.first_clean,
                              stray_erasures=g.stray_erasures) for g in gaps],
                   errors=errors[:10])
