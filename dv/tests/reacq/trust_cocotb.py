@@ -1,0 +1,351 @@
+import math
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import reacq_bench as rb
+from reacq_bench import (BURST_OVERHEAD, CTRL, FCW_PER_RS, PATH_FCW, PATH_STRIDE, PSK8, QPSK, ROLLOFF_CODES, SEARCH,
+                         SEARCH_WARM, STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap, burst_position, drift_errors, entry_text,
+                         load_stream, open_run, pass_gap, payload_start, read_entry, signed32, store_address)
+from reacq_cases import SPARSE_CYCLES, STRESS_LEARN_SYMBOLS
+
+SEED = cocotb.RANDOM_SEED
+WARM_UP = 2600  # symbols of BPSK and QPSK bursts for the cold acquisition
+CARRIER_LOCK = 0x034
+CARRIER_LOCK_RESET = 0x2000_8104
+CARRIER_LOCK_DROP = 0x7FFF_1104  # threshold just under 1.0, lock left after one window
+CARRIER_LOCK_LOOSE = 0x0000_8104  # threshold 0, any window with a mean cos(M e) of 0 or more
+PATH_INTEGRATOR = 0x108
+ACQ_BLOCKED = 5
+FAST_STORE = (4, 1, 3)  # an update every 16 ticks, 16 symbols at 1 Msym/s
+
+
+# PATH LAYOUT
+@dataclass
+class Layout:
+    paths: int = 1
+    skew: int = 0  # symbols by which path 1's blockage follows path 0's
+
+
+LAYOUT = Layout()
+SKEW_SYMBOLS = 48
+
+
+def make_stream(seed, modulation, gaps, **args):
+    """Stimulus at 1 Msym/s ticks with the nominal drift unless args give another."""
+    for gap in gaps:
+        gap.skew = LAYOUT.skew
+    args.setdefault("rate_msym", 1)
+    args.setdefault("warm_up_symbols", WARM_UP)
+    return rb.build_stream(seed, modulation, 0.20, gaps, paths=LAYOUT.paths, **args)
+
+
+async def start(dut, stream, seed, store=None, sparse_cycles=1):
+    bench, registers = await open_run(dut, seed, 0.20, paths=LAYOUT.paths, sparse_cycles=sparse_cycles, store=store,
+                                      stream=stream)
+    load_stream(bench, stream)
+    learn = stream.sample(payload_start(stream.schedule, stream.first_checked))
+    await bench.wait_position(learn, 4 * learn + 100_000, "end of the warm-up")
+    assert await registers.write(SEARCH, SEARCH_WARM) == 0
+    return bench, registers
+
+
+def paths():
+    return list(range(LAYOUT.paths))
+
+
+def unchanged_errors(what, before, after, path, entry=0):
+    """Frequency, drift and timing rate of an entry as they were."""
+    errors = []
+    for name, index, shift in (("frequency", 0, 0), ("drift", 1, 0), ("timing rate", 3, 12)):
+        if before[index] >> shift != after[index] >> shift:
+            errors.append(f"{what}: path {path} entry {entry} {name} changed, before {entry_text(before)}, after "
+                          f"{entry_text(after)}")
+    return errors
+
+
+async def wait_symbol(bench, stream, symbol, what):
+    sample = stream.sample(symbol)
+    await bench.wait_position(sample, 4 * (sample - bench.position) + 200_000, what)
+
+
+@dataclass
+class Seen:
+    cycles: int = 0
+    both_locks: int = 0
+    carrier_low: int = 0
+    frame_lock: int = 0
+    unblocked: int = 0
+
+
+async def watch_status(bench, watched, seen, until, since=0):
+    """Count per cycle from sample since on, on each watched path, the cycles out of the blocked
+    state and among them those with both locks, with carrier lock low and with frame lock, until
+    until() holds."""
+    while not until():
+        await RisingEdge(bench.dut.clk_i)
+        await ReadOnly()
+        if bench.position < since:
+            continue
+        for path in watched:
+            status = bench.status_layout.unpack(int(bench.path(path).path_stat_status_o.value))
+            record = seen[path]
+            record.cycles += 1
+            if status["state"] == ACQ_BLOCKED:
+                continue
+            record.unblocked += 1
+            record.both_locks += bool(status["timing_lock"] and status["carrier_lock"])
+            record.carrier_low += not status["carrier_lock"]
+            record.frame_lock += bool(status["frame_lock"])
+
+
+def report(dut, errors):
+    for text in errors[:30]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+# WRONG LINE
+@cocotb.test()
+async def trust_wrong_line(dut):
+    """8PSK at 14 dB, the entry confirmed with order 8PSK. Over a 10 ms blockage the carrier moves by
+    Rs/8, so the warm search with M = 8 finds the neighbouring line of the eighth power at the
+    prediction and the loops lock Rs/8 off the carrier, where no UW is ever accepted. Over 2,000
+    symbols of that lock the entry keeps its frequency, drift and rate."""
+    seed = SEED + 61
+    gap = Gap(0.01, frequency_step=1 / 8)
+    stream = make_stream(seed, PSK8, [gap], esn0_db=14.0, learn_symbols=1200, after_symbols=3200,
+                         noise_blockage=False, phase_gap_ticks=None)
+    bench, registers = await start(dut, stream, seed, store=FAST_STORE)
+    errors = await pass_gap(dut, bench, registers, stream, gap)
+    seen = {path: Seen() for path in paths()}
+    end = bench.position + 4 * 2000
+    await watch_status(bench, paths(), seen, lambda: bench.position >= end)
+    for path in paths():
+        after = await read_entry(registers, path)
+        errors += unchanged_errors("lock on the wrong line", gap.stored[path], after, path)
+        fcw = signed32((await registers.read(PATH_FCW + PATH_STRIDE * path))[0])
+        integrator = signed32((await registers.read(PATH_INTEGRATOR + PATH_STRIDE * path))[0])
+        offset = signed32(round(fcw + integrator - stream.channel_fcw(bench.position, path))) / FCW_PER_RS
+        record = seen[path]
+        dut._log.info("path %d: both locks in %d of %d cycles, frame lock in %d, loop frequency %+.5f Rs from the "
+                      "carrier", path, record.both_locks, record.unblocked, record.frame_lock, offset)
+        if record.both_locks < record.unblocked // 2 or abs(offset + 1 / 8) > 1 / 64:
+            errors.append(f"path {path}: no lock on the wrong line to test (both locks in {record.both_locks} of "
+                          f"{record.cycles} cycles, loop {offset:+.5f} Rs from the carrier, -0.125 expected)")
+        if record.frame_lock:
+            errors.append(f"path {path}: frame lock in {record.frame_lock} cycles while Rs/8 off the carrier")
+    report(dut, errors)
+
+
+# FALSE LOCK ON NOISE AT A TUNNEL MOUTH
+NOISE_RETURN_SYMBOLS = 1000
+
+
+@cocotb.test()
+async def trust_noise_at_tunnel_mouth(dut):
+    """QPSK at 12 dB. A 10 ms dead blockage ends in 1,000 symbols of noise alone, raised to the level
+    of signal plus noise so that the detector lets the path return, then 10 ms more of dead input
+    before the signal comes back. The carrier lock threshold is 0 over the noise, so that the loops
+    lock on it for at least one update interval. The entry keeps its frequency, drift and rate up
+    to the real return."""
+    seed = SEED + 62
+    first, second = Gap(0.01), Gap(0.01)
+    stream = make_stream(seed, QPSK, [first, second], esn0_db=12.0, learn_symbols=1200, after_symbols=1600,
+                         noise_blockage=False, phase_gap_ticks=None)
+    second.block_symbol = first.return_symbol + NOISE_RETURN_SYMBOLS
+    second.pause_symbol = second.block_symbol + 128
+    second.return_symbol = second.pause_symbol + 8
+    # noise alone at the power of signal plus noise
+    noise = rb.SAMPLES_PER_SYMBOL / 10 ** (stream.channel_args["esn0_db"] / 10)
+    level = 10 * math.log10((1 + noise) / noise)
+    # the noise lasts until the later path's second blockage
+    stream.stretches.append((first.return_symbol, NOISE_RETURN_SYMBOLS + LAYOUT.skew, dict(noise_db=level)))
+    bench, registers = await start(dut, stream, seed, store=FAST_STORE)
+    seen = {path: Seen() for path in paths()}
+    noise_end = stream.sample(second.block_symbol)
+    bench.watch[noise_end] = None
+    watcher = cocotb.start_soon(watch_status(bench, paths(), seen, lambda: bench.position >= noise_end,
+                                             since=stream.sample(first.return_symbol)))
+
+
+    async def loosen(registers):
+        assert await registers.write(CARRIER_LOCK, CARRIER_LOCK_LOOSE) == 0
+
+    errors = await pass_gap(dut, bench, registers, stream, first, limit_symbols=300, before_return=loosen)
+    await watcher
+    assert await registers.write(CARRIER_LOCK, CARRIER_LOCK_RESET) == 0
+    errors += await pass_gap(dut, bench, registers, stream, second)
+    for path in paths():
+        record = seen[path]
+        dut._log.info("path %d over the noise: out of blockage in %d of %d cycles, both locks in %d of them, frame "
+                      "lock (flywheel) in %d", path, record.unblocked, record.cycles, record.both_locks,
+                      record.frame_lock)
+        errors += unchanged_errors("return onto noise", first.stored[path], second.stored[path], path)
+        if not record.unblocked:
+            errors.append(f"path {path}: never left the blockage over the noise, nothing to test")
+        if record.both_locks < 4 * 16:
+            errors.append(f"path {path}: both locks on the noise in only {record.both_locks} cycles, less than one "
+                          "update interval, so the case was not reached")
+    report(dut, errors)
+
+
+# LOCK DROP BETWEEN UPDATE TICKS
+@cocotb.test()
+async def trust_lock_drop(dut):
+    """QPSK at 12 dB, an update every 128 ticks (128 symbols). 64 symbols after a header the carrier
+    lock detector is made to leave lock for about one 32-symbol window (threshold raised with one
+    window to leave), and it relocks on the next window. The entry was being updated before the
+    drop, and it keeps its frequency, drift and rate from the drop up to the next UW."""
+    seed = SEED + 63
+    stream = make_stream(seed, QPSK, [], esn0_db=12.0, learn_symbols=6000, noise_blockage=False,
+                         phase_gap_ticks=None)
+    bench, registers = await start(dut, stream, seed, store=(7, 1, 3))
+    schedule = stream.schedule
+    errors = []
+    position = burst_position(schedule, stream.first_checked + 4)
+    drop = schedule.burst_start[position] + BURST_OVERHEAD + 64
+    next_uw = schedule.burst_start[position + 1]
+    if next_uw - drop < 512:
+        errors.append(f"stimulus: only {next_uw - drop} symbols from the drop to the next UW")
+    await wait_symbol(bench, stream, drop - 600, "600 symbols before the drop")
+    earlier = {path: await read_entry(registers, path) for path in paths()}
+    await wait_symbol(bench, stream, drop, "the drop")
+    before = {path: await read_entry(registers, path) for path in paths()}
+    seen = {path: Seen() for path in paths()}
+    assert await registers.write(CARRIER_LOCK, CARRIER_LOCK_DROP) == 0
+    dropped_by = bench.position + 4 * 160
+    await watch_status(bench, paths(), seen,
+                       lambda: all(seen[p].carrier_low for p in paths()) or bench.position >= dropped_by)
+    assert await registers.write(CARRIER_LOCK, CARRIER_LOCK_RESET) == 0
+    await wait_symbol(bench, stream, next_uw - 16, "16 symbols before the next UW")
+    for path in paths():
+        after = await read_entry(registers, path)
+        if earlier[path][2] == before[path][2]:
+            errors.append(f"path {path}: the entry was not written in the 600 symbols before the drop, so the drop "
+                          "shows nothing")
+        if not seen[path].carrier_low:
+            errors.append(f"path {path}: the carrier lock never dropped")
+        errors += unchanged_errors("lock drop", before[path], after, path)
+        dut._log.info("path %d: stamps %d, %d before the drop and %d before the next UW, %d symbols after it", path,
+                      earlier[path][2], before[path][2], after[2], next_uw - drop)
+    report(dut, errors)
+
+
+# CARRIER CHANGE WITHOUT A GAP
+CHANGE_STEP_RS = 0.002
+OTHER_ENTRY = 5
+
+
+@cocotb.test()
+async def trust_carrier_change(dut):
+    """QPSK at 12 dB, tracking carrier 0. Software preloads entry 5 with a carrier 0.002 Rs higher,
+    and in mid-burst selects it while the channel moves onto that carrier, with no gap. Entry 0 keeps
+    its frequency, drift and rate, and entry 5 is written on the new carrier after the restart."""
+    seed = SEED + 64
+    stream = make_stream(seed, QPSK, [], esn0_db=12.0, learn_symbols=6000, noise_blockage=False,
+                         phase_gap_ticks=None)
+    schedule = stream.schedule
+    change = payload_start(schedule, stream.first_checked + 3) + 100
+    stream.frequency_steps.append((change, CHANGE_STEP_RS))
+    bench, registers = await start(dut, stream, seed, store=FAST_STORE)
+    errors = []
+    other = round((stream.base_frequency + CHANGE_STEP_RS) * FCW_PER_RS)
+    for path in paths():
+        for word, value in ((0, other), (1, 0), (3, 1 | QPSK << 1)):
+            assert await registers.write(store_address(path, OTHER_ENTRY, word), value & 0xFFFFFFFF) == 0
+    await wait_symbol(bench, stream, change, "the carrier change")
+    assert await registers.write(CTRL, 1 | OTHER_ENTRY << 4 | ROLLOFF_CODES[0.20] << 8 | 2 << 12) == 0
+    before = {path: await read_entry(registers, path) for path in paths()}
+    preload = {path: await read_entry(registers, path, OTHER_ENTRY) for path in paths()}
+    await wait_symbol(bench, stream, change + 3000, "3,000 symbols after the change")
+    for path in paths():
+        after = await read_entry(registers, path)
+        errors += unchanged_errors("carrier change", before[path], after, path)
+        selected = await read_entry(registers, path, OTHER_ENTRY)
+        carrier = stream.channel_fcw(bench.position, path)
+        dut._log.info("path %d: entry 0 %s; entry 5 %s, channel %.0f FCW", path, entry_text(after),
+                      entry_text(selected), carrier)
+        if selected[2] == preload[path][2]:
+            errors.append(f"path {path}: entry {OTHER_ENTRY} was not written in the 3,000 symbols after the change")
+        elif abs(signed32(round(signed32(selected[0]) - carrier))) > 0.0005 * FCW_PER_RS:
+            errors.append(f"path {path}: entry {OTHER_ENTRY} holds {signed32(selected[0])} FCW, the carrier is at "
+                          f"{carrier:.0f}")
+    report(dut, errors)
+
+
+# LONG GAPS CLOSE TOGETHER
+def warm_lock_errors(gap):
+    errors = []
+    for path in sorted(gap.path_counters):
+        if not gap.blocks(path, LAYOUT.paths):
+            continue
+        warm, cold, _ = gap.path_counters[path]
+        if warm != 1 or cold != 0:
+            errors.append(f"{gap.seconds} s gap, path {path}: {warm} warm and {cold} cold acquisitions, expected one "
+                          "warm")
+        symbols = gap.lock_symbols.get(path)
+        if symbols is None or symbols > TARGET_SYMBOLS:
+            errors.append(f"{gap.seconds} s gap, path {path}: both locks after {symbols} symbols, target "
+                          f"{TARGET_SYMBOLS}")
+    return errors
+
+
+async def long_gaps(dut, seed, spacing_symbols, stress):
+    """Two 2 s blockages at 1 Msym/s, the second starting spacing_symbols after the first return,
+    with the noise through the gaps and a random timing phase after each. Both returns are one warm
+    acquisition with both locks within 256 symbols, and under the stress drift the stored drift is
+    within its bound before each gap."""
+    gaps = [Gap(2.0), Gap(2.0)]
+    args = dict(drift_fcw=STRESS_DRIFT_FCW, learn_symbols=STRESS_LEARN_SYMBOLS) if stress else {}
+    stream = make_stream(seed, QPSK, gaps, esn0_db=rb.ESN0_DB[QPSK], after_symbols=[spacing_symbols + 2000, 1600],
+                         **args)
+    first, second = gaps
+    second.block_symbol = first.return_symbol + spacing_symbols
+    second.pause_symbol = second.block_symbol + 128
+    second.return_symbol = second.pause_symbol + 8
+    bench, registers = await start(dut, stream, seed, sparse_cycles=SPARSE_CYCLES[1])
+    errors = []
+    for gap in gaps:
+        errors += await pass_gap(dut, bench, registers, stream, gap)
+        if stress:
+            errors += drift_errors(gap, [path for path in paths() if gap.blocks(path, LAYOUT.paths)])
+    for gap in gaps:
+        errors += warm_lock_errors(gap)
+    report(dut, errors)
+
+
+@cocotb.test()
+async def trust_second_gap_after_30ms(dut):
+    """A 2 s blockage, 30 ms of traffic at 1 Msym/s after the return, and a second 2 s blockage,
+    with the nominal drift: the second return resumes warm."""
+    await long_gaps(dut, SEED + 65, 30_000, stress=False)
+
+
+@cocotb.test()
+async def trust_two_long_gaps_stress(dut):
+    """Two 2 s blockages 200 ms apart at 1 Msym/s under the stress drift: both returns resume warm
+    and the stored drift is within its bound before each."""
+    await long_gaps(dut, SEED + 66, 200_000, stress=True)
+
+
+# DIVERSITY BUILD
+TESTS = ["trust_wrong_line", "trust_noise_at_tunnel_mouth", "trust_lock_drop", "trust_carrier_change",
+         "trust_second_gap_after_30ms", "trust_two_long_gaps_stress"]
+
+
+def _variant(name):
+    body = globals()[name].func
+
+    async def test(dut):
+        global LAYOUT
+        LAYOUT = Layout(2, SKEW_SYMBOLS)
+        await body(dut)
+    test.__name__ = test.__qualname__ = f"{name}_staggered"
+    test.__doc__ = f"{name} on the diversity build, path 1 blocked {SKEW_SYMBOLS} symbols after path 0."
+    globals()[test.__name__] = cocotb.test()(test)
+
+
+for _name in TESTS:
+    _variant(_name)
