@@ -109,13 +109,15 @@ def report(dut, errors):
 # WRONG LINE
 @cocotb.test()
 async def trust_wrong_line(dut):
-    """8PSK at 14 dB, the entry confirmed with order 8PSK. Over a 10 ms blockage the carrier moves by
+    """8PSK at 20 dB, the entry confirmed with order 8PSK. Over a 10 ms blockage the carrier moves by
     Rs/8, so the warm search with M = 8 finds the neighbouring line of the eighth power at the
     prediction and the loops lock Rs/8 off the carrier, where no UW is ever accepted. Over 2,000
     symbols of that lock the entry keeps its frequency, drift and rate."""
     seed = SEED + 61
     gap = Gap(0.01, frequency_step=1 / 8)
-    stream = make_stream(seed, PSK8, [gap], esn0_db=14.0, learn_symbols=1200, after_symbols=3200,
+    # At 14 dB the lock on the wrong line came and went on path 1 of the diversity build, so the case
+    # was not reached there
+    stream = make_stream(seed, PSK8, [gap], esn0_db=20.0, learn_symbols=1200, after_symbols=3200,
                          noise_blockage=False, phase_gap_ticks=None)
     bench, registers = await start(dut, stream, seed, store=FAST_STORE)
     errors = await pass_gap(dut, bench, registers, stream, gap)
