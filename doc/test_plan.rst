@@ -428,3 +428,201 @@ each unit's own bench.
      - ``diversity/top::one_path_frame_blocked``
 
 A code change while the deinterleaver drains is the group above.
+
+Reacquisition
+-------------
+
+``make reacquisition`` runs the reacquisition bench (``dv/tests/reacq``) on
+both builds and then prints the results table. Each run drives one stream with
+blockages of 10 ms, 100 ms, 1 s and 2 s in sequence, each ending in
+mid-payload, and measures the symbols from each return to both lock detectors
+against the 256 of the specification. The first whole burst after each return
+must decode with no erasure beyond the blocked bytes.
+
+Time base
+~~~~~~~~~
+
+One tick is one microsecond in traffic and in gaps alike. The bench compresses
+the tick only inside a gap:
+
+- In traffic a tick is driven with every 4 x Rs-th sample (every 400th sample
+  at 100 Msym/s and every 4th at 1 Msym/s), also when the samples are driven
+  back to back. The drift per symbol is then the channel's own at the run's
+  symbol rate.
+- Inside a gap the samples stop and the gap's ticks are driven one per cycle,
+  so a 2 s gap is 2,000,000 ticks and takes 2,000,000 cycles.
+- At 1 Msym/s the samples are spaced 100 cycles apart from the pause before a
+  return to 16 symbols past the lock, and back to back otherwise. Outside
+  those stretches, latencies counted in cycles act as at 100 Msym/s and those
+  counted in ticks as at 1 Msym/s.
+
+GAP, STALE, RETRY, TRIAL_DELAY and STORE keep their reset values. PHASE_GAP is
+set to 9,000 ticks, and after every gap at or above it the bench moves the
+channel's timing phase by a random fraction of a symbol.
+
+Channel drift
+~~~~~~~~~~~~~
+
+The channel model drifts at its own constant rate, in FCW per tick, through
+traffic and gaps. The bench reads the offset store only to report it, so an
+error in the learned drift shows as a prediction error at the return.
+
+The nominal drift comes from the train's Doppler rate. A train at up to
+300 km/h that brakes at about 1 m/s² on a curve with up to 2 m/s² of
+centripetal acceleration sees at most about 2.2 m/s² along the line of sight,
+which is about 150 Hz/s at a 20 GHz Ka-band carrier. We take 300 Hz/s to leave
+a margin. With four samples per symbol the drift in FCW per tick is
+300 Hz/s x 1e-6 s / (4 Rs) x 2^32. Every nominal run of ``make
+reacquisition`` uses it.
+
+.. list-table:: Drift figures
+   :header-rows: 1
+
+   * - Figure
+     - Symbol rate
+     - FCW per tick
+     - STORE_DRIFT
+     - Move over a 2 s gap
+   * - nominal, 300 Hz/s
+     - 100 Msym/s
+     - 0.00322
+     - 211
+     - 6,442 FCW, 0.08 % of the half-width
+   * - nominal, 300 Hz/s
+     - 1 Msym/s
+     - 0.322
+     - 21,111
+     - 644,245 FCW, 7.7 % of the half-width
+   * - stress
+     - 1 Msym/s (11.2 kHz/s)
+     - 12
+     - 786,432
+     - 24,000,000 FCW, 2.9 half-widths
+
+The warm window is the SEARCH_WINDOW reset value, +-8,388,608 FCW (a
+half-width of Rs/128). Over a 2 s gap the stress drift moves the carrier 2.9
+half-widths,
+so a warm search centred on a prediction without the drift misses the line,
+and only the learned drift brings the search onto it.
+
+The stress figure runs once per build at 1 Msym/s (QPSK, Es/N0 8.5 dB,
+roll-off 0.20, seed 1) with 24,000 symbols of learning traffic before the
+first gap, about 94 store updates at the reset interval of 256 ticks. At
+100 Msym/s the same number of updates takes 2.4 million symbols, which the
+bench cannot drive in a run, so the stress figure is not run there.
+
+The specification does not give a bound on the learned drift yet. We take
+one from the rule that the learned drift's error times the longest gap must
+stay well inside the warm window, and read "well inside" as a quarter of the
+half-width.
+Before every gap and on every blocked path, the stress run and the stress
+trust test require the stored drift (STORE_DRIFT / 2^16) within 1.05 FCW per
+tick of the channel's, so that its error over 2,000,000 ticks stays within
+2,097,152 FCW.
+
+Results table
+~~~~~~~~~~~~~
+
+``dv/tests/reacq/reacq_table.py`` prints one line per run with the symbols to
+both locks per gap, and then one row per gap with:
+
+- the symbols from the return to both locks, against 256;
+- whether the first whole burst after the return decoded with no erasure;
+- STORE_DRIFT read during the gap, per path, against the channel's drift;
+- the prediction error at the return, PATH_FCW read in the warm search less
+  the channel's carrier at the return, as a fraction of Rs (``not warm`` when
+  the return did not go through a warm search).
+
+Trust rule of the offset store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The store may learn only from a lock it can trust, so a bad return must leave
+the entry's frequency, drift and timing rate as they were. The tests in
+``dv/tests/reacq/trust_cocotb.py`` run on both builds (``top::NAME`` and
+``diversity/top::NAME_staggered``, with path 1 blocked 48 symbols after
+path 0). All of them use ticks at 1 Msym/s and the nominal drift unless the
+table says otherwise. The first four run in ``make test`` and take under a
+minute each. The last two drive two 2 s gaps (4,000,000 cycles of ticks) and
+are targets.
+
+.. list-table:: Trust rule tests
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``trust_wrong_line``
+     - 8PSK at 20 dB, entry confirmed with order 8PSK, STORE with U = 4. Over
+       a 10 ms gap the carrier moves by Rs/8, so the warm search with M = 8
+       finds the neighbouring line at the prediction and the loops lock Rs/8
+       off the carrier.
+     - entry unchanged after 2,000 symbols of that lock, which must show both
+       locks, no frame lock and the loop within Rs/64 of -Rs/8 from the
+       carrier
+   * - ``trust_noise_at_tunnel_mouth``
+     - QPSK at 12 dB, U = 4. A 10 ms dead gap ends in 1,000 symbols of noise
+       alone at the power of signal plus noise, then 10 ms more of dead input.
+       The carrier lock threshold is 0 over the noise.
+     - entry unchanged up to the real return, and both locks on the noise for
+       at least one update interval
+   * - ``trust_lock_drop``
+     - QPSK at 12 dB, U = 7 (128 symbols). 64 symbols after a header the
+       carrier lock detector leaves lock for about one 32-symbol window
+       (threshold raised, one window to leave) and relocks.
+     - entry written in the 600 symbols before the drop, and unchanged from
+       the drop to 16 symbols before the next UW
+   * - ``trust_carrier_change``
+     - QPSK at 12 dB, U = 4. Entry 5 is preloaded 0.002 Rs above the carrier,
+       and in mid-burst CTRL selects it while the channel moves onto it, with
+       no gap.
+     - entry 0 unchanged over the next 3,000 symbols, and entry 5 written
+       within 0.0005 Rs of the new carrier
+   * - ``trust_second_gap_after_30ms`` (target)
+     - QPSK at 8.5 dB, roll-off 0.20, samples 100 cycles apart around each
+       return. A 2 s gap, 30 ms of traffic, a second 2 s gap.
+     - both returns one warm acquisition with both locks within 256 symbols
+   * - ``trust_two_long_gaps_stress`` (target)
+     - as above under the stress drift, with 24,000 symbols of learning and
+       the two 2 s gaps 200 ms apart
+     - as above, and the stored drift within 1.05 FCW per tick of the
+       channel's before each gap
+
+The stress run of ``make reacquisition`` checks the same drift bound before
+each of its four gaps.
+
+Run time
+~~~~~~~~
+
+Every 2 s gap costs 2,000,000 cycles of ticks, and the whole block simulates
+at about 9,400 cycles per second with the samples held and 6,700 with a
+sample in every cycle on one core. A run of ``make reacquisition`` is
+therefore dominated by its 3.11 s of gaps. We timed one single-path run of
+``make reacquisition`` at each rate with ``/usr/bin/time`` around
+``pytest -m target``, and the two long trust tests from the times the test
+runner records, each with the model already built, on a shared eight-core
+machine:
+
+.. list-table:: Single-path runs of the reacquisition targets
+   :header-rows: 1
+
+   * - Run
+     - Wall
+     - CPU
+   * - ``reacq-qpsk_r020_100m_s1``
+     - 512 s
+     - 228 s
+   * - ``reacq-qpsk_r020_1m_s1``
+     - 572 s
+     - 283 s
+   * - ``top::trust_second_gap_after_30ms``
+     - 616 s
+     - 366 s
+   * - ``top::trust_two_long_gaps_stress``
+     - 795 s
+     - 538 s
+
+The wall time is about twice the CPU time because the machine was shared.
+A diversity run was not timed. The full set is 54 runs (48 target runs, two
+stress runs and four dead-input runs). Counting the single-path figure for
+every run gives about four CPU-hours, and the diversity runs will add to it.

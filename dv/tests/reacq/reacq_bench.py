@@ -81,7 +81,8 @@ def gap_ticks(seconds):
 # The nominal drift is a Doppler rate of 300 Hz/s at the carrier, converted per symbol rate. The
 # stress drift of 12 FCW per tick moves the carrier by 2.9 warm window half-widths over a 2 s gap,
 # so only a learned drift brings the warm search onto the line. A learned drift is good enough
-# when its error times the 2 s gap stays within a quarter of the window (1.05 FCW per tick).
+# when its error times the 2 s gap stays within a quarter of the window half-width (1.05 FCW
+# per tick).
 NOMINAL_DRIFT_HZ_PER_S = 300.0
 STRESS_DRIFT_FCW = 12.0
 LONGEST_GAP_TICKS = 2_000_000
