@@ -622,7 +622,10 @@ machine:
      - 795 s
      - 538 s
 
-The wall time is about twice the CPU time because the machine was shared.
-A diversity run was not timed. The full set is 54 runs (48 target runs, two
-stress runs and four dead-input runs). Counting the single-path figure for
-every run gives about four CPU-hours, and the diversity runs will add to it.
+The wall time is about twice the CPU time because the machine was shared. On
+the diversity build the two trust tests took 1,044 s and 1,208 s of wall time
+and 623 s and 766 s of CPU, 1.7 and 1.4 times their single-path figures. A
+diversity run of ``make reacquisition`` was not timed. The full set is 54 runs
+(48 target runs, two stress runs and four dead-input runs), half of them on
+each build, which comes to about five CPU-hours if a diversity run costs 1.5
+times a single-path one.
