@@ -599,9 +599,9 @@ at about 9,400 cycles per second with the samples held and 6,700 with a
 sample in every cycle on one core. A run of ``make reacquisition`` is
 therefore dominated by its 3.11 s of gaps. We timed one single-path run of
 ``make reacquisition`` at each rate with ``/usr/bin/time`` around
-``pytest -m target``, and the two long trust tests from the times the test
-runner records, each with the model already built, on a shared eight-core
-machine:
+``pytest -m target``, and the stress run and the two long trust tests from
+the times the test runner records, each with the model already built, on a
+shared eight-core machine:
 
 .. list-table:: Single-path runs of the reacquisition targets
    :header-rows: 1
@@ -615,6 +615,9 @@ machine:
    * - ``reacq-qpsk_r020_1m_s1``
      - 572 s
      - 283 s
+   * - ``reacq-qpsk_r020_1m_s1_stress``
+     - 361 s
+     - 327 s
    * - ``top::trust_second_gap_after_30ms``
      - 616 s
      - 366 s
@@ -622,10 +625,10 @@ machine:
      - 795 s
      - 538 s
 
-The wall time is about twice the CPU time because the machine was shared. On
-the diversity build the two trust tests took 1,044 s and 1,208 s of wall time
-and 623 s and 766 s of CPU, 1.7 and 1.4 times their single-path figures. A
-diversity run of ``make reacquisition`` was not timed. The full set is 54 runs
-(48 target runs, two stress runs and four dead-input runs), half of them on
-each build, which comes to about five CPU-hours if a diversity run costs 1.5
-times a single-path one.
+The wall time is up to twice the CPU time because the machine was shared. On
+the diversity build the stress run took 573 s of wall time and 515 s of CPU,
+and the two trust tests 1,044 s and 1,208 s of wall time and 623 s and 766 s
+of CPU, 1.4 to 1.7 times their single-path figures. No nominal diversity run
+was timed. The full set is 54 runs (48 target runs, two stress runs and four
+dead-input runs), half of them on each build, which comes to about five
+CPU-hours if a diversity run costs 1.5 times a single-path one.
