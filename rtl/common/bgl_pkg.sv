@@ -314,7 +314,9 @@ package bgl_pkg;
   typedef struct packed {
     logic [15:0] uw_threshold;  // correlation magnitude threshold
     logic [3:0] miss_limit;  // UW misses in lock before hunting
-    logic [QUALITY_WIDTH-1:0] verdict_quality;  // lowest quality of an unverified burst
+    logic [QUALITY_WIDTH-1:0] verdict_bpsk;  // lowest quality of an unverified burst
+    logic [QUALITY_WIDTH-1:0] verdict_qpsk;
+    logic [QUALITY_WIDTH-1:0] verdict_8psk;
   } frame_cfg_t;
 
   typedef struct packed {

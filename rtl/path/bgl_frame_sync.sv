@@ -83,16 +83,27 @@ module bgl_frame_sync
   // Entry k holds the symbol k places older than the newest one. The header
   // and the payload are read from taps so that a UW decided a few symbols late
   // still sees its header from the first symbol.
-  logic [PAYLOAD_TAP:1]                line_filled_q;
-  logic [PAYLOAD_TAP:1]                line_blocked_q;
-  logic [PAYLOAD_TAP:1]                line_erased_q;
-  logic [PAYLOAD_TAP:1][          2:0] line_bits_q;
-  logic [PAYLOAD_TAP:1][REL_WIDTH-1:0] line_reliability_q;
-  logic [PAYLOAD_TAP:1]                line_quality_q;  // quality valid and at the threshold
-  logic [ HEADER_TAP:1][          2:0] line_sector_q;
-  logic                                in_quality;
+  logic [    PAYLOAD_TAP:1]                line_filled_q;
+  logic [    PAYLOAD_TAP:1]                line_blocked_q;
+  logic [    PAYLOAD_TAP:1]                line_erased_q;
+  logic [    PAYLOAD_TAP:1][          2:0] line_bits_q;
+  logic [    PAYLOAD_TAP:1][REL_WIDTH-1:0] line_reliability_q;
+  logic [    PAYLOAD_TAP:1]                line_quality_q;  // quality valid and at the threshold
+  logic [     HEADER_TAP:1][          2:0] line_sector_q;
+  logic                                    in_quality;
 
-  assign in_quality = in_symbol_q.quality_valid && (in_symbol_q.quality >= cfg_i.verdict_quality);
+  // threshold of the modulation the symbol was demapped with, the burst's own
+  logic [QUALITY_WIDTH-1:0]                in_verdict_quality;
+
+  always_comb begin
+    unique case (in_symbol_q.modulation)
+      MOD_BPSK: in_verdict_quality = cfg_i.verdict_bpsk;
+      MOD_QPSK: in_verdict_quality = cfg_i.verdict_qpsk;
+      default:  in_verdict_quality = cfg_i.verdict_8psk;
+    endcase
+  end
+
+  assign in_quality = in_symbol_q.quality_valid && (in_symbol_q.quality >= in_verdict_quality);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -44,10 +44,10 @@ async def blocked_after_last_bpsk_burst(dut):
 @cocotb.test()
 async def both_paths_lose_uw_after_last_burst(dut):
     """All-BPSK frames, both paths blocked over the unique word after a frame's last burst: each path
-    gives that burst its verdict at the blocked UW position by the quality rule. VERDICT is set to 0xFF,
-    which the short-window Es/N0 of this run does not reach, so both verdicts are SLIPPED and the burst
-    is erased (12 erasures a codeword against p = 16); burst 0 of the next frame is lost. The
-    unverified branch of the rule is the subject of the verdict tests."""
+    gives that burst its verdict at the blocked UW position by the quality rule. Every field of VERDICT
+    is set to 0xFF, which the short-window Es/N0 of this run does not reach, so both verdicts are
+    SLIPPED and the burst is erased (12 erasures a codeword against p = 16); burst 0 of the next frame
+    is lost. The unverified branch of the rule is the subject of the verdict tests."""
     seed = SEED + 61
     rng = np.random.default_rng(seed)
     warm = warm_up(rng)
@@ -77,7 +77,7 @@ async def both_paths_lose_uw_after_last_burst(dut):
         return []
 
     async def setup(registers):
-        assert await registers.write(VERDICT, 0xFF) == 0
+        assert await registers.write(VERDICT, 0xFFFFFF) == 0
 
     bench, registers, result = await run_dual(dut, stimulus, checks, last, setup=setup, damaged=damaged,
                                               expect_selection=expect)

@@ -47,7 +47,8 @@ TOKEN = Packed(("kind", 3), ("desc", BURST_DESC.width), ("data", 8), ("erased", 
 REPORT = Packed(("desc", BURST_DESC.width), ("verdict", 2), ("esn0", 16), ("frequency", 32))
 EVENTS = Packed(("burst", 1), ("uw_miss", 1), ("header_fail", 1), ("slip", 1), ("blockage", 1),
                 ("cold_acq", 1), ("warm_acq", 1), ("warm_fail", 1), ("unverified", 1))
-FRAME_CFG = Packed(("uw_threshold", 16), ("miss_limit", 4), ("verdict_quality", 8))
+FRAME_CFG = Packed(("uw_threshold", 16), ("miss_limit", 4), ("verdict_bpsk", 8), ("verdict_qpsk", 8),
+                   ("verdict_8psk", 8))
 
 
 def burst_desc(word):
@@ -122,7 +123,7 @@ class CarrierStub:
 class FrameSyncBench:
     def __init__(self, dut, stream, *, latency=6, spacing=(3, 3), seq0=0, miss_limit=2,
                  threshold=40, restart_at=None, restart_delay=0, rng=None,
-                 hunt_modulation=fm.MOD_QPSK, verdict_quality=0x20):
+                 hunt_modulation=fm.MOD_QPSK, verdict_quality=(0x20, 0x20, 0x20)):
         self.dut = dut
         self.stream = stream
         self.latency = latency
@@ -130,7 +131,7 @@ class FrameSyncBench:
         self.seq0 = seq0
         self.miss_limit = miss_limit
         self.threshold = threshold
-        self.verdict_quality = verdict_quality
+        self.verdict_quality = verdict_quality  # BPSK, QPSK, 8PSK
         self.restart_at = restart_at
         self.restart_delay = restart_delay  # extra cycles between the symbol and the restart
         self.rng = rng
@@ -162,8 +163,9 @@ class FrameSyncBench:
         dut.esn0_valid_i.value = 0
         dut.esn0_i.value = 0
         dut.acq_fs_restart_i.value = 0
+        bpsk, qpsk, psk8 = self.verdict_quality
         dut.cfg_i.value = FRAME_CFG.pack(uw_threshold=self.threshold, miss_limit=self.miss_limit,
-                                         verdict_quality=self.verdict_quality)
+                                         verdict_bpsk=bpsk, verdict_qpsk=qpsk, verdict_8psk=psk8)
         await ClockCycles(dut.clk_i, 5)
         dut.rst_ni.value = 1
         await ClockCycles(dut.clk_i, 3)

@@ -399,19 +399,28 @@ async def blocked_uw_quality(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def blocked_uw_threshold(dut):
-    """A quality equal to BGL_VERDICT holds, one LSB below does not, with the register at 0x30."""
+    """Each modulation is judged by its own field of BGL_VERDICT (0x24, 0x30, 0x48): a payload at its
+    field's value holds, one symbol an LSB below it does not. The fields differ, so a burst judged by
+    another modulation's field gets the other verdict."""
     rng = random.Random(33)
-    bursts = make_frame(rng, 34, 6, 40, 8, 1, [fm.MOD_QPSK] * 6)
+    thresholds = (0x24, 0x30, 0x48)
+    modulations = [fm.MOD_BPSK] * 4 + [fm.MOD_QPSK] * 4 + [fm.MOD_8PSK] * 4
+    bursts = make_frame(rng, 34, 12, 40, 8, 1, modulations) + make_frame(rng, 35, 2, 40, 8, 1, [fm.MOD_QPSK] * 2)
     stream = fm.Stream(rng, bursts)
-    for position in range(len(stream.quality)):
-        stream.quality[position] = 0x30
-    end = bursts[2].payload_start + bursts[2].payload_symbols()
-    stream.quality[end - 5] = 0x2F
-    stream.block(bursts[1].start, 64)
-    stream.block(bursts[3].start, 64)
-    _, expected = await check(dut, stream, latency=6, verdict_quality=0x30, miss_limit=3)
+    for burst in bursts[:12]:
+        for position in payload_range(burst):
+            stream.quality[position] = thresholds[burst.header.modulation]
+    for index in (2, 6, 10):
+        end = bursts[index].payload_start + bursts[index].payload_symbols()
+        stream.quality[end - 5] = thresholds[bursts[index].header.modulation] - 1
+    for index in (1, 3, 5, 7, 9, 11):
+        stream.block(bursts[index].start, 64)
+    _, expected = await check(dut, stream, latency=6, verdict_quality=thresholds, miss_limit=3)
     got = verdicts(expected)
-    assert (fm.TOK_UNVERIFIED, 34, 0) in got and (fm.TOK_SLIPPED, 34, 2) in got
+    for b in (0, 4, 8):
+        assert (fm.TOK_UNVERIFIED, 34, b) in got, f"model: burst {b} not unverified"
+    for b in (2, 6, 10):
+        assert (fm.TOK_SLIPPED, 34, b) in got, f"model: burst {b} not slipped"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")

@@ -334,8 +334,10 @@ class Stream:
             raise ValueError(f"UW of burst {burst.header.b} partly blocked")
         return burst.uw_hidden or blocked == UW_LENGTH
 
-    def quality_held(self, burst, threshold):
-        """Quality rule of an unverified verdict over the burst's last unblocked payload symbols."""
+    def quality_held(self, burst, thresholds):
+        """Quality rule of an unverified verdict over the burst's last unblocked payload symbols, against
+        the threshold of the modulation the header gave (thresholds by modulation: BPSK, QPSK, 8PSK)."""
+        threshold = thresholds[burst.header.modulation]
         first = burst.payload_start
         unblocked = [i for i in range(first, first + burst.payload_symbols()) if not self.blocked[i]]
         last = unblocked[-QUALITY_SYMBOLS:]
@@ -362,7 +364,8 @@ def burst_spans(open_header):
             for mod in (MOD_BPSK, MOD_QPSK, MOD_8PSK)}
 
 
-def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, threshold=40, verdict_quality=0x20):
+def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, threshold=40,
+                     verdict_quality=(0x20, 0x20, 0x20)):
     """Tokens, descriptors, reports and events that frame sync must produce.
 
     restart_at is the position of the newest symbol when the restart pulse

@@ -165,7 +165,9 @@ def path_config(**overrides):
         "frame": {
             "uw_threshold": regs["FRAME"] & 0xFFFF,
             "miss_limit": (regs["FRAME"] >> 16) & 0xF,
-            "verdict_quality": regs.get("VERDICT", 0) & 0xFF,
+            "verdict_bpsk": regs.get("VERDICT", 0) & 0xFF,
+            "verdict_qpsk": (regs.get("VERDICT", 0) >> 8) & 0xFF,
+            "verdict_8psk": (regs.get("VERDICT", 0) >> 16) & 0xFF,
         },
         "acq": {
             "enable": ctrl & 1,

@@ -36,6 +36,11 @@ def quality_code(esn0_db):
     return round(16 * math.log2(10 ** (esn0_db / 10)))
 
 
+def verdict_word(esn0_db):
+    """BGL_VERDICT with one threshold in the BPSK, QPSK and 8PSK fields."""
+    return quality_code(esn0_db) * 0x010101
+
+
 # STIMULUS
 def solo_codes(count, parity=16, base=64):
     """D = 1 codes with a different k each, so that even a failed frame is told apart at the output."""
@@ -100,8 +105,8 @@ async def run_verdict(dut, stimulus, words_other, checks, last_index, return_sym
     errors = []
     await configure(registers, stimulus.channel.rolloff)
     assert await registers.write(GAP, 2) == 0, "GAP write refused"
-    if await registers.write(VERDICT, quality_code(threshold_db)) != 0:
-        errors.append(f"BGL_VERDICT ({VERDICT:#05x}) write of {quality_code(threshold_db)} answered an error")
+    if await registers.write(VERDICT, verdict_word(threshold_db)) != 0:
+        errors.append(f"BGL_VERDICT ({VERDICT:#05x}) write of {verdict_word(threshold_db):#08x} answered an error")
     bench.load(stimulus.words, words_other=words_other)
 
     cold_done = int(stimulus.channel.sample_of_symbol(LOCK_SYMBOLS))
