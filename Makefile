@@ -14,7 +14,7 @@ COVERAGE_DATA := $(BUILD)/coverage/data
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
 .PHONY: ci venv lint test elab formal mutants coverage prove targets acquisition reacquisition evm implementation-loss \
-  diversity-gain synth pnr gate-sim gate-reset clean
+  diversity-gain verdict-threshold synth pnr gate-sim gate-reset clean
 
 # one ci stage under /usr/bin/time, which keeps its wall and CPU seconds for the table at the end
 CI_STAGE = /usr/bin/time -o $(BUILD)/ci/$(1).time -f "%e %U %S" $(MAKE) --no-print-directory $(1)
@@ -130,6 +130,12 @@ diversity-gain: venv
 	rm -rf $(BUILD)/div_gain
 	$(PYTHON) -m pytest -n 2 --dist load -m target dv/tests/diversity/test_div_gain.py; status=$$?; \
 	cat $(BUILD)/div_gain/results.md || status=1; exit $$status
+
+# blocked-UW verdicts per modulation at its lowest Es/N0 and 3 dB below, clean and slipped bursts
+verdict-threshold: venv
+	rm -rf $(BUILD)/verdict_threshold
+	$(PYTHON) -m pytest -n 2 --dist load -m target dv/tests/path/test_path_verdict.py; status=$$?; \
+	$(PYTHON) dv/tests/path/verdict_table.py || status=1; exit $$status
 
 # whole-design synthesis and static timing of every unit and both builds, several hours on one core; needs FLOW_HOME
 synth:
