@@ -31,7 +31,7 @@ increase by one, and nothing in the unit stalls.
      - in
      - ``frame_cfg_t``
      - UW threshold and miss limit (register ``FRAME``), verdict quality
-       (register ``VERDICT``)
+       per modulation (register ``VERDICT``)
    * - ``symbol_valid_i``, ``symbol_i``
      - in
      - ``demap_symbol_t``
@@ -245,7 +245,9 @@ or SLIPPED as usual.
 The quality rule looks at the last 64 payload symbols of the burst that were
 not blocked, or at all of them when fewer than 64 were. It holds when every
 one of them had ``quality_valid`` set and ``quality`` (unsigned, log2 of the
-short-window Es/N0 in Q4.4) at or above ``VERDICT[7:0]``, and at least one
+short-window Es/N0 in Q4.4) at or above the ``VERDICT`` field of the symbol's
+own ``modulation`` (``verdict_bpsk``, ``verdict_qpsk`` or ``verdict_8psk`` in
+``frame_cfg_t``, the 8PSK field also for the reserved code), and at least one
 unblocked payload symbol was seen. The payload unit keeps a count of good
 unblocked symbols since the last bad one, saturating at 64, and a flag for a
 bad one in this payload, so no window of past values is stored. The compare
@@ -281,6 +283,115 @@ valid burst. The open frame is kept through hunting and restarts and is
 cleared only by reset. The deinterleaver decides frame identity, so a MISSING
 token named wrongly after a long flywheel run costs nothing worse than a
 burst it already treats as absent.
+
+Verdict threshold
+-----------------
+
+Each modulation has its own field of ``VERDICT``, because one value cannot
+serve all three. An 8PSK burst 3 dB below its lowest Es/N0 (11 dB) reads a
+higher short-window Es/N0 than a QPSK burst at its lowest (8.5 dB). We
+measure the fields with ``make verdict-threshold``, which runs the path
+bench (``bgl_demod_path``, ``dv/tests/path/test_path_verdict.py``) once per
+modulation and Es/N0. The points are the lowest Es/N0 that the reacquisition
+runs use for each modulation (BPSK 6 dB, QPSK 8.5 dB, 8PSK 14 dB) and 3 dB
+below it.
+
+- Each run has 400 measured bursts of D = 1 with 256 payload symbols, after
+  4,000 symbols for lock, at roll-off 0.20, 50 ppm clock offset and a carrier
+  offset of 0.05 Rs.
+- After each measured burst, signal and noise are both removed for 120
+  symbols from 24 symbols into the next UW. The gap is far shorter than
+  ``GAP``, so the path resumes without a restart, and the next burst is
+  missing. The gap leaves no noise, so the reset ``BLOCK_THRESHOLD`` tags it
+  at every Es/N0 here.
+- In every other measured burst the carrier phase steps by 2 pi/M, in either
+  direction, 4 to 59 symbols before the payload's end.
+
+The bench keeps a copy of the delay line from the frame sync input to the
+payload tap and records, for each measured burst, the lowest ``quality`` over
+the last 64 unblocked payload symbols (an invalid estimate counts as -1). The
+burst passes the rule exactly when that value is at or above the field, so
+one run gives the share for every field value. The bench checks its copy
+against the compare in frame sync on every symbol, and the verdict of every
+measured burst against the rule at the register value, and it fails with
+fewer than 180 clean or 180 slipped verdicts. ``verdict_table.py`` writes the table
+to ``build/verdict_threshold/results.md``.
+
+We chose each field as the value that maximizes the share of clean bursts
+passed at the lowest Es/N0 minus the share passed 3 dB below, taking the
+lower value on a tie. The choice was made on a run with
+``BGL_VERDICT_SEED=2`` and the register at 0x20 for every modulation, and
+gave 0x14 (3.8 dB) for BPSK, 0x24 (6.8 dB) for QPSK and 0x41 (12.2 dB) for
+8PSK. The table below is the default run (seed 1) with those reset values,
+counted from the verdicts. The intervals are 95 % Wilson score intervals.
+
+.. list-table:: Blocked-UW bursts passed unverified, ``make verdict-threshold`` (seed 1)
+   :header-rows: 1
+
+   * - Modulation
+     - Es/N0 (dB)
+     - Field
+     - Clean bursts unverified
+     - Slipped bursts unverified
+     - Lowest code of clean bursts (min, 5 %, median)
+   * - BPSK
+     - 6
+     - 0x14
+     - 187 of 200, 0.935 (0.892 to 0.962)
+     - 180 of 200, 0.900 (0.851 to 0.934)
+     - 5, 18, 28
+   * - BPSK
+     - 3
+     - 0x14
+     - 3 of 198, 0.015 (0.005 to 0.044)
+     - 4 of 194, 0.021 (0.008 to 0.052)
+     - 4, 8, 13
+   * - QPSK
+     - 8.5
+     - 0x24
+     - 195 of 200, 0.975 (0.943 to 0.989)
+     - 188 of 200, 0.940 (0.898 to 0.965)
+     - 19, 37, 42
+   * - QPSK
+     - 5.5
+     - 0x24
+     - 1 of 186, 0.005 (0.001 to 0.030)
+     - 2 of 181, 0.011 (0.003 to 0.039)
+     - 5, 9, 28
+   * - 8PSK
+     - 14
+     - 0x41
+     - 200 of 200, 1.000 (0.981 to 1.000)
+     - 199 of 200, 0.995 (0.972 to 0.999)
+     - 67, 68, 72
+   * - 8PSK
+     - 11
+     - 0x41
+     - 3 of 200, 0.015 (0.005 to 0.043)
+     - 1 of 200, 0.005 (0.001 to 0.028)
+     - 53, 56, 60
+
+The step of 2 pi/M leaves the short-window estimate almost unchanged,
+because the estimate is decision-directed and the decisions turn with the
+carrier. Only the few symbols whose pulses straddle the step see a mixed
+phase. At every point the slipped bursts pass about as often as the clean
+ones, and their intervals overlap, so no field value tells a slipped burst
+from a clean one at the same Es/N0. The fields can only refuse bursts whose
+Es/N0 has fallen, where slips are likely, as in the fade before a mast
+(``slip_before_blocked_uw`` at the top level is such a case).
+
+- At the reset values, 6.5 % of clean BPSK bursts and 2.5 % of clean QPSK
+  bursts at the lowest Es/N0 are slipped by the rule and lose the whole burst
+  to erasures. No clean 8PSK burst at 14 dB is.
+- At 3 dB below, at most 2.1 % of the bursts pass.
+- In the choosing run, 0x20 in every field passed 10 of 200 clean BPSK bursts
+  at 6 dB and all 200 clean 8PSK bursts at 11 dB.
+- At 3 dB below, a few measured bursts got no verdict by the quality rule,
+  so those rows count fewer than 200. We have not traced each of them. A
+  missed UW or a failed header before the burst would give this.
+- These runs do not cover a gap that leaves the noise. At these Es/N0 the
+  reset ``BLOCK_THRESHOLD`` does not tag such a gap, so the UW is missed
+  while unblocked and the verdict is deferred to the next UW found.
 
 Header
 ------
@@ -578,7 +689,8 @@ pulses are counted against the symbols driven.
        (SLIPPED), an invalid estimate (SLIPPED) and a 16-symbol payload
        (UNVERIFIED)
    * - blocked_uw_threshold
-     - quality equal to ``VERDICT`` holds, one LSB below does not
+     - quality equal to the ``VERDICT`` field of the burst's modulation holds,
+       one LSB below does not, with a different value in each field
    * - slip_before_blocked_uw
      - an 8PSK slip in the last symbols before a blocked UW with the quality
        dipping around it: SLIPPED

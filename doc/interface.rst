@@ -250,11 +250,15 @@ blocked symbol up to three symbols after the late edge may also count.
 The quality rule holds when at least one payload symbol of the burst was
 received unblocked, and the last 64 payload symbols received unblocked (all
 of them, if fewer) each had a valid short-window Es/N0 estimate at or above
-``VERDICT[7:0]``. The estimate is the path's running Es/N0 over about 64
-symbols, log2 of the linear ratio in Q4.4 (16 per doubling, so 0x20 is
-6.02 dB), compared unsigned. It is valid once it has filled since the path's
-last restart. A value of 0 in ``VERDICT`` therefore requires only a valid
-estimate.
+the field of ``VERDICT`` for the modulation the symbol was demapped with,
+which for a payload is the modulation its header gave: ``VERDICT[7:0]`` for
+BPSK, ``VERDICT[15:8]`` for QPSK and ``VERDICT[23:16]`` for 8PSK. The
+estimate is the path's running Es/N0 over about 64 symbols, log2 of the
+linear ratio in Q4.4 (16 per doubling, so 0x20 is 6.02 dB), compared
+unsigned. It is valid once it has filled since the path's last restart. A
+field of 0 therefore requires only a valid estimate. The reset values were
+set from the measured shares of clean and slipped bursts that pass the rule
+(Frame sync and header, section Verdict threshold).
 
 A deferred verdict is given at the next UW found, in lock or after a return
 to hunting: verified at zero rotation, slipped otherwise, and a rotation
@@ -674,10 +678,11 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x06C
      - VERDICT
      - RW
-     - 0x00000020
-     - [7:0] lowest short-window Es/N0 of an unverified burst, log2 in Q4.4
-       (see Burst verdicts). Sampled per symbol, so a write applies from the
-       next symbol of each path.
+     - 0x00412414
+     - lowest short-window Es/N0 of an unverified burst, log2 in Q4.4, per
+       modulation: [7:0] BPSK, [15:8] QPSK, [23:16] 8PSK (see Burst
+       verdicts). Sampled per symbol, so a write applies from the next symbol
+       of each path.
 
 .. list-table:: Interrupts
    :header-rows: 1
