@@ -256,9 +256,10 @@ BPSK, ``VERDICT[15:8]`` for QPSK and ``VERDICT[23:16]`` for 8PSK. The
 estimate is the path's running Es/N0 over about 64 symbols, log2 of the
 linear ratio in Q4.4 (16 per doubling, so 0x20 is 6.02 dB), compared
 unsigned. It is valid once it has filled since the path's last restart. A
-field of 0 therefore requires only a valid estimate. The reset values were
-set from the measured shares of clean and slipped bursts that pass the rule
-(Frame sync and header, section Verdict threshold).
+field of 0 therefore requires only a valid estimate. The rule does not see a
+slip of 2 pi/M itself, only the fall in Es/N0 that often comes with one. The
+reset values were set from the measured shares of clean and slipped bursts
+that pass the rule (Frame sync and header, section Verdict threshold).
 
 A deferred verdict is given at the next UW found, in lock or after a return
 to hunting: verified at zero rotation, slipped otherwise, and a rotation
