@@ -46,7 +46,7 @@
 #define BGL_RETRY                   0x04Cu /* RW, [15:0] ticks without frame lock after carrier lock before a retry, 0 off */
 #define BGL_TRIAL_DELAY             0x050u /* RW, [23:0] blocked ticks before acquisition trials, 0 off */
 #define BGL_TRIAL_PERIOD            0x054u /* RW, [15:0] ticks per acquisition trial */
-#define BGL_STORE                   0x058u /* RW, reset 0x00000318 */
+#define BGL_STORE                   0x058u /* RW, reset 0x0000071A */
 #define BGL_STORE_UPDATE_LOG2_MASK  0x0000000Fu /* [3:0] one tracking update every 2^U ticks */
 #define BGL_STORE_ALPHA_SHIFT       4u     /* [7:4] frequency gain 2^-alpha */
 #define BGL_STORE_BETA_SHIFT        8u     /* [11:8] drift gain 2^-beta */

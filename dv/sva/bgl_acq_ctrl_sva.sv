@@ -1,9 +1,12 @@
-// Acquisition controller invariants: FCW steps, holds, pulses and the roll-off.
+// Acquisition controller invariants: FCW steps, holds, pulses, the roll-off and carrier changes.
 module bgl_acq_ctrl_sva
   import bgl_pkg::*;
 (
     input logic                                clk_i,
     input logic                                rst_ni,
+    input logic                                enable_i,
+    input logic                                restart_i,
+    input logic        [STORE_INDEX_WIDTH-1:0] carrier_select_i,
     input logic                                acq_ingest_reload_o,
     input logic                                acq_ingest_trial_o,
     input logic signed [        FCW_WIDTH-1:0] acq_derot_fcw_o,
@@ -13,6 +16,7 @@ module bgl_acq_ctrl_sva
     input logic        [                  1:0] acq_search_m_log2_o,
     input logic                                acq_timing_restart_o,
     input logic                                acq_timing_hold_o,
+    input logic                                acq_timing_rate_load_o,
     input logic                                acq_crec_reseed_o,
     input logic                                acq_crec_hold_o,
     input mod_e                                acq_crec_m_hunt_o,
@@ -23,10 +27,10 @@ module bgl_acq_ctrl_sva
     input logic        [STORE_INDEX_WIDTH-1:0] acq_store_carrier_o,
     input logic                                acq_store_confirm_o,
     input logic                                acq_store_track_o,
+    input logic                                acq_store_restart_o,
     input logic                                acq_store_predict_o,
     input logic                                store_acq_predict_done_i,
-    input logic                                predict_pending_q,
-    input logic                                confirmed_q
+    input logic                                predict_pending_q
 );
 
   // Checks start at the first reset, because two-state simulation begins with random values.
@@ -92,13 +96,35 @@ module bgl_acq_ctrl_sva
       acq_store_carrier_o
   ));
   assert property (acq_store_predict_o |-> acq_stat_state_o == ACQ_BLOCKED && predict_pending_q);
-  assert property (acq_store_track_o |-> $past(acq_stat_state_o == ACQ_TRACK && confirmed_q));
-  assert property (acq_search_start_o |-> !confirmed_q);
-  assert property (acq_stat_state_o == ACQ_WARM && $past(
-      acq_stat_state_o
-  ) == ACQ_BLOCKED |-> $past(
-      predict_pending_q && store_acq_predict_done_i
-  ));
+  assert property (acq_store_track_o |-> $past(
+      acq_stat_state_o == ACQ_TRACK
+  ) && !acq_store_restart_o);
+  assert property (acq_search_start_o |-> acq_store_restart_o);
+  assert property (acq_search_start_o && acq_search_warm_o |-> acq_timing_rate_load_o);
+
+  // the entry moves only with a prediction request or a cold search start
+  assert property ($changed(
+      acq_store_carrier_o
+  ) |-> acq_store_predict_o || (acq_search_start_o && !acq_search_warm_o));
+
+  // a confirm passed to the store belongs to the selected carrier
+  assert property (acq_store_confirm_o |-> $past(carrier_select_i == acq_store_carrier_o));
+
+  // a carrier change in a running state restarts and holds both loops
+  assert property (enable_i && !restart_i && carrier_select_i != acq_store_carrier_o &&
+                   acq_stat_state_o inside {ACQ_COLD, ACQ_WARM, ACQ_SETTLE, ACQ_TRACK} |=>
+                   acq_store_restart_o && acq_stat_state_o == ACQ_BLOCKED &&
+                   acq_timing_hold_o && acq_crec_hold_o);
+
+  // CARRIER CHANGE COVER
+  carrier_change_in_track :
+  cover property (carrier_select_i != acq_store_carrier_o && acq_stat_state_o == ACQ_TRACK &&
+                  enable_i && !restart_i);
+  carrier_change_in_search :
+  cover property (carrier_select_i != acq_store_carrier_o &&
+                  acq_stat_state_o inside {ACQ_COLD, ACQ_WARM} && enable_i && !restart_i);
+  rate_load_at_warm_start :
+  cover property (acq_search_start_o && acq_search_warm_o && acq_timing_rate_load_o);
 
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
@@ -124,6 +150,7 @@ module bgl_acq_ctrl_sva
         acq_store_carrier_o,
         acq_store_confirm_o,
         acq_store_track_o,
+        acq_store_restart_o,
         acq_store_predict_o
       }
   ));
@@ -133,6 +160,9 @@ endmodule
 bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
+    .enable_i                (cfg_i.enable),
+    .restart_i               (cfg_i.restart),
+    .carrier_select_i        (cfg_i.carrier_select),
     .acq_ingest_reload_o     (acq_ingest_reload_o),
     .acq_ingest_trial_o      (acq_ingest_trial_o),
     .acq_derot_fcw_o         (acq_derot_fcw_o),
@@ -142,6 +172,7 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .acq_search_m_log2_o     (acq_search_m_log2_o),
     .acq_timing_restart_o    (acq_timing_restart_o),
     .acq_timing_hold_o       (acq_timing_hold_o),
+    .acq_timing_rate_load_o  (acq_timing_rate_load_o),
     .acq_crec_reseed_o       (acq_crec_reseed_o),
     .acq_crec_hold_o         (acq_crec_hold_o),
     .acq_crec_m_hunt_o       (acq_crec_m_hunt_o),
@@ -152,8 +183,8 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .acq_store_carrier_o     (acq_store_carrier_o),
     .acq_store_confirm_o     (acq_store_confirm_o),
     .acq_store_track_o       (acq_store_track_o),
+    .acq_store_restart_o     (acq_store_restart_o),
     .acq_store_predict_o     (acq_store_predict_o),
     .store_acq_predict_done_i(store_acq_predict_done_i),
-    .predict_pending_q       (predict_pending_q),
-    .confirmed_q             (confirmed_q)
+    .predict_pending_q       (predict_pending_q)
 );

@@ -1,10 +1,28 @@
-// Offset store checks: prediction latency and hold, register writes, sticky stale.
+// Offset store checks: trust, prediction latency and hold, register writes, sticky stale.
 module bgl_offset_store_sva
   import bgl_pkg::*;
 (
     input logic                                 clk_i,
     input logic                                 rst_ni,
     input logic         [                 23:0] stale_ticks_i,
+    input logic         [                  3:0] update_log2_i,
+    input logic         [STORE_INDEX_WIDTH-1:0] carrier_select_i,
+    input logic                                 tick_i,
+    input logic         [STORE_INDEX_WIDTH-1:0] acq_store_carrier_i,
+    input logic                                 acq_store_confirm_i,
+    input logic                                 acq_store_track_i,
+    input logic                                 acq_store_restart_i,
+    input logic                                 acq_store_timing_gear_i,
+    input logic                                 acq_store_crec_gear_i,
+    input logic                                 timing_store_lock_i,
+    input logic                                 crec_store_lock_i,
+    input logic                                 trust_q,
+    input logic                                 update_start,
+    input logic                                 update_write,
+    input logic                                 update_anchor_q,
+    input logic         [STORE_INDEX_WIDTH-1:0] update_entry_q,
+    input logic signed  [        FCW_WIDTH-1:0] update_measured_q,
+    input logic         [                  3:0] saturate_o,
     input logic                                 acq_store_predict_i,
     input logic                                 store_acq_predict_done_o,
     input logic                                 store_acq_hit_o,
@@ -97,8 +115,107 @@ module bgl_offset_store_sva
       regs_store_wdata_i[2:1]
   ));
 
+  // TRUST
+  // The checker keeps its own confirm flag and its own count of trusted ticks
+  // since trust began or the last update started.
+  logic [STORE_INDEX_WIDTH-1:0] carrier_q;
+  logic timing_held;
+  logic crec_held;
+  logic timing_held_q;
+  logic crec_held_q;
+  logic withdraw;
+  logic confirm_seen_q;
+  logic [16:0] trusted_ticks_q;
+  logic first_pending_q;
+
+  assign timing_held = acq_store_timing_gear_i && timing_store_lock_i;
+  assign crec_held = acq_store_crec_gear_i && crec_store_lock_i;
+  assign withdraw = acq_store_restart_i || carrier_select_i != acq_store_carrier_i ||
+      acq_store_carrier_i != carrier_q ||
+      (timing_held_q && !timing_held) || (crec_held_q && !crec_held);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_q       <= '0;
+      timing_held_q   <= 1'b0;
+      crec_held_q     <= 1'b0;
+      confirm_seen_q  <= 1'b0;
+      trusted_ticks_q <= '0;
+      first_pending_q <= 1'b0;
+    end else begin
+      carrier_q     <= acq_store_carrier_i;
+      timing_held_q <= timing_held;
+      crec_held_q   <= crec_held;
+      if (withdraw) begin
+        confirm_seen_q <= 1'b0;
+      end else if (acq_store_confirm_i) begin
+        confirm_seen_q <= 1'b1;
+      end
+      if (!trust_q || update_start) begin
+        trusted_ticks_q <= '0;
+      end else if (tick_i && trusted_ticks_q != '1) begin
+        trusted_ticks_q <= trusted_ticks_q + 1'b1;
+      end
+      if (!trust_q) begin
+        first_pending_q <= 1'b1;
+      end else if (update_write) begin
+        first_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // trust needs a confirm since the last withdrawal and both loops held in their tracking gears
+  assert property (trust_q |-> $past(
+      acq_store_track_i && timing_held && crec_held && !withdraw && confirm_seen_q
+  ));
+
+  // an update starts only at the end of a whole interval of trust
+  assert property (update_start |-> trust_q && tick_i &&
+                   trusted_ticks_q + 17'd1 >= (17'd1 << update_log2_i));
+
+  // the first write after trust begins re-anchors: frequency measured, drift kept
+  assert property (update_write && first_pending_q && trust_q |-> update_anchor_q);
+  logic                                anchor_check_q;
+  logic        [STORE_INDEX_WIDTH-1:0] anchor_entry_q;
+  logic signed [        FCW_WIDTH-1:0] anchor_fcw_q;
+  logic signed [        FCW_WIDTH-1:0] anchor_drift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_check_q <= 1'b0;
+      anchor_entry_q <= '0;
+      anchor_fcw_q   <= '0;
+      anchor_drift_q <= '0;
+    end else begin
+      anchor_check_q <= update_write && update_anchor_q;
+      anchor_entry_q <= update_entry_q;
+      anchor_fcw_q   <= update_measured_q;
+      anchor_drift_q <= entries_q[update_entry_q].valid ? entries_q[update_entry_q].drift : '0;
+    end
+  end
+
+  assert property (anchor_check_q |-> entries_q[anchor_entry_q].fcw == anchor_fcw_q &&
+                   entries_q[anchor_entry_q].drift == anchor_drift_q);
+
+  // a saturation flag belongs to an alpha-beta write
+  assert property (saturate_o[0] |-> $past(update_write && !update_anchor_q));
+  assert property (saturate_o[3:1] == '0);
+
   // STALE AND PIPELINE
   for (genvar e = 0; e < STORE_ENTRIES; e++) begin : g_entry
+    // learned fields change only with a register write or an update of the entry
+    assert property ($changed(
+        {entries_q[e].fcw, entries_q[e].drift, entries_q[e].rate, entries_q[e].stamp}
+    ) |-> $past(
+        (regs_write && regs_entry == STORE_INDEX_WIDTH'(e)) ||
+        (update_write && update_entry_q == STORE_INDEX_WIDTH'(e))
+    ));
+    assert property ($rose(
+        entries_q[e].valid
+    ) |-> $past(
+        (regs_write && regs_entry == STORE_INDEX_WIDTH'(e)) ||
+        (update_write && update_entry_q == STORE_INDEX_WIDTH'(e))
+    ));
     // stale falls only with a write, which stamps the entry
     assert property ($fell(stale_q[e]) |-> entries_q[e].stamp == $past(tick_count_i));
     assert property ($rose(stale_q[e]) |-> $past(stale_ticks_i) != '0);
@@ -108,7 +225,14 @@ module bgl_offset_store_sva
 
   // KNOWN VALUES
   assert property (!$isunknown(
-      {store_acq_predict_done_o, store_acq_hit_o, store_acq_fcw_o, store_regs_rdata_o, stale_q}
+      {
+        store_acq_predict_done_o,
+        store_acq_hit_o,
+        store_acq_fcw_o,
+        store_regs_rdata_o,
+        stale_q,
+        saturate_o
+      }
   ));
 
 endmodule
@@ -117,6 +241,24 @@ bind bgl_offset_store bgl_offset_store_sva u_bgl_offset_store_sva (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
     .stale_ticks_i           (cfg_i.stale_ticks),
+    .update_log2_i           (cfg_i.store_update_log2),
+    .carrier_select_i        (cfg_i.carrier_select),
+    .tick_i                  (tick_i),
+    .acq_store_carrier_i     (acq_store_carrier_i),
+    .acq_store_confirm_i     (acq_store_confirm_i),
+    .acq_store_track_i       (acq_store_track_i),
+    .acq_store_restart_i     (acq_store_restart_i),
+    .acq_store_timing_gear_i (acq_store_timing_gear_i),
+    .acq_store_crec_gear_i   (acq_store_crec_gear_i),
+    .timing_store_lock_i     (timing_store_lock_i),
+    .crec_store_lock_i       (crec_store_lock_i),
+    .trust_q                 (trust_q),
+    .update_start            (update_start),
+    .update_write            (update_write),
+    .update_anchor_q         (update_anchor_q),
+    .update_entry_q          (update_entry_q),
+    .update_measured_q       (update_measured_q),
+    .saturate_o              (saturate_o),
     .acq_store_predict_i     (acq_store_predict_i),
     .store_acq_predict_done_o(store_acq_predict_done_o),
     .store_acq_hit_o         (store_acq_hit_o),

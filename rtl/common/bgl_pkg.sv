@@ -13,6 +13,7 @@ package bgl_pkg;
   localparam int unsigned QUALITY_WIDTH = 8;  // short-window Es/N0, log2 in Q4.4
   localparam int unsigned ESN0_WIDTH = 16;  // signed dB * 256
   localparam int unsigned COUNT_WIDTH = 32;  // statistics counters
+  localparam int unsigned SAT_MASK_WIDTH = 40;  // four saturation flags per path unit
   localparam int unsigned MAX_PATHS = 2;
 
   // AXI4-Stream sample beat: I in [11:0], Q in [27:16], other bits ignored
@@ -370,7 +371,7 @@ package bgl_pkg;
     logic signed [FCW_WIDTH-1:0] integrator;       // carrier loop integrator, FCW units
     timing_rate_t                timing_rate;      // tracked timing rate
     logic [COUNT_WIDTH-1:0]      saturations;
-    logic [35:0]                 saturation_mask;  // sticky, four bits per unit
+    logic [SAT_MASK_WIDTH-1:0]   saturation_mask;  // sticky, four bits per unit
   } path_status_t;
 
   // ---------------------------------------------------------------------------

@@ -32,6 +32,7 @@ module bgl_acq_ctrl
     output logic                                 acq_store_confirm_o,
     output mod_e                                 acq_store_confirm_mod_o,
     output logic                                 acq_store_track_o,
+    output logic                                 acq_store_restart_o,
     output logic signed  [        FCW_WIDTH-1:0] acq_store_total_fcw_o,
     output logic                                 acq_store_predict_o,
     output logic                                 acq_ingest_reload_o,
@@ -152,6 +153,7 @@ module bgl_acq_ctrl
   logic trial_started_q;
   logic resume_track_q;  // blocked while tracking
   logic enter_blocked;
+  logic enter_change;  // a carrier change counts as a gap of no ticks
   logic trial_start;
   logic retry_clear;
 
@@ -161,7 +163,7 @@ module bgl_acq_ctrl
       trial_ticks_q <= '0;
       retry_ticks_q <= '0;
     end else begin
-      if (enter_blocked) begin
+      if (enter_blocked || enter_change) begin
         gap_ticks_q <= '0;
       end else if (tick_i && blocked && gap_ticks_q != '1) begin
         gap_ticks_q <= gap_ticks_q + 1'b1;
@@ -206,8 +208,9 @@ module bgl_acq_ctrl
           (trial_ticks_q >= cfg_i.trial_period_ticks);
       retry_expired_q <= !retry_clear && (cfg_i.retry_ticks != '0) &&
           (retry_ticks_q >= cfg_i.retry_ticks);
-      short_gap_q <= enter_blocked || (gap_ticks_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
-      phase_gap_q <= enter_blocked || (gap_ticks_q <= cfg_i.phase_gap_ticks);
+      short_gap_q <= enter_blocked || enter_change ||
+          (gap_ticks_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
+      phase_gap_q <= enter_blocked || enter_change || (gap_ticks_q <= cfg_i.phase_gap_ticks);
     end
   end
 
@@ -293,7 +296,8 @@ module bgl_acq_ctrl
     GO_WARM_FAILED,
     GO_RETRY,
     GO_TRACK,
-    GO_LOCK_LOST
+    GO_LOCK_LOST,
+    GO_CHANGE        // carrier select moved, hold and take the return path
   } action_e;
 
   action_e action;
@@ -301,7 +305,6 @@ module bgl_acq_ctrl
   logic    locked;
   logic    predict_pending_q;
   logic    same_carrier;
-  logic    carrier_change_q;  // the return is onto another carrier than the timing rate's
 
   assign same_carrier = (cfg_i.carrier_select == acq_store_carrier_o);
 
@@ -319,6 +322,8 @@ module bgl_acq_ctrl
         ACQ_COLD: begin
           if (blocked && !trial_q) begin
             action = GO_BLOCKED;
+          end else if (!same_carrier) begin
+            action = GO_CHANGE;
           end else if (trial_expired) begin
             action = GO_ABANDON;
           end else if (search_done_q) begin
@@ -332,6 +337,8 @@ module bgl_acq_ctrl
         ACQ_WARM: begin
           if (blocked) begin
             action = GO_BLOCKED;
+          end else if (!same_carrier) begin
+            action = GO_CHANGE;
           end else if (search_done_q) begin
             action = search_found_q ? GO_WARM_FOUND : GO_WARM_FAILED;
           end
@@ -339,6 +346,8 @@ module bgl_acq_ctrl
         ACQ_SETTLE: begin
           if (blocked && !trial_q) begin
             action = GO_BLOCKED;
+          end else if (!same_carrier) begin
+            action = GO_CHANGE;
           end else if (trial_expired) begin
             action = GO_ABANDON;
           end else if (locked) begin
@@ -350,6 +359,8 @@ module bgl_acq_ctrl
         ACQ_TRACK: begin
           if (blocked && !trial_q) begin
             action = GO_BLOCKED;
+          end else if (!same_carrier) begin
+            action = GO_CHANGE;
           end else if (trial_expired) begin
             action = GO_ABANDON;
           end else if (!locked) begin
@@ -379,6 +390,7 @@ module bgl_acq_ctrl
   end
 
   assign enter_blocked = (action == GO_BLOCKED);
+  assign enter_change = (action == GO_CHANGE);
   assign trial_start = (action == GO_TRIAL);
   // The retry window runs from the FCW of the last search or retry, and a
   // false lock that comes and goes does not restart it.
@@ -433,45 +445,37 @@ module bgl_acq_ctrl
   // The total frequency takes the FCW that the loop integrator is relative to,
   // so a step still on its way does not count twice. A UW and header confirm
   // the carrier only while the loops run on the line of the last search.
-  logic confirmed_q;  // confirmed since the last search
   logic confirm_open;
+  logic confirm_pass;
 
   assign confirm_open = (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
-      !search_launch && (action != GO_RETRY);
+      same_carrier && (action == GO_NONE || action == GO_TRACK || action == GO_WARM_FOUND);
+  assign confirm_pass = frame_confirm_i && confirm_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      confirmed_q             <= 1'b0;
       predict_pending_q       <= 1'b0;
-      carrier_change_q        <= 1'b0;
       acq_store_carrier_o     <= '0;
       acq_store_confirm_o     <= 1'b0;
       acq_store_confirm_mod_o <= MOD_BPSK;
       acq_store_track_o       <= 1'b0;
+      acq_store_restart_o     <= 1'b0;
       acq_store_total_fcw_o   <= '0;
       acq_store_predict_o     <= 1'b0;
     end else begin
-      acq_store_confirm_o   <= frame_confirm_i && confirm_open;
-      acq_store_predict_o   <= (action == GO_PREDICT);
-      acq_store_track_o     <= (state_q == ACQ_TRACK) && confirmed_q && (action == GO_NONE);
+      acq_store_confirm_o <= confirm_pass;
+      acq_store_predict_o <= (action == GO_PREDICT);
+      acq_store_track_o <= (state_q == ACQ_TRACK) && (action == GO_NONE);
+      acq_store_restart_o   <= (action != GO_NONE) && (action != GO_TRACK) &&
+          (action != GO_WARM_FOUND);
       acq_store_total_fcw_o <= credited_fcw + carrier_integrator_i;
-      if (frame_confirm_i) begin
+      if (confirm_pass) begin
         acq_store_confirm_mod_o <= frame_confirm_mod_i;
-      end
-
-      if (search_launch || action == GO_RETRY || action == GO_IDLE) begin
-        confirmed_q <= 1'b0;
-      end else if (frame_confirm_i && confirm_open) begin
-        confirmed_q <= 1'b1;
       end
 
       // the carrier is chosen at each search start and at each return
       if (action == GO_PREDICT || cold_entry) begin
         acq_store_carrier_o <= cfg_i.carrier_select;
-      end
-
-      if (action == GO_PREDICT) begin
-        carrier_change_q <= !same_carrier;
       end
 
       if (action == GO_PREDICT) begin
@@ -597,7 +601,7 @@ module bgl_acq_ctrl
           acq_mf_rolloff_o       <= cfg_i.rolloff;
           acq_timing_restart_o   <= 1'b1;
           acq_timing_prior_o     <= phase_gap_q;
-          acq_timing_rate_load_o <= carrier_change_q;
+          acq_timing_rate_load_o <= 1'b1;
           acq_timing_rate_o      <= store_acq_rate_i;
           acq_timing_gear_o      <= 1'b0;
           acq_timing_hold_o      <= 1'b0;
@@ -620,6 +624,14 @@ module bgl_acq_ctrl
         GO_ABANDON: begin
           state_q           <= ACQ_BLOCKED;
           trial_q           <= 1'b0;
+          acq_timing_hold_o <= 1'b1;
+          acq_crec_hold_o   <= 1'b1;
+        end
+
+        GO_CHANGE: begin
+          state_q           <= ACQ_BLOCKED;
+          trial_q           <= 1'b0;
+          resume_track_q    <= 1'b0;
           acq_timing_hold_o <= 1'b1;
           acq_crec_hold_o   <= 1'b1;
         end

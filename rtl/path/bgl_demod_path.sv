@@ -113,6 +113,7 @@ module bgl_demod_path
   logic                                    acq_store_confirm;
   mod_e                                    acq_store_confirm_mod;
   logic                                    acq_store_track;
+  logic                                    acq_store_restart;
   logic signed     [        FCW_WIDTH-1:0] acq_store_total_fcw;
   logic                                    acq_store_predict;
   logic                                    store_acq_predict_done;
@@ -120,8 +121,10 @@ module bgl_demod_path
   logic signed     [        FCW_WIDTH-1:0] store_acq_fcw;
   mod_e                                    store_acq_order;
 
+  logic            [                  3:0] store_saturate;
+
   logic            [      COUNT_WIDTH-1:0] stat_saturations;
-  logic            [                 35:0] stat_saturation_mask;
+  logic            [   SAT_MASK_WIDTH-1:0] stat_saturation_mask;
 
   // ---------------------------------------------------------------------------
   // SAMPLE RATE
@@ -317,6 +320,7 @@ module bgl_demod_path
       .acq_store_confirm_o     (acq_store_confirm),
       .acq_store_confirm_mod_o (acq_store_confirm_mod),
       .acq_store_track_o       (acq_store_track),
+      .acq_store_restart_o     (acq_store_restart),
       .acq_store_total_fcw_o   (acq_store_total_fcw),
       .acq_store_predict_o     (acq_store_predict),
       .acq_ingest_reload_o     (acq_ingest_reload),
@@ -354,6 +358,11 @@ module bgl_demod_path
       .acq_store_confirm_i     (acq_store_confirm),
       .acq_store_confirm_mod_i (acq_store_confirm_mod),
       .acq_store_track_i       (acq_store_track),
+      .acq_store_restart_i     (acq_store_restart),
+      .acq_store_timing_gear_i (acq_timing_gear),
+      .acq_store_crec_gear_i   (acq_crec_gear),
+      .timing_store_lock_i     (timing_acq_lock),
+      .crec_store_lock_i       (crec_acq_lock),
       .acq_store_total_fcw_i   (acq_store_total_fcw),
       .timing_store_rate_i     (timing_acq_rate),
       .acq_store_predict_i     (acq_store_predict),
@@ -367,7 +376,8 @@ module bgl_demod_path
       .regs_store_wdata_i      (regs_store_wdata_i),
       .regs_store_wstrb_i      (regs_store_wstrb_i),
       .regs_store_raddr_i      (regs_store_raddr_i),
-      .store_regs_rdata_o      (path_regs_store_rdata_o)
+      .store_regs_rdata_o      (path_regs_store_rdata_o),
+      .saturate_o              (store_saturate)
   );
 
   // ---------------------------------------------------------------------------
@@ -391,13 +401,14 @@ module bgl_demod_path
   // STATUS
   // ---------------------------------------------------------------------------
   bgl_sat_counter #(
-      .FLAGS      (36),
+      .FLAGS      (SAT_MASK_WIDTH),
       .COUNT_WIDTH(COUNT_WIDTH)
   ) u_sat_counter (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .clear_i(stat_clear_i),
       .flags_i({
+        store_saturate,
         fs_saturate,
         demap_saturate,
         crec_saturate,

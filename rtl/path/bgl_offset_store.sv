@@ -1,4 +1,4 @@
-// Offset store of one path: carrier frequency and drift per carrier, learned while tracking.
+// Offset store of one path: frequency, drift and timing rate per carrier, learned from trusted locks.
 module bgl_offset_store
   import bgl_pkg::*;
 (
@@ -11,6 +11,11 @@ module bgl_offset_store
     input  logic                                 acq_store_confirm_i,
     input  mod_e                                 acq_store_confirm_mod_i,
     input  logic                                 acq_store_track_i,
+    input  logic                                 acq_store_restart_i,
+    input  logic                                 acq_store_timing_gear_i,
+    input  logic                                 acq_store_crec_gear_i,
+    input  logic                                 timing_store_lock_i,
+    input  logic                                 crec_store_lock_i,
     input  logic signed  [        FCW_WIDTH-1:0] acq_store_total_fcw_i,
     input  timing_rate_t                         timing_store_rate_i,
     input  logic                                 acq_store_predict_i,
@@ -24,7 +29,8 @@ module bgl_offset_store
     input  logic         [                 31:0] regs_store_wdata_i,
     input  logic         [                  3:0] regs_store_wstrb_i,
     input  logic         [                  5:0] regs_store_raddr_i,
-    output logic         [                 31:0] store_regs_rdata_o
+    output logic         [                 31:0] store_regs_rdata_o,
+    output logic         [                  3:0] saturate_o
 );
 
   localparam int unsigned UPDATE_COUNT_WIDTH = 16;
@@ -43,13 +49,12 @@ module bgl_offset_store
     1'b0, {(FCW_WIDTH - 1) {1'b1}}
   }));
 
-  // only the store and stale fields are used here
+  // only the store, stale and carrier fields are used here
   logic unused_cfg;
 
   assign unused_cfg = ^{
       cfg_i.enable,
       cfg_i.restart,
-      cfg_i.carrier_select,
       cfg_i.rolloff,
       cfg_i.base_fcw,
       cfg_i.short_gap_ticks,
@@ -83,23 +88,69 @@ module bgl_offset_store
   endfunction
 
   // ---------------------------------------------------------------------------
+  // TRUST
+  // ---------------------------------------------------------------------------
+  // A confirm opens trust, and a restart, a carrier change or a loop leaving
+  // its lock or tracking gear withdraws it until the next confirm. The entry
+  // is learned only while trusted, tracking and both loops hold.
+  logic [STORE_INDEX_WIDTH-1:0] carrier_q;
+  logic timing_held;
+  logic crec_held;
+  logic timing_held_q;
+  logic crec_held_q;
+  logic same_carrier;
+  logic trust_withdraw;
+  logic confirmed_q;  // confirm since the last withdrawal
+  logic trust_q;
+
+  assign timing_held = acq_store_timing_gear_i && timing_store_lock_i;
+  assign crec_held = acq_store_crec_gear_i && crec_store_lock_i;
+  assign same_carrier = (cfg_i.carrier_select == acq_store_carrier_i);
+  assign trust_withdraw = acq_store_restart_i || !same_carrier || (acq_store_carrier_i != carrier_q) ||
+      (timing_held_q && !timing_held) || (crec_held_q && !crec_held);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_q     <= '0;
+      timing_held_q <= 1'b0;
+      crec_held_q   <= 1'b0;
+      confirmed_q   <= 1'b0;
+      trust_q       <= 1'b0;
+    end else begin
+      carrier_q     <= acq_store_carrier_i;
+      timing_held_q <= timing_held;
+      crec_held_q   <= crec_held;
+
+      if (trust_withdraw) begin
+        confirmed_q <= 1'b0;
+      end else if (acq_store_confirm_i) begin
+        confirmed_q <= 1'b1;
+      end
+
+      trust_q <= confirmed_q && !trust_withdraw && acq_store_track_i && timing_held && crec_held;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // TRACKING UPDATE
   // ---------------------------------------------------------------------------
-  // Every 2**U ticks of tracking the entry runs through five stages: read,
+  // Every 2**U ticks of trust the entry runs through five stages: read,
   // prediction over the interval, residual, new frequency and drift term, new
-  // drift. All shifts are arithmetic and round toward minus infinity.
+  // drift. All shifts are arithmetic and round toward minus infinity. The
+  // first write after trust begins re-anchors the entry instead, so the time
+  // since its last write is never taken as one interval.
   logic [UPDATE_COUNT_WIDTH-1:0] update_ticks_q;
   logic                          update_due;
   logic [UPDATE_COUNT_WIDTH-1:0] update_last;
 
   assign update_last = UPDATE_COUNT_WIDTH'((1 << cfg_i.store_update_log2) - 1);
-  assign update_due  = acq_store_track_i && tick_i && (update_ticks_q == update_last);
+  assign update_due  = trust_q && tick_i && (update_ticks_q == update_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_ticks_q <= '0;
     end else begin
-      if (!acq_store_track_i || update_due) begin
+      if (!trust_q || update_due) begin
         update_ticks_q <= '0;
       end else if (tick_i) begin
         update_ticks_q <= update_ticks_q + 1'b1;
@@ -107,31 +158,53 @@ module bgl_offset_store
     end
   end
 
-  logic        [    UPDATE_STAGES-1:0] update_stage_q;  // one update in flight at a time
-  logic                                update_killed_q;
-  logic        [STORE_INDEX_WIDTH-1:0] update_entry_q;
-  logic        [                  3:0] update_log2_q;
-  logic        [                  3:0] update_alpha_q;
-  logic        [                  4:0] update_beta_q;  // beta + U
-  logic signed [        FCW_WIDTH-1:0] update_fcw_q;
-  logic signed [        FCW_WIDTH-1:0] update_drift_q;
-  logic signed [        FCW_WIDTH-1:0] update_measured_q;
-  logic signed [        FCW_WIDTH-1:0] update_predicted_q;
-  logic signed [   RESIDUAL_WIDTH-1:0] update_residual_q;
-  logic signed [        FCW_WIDTH-1:0] update_new_fcw_q;
-  logic signed [      CLAMP_WIDTH-1:0] update_term_q;
-  logic signed [        FCW_WIDTH-1:0] update_new_drift_q;
-  logic                                update_start;
-  logic                                update_write;
-  logic                                update_conflict;
+  logic         [    UPDATE_STAGES-1:0] update_stage_q;  // one update in flight at a time
+  logic                                 update_killed_q;
+  logic                                 update_anchor_q;  // re-anchor, no alpha-beta step
+  logic         [STORE_INDEX_WIDTH-1:0] update_entry_q;
+  logic         [                  3:0] update_log2_q;
+  logic         [                  3:0] update_alpha_q;
+  logic         [                  4:0] update_beta_q;  // beta + U
+  mod_e                                 update_order_q;
+  timing_rate_t                         update_rate_q;
+  logic signed  [        FCW_WIDTH-1:0] update_fcw_q;
+  logic signed  [        FCW_WIDTH-1:0] update_drift_q;
+  logic signed  [        FCW_WIDTH-1:0] update_measured_q;
+  logic signed  [        FCW_WIDTH-1:0] update_predicted_q;
+  logic signed  [   RESIDUAL_WIDTH-1:0] update_residual_q;
+  logic signed  [        FCW_WIDTH-1:0] update_new_fcw_q;
+  logic signed  [      CLAMP_WIDTH-1:0] update_term_q;
+  logic                                 update_term_clamped_q;
+  logic signed  [        FCW_WIDTH-1:0] update_new_drift_q;
+  logic                                 update_saturated_q;
+  logic                                 update_start;
+  logic                                 update_write;
+  logic                                 update_conflict;
+  logic                                 anchored_q;  // written since trust began
+  logic                                 anchor_lost;
 
   assign update_start = update_due && (update_stage_q == '0);
   assign update_write = update_stage_q[UPDATE_STAGES-1] && !update_killed_q && !update_conflict;
 
-  // a write of the entry from its read to its update drops the update
-  assign update_conflict = (update_stage_q != '0) && (
-      (regs_write && regs_entry == update_entry_q) ||
-      (acq_store_confirm_i && !acq_store_track_i && acq_store_carrier_i == update_entry_q));
+  // a register write of the entry from its read to its update drops the update
+  assign update_conflict = (update_stage_q != '0) && regs_write && (regs_entry == update_entry_q);
+
+  // A register write of the learned entry or a dropped update also makes the
+  // next write a re-anchor, because the entry no longer holds the last update.
+  assign anchor_lost = !trust_q || (regs_write && regs_entry == acq_store_carrier_i) ||
+      update_conflict || (update_stage_q[UPDATE_STAGES-1] && update_killed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchored_q <= 1'b0;
+    end else begin
+      if (anchor_lost) begin
+        anchored_q <= 1'b0;
+      end else if (update_write) begin
+        anchored_q <= 1'b1;
+      end
+    end
+  end
 
   // predicted frequency over the interval, drift * 2**U >>> 16
   logic signed [     FCW_WIDTH-1:0] drift_interval;
@@ -139,8 +212,10 @@ module bgl_offset_store
   logic signed [    TERM_WIDTH-1:0] drift_term_wide;
   logic signed [    TERM_WIDTH-1:0] drift_term;
   logic signed [   CLAMP_WIDTH-1:0] drift_term_clamped;
+  logic                             drift_term_over;
   logic signed [     CLAMP_WIDTH:0] drift_sum;
   logic signed [     FCW_WIDTH-1:0] drift_sum_sat;
+  logic                             drift_sum_over;
 
   assign drift_interval = update_drift_q >>> (5'd16 - {1'b0, update_log2_q});
   assign residual = RESIDUAL_WIDTH'(update_measured_q) - RESIDUAL_WIDTH'(update_predicted_q);
@@ -151,40 +226,51 @@ module bgl_offset_store
 
   always_comb begin
     drift_term_clamped = CLAMP_WIDTH'(drift_term);
+    drift_term_over    = 1'b0;
     if (drift_term > TERM_MAX) begin
       drift_term_clamped = CLAMP_WIDTH'(TERM_MAX);
+      drift_term_over    = 1'b1;
     end else if (drift_term < -TERM_MAX) begin
       drift_term_clamped = CLAMP_WIDTH'(-TERM_MAX);
+      drift_term_over    = 1'b1;
     end
   end
 
   assign drift_sum = (CLAMP_WIDTH + 1)'(update_drift_q) + (CLAMP_WIDTH + 1)'(update_term_q);
 
   always_comb begin
-    drift_sum_sat = FCW_WIDTH'(drift_sum);
+    drift_sum_sat  = FCW_WIDTH'(drift_sum);
+    drift_sum_over = 1'b0;
     if (drift_sum > DRIFT_MAX) begin
-      drift_sum_sat = FCW_WIDTH'(DRIFT_MAX);
+      drift_sum_sat  = FCW_WIDTH'(DRIFT_MAX);
+      drift_sum_over = 1'b1;
     end else if (drift_sum < -DRIFT_MAX - 1) begin
-      drift_sum_sat = FCW_WIDTH'(-DRIFT_MAX - 1);
+      drift_sum_sat  = FCW_WIDTH'(-DRIFT_MAX - 1);
+      drift_sum_over = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      update_stage_q     <= '0;
-      update_killed_q    <= 1'b0;
-      update_entry_q     <= '0;
-      update_log2_q      <= '0;
-      update_alpha_q     <= '0;
-      update_beta_q      <= '0;
-      update_fcw_q       <= '0;
-      update_drift_q     <= '0;
-      update_measured_q  <= '0;
-      update_predicted_q <= '0;
-      update_residual_q  <= '0;
-      update_new_fcw_q   <= '0;
-      update_term_q      <= '0;
-      update_new_drift_q <= '0;
+      update_stage_q        <= '0;
+      update_killed_q       <= 1'b0;
+      update_anchor_q       <= 1'b0;
+      update_entry_q        <= '0;
+      update_log2_q         <= '0;
+      update_alpha_q        <= '0;
+      update_beta_q         <= '0;
+      update_order_q        <= MOD_BPSK;
+      update_rate_q         <= '0;
+      update_fcw_q          <= '0;
+      update_drift_q        <= '0;
+      update_measured_q     <= '0;
+      update_predicted_q    <= '0;
+      update_residual_q     <= '0;
+      update_new_fcw_q      <= '0;
+      update_term_q         <= '0;
+      update_term_clamped_q <= 1'b0;
+      update_new_drift_q    <= '0;
+      update_saturated_q    <= 1'b0;
     end else begin
       update_stage_q <= {update_stage_q[UPDATE_STAGES-2:0], update_start};
 
@@ -196,10 +282,13 @@ module bgl_offset_store
 
       // read
       if (update_start) begin
+        update_anchor_q   <= !anchored_q || !entries_q[acq_store_carrier_i].valid;
         update_entry_q    <= acq_store_carrier_i;
         update_log2_q     <= cfg_i.store_update_log2;
         update_alpha_q    <= cfg_i.store_alpha_shift;
         update_beta_q     <= {1'b0, cfg_i.store_beta_shift} + {1'b0, cfg_i.store_update_log2};
+        update_order_q    <= acq_store_confirm_mod_i;
+        update_rate_q     <= timing_store_rate_i;
         update_fcw_q      <= entries_q[acq_store_carrier_i].fcw;
         update_drift_q    <= entries_q[acq_store_carrier_i].drift;
         update_measured_q <= acq_store_total_fcw_i;
@@ -220,12 +309,23 @@ module bgl_offset_store
         update_new_fcw_q <= FCW_WIDTH'(RESIDUAL_WIDTH'(update_predicted_q) +
                                        (update_residual_q >>> update_alpha_q));
         update_term_q <= drift_term_clamped;
+        update_term_clamped_q <= drift_term_over;
       end
 
       // new drift
       if (update_stage_q[3]) begin
         update_new_drift_q <= drift_sum_sat;
+        update_saturated_q <= update_term_clamped_q || drift_sum_over;
       end
+    end
+  end
+
+  // a drift update that saturated, counted when it is written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturate_o <= '0;
+    end else begin
+      saturate_o <= {3'b000, update_write && !update_anchor_q && update_saturated_q};
     end
   end
 
@@ -242,6 +342,17 @@ module bgl_offset_store
           ((tick_count_i - entries_q[e].stamp) >= TICK_WIDTH'(cfg_i.stale_ticks));
     end
   end
+
+  // highest order of a valid entry, the update's and a confirm's
+  function automatic mod_e raise_order(mod_e old_order, logic keep_old, mod_e new_order,
+                                       logic take_new);
+    mod_e order;
+    order = keep_old ? old_order : MOD_BPSK;
+    if (take_new && new_order > order) begin
+      order = new_order;
+    end
+    return order;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,30 +384,32 @@ module bgl_offset_store
               stale_q[e] <= stale_q[e] || stale_now[e];
             end
           endcase
-        end else if (acq_store_carrier_i == STORE_INDEX_WIDTH'(e) &&
-                     acq_store_confirm_i && !acq_store_track_i) begin
+        end else if (update_write && update_entry_q == STORE_INDEX_WIDTH'(e)) begin
           entries_q[e].valid <= 1'b1;
-          entries_q[e].fcw <= acq_store_total_fcw_i;
-          entries_q[e].drift <= entries_q[e].valid ? entries_q[e].drift : '0;
+          entries_q[e].order <= raise_order(
+              raise_order(
+                  entries_q[e].order, entries_q[e].valid, update_order_q, 1'b1
+              ),
+              1'b1,
+              acq_store_confirm_mod_i,
+              acq_store_confirm_i && acq_store_carrier_i == STORE_INDEX_WIDTH'(e)
+          );
+          entries_q[e].rate <= update_rate_q;
           entries_q[e].stamp <= tick_count_i;
-          entries_q[e].order <= (!entries_q[e].valid || acq_store_confirm_mod_i > entries_q[e].order) ?
-              acq_store_confirm_mod_i : entries_q[e].order;
-          entries_q[e].rate <= timing_store_rate_i;
           stale_q[e] <= 1'b0;
-        end else begin
-          if (acq_store_carrier_i == STORE_INDEX_WIDTH'(e) && acq_store_confirm_i &&
-              acq_store_confirm_mod_i > entries_q[e].order) begin
-            entries_q[e].order <= acq_store_confirm_mod_i;
-          end
-          if (update_write && update_entry_q == STORE_INDEX_WIDTH'(e)) begin
+          if (update_anchor_q) begin
+            entries_q[e].fcw   <= update_measured_q;
+            entries_q[e].drift <= entries_q[e].valid ? entries_q[e].drift : '0;
+          end else begin
             entries_q[e].fcw   <= update_new_fcw_q;
             entries_q[e].drift <= update_new_drift_q;
-            entries_q[e].rate  <= timing_store_rate_i;
-            entries_q[e].stamp <= tick_count_i;
-            stale_q[e]         <= 1'b0;
-          end else begin
-            stale_q[e] <= stale_q[e] || stale_now[e];
           end
+        end else begin
+          if (acq_store_confirm_i && acq_store_carrier_i == STORE_INDEX_WIDTH'(e) &&
+              entries_q[e].valid && acq_store_confirm_mod_i > entries_q[e].order) begin
+            entries_q[e].order <= acq_store_confirm_mod_i;
+          end
+          stale_q[e] <= stale_q[e] || stale_now[e];
         end
       end
     end

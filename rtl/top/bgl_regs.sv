@@ -126,11 +126,11 @@ module bgl_regs
   localparam logic [31:0] FRAME_RESET = 32'h0004_0028;  // miss limit 4, UW threshold 40
   localparam logic [31:0] BASE_FCW_RESET = 32'h0000_0000;
   localparam logic [31:0] GAP_RESET = 32'h0000_0064;
-  localparam logic [31:0] STALE_RESET = 32'h0098_9680;  // 10 s of ticks
+  localparam logic [31:0] STALE_RESET = 32'h0020_0B20;  // 2.1 s of ticks
   localparam logic [31:0] RETRY_RESET = 32'h0000_4E20;  // 20 ms
   localparam logic [31:0] TRIAL_DELAY_RESET = 32'h002D_C6C0;  // 3 s, past the longest warm return
   localparam logic [31:0] TRIAL_PERIOD_RESET = 32'h0000_2710;  // 10 ms
-  localparam logic [31:0] STORE_RESET = 32'h0000_0318;  // beta 3, alpha 1, update every 256 ticks
+  localparam logic [31:0] STORE_RESET = 32'h0000_071A;  // beta 7, alpha 1, update every 1,024 ticks
   localparam logic [31:0] DIVERSITY_RESET = 32'h0000_0080;  // selector timeout 128 bytes
   localparam logic [31:0] TIMING_RATE_RESET = 32'h0000_0140;  // slope over 1,024 symbols, clamp 64 ppm
   localparam logic [31:0] PHASE_GAP_RESET = 32'h0000_0014;  // 20 us, from 30 ppm of tracked rate error

@@ -189,7 +189,7 @@ module bgl_regs_status
         PATH_INTEGRATOR:    read_data_o = read_status.integrator;
         PATH_SATURATIONS:   read_data_o = read_status.saturations;
         PATH_SAT_MASK:      read_data_o = read_status.saturation_mask[31:0];
-        PATH_SAT_MASK_HIGH: read_data_o = 32'(read_status.saturation_mask[35:32]);
+        PATH_SAT_MASK_HIGH: read_data_o = 32'(read_status.saturation_mask[SAT_MASK_WIDTH-1:32]);
         PATH_UNVERIFIED:    read_data_o = path_count[path_index][PATH_BLOCK_COUNTERS];
         PATH_TIMING_RATE:   read_data_o = 32'(read_status.timing_rate);
         default: begin

@@ -70,10 +70,10 @@ class Entry:
 
 @dataclass
 class Config:
-    update_log2: int = 8  # U, STORE[3:0]
+    update_log2: int = 10  # U, STORE[3:0]
     alpha_shift: int = 1  # STORE[7:4]
-    beta_shift: int = 3  # STORE[11:8]
-    stale_ticks: int = 10_000_000  # 0: never stale
+    beta_shift: int = 7  # STORE[11:8]
+    stale_ticks: int = 2_100_000  # 0: never stale
 
 
 @dataclass
@@ -107,6 +107,12 @@ class OffsetStore:
         self.entries = [Entry() for _ in range(ENTRIES)]
         self.track = False
         self.ticks_tracked = 0
+        self.carrier = 0
+        self.anchored = False  # a write since trust began; the next one is an alpha-beta step
+        self.saturations = 0
+        self.confirmed = False  # confirm since the last withdrawal
+        self.inputs = dict(track=False, timing_gear=False, timing_lock=False, crec_gear=False, crec_lock=False,
+                           carrier_select=0)
 
     def snapshot(self):
         return [replace(entry) for entry in self.entries]
@@ -131,20 +137,54 @@ class OffsetStore:
             if ((now - entry.stamp) & TICK_MASK) >= limit:
                 entry.stale = True
 
+    # TRUST
+    def loops_held(self):
+        return (self.inputs["timing_gear"] and self.inputs["timing_lock"],
+                self.inputs["crec_gear"] and self.inputs["crec_lock"])
+
+    def drive(self, carrier=None, **changes):
+        """New levels of the entry index, the controller's track, the loop gears and locks and CTRL
+        carrier select, all in one cycle. A new entry index, a carrier select away from the entry,
+        or a loop leaving its lock or tracking gear withdraws the confirm."""
+        before = self.loops_held()
+        self.inputs.update(changes)
+        after = self.loops_held()
+        moved = carrier is not None and carrier != self.carrier
+        if carrier is not None:
+            self.carrier = carrier
+        if moved or any(was and not now for was, now in zip(before, after)) or not self.same_carrier():
+            self.confirmed = False
+        self._trust()
+
+    def same_carrier(self):
+        return self.inputs["carrier_select"] == self.carrier
+
+    def restart(self):
+        """A restart pulse of the controller (search, retry, blockage, carrier change, lock lost)."""
+        self.confirmed = False
+        self._trust()
+
+    def _trust(self):
+        self.set_track(self.confirmed and self.inputs["track"] and all(self.loops_held()) and self.same_carrier())
+
     # HARDWARE WRITES
-    def confirm(self, index, modulation, total_fcw, now, track, rate=0):
-        """Frame sync accepted a UW and a valid header on the carrier being acquired."""
+    def confirm(self, index, modulation):
+        """A UW and header on the carrier: opens trust and raises the order of a valid entry, and
+        writes nothing else."""
         entry = self.entries[index]
-        if track:
+        if entry.valid:
             entry.order = max(entry.order, modulation)
-            return
-        order = max(entry.order, modulation) if entry.valid else modulation
-        drift = entry.drift if entry.valid else 0
-        self.entries[index] = Entry(True, order, now & TICK_MASK, drift, wrap(total_fcw), False, rate)
+        if self.same_carrier():
+            self.confirmed = True
+        self._trust()
 
     def set_track(self, track):
+        """Trust as it results. The interval restarts at its rise, and its fall makes the next write a
+        re-anchor."""
         if track and not self.track:
             self.ticks_tracked = 0
+        if not track:
+            self.anchored = False
         self.track = track
 
     def tick(self):
@@ -158,7 +198,7 @@ class OffsetStore:
         return False
 
     def tracker_terms(self, entry, measured):
-        """Predicted frequency, new frequency and new drift of one alpha-beta update.
+        """Predicted frequency, new frequency, new drift and saturation of one alpha-beta step.
 
         The predicted and new frequencies wrap to 32 bits as the NCO does, the residual is exact
         and the new drift saturates to 32 bits.
@@ -167,14 +207,32 @@ class OffsetStore:
         predicted = wrap(entry.fcw + shift_right(entry.drift << u, DRIFT_FRAC_BITS, self.rounding))
         residual = measured - predicted
         fcw = wrap(predicted + shift_right(residual, self.config.alpha_shift, self.rounding))
-        drift = saturate(entry.drift + shift_right(residual << DRIFT_FRAC_BITS, self.config.beta_shift + u,
-                                                   self.rounding))
-        return predicted, fcw, drift
+        exact = entry.drift + shift_right(residual << DRIFT_FRAC_BITS, self.config.beta_shift + u, self.rounding)
+        drift = saturate(exact)
+        return predicted, fcw, drift, drift != exact
 
-    def track_update(self, index, measured, now, rate=0):
+    def is_anchor(self, index):
+        """The next write of the entry re-anchors it: first since trust began, or the entry is invalid."""
+        return not self.anchored or not self.entries[index].valid
+
+    def write_terms(self, index, measured, rate=0, order=0):
+        """Entry after a write due now, and whether its drift saturated, without applying it."""
         entry = self.entries[index]
-        _, fcw, drift = self.tracker_terms(entry, wrap(measured))
-        self.entries[index] = replace(entry, fcw=fcw, drift=drift, stamp=now & TICK_MASK, stale=False, rate=rate)
+        new_order = max(entry.order, order) if entry.valid else order
+        if self.is_anchor(index):
+            drift = entry.drift if entry.valid else 0
+            return replace(entry, valid=True, fcw=wrap(measured), drift=drift, order=new_order, rate=rate), False
+        _, fcw, drift, saturated = self.tracker_terms(entry, wrap(measured))
+        return replace(entry, fcw=fcw, drift=drift, order=new_order, rate=rate), saturated
+
+    def track_update(self, index, measured, now, rate=0, order=0):
+        """The write of an interval held with trust: a re-anchor (frequency, stamp, drift kept) or an
+        alpha-beta step. Returns True when the drift saturated."""
+        entry, saturated = self.write_terms(index, measured, rate, order)
+        self.entries[index] = replace(entry, stamp=now & TICK_MASK, stale=False)
+        self.anchored = self.track
+        self.saturations += int(saturated)
+        return saturated
 
     # PREDICTION
     def predict(self, index, now):
@@ -189,6 +247,8 @@ class OffsetStore:
     def register_write(self, address, data, strobe, now):
         index, word = address >> 2 & 0xF, address & 3
         entry = self.entries[index]
+        if word != WORD_STAMP and index == self.carrier:
+            self.anchored = False
         if word == WORD_FCW:
             entry.fcw = wrap(merge_bytes(entry.fcw & 0xFFFFFFFF, data, strobe))
         elif word == WORD_DRIFT:

@@ -181,6 +181,7 @@ class Bench:
                 store_confirm=int(dut.acq_store_confirm_o.value),
                 store_mod=int(dut.acq_store_confirm_mod_o.value),
                 store_track=int(dut.acq_store_track_o.value),
+                store_restart=int(dut.acq_store_restart_o.value),
                 total=dut.acq_store_total_fcw_o.value.to_signed(),
             )
             if previous is not None:
@@ -642,10 +643,12 @@ async def ctrl_warm_order(dut):
 
 @cocotb.test()
 async def ctrl_store_confirm(dut):
-    """Confirms reach the store only while the loops run on the searched line; track needs a confirm."""
+    """Confirms reach the store only while the loops run on the searched line of the selected
+    carrier; track follows the tracking state; every step away from the line pulses restart."""
     bench = Bench(dut)
     await bench.begin()
-    await bench.until(lambda e: e["start"], 100, "cold search start")
+    entry = await bench.until(lambda e: e["start"], 100, "cold search start")
+    assert entry["store_restart"], "no restart with the cold search start"
 
     # a confirm during the cold search is not passed on
     await bench.cycles(10)
@@ -653,7 +656,7 @@ async def ctrl_store_confirm(dut):
     await bench.cycles(5)
     assert not bench.pulses("store_confirm", 0)
 
-    # cold line, then a confirm while settling: a full write, track still low
+    # cold line, then a confirm while settling: passed on with its modulation, track still low
     integrator = 1234
     dut.carrier_integrator_i.value = integrator
     await bench.search_result(1, RS_8 // 3)
@@ -666,42 +669,47 @@ async def ctrl_store_confirm(dut):
     assert entry["total"] == wrap32(found["fcw"] + integrator), (entry["total"], found["fcw"])
     assert len(bench.pulses("store_confirm", mark)) == 1
 
-    # tracking and confirmed: track high; it follows the lock
+    # tracking: track high; a lock loss drops it with a restart pulse
     await bench.locks()
     entry = await bench.until(lambda e: e["store_track"], 20, "store track")
     assert entry["state"] == TRACK
+    mark = bench.cycle
     entry = await bench.locks(timing=1, carrier=0)
     assert entry["state"] == SETTLE and not entry["store_track"]
+    assert len(bench.pulses("store_restart", mark)) == 1, "no restart pulse at the lock loss"
     await bench.locks()
     await bench.until(lambda e: e["store_track"], 20, "store track again")
 
-    # a short gap resumes with the confirmation kept
+    # a short gap: restart at the blockage, track again after the resume
     dut.frame_locked_i.value = 1
+    mark = bench.cycle
     dut.blocked_i.value = 1
     entry = await bench.settle()
-    assert not entry["store_track"]
+    assert not entry["store_track"] and bench.pulses("store_restart", mark)
     await bench.cycles(5 * TICK_CYCLES)
     dut.blocked_i.value = 0
     await bench.until(lambda e: e["store_track"], 20, "store track after a short gap")
 
-    # a restart starts a search, and the new line is not confirmed
+    # no restart pulse while tracking goes on
+    mark = bench.cycle
+    await bench.cycles(50 * TICK_CYCLES)
+    assert not bench.pulses("store_restart", mark)
+    assert all(e["store_track"] for e in bench.log if e["cycle"] > mark)
+
+    # a restart starts a search with a restart pulse
+    mark = bench.cycle
     bench.write_cfg(restart=1)
     await RisingEdge(dut.clk_i)
     bench.write_cfg(restart=0)
     entry = await bench.until(lambda e: e["start"], 20, "cold search after restart")
-    assert not entry["store_track"]
-    mark = bench.cycle
-    await bench.search_result(1, 5000)
-    await bench.locks()
-    await bench.until(lambda e: e["state"] == TRACK, 60, "tracking")
-    await bench.cycles(200)
-    assert not bench.pulses("store_track", mark), "tracking without a confirm must not update the store"
+    assert not entry["store_track"] and bench.pulses("store_restart", mark)
     bench.check()
 
 
 @cocotb.test()
 async def ctrl_carrier_select(dut):
-    """The entry is CTRL carrier select latched at each search start and return, never while tracking."""
+    """The entry is CTRL carrier select latched at each search start and return; a new selection
+    while tracking takes the return path at once."""
     bench = Bench(dut, carrier_select=3)
     await bench.begin()
     entry = await bench.until(lambda e: e["start"], 100, "cold search start")
@@ -709,24 +717,16 @@ async def ctrl_carrier_select(dut):
     await bench.acquire(RS_8 // 4, started=True)
     dut.frame_locked_i.value = 1
 
-    # a new selection while tracking waits for the next return
-    bench.write_cfg(carrier_select=5)
-    await bench.cycles(100)
-    assert all(e["carrier"] == 3 for e in bench.log[-100:])
-
-    # a short gap onto another carrier does not resume: the store is asked for the new entry
+    # a new selection while tracking: the store is asked for the new entry, which misses
     mark = bench.cycle
-    dut.blocked_i.value = 1
-    await bench.settle()
-    await bench.cycles(5 * TICK_CYCLES)
-    dut.blocked_i.value = 0
+    bench.write_cfg(carrier_select=5)
     entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "search on the new carrier")
     assert bench.predictions[-1][1] == 5 and entry["carrier"] == 5
     assert entry["state"] == COLD, "an entry that misses must start a cold search"
     assert not any(e["state"] == TRACK for e in bench.log if e["cycle"] > mark + 3)
     await bench.acquire(RS_8 // 4, started=True)
 
-    # a hit on the new carrier: warm search from its prediction
+    # a hit on the new carrier after a gap: warm search from its prediction
     bench.store[5] = (0x0111_0000, MOD_QPSK)
     dut.blocked_i.value = 1
     await bench.settle()
@@ -741,6 +741,90 @@ async def ctrl_carrier_select(dut):
     bench.write_cfg(restart=0)
     entry = await bench.until(lambda e: e["start"], 20, "cold search after restart")
     assert entry["carrier"] == 7
+    bench.check()
+
+
+async def change_carrier(bench, carrier, what):
+    """Write CTRL carrier select and check the restart path up to the prediction request: a restart
+    pulse, both loops held, no confirm passed, and the entry index latched at the request."""
+    mark = bench.cycle
+    old = bench.log[-1]["carrier"]
+    requests = len(bench.predictions)
+    bench.write_cfg(carrier_select=carrier)
+    await bench.confirm(MOD_QPSK)
+    request = await bench.until(lambda e: len(bench.predictions) > requests, 20, f"prediction after {what}")
+    after = [e for e in bench.log if e["cycle"] > mark]
+    assert bench.predictions[-1][1] == carrier, f"{what}: prediction for entry {bench.predictions[-1][1]}"
+    assert any(e["store_restart"] for e in after), f"{what}: no restart pulse"
+    assert not any(e["store_confirm"] for e in after), f"{what}: a confirm was passed after the change"
+    assert not any(e["store_track"] for e in after[2:]), f"{what}: track after the change"
+    blocked = [e for e in after if e["state"] == BLOCKED]
+    assert blocked and all(e["timing_hold"] and e["crec_hold"] for e in blocked), f"{what}: loops not held"
+    assert not any(e["events"] >> EV_BLOCKAGE & 1 for e in after), f"{what}: counted as a blockage"
+    held_old = [e for e in after if e["cycle"] < request["cycle"] - 1]
+    assert all(e["carrier"] == old for e in held_old), f"{what}: index moved before the request"
+    return request
+
+
+@cocotb.test()
+async def ctrl_carrier_change(dut):
+    """A carrier change takes the restart path from every running state, with the entry latched at
+    the prediction request: from tracking onto a stored carrier (warm, its rate loaded, no held
+    phase kept beyond the gap rule), in mid cold search, while settling and in a warm search, and
+    a change back while the prediction is read."""
+    bench = Bench(dut, carrier_select=3)
+    await bench.begin()
+    await bench.acquire(RS_8 // 4)
+    dut.frame_locked_i.value = 1
+    bench.store[5] = (0x0222_0000, MOD_8PSK, 4321)
+    bench.store[3] = (0x0333_0000, MOD_QPSK, -1234)
+
+    # tracking, onto a stored carrier: warm search from its prediction with its rate
+    await change_carrier(bench, 5, "a change while tracking")
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "warm search on the new carrier")
+    assert entry["warm"] and entry["fcw"] == 0x0222_0000 and entry["carrier"] == 5
+    assert entry["rate_load"] and entry["rate"] == 4321 and entry["m_log2"] == 3
+    await bench.search_result(1, 100)
+    await bench.locks()
+    await bench.until(lambda e: e["state"] == TRACK, 60, "tracking the new carrier")
+
+    # in a warm search
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(60 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "warm search")
+    await change_carrier(bench, 3, "a change in a warm search")
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "warm search after the change")
+    assert entry["warm"] and entry["fcw"] == 0x0333_0000 and entry["carrier"] == 3 and entry["rate"] == -1234
+
+    # while settling: the entry misses, a cold search on the new carrier
+    await bench.search_result(1, 0)
+    await bench.until(lambda e: e["state"] == SETTLE, 20, "settling")
+    await bench.locks(0, 0)
+    await change_carrier(bench, 9, "a change while settling")
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "cold search after the change")
+    assert entry["state"] == COLD and entry["carrier"] == 9
+
+    # in mid cold search: abandoned for the prediction, then cold again on the new entry
+    await bench.cycles(20)
+    await change_carrier(bench, 10, "a change in a cold search")
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "cold search on the new carrier")
+    assert entry["state"] == COLD and entry["carrier"] == 10
+
+    # a change back during the prediction wait: the next state starts a second restart
+    await bench.search_result(1, RS_8 // 5)
+    await bench.locks()
+    await bench.until(lambda e: e["state"] == TRACK, 60, "tracking")
+    await change_carrier(bench, 5, "a change while tracking")
+    bench.write_cfg(carrier_select=3)
+    first = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "warm search on 5")
+    assert first["carrier"] == 5
+    entry = await bench.until(lambda e: len(bench.predictions) and bench.predictions[-1][1] == 3, 20,
+                              "second prediction")
+    entry = await bench.until(lambda e: e["start"] and e["carrier"] == 3, PREDICT_CYCLES + 20,
+                              "warm search on 3")
+    assert entry["warm"] and entry["fcw"] == 0x0333_0000
     bench.check()
 
 
@@ -777,7 +861,7 @@ async def ctrl_retry_flapping(dut):
 @cocotb.test()
 async def ctrl_timing_rate(dut):
     """Cold starts measure the rate; a warm return weights the held phase only up to the gap limit
-    and loads the stored rate only onto another carrier."""
+    and loads the entry's stored rate, on the same carrier and on another one."""
     bench = Bench(dut)
     await bench.begin()
     entry = await bench.until(lambda e: e["timing_restart"], 100, "cold restart")
@@ -799,13 +883,13 @@ async def ctrl_timing_rate(dut):
         await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
         return found
 
-    # within the gap limit: the held phase, the same carrier's rate kept
+    # within the gap limit: the held phase and the entry's rate
     entry = await gap(DEFAULT_CFG["phase_gap_ticks"] - 10)
-    assert entry["timing_prior"] and not entry["timing_measure"] and not entry["rate_load"]
+    assert entry["timing_prior"] and not entry["timing_measure"] and entry["rate_load"] and entry["rate"] == -13000
 
-    # beyond it: no held phase, the rate still kept
+    # beyond it: no held phase, the entry's rate
     entry = await gap(DEFAULT_CFG["phase_gap_ticks"] + 10)
-    assert not entry["timing_prior"] and not entry["timing_measure"] and not entry["rate_load"]
+    assert not entry["timing_prior"] and not entry["timing_measure"] and entry["rate_load"]
 
     # onto another carrier: its stored rate is loaded
     bench.write_cfg(carrier_select=5)

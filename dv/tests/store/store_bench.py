@@ -37,17 +37,24 @@ class StoreBench:
         self.total = 0
         self.rate = 0
         self.carrier = 0
+        self.select = 0  # CTRL carrier select
         self.track = False
+        self.loops = (False, False, False, False)  # timing gear, timing lock, carrier gear, carrier lock
         self.cycle = 0
         self.errors = []
+        self.confirm_mod = 0
         self.done_events = []  # (cycle, hit, fcw, order)
         self.stamp_choices = []  # stamps seen on tracking updates: "tick" or "after"
+        self.saturate_pulses = 0
+        self.unknown_saturate = 0
 
     # DRIVERS
     async def start(self):
         dut = self.dut
         dut.rst_ni.value = 0
         for name in ("tick_i", "acq_store_confirm_i", "acq_store_track_i", "acq_store_predict_i",
+                     "acq_store_restart_i", "acq_store_timing_gear_i", "timing_store_lock_i",
+                     "acq_store_crec_gear_i", "crec_store_lock_i",
                      "regs_store_write_i", "regs_store_wstrb_i", "regs_store_addr_i", "regs_store_wdata_i",
                      "regs_store_raddr_i", "acq_store_carrier_i", "acq_store_confirm_mod_i",
                      "acq_store_total_fcw_i", "tick_count_i", "timing_store_rate_i"):
@@ -64,12 +71,14 @@ class StoreBench:
         await self.cycles(cycles)
         dut.rst_ni.value = 1
         self.model = sm.OffsetStore(self.model.config, self.model.rounding)
-        self.model.set_track(self.track)
+        self.model.drive(carrier=self.carrier, **self.levels())
+        self.saturate_pulses = 0
         await self.cycles(2)
 
     def drive_config(self):
         config = self.model.config
-        fields = dict(enable=1, rolloff=2, short_gap_ticks=100, retry_ticks=20000, stale_ticks=config.stale_ticks,
+        fields = dict(enable=1, rolloff=2, carrier_select=self.select, short_gap_ticks=100, retry_ticks=20000,
+                      stale_ticks=config.stale_ticks,
                       store_update_log2=config.update_log2, store_alpha_shift=config.alpha_shift,
                       store_beta_shift=config.beta_shift)
         self.dut.cfg_i.value = self.cfg_layout.pack(fields)
@@ -95,6 +104,14 @@ class StoreBench:
             if not int(dut.rst_ni.value):
                 requested = None
                 continue
+            flags = dut.saturate_o.value
+            if not flags.is_resolvable:
+                self.unknown_saturate += 1
+            else:
+                flags = int(flags)
+                if flags & 0xE:
+                    self.error(f"cycle {self.cycle}: saturate_o {flags:#x}, only bit 0 is a store site")
+                self.saturate_pulses += flags & 1
             if int(dut.acq_store_predict_i.value):
                 requested = self.cycle
             if int(dut.store_acq_predict_done_o.value):
@@ -112,7 +129,14 @@ class StoreBench:
         self.errors.append(text)
 
     # OPERATIONS
-    async def set_inputs(self, carrier=None, total=None, track=None, rate=None):
+    def levels(self):
+        timing_gear, timing_lock, crec_gear, crec_lock = self.loops
+        return dict(track=self.track, timing_gear=timing_gear, timing_lock=timing_lock, crec_gear=crec_gear,
+                    crec_lock=crec_lock, carrier_select=self.select)
+
+    async def set_inputs(self, carrier=None, total=None, track=None, rate=None, select=None, loops=None):
+        """Controller and loop levels. A new carrier also moves CTRL carrier select to it unless select
+        is given, and track also sets both gears and locks unless loops is given."""
         dut = self.dut
         if rate is not None:
             self.rate = rate
@@ -120,26 +144,48 @@ class StoreBench:
         if carrier is not None:
             self.carrier = carrier
             dut.acq_store_carrier_i.value = carrier
+            if select is None:
+                select = carrier
+        if select is not None:
+            self.select = select
+            self.drive_config()
         if total is not None:
             self.total = sm.wrap(total)
             dut.acq_store_total_fcw_i.value = self.total & 0xFFFFFFFF
         if track is not None:
             self.track = bool(track)
             dut.acq_store_track_i.value = int(track)
-            self.model.set_track(self.track)
+            if loops is None:
+                loops = (track,) * 4
+        if loops is not None:
+            self.loops = tuple(bool(level) for level in loops)
+            for name, level in zip(("acq_store_timing_gear_i", "timing_store_lock_i", "acq_store_crec_gear_i",
+                                    "crec_store_lock_i"), self.loops):
+                getattr(dut, name).value = int(level)
+        self.model.drive(carrier=carrier, **self.levels())
+        await self.cycles(SETTLE_CYCLES)
+
+    async def restart(self):
+        """A restart pulse of the controller."""
+        self.dut.acq_store_restart_i.value = 1
+        await self.cycles(1)
+        self.dut.acq_store_restart_i.value = 0
+        self.model.restart()
         await self.cycles(SETTLE_CYCLES)
 
     async def tick(self, step=1, hold=TICK_HOLD_CYCLES):
-        """A tick_i pulse, then the count moves by step. A tracking update due at this tick is
-        checked against the model; its stamp may be the count at the pulse or after it."""
+        """A tick_i pulse, then the count moves by step. A write due at this tick (re-anchor or
+        alpha-beta step) is checked against the model; its stamp may be the count at the pulse or
+        after it. Returns the kind of write, or None."""
         dut = self.dut
         before = self.now
         due = self.model.tick()
         expected = None
+        kind = None
         if due:
-            entry = self.model.entries[self.carrier]
-            _, fcw, drift = self.model.tracker_terms(entry, self.total)
-            expected = (fcw, drift)
+            kind = "anchor" if self.model.is_anchor(self.carrier) else "step"
+            expected, saturated = self.model.write_terms(self.carrier, self.total, self.rate, self.confirm_mod)
+            pulses = self.saturate_pulses
         dut.tick_i.value = 1
         await self.cycles(1)
         dut.tick_i.value = 0
@@ -149,22 +195,26 @@ class StoreBench:
         # for a count change
         await self.cycles(max(hold, TICK_HOLD_CYCLES) if due else hold)
         if due:
-            fcw = signed(await self.read_word(self.carrier, sm.WORD_FCW))
-            drift = signed(await self.read_word(self.carrier, sm.WORD_DRIFT))
-            stamp = await self.read_word(self.carrier, sm.WORD_STAMP)
-            if (fcw, drift) != expected:
-                self.error(f"tick {self.now}: update of entry {self.carrier} on {self.total}: fcw {fcw} drift "
-                           f"{drift}, model fcw {expected[0]} drift {expected[1]}")
+            words = await self.read_entry(self.carrier)
+            stamp = words[sm.WORD_STAMP]
+            wanted = expected.word(sm.WORD_FCW), expected.word(sm.WORD_DRIFT), expected.word(sm.WORD_INFO) & ~sm.INFO_STALE
+            seen = words[sm.WORD_FCW], words[sm.WORD_DRIFT], words[sm.WORD_INFO] & ~sm.INFO_STALE
+            if seen != wanted:
+                self.error(f"tick {self.now}: {kind} of entry {self.carrier} on {self.total}: fcw, drift, info "
+                           f"{[hex(w) for w in seen]}, model {[hex(w) for w in wanted]}")
             if stamp not in (before, self.now):
                 self.error(f"tick {self.now}: update stamp {stamp}, expected {before} or {self.now}")
+            if self.saturate_pulses - pulses != int(saturated):
+                self.error(f"tick {self.now}: {self.saturate_pulses - pulses} saturation flags for a {kind} "
+                           f"whose drift {'saturated' if saturated else 'did not saturate'}")
             self.stamp_choices.append("tick" if stamp == before and before != self.now else "after")
-            entry = self.model.entries[self.carrier]
-            self.model.entries[self.carrier] = replace(entry, fcw=expected[0], drift=expected[1],
-                                                       stamp=stamp if stamp in (before, self.now) else self.now,
-                                                       stale=False, rate=self.rate)
+            self.model.track_update(self.carrier, self.total, stamp if stamp in (before, self.now) else self.now,
+                                    self.rate, self.confirm_mod)
         self.model.update_stale(self.now)
+        return kind
 
-    async def confirm(self, carrier, modulation, total, track=None):
+    async def confirm(self, carrier, modulation, total=None, track=None):
+        """A confirm pulse of the controller: a UW and a valid header on the carrier."""
         dut = self.dut
         if track is not None:
             await self.set_inputs(track=track)
@@ -173,7 +223,8 @@ class StoreBench:
         dut.acq_store_confirm_i.value = 1
         await self.cycles(1)
         dut.acq_store_confirm_i.value = 0
-        self.model.confirm(carrier, modulation, self.total, self.now, self.track, self.rate)
+        self.confirm_mod = modulation
+        self.model.confirm(carrier, modulation)
         await self.cycles(SETTLE_CYCLES)
 
     async def predict(self, carrier, what=""):
@@ -249,6 +300,8 @@ class StoreBench:
                     self.error(f"{what}: entry {entry} word {word} reads {value:#010x}, model {expected:#010x}")
 
     def finish(self):
+        if self.unknown_saturate:
+            self.error(f"saturate_o unknown in {self.unknown_saturate} cycles")
         if self.stamp_choices:
             self.dut._log.info("tracking update stamps: %d at the tick's count, %d after it",
                                self.stamp_choices.count("tick"), self.stamp_choices.count("after"))

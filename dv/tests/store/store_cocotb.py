@@ -78,13 +78,20 @@ async def store_learning(dut):
 
 @cocotb.test()
 async def store_default_interval(dut):
-    """The reset STORE value (U = 8, alpha 1, beta 3): three updates of 256 ticks each."""
-    bench = await open_bench(dut, update_log2=8, alpha_shift=1, beta_shift=3, stale_ticks=0)
-    await bench.confirm(0, BPSK, -0x0200_0000, track=False)
-    await bench.set_inputs(track=True)
-    for index in range(3 * 256 + 10):
-        await bench.tick(hold=4)
+    """The reset STORE value (U = 10, alpha 1, beta 7): a re-anchor and two steps of 1,024 ticks."""
+    config = sm.Config()
+    bench = await open_bench(dut, update_log2=config.update_log2, alpha_shift=config.alpha_shift,
+                             beta_shift=config.beta_shift, stale_ticks=0)
+    await bench.confirm(0, BPSK, track=False)
+    await bench.set_inputs(total=-0x0200_0000, track=True)
+    kinds = []
+    for index in range(3 * 1024 + 10):
+        kind = await bench.tick(hold=4)
+        if kind:
+            kinds.append(kind)
         await bench.set_inputs(total=-0x0200_0000 + 90 * index)
+    if kinds != ["anchor", "step", "step"]:
+        bench.error(f"writes {kinds}, expected a re-anchor and two steps")
     await bench.check_all("after three updates")
     bench.finish()
 
@@ -149,8 +156,8 @@ async def store_age_saturation(dut):
 # CONFIRM RULES
 @cocotb.test()
 async def store_confirm_rules(dut):
-    """A confirm writes the whole entry when not tracking (drift kept only if valid, order raised
-    only if valid) and only raises the order while tracking."""
+    """A confirm raises the order of a valid entry and writes nothing else, tracking or not: no
+    frequency, drift, stamp or rate, and an invalid entry stays invalid."""
     bench = await open_bench(dut, stale_ticks=0)
     await bench.tick(step=10)
     await bench.confirm(2, QPSK, 0x0111_1111, track=False)
@@ -202,10 +209,18 @@ def entry_words(entry):
     return [entry.word(word) for word in range(4)]
 
 
-def outcome_states(bench, base, entries, steps):
-    """Words of the entries after applying steps (callables on a model copy) in order."""
+def copy_model(bench, base):
+    """The bench's model with the entries of base."""
     model = sm.OffsetStore(bench.model.config, bench.model.rounding)
     model.entries = [replace(entry) for entry in base]
+    model.carrier, model.anchored = bench.model.carrier, bench.model.anchored
+    model.confirmed, model.track, model.inputs = bench.model.confirmed, bench.model.track, dict(bench.model.inputs)
+    return model
+
+
+def outcome_states(bench, base, entries, steps):
+    """Words of the entries after applying steps (callables on a model copy) in order."""
+    model = copy_model(bench, base)
     for step in steps:
         step(model)
     return {entry: entry_words(model.entries[entry]) for entry in entries}
@@ -249,36 +264,35 @@ def drive_write(dut, entry, word, value, strobe):
 
 @cocotb.test()
 async def store_register_meets_confirm(dut):
-    """A confirm and a register write of FCW (two bytes strobed) or INFO (invalidate), swept over the
-    cycles around the confirm, on the same entry and on another one."""
+    """A confirm (order raised to 8PSK) and a register write of INFO (order lowered to BPSK) or FCW
+    (two bytes strobed), swept over the cycles around the confirm, on the same entry and on another
+    one. Writes in different cycles both apply in their order, and in the same cycle the register
+    write wins and the confirm's write is dropped."""
     bench = await open_bench(dut, stale_ticks=0)
-    total = 0x0ABC_DEF0
     target, other = 3, 12
-    writes = ((sm.WORD_FCW, 0x1234_5678, 0x5, "FCW"), (sm.WORD_INFO, PSK8 << 1, 0x1, "INFO"))
+    writes = ((sm.WORD_INFO, 1 | BPSK << 1, 0x1, "INFO"), (sm.WORD_FCW, 0x1234_5678, 0x5, "FCW"))
     for word, value, strobe, label in writes:
         for register_entry in (target, other):
-            async def prepare(word=word, value=value, strobe=strobe, register_entry=register_entry):
+            for offset in range(-4, 7):
                 await bench.preload(target, 0x0100_0000, 777, order=QPSK)
                 await bench.preload(other, -0x0100_0000, -777, order=BPSK)
-                await bench.set_inputs(carrier=target, total=total, track=False)
+                await bench.set_inputs(carrier=target, track=False)
                 base = bench.model.snapshot()
                 now = bench.now
 
                 def hw(model):
-                    model.confirm(target, PSK8, total, now, False)
+                    model.confirm(target, PSK8)
 
-                def reg(model):
+                def reg(model, word=word, value=value, strobe=strobe, register_entry=register_entry):
                     model.register_write(register_entry << 2 | word, value, strobe, now)
 
-                def state(steps):
-                    return [outcome_states(bench, base, (target, other), steps)]
-
-                if register_entry == target:
-                    return (target, other), {"register first": state([reg, hw]), "register only": state([reg]),
-                                             "hardware first": state([hw, reg])}
-                return (target, other), {"both": state([hw, reg])}
-
-            async def event(offset, word=word, value=value, strobe=strobe, register_entry=register_entry):
+                if register_entry == target and offset == 0:
+                    steps = [reg]
+                elif offset < 0:
+                    steps = [reg, hw]
+                else:
+                    steps = [hw, reg]
+                wanted = outcome_states(bench, base, (target, other), steps)
                 for cycle in range(min(offset, 0), max(offset, 0) + 1):
                     if cycle == 0:
                         dut.acq_store_confirm_mod_i.value = PSK8
@@ -289,27 +303,40 @@ async def store_register_meets_confirm(dut):
                     dut.acq_store_confirm_i.value = 0
                     dut.regs_store_write_i.value = 0
                 await bench.cycles(SETTLE_CYCLES)
-
-            await sweep(bench, f"confirm against a {label} write to entry {register_entry}", prepare, event,
-                        list(range(-4, 7)), register_entry == target)
+                bench.confirm_mod = PSK8
+                model = copy_model(bench, base)
+                for step in steps:
+                    step(model)
+                model.confirmed = True  # a confirm opens trust even when its write is dropped
+                bench.model = model
+                words = {entry: await bench.read_entry(entry) for entry in (target, other)}
+                if words != wanted:
+                    bench.error(f"confirm against a {label} write to entry {register_entry} at offset {offset:+d}: "
+                                f"{words}, model {wanted}")
     bench.finish()
 
 
 @cocotb.test()
 async def store_register_meets_update(dut):
-    """A tracking update (U = 0, one per tick) and a register write of FCW (two bytes strobed) swept
-    over the cycles around the tick, on the same entry and on another one. An update computed from
-    the entry before the write must never land after it: a write while the update is in flight
-    drops the update (acquisition specification, five pipeline stages)."""
+    """An alpha-beta step (U = 0, one per tick, after the re-anchor) and a register write of FCW (two
+    bytes strobed) swept over the cycles around the tick, on the same entry and on another one. An
+    update computed from the entry before the write must never land after it: a write while the
+    update is in flight drops the update (acquisition specification, five pipeline stages), and a
+    write of the learned entry before the tick makes the update a re-anchor."""
     bench = await open_bench(dut, update_log2=0, alpha_shift=1, beta_shift=1, stale_ticks=0)
-    measured, value, strobe = 0x0200_0040, 0x00AA_55CC, 0x3
+    anchored_at, measured, value, strobe = 0x0200_0040, 0x0200_0440, 0x00AA_55CC, 0x3
     target, other = 5, 10
     for register_entry in (target, other):
         async def prepare(register_entry=register_entry):
             await bench.set_inputs(track=False)
             await bench.preload(target, 0x0200_0000, 5000, order=QPSK)
             await bench.preload(other, 0x0300_0000, -5000, order=QPSK)
-            await bench.set_inputs(carrier=target, total=measured, track=True)
+            await bench.set_inputs(carrier=target, total=anchored_at)
+            await bench.confirm(target, QPSK)
+            await bench.set_inputs(track=True)
+            if await bench.tick() != "anchor":
+                bench.error("the first write after trust is not a re-anchor")
+            await bench.set_inputs(total=measured)
             base = bench.model.snapshot()
             # the count moves the cycle after the tick, and either count is a legal stamp
             counts = (bench.now, (bench.now + 1) & sm.TICK_MASK)
@@ -317,7 +344,7 @@ async def store_register_meets_update(dut):
             for register_now in counts:
                 for update_now in counts:
                     def hw(model, update_now=update_now):
-                        model.track_update(target, measured, update_now)
+                        model.track_update(target, measured, update_now, bench.rate, bench.confirm_mod)
 
                     def reg(model, register_now=register_now):
                         model.register_write(register_entry << 2 | sm.WORD_FCW, value, strobe, register_now)
@@ -375,7 +402,20 @@ async def random_sequence(dut, seed, operations=900):
             await bench.set_inputs(total=round(total) + rng.randint(-50, 50))
         elif choice < 0.53:
             if bench.track:
-                await bench.set_inputs(track=False)
+                way = rng.randrange(4)
+                if way == 0:
+                    await bench.set_inputs(track=False)
+                elif way == 1:
+                    await bench.restart()
+                elif way == 2:
+                    # one loop leaves its lock or its tracking gear, and comes back
+                    loops = list(bench.loops)
+                    loops[rng.randrange(4)] = False
+                    await bench.set_inputs(loops=loops)
+                    await bench.set_inputs(loops=(True,) * 4)
+                else:
+                    await bench.set_inputs(select=(bench.carrier + 1) % 16)
+                    await bench.set_inputs(select=bench.carrier)
             else:
                 if rng.random() < 0.3:
                     await bench.set_inputs(carrier=rng.randrange(16))
@@ -435,24 +475,37 @@ async def store_random_3(dut):
 # TIMING RATE
 @cocotb.test()
 async def store_timing_rate(dut):
-    """The timing rate is written with the entry at a confirm and at each tracking update, read in
-    STORE_INFO[31:12] and given with the prediction; a register write leaves it alone."""
+    """The timing rate is learned under the trust rule: a confirm writes no rate, each write of a
+    trusted interval takes the rate present at its tick, a rate seen only while untrusted is never
+    stored, the rate is read in STORE_INFO[31:12] and given with the prediction, and a register
+    write leaves it alone."""
     bench = await open_bench(dut, update_log2=2, stale_ticks=0)
     await bench.set_inputs(rate=-13421)
-    await bench.confirm(3, QPSK, 0x0100_0000, track=False)
+    await bench.confirm(3, QPSK)
     await bench.set_inputs(rate=9000)
-    await bench.confirm(5, BPSK, 0x0200_0000, track=False)
-    await bench.check_all("after two confirms")
+    await bench.confirm(5, BPSK)
+    await bench.check_all("after two confirms of invalid entries")
     await bench.predict(3, "entry 3 after its confirm")
 
-    # a confirm while tracked changes only the order, a tracking update takes the present rate
-    await bench.set_inputs(carrier=5, rate=-524288, track=True)
-    await bench.confirm(5, PSK8, 0x0200_0000)
-    await bench.check_all("after a confirm while tracked")
+    # a trusted interval writes the entry with the rate of its tick
+    await bench.set_inputs(carrier=5, rate=-524288, total=0x0200_0000)
+    await bench.confirm(5, PSK8)
+    await bench.set_inputs(track=True)
     for _ in range(4):
         await bench.tick()
-    await bench.check_all("after a tracking update")
+    await bench.check_all("after the re-anchor")
+    await bench.set_inputs(rate=77_777)
+    for _ in range(4):
+        await bench.tick()
+    await bench.check_all("after a step")
     await bench.predict(5, "entry 5 after its update")
+
+    # a lock loss withdraws trust: the rate of a false lock never reaches the entry
+    await bench.set_inputs(loops=(True, False, True, True))
+    await bench.set_inputs(loops=(True,) * 4, rate=-300_000)
+    for _ in range(12):
+        await bench.tick()
+    await bench.check_all("after a lock loss, no confirm since")
     await bench.set_inputs(track=False)
 
     # software writes keep the rate
@@ -460,4 +513,189 @@ async def store_timing_rate(dut):
     await bench.write(5, sm.WORD_INFO, 0xFFFF_F003)
     await bench.check_all("after register writes")
     await bench.predict(5, "entry 5 after register writes")
+    bench.finish()
+
+
+# TRUST RULE
+async def trusted(bench, carrier, total, rate=0):
+    """A confirm on the carrier with the loops down, then tracking with both loops held."""
+    await bench.set_inputs(carrier=carrier, total=total, rate=rate, track=False)
+    await bench.confirm(carrier, QPSK)
+    await bench.set_inputs(track=True)
+
+
+async def ticks_without_write(bench, count, what):
+    """count ticks in which no write may land, checked on the stamp of the learned entry."""
+    stamp = await bench.read_word(bench.carrier, sm.WORD_STAMP)
+    for _ in range(count):
+        if await bench.tick(hold=8):
+            bench.error(f"{what}: the model expects a write")
+    if await bench.read_word(bench.carrier, sm.WORD_STAMP) != stamp:
+        bench.error(f"{what}: entry {bench.carrier} written without trust")
+    await bench.check_all(what)
+
+
+@cocotb.test()
+async def store_trust_interval(dut):
+    """Writes come only after a whole interval of trust: none before a confirm, none when trust
+    falls one tick short of the interval, and the interval restarts when trust returns."""
+    bench = await open_bench(dut, update_log2=3, stale_ticks=0)
+    await bench.preload(4, 0x0100_0000, 3000, order=QPSK)
+    await bench.set_inputs(carrier=4, total=0x0100_0100, track=True)
+    await ticks_without_write(bench, 20, "tracking with no confirm")
+
+    await bench.set_inputs(track=False)
+    await bench.confirm(4, QPSK)
+    await bench.set_inputs(track=True)
+    await ticks_without_write(bench, 7, "seven ticks of trust")
+    await bench.set_inputs(track=False)
+    await ticks_without_write(bench, 3, "trust fell one tick short of the interval")
+
+    # trust back without a confirm: still none
+    await bench.set_inputs(track=True)
+    await ticks_without_write(bench, 12, "tracking again without a new confirm")
+
+    # a confirm in mid-tick; the interval counts from the rise of trust
+    await bench.confirm(4, QPSK)
+    kinds = [await bench.tick(hold=8) for _ in range(24)]
+    if [kind for kind in kinds if kind] != ["anchor", "step", "step"] or kinds[7] != "anchor":
+        bench.error(f"writes by tick {kinds}, expected a re-anchor at the 8th tick and steps every 8")
+    await bench.check_all("after three intervals")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_trust_withdrawal(dut):
+    """Each way of withdrawing trust stops the writes until the next confirm, and the write after it
+    re-anchors: a lock lost by either loop, a tracking gear dropped by either loop, CTRL carrier
+    select moved away and back, a new entry index, a restart pulse and the end of tracking."""
+    bench = await open_bench(dut, update_log2=2, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    carrier, total = 9, 0x0100_0000
+    await bench.preload(carrier, total, 50 << 16, order=QPSK)
+    ways = [
+        ("timing lock lost", dict(loops=(True, False, True, True))),
+        ("carrier lock lost", dict(loops=(True, True, True, False))),
+        ("timing gear dropped", dict(loops=(False, True, True, True))),
+        ("carrier gear dropped", dict(loops=(True, True, False, True))),
+        ("carrier select moved", dict(select=2)),
+        ("entry index moved", dict(carrier=2)),
+        ("restart", None),
+        ("tracking ended", dict(track=False)),
+    ]
+    for name, change in ways:
+        await trusted(bench, carrier, total)
+        for _ in range(8):
+            total += 200
+            await bench.set_inputs(total=total)
+            await bench.tick(hold=8)
+        if change is None:
+            await bench.restart()
+        else:
+            await bench.set_inputs(**change)
+        await bench.set_inputs(carrier=carrier, loops=(True,) * 4, track=True)
+        if bench.model.track:
+            bench.error(f"{name}: the model still trusts")
+        await ticks_without_write(bench, 9, f"after {name}")
+        await bench.confirm(carrier, QPSK)
+        total += 5000
+        await bench.set_inputs(total=total)
+        kinds = [await bench.tick(hold=8) for _ in range(4)]
+        if kinds[-1] != "anchor":
+            bench.error(f"after {name} and a confirm: writes {kinds}, expected a re-anchor")
+        await bench.check_all(f"re-anchor after {name}")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_gap_reanchor(dut):
+    """The fault this rule closes: a carrier drifting at the stress figure of 1,200 FCW per tick is
+    learned, trust falls for a 50,000-tick gap over which the carrier moves on, and trust returns
+    after a confirm. The first write takes the frequency and stamp and keeps the drift, so the
+    residual built up over the gap is not read as one interval; an alpha-beta step over the gap would
+    have moved the drift by the whole move."""
+    rng = random.Random(5)
+    bench = await open_bench(dut, update_log2=4, alpha_shift=1, beta_shift=3, stale_ticks=0)
+    drift, carrier = 1200.0, 11
+    start = 0x0040_0000
+    bench.now = 5000
+    bench.dut.tick_count_i.value = bench.now
+    await bench.cycles(SETTLE_CYCLES)
+
+    def truth(tick):
+        return start + drift * (tick - 5000)
+
+    await trusted(bench, carrier, round(truth(bench.now)))
+    for _ in range(16 * 40):
+        await bench.tick(hold=4)
+        await bench.set_inputs(total=round(truth(bench.now)) + rng.randint(-20, 20))
+    learned = signed(await bench.read_word(carrier, sm.WORD_DRIFT))
+    dut._log.info("learned drift %.2f FCW per tick, channel %.1f", learned / 2**16, drift)
+
+    await bench.set_inputs(track=False)
+    await bench.tick(step=50_000)
+    await bench.set_inputs(total=round(truth(bench.now)))
+    entry = bench.model.entries[carrier]
+    _, _, one_interval, _ = bench.model.tracker_terms(entry, round(truth(bench.now + 16)))
+    dut._log.info("an alpha-beta step over the gap would have stored %.1f FCW per tick",
+                  one_interval / 2**16)
+    await trusted(bench, carrier, round(truth(bench.now)))
+    kinds = []
+    for _ in range(16 * 4):
+        kinds.append(await bench.tick(hold=4))
+        await bench.set_inputs(total=round(truth(bench.now)) + rng.randint(-20, 20))
+        if kinds[-1] == "anchor":
+            kept = signed(await bench.read_word(carrier, sm.WORD_DRIFT))
+            if kept != learned:
+                bench.error(f"re-anchor after the gap changed the drift from {learned} to {kept}")
+    if [kind for kind in kinds if kind][:1] != ["anchor"]:
+        bench.error(f"first write after the gap: {[kind for kind in kinds if kind][:1]}, expected a re-anchor")
+    final = signed(await bench.read_word(carrier, sm.WORD_DRIFT)) / 2**16
+    if abs(final - drift) > 0.05 * drift:
+        bench.error(f"drift {final:.1f} FCW per tick three steps after the gap, channel {drift}")
+    await bench.check_all("after the gap")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_anchor_after_register_write(dut):
+    """A register write of the learned entry while trusted makes the next write a re-anchor that keeps
+    the written drift; a write of another entry does not."""
+    bench = await open_bench(dut, update_log2=2, stale_ticks=0)
+    await trusted(bench, 6, 0x0500_0000)
+    kinds = [await bench.tick(hold=8) for _ in range(8)]
+    await bench.write(6, sm.WORD_DRIFT, 123_456)
+    await bench.set_inputs(total=0x0500_4000)
+    kinds += [await bench.tick(hold=8) for _ in range(4)]
+    await bench.write(8, sm.WORD_DRIFT, 654_321)
+    kinds += [await bench.tick(hold=8) for _ in range(4)]
+    if [kind for kind in kinds if kind] != ["anchor", "step", "anchor", "step"]:
+        bench.error(f"writes {[kind for kind in kinds if kind]}, expected anchor, step, anchor, step")
+    await bench.check_all("after the register writes")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_drift_saturation(dut):
+    """Alpha-beta steps whose drift saturates at either limit raise saturate_o[0] once each, a
+    re-anchor never does, and steps that do not saturate raise nothing."""
+    bench = await open_bench(dut, update_log2=0, alpha_shift=0, beta_shift=0, stale_ticks=0)
+    cases = [(0x7FFF_0000, 0x4000_0000, "upper limit"), (-0x7FFF_0000, -0x4000_0000, "lower limit"),
+             (1000, 5000, "no saturation")]
+    for drift, jump, label in cases:
+        await bench.set_inputs(track=False)
+        await bench.preload(1, 0, drift, order=QPSK)
+        await trusted(bench, 1, 0)
+        if await bench.tick() != "anchor":
+            bench.error(f"{label}: no re-anchor")
+        await bench.set_inputs(total=jump)
+        before = bench.model.saturations
+        if await bench.tick() != "step":
+            bench.error(f"{label}: no alpha-beta step")
+        saturated = bench.model.saturations - before
+        dut._log.info("%s: drift %#x after the step, %d saturation", label,
+                      await bench.read_word(1, sm.WORD_DRIFT), saturated)
+        if saturated != (label != "no saturation"):
+            bench.error(f"{label}: the model counts {saturated} saturations")
+    if bench.saturate_pulses != bench.model.saturations:
+        bench.error(f"{bench.saturate_pulses} saturation flags, model {bench.model.saturations}")
     bench.finish()

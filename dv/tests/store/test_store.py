@@ -23,6 +23,11 @@ TESTS = [
     "store_random_2",
     "store_random_3",
     "store_timing_rate",
+    "store_trust_interval",
+    "store_trust_withdrawal",
+    "store_gap_reanchor",
+    "store_anchor_after_register_write",
+    "store_drift_saturation",
 ]
 
 
