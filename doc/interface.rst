@@ -622,7 +622,7 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x048
      - STALE
      - RW
-     - 0x00989680
+     - 0x00200B20
      - [23:0] offset store entries older than this many ticks are stale
    * - 0x04C
      - RETRY
@@ -644,7 +644,7 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x058
      - STORE
      - RW
-     - 0x00000318
+     - 0x0000071A
      - offset store tracker: [3:0] update interval U (one update every 2^U
        ticks), [7:4] alpha shift, [11:8] beta shift
    * - 0x05C
@@ -757,9 +757,9 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x10, 0x14
      - PATH_SAT_MASK, PATH_SAT_MASK_HIGH
      - RO
-     - sticky mask of the points that saturated, 36 bits, four per unit from
+     - sticky mask of the points that saturated, 40 bits, four per unit from
        bit 0: ingest, derotator, matched filter, frequency search, timing,
-       interpolator, carrier recovery, demapper, frame sync
+       interpolator, carrier recovery, demapper, frame sync, offset store
    * - 0x18
      - PATH_UNVERIFIED
      - RO
@@ -785,7 +785,7 @@ saturated. PATH_SATURATIONS adds the number of flag bits set in each cycle, and
 the mask bit stays set until the statistics are cleared. Unit u owns mask bits
 4u to 4u + 3 with u in the order of the path status table above. A bit not
 listed below is never set. Frame sync arithmetic is exact, and the acquisition
-controller and offset store have no mask bits.
+controller has no mask bits.
 
 The last column says whether a signal at the sample input can saturate the
 site. It was judged by reasoning on the fixed-point formats, not measured.
@@ -928,6 +928,14 @@ their unit benches force them.
        of the running estimate share the bit and cannot saturate
      - yes, for an Es/N0 estimate below 0 dB (noise alone, or a carrier
        loop that has not locked) or above 48 dB.
+   * - 36
+     - offset store
+     - drift of an alpha-beta step, at the clamp of its term or at the
+       32-bit sum (see Offset store learning)
+     - no at the STORE reset value, where a step moves the drift by half the
+       residual in units of 2^-16 FCW per tick and no residual within the
+       search range comes near the limit. Yes with small U and beta shift
+       when a trusted interval measures a frequency jump.
 
 .. list-table:: Decoder counters
    :header-rows: 1
@@ -1016,12 +1024,69 @@ Every word of the window resets to 0. A write to STORE_FCW or STORE_DRIFT
 changes the strobed bytes, sets STORE_STAMP to the present tick count and
 clears stale. A write to STORE_INFO sets valid and the order from the strobed
 bytes, and writing valid as 0 invalidates the entry. The timing rate of an
-entry is written by the path only, at each confirm that rewrites the entry
-and at each tracking update, with the path's tracked rate. An entry that
-software wrote and the path never confirmed keeps rate 0. An entry is stale once
-TICK_COUNT minus its stamp (modulo 2^32) has reached STALE, and it stays stale
-until it is written again. STALE at 0 makes no entry stale. The window of a
-path that the build does not have answers SLVERR.
+entry is written by the path only, with each learning write below. An entry
+that software wrote and the path never learned keeps rate 0. An entry is
+stale once TICK_COUNT minus its stamp (modulo 2^32) has reached STALE, and it
+stays stale until it is written again. STALE at 0 makes no entry stale. The
+window of a path that the build does not have answers SLVERR.
+
+Offset store learning
+~~~~~~~~~~~~~~~~~~~~~
+
+Each path learns the frequency, drift and timing rate of the carrier it
+receives into the entry given by CTRL carrier select, and uses the entry at
+the next return. We call the entry latched by the path "the entry". It is
+the value of CTRL carrier select at the last cold search start or prediction
+(below).
+
+The path learns only while it trusts its lock:
+
+- Trust opens when the path accepts a UW (the first after hunting, or one at
+  its expected position with zero rotation) followed by a valid header while
+  PATH_STATE shows warm search, settling or tracking and CTRL carrier select
+  equals the entry.
+- Trust is withdrawn until the next such UW when the acquisition state
+  leaves tracking, when a search starts or the other M = 8 line is tried,
+  when either lock bit (PATH_STATE[4] or [5]) falls, when the path is
+  blocked (also for a gap short enough to resume), on ``COMMAND[0]``, on
+  disable, and when CTRL carrier select differs from the entry.
+- The path learns while trust is open, the state is tracking and both lock
+  bits are set.
+
+Every 2^U ticks of unbroken learning, counted from its start, the entry is
+written. The first write after learning starts re-anchors the entry: STORE_FCW
+takes the measured total frequency, STORE_DRIFT is kept (set to 0 if the
+entry was invalid) and valid is set. Every later write is an alpha-beta step
+with the STORE fields, f_p = fcw + (drift * 2^U) >>> 16, r = f_m - f_p,
+fcw = f_p + (r >>> alpha) and drift = drift + ((r << 16) >>> (beta + U))
+saturated to 32 bits, with arithmetic shifts. The measured total frequency
+f_m is the derotator FCW plus the carrier loop integrator, taken at the tick
+(an FCW step that has not reached the loop yet is not counted). Both kinds of write
+set STORE_STAMP to the tick count, clear stale, take PATH_TIMING_RATE into
+STORE_INFO[31:12] and raise the order to the modulation of the last accepted
+header if that is higher. An accepted header also raises the order of a
+valid entry at once, and writes nothing else. A register write of the entry
+while the path learns, or a write that drops an update (see Requests that
+meet), makes the next write a re-anchor. A step whose drift saturates is
+counted in PATH_SATURATIONS and sets PATH_SAT_MASK bit 36.
+
+The reset values of STORE and STALE are derived in the acquisition notes
+(Offset store) from the carrier loop's noise, the longest gap of 2 s and the
+warm search window.
+
+At a return from a gap that does not resume, the path predicts the entry's
+frequency as fcw + ((drift * age) >>> 16), where the age is TICK_COUNT minus
+STORE_STAMP saturated at STALE. A valid entry that is not stale starts a warm
+search of +-SEARCH_WINDOW around the prediction, and the entry's timing rate
+is loaded into the timing tracker (PATH_TIMING_RATE). An invalid or stale
+entry starts a cold search.
+
+A write of CTRL carrier select that changes the entry while the path is in
+cold search, warm search, settling or tracking restarts the path at once. The
+path holds both loops and shows blocked in PATH_STATE[2:0] for about 40
+cycles without a blockage count or interrupt, latches the new entry and
+continues as at a return from a gap. A change while blocked applies at the
+return.
 
 The path block of a path that the build does not have answers SLVERR. Every
 counter is 32 bits wide, saturates at its maximum and is cleared by
@@ -1051,9 +1116,9 @@ changes behaviour is:
 - PHASE_GAP is compared with the gap when the blockage ends, so a write
   applies to the next return;
 - BASE_FCW applies at the next cold search;
-- CTRL.carrier select is latched at each search start (cold start, return
-  from blockage, restart), so a change while tracking applies at the next
-  return or restart;
+- CTRL.carrier select restarts a running path at once and is latched at its
+  prediction (see Offset store learning), and a change while blocked applies
+  at the return;
 - STORE applies at the next tracking update;
 - CTRL.enable cleared holds the path idle, and setting it starts a cold
   search;
