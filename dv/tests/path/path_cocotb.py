@@ -421,7 +421,9 @@ async def warm_step_tracking(dut):
         return ticks
 
     stimulus = edited_stimulus(case, gap)
-    bench = PathBench(dut, stimulus, config(case, GAP=5), seed=case.seed)
+    # The store writes an entry only after one update interval of trusted tracking, and the reset
+    # interval of 1,024 ticks is longer than this bench's traffic before the gap, so U is 4 here.
+    bench = PathBench(dut, stimulus, config(case, GAP=5, STORE=0x314), seed=case.seed)
     bench.record_carrier = True
     await bench.start()
     await bench.run(len(stimulus.re) + 20000)
