@@ -18,6 +18,7 @@ SEARCH = 0x018
 SEARCH_WINDOW = 0x01C
 GAP = 0x044
 RETRY = 0x04C
+STORE = 0x058
 TRIAL_DELAY = 0x050
 TRIAL_PERIOD = 0x054
 IRQ_STATUS = 0x080
@@ -26,6 +27,7 @@ IRQ_RAW = 0x088
 PATH_STATE = 0x100
 PATH_SLIPS = 0x12C
 PATH_BLOCKAGES = 0x130
+PATH_WARM_ACQUISITIONS = 0x138
 
 IRQ_BLOCKAGE = 6
 IRQ_SLIP = 7
@@ -798,6 +800,9 @@ async def warm_return(dut, seed, modulations, gap_symbols, hunt_order, lock_symb
     async def setup(registers):
         assert await registers.write(GAP, 2) == 0
         assert await registers.write(CTRL, 1 | (2 << 8) | (hunt_order << 12)) == 0
+        # The store writes an entry one update interval after the first accepted UW, and the reset
+        # interval of 1,024 ticks is longer than this bench's traffic before the gap, so U is 4 here.
+        assert await registers.write(STORE, 0x314) == 0
 
     bench, registers = await open_bench(dut, CLEAN["rolloff"], seed=seed, setup=setup)
     bench.load(stimulus.words)
@@ -829,6 +834,9 @@ async def warm_return(dut, seed, modulations, gap_symbols, hunt_order, lock_symb
     dut._log.info("PATH_STATE[6:0] after the return (cycle, value): %s", [(c, hex(v)) for c, v in changes])
     cycles = lock_time(polls)
     dut._log.info("both locks %s cycles after the return", cycles)
+    warm, _ = await registers.read(PATH_WARM_ACQUISITIONS)
+    if warm == 0:
+        errors.append("the return after the blockage was not a warm acquisition")
     return errors, cycles
 
 
