@@ -14,6 +14,7 @@ from model.bglmodel import scoreboard as sb
 from model.bglmodel import transaction as tx
 
 SEARCH = 0x018
+STORE = 0x058
 PATH_STATE = 0x100
 PATH_WARM_ACQS = 0x138
 
@@ -347,6 +348,9 @@ async def unconfirmed_return(dut):
     async def setup(registers):
         assert await registers.write(GAP, 2) == 0
         assert await registers.write(SEARCH, 0x0200_0001) == 0
+        # The store writes an entry one update interval after the first accepted UW, and the reset
+        # interval of 1,024 ticks is longer than this bench's traffic before the gap, so U is 4 here.
+        assert await registers.write(STORE, 0x314) == 0
 
     bench, registers, result = await run_dual(dut, stimulus, checks, last, setup=setup, damaged=damaged)
     state_0, _ = await registers.read(PATH_STATE)

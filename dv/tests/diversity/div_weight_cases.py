@@ -3,7 +3,7 @@ import numpy as np
 
 from bdm_cases import CHANNEL, CODE_DEEP, CODE_SHORT, PSK8, QPSK, stream_checks, warm_up
 from div_bench import GAP, make_dual_stimulus
-from div_top_cases import (BURST_OVERHEAD, PATH_WARM_ACQS, SEARCH, SEED, block_symbols, burst_position,
+from div_top_cases import (BURST_OVERHEAD, PATH_WARM_ACQS, SEARCH, SEED, STORE, block_symbols, burst_position,
                            payload_span, report, run_dual, skewed, touched)
 from model.bglmodel import transaction as tx
 
@@ -109,6 +109,9 @@ async def weaker_after_restart(dut):
     async def setup(registers):
         assert await registers.write(GAP, 2) == 0
         assert await registers.write(SEARCH, 0x0200_0001) == 0
+        # The store writes an entry one update interval after the first accepted UW, and the reset
+        # interval of 1,024 ticks is longer than this bench's traffic before the gap, so U is 4 here.
+        assert await registers.write(STORE, 0x314) == 0
 
     bench, registers, result = await run_dual(dut, stimulus, checks, last, setup=setup, damaged=damaged)
     errors = result["errors"]

@@ -15,6 +15,7 @@ SEED = cocotb.RANDOM_SEED
 # REGISTERS (interface specification, Registers)
 SEARCH = 0x018
 GAP = 0x044
+STORE = 0x058
 VERDICT = 0x06C
 PATH_UNVERIFIED = 0x118  # BGL_PATH(p) + 0x18
 PATH_STRIDE = 0x40
@@ -100,6 +101,9 @@ async def run_verdict(dut, stimulus, words_other, checks, last_index, return_sym
     errors = []
     await configure(registers, stimulus.channel.rolloff)
     assert await registers.write(GAP, 2) == 0, "GAP write refused"
+    # The store writes an entry one update interval after the first accepted UW, and the reset
+    # interval of 1,024 ticks is longer than this bench's traffic before the gap, so U is 4 here.
+    assert await registers.write(STORE, 0x314) == 0, "STORE write refused"
     if await registers.write(VERDICT, quality_code(threshold_db)) != 0:
         errors.append(f"BGL_VERDICT ({VERDICT:#05x}) write of {quality_code(threshold_db)} answered an error")
     bench.load(stimulus.words, words_other=words_other)
