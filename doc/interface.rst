@@ -666,7 +666,7 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x064
      - TIMING_RATE
      - RW
-     - 0x00000140
+     - 0x00000240
      - cold-start timing rate: [7:0] clamp in ppm of the symbol rate,
        [9:8] span N = 512 x 2^value symbols, the slope is the mean of the
        full-window estimates over the second N symbols less the mean over

@@ -166,10 +166,10 @@ roll-off  L    s      N = 1,024, ppm:      N = 2,048, ppm:      two points   slo
 0.35      128  0.113  13.3, 12.2, 52       4.8, 4.3, 16         9.1          4,208
 ========  ===  =====  ===================  ===================  ===========  ===========
 
-We recommend a span of 2,048 symbols (``span`` = 2) at every roll-off. With
-the reset value of 1,024 symbols the worst single slopes of the
-floating-point estimator were 52 to 132 ppm off, worse than starting from
-zero. A span of 4,096 symbols would land after about 8,400 symbols, and its
+The TIMING_RATE reset value selects a span of 2,048 symbols (``span`` = 2)
+for every roll-off. With a span of 1,024 symbols the worst single slopes of
+the floating-point estimator were 52 to 132 ppm off, worse than starting
+from zero. A span of 4,096 symbols would land after about 8,400 symbols, and its
 extra accuracy would soon be lost, because the tracking gear's own rate
 noise at 6 dB (below) is larger than the slope error at 2,048. The slope
 lands ``L + 2N - S`` symbols after the restart when no symbol is dropped.
@@ -652,9 +652,6 @@ Limits and open points
   genie receiver's. The warm tests therefore score
   from one block after the cold lock. The held phase carries such a lag
   across a gap, because the restart weights keep it.
-- The TIMING_RATE reset value still selects a span of 1,024 symbols, which
-  is too short at 6 dB (Slope span). Software must write a span of 2,048
-  symbols until the reset value follows.
 - Samples that never arrive during a gap (thinned valids) do not advance the
   tracker, which extrapolates per sample, not per unit of time.
 - The controller allows the held phase only for a warm return within the

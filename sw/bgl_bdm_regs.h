@@ -53,7 +53,7 @@
 #define BGL_DIVERSITY               0x05Cu /* RW, reset 0x00000080, diversity build only */
 #define BGL_DIVERSITY_TIMEOUT_MASK  0x000001FFu /* [8:0] selector timeout, bytes */
 #define BGL_TICK_COUNT              0x060u /* RO, time_tick_i count, wraps at 2^32 */
-#define BGL_TIMING_RATE             0x064u /* RW, reset 0x00000140 */
+#define BGL_TIMING_RATE             0x064u /* RW, reset 0x00000240 */
 #define BGL_TIMING_RATE_CLAMP_MASK  0x000000FFu /* [7:0] cold-start rate clamp, ppm */
 #define BGL_TIMING_RATE_SPAN_SHIFT  8u     /* [9:8] cold slope over 512 << value symbols */
 #define BGL_PHASE_GAP               0x068u /* RW, [23:0] longest gap that keeps the held timing phase, ticks */

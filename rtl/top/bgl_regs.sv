@@ -132,7 +132,7 @@ module bgl_regs
   localparam logic [31:0] TRIAL_PERIOD_RESET = 32'h0000_2710;  // 10 ms
   localparam logic [31:0] STORE_RESET = 32'h0000_071A;  // beta 7, alpha 1, update every 1,024 ticks
   localparam logic [31:0] DIVERSITY_RESET = 32'h0000_0080;  // selector timeout 128 bytes
-  localparam logic [31:0] TIMING_RATE_RESET = 32'h0000_0140;  // slope over 1,024 symbols, clamp 64 ppm
+  localparam logic [31:0] TIMING_RATE_RESET = 32'h0000_0240;  // slope over 2,048 symbols, clamp 64 ppm
   localparam logic [31:0] PHASE_GAP_RESET = 32'h0000_0014;  // 20 us, from 30 ppm of tracked rate error
   localparam logic [31:0] VERDICT_RESET = 32'h0041_2414;  // 8PSK 12.2, QPSK 6.8, BPSK 3.8 dB
 
