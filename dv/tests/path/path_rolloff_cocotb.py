@@ -11,8 +11,9 @@ from path_cocotb import (FCW_PER_RS, PSK8, QPSK, TARGET_SYMBOLS, Case, config, d
 WARM_TARGET_SYMBOLS = 256
 ESN0_QPSK_DB = 8.5  # reacquisition conditions of the interface specification
 
-# register reset values of fields that the shared path configuration may not fill (STORE 0x318,
-# CARRIER_LOCK lock_enter 1 and lock_leave 4)
+# fields that the shared path configuration may not fill: STORE 0x318 (an update every 256 ticks,
+# because the reset interval of 1,024 ticks is longer than this bench's traffic before a gap) and
+# the CARRIER_LOCK lock_enter 1 and lock_leave 4
 RESET_FIELDS = {"acq": dict(store_update_log2=8, store_alpha_shift=1, store_beta_shift=3),
                 "carrier": dict(lock_enter=1, lock_leave=4)}
 

@@ -362,7 +362,7 @@ def register_map(num_paths=1):
             Register(f"PATH{path}_INTEGRATOR", base + 0x08, "RO", None),
             Register(f"PATH{path}_SATURATIONS", base + 0x0C, "RO", 0),
             Register(f"PATH{path}_SAT_MASK", base + 0x10, "RO", 0),
-            Register(f"PATH{path}_SAT_MASK_HIGH", base + 0x14, "RO", 0, 0xF),
+            Register(f"PATH{path}_SAT_MASK_HIGH", base + 0x14, "RO", 0, 0xFF),
             Register(f"PATH{path}_UNVERIFIED", base + 0x18, "RO", 0),
             Register(f"PATH{path}_TIMING_RATE", base + 0x1C, "RO", None),
         ]
