@@ -45,7 +45,14 @@ BUILD_FAILED = ".build_failed"
 # line, branch and cover-point data of every run, read by dv/coverage_report.py
 COVERAGE = os.environ.get("BGL_COVERAGE", "0") == "1"
 COVERAGE_DATA = BUILD / "coverage" / "data"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Coverage puts a counter in every branch of the combinational logic, which Verilator otherwise
+# emits as a few functions of over 10,000 lines each. gcc took over ten minutes on each of those
+# at -Os, so the functions and files are split small enough for the parallel make.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split", "3000", "--output-split-cfuncs", "500"]
+
+# Instrumented models are kept apart from plain ones, so switching between the two never
+# recompiles a model or links it with run-time objects built for the other.
+MODELS = BUILD / "coverage" if COVERAGE else BUILD
 
 
 class _Verilator(Verilator):
@@ -111,7 +118,7 @@ def known_failures():
 
 def build(name, toplevel, sources, parameters=None, defines=None, extra_args=()):
     runner = _Verilator()
-    build_dir = BUILD / name
+    build_dir = MODELS / name
     build_dir.mkdir(parents=True, exist_ok=True)
     _wait_for_origin(name)
     # tests of one build may run in parallel workers; one of them builds at a time
@@ -140,7 +147,7 @@ def _wait_for_origin(name):
     origin = os.environ.get("BGL_ORIGIN_BUILD")
     if not origin or Path(origin).resolve() == BUILD:
         return
-    path = Path(origin) / name / ".lock"
+    path = Path(origin) / MODELS.relative_to(BUILD) / name / ".lock"
     if path.exists():
         with open(path) as lock:
             fcntl.flock(lock, fcntl.LOCK_SH)
