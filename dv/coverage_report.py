@@ -57,9 +57,14 @@ def unit_of(path):
 
 
 def relative(path, root=ROOT):
+    # The builds name their sources relative to their own folder inside the tree (bgl_sim), so
+    # dropping the leading ../ gives the name from the root whatever the depth of the folder.
     resolved = Path(path)
     if not resolved.is_absolute():
-        return str(resolved)
+        parts = resolved.parts
+        while parts and parts[0] == "..":
+            parts = parts[1:]
+        return str(Path(*parts)) if parts else str(resolved)
     try:
         return str(resolved.resolve().relative_to(root))
     except ValueError:
