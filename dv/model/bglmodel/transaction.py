@@ -1,7 +1,6 @@
 import functools
 from dataclasses import dataclass, field
 
-import galois
 import numpy as np
 import reedsolo
 
@@ -282,7 +281,19 @@ def k_to_complex(ks):
 
 
 # REED-SOLOMON
-GF = galois.GF(2**8)
+@functools.cache
+def _field():
+    # galois and its field are loaded on first use, because they cost every
+    # simulator process a few CPU-seconds and most benches never decode
+    import galois
+
+    return galois, galois.GF(2**8)
+
+
+def __getattr__(name):
+    if name == "GF":
+        return _field()[1]
+    raise AttributeError(f"module {__name__!r} has no attribute {name!r}")
 
 
 @functools.lru_cache(maxsize=64)
@@ -300,13 +311,15 @@ def rs_encode(data, p):
 @functools.lru_cache(maxsize=64)
 def galois_code(p):
     """Full-length galois code; pass k data bytes to get the shortened code."""
-    return galois.ReedSolomon(255, 255 - p, field=GF, alpha=GF.primitive_element, c=0)
+    galois, field = _field()
+    return galois.ReedSolomon(255, 255 - p, field=field, alpha=field.primitive_element, c=0)
 
 
 def rs_syndromes(codeword, p):
     """Syndromes S_i = c(alpha^i), i = 0..p-1, byte 0 the highest degree."""
-    poly = galois.Poly(GF(list(codeword)))
-    return poly(GF.primitive_element ** np.arange(p))
+    galois, field = _field()
+    poly = galois.Poly(field(list(codeword)))
+    return poly(field.primitive_element ** np.arange(p))
 
 
 def rs_is_codeword(codeword, p):
