@@ -216,10 +216,14 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     results.unlink(missing_ok=True)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     coverage = coverage_file(name, testcase, seed)
+    test_args = []
     if coverage:
         coverage.parent.mkdir(parents=True, exist_ok=True)
         coverage.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{coverage}")
+        # Verilator otherwise writes one point for all instances of a module under a hierarchy with
+        # wildcards, which cannot name the checker instance of a cover point.
+        test_args.append("--coverage-per-instance")
     start = time.monotonic()
     cpu = child_cpu_seconds()
     try:
@@ -231,6 +235,7 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
             build_dir=build_dir,
             test_dir=build_dir / f"run_{testcase}",
             plusargs=plusargs,
+            test_args=test_args,
             extra_env=env,
             results_xml=str(results),
         )
