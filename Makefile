@@ -10,18 +10,19 @@ MUTANT_JOBS ?= 6
 CI_MUTANT_JOBS ?= 4
 FORMAL_JOBS ?= 2
 COVERAGE_DATA := $(BUILD)/coverage/data
+TEST_TIMES := $(BUILD)/test_times.jsonl
 
 SOURCES = $(shell $(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); import bgl_sim; print(' '.join(str(s) for s in bgl_sim.file_list('bdm.f')))")
 
-.PHONY: ci venv lint test elab formal mutants coverage prove targets acquisition reacquisition evm implementation-loss \
-  diversity-gain synth pnr gate-sim gate-reset clean
+.PHONY: ci venv lint test elab formal mutants coverage regress prove targets acquisition reacquisition evm \
+  implementation-loss diversity-gain synth pnr gate-sim gate-reset clean
 
 # one ci stage under /usr/bin/time, which keeps its wall and CPU seconds for the table at the end
 CI_STAGE = /usr/bin/time -o $(BUILD)/ci/$(1).time -f "%e %U %S" $(MAKE) --no-print-directory $(1)
 
 # The test run starts first and runs beside lint, elab, formal and the mutant rows, whose builds then
-# find the tests' configurations in the compiler cache. Its log is printed last, so its summary closes
-# the log, and every step runs even after another has failed. The stage times close the log.
+# find the tests' instrumented configurations in the compiler cache. Its log is printed last, then
+# the coverage report, and every step runs even after another has failed. The stage times close the log.
 ci: venv
 	@command -v /usr/bin/time > /dev/null || { echo "ci: /usr/bin/time missing"; exit 1; }
 	@rm -rf $(BUILD)/ci && mkdir -p $(BUILD)/ci
@@ -39,6 +40,7 @@ ci: venv
 	  wait $$tests || status=1; \
 	  echo "ci: test ended at $$SECONDS s"; \
 	  cat $(BUILD)/ci/test.log; \
+	  $(call CI_STAGE,coverage) || status=1; \
 	  for file in $(BUILD)/ci/*.time; do echo "$$(basename $$file .time) $$(tail -n 1 $$file)"; done | \
 	    awk -v wall=$$SECONDS 'NF != 4 { print "ci: no time for " $$1; bad = 1; next } \
 	      { printf "ci: %-8s wall %6.0f s  CPU %7.0f s\n", $$1, $$2, $$3 + $$4; cpu += $$3 + $$4 } \
@@ -70,16 +72,22 @@ lint: venv
 	  slang --top bgl_bdm -G NUM_PATHS=$$n $(SOURCES) || exit 1; \
 	done
 
-# slowest builds and longest tests first, one test handed out at a time
+# Every test of CI on instrumented builds, slowest builds and longest tests first, one test handed out
+# at a time. The times of the run go to $(TEST_TIMES) for dv/tests/durations.py.
 test: venv
-	@if [ "$$BGL_COVERAGE" = 1 ]; then rm -rf $(COVERAGE_DATA); fi
-	$(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 --longest-first -m "not target" dv/tests
+	@rm -rf $(COVERAGE_DATA) $(TEST_TIMES)
+	BGL_COVERAGE=1 BGL_TIMES=$(TEST_TIMES) $(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 \
+	  --longest-first -m "not target and not regress" dv/tests
 
-# A second run of make test with coverage in every build, then the line, branch and cover-point report.
-# It is not in ci, because a coverage build of the path or whole-block model compiles for over twenty
-# minutes and the simulations take about 2.8 times the CPU.
+# line, branch and cover-point report of the last make test or make regress
 coverage: venv
-	BGL_COVERAGE=1 $(MAKE) --no-print-directory test; status=$$?; \
+	$(PYTHON) dv/coverage_report.py --data $(COVERAGE_DATA)
+
+# the whole suite, which a release runs: make test with the tests marked regress, then the report
+regress: venv
+	@rm -rf $(COVERAGE_DATA) $(TEST_TIMES)
+	BGL_COVERAGE=1 BGL_TIMES=$(TEST_TIMES) $(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 \
+	  --longest-first -m "not target" dv/tests; status=$$?; \
 	$(PYTHON) dv/coverage_report.py --data $(COVERAGE_DATA) || status=1; exit $$status
 
 elab: venv
@@ -95,8 +103,9 @@ elab: venv
 formal: venv
 	$(PYTHON) dv/formal/run_formal.py --jobs $(FORMAL_JOBS)
 
+# instrumented like make test, so the copies share its builds in the compiler cache
 mutants: venv
-	$(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(MUTANT_JOBS)
+	BGL_COVERAGE=1 $(PYTHON) dv/mutants/run_mutants.py --ci --jobs $(MUTANT_JOBS)
 
 # eqy proofs of the surviving mutants in dv/mutants/proved.tsv; not in ci, the M16 proof alone
 # takes about 25 CPU-minutes

@@ -1,9 +1,9 @@
 """Write durations.json from the times of a test run.
 
-Run the tests with BGL_TIMES=<file> (make test does not set it), then
-`python dv/tests/durations.py <file>`. The conftest hook reads the table to
-start the longest tests and the slowest builds first. Builds and simulations
-are entered by their CPU seconds where the file has them.
+make test and make regress leave their times in build/test_times.jsonl, and
+`python dv/tests/durations.py build/test_times.jsonl` turns them into the
+table. Builds and simulations are entered by their CPU seconds, and the
+entries of tests that the run did not reach are kept.
 """
 
 import json
@@ -47,13 +47,12 @@ def main(paths):
         own = entry["cpu"] if entry["cpu"] is not None else entry["call"] - entry["setup"]
         return round(max(own, 0.1), 1)
 
-    table = {
-        "builds": {name: round(seconds, 1) for name, seconds in sorted(builds.items())},
-        "tests": {
-            test: {"build": entry["build"], "seconds": seconds(entry)}
-            for test, entry in sorted(tests.items()) if test
-        },
-    }
+    # a run of part of the suite keeps the entries it did not measure
+    table = json.loads(TABLE.read_text()) if TABLE.exists() else {"builds": {}, "tests": {}}
+    table["builds"].update({name: round(seconds, 1) for name, seconds in builds.items()})
+    table["tests"].update({test: {"build": entry["build"], "seconds": seconds(entry)}
+                           for test, entry in tests.items() if test})
+    table = {key: dict(sorted(table[key].items())) for key in ("builds", "tests")}
     TABLE.write_text(dump(table))
     print(f"{TABLE}: {len(table['tests'])} tests, {len(table['builds'])} builds")
     return 0
