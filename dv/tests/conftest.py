@@ -3,6 +3,8 @@ import os
 import sys
 from pathlib import Path
 
+import pytest
+
 DV = Path(__file__).resolve().parents[1]
 if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
@@ -12,6 +14,16 @@ DURATIONS = Path(__file__).with_name("durations.json")
 # a test missing from the table counts as this long, so a new test starts early
 UNKNOWN_SECONDS = 60.0
 
+# TESTS OUTSIDE CI
+# Each test on the left runs only in make regress. The test on the right runs in make ci and
+# checks the same feature with shorter stimulus.
+REGRESS = {
+    "dv/tests/model/test_model.py::test_rs_encode_matches_galois[255-32]":
+        "dv/tests/model/test_model.py::test_rs_encode_matches_galois[33-32]",
+}
+
+COLLECTED = set()
+
 
 def pytest_addoption(parser):
     parser.addoption("--longest-first", action="store_true",
@@ -19,7 +31,27 @@ def pytest_addoption(parser):
                           "with xdist use --dist load --maxschedchunk 1")
 
 
+def pytest_configure(config):
+    config.addinivalue_line("markers", "regress: runs in make regress only, a shorter test stands in for it in make ci")
+
+
+def pytest_itemcollected(item):
+    COLLECTED.add(item.nodeid)
+    if item.nodeid in REGRESS:
+        item.add_marker(pytest.mark.regress)
+
+
+# A renamed test would silently leave the table, so every name in it must still be collected
+# wherever its whole file is.
+@pytest.hookimpl(trylast=True)
 def pytest_collection_modifyitems(config, items):
+    files = {name.split("::")[0] for name in COLLECTED} if not any("::" in arg for arg in config.args) else set()
+    stale = [name for pair in REGRESS.items() for name in pair
+             if name.split("::")[0] in files and name not in COLLECTED]
+    stand_ins_outside_ci = [name for name in REGRESS.values() if name in REGRESS]
+    if stale or stand_ins_outside_ci:
+        raise pytest.UsageError(f"conftest.py REGRESS: tests not collected {stale}, "
+                                f"stand-ins that are themselves outside CI {stand_ins_outside_ci}")
     if not config.getoption("longest_first"):
         return
     table = json.loads(DURATIONS.read_text()) if DURATIONS.exists() else {"builds": {}, "tests": {}}
