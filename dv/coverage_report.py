@@ -163,10 +163,14 @@ def read_known(path):
 
 
 def read_plan(path):
-    """Cover point names of the test plan's tables, in the order given."""
+    """Cover point names of the tables in the test plan's Cover points section, in the order given."""
     if not path.exists():
         raise ReportError(f"{path} is missing")
-    names = re.findall(r"^\s*\* - ``([A-Za-z_][\w.]*)``", path.read_text(), flags=re.MULTILINE)
+    section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n-+\n|\Z)", path.read_text(),
+                        flags=re.MULTILINE | re.DOTALL)
+    if not section:
+        raise ReportError(f"{path} has no Cover points section")
+    names = re.findall(r"^\s*\* - ``([A-Za-z_][\w.]*)``", section[1], flags=re.MULTILINE)
     if not names:
         raise ReportError(f"{path} lists no cover points")
     return names
