@@ -12,31 +12,75 @@ test run has to reach, and how we measure it.
 Coverage collection
 -------------------
 
-``make coverage`` runs ``make test`` again with ``BGL_COVERAGE=1``, so every
-Verilator build of that run is made with ``--coverage-line --coverage-user``
-and every simulation writes its own data file to ``build/coverage/data`` (one
-file per build, test and seed). It then merges the files with
-``verilator_coverage --write`` and prints the figures of the RTL per unit and
-for the whole block, then every cover point of this plan that was not hit. The
-line and branch figures count only the files under ``rtl/``. Testbench modules
-and the checkers are left out. ``python dv/coverage_report.py --files
---missed`` adds the figures of every file and the lines and branches that were
-not hit. The data of a failed test, a listed known failure included, are
-deleted, so its coverage is not counted.
+``make test`` is the coverage run, and ``make ci`` runs it as its test stage.
+Every Verilator build of the run is made with ``--coverage-line
+--coverage-user``, and every simulation writes its own data file to
+``build/coverage/data`` (one file per build, test and seed). The simulations
+write their data per instance (``--coverage-per-instance``), because Verilator
+otherwise merges the instances of a module under one hierarchy name with
+wildcards, and a cover point could not be told by its checker instance.
+``make coverage`` merges the files with ``verilator_coverage --write``, prints
+the figures of the RTL per unit and for the whole block, and lists every cover
+point of this plan that was not hit. ``make ci`` runs it after the test stage
+as a stage of its own. The line and branch figures count only the files under
+``rtl/``. Testbench modules and the checkers are left out. ``python
+dv/coverage_report.py --files --missed`` adds the figures of every file and the
+lines and branches that were not hit. The data of a failed test, a listed known
+failure included, are deleted, so its coverage is not counted.
 
-Coverage is not collected in ``make ci``. In a ``make ci`` run on eight cores the
-coverage build of the path model was still compiling after twenty-two minutes,
-and the whole-block simulations take about 2.8 times the CPU with coverage, so
-``make ci`` with coverage in every build did not fit its time. No full
-coverage run has been made yet.
+Each configuration is built once, in ``build/coverage/<build>``, by the first
+test that needs it. The other tests of that configuration wait on its lock and
+then find it up to date. ``make mutants`` builds its copies with the same
+options, so the compiler cache serves every file that a mutant leaves
+unchanged. The models of the target measurements are built without coverage in
+``build/<build>``, so neither kind rebuilds the other.
 
-We count coverage the way Verilator instruments it:
+Coverage puts a counter into every block and branch. Verilator emits the
+combinational logic of a large model as a few functions of about 11,000 lines
+each, and the largest one of the path model holds 2,000 counters and 1,800
+branches. gcc at its default ``-Os`` spent over 250 CPU-seconds on each of the
+two files that hold such functions and had not finished them when we stopped
+the build after 13 minutes on a loaded machine. The instrumented builds
+therefore pass ``--output-split 3000 --output-split-cfuncs 500``. The largest
+function of the path model is then about 2,200 lines long, and the parallel
+make compiles about 90 files for the path model, 250 for the single-path top
+level and 300 for the diversity build. The other options are those of every
+build, with no trace.
+
+.. list-table:: Instrumented builds, ``BGL_BUILD_JOBS=2``, shared eight-core machine at a load average of 26 to 30, no compiler cache
+   :header-rows: 1
+
+   * - Build
+     - C++ files
+     - CPU
+     - Wall
+   * - ``path``
+     - 89
+     - 171 s
+     - 394 s
+   * - ``top``
+     - 250
+     - 347 s
+     - 871 s
+   * - ``diversity/top``
+     - 307
+     - 435 s
+     - 1,043 s
+
+The figures include the Verilator step and the run-time library, which the
+compiler cache serves in ``make ci``.
+
+We count coverage the way Verilator's line coverage instruments it:
 
 - A line is a source line inside a block or branch that Verilator instruments
   (procedural code). It is hit when the block that holds it ran at least once
   in any instance. Continuous assignments carry no line points.
-- A branch is each arm of an ``if``, ``else`` and ``case`` and each side of a
-  conditional operator in procedural code, hit when it was taken once.
+- A branch is a point that Verilator writes with the type ``branch``. These are
+  the two arms of every ``if``, with the arm that has no ``else`` counted too,
+  and the two sides of every conditional operator in procedural code. A branch
+  is hit when it was taken once.
+- Verilator writes each ``case`` item and each ``else if`` arm as a line point,
+  not a branch. A case item that never ran therefore shows as missed lines.
 - Instances and parameter values of one module are merged, so a line is hit
   when any instance ran it. Code of a parameter value that no build uses is
   not elaborated and does not count.
@@ -55,13 +99,21 @@ We count coverage the way Verilator instruments it:
 
 The report fails on a missing or empty data file, a line it cannot parse, a
 cover point of the plan that no build contains, a cover point in the checkers
-that the plan does not list, and every missed target. An exclusion is a line
-of ``dv/coverage_exclusions.txt`` in the form ``rtl/FILE.sv:LINE[-LINE]
-reason``, and an exclusion that matches no point fails the report. A unit
-under target gets tests, not exclusions. A target that no test can reach is
-listed in ``dv/coverage_known.txt`` (``unit NAME | figure | reason`` or
-``point NAME | figure | reason``) and in the known issues of the README, and
-the report prints it as a known miss.
+that the plan does not list, and every missed target. It names each miss on a
+line of its own (``coverage: FAIL unit selector: lines 76.9 %, branches
+70.0 %`` or ``coverage: FAIL cover point u_dil_cover.depth_16 not hit``), so
+``make ci`` fails with the list of what is missing.
+
+An exclusion is a line of ``dv/coverage_exclusions.txt`` in the form
+``rtl/FILE.sv:LINE[-LINE] reason``, and an exclusion that matches no point
+fails the report. Exclusions are kept for code that cannot run in any build,
+such as a constant function evaluated at elaboration, an assertion-only branch
+or the code of a parameter value that no build uses. A unit under target gets
+tests, not exclusions. A target that no test can reach yet may be listed in
+``dv/coverage_known.txt`` (``unit NAME | figure | reason`` or ``point NAME |
+figure | reason``) and in the known issues of the README, and the report then
+prints it as a known miss. No such file is kept at present, so every miss fails
+``make ci``.
 
 .. list-table:: Units of the report
    :header-rows: 1
@@ -428,3 +480,184 @@ each unit's own bench.
      - ``diversity/top::one_path_frame_blocked``
 
 A code change while the deinterleaver drains is the group above.
+
+CI and regression runs
+----------------------
+
+``make ci`` runs ``make lint``, ``make elab``, ``make formal``, ``make
+mutants``, ``make test`` and ``make coverage``, and ends with a table of the
+wall and CPU time of each stage, taken with ``/usr/bin/time``. The test stage
+starts first and runs beside lint, elab, formal and the mutant rows, and the
+coverage report follows it. The budget of ``make ci`` is 30 minutes and 150
+CPU-minutes on eight cores.
+
+``make regress`` is the whole suite, which a release passes. It runs ``make
+test`` together with the tests listed below and reports coverage in the same
+way. A test leaves ``make ci`` only where a shorter test in ``make ci`` checks
+the same feature. The list is kept in ``dv/tests/conftest.py``, which marks
+those tests ``regress``.
+
+.. list-table:: Tests in make regress only
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Test in ``make ci`` that checks the same feature
+   * - ``model::test_rs_encode_matches_galois[255-32]``
+     - ``model::test_rs_encode_matches_galois[33-32]``, the same p = 32
+       encoder against galois on a shorter codeword (``[255-2]`` checks a
+       codeword of full length)
+
+The test order comes from ``dv/tests/durations.json``, which holds the CPU
+seconds of each build and test. ``make test`` writes the times of its run to
+``build/test_times.jsonl``, and ``python dv/tests/durations.py
+build/test_times.jsonl`` enters them in the table. The table now holds the
+times of the instrumented run below.
+
+The transaction model loads galois and builds its field on first use. A
+simulation whose bench never decodes a codeword no longer spends several
+CPU-seconds on it. On the loaded machine a process that loaded the model,
+galois and the field took 7.2 CPU-seconds, and one that loaded the model alone
+took 1.7.
+
+First instrumented run
+----------------------
+
+We ran the whole suite once on instrumented builds with ``BGL_COVERAGE=1
+BGL_BUILD_JOBS=2 pytest -n 3 -m "not target" dv/tests``, which is ``make
+regress`` at three workers. The machine was shared with other work at a load
+average of 18 to 31 on eight cores, and it has no compiler cache. Ten of the
+builds, the largest among them, were made in a first start of the run, which we
+stopped to add ``--coverage-per-instance``, and their times are taken from that
+start. 422 tests passed, and the three listed known failures failed as listed,
+so their data were dropped. ``make coverage`` merged the 331 data files in 19 s
+(18.3 CPU-seconds).
+
+.. list-table:: Coverage of the first instrumented run (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ingest
+     - 98.1 % (211 of 215)
+     - 100.0 % (70 of 70)
+   * - derotator
+     - 99.8 % (589 of 590)
+     - 100.0 % (36 of 36)
+   * - matched_filter
+     - 99.1 % (221 of 223)
+     - 100.0 % (44 of 44)
+   * - frequency_search
+     - 100.0 % (518 of 518)
+     - 98.8 % (237 of 240)
+   * - acquisition_control
+     - 97.6 % (331 of 339)
+     - 94.4 % (85 of 90)
+   * - offset_store
+     - 98.9 % (187 of 189)
+     - 98.2 % (55 of 56)
+   * - timing
+     - 99.0 % (388 of 392)
+     - 100.0 % (130 of 130)
+   * - interpolator
+     - 100.0 % (126 of 126)
+     - 100.0 % (46 of 46)
+   * - carrier
+     - 98.8 % (415 of 420)
+     - 99.3 % (141 of 142)
+   * - demapper
+     - 99.0 % (922 of 931)
+     - 98.1 % (102 of 104)
+   * - frame_sync
+     - 100.0 % (845 of 845)
+     - 100.0 % (290 of 290)
+   * - path
+     - 100.0 % (26 of 26)
+     - 100.0 % (6 of 6)
+   * - selector
+     - 96.3 % (392 of 407)
+     - 95.0 % (114 of 120)
+   * - deinterleaver
+     - 99.7 % (364 of 365)
+     - 97.2 % (103 of 106)
+   * - rs_decoder
+     - 100.0 % (348 of 348)
+     - 100.0 % (140 of 140)
+   * - registers
+     - 99.4 % (348 of 350)
+     - 96.5 % (83 of 86)
+   * - common
+     - 100.0 % (86 of 86)
+     - 97.4 % (37 of 38)
+   * - whole
+     - 99.2 % (6317 of 6370)
+     - 98.6 % (1719 of 1744)
+
+Every unit and the whole block are above 90 % of lines and branches. 75 of
+the 83 cover points were hit, and ``make coverage`` fails on the eight below.
+
+.. list-table:: Cover points not hit
+   :header-rows: 1
+
+   * - Point
+     - Test named in the plan
+   * - ``u_dil_cover.code_change_bank_waiting``
+     - ``dil/bench::code_change_while_draining``
+   * - ``u_freq_search_saturate_cover.site0``
+     - ``top::saturation_overdrive``
+   * - ``u_demapper_saturate_cover.site1``
+     - ``top::saturation_overdrive``
+   * - ``u_regs_cover.race_counter_read_with_increment``
+     - ``top::register_races``
+   * - ``u_bdm_cover.report_selection_with_path``
+     - ``diversity/top::both_clean``
+   * - ``u_bdm_cover.reset_mid_output``
+     - ``top::reset_mid_traffic``
+   * - ``u_div_cover.reset_mid_traffic``
+     - ``diversity/select::reset_mid_traffic``
+   * - ``u_bdm_cover.path_blocked_whole_frame``
+     - ``diversity/top::one_path_frame_blocked``
+
+The run took 98.5 CPU-minutes, of which 44.9 were the 29 builds and 49.5 the
+334 simulations. The second start took 54.6 minutes of wall time. Against the
+duration table of the uninstrumented run, the simulations took 0.98 times the
+CPU in all. The RS decoder bench took 2.1 times, and most other benches took
+less. We did not separate the cost of coverage from the saving of the late
+galois load.
+
+``make ci`` was not run with these changes, so its figures below are
+estimates. In ``make ci`` the compiler cache serves the run-time library, which
+took about 40 CPU-seconds of every build here. The mutant copies now run on
+instrumented builds and were not measured. The figures of formal, elab and lint
+are those of the last ``make ci`` before these changes, whose stages did not
+change.
+
+.. list-table:: Estimated make ci on eight cores
+   :header-rows: 1
+
+   * - Stage
+     - CPU-minutes
+     - Basis
+   * - test
+     - about 80
+     - 98.5 measured, less 28 run-time library builds of about 40 s
+   * - coverage
+     - 0.3
+     - measured on the data of this run
+   * - mutants
+     - about 35 to 40
+     - 29.2 uninstrumented, with the RS bench rows at 2.1 times
+   * - formal, elab, lint
+     - 3.7, 1.4, 0.9
+     - last ``make ci``
+   * - all
+     - about 125
+     - budget 150
+
+The test stage alone would take about 8 minutes on eight workers, by list
+scheduling of the measured build and test times in the order that
+``--longest-first`` gives, without the other stages beside it. With those
+stages, and scaled from the 13.7 minutes of the last ``make ci`` at 105
+CPU-minutes, we expect about 16 to 20 minutes, within the 30 minutes of the
+budget.
