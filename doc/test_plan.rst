@@ -626,12 +626,13 @@ CPU in all. The RS decoder bench took 2.1 times, and most other benches took
 less. We did not separate the cost of coverage from the saving of the late
 galois load.
 
-``make ci`` was not run with these changes, so its figures below are
-estimates. In ``make ci`` the compiler cache serves the run-time library, which
-took about 40 CPU-seconds of every build here. The mutant copies now run on
-instrumented builds and were not measured. The figures of formal, elab and lint
-are those of the last ``make ci`` before these changes, whose stages did not
-change.
+``make ci`` was not run with these changes, so its figures below are estimates.
+In ``make ci`` the compiler cache serves the run-time library, which took about
+40 CPU-seconds of every build here. The mutant copies now run on instrumented
+builds. Of the mutant rows we ran only M15 that way, which was killed in 48
+CPU-seconds with its build and no compiler cache, so the mutant stage is not
+measured. The figures of formal, elab and lint are those of the last ``make
+ci`` before these changes, whose stages did not change.
 
 .. list-table:: Estimated make ci on eight cores
    :header-rows: 1

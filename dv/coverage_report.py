@@ -1,6 +1,6 @@
 """Merge the coverage data of a test run and check it against the targets and the test plan.
 
-Run after `make test` with BGL_COVERAGE=1 (`make coverage`). It fails on
+Run after `make test` or `make regress` (`make coverage`). It fails on
 missing or empty data, a line it cannot parse, a plan cover point that was
 not hit, and the whole block or a unit under 90 % of lines or branches,
 unless dv/coverage_known.txt lists the miss.
