@@ -1,6 +1,6 @@
 """Merge the coverage data of a test run and check it against the targets and the test plan.
 
-Run after `make test` with BGL_COVERAGE=1 (`make coverage`). It fails on
+Run after `make test` or `make regress` (`make coverage`). It fails on
 missing or empty data, a line it cannot parse, a plan cover point that was
 not hit, and the whole block or a unit under 90 % of lines or branches,
 unless dv/coverage_known.txt lists the miss.
@@ -57,9 +57,14 @@ def unit_of(path):
 
 
 def relative(path, root=ROOT):
+    # The builds name their sources relative to their own folder inside the tree (bgl_sim), so
+    # dropping the leading ../ gives the name from the root whatever the depth of the folder.
     resolved = Path(path)
     if not resolved.is_absolute():
-        return str(resolved)
+        parts = resolved.parts
+        while parts and parts[0] == "..":
+            parts = parts[1:]
+        return str(Path(*parts)) if parts else str(resolved)
     try:
         return str(resolved.resolve().relative_to(root))
     except ValueError:
@@ -158,10 +163,14 @@ def read_known(path):
 
 
 def read_plan(path):
-    """Cover point names of the test plan's tables, in the order given."""
+    """Cover point names of the tables in the test plan's Cover points section, in the order given."""
     if not path.exists():
         raise ReportError(f"{path} is missing")
-    names = re.findall(r"^\s*\* - ``([A-Za-z_][\w.]*)``", path.read_text(), flags=re.MULTILINE)
+    section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n-+\n|\Z)", path.read_text(),
+                        flags=re.MULTILINE | re.DOTALL)
+    if not section:
+        raise ReportError(f"{path} has no Cover points section")
+    names = re.findall(r"^\s*\* - ``([A-Za-z_][\w.]*)``", section[1], flags=re.MULTILINE)
     if not names:
         raise ReportError(f"{path} lists no cover points")
     return names
