@@ -567,15 +567,18 @@ so a warm search centred on a prediction without the drift misses the line,
 and only the learned drift brings the search onto it.
 
 The stress figure runs once per build at 1 Msym/s (QPSK, Es/N0 8.5 dB,
-roll-off 0.20, seed 1) with 24,000 symbols of learning traffic before the
-first gap, about 94 store updates at the reset interval of 256 ticks. At
-100 Msym/s the same number of updates takes 2.4 million symbols, which the
-bench cannot drive in a run, so the stress figure is not run there.
+roll-off 0.20, seed 1) with 240,000 symbols of learning traffic before the
+first gap, 234 store updates at the reset interval of 1,024 ticks. The
+acquisition notes (Gains, interval and stale limit) have the drift learned
+within about 0.2 s of trusted tracking, so a shorter stretch would test the
+learning time rather than the learned value. At 100 Msym/s the same number
+of updates takes 24 million symbols, which the bench cannot drive in a run,
+so the stress figure is not run there.
 
-The specification does not give a bound on the learned drift yet. We take
-one from the rule that the learned drift's error times the longest gap must
-stay well inside the warm window, and read "well inside" as a quarter of the
-half-width.
+The acquisition notes derive a drift error of 0.195 FCW per tick at one
+sigma for the reset gains. The bench bound is looser, a quarter of the warm
+window's half-width over the longest gap, so that it fails only on a learning
+error that would put a return near the edge of the window.
 Before every gap and on every blocked path, the stress run and the stress
 trust test require the stored drift (STORE_DRIFT / 2^16) within 1.05 FCW per
 tick of the channel's, so that its error over 2,000,000 ticks stays within
@@ -644,7 +647,7 @@ are targets.
        return. A 2 s gap, 30 ms of traffic, a second 2 s gap.
      - both returns one warm acquisition with both locks within 256 symbols
    * - ``trust_two_long_gaps_stress`` (target)
-     - as above under the stress drift, with 24,000 symbols of learning and
+     - as above under the stress drift, with 240,000 symbols of learning and
        the two 2 s gaps 200 ms apart
      - as above, and the stored drift within 1.05 FCW per tick of the
        channel's before each gap

@@ -33,11 +33,12 @@ SEEDS = (1, 2)
 TARGET = [Case(m, r, rate, seed) for seed in SEEDS for rate in RATES for m, r in PAIRS]
 # dead-input blockages, kept beside the target runs
 DEAD_INPUT = [Case(QPSK, 0.20, 100, 1, DEAD), Case(PSK8, 0.20, 1, 1, DEAD)]
-# The stress drift runs at 1 Msym/s, where the store's reset update interval gives about a hundred
-# updates in the 24 ms of learning traffic. At 100 Msym/s the same learning takes 2.4 million
-# symbols, which the bench cannot drive in a run.
+# The stress drift runs at 1 Msym/s, where 240 ms of learning traffic gives 234 updates at the
+# store's reset interval of 1,024 ticks, past the 0.2 s in which the specification has the drift
+# learned. At 100 Msym/s the same learning takes 24 million symbols, which the bench cannot drive
+# in a run.
 STRESS_RUNS = [Case(QPSK, 0.20, 1, 1, drift=STRESS)]
-STRESS_LEARN_SYMBOLS = 24_000
+STRESS_LEARN_SYMBOLS = 240_000
 
 BUILDS = {1: "reacq", 2: "reacq_div"}
 RUNS = [(paths, case) for case in TARGET + STRESS_RUNS + DEAD_INPUT for paths in BUILDS]

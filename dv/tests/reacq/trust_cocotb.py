@@ -75,6 +75,7 @@ class Seen:
     cycles: int = 0
     both_locks: int = 0
     carrier_low: int = 0
+    carrier_low_tick: int | None = None  # bench tick count when the carrier lock was first seen low
     frame_lock: int = 0
     unblocked: int = 0
 
@@ -97,6 +98,8 @@ async def watch_status(bench, watched, seen, until, since=0):
             record.unblocked += 1
             record.both_locks += bool(status["timing_lock"] and status["carrier_lock"])
             record.carrier_low += not status["carrier_lock"]
+            if not status["carrier_lock"] and record.carrier_low_tick is None:
+                record.carrier_low_tick = bench.ticks
             record.frame_lock += bool(status["frame_lock"])
 
 
@@ -199,7 +202,10 @@ async def trust_lock_drop(dut):
     """QPSK at 12 dB, an update every 128 ticks (128 symbols). 64 symbols after a header the carrier
     lock detector is made to leave lock for about one 32-symbol window (threshold raised with one
     window to leave), and it relocks on the next window. The entry was being updated before the
-    drop, and it keeps its frequency, drift and rate from the drop up to the next UW."""
+    drop, and it keeps its frequency, drift and rate from the fall of the lock up to the next UW.
+    The lock falls up to two windows after the register write, and an update whose interval ended
+    before the fall is a trusted one, so the check starts at the fall: no write may carry a later
+    stamp."""
     seed = SEED + 63
     stream = make_stream(seed, QPSK, [], esn0_db=12.0, learn_symbols=6000, noise_blockage=False,
                          phase_gap_ticks=None)
@@ -229,7 +235,15 @@ async def trust_lock_drop(dut):
                           "shows nothing")
         if not seen[path].carrier_low:
             errors.append(f"path {path}: the carrier lock never dropped")
-        errors += unchanged_errors("lock drop", before[path], after, path)
+        fall = seen[path].carrier_low_tick
+        if fall is not None and after[2] != before[path][2]:
+            if after[2] > fall:
+                errors.append(f"lock drop: path {path} entry 0 written at tick {after[2]}, after the carrier lock "
+                              f"fell at tick {fall}: before {entry_text(before[path])}, after {entry_text(after)}")
+            else:
+                dut._log.info("path %d: update at tick %d, before the lock fell at tick %d", path, after[2], fall)
+        else:
+            errors += unchanged_errors("lock drop", before[path], after, path)
         dut._log.info("path %d: stamps %d, %d before the drop and %d before the next UW, %d symbols after it", path,
                       earlier[path][2], before[path][2], after[2], next_uw - drop)
     report(dut, errors)
