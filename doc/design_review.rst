@@ -233,3 +233,80 @@ word is blocked. Nothing was run for them by the reviewers.
 
 A minor point of the third review is built as well. The weighted reliability
 does not fit a linear 8-bit field, so it is carried on a log2 scale.
+
+Code review of the reacquisition and diversity landing
+------------------------------------------------------
+
+A reading of the landed tree against the requirements found three faults that
+the earlier reviews did not name, and a reading of the offset store's new
+learning rule found five more. Each is fixed, and the rows below give the test
+that covers it.
+
+.. list-table:: Findings of the code review
+   :header-rows: 1
+   :widths: 34 8 38 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The reacquisition bench read STORE_DRIFT while the path was blocked and moved the channel over the gap by that value, in the diversity build both channels by path 0's value. The stimulus then agreed with whatever the store had learned, and scored runs held learned drifts of -14,117 and +9,713 FCW per tick against a channel at +200.
+     - high
+     - The channel model drifts at its own constant rate through traffic and gaps, 300 Hz/s at a 20 GHz carrier (the test plan gives the basis), and one stress figure per build at 12 FCW per tick makes the learned drift decide the warm search. The bench reads the store only to report it, and the results table gives the stored drift against the channel's and the prediction error at each return.
+     - every ``make reacquisition`` run; ``reacq`` stress runs; ``top`` and ``diversity/top`` trust_two_long_gaps_stress
+   * - The bench compressed the tick through traffic (one tick for 64 cycles standing for 100 us), so the drift per symbol and the update interval in symbols were far from a terminal's.
+     - medium
+     - In traffic a tick goes with every 4 x Rs-th sample, and only a gap sends its ticks one per cycle.
+     - ``model`` test_channel_drift_through_tick_burst; every ``make reacquisition`` run
+   * - A bad return wrote the offset store. Trust was a level set at a unique word that outlived a lock loss, a blockage and a short-gap resume, so the first alpha-beta update after a relock took the residual since the last write, gap and settling included, as one interval. At U = 4 and beta 3 a residual of Rs/590 moves the drift by about -14,000 FCW per tick. A resume onto noise at a tunnel mouth wrote at once.
+     - high
+     - Trust lives in the store. A unique word with a valid header accepted since the last withdrawal opens it, and a restart, a blockage, a carrier change, or either loop leaving its lock or its tracking gear withdraws it. An entry is written only after 2^U ticks of unbroken trust.
+     - ``store`` store_trust_interval, store_trust_withdrawal; ``acq`` ctrl_store_confirm; ``top`` and ``diversity/top`` trust_noise_at_tunnel_mouth, trust_lock_drop, trust_wrong_line
+   * - A confirm anchored the entry at one instant, before either loop had locked, and the next update read the anchor error and the wait as one interval.
+     - high
+     - No write at a confirm. The first write after trust opens re-anchors the frequency and the stamp and keeps the drift, as does the first write after a register write of the entry or a dropped update.
+     - ``store`` store_gap_reanchor, store_anchor_after_register_write; the store checker; ``top`` trust_second_gap_after_30ms
+   * - A carrier change with no gap was no restart, so the new carrier's frequency went into the old entry as one interval's residual.
+     - high
+     - A carrier change restarts the path through the prediction, with the entry index latched at the request, and the store withdraws trust when the select and the entry differ.
+     - ``acq`` ctrl_carrier_change; ``store`` store_trust_withdrawal; ``top`` and ``diversity/top`` trust_carrier_change
+   * - The timing rate kept per carrier was stored without a gate, so a false return at a tunnel mouth stored a rate measured on noise, and it was reloaded only on a return onto another carrier.
+     - medium
+     - The rate is written only by trusted writes and loaded at every warm start, so at every long-gap return and carrier change.
+     - ``store`` store_timing_rate; ``acq`` ctrl_timing_rate; ``top`` trust_noise_at_tunnel_mouth
+   * - The wait for trust after a return (up to about 35 ms at 1 Msym/s with the longest bursts) was not in the age budget, and the stale limit of 10 s did not follow from the longest gap.
+     - medium
+     - The acquisition notes derive U = 10, alpha 1 and beta 7 (a drift error of 0.195 FCW per tick at one sigma) and a stale limit of 2.1 s (gap, wait and one interval), now the reset values of STORE and STALE.
+     - ``top`` and ``diversity/top`` trust_second_gap_after_30ms (target)
+   * - The drift update saturated without being counted.
+     - low
+     - The store has a saturation output, counted as PATH_SAT_MASK bit 36.
+     - ``store`` store_drift_saturation
+   * - VERDICT held one threshold of 6 dB for every modulation, chosen by reasoning. At it 95 % of clean BPSK bursts at 6 dB were slipped at a blocked unique word, and every 8PSK burst at 11 dB passed.
+     - medium
+     - One field per modulation, with reset values set from measured shares of clean bursts passed at the lowest Es/N0 and 3 dB below it (the framing notes, Verdict threshold).
+     - ``make verdict-threshold``; ``framing`` blocked_uw_threshold
+   * - A 2 pi/M slip shortly before a blocked unique word passes unverified as often as a clean burst at the same Es/N0, because the decision-directed estimate does not move with the slip.
+     - high
+     - None in the rule, which refuses only slips that come with a fall in Es/N0. Listed in the known issues.
+     - ``make verdict-threshold`` (slipped column)
+   * - Coverage ran as a second test run outside ``make ci``, and its builds of the path and whole-block models did not finish compiling, because each held combinational functions of about 11,000 lines with 2,000 counters.
+     - medium
+     - The test stage of ``make ci`` is the coverage run, with the model split into small functions and files and compiled in parallel.
+     - ``make ci``
+   * - The coverage report named cover points of modules with several instances by a wildcard hierarchy and counted no RTL line, because the builds name their sources relative to their folder.
+     - high
+     - Coverage is written per instance, and the report strips the relative prefix.
+     - ``make coverage``
+   * - Six cover properties could not be hit as written (a counter race read one field off, saturation points merged across units, a selector reset that needed a token in the previous cycle, an unreachable waiting-bank code change, a whole-frame blockage judged at lagging frame starts, a report race not reachable at the top level).
+     - low
+     - Each property was rewritten, and the report race moved to a bench of the report unit.
+     - ``top`` register_races, saturation_overdrive; ``diversity/select`` reset_mid_traffic; ``dil/bench`` code_change_while_draining; ``diversity/top`` one_path_frame_blocked; ``report`` reports_meet
+   * - The cold timing slope over two estimates 1,024 symbols apart left the rate 83 ppm off a 50 ppm clock at roll-off 0.10 and 6 dB, worse than starting from zero, and it landed after the gear change.
+     - medium
+     - The slope is the mean of the full-window estimates over a second span less the mean over the first, loaded in either gear, over 2,048 symbols at reset. The tracking gear still starts from the held rate, because no measurement over the 105 to 585 symbols before a cold lock is better than about 900 ppm.
+     - ``timing/bench`` rate_cold_6db, ``timing`` test_timing_slope
+   * - The mutant runner applied a row to the nearest line holding its old text, so three rows ran on another line with the same text.
+     - medium
+     - Each row's text is checked on its own line before any row runs, and a command moves a row only to the one line within 60 lines that holds its text.
+     - ``make mutants``

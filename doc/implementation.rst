@@ -488,11 +488,12 @@ micrometres. Cells count the standard cells of the routed design (with the
 buffers, tie cells and clock tree that the flow adds) without tap and filler
 cells.
 
-================  =====  ====  =====  ========  =======  ========  =======  =====  ========  ===  ======
-Unit              Cells  Area  Util.  WC setup  WC hold  BC setup  BC hold  Nets   Unrouted  DRC  Macros
-================  =====  ====  =====  ========  =======  ========  =======  =====  ========  ===  ======
-``bgl_acq_ctrl``  4,153  497   51 %   +766.8    +26.4    +1,435.8  +5.1     4,360  0         0    0
-================  =====  ====  =====  ========  =======  ========  =======  =====  ========  ===  ======
+=====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
+Unit                   Cells  Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets   Unrouted  DRC  Macros
+=====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
+``bgl_acq_ctrl``       4,153  497     51 %   +766.8    +26.4    +1,435.8  +5.1     4,360  0         0    0
+``bgl_deinterleaver``  9,467  28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770  0         0    8
+=====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
 
 ``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
 violation, and no setup or hold slack is negative at either corner. Its run
@@ -503,12 +504,15 @@ has +1,529.1 ps of recovery slack at the slow corner (``rst_ni`` to a
 ``SETN`` pin) and +14.3 ps of removal slack at the fast corner (to a
 ``RESETN`` pin of ``u_step.step_o``).
 
-``bgl_deinterleaver`` with its eight macros had passed global routing with a
-worst setup slack of +983.8 ps and no setup or hold violation at either
-corner (``5_global_route.rpt``) when these results were written, and its
-detailed routing had not finished. It is not in the table. The run of
-``bgl_regs`` was stopped in global placement to leave the machine to the
-deinterleaver.
+``bgl_deinterleaver`` with its eight ``fakeram7_2048x39`` macros passes as
+well. It was laid out with ``NUM_CORES=4`` on a clone of ``b8496c1`` (its RTL
+is unchanged since), beside other jobs at a load of 20 to 40, in 7,922 s. The
+worst slow-corner setup path runs from a bank state flop to a macro's chip
+enable, and the worst fast-corner hold path from the packer's write address
+into a chip enable. The reset has +1,364.1 ps of recovery slack at the slow
+corner and +95.3 ps of removal slack at the fast corner (``6_finish.rpt``).
+The run of ``bgl_regs`` in the earlier layout was stopped in global
+placement to leave the machine to the deinterleaver.
 
 Not laid out
 ~~~~~~~~~~~~

@@ -51,13 +51,23 @@ It creates `.venv` from `dv/requirements.txt` and runs `make lint`
 builds: no latch, combinational loop, undriven or multiply driven net),
 `make formal` (the SymbiYosys proofs in `dv/formal/`, see `doc/formal.rst`),
 `make mutants` (the mutant rows of the units listed in
-`dv/mutants/enabled.txt`) and `make test` (every cocotb test not marked as a
-target measurement). It ends with a table of the wall and CPU time of each
+`dv/mutants/enabled.txt`), `make test` (every cocotb test not marked as a
+target measurement or as regress-only, on builds instrumented for line, branch
+and cover-point coverage) and `make coverage` (the merged coverage of that
+run, per unit and in total, against 90 % and the cover points of
+`doc/test_plan.rst`). It ends with a table of the wall and CPU time of each
 stage, taken with `/usr/bin/time`. Verilator, slang, Yosys, SymbiYosys and
 Verible must be on `PATH`; `.ci/run` installs the rest and calls `make ci`.
 Tests listed in `dv/known_failures.txt` are reported as expected failures,
 and proofs listed in `dv/formal/known_failures.txt` as known failures. Any
-other failure fails the run. No test has been moved out of `make ci`.
+other failure, a unit under 90 % or a cover point not hit fails the run.
+
+`make regress` runs the whole suite with coverage, as a release does. One test
+runs only there, because a shorter test in `make ci` checks the same feature:
+
+| test in `make regress` only | stand-in in `make ci` |
+|---|---|
+| `dv/tests/model/test_model.py::test_rs_encode_matches_galois[255-32]` | `test_rs_encode_matches_galois[33-32]` (the same p = 32 encoder against galois) and `[255-2]` (a full-length codeword) |
 
 The whole-block models make public only the ports and the signals listed in
 `dv/tests/top/bgl_bdm_public.vlt`, which keeps them about six times faster. A
@@ -65,17 +75,15 @@ whole-block bench that reads another internal signal adds it there.
 
 The target measurements have their own targets: `make acquisition`,
 `make reacquisition`, `make evm`, `make implementation-loss`,
-`make diversity-gain` and `make targets` (all of them). `make synth`
-synthesizes every unit and both whole builds to ASAP7 and times them at the
-slow corner. It needs `FLOW_HOME` and takes about three hours on one core.
-`make pnr` lays out the units one after the other with the stock OpenROAD flow
-(`make pnr UNIT=name` for one), and `make gate-sim` and `make gate-reset` run
-the synthesized whole-block netlist (see `doc/implementation.rst`).
-`make coverage` runs `make test` again with Verilator line, branch and
-cover-point coverage in every build and reports the merged figures against
-`doc/test_plan.rst`. `make prove` runs the eqy proofs of the mutant rows listed in
-`dv/mutants/proved.tsv`. It is not part of `make ci` because its three proofs
-take about 33 minutes.
+`make diversity-gain`, `make verdict-threshold` and `make targets` (all of
+them). `make synth` synthesizes every unit and both whole builds to ASAP7 and
+times them at the slow corner. It needs `FLOW_HOME` and takes about three
+hours on one core. `make pnr` lays out the units one after the other with the
+stock OpenROAD flow (`make pnr UNIT=name` for one), and `make gate-sim` and
+`make gate-reset` run the synthesized whole-block netlist (see
+`doc/implementation.rst`). `make prove` runs the equivalence proofs of the
+mutant rows listed in `dv/mutants/proved.tsv`. It is not part of `make ci`
+because its proofs take about 33 minutes.
 
 ## Features
 
