@@ -578,7 +578,13 @@ async def status_after_traffic(dut):
     specs = warm_up(rng) + traffic_specs(rng, [CODE_SHORT], 3)
     channels = [CHANNEL, skewed_channel(37.3, esn0_db=13.0, phase=2.5, frequency=0.094)]
     stimulus = make_dual_stimulus(specs, seed, channels, tail_frames=[(CODE_SHORT, [QPSK, QPSK])])
-    bench, registers = await open_dual(dut, CHANNEL["rolloff"], seed=seed)
+
+    async def setup(registers):
+        # STORE with an update every 16 ticks: an entry is written one update interval after the first
+        # accepted UW, and the reset interval of 1,024 ticks is longer than this test's traffic
+        assert await registers.write(0x058, 0x314) == 0
+
+    bench, registers = await open_dual(dut, CHANNEL["rolloff"], seed=seed, setup=setup)
     errors = []
     bench.load_paths([p.words for p in stimulus.paths])
 
@@ -913,6 +919,9 @@ async def first_burst_after_cold_return_one_path(dut):
 
     async def setup(registers):
         assert await registers.write(0x044, 2) == 0  # GAP of 2 ticks, so a return is a new search
+        # STORE with an update every 16 ticks: an entry is written one update interval after the first
+        # accepted UW, and the reset interval of 1,024 ticks is longer than this test's traffic
+        assert await registers.write(0x058, 0x314) == 0
 
     bench, registers = await open_dual(dut, CLEAN["rolloff"], seed=seed, setup=setup)
     bench.load_paths([p.words for p in stimulus.paths])

@@ -68,16 +68,16 @@ def stimulus_for(case):
 
 
 def edited_stimulus(case, edit):
-    """As stimulus_for, with edit(channel, schedule) adding blockages before the channel runs; edit
-    may return a tick count per sample for the channel's frequency drift."""
+    """As stimulus_for, with edit(channel, schedule) adding blockages and carrier steps before the
+    channel runs."""
     rng = np.random.default_rng(case.seed)
     specs = frames_covering(case.code, case.modulations, case.symbols, rng)
     schedule = tx.build_schedule(list(specs), np.random.default_rng(case.seed), 0)
     channel = chm.Channel(seed=case.seed, rolloff=case.rolloff, esn0_db=case.esn0_db, frequency=case.offset,
                           clock_ppm=case.ppm, phase=0.3 + case.seed, timing=0.37, level=400.0)
-    ticks = edit(channel, schedule)
+    edit(channel, schedule)
     symbols = tx.k_to_complex(schedule.symbols_k())
-    x = channel.run(symbols, channel.sample_count(len(symbols)), ticks)
+    x = channel.run(symbols, channel.sample_count(len(symbols)))
     re, im, clipped = chm.quantize(x)
     return Stimulus(schedule, channel, re, im, clipped)
 
@@ -414,11 +414,8 @@ async def warm_step_tracking(dut):
         start = channel.sample_count(gap_symbol)
         back = channel.sample_count(gap_symbol + gap_symbols)
         channel.add_blockage(start, back - start, zero_noise=True)
-        channel.drift = jump  # one tick, in the middle of the gap
+        channel.add_frequency_step((start + back) // 2, jump)
         marks["back"] = back
-        ticks = np.zeros(channel.sample_count(schedule.symbol_count()))
-        ticks[(start + back) // 2:] = 1.0
-        return ticks
 
     stimulus = edited_stimulus(case, gap)
     # The store writes an entry only after one update interval of trusted tracking, and the reset

@@ -75,7 +75,15 @@ def report(dut, errors):
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
-async def start(dut, stream, seed, rolloff, warm_frames=True, setup=None, store=None):
+# The store writes an entry only after a whole update interval of trust, 1,024 ticks at reset, and
+# these tests drive about 1,200 symbols of learning, 12 ticks at 100 Msym/s. They therefore update
+# every 4 ticks unless they give their own STORE fields, with alpha 1 and beta 15, so that the
+# frequency is anchored at once and the drift, a few thousandths of an FCW per tick at 100 Msym/s,
+# takes no noise from intervals this short.
+CORNER_STORE = (2, 1, 15)
+
+
+async def start(dut, stream, seed, rolloff, warm_frames=True, setup=None, store=CORNER_STORE):
     bench, registers = await open_run(dut, seed, rolloff, paths=LAYOUT.paths, store=store, setup=setup)
     load_stream(bench, stream)
     if warm_frames:
@@ -308,13 +316,17 @@ async def drift_learned_then_long_gap(dut):
     """Ticks at 1 Msym/s and a carrier drifting at 250 FCW per tick throughout, gaps included. Three
     10 ms blockages with traffic between them, then a 100 ms blockage over which the carrier moves
     three SEARCH_WINDOW half-widths: the learned drift must bring the prediction inside the window,
-    so the return is warm and locks within 256 symbols. STORE keeps its reset value."""
+    so the return is warm and locks within 256 symbols. STORE updates every 128 ticks with beta 3,
+    because at the reset gains the drift takes about 0.2 s of trusted tracking to learn, far more
+    traffic than this test drives; the reset gains are run by the stress trust test. An update every
+    16 ticks learns faster but leaves about 100 FCW per tick of noise on the drift, which over the
+    100 ms gap is near the window's edge."""
     seed = SEED + 46
     drift = 250.0
     gaps = [Gap(0.01), Gap(0.01), Gap(0.01), Gap(0.1)]
     stream = build_stream(seed, QPSK, 0.20, gaps, esn0_db=12.0, warm_up_symbols=WARM_UP, learn_symbols=6000,
                           after_symbols=1200, rate_msym=1, drift_fcw=drift)
-    bench, registers = await start(dut, stream, seed, 0.20)
+    bench, registers = await start(dut, stream, seed, 0.20, store=(7, 1, 3))
     errors = []
     for gap in gaps:
         errors += await pass_gap(dut, bench, registers, stream, gap)

@@ -38,6 +38,10 @@ DEAD_INPUT = [Case(QPSK, 0.20, 100, 1, DEAD), Case(PSK8, 0.20, 1, 1, DEAD)]
 # learned. At 100 Msym/s the same learning takes 24 million symbols, which the bench cannot drive
 # in a run.
 STRESS_RUNS = [Case(QPSK, 0.20, 1, 1, drift=STRESS)]
+# Learning traffic before the first gap. The store writes an entry only after a whole update
+# interval of trust (1,024 ticks at reset), which is 102,400 symbols at 100 Msym/s, so a shorter
+# stretch leaves the entry empty and every return cold.
+LEARN_SYMBOLS = {100: 110_000, 1: 1_600}
 STRESS_LEARN_SYMBOLS = 240_000
 
 BUILDS = {1: "reacq", 2: "reacq_div"}

@@ -6,7 +6,8 @@ import cocotb
 from reacq_bench import (DRIFT_BOUND_FCW, PHASE_GAP_TICKS, ROOT_RESULTS, SEARCH, SEARCH_WARM, STRESS_DRIFT_FCW,
                          TARGET_SYMBOLS, Gap, build_stream, drift_errors, finish, first_burst_errors, load_stream,
                          noise_block_threshold, open_run, pass_gap, payload_start, signed32, stream_checks)
-from reacq_cases import (DIVERSITY, GAPS_S, MOD_LABELS, NOISE, SINGLE, SPARSE_CYCLES, STRESS, STRESS_LEARN_SYMBOLS)
+from reacq_cases import (DIVERSITY, GAPS_S, LEARN_SYMBOLS, MOD_LABELS, NOISE, SINGLE, SPARSE_CYCLES, STRESS,
+                         STRESS_LEARN_SYMBOLS)
 
 
 async def reacquisition(dut, case):
@@ -17,7 +18,8 @@ async def reacquisition(dut, case):
     gaps = [Gap(seconds) for seconds in GAPS_S]
     noise = case.blockage == NOISE
     stress = case.drift == STRESS
-    stream_args = dict(drift_fcw=STRESS_DRIFT_FCW, learn_symbols=STRESS_LEARN_SYMBOLS) if stress else {}
+    stream_args = (dict(drift_fcw=STRESS_DRIFT_FCW, learn_symbols=STRESS_LEARN_SYMBOLS) if stress else
+                   dict(learn_symbols=LEARN_SYMBOLS[case.rate_msym]))
     stream = build_stream(case.seed, case.modulation, case.rolloff, gaps, noise_blockage=noise, paths=paths,
                           rate_msym=case.rate_msym, **stream_args)
     bench, registers = await open_run(dut, case.seed, case.rolloff, paths, SPARSE_CYCLES[case.rate_msym],

@@ -119,17 +119,18 @@ because its proofs take about 33 minutes.
 | first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | 54 of 60 returns in the same 15 runs (listed) | `make reacquisition` |
 | cold timing and carrier lock at roll-off 0.05 and 0.10, QPSK at 6 dB, top level | at most 2,048 symbols | 1,460 and 1,459 symbols | `make test` (`top::timing_cold_rolloff_*`) |
 | warm relock at roll-off 0.05, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, median 136, worst 201 | `make targets` (`timing/bench::warm_rate_r005`) |
-| warm relock at roll-off 0.10, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, worst 168 (before the timing rate change, not run again) | `make targets` (`timing/bench::warm_rate_r010`) |
-| timing rate at the gear change after a cold start, QPSK 6 dB, every roll-off, three seeds, against a 50 ppm clock | (reported) | the tracking gear starts from 0 ppm in all 12 runs because the slope lands at 1,160 to 1,544 symbols, after the gear change; the slope then reads -13.5 to +83.1 ppm; timing error 512 symbols after the gear change -0.011 to +0.200 samples (listed) | `make targets` (`timing/bench::rate_cold_6db`) |
+| warm relock at roll-off 0.10, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, median 72, worst 168 | `make targets` (`timing/bench::warm_rate_r010`) |
+| cold timing rate after a cold start, QPSK 6 dB, every roll-off, three seeds, span 2,048 symbols, against a 50 ppm clock | (reported) | rate error +50 ppm at the gear change in all 12 runs (the tracking gear starts from the held rate); -14.0 to +1.6 ppm once the slope lands, 4,217 to 4,553 symbols after the cold start; timing error 512 symbols after the gear change -0.065 to +0.423 samples | `make targets` (`timing/bench::rate_cold_6db`) |
 | carrier lock drops of a locked loop, QPSK and BPSK 6 dB, 8PSK 14 dB, register reset counts (enter 1, leave 8) | none | none in 4,752, 4,752 and 1,752 windows | `make targets` (`carrier/bench::lock_missed_default`) |
-| offset store drift learned from a steady drift, store bench | (reported) | 37.36 FCW per tick for 37.3 | `make test` (`store`) |
+| offset store drift learned under the trust rule, 1,200 FCW per tick at STORE U = 4 and beta 3, top level | (reported) | 1,054 to 1,512 FCW per tick before the gap, single-path and diversity | `make test` (`top::drift_learned_then_long_gap`, `return_onto_selected_carrier`) |
 | symbol errors with unequal Es/N0 per path (QPSK 9.0 and 10.5 dB), diversity build | fewer than either path | 25 (path 0), 1 (path 1), 0 (selected) | `make targets` (`diversity/top::unequal_esn0`) |
-| RS symbol errors, path 0 alone / path 1 alone / selected, diversity build, 3 seeds of 48 codewords of RS(64,32) per pair: QPSK 6 and 10 dB; QPSK 11 and 8 dB with a 6 dB fade of path 0 over a quarter of each payload and no blockage flag | selected fewer than the better path alone | 1,604/75/50 (per seed 14 to 19 against 20 to 29); 650/443/106; the other four Es/N0 pairs and the two pairs with an erasure threshold were not run | `make diversity-gain` |
+| RS symbol errors summed over 3 seeds of 48 codewords of RS(64,32), path 0 alone / path 1 alone / selected, diversity build, on `b8496c1` (the selection logic is unchanged since): QPSK 7 and 7 dB; 7 and 9; 6 and 10; 8PSK 12 and 12; 11 and 14; QPSK 7 and 9 with erasure below reliability 136; 8PSK 12 and 12 with erasure below 136; QPSK 11 and 8 with a 6 dB fade of path 0 over a quarter of each payload and no blockage flag | selected fewer than the better path alone, in every pair | 973/924/348; 884/160/65; 1,604/75/50; 812/821/308; 1,355/170/106; 2,989/610/161; 2,890/2,867/746; 650/443/106. Met in every pair and in every seed (per seed the selected stream has 14 to 267 against the better path's 20 to 930) | `make diversity-gain` |
 | EVM against the floating-point receiver at Es/N0 30 dB (QPSK) | -40 dB | -74.3 dB | `make evm` |
 | implementation loss at SER 1e-2, QPSK | 0.5 dB | 0.07 dB | `make implementation-loss` |
 | implementation loss at SER 1e-2, 8PSK | 0.5 dB | 0.22 dB | `make implementation-loss` |
+| share of bursts with a blocked next unique word passed unverified, 400 bursts per point, half of them with a 2 pi/M slip forced in their last symbols, at the VERDICT reset values | clean bursts pass at the lowest Es/N0, slipped ones do not | clean: BPSK 6 dB 0.935, QPSK 8.5 dB 0.975, 8PSK 14 dB 1.000, and 0.005 to 0.015 at 3 dB below; slipped: 0.900, 0.940 and 0.995, about as often as clean ones (listed) | `make verdict-threshold` |
 | carrier loop noise bandwidth, acquisition and tracking gears | within 10 % | -1.1 % and +0.2 % | `make targets` |
-| timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | +0.1 % and +0.7 % | `make targets` (`timing/bench::bandwidth_*`) |
+| timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | +0.1 % and 0.0 % (after the cold slope change) | `make targets` (`timing/bench::bandwidth_*`) |
 | derotator worst spur over 8 FCWs | below -80 dBc | -100.2 dBc | `make targets` |
 | RS decoder throughput at n = 33, p = 32 and n = 255 | 1 byte per cycle | 1.000 byte per cycle | `make test` |
 | setup slack at 2,500 ps, slow corner, before layout | no negative slack | +718.0 ps, whole single-path block (459,216 cells) and +688.6 ps, whole diversity build (880,427 cells), both on the tree before the timing rate, likelihood and verdict changes (`doc/implementation.rst`) | `make synth` |
@@ -146,17 +147,16 @@ bandwidth and the spur were not measured again.
 | issue | reason |
 |---|---|
 | 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `top::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB. |
-| cold timing rate | the slope between two full-window estimates 1,024 symbols apart spreads by 40 to 80 ppm at Es/N0 6 dB and lands after the gear change, so the tracking gear starts from the rate held at the restart (0 after reset). `timing/bench::rate_cold_6db` is a listed failure |
+| cold timing rate | the tracking gear starts a cold acquisition from the rate held at the restart (0 ppm after reset), because no slope over the 105 to 585 symbols before a cold lock is better than about 900 ppm at 6 dB. The measured slope replaces it 4,217 to 4,553 symbols after the cold start, and a blockage before that abandons it, after which the rate is learned by the loop alone. At 6 dB the tracking gear's own rate wanders by 30 to 44 ppm RMS at roll-off 0.35 (L = 128) |
 | roll-off 0.05 and 0.10 after a long return | beyond PHASE_GAP (20 ticks at reset) a return has no held phase and relocks on its first estimates alone, in about 280 symbols at roll-off 0.05. `top::qpsk_r005_100m_s1` (281 symbols after the 2 s gap) and `top::timing_warm_rolloff_005` (278.5 symbols after 100 ms, a frame after it not delivered) are listed failures after the window weights, each loop taking its own tracking gear and the rate kept per carrier |
-| held phase through short gaps | PHASE_GAP (20 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 30 ppm moves it 1.2 samples. A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
+| held phase through short gaps | PHASE_GAP (20 ticks, from 30 ppm of tracked rate error, while the tracking gear's rate now wanders by up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 30 ppm moves it 1.2 samples. A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
 | reacquisition runs | 15 of the 48 defined runs of `make reacquisition` were made (seed 1 only), and on the tree before the timing rate, likelihood and verdict changes. Of those, 11 miss the 256-symbol target or the clean first burst in at least one gap, and they are listed: `top::qpsk_r005_100m_s1`, `top::qpsk_r010_100m_s1`, `top::bpsk_r020_1m_s1` and seven diversity runs. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0. A bad return can leave a learned drift of -14,117 FCW per tick against +200, and since the channel moves by the stored drift the bench hides part of that error. The four zero-input runs were not made |
-| offset store drift learning is noisy | with the test settings (update every 16 ticks) the learned drift wanders by several hundred FCW per tick around the true value, and a path whose lock detector keeps dropping learns nothing. The drift update saturates but is not counted in the saturation count, because the store has no saturation output |
-| unverified verdicts | a burst whose next unique word is blocked passes as unverified when its last 64 unblocked payload symbols had a valid short-window Es/N0 at or above VERDICT (reset 0x20, 6 dB, chosen by reasoning and not measured). One threshold serves every modulation. A slip above the threshold reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule |
+| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick, so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. The lock-drop test checks the entry from the fall of the lock, because an update whose interval ended before the fall is a trusted one. The store's shifts and the prediction round toward minus infinity, not to even |
+| unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares. At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. 6.5 % of clean BPSK and 2.5 % of clean QPSK bursts at the lowest Es/N0 are slipped and erased at a blocked unique word. A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule |
 | running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
 | diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy shown at a unique word that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Bytes of an unverified copy, or of a copy slipped with no unique word to show it, pass unchecked when the other copy is verified. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s. A header error that passes the CRC is caught only when the other path decoded the same burst. We have not shown whether paths at one byte in eight cycles ever reach the input drops and cuts of a full FIFO |
-| selection gain measured in part | only QPSK 6 and 10 dB and the fade pair were run (three seeds each, met). The other four Es/N0 pairs and the two pairs with an erasure threshold, which exercise the choice of the unerased copy, are not measured |
 | deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased |
-| mutants | no survivor is open and all 44 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. No row was drawn for the new timing rate, likelihood weight and verdict logic. `run_mutants.py` does not check that a row's test passes on the unmutated tree |
+| mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic changed last. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
 | coverage | `make coverage` is not part of `make ci`, because a coverage build of the path model was still compiling after 22 minutes in a `make ci` run on eight cores and the whole-block simulations take 2.75 to 2.78 times the CPU with coverage (the RS bench 2.05 times). No full coverage run has been made. Partial data (25 tests of a whole run and 12 runs of mapped tests, on the tree before the timing rate, likelihood and verdict changes) reach 87.8 % of lines and 90.8 % of branches, with the acquisition controller (69.0 % / 71.6 %), demapper (53.3 % of lines), frame sync (79.6 % / 81.8 %) and selector (74.4 % / 71.2 %) under 90 %, and 34 of the 83 cover points of the test plan hit. No test was added for those units. `dv/coverage_known.txt` is not written, so `make coverage` fails on every miss |
 | layout (`make pnr`) | only `bgl_acq_ctrl` finished (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin). The deinterleaver with its eight macros reached global route with +983.8 ps and was stopped in detailed route. No other unit was run. The RS decoder, the FFT and the selector are past 40,000 cells with no parameter that reduces them, the search accumulator is not a module of its own, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
