@@ -11,10 +11,9 @@ from path_cocotb import (FCW_PER_RS, PSK8, QPSK, TARGET_SYMBOLS, Case, config, d
 WARM_TARGET_SYMBOLS = 256
 ESN0_QPSK_DB = 8.5  # reacquisition conditions of the interface specification
 
-# fields that the shared path configuration may not fill: STORE 0x318 (an update every 256 ticks,
-# because the reset interval of 1,024 ticks is longer than this bench's traffic before a gap) and
-# the CARRIER_LOCK lock_enter 1 and lock_leave 4
-RESET_FIELDS = {"acq": dict(store_update_log2=8, store_alpha_shift=1, store_beta_shift=3),
+# register reset values of fields that the shared path configuration may not fill (STORE 0x71A,
+# CARRIER_LOCK lock_enter 1 and lock_leave 4)
+RESET_FIELDS = {"acq": dict(store_update_log2=10, store_alpha_shift=1, store_beta_shift=7),
                 "carrier": dict(lock_enter=1, lock_leave=4)}
 
 
@@ -173,7 +172,9 @@ async def warm(dut, rolloff, seed, gap_symbols=400):
     # A tick is 64 cycles here, so the 400-symbol gap spans 25 ticks although the timing moves only by
     # 400 symbols of the 50 ppm clock; PHASE_GAP is raised to keep the held phase, as a real gap of
     # 400 symbols would.
-    bench = LockBench(dut, stimulus, path_config(case, GAP=5, PHASE_GAP=64), seed=seed)
+    # STORE with an update every 16 ticks (1,024 cycles): an entry is written one interval after the
+    # first accepted UW, and the reset interval of 1,024 ticks is longer than the traffic before the gap.
+    bench = LockBench(dut, stimulus, path_config(case, GAP=5, PHASE_GAP=64, STORE=0x314), seed=seed)
     await bench.start()
     watcher = cocotb.start_soon(bench.lock_after(marks["back"], 4 * WARM_TARGET_SYMBOLS))
     await bench.run(len(stimulus.re) + 20000)

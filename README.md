@@ -92,12 +92,12 @@ because its proofs take about 33 minutes.
 | ingest with DC removal, AGC and a blockage detector with hysteresis | built, unit tests |
 | 32-bit NCO derotator, RRC matched filter with four roll-offs | built, unit tests bit-exact against a model |
 | cold frequency search with a 256-point FFT on the M-th power | built, unit and path tests |
-| 16-carrier offset store with alpha-beta drift learning, the timing rate per carrier, extrapolation over the gap and register access | built, own bench against the model |
+| 16-carrier offset store with alpha-beta drift learning only from a trusted lock (a unique word with a valid header since the last withdrawal, both loops locked in their tracking gears over a whole update interval), a re-anchor at the first write, the timing rate per carrier, extrapolation over the gap, a restart on a carrier change and register access | built, own bench against the model, controller tests, top-level trust tests in both builds |
 | warm search from the stored prediction with the stored modulation order, retry of the other line | built, controller, path and top-level tests |
 | Oerder-Meyr blind timing with a two-gear tracker, a cold rate slope clamped by TIMING_RATE, the rate kept per carrier, the held phase used only below PHASE_GAP, cubic Farrow interpolator | built, unit, path and top-level tests at every roll-off |
 | carrier recovery with an M-th power seed, a two-gear decision-directed loop and a lock detector with hysteresis | built, unit tests |
 | demapper with a log-likelihood reliability weighted by a 64-symbol running Es/N0, erasure on the weighted code, M2M4 Es/N0 per burst | built, unit tests bit-exact against a fixed-point model |
-| frame sync, Golay header, descrambling, token stream, burst verdicts at the expected position of the next unique word (verified, slipped, deferred, or unverified by the short-window Es/N0 when that position is blocked) | built, unit and top-level tests in both builds |
+| frame sync, Golay header, descrambling, token stream, burst verdicts at the expected position of the next unique word (verified, slipped, deferred, or unverified by the short-window Es/N0 against a per-modulation VERDICT field when that position is blocked) | built, unit and top-level tests in both builds |
 | deinterleaver with two banks, erasure bits and a backstop counted in symbols, erasing a burst with no verdict at an early close | built, own bench |
 | RS errors-and-erasures decoder at one byte per cycle | built, own bench |
 | diversity selector with skew FIFOs, byte-level choice by likelihood, a verdict vote and timer | built, own bench, top-level tests of the diversity build for every single-path top-level test, the reacquisition corner tests with staggered and one-path blockages, selection gain measured in part |
@@ -105,7 +105,7 @@ because its proofs take about 33 minutes.
 | single-path and diversity builds from samples to decoded bytes | run end to end in the top-level tests |
 | acquisition trials during long blockages | built, unit and path tests |
 | formal proofs at small sizes: `bgl_fifo`, AXI4-Lite, report stream and selector input proved; deinterleaver, selector and RS decoder bounded | built, `make formal` in `make ci` (`doc/formal.rst`) |
-| line, branch and cover-point coverage of a test run against the test plan | built, `make coverage` outside `make ci` (`doc/test_plan.rst`); no full run yet |
+| line, branch and cover-point coverage of the CI test run against the test plan | built, the test stage of `make ci` runs instrumented builds and `make coverage` reports them (`doc/test_plan.rst`) |
 | unit-by-unit layout on ASAP7 and gate-level checks of the synthesized netlist | built, `make pnr`, `make gate-sim`, `make gate-reset`; one unit laid out, the gate-level checks not run on the whole netlist |
 
 ## Measured results
@@ -115,8 +115,8 @@ because its proofs take about 33 minutes.
 | cold acquisition at Es/N0 6 dB, BPSK and QPSK, M_acq = 4 | at most 2,048 symbols | 1,459 to 1,555 symbols | `make acquisition` |
 | cold acquisition at Es/N0 6 dB, 8PSK, M_acq = 8 | at most 2,048 symbols | 2,611 to 4,595 symbols, or no lock | `make acquisition` |
 | lowest Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all five test offsets | (reported) | 10 dB (9 dB misses one offset) | `make acquisition` |
-| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on and a random timing phase after each gap, both locks after the return | at most 256 symbols | 15 of the 48 defined runs made (seed 1, every 100 Msym/s case on both builds and three at 1 Msym/s), on the tree before the timing rate, likelihood and verdict changes: single-path worst 297 symbols, diversity worst 746 and one return with no lock; 11 of the 15 runs miss in at least one gap (listed) | `make reacquisition` |
-| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | 54 of 60 returns in the same 15 runs (listed) | `make reacquisition` |
+| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on, a random timing phase after each gap and the channel's own drift (300 Hz/s, and 12 FCW per tick in the stress run), both locks after the return | at most 256 symbols | 12 of the 48 nominal runs (single-path, seed 1) and the single-path stress run were made on this tree, and no diversity run. Met at every gap in 7 of the 13 (BPSK 0.20 at both rates, QPSK 0.20 and 0.35 at both rates, 100 Msym/s QPSK 0.20 only with the longer learning below, and the stress run: 169 to 200 symbols). Missed: QPSK 0.05 at 1 Msym/s 330 symbols, QPSK 0.10 at 1 Msym/s 268, 8PSK at 100 Msym/s 266, and QPSK 0.05 and 0.10 at 100 Msym/s up to 407 (listed). The 100 Msym/s runs other than QPSK 0.20 and 8PSK were made with 1,600 symbols of learning, too short for the store's first write, so their returns were cold | `make reacquisition` |
+| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | 46 of the 52 returns of the same runs (listed) | `make reacquisition` |
 | cold timing and carrier lock at roll-off 0.05 and 0.10, QPSK at 6 dB, top level | at most 2,048 symbols | 1,460 and 1,459 symbols | `make test` (`top::timing_cold_rolloff_*`) |
 | warm relock at roll-off 0.05, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, median 136, worst 201 | `make targets` (`timing/bench::warm_rate_r005`) |
 | warm relock at roll-off 0.10, 20 returns, QPSK 8.5 dB, timing bench | at most 256 symbols | 20 of 20, median 72, worst 168 | `make targets` (`timing/bench::warm_rate_r010`) |
@@ -125,6 +125,7 @@ because its proofs take about 33 minutes.
 | offset store drift learned under the trust rule, 1,200 FCW per tick at STORE U = 4 and beta 3, top level | (reported) | 1,054 to 1,512 FCW per tick before the gap, single-path and diversity | `make test` (`top::drift_learned_then_long_gap`, `return_onto_selected_carrier`) |
 | symbol errors with unequal Es/N0 per path (QPSK 9.0 and 10.5 dB), diversity build | fewer than either path | 25 (path 0), 1 (path 1), 0 (selected) | `make targets` (`diversity/top::unequal_esn0`) |
 | RS symbol errors summed over 3 seeds of 48 codewords of RS(64,32), path 0 alone / path 1 alone / selected, diversity build, on `b8496c1` (the selection logic is unchanged since): QPSK 7 and 7 dB; 7 and 9; 6 and 10; 8PSK 12 and 12; 11 and 14; QPSK 7 and 9 with erasure below reliability 136; 8PSK 12 and 12 with erasure below 136; QPSK 11 and 8 with a 6 dB fade of path 0 over a quarter of each payload and no blockage flag | selected fewer than the better path alone, in every pair | 973/924/348; 884/160/65; 1,604/75/50; 812/821/308; 1,355/170/106; 2,989/610/161; 2,890/2,867/746; 650/443/106. Met in every pair and in every seed (per seed the selected stream has 14 to 267 against the better path's 20 to 930) | `make diversity-gain` |
+| stored drift before each gap in the stress run (12 FCW per tick at 1 Msym/s, 240 ms of learning), and the frequency error of the prediction at each return | within 1.05 FCW per tick (a quarter of the warm window's half-width over 2 s) | 11.83 FCW per tick; prediction errors +6.6e-7 to -3.4e-4 Rs, all four returns warm within 175 symbols | `make reacquisition` (`reacq-qpsk_r020_1m_s1_stress`) |
 | EVM against the floating-point receiver at Es/N0 30 dB (QPSK) | -40 dB | -74.3 dB | `make evm` |
 | implementation loss at SER 1e-2, QPSK | 0.5 dB | 0.07 dB | `make implementation-loss` |
 | implementation loss at SER 1e-2, 8PSK | 0.5 dB | 0.22 dB | `make implementation-loss` |
@@ -150,7 +151,7 @@ bandwidth and the spur were not measured again.
 | cold timing rate | the tracking gear starts a cold acquisition from the rate held at the restart (0 ppm after reset), because no slope over the 105 to 585 symbols before a cold lock is better than about 900 ppm at 6 dB. The measured slope replaces it 4,217 to 4,553 symbols after the cold start, and a blockage before that abandons it, after which the rate is learned by the loop alone. At 6 dB the tracking gear's own rate wanders by 30 to 44 ppm RMS at roll-off 0.35 (L = 128) |
 | roll-off 0.05 and 0.10 after a long return | beyond PHASE_GAP (20 ticks at reset) a return has no held phase and relocks on its first estimates alone, in about 280 symbols at roll-off 0.05. `top::qpsk_r005_100m_s1` (281 symbols after the 2 s gap) and `top::timing_warm_rolloff_005` (278.5 symbols after 100 ms, a frame after it not delivered) are listed failures after the window weights, each loop taking its own tracking gear and the rate kept per carrier |
 | held phase through short gaps | PHASE_GAP (20 ticks, from 30 ppm of tracked rate error, while the tracking gear's rate now wanders by up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 30 ppm moves it 1.2 samples. A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
-| reacquisition runs | 15 of the 48 defined runs of `make reacquisition` were made (seed 1 only), and on the tree before the timing rate, likelihood and verdict changes. Of those, 11 miss the 256-symbol target or the clean first burst in at least one gap, and they are listed: `top::qpsk_r005_100m_s1`, `top::qpsk_r010_100m_s1`, `top::bpsk_r020_1m_s1` and seven diversity runs. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0. A bad return can leave a learned drift of -14,117 FCW per tick against +200, and since the channel moves by the stored drift the bench hides part of that error. The four zero-input runs were not made |
+| reacquisition runs | only 12 of the 48 nominal runs of `make reacquisition` (the single-path runs of seed 1) and the single-path stress run were made on this tree, and none of the diversity build; the listed reasons of the diversity runs come from the earlier bench, which moved the channels by the stored drift. Missed: `top::qpsk_r005_1m_s1` (330 symbols), `top::qpsk_r010_1m_s1` (268), `top::8psk_r020_1m_s1` (first burst after the 1 s return), and at 100 Msym/s QPSK 0.05, 0.10 and 0.20 and 8PSK. At 100 Msym/s the store writes an entry only after 1,024 ticks (102,400 symbols) of trusted tracking, so the bench now drives 110,000 symbols of learning there; with it QPSK 0.20 returned warm in 185 to 187 symbols, but the 16 ticks of traffic between gaps write nothing, so the entry is stale at the 2 s return and that return goes cold. The zero-input runs were not made. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0 |
 | offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick, so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. The lock-drop test checks the entry from the fall of the lock, because an update whose interval ended before the fall is a trusted one. The store's shifts and the prediction round toward minus infinity, not to even |
 | unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares. At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. 6.5 % of clean BPSK and 2.5 % of clean QPSK bursts at the lowest Es/N0 are slipped and erased at a blocked unique word. A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule |
 | running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
