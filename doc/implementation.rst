@@ -341,6 +341,15 @@ is the block's tick input into the 32-bit tick counter. The diversity build
 adds a second path, the selector and the wider register file, so it is about
 1.9 times the single-path build in cells.
 
+The single-path build was synthesized again on a clone of ``b8496c1``, whose
+RTL has the timing rate, likelihood weight and verdict units but not the later
+changes to the offset store, the cold slope and the verdict fields. It has
+472,276 cells (47,684 of them flops), 90,963 um2 with the same macros, a worst
+setup slack of +734.4 ps from a derotator table register into the mixer
+(``u_derotator.trig_s6`` to ``im_cos_s7``), a worst input path of +955.9 ps
+(the tick input into the tick counter), no latch, no memory over 4,096 bits and
+no check problem, in 6,275 s. The diversity build was not run again.
+
 The runs shared the machine with simulations, so the run times are long. abc
 alone took more than 65 CPU-minutes for the single-path build and more than
 130 for the diversity build, which is why the earlier attempt at both builds
