@@ -561,16 +561,15 @@ read data holds while no read is made, as in the behavioural branch of
   ``rresp`` and ``irq_o``) must be 0 or 1 from the last reset cycle for 512
   cycles.
 
-The whole single-path synthesis for these checks was started on a clone of
-commit ``978b786`` and had not written its netlist when these results were
-written (its technology mapping alone ran for more than an hour on the loaded
-machine). So neither check has been run on the whole block. The reset bench
-was run on a hand-written stand-in for ``bgl_bdm`` (it passes with known
-outputs and fails with an unknown ``rresp``), which shows the bench and the
-target, not the netlist. The cell models were run in Icarus on the routed
-netlist of ``bgl_acq_ctrl`` with a throw-away bench of the same kind: with
-reset, none of its 25 outputs was unknown in 200 cycles, and without reset
-they stayed unknown, so the models start from X as intended.
+``make gate-reset`` passes on the whole single-path netlist of ``b8496c1``
+(472,276 cells, see Whole builds): every control output is known from the last
+reset cycle for 512 cycles. ``make gate-sim`` was not run on it, so no burst
+has been decoded by the netlist. Earlier the reset bench was run on a
+hand-written stand-in for ``bgl_bdm`` (it passes with known outputs and fails
+with an unknown ``rresp``), and the cell models were run in Icarus on the
+routed netlist of ``bgl_acq_ctrl``: with reset none of its 25 outputs was
+unknown in 200 cycles, and without reset they stayed unknown, so the models
+start from X as intended.
 
 Not run
 -------
@@ -578,6 +577,6 @@ Not run
 - ``bgl_matched_filter``, ``bgl_demod_path`` and the other sub-blocks were not
   run as tops of their own. They are inside the whole build.
 - Hold, the fast corner, recovery and removal are checked in layout only, and
-  only ``bgl_acq_ctrl`` has a finished layout (see Layout results).
-- ``make gate-sim`` and ``make gate-reset`` were not run on the whole netlist
-  (see Gate-level checks).
+  only ``bgl_acq_ctrl`` and ``bgl_deinterleaver`` have finished layouts (see
+  Layout results).
+- ``make gate-sim`` was not run on the whole netlist (see Gate-level checks).
