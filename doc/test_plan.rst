@@ -428,6 +428,50 @@ write the points as cover properties and keep covergroups out of the checkers.
      - a register write of the entry that the read address selects
      - ``store::store_register_access``
 
+.. list-table:: Offset store trust and carrier change
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - Point
+     - Event
+     - Test
+   * - ``u_store_cover.trust_write_anchor``
+     - the first write after trust opens re-anchors the entry
+     - ``store::store_gap_reanchor``
+   * - ``u_store_cover.trust_write_step``
+     - an alpha-beta write after a whole trusted interval
+     - ``store::store_trust_interval``
+   * - ``u_store_cover.trust_lost_mid_interval``
+     - trust falls inside an update interval, so no write
+     - ``top::trust_lock_drop``
+   * - ``u_store_cover.trust_withdrawn_restart``
+     - a restart pulse withdraws trust
+     - ``store::store_trust_withdrawal``
+   * - ``u_store_cover.trust_withdrawn_lock_loss``
+     - a loop leaving its lock withdraws trust
+     - ``diversity/top::trust_lock_drop_staggered``
+   * - ``u_store_cover.trust_withdrawn_gear_drop``
+     - a loop leaving its tracking gear withdraws trust
+     - ``store::store_trust_withdrawal``
+   * - ``u_store_cover.trust_withdrawn_carrier_change``
+     - a carrier select that differs from the entry withdraws trust
+     - ``diversity/top::trust_carrier_change_staggered``
+   * - ``u_store_cover.trust_update_dropped``
+     - a register write drops an update in flight
+     - ``store::store_register_meets_update``
+   * - ``u_store_cover.drift_saturated``
+     - the drift update saturates
+     - ``store::store_drift_saturation``
+   * - ``u_bgl_acq_ctrl_sva.carrier_change_in_search``
+     - a carrier change during a search restarts the path
+     - ``acq_ctrl::ctrl_carrier_change``
+   * - ``u_bgl_acq_ctrl_sva.carrier_change_in_track``
+     - a carrier change while tracking restarts the path
+     - ``acq_ctrl::ctrl_carrier_change``
+   * - ``u_bgl_acq_ctrl_sva.rate_load_at_warm_start``
+     - the stored timing rate is loaded at a warm start
+     - ``acq_ctrl::ctrl_timing_rate``
+
 .. list-table:: Reset
    :header-rows: 1
    :widths: 36 40 24
@@ -736,20 +780,20 @@ CPU-seconds on it. On the loaded machine a process that loaded the model,
 galois and the field took 7.2 CPU-seconds, and one that loaded the model alone
 took 1.7.
 
-First instrumented run
-----------------------
+Measured make ci
+----------------
 
-We ran the whole suite once on instrumented builds with ``BGL_COVERAGE=1
-BGL_BUILD_JOBS=2 pytest -n 3 -m "not target" dv/tests``, which is ``make
-regress`` at three workers. The machine was shared with other work at a load
-average of 18 to 31 on eight cores, and it has no compiler cache. Ten of the
-builds, the largest among them, were made in a first start of the run, which we
-stopped to add ``--coverage-per-instance``, and their times are taken from that
-start. 422 tests passed, and the three listed known failures failed as listed,
-so their data were dropped. ``make coverage`` merged the 331 data files in 19 s
-(18.3 CPU-seconds).
+We ran ``.ci/run`` on a clean clone of the tree with an empty HOME on an
+eight-core machine, with a layout paused and one single-core gate-level run
+beside it for part of the time. The test stage ran 458 tests on instrumented
+builds: 457 passed and the one listed known failure among them failed as
+listed. ``make coverage`` merged the 362 data files. The tree then differed
+from this one only in documents. The plan did not yet list the cover points
+of the offset store's trust rule and the controller's carrier change, so the
+report failed on them by name, and it was run again on the same data with the
+plan as it is now.
 
-.. list-table:: Coverage of the first instrumented run (``make coverage``)
+.. list-table:: Coverage of the ``make ci`` test stage (``make coverage``)
    :header-rows: 1
 
    * - Unit
@@ -768,14 +812,14 @@ so their data were dropped. ``make coverage`` merged the 331 data files in 19 s
      - 100.0 % (518 of 518)
      - 98.8 % (237 of 240)
    * - acquisition_control
-     - 97.6 % (331 of 339)
-     - 94.4 % (85 of 90)
+     - 99.4 % (345 of 347)
+     - 100.0 % (86 of 86)
    * - offset_store
-     - 98.9 % (187 of 189)
-     - 98.2 % (55 of 56)
+     - 100.0 % (241 of 241)
+     - 100.0 % (68 of 68)
    * - timing
-     - 99.0 % (388 of 392)
-     - 100.0 % (130 of 130)
+     - 99.0 % (402 of 406)
+     - 100.0 % (138 of 138)
    * - interpolator
      - 100.0 % (126 of 126)
      - 100.0 % (46 of 46)
@@ -783,10 +827,10 @@ so their data were dropped. ``make coverage`` merged the 331 data files in 19 s
      - 98.8 % (415 of 420)
      - 99.3 % (141 of 142)
    * - demapper
-     - 99.0 % (922 of 931)
-     - 98.1 % (102 of 104)
+     - 99.7 % (928 of 931)
+     - 100.0 % (104 of 104)
    * - frame_sync
-     - 100.0 % (845 of 845)
+     - 100.0 % (850 of 850)
      - 100.0 % (290 of 290)
    * - path
      - 100.0 % (26 of 26)
@@ -801,80 +845,48 @@ so their data were dropped. ``make coverage`` merged the 331 data files in 19 s
      - 100.0 % (348 of 348)
      - 100.0 % (140 of 140)
    * - registers
-     - 99.4 % (348 of 350)
+     - 99.4 % (350 of 352)
      - 96.5 % (83 of 86)
    * - common
      - 100.0 % (86 of 86)
      - 97.4 % (37 of 38)
-   * - whole
-     - 99.2 % (6317 of 6370)
-     - 98.6 % (1719 of 1744)
+   * - whole block
+     - 99.4 % (6,412 of 6,451)
+     - 99.0 % (1,743 of 1,760)
 
-Every unit and the whole block are above 90 % of lines and branches. 75 of
-the 83 cover points were hit, and ``make coverage`` fails on the eight below.
+Every unit is above 90 % of lines and branches, and all 96 cover points of the
+plan were hit. No line is excluded.
 
-.. list-table:: Cover points not hit
-   :header-rows: 1
-
-   * - Point
-     - Test named in the plan
-   * - ``u_dil_cover.code_change_bank_waiting``
-     - ``dil/bench::code_change_while_draining``
-   * - ``u_freq_search_saturate_cover.site0``
-     - ``top::saturation_overdrive``
-   * - ``u_demapper_saturate_cover.site1``
-     - ``top::saturation_overdrive``
-   * - ``u_regs_cover.race_counter_read_with_increment``
-     - ``top::register_races``
-   * - ``u_bdm_cover.report_selection_with_path``
-     - ``diversity/top::both_clean``
-   * - ``u_bdm_cover.reset_mid_output``
-     - ``top::reset_mid_traffic``
-   * - ``u_div_cover.reset_mid_traffic``
-     - ``diversity/select::reset_mid_traffic``
-   * - ``u_bdm_cover.path_blocked_whole_frame``
-     - ``diversity/top::one_path_frame_blocked``
-
-The run took 98.5 CPU-minutes, of which 44.9 were the 29 builds and 49.5 the
-334 simulations. The second start took 54.6 minutes of wall time. Against the
-duration table of the uninstrumented run, the simulations took 0.98 times the
-CPU in all. The RS decoder bench took 2.1 times, and most other benches took
-less. We did not separate the cost of coverage from the saving of the late
-galois load.
-
-``make ci`` was not run with these changes, so its figures below are estimates.
-In ``make ci`` the compiler cache serves the run-time library, which took about
-40 CPU-seconds of every build here. The mutant copies now run on instrumented
-builds. Of the mutant rows we ran only M15 that way, which was killed in 48
-CPU-seconds with its build and no compiler cache, so the mutant stage is not
-measured. The figures of formal, elab and lint are those of the last ``make
-ci`` before these changes, whose stages did not change.
-
-.. list-table:: Estimated make ci on eight cores
+.. list-table:: Stages of the measured ``make ci``
    :header-rows: 1
 
    * - Stage
-     - CPU-minutes
-     - Basis
-   * - test
-     - about 80
-     - 98.5 measured, less 28 run-time library builds of about 40 s
+     - Wall (s)
+     - CPU (s)
+   * - lint
+     - 49
+     - 48
+   * - elab
+     - 67
+     - 70
+   * - formal
+     - 131
+     - 237
+   * - mutants (54 rows)
+     - 750
+     - 2,680
+   * - test (458 tests, instrumented)
+     - 1,163
+     - 5,853
    * - coverage
-     - 0.3
-     - measured on the data of this run
-   * - mutants
-     - about 35 to 40
-     - 29.2 uninstrumented, with the RS bench rows at 2.1 times
-   * - formal, elab, lint
-     - 3.7, 1.4, 0.9
-     - last ``make ci``
+     - 24
+     - 24
    * - all
-     - about 125
-     - budget 150
+     - 1,187
+     - 8,912 (148.5 CPU-minutes)
 
-The test stage alone would take about 8 minutes on eight workers, by list
-scheduling of the measured build and test times in the order that
-``--longest-first`` gives, without the other stages beside it. With those
-stages, and scaled from the 13.7 minutes of the last ``make ci`` at 105
-CPU-minutes, we expect about 16 to 20 minutes, within the 30 minutes of the
-budget.
+The test stage starts first and runs beside lint, elab, formal and the
+mutants, so the wall of the whole is about that of the test stage. The whole
+``.ci/run``, with the package installs, took 20.7 minutes and 149.4
+CPU-minutes. On a two-core machine the same work would take at least 75
+minutes.

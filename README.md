@@ -137,8 +137,10 @@ because its proofs take about 33 minutes.
 | setup slack at 2,500 ps, slow corner, before layout | no negative slack | +734.4 ps, whole single-path block (472,276 cells) on `b8496c1`, before the store, cold slope and verdict field changes; +688.6 ps, whole diversity build (880,427 cells), on an older tree (`doc/implementation.rst`) | `make synth` |
 | whole single-path netlist from unknown state through reset, Icarus with the ASAP7 cell models | every control output known | known from the last reset cycle for 512 cycles, netlist of `b8496c1` | `make gate-reset` |
 | layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast); `bgl_deinterleaver` with eight macros (9,467 cells): setup +641.1 / +1,683.7 ps, hold +83.1 / +11.7 ps; both with no DRC and every net routed; no other unit finished | `make pnr` |
+| line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.4 % of lines and 99.0 % of branches; lowest units the selector (96.3 % / 95.0 %) and the registers (99.4 % / 96.5 %); no exclusion | `make ci` (`make coverage`) |
+| cover points of the test plan | every one hit | 96 of 96 | `make ci` (`make coverage`) |
 | formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass in 3.6 CPU-minutes: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34 | `make formal` |
-| `make ci` (lint, elab, formal, 44 mutant rows, 425 tests) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 150 CPU-minutes | 13.7 minutes and 105.4 CPU-minutes: tests 70.3, mutants 29.2, formal 3.7, elab 1.4, lint 0.9; 422 tests passed and 3 listed failures were xfail; without coverage, which is not in `make ci` | `make ci` |
+| `make ci` (lint, elab, formal, 54 mutant rows, 458 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 150 CPU-minutes | 19.8 minutes and 148.5 CPU-minutes (the whole `.ci/run` 20.7 minutes and 149.4 CPU-minutes): tests 97.6, mutants 44.7, formal 4.0, elab 1.2, lint 0.8, coverage 0.4; 457 tests passed and 1 listed failure was xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
 
 The EVM and implementation loss were measured after the timing rate change and
 before the likelihood weight and the verdict changes. The carrier loop
@@ -160,9 +162,9 @@ bandwidth and the spur were not measured again.
 | deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased |
 | mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic changed last. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
-| coverage | `make coverage` is not part of `make ci`, because a coverage build of the path model was still compiling after 22 minutes in a `make ci` run on eight cores and the whole-block simulations take 2.75 to 2.78 times the CPU with coverage (the RS bench 2.05 times). No full coverage run has been made. Partial data (25 tests of a whole run and 12 runs of mapped tests, on the tree before the timing rate, likelihood and verdict changes) reach 87.8 % of lines and 90.8 % of branches, with the acquisition controller (69.0 % / 71.6 %), demapper (53.3 % of lines), frame sync (79.6 % / 81.8 %) and selector (74.4 % / 71.2 %) under 90 %, and 34 of the 83 cover points of the test plan hit. No test was added for those units. `dv/coverage_known.txt` is not written, so `make coverage` fails on every miss |
+| coverage | every unit is above 90 % and every cover point of the plan is hit, from the test stage of `make ci`. The offset store's drift saturation point is also hit by the cold path tests (`path::cold_qpsk` and others), so the drift update saturates in ordinary cold runs of the path bench; we did not find out why |
 | layout (`make pnr`) | only `bgl_acq_ctrl` (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin) and `bgl_deinterleaver` with its eight macros finished. The derotator's layout was in detailed routing when this was written. No other unit was run. The RS decoder, the FFT and the selector are past 40,000 cells with no parameter that reduces them, the search accumulator is not a module of its own, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
 | gate-level checks | `make gate-reset` passes on the whole single-path netlist of `b8496c1` (every control output known from the last reset cycle for 512 cycles), which is not the final RTL. `make gate-sim` was not run, so no burst has been decoded by the netlist |
 | whole builds not run again after the last RTL changes | the single-path build was synthesized on `b8496c1` and the diversity build on an older tree, so the offset store's trust logic, the cold slope averaging and the per-modulation verdict compare have no whole-build synthesis figure |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
-| CI time | `make ci` took 13.7 minutes and 105.4 CPU-minutes on eight cores, so on two cores it needs at least 53 minutes. It does not include coverage (see coverage above). The five surviving mutant rows still run every test in their lists. Each test process spends about 6 CPU-seconds importing galois and compiling its field. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
+| CI time | `make ci` took 19.8 minutes and 148.5 CPU-minutes on eight cores with coverage, just inside the 150 CPU-minutes, so on two cores it needs at least 75 minutes. The mutant stage runs instrumented and is the second largest (44.7 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
