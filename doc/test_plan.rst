@@ -889,4 +889,8 @@ The test stage starts first and runs beside lint, elab, formal and the
 mutants, so the wall of the whole is about that of the test stage. The whole
 ``.ci/run``, with the package installs, took 20.7 minutes and 149.4
 CPU-minutes. On a two-core machine the same work would take at least 75
-minutes.
+minutes. A second ``.ci/run`` on the commit that lists those cover points
+passed in full: 457 tests passed and one listed failure was xfail, 96 of 96
+cover points were hit with the coverage figures above, and ``make ci`` took
+18.9 minutes and 145.4 CPU-minutes (the whole ``.ci/run`` 19.6 minutes and
+146.1 CPU-minutes).

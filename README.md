@@ -140,7 +140,7 @@ because its proofs take about 33 minutes.
 | line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.4 % of lines and 99.0 % of branches; lowest units the selector (96.3 % / 95.0 %) and the registers (99.4 % / 96.5 %); no exclusion | `make ci` (`make coverage`) |
 | cover points of the test plan | every one hit | 96 of 96 | `make ci` (`make coverage`) |
 | formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass in 3.6 CPU-minutes: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34 | `make formal` |
-| `make ci` (lint, elab, formal, 54 mutant rows, 458 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 150 CPU-minutes | 19.8 minutes and 148.5 CPU-minutes (the whole `.ci/run` 20.7 minutes and 149.4 CPU-minutes): tests 97.6, mutants 44.7, formal 4.0, elab 1.2, lint 0.8, coverage 0.4; 457 tests passed and 1 listed failure was xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
+| `make ci` (lint, elab, formal, 54 mutant rows, 458 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 150 CPU-minutes | 18.9 minutes and 145.4 CPU-minutes on `b5261f9` (the whole `.ci/run` 19.6 minutes and 146.1 CPU-minutes): tests 95.8, mutants 43.7, formal 3.6, elab 1.2, lint 0.7, coverage 0.4; 457 tests passed and 1 listed failure was xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
 
 The EVM and implementation loss were measured after the timing rate change and
 before the likelihood weight and the verdict changes. The carrier loop
@@ -167,4 +167,4 @@ bandwidth and the spur were not measured again.
 | gate-level checks | `make gate-reset` passes on the whole single-path netlist of `b8496c1` (every control output known from the last reset cycle for 512 cycles), which is not the final RTL. `make gate-sim` was not run, so no burst has been decoded by the netlist |
 | whole builds not run again after the last RTL changes | the single-path build was synthesized on `b8496c1` and the diversity build on an older tree, so the offset store's trust logic, the cold slope averaging and the per-modulation verdict compare have no whole-build synthesis figure |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
-| CI time | `make ci` took 19.8 minutes and 148.5 CPU-minutes on eight cores with coverage, just inside the 150 CPU-minutes, so on two cores it needs at least 75 minutes. The mutant stage runs instrumented and is the second largest (44.7 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
+| CI time | `make ci` took 18.9 minutes and 145.4 CPU-minutes on eight cores with coverage, just inside the 150 CPU-minutes, so on two cores it needs at least 73 minutes. The mutant stage runs instrumented and is the second largest (44.7 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
