@@ -163,7 +163,7 @@ bandwidth and the spur were not measured again.
 | mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic changed last. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
 | coverage | every unit is above 90 % and every cover point of the plan is hit, from the test stage of `make ci`. The offset store's drift saturation point is also hit by the cold path tests (`path::cold_qpsk` and others), so the drift update saturates in ordinary cold runs of the path bench; we did not find out why |
-| layout (`make pnr`) | only `bgl_acq_ctrl` (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin) and `bgl_deinterleaver` with its eight macros finished. The derotator's layout was in detailed routing when this was written. No other unit was run. The RS decoder, the FFT and the selector are past 40,000 cells with no parameter that reduces them, the search accumulator is not a module of its own, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
+| layout (`make pnr`) | only `bgl_acq_ctrl` (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin) and `bgl_deinterleaver` with its eight macros finished. The derotator's layout was stopped in detailed routing to leave the machine to the final CI run. No other unit was run. The RS decoder, the FFT and the selector are past 40,000 cells with no parameter that reduces them, the search accumulator is not a module of its own, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
 | gate-level checks | `make gate-reset` passes on the whole single-path netlist of `b8496c1` (every control output known from the last reset cycle for 512 cycles), which is not the final RTL. `make gate-sim` was not run, so no burst has been decoded by the netlist |
 | whole builds not run again after the last RTL changes | the single-path build was synthesized on `b8496c1` and the diversity build on an older tree, so the offset store's trust logic, the cold slope averaging and the per-modulation verdict compare have no whole-build synthesis figure |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
