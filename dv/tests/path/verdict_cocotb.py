@@ -4,8 +4,7 @@ from collections import deque
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from bgl_sim import BUILD
 from path_bench import TOK_UNVERIFIED, PathBench, Stimulus
@@ -83,25 +82,6 @@ class VerdictBench(PathBench):
         self.verdicts = []  # (frame counter, lowest code, kind, given at a restart, rule)
         self.mismatches = []
 
-    async def start(self):
-        dut = self.dut
-        dut.rst_ni.value = 0
-        dut.sample_valid_i.value = 0
-        dut.sample_i.value = 0
-        dut.tick_i.value = 0
-        dut.tick_count_i.value = 0
-        dut.stat_clear_i.value = 0
-        for name in ("write", "addr", "wdata", "wstrb", "raddr"):
-            getattr(dut, f"regs_store_{name}_i").value = 0
-        dut.cfg_i.value = self.cfg_layout.pack(self.config)
-        cocotb.start_soon(Clock(dut.clk_i, 2.5, unit="ns").start())
-        for _ in range(8):
-            await RisingEdge(dut.clk_i)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        cocotb.start_soon(self._drive())
-        cocotb.start_soon(self._watch())
-
     def threshold(self, modulation):
         return self.config["frame"][VERDICT_FIELDS[modulation]]
 
@@ -109,7 +89,7 @@ class VerdictBench(PathBench):
         last = self.codes[-QUALITY_SYMBOLS:]
         return min(last) if last else -1
 
-    async def _watch(self):
+    async def _monitor(self):  # replaces the path bench's monitor
         frame_sync = self.dut.u_frame_sync
         payload = frame_sync.u_frame_payload
         lock = frame_sync.u_frame_lock
