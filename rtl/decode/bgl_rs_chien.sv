@@ -2,6 +2,7 @@
 module bgl_rs_chien
   import bgl_pkg::*;
 #(
+    parameter int unsigned PARITY_CAPACITY = MAX_PARITY,
     parameter int unsigned STATUS_DEPTH = 8,
     localparam int unsigned STATUS_COUNT_WIDTH = $clog2(STATUS_DEPTH + 1)
 ) (
@@ -24,6 +25,8 @@ module bgl_rs_chien
     output rs_status_t                           chien_out_status_o
 );
 
+  localparam int unsigned SYNDROMES = PARITY_CAPACITY;  // terms above stay zero in the structs
+  localparam int unsigned ERRATA_TERMS = PARITY_CAPACITY + 1;
   localparam int unsigned RING_WORDS = 1 << RS_ERROR_ADDR_WIDTH;
   localparam int unsigned FREE_WIDTH = RS_ERROR_ADDR_WIDTH + 1;
   localparam int unsigned LANE_WIDTH = $clog2(RS_WORD_BYTES);
@@ -106,13 +109,13 @@ module bgl_rs_chien
   // ---------------------------------------------------------------------------
   // positions go from x^0 (last parity byte) up to x^(n-1) (byte 0), so term
   // j is multiplied by alpha^-j each cycle
-  gf_t [RS_ERRATA_TERMS-1:0] locator_terms_q;
-  gf_t [RS_ERRATA_TERMS-1:0] locator_stepped;
-  gf_t [   RS_SYNDROMES-1:0] evaluator_terms_q;
-  gf_t [   RS_SYNDROMES-1:0] evaluator_stepped;
-  gf_t [   RS_SYNDROMES-1:0] evaluator_masked;
+  gf_t [ERRATA_TERMS-1:0] locator_terms_q;
+  gf_t [ERRATA_TERMS-1:0] locator_stepped;
+  gf_t [   SYNDROMES-1:0] evaluator_terms_q;
+  gf_t [   SYNDROMES-1:0] evaluator_stepped;
+  gf_t [   SYNDROMES-1:0] evaluator_masked;
 
-  for (genvar j = 0; j < RS_ERRATA_TERMS; j++) begin : g_locator
+  for (genvar j = 0; j < ERRATA_TERMS; j++) begin : g_locator
     localparam gf_t STEP = gf256_alpha_power((255 - j) % 255);
 
     bgl_gf256_mul u_step (
@@ -122,7 +125,7 @@ module bgl_rs_chien
     );
   end
 
-  for (genvar j = 0; j < RS_SYNDROMES; j++) begin : g_evaluator
+  for (genvar j = 0; j < SYNDROMES; j++) begin : g_evaluator
     localparam gf_t STEP = gf256_alpha_power((255 - j) % 255);
 
     bgl_gf256_mul u_step (
@@ -153,7 +156,7 @@ module bgl_rs_chien
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      locator_terms_q           <= err_chien_result_i.errata_locator;
+      locator_terms_q           <= err_chien_result_i.errata_locator[ERRATA_TERMS-1:0];
       evaluator_terms_q         <= evaluator_masked;
       front_tag_q.info          <= err_chien_result_i.info;
       front_tag_q.error_base    <= head_q;
@@ -176,13 +179,13 @@ module bgl_rs_chien
     locator_sum     = '0;
     locator_odd_sum = '0;
     evaluator_sum   = '0;
-    for (int j = 0; j < RS_ERRATA_TERMS; j++) begin
+    for (int j = 0; j < ERRATA_TERMS; j++) begin
       locator_sum = locator_sum ^ locator_terms_q[j];
       if (j % 2 == 1) begin
         locator_odd_sum = locator_odd_sum ^ locator_terms_q[j];
       end
     end
-    for (int j = 0; j < RS_SYNDROMES; j++) begin
+    for (int j = 0; j < SYNDROMES; j++) begin
       evaluator_sum = evaluator_sum ^ evaluator_terms_q[j];
     end
   end

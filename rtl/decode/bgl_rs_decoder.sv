@@ -1,7 +1,9 @@
 // Reed-Solomon errors-and-erasures decoder, one codeword byte per cycle.
 module bgl_rs_decoder
   import bgl_pkg::*;
-(
+#(
+    parameter int unsigned PARITY_CAPACITY = MAX_PARITY  // largest p decoded
+) (
     input  logic              clk_i,
     input  logic              rst_ni,
     // codewords from the deinterleaver
@@ -73,7 +75,9 @@ module bgl_rs_decoder
   // ---------------------------------------------------------------------------
   // STAGES
   // ---------------------------------------------------------------------------
-  bgl_rs_syndrome u_syndrome (
+  bgl_rs_syndrome #(
+      .PARITY_CAPACITY(PARITY_CAPACITY)
+  ) u_syndrome (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .cw_valid_i             (cw_valid_i),
@@ -89,7 +93,9 @@ module bgl_rs_decoder
       .fney_syn_take_i        (fney_syn_take)
   );
 
-  bgl_rs_forney_syn u_forney_syn (
+  bgl_rs_forney_syn #(
+      .PARITY_CAPACITY(PARITY_CAPACITY)
+  ) u_forney_syn (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .syn_fney_valid_i (syn_fney_valid),
@@ -100,7 +106,9 @@ module bgl_rs_decoder
       .bm_fney_take_i   (bm_fney_take)
   );
 
-  bgl_rs_bm u_bm (
+  bgl_rs_bm #(
+      .PARITY_CAPACITY(PARITY_CAPACITY)
+  ) u_bm (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .fney_bm_valid_i (fney_bm_valid),
@@ -111,7 +119,9 @@ module bgl_rs_decoder
       .err_bm_take_i   (err_bm_take)
   );
 
-  bgl_rs_errata u_errata (
+  bgl_rs_errata #(
+      .PARITY_CAPACITY(PARITY_CAPACITY)
+  ) u_errata (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .bm_err_valid_i    (bm_err_valid),
@@ -123,7 +133,8 @@ module bgl_rs_decoder
   );
 
   bgl_rs_chien #(
-      .STATUS_DEPTH(STATUS_DEPTH)
+      .PARITY_CAPACITY(PARITY_CAPACITY),
+      .STATUS_DEPTH   (STATUS_DEPTH)
   ) u_chien (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),

@@ -1,7 +1,9 @@
 // RS input stage: syndromes, erasure locator and codeword buffer writes.
 module bgl_rs_syndrome
   import bgl_pkg::*;
-(
+#(
+    parameter int unsigned PARITY_CAPACITY = MAX_PARITY
+) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     // codeword beats
@@ -21,6 +23,10 @@ module bgl_rs_syndrome
     input  logic                                  fney_syn_take_i
 );
 
+  localparam int unsigned SYNDROMES = PARITY_CAPACITY;  // terms above stay zero in the structs
+  localparam int unsigned ERRATA_TERMS = PARITY_CAPACITY + 1;
+  localparam int unsigned SYNDROME_FIELD_WIDTH = RS_SYNDROMES * GF_WIDTH;
+  localparam int unsigned ERRATA_FIELD_WIDTH = RS_ERRATA_TERMS * GF_WIDTH;
   localparam int unsigned RING_WORDS = 1 << RS_DATA_ADDR_WIDTH;
   localparam int unsigned FREE_WIDTH = RS_DATA_ADDR_WIDTH + 1;
   localparam int unsigned LANE_WIDTH = $clog2(RS_WORD_BYTES);
@@ -40,7 +46,7 @@ module bgl_rs_syndrome
   endfunction
 
   localparam gf_t [255:0] LOCATION_ROM = location_table();
-  localparam gf_t [RS_ERRATA_TERMS-1:0] LOCATOR_ONE = (RS_ERRATA_TERMS * GF_WIDTH)'(1);
+  localparam gf_t [ERRATA_TERMS-1:0] LOCATOR_ONE = (ERRATA_TERMS * GF_WIDTH)'(1);
 
   // ---------------------------------------------------------------------------
   // INPUT SKID AND LOCATION ROM
@@ -192,11 +198,11 @@ module bgl_rs_syndrome
   // SYNDROMES
   // ---------------------------------------------------------------------------
   // Horner over the bytes, byte 0 is the highest power
-  gf_t [RS_SYNDROMES-1:0] syndromes_q;
-  gf_t [RS_SYNDROMES-1:0] syndromes_scaled;
-  gf_t [RS_SYNDROMES-1:0] syndromes_next;
+  gf_t [SYNDROMES-1:0] syndromes_q;
+  gf_t [SYNDROMES-1:0] syndromes_scaled;
+  gf_t [SYNDROMES-1:0] syndromes_next;
 
-  for (genvar j = 0; j < RS_SYNDROMES; j++) begin : g_syndrome
+  for (genvar j = 0; j < SYNDROMES; j++) begin : g_syndrome
     localparam gf_t ROOT = gf256_alpha_power(j);
 
     bgl_gf256_mul u_scale (
@@ -218,13 +224,13 @@ module bgl_rs_syndrome
   // ERASURE LOCATOR
   // ---------------------------------------------------------------------------
   // product of (1 + X x) over the erased bytes, X = alpha^(n-1-index)
-  gf_t                       location_q;
-  gf_t                       location_step;
-  gf_t                       location;
-  gf_t [RS_ERRATA_TERMS-1:0] locator_q;
-  gf_t [RS_ERRATA_TERMS-1:0] locator_base;
-  gf_t [RS_ERRATA_TERMS-1:0] locator_product;
-  gf_t [RS_ERRATA_TERMS-1:0] locator_next;
+  gf_t                    location_q;
+  gf_t                    location_step;
+  gf_t                    location;
+  gf_t [ERRATA_TERMS-1:0] locator_q;
+  gf_t [ERRATA_TERMS-1:0] locator_base;
+  gf_t [ERRATA_TERMS-1:0] locator_product;
+  gf_t [ERRATA_TERMS-1:0] locator_next;
 
   bgl_gf256_mul u_location_step (
       .a_i      (location_q),
@@ -236,7 +242,7 @@ module bgl_rs_syndrome
   assign locator_base = first ? LOCATOR_ONE : locator_q;
 
   assign locator_product[0] = '0;
-  for (genvar j = 1; j < RS_ERRATA_TERMS; j++) begin : g_locator
+  for (genvar j = 1; j < ERRATA_TERMS; j++) begin : g_locator
     bgl_gf256_mul u_term (
         .a_i      (location),
         .b_i      (locator_base[j-1]),
@@ -245,7 +251,7 @@ module bgl_rs_syndrome
   end
 
   always_comb begin
-    for (int j = 0; j < RS_ERRATA_TERMS; j++) begin
+    for (int j = 0; j < ERRATA_TERMS; j++) begin
       locator_next[j] = locator_base[j] ^ (beat_q.erased ? locator_product[j] : '0);
     end
   end
@@ -279,8 +285,8 @@ module bgl_rs_syndrome
       syn_fney_result_o.info.erasures    <= erasures_next;
       syn_fney_result_o.info.frame_first <= beat_q.frame_first;
       syn_fney_result_o.info.data_base   <= base_next;
-      syn_fney_result_o.syndromes        <= syndromes_next;
-      syn_fney_result_o.erasure_locator  <= locator_next;
+      syn_fney_result_o.syndromes        <= SYNDROME_FIELD_WIDTH'(syndromes_next);
+      syn_fney_result_o.erasure_locator  <= ERRATA_FIELD_WIDTH'(locator_next);
     end
   end
 
