@@ -1,7 +1,10 @@
 // Byte-level selection between the token streams of the two diversity paths.
 module bgl_div_select
   import bgl_pkg::*;
-(
+#(
+    parameter int unsigned BYTE_DEPTH = 192,  // skew FIFO bytes per path
+    parameter int unsigned CTRL_DEPTH = 16    // skew FIFO control tokens per path
+) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  div_cfg_t          cfg_i,
@@ -17,13 +20,13 @@ module bgl_div_select
 );
 
   localparam int unsigned PATHS = 2;
-  localparam int unsigned BYTE_DEPTH = 192;  // 192 x 17 bits
-  localparam int unsigned CTRL_DEPTH = 16;  // 16 x 50 bits
   localparam int unsigned BYTE_LEVEL_WIDTH = $clog2(BYTE_DEPTH + 1);
   localparam int unsigned CTRL_LEVEL_WIDTH = $clog2(CTRL_DEPTH + 1);
-  localparam int unsigned BYTE_FORCE = 176;
-  localparam int unsigned CTRL_FORCE = 12;
-  localparam int unsigned TIMEOUT_LIMIT = 160;  // a skew this large stays below BYTE_FORCE
+  localparam int unsigned BYTE_MARGIN = 16;
+  localparam int unsigned CTRL_MARGIN = 4;
+  localparam int unsigned BYTE_FORCE = BYTE_DEPTH - BYTE_MARGIN;
+  localparam int unsigned CTRL_FORCE = CTRL_DEPTH - CTRL_MARGIN;
+  localparam int unsigned TIMEOUT_LIMIT = BYTE_FORCE - BYTE_MARGIN;  // stays below BYTE_FORCE
   localparam int unsigned PAYLOAD_WIDTH = 11;
   localparam int unsigned KEY_WIDTH = 16;
   localparam int unsigned FRAME_WIDTH = 12;
