@@ -1,7 +1,9 @@
 // Streaming 256-point radix-2^2 single-path delay-feedback FFT, one sample per cycle.
 module bgl_fft256
   import bgl_pkg::*;
-(
+#(
+    parameter int unsigned DATA_WIDTH = SAMPLE_WIDTH  // rails after the first stage
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic        sample_valid_i,
@@ -17,9 +19,17 @@ module bgl_fft256
 
   localparam int unsigned STAGES = 4;
   localparam int unsigned POINTS = 256;
-  localparam int unsigned BF1_WIDTH = SAMPLE_WIDTH + 1;
-  localparam int unsigned BF2_WIDTH = SAMPLE_WIDTH + 2;
   localparam int unsigned MARK_WIDTH = 2;  // {real frame, search mark}
+  localparam int unsigned NARROW_SHIFT = SAMPLE_WIDTH - DATA_WIDTH;
+
+  typedef struct packed {
+    logic signed [DATA_WIDTH-1:0] im;
+    logic signed [DATA_WIDTH-1:0] re;
+  } data_t;
+
+  if (DATA_WIDTH > SAMPLE_WIDTH) begin : g_width_check
+    $error("bgl_fft256: DATA_WIDTH must not exceed SAMPLE_WIDTH");
+  end
 
   // ---------------------------------------------------------------------------
   // INPUT FRAMING
@@ -45,21 +55,26 @@ module bgl_fft256
   // STAGES
   // ---------------------------------------------------------------------------
   logic  [  STAGES:0]                 stage_valid;
-  cplx_t [  STAGES:0]                 stage_data;
+  data_t [  STAGES:1]                 stage_data;
   logic  [  STAGES:0][           7:0] stage_index;
   logic  [  STAGES:0][MARK_WIDTH-1:0] stage_mark;
   logic  [STAGES-1:0]                 round_saturate;
   logic  [STAGES-2:0]                 twiddle_saturate;
 
   assign stage_valid[0] = sample_valid_i;
-  assign stage_data[0]  = sample_i;
   assign stage_index[0] = in_index_q;
   assign stage_mark[0]  = {1'b1, in_mark};
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     localparam int unsigned DELAY1 = (POINTS / 2) >> (2 * s);
     localparam int unsigned DELAY2 = (POINTS / 4) >> (2 * s);
+    localparam int unsigned IN_WIDTH = (s == 0) ? SAMPLE_WIDTH : DATA_WIDTH;
+    localparam int unsigned BF1_WIDTH = IN_WIDTH + 1;
+    localparam int unsigned BF2_WIDTH = IN_WIDTH + 2;
+    localparam int unsigned ROUND_SHIFT = (s == 0) ? NARROW_SHIFT + 1 : 1;
 
+    logic signed [  IN_WIDTH-1:0] in_re;
+    logic signed [  IN_WIDTH-1:0] in_im;
     logic                         bf1_valid;
     logic signed [ BF1_WIDTH-1:0] bf1_re;
     logic signed [ BF1_WIDTH-1:0] bf1_im;
@@ -70,25 +85,33 @@ module bgl_fft256
     logic signed [ BF2_WIDTH-1:0] bf2_im;
     logic        [           7:0] bf2_index;
     logic        [MARK_WIDTH-1:0] bf2_mark;
-    cplx_t                        rounded;
+    data_t                        rounded;
     logic                         saturated_re;
     logic                         saturated_im;
     logic                         round_valid_q;
     logic                         round_saturate_q;
-    cplx_t                        round_data_q;
+    data_t                        round_data_q;
     logic        [           7:0] round_index_q;
     logic        [MARK_WIDTH-1:0] round_mark_q;
 
+    if (s == 0) begin : g_input
+      assign in_re = sample_i.re;
+      assign in_im = sample_i.im;
+    end else begin : g_inner
+      assign in_re = stage_data[s].re;
+      assign in_im = stage_data[s].im;
+    end
+
     bgl_fft256_bf #(
         .DELAY   (DELAY1),
-        .IN_WIDTH(SAMPLE_WIDTH),
+        .IN_WIDTH(IN_WIDTH),
         .ROTATE  (1'b0)
     ) u_bf1 (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (stage_valid[s]),
-        .in_re_i    (stage_data[s].re),
-        .in_im_i    (stage_data[s].im),
+        .in_re_i    (in_re),
+        .in_im_i    (in_im),
         .in_index_i (stage_index[s]),
         .in_mark_i  (stage_mark[s]),
         .out_valid_o(bf1_valid),
@@ -118,12 +141,13 @@ module bgl_fft256
     );
 
     // Scale by 1/2 per radix-2^2 stage, which keeps white noise at its level.
-    // Saturation counts only for real frames, because the delay lines hold
-    // unknown values after reset.
+    // A narrow FFT also drops the input bits below DATA_WIDTH here. Saturation
+    // counts only for real frames, because the delay lines hold unknown values
+    // after reset.
     bgl_round_sat #(
         .IN_WIDTH (BF2_WIDTH),
-        .OUT_WIDTH(SAMPLE_WIDTH),
-        .SHIFT    (1)
+        .OUT_WIDTH(DATA_WIDTH),
+        .SHIFT    (ROUND_SHIFT)
     ) u_round_re (
         .value_i    (bf2_re),
         .value_o    (rounded.re),
@@ -132,8 +156,8 @@ module bgl_fft256
 
     bgl_round_sat #(
         .IN_WIDTH (BF2_WIDTH),
-        .OUT_WIDTH(SAMPLE_WIDTH),
-        .SHIFT    (1)
+        .OUT_WIDTH(DATA_WIDTH),
+        .SHIFT    (ROUND_SHIFT)
     ) u_round_im (
         .value_i    (bf2_im),
         .value_o    (rounded.im),
@@ -162,7 +186,8 @@ module bgl_fft256
 
     if (s < STAGES - 1) begin : g_twiddle
       bgl_fft256_twiddle_mul #(
-          .STAGE(s)
+          .STAGE (s),
+          .data_t(data_t)
       ) u_twiddle (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
@@ -208,9 +233,11 @@ module bgl_fft256
 
   always_ff @(posedge clk_i) begin
     if (stage_valid[STAGES]) begin
-      fft_bin_o   <= stage_data[STAGES];
-      fft_index_o <= bin_index;
-      fft_mark_o  <= stage_mark[STAGES][0];
+      // the dropped bits come back as zeros, so the bins keep their scale
+      fft_bin_o.re <= SAMPLE_WIDTH'(stage_data[STAGES].re) <<< NARROW_SHIFT;
+      fft_bin_o.im <= SAMPLE_WIDTH'(stage_data[STAGES].im) <<< NARROW_SHIFT;
+      fft_index_o  <= bin_index;
+      fft_mark_o   <= stage_mark[STAGES][0];
     end
   end
 

@@ -4,16 +4,17 @@ module bgl_fft256_twiddle_mul
   import bgl_fft256_twiddle_pkg::*;
 #(
     parameter int unsigned STAGE = 0,  // 0, 1 or 2
-    parameter int unsigned MARK_WIDTH = 2
+    parameter int unsigned MARK_WIDTH = 2,
+    parameter type data_t = cplx_t  // signed re and im rails
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   in_valid_i,
-    input  cplx_t                  in_i,
+    input  data_t                  in_i,
     input  logic  [           7:0] in_index_i,
     input  logic  [MARK_WIDTH-1:0] in_mark_i,
     output logic                   out_valid_o,
-    output cplx_t                  out_o,
+    output data_t                  out_o,
     output logic  [           7:0] out_index_o,
     output logic  [MARK_WIDTH-1:0] out_mark_o,
     output logic                   saturate_o    // only for samples of real frames
@@ -21,8 +22,15 @@ module bgl_fft256_twiddle_mul
 
   localparam int unsigned PERIOD_LOG2 = 8 - 2 * STAGE;  // L = 256 / 4**STAGE
   localparam int unsigned QUARTER_LOG2 = PERIOD_LOG2 - 2;
-  localparam int unsigned PRODUCT_WIDTH = 32;
-  localparam int unsigned FRACTION_BITS = 15;
+  localparam int unsigned DATA_WIDTH = $bits(data_t) / 2;
+  localparam int unsigned TWIDDLE_WIDTH = 16;
+  localparam int unsigned FRACTION_BITS = TWIDDLE_WIDTH - 1;
+  localparam int unsigned PRODUCT_WIDTH = DATA_WIDTH + TWIDDLE_WIDTH;
+
+  typedef struct packed {
+    logic signed [TWIDDLE_WIDTH-1:0] im;
+    logic signed [TWIDDLE_WIDTH-1:0] re;
+  } twiddle_t;
 
   typedef struct packed {
     logic [7:0]            index;
@@ -48,7 +56,7 @@ module bgl_fft256_twiddle_mul
   logic  [QUARTER_LOG2-1:0] quarter_position;
   logic  [             7:0] exponent;
   logic  [             7:0] exponent_q;
-  cplx_t                    data_s1_q;
+  data_t                    data_s1_q;
   side_t                    side_s1_q;
 
   assign factor = {in_index_i[QUARTER_LOG2], in_index_i[PERIOD_LOG2-1]};
@@ -81,10 +89,10 @@ module bgl_fft256_twiddle_mul
   // table would be over the layout flow's memory limit.
   localparam int unsigned BANK_ADDR_WIDTH = $clog2(TWIDDLE_BANK_ENTRIES);
 
-  logic  [BANK_ADDR_WIDTH-1:0] bank_addr;
-  cplx_t                       twiddle_q;
-  cplx_t                       data_s2_q;
-  side_t                       side_s2_q;
+  logic     [BANK_ADDR_WIDTH-1:0] bank_addr;
+  twiddle_t                       twiddle_q;
+  data_t                          data_s2_q;
+  side_t                          side_s2_q;
 
   assign bank_addr = exponent_q[BANK_ADDR_WIDTH-1:0];
 
@@ -118,7 +126,7 @@ module bgl_fft256_twiddle_mul
   // ---------------------------------------------------------------------------
   // SUMS
   // ---------------------------------------------------------------------------
-  // Both twiddle rails are at most 32767, so neither sum leaves 32 bits.
+  // Both twiddle rails are at most 32767, so neither sum leaves PRODUCT_WIDTH.
   logic signed [PRODUCT_WIDTH-1:0] sum_re_q;
   logic signed [PRODUCT_WIDTH-1:0] sum_im_q;
   side_t                           side_s4_q;
@@ -134,13 +142,13 @@ module bgl_fft256_twiddle_mul
   // ---------------------------------------------------------------------------
   // REQUANTIZATION
   // ---------------------------------------------------------------------------
-  cplx_t rounded;
+  data_t rounded;
   logic  saturated_re;
   logic  saturated_im;
 
   bgl_round_sat #(
       .IN_WIDTH (PRODUCT_WIDTH),
-      .OUT_WIDTH(SAMPLE_WIDTH),
+      .OUT_WIDTH(DATA_WIDTH),
       .SHIFT    (FRACTION_BITS)
   ) u_round_re (
       .value_i    (sum_re_q),
@@ -150,7 +158,7 @@ module bgl_fft256_twiddle_mul
 
   bgl_round_sat #(
       .IN_WIDTH (PRODUCT_WIDTH),
-      .OUT_WIDTH(SAMPLE_WIDTH),
+      .OUT_WIDTH(DATA_WIDTH),
       .SHIFT    (FRACTION_BITS)
   ) u_round_im (
       .value_i    (sum_im_q),
