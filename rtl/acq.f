@@ -7,6 +7,7 @@ rtl/path/bgl_freq_power.sv
 rtl/path/bgl_seq_divider.sv
 rtl/path/bgl_seq_sqrt.sv
 rtl/path/bgl_freq_interp.sv
+rtl/path/bgl_freq_accumulator.sv
 rtl/path/bgl_freq_search.sv
 rtl/path/bgl_acq_step.sv
 rtl/path/bgl_acq_ctrl.sv

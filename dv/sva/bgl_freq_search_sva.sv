@@ -89,9 +89,9 @@ bind bgl_freq_search bgl_freq_search_sva u_bgl_freq_search_sva (
     .search_acq_found_o (search_acq_found_o),
     .search_acq_offset_o(search_acq_offset_o),
     .in_flight_q        (in_flight_q),
-    .acc_read           (acc_read),
-    .acc_read_addr      (acc_read_addr),
-    .bin_valid_q        (bin_valid_q[2:0]),
-    .tag_s3_addr        (tag_s3_q.addr),
+    .acc_read           (u_accumulator.acc_read),
+    .acc_read_addr      (u_accumulator.acc_read_addr),
+    .bin_valid_q        (u_accumulator.bin_valid_q[2:0]),
+    .tag_s3_addr        (u_accumulator.tag_s3_q.addr),
     .saturate_o         (saturate_o)
 );

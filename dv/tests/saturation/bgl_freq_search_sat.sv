@@ -57,8 +57,8 @@ module bgl_freq_search_sat
   end
 
   always @(force_i[4]) begin
-    if (force_i[4]) force u_dut.u_bin_power.value_i = force_value_i;
-    else release u_dut.u_bin_power.value_i;
+    if (force_i[4]) force u_dut.u_accumulator.u_bin_power.value_i = force_value_i;
+    else release u_dut.u_accumulator.u_bin_power.value_i;
   end
 
 endmodule

@@ -47,7 +47,7 @@ async def freq_search_sites(dut):
              (1 << 2, FFT, dut.u_dut.u_fft.g_stage[2].u_round_re, "FFT stage 2 rescaling", (BIN_POWER,)),
              (1 << 3, FFT, dut.u_dut.u_fft.g_stage[1].g_twiddle.u_twiddle.u_round_re, "stage 1 twiddle",
               (BIN_POWER,)),
-             (1 << 4, BIN_POWER, dut.u_dut.u_bin_power, "bin power", ()))
+             (1 << 4, BIN_POWER, dut.u_dut.u_accumulator.u_bin_power, "bin power", ()))
     for sites_mask, bit, site, name, downstream in sites:
         await bench.cycles(1)
         dut.acq_search_start_i.value = 1
