@@ -445,32 +445,111 @@ than a tap cell distance is left beside a macro.
 Units and sizes
 ~~~~~~~~~~~~~~~
 
-Cells are those of ``make synth``, from the tables above.
+Cells are those of ``make synth`` at full size, from the tables above and
+below.
 
-=====================  =======  ===============================================
-Unit                   Cells    Layout size
-=====================  =======  ===============================================
-``bgl_acq_ctrl``       2,693    default parameters
-``bgl_deinterleaver``  5,377    default parameters, eight ``fakeram7_2048x39``
-``bgl_regs``           5,288    default parameters, with ``bgl_stats``,
-                                ``bgl_irq`` and ``bgl_counter`` inside
-``bgl_report``         n/a      default parameters, not synthesized alone
-``bgl_derotator``      12,018   default parameters
-``bgl_demapper``       12,749   default parameters
-``bgl_timing_est``     14,703   default parameters
-``bgl_offset_store``   19,932   default parameters
-``bgl_interpolator``   20,126   default parameters
-``bgl_frame_sync``     20,346   default parameters
-``bgl_carrier_rec``    22,532   default parameters
-``bgl_ingest``         37,794   default parameters
-``bgl_div_select``     42,452   no size parameter, full size
-``bgl_fft256``         44,965   no size parameter, full size
-``bgl_fir_rail``       69,584   ``SAMPLE_WIDTH=10``, ``COEFF_WIDTH=10``
-                                (34,109 cells)
-``bgl_rs_decoder``     67,467   no size parameter, full size, three
-                                ``fakeregfile_128x64``
-``bgl_freq_search``    93,387   full size, contains ``bgl_fft256``
-=====================  =======  ===============================================
+========================  =======  ============================================
+Unit                      Cells    Layout size
+========================  =======  ============================================
+``bgl_acq_ctrl``          2,693    default parameters
+``bgl_deinterleaver``     5,377    default parameters, eight
+                                   ``fakeram7_2048x39``
+``bgl_regs``              5,288    default parameters, with ``bgl_stats``,
+                                   ``bgl_irq`` and ``bgl_counter`` inside
+``bgl_report``            n/a      default parameters, not synthesized alone
+``bgl_derotator``         12,018   default parameters
+``bgl_demapper``          12,749   default parameters
+``bgl_timing_est``        14,703   default parameters
+``bgl_freq_power``        18,740   default parameters
+``bgl_offset_store``      19,932   default parameters
+``bgl_interpolator``      20,126   default parameters
+``bgl_frame_sync``        20,346   default parameters
+``bgl_carrier_rec``       22,532   default parameters
+``bgl_freq_accumulator``  28,557   default parameters
+``bgl_ingest``            37,794   default parameters
+``bgl_div_select``        42,715   ``BYTE_DEPTH=128`` (32,082 cells)
+``bgl_fft256``            44,881   ``DATA_WIDTH=11`` (34,155 cells), one
+                                   ``fakeregfile_128x64``
+``bgl_fir_rail``          69,584   ``SAMPLE_WIDTH=10``, ``COEFF_WIDTH=10``
+                                   (34,109 cells)
+``bgl_rs_decoder``        67,467   ``PARITY_CAPACITY=14`` (33,718 cells),
+                                   three ``fakeregfile_128x64``
+``bgl_freq_search``       93,387   not laid out whole (see Not laid out)
+========================  =======  ============================================
+
+The units past 40,000 cells are laid out at a reduced size, set by top-level
+parameters in ``syn/config.mk`` (``VERILOG_TOP_PARAMS``). Every such
+parameter defaults to the full size, so the block, its tests and the
+full-size runs of ``make synth`` are unchanged by them. A reduced unit keeps
+its stages, the pipeline depth of each stage and its control, so that its
+layout still tells us something about the timing of the full unit.
+``syn/synth.sh`` with no argument also synthesizes the reduced tops, after
+the full-size units. The frequency search is laid out as three parts:
+``bgl_freq_power``, ``bgl_fft256`` and ``bgl_freq_accumulator``.
+
+The runs below were made one at a time with ``syn/synth.sh``, beside other
+jobs at a load of about 20, on the tree of the commits that added the
+parameters. A full-size row and its reduced row are from the same tree.
+
+=====================================  ======  =====  ======  ========  ========
+Top                                    Cells   Flops  Area    Worst     Reg2reg
+                                                              slack     slack
+                                                              (ps)      (ps)
+=====================================  ======  =====  ======  ========  ========
+``bgl_rs_decoder``                     67,467  6,741  10,079  +1,279.3  +1,279.3
+``bgl_rs_decoder PARITY_CAPACITY=14``  33,718  3,933  5,547   +1,364.2  +1,364.2
+``bgl_fft256``                         44,881  6,354  6,636   +943.0    +943.0
+``bgl_fft256 DATA_WIDTH=11``           34,155  5,434  5,194   +1,098.4  +1,098.4
+``bgl_div_select``                     42,715  8,713  6,315   +933.1    +1,048.1
+``bgl_div_select BYTE_DEPTH=128``      32,082  6,533  4,757   +970.9    +1,102.5
+``bgl_freq_accumulator``               28,557  4,907  4,034   +829.7    +1,394.7
+``bgl_freq_power``                     18,740  991    2,337   +973.8    +973.8
+=====================================  ======  =====  ======  ========  ========
+
+Area is in square micrometres with the macros. Every top meets 2,500 ps with
+no latch, no memory over 4,096 bits and no check problem. The reduced rail of
+the matched filter is described below the list.
+
+- ``bgl_rs_decoder`` with ``PARITY_CAPACITY=14`` decodes codes with up to 14
+  parity bytes. The five stages with their one-term-per-cycle loops, the
+  stage hand-over, the codeword and error rings with their three
+  ``fakeregfile_128x64`` and the output stage are those of the full decoder,
+  and the step and length counters keep their widths. Every stage has fewer
+  GF(256) multipliers (15 errata terms instead of 33). The discrepancy and
+  gamma registers of Berlekamp-Massey therefore drive 21 and 22 multipliers
+  instead of 48 and 49, and the Chien sums are XOR trees of 15 and 14 terms
+  instead of 33 and 32. The stage structs keep their full size, and
+  synthesis removes their terms above the capacity, which are zero. The
+  worst path of both runs is the same, from the errata result register
+  ``err_chien_result`` into the free-word count of the data ring
+  (``u_syndrome.free_words_q``). A code with more than 14 parity bytes is not
+  decoded by the reduced decoder, which is for layout only.
+- ``bgl_fft256`` with ``DATA_WIDTH=11`` keeps the first stage at the full
+  16-bit input, with its 128-word delay line in the ``fakeregfile_128x64``.
+  The rounding after the first stage drops five more bits, with convergent
+  rounding and a counted saturation as before, and stages 1 to 3 and the
+  three twiddle multipliers work on 11-bit rails. The output bins get the
+  dropped bits back as zeros. The worst path of both runs is a twiddle
+  multiply (``u_twiddle.twiddle_q`` into a product register), but it is 11
+  by 16 bits instead of 16 by 16. The reduced layout is optimistic there, by
+  about 155 ps before layout.
+- ``bgl_div_select`` with ``BYTE_DEPTH=128`` has skew FIFOs of 128 bytes
+  instead of 192. The force level and the timeout clamp follow from the depth
+  (112 and 96 bytes instead of 176 and 160). The control FIFOs, the head
+  compare and the selection are unchanged. The worst path of both runs goes
+  from the timeout field of ``cfg_i`` through the head decision into the
+  read pointer of a control FIFO, and the worst register-to-register path
+  from that read pointer through the 16-entry read multiplexer back into it.
+  The read multiplexer of a byte FIFO is one level shallower (7 levels
+  instead of 8).
+- ``bgl_freq_accumulator`` is laid out at full size. It holds everything of
+  the frequency search after the FFT (bin power, the 131-word accumulator in
+  flops, peak and mean, and ``bgl_freq_interp``). Its worst path runs from
+  the bin input port into a squarer. In the block that port is driven by the
+  FFT output register.
+- ``bgl_freq_power`` is laid out at full size. Its worst path is a multiply
+  in the squaring stage ``u_square4``, fed by the register of the stage
+  before it.
 
 One rail of the matched filter is laid out, as the architecture plans, but it
 is 69,584 cells at full width. It is laid out with 10-bit samples and 10-bit
@@ -481,10 +560,8 @@ and the 32-bit adder tree, but its tap multiplies are 11 by 10 bits instead of
 17 by 15, so its layout says little about the timing of the full-width
 multiply.
 
-The RS decoder, the FFT and the selector are past 40,000 cells, and none of
-them has a parameter that reduces its size. The search accumulator is part of
-``bgl_freq_search`` and not a module of its own, so it cannot be laid out
-apart from the FFT without a change to the RTL.
+The reduced tops were not simulated. Their unit benches run at the default
+sizes only.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -526,13 +603,18 @@ placement to leave the machine to the deinterleaver.
 Not laid out
 ~~~~~~~~~~~~
 
-Every other unit in the table of sizes was not laid out. At the speed of the
-run above there was no time for them. The RS decoder (67,467 cells) and the
-frequency search (93,387 cells) are also past the 45,000 cells that fit in
-memory beside a second layout on a 24 GB machine. ``make pnr`` with no
-``UNIT`` runs every unit in the order of the table, the deinterleaver second
-and the others about smallest first, and fails while any of them has no
-result.
+Every other unit in the table of sizes was not laid out, and neither was any
+reduced top. At the speed of the runs above there was no time for them.
+``make pnr`` with no ``UNIT`` runs every unit in the order of the table, the
+deinterleaver second and the others about smallest first, and fails while any
+of them has no result.
+
+``bgl_freq_search`` (93,387 cells) is not laid out whole, because it is far
+past the 45,000 cells that fit in memory beside a second layout on a 24 GB
+machine. Its three parts are laid out instead. What is left of it, the search
+control that marks the frames and tells the accumulator which bins to keep,
+is in no layout, so the paths between the parts and through that control are
+timed only before layout (``make synth``).
 
 Gate-level checks
 -----------------

@@ -59,3 +59,23 @@ endif
 ifeq ($(UNIT),bgl_fir_rail)
   export VERILOG_TOP_PARAMS = SAMPLE_WIDTH 10 COEFF_WIDTH 10
 endif
+
+# The RS decoder is laid out for codes up to 14 parity bytes (33,718 cells from
+# syn/synth.sh). Its stages, their pipelines, the rings and the control stay as
+# at full size, with fewer GF(256) multipliers in every stage.
+ifeq ($(UNIT),bgl_rs_decoder)
+  export VERILOG_TOP_PARAMS = PARITY_CAPACITY 14
+endif
+
+# The FFT keeps its first stage and the delay-line macro at full width and
+# narrows the rails after it to 11 bits (34,155 cells), so its twiddle
+# multiplies are 11 by 16 bits instead of 16 by 16.
+ifeq ($(UNIT),bgl_fft256)
+  export VERILOG_TOP_PARAMS = DATA_WIDTH 11
+endif
+
+# The selector is laid out with skew FIFOs of 128 bytes instead of 192
+# (32,082 cells). The control FIFOs and the selection stay as at full size.
+ifeq ($(UNIT),bgl_div_select)
+  export VERILOG_TOP_PARAMS = BYTE_DEPTH 128
+endif

@@ -8,8 +8,17 @@ period=2500
 units=(
   bgl_rs_decoder bgl_deinterleaver bgl_frame_sync bgl_timing_est
   bgl_interpolator bgl_carrier_rec bgl_demapper bgl_fir_rail bgl_derotator
-  bgl_ingest bgl_fft256 bgl_freq_search bgl_acq_ctrl bgl_offset_store
-  bgl_div_select bgl_regs bgl_bdm
+  bgl_ingest bgl_fft256 bgl_freq_power bgl_freq_accumulator bgl_freq_search
+  bgl_acq_ctrl bgl_offset_store bgl_div_select bgl_regs bgl_bdm
+)
+
+# REDUCED TOPS
+# the sizes at which syn/config.mk lays these units out
+reduced=(
+  "bgl_fir_rail SAMPLE_WIDTH=10 COEFF_WIDTH=10"
+  "bgl_rs_decoder PARITY_CAPACITY=14"
+  "bgl_fft256 DATA_WIDTH=11"
+  "bgl_div_select BYTE_DEPTH=128"
 )
 
 # SLOW CORNER LIBRARIES
@@ -101,6 +110,10 @@ if [[ $# -gt 0 ]]; then
 else
   for top in "${units[@]}"; do
     synth_one "$top" || status=1
+  done
+  for top in "${reduced[@]}"; do
+    # shellcheck disable=SC2086
+    synth_one $top || status=1
   done
   synth_one bgl_bdm NUM_PATHS=2 || status=1
 fi
