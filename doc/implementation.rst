@@ -560,8 +560,16 @@ and the 32-bit adder tree, but its tap multiplies are 11 by 10 bits instead of
 17 by 15, so its layout says little about the timing of the full-width
 multiply.
 
-The reduced tops were not simulated. Their unit benches run at the default
-sizes only.
+The reduced tops are not in the test suite, whose benches run at the
+default sizes. Each was run once outside the suite through some cases of its
+unit bench, with the parameter set as above. The reduced RS decoder passed
+``random_codes``, ``small_codes`` and ``back_to_back`` with codes of up to 14
+parity bytes. The reduced selector passed six cases that stay below its FIFO
+limits (``random_matched``, ``random_events``, ``header_mismatch``,
+``missing_and_aborts``, ``key_order`` and ``late_keys``). The reduced FFT
+kept its latency, which its checker asserts, but it fails the error limit of
+the FFT bench (4 LSB) as expected, with a largest error of 112 LSB and a
+full-scale output of 32,736, because its rails keep 11 of 16 bits.
 
 Layout results
 ~~~~~~~~~~~~~~
