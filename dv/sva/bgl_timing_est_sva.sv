@@ -3,7 +3,7 @@ module bgl_timing_est_sva (
     input logic        clk_i,
     input logic        rst_ni,
     input logic        acq_timing_restart_i,
-    input logic        estimate_start_s5,
+    input logic        estimate_start_s7,
     input logic        cordic_busy,
     input logic        estimate_valid_q,
     input logic [ 3:0] filled_q,
@@ -29,7 +29,7 @@ module bgl_timing_est_sva (
   default disable iff (!rst_ni || !armed);
 
   // one estimate at a time through the CORDIC and the tracker
-  assert property (estimate_start_s5 && !acq_timing_restart_i |-> !cordic_busy);
+  assert property (estimate_start_s7 && !acq_timing_restart_i |-> !cordic_busy);
   assert property (estimate_valid_q |=> !estimate_valid_q [* 16]);
 
   // WINDOW
@@ -53,7 +53,7 @@ bind bgl_timing_est bgl_timing_est_sva u_bgl_timing_est_sva (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .acq_timing_restart_i (acq_timing_restart_i),
-    .estimate_start_s5    (estimate_start_s5),
+    .estimate_start_s7    (estimate_start_s7),
     .cordic_busy          (cordic_busy),
     .estimate_valid_q     (estimate_valid_q),
     .filled_q             (filled_q),

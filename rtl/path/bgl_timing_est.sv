@@ -1,4 +1,4 @@
-// Blind symbol timing from the spectral line of the squared matched-filter output.
+// Blind symbol timing from the spectral line of the matched-filter envelope.
 module bgl_timing_est
   import bgl_pkg::*;
 (
@@ -27,7 +27,9 @@ module bgl_timing_est
   localparam int unsigned SQUARE_WIDTH = 2 * SAMPLE_WIDTH;
   localparam int unsigned POWER_SHIFT = 14;
   localparam int unsigned POWER_WIDTH = 19;  // |x|**2 / 2**14, never negative
-  localparam int unsigned SYMBOL_WIDTH = POWER_WIDTH + 1;
+  localparam int unsigned MAGNITUDE_WIDTH = SAMPLE_WIDTH;  // |re| or |im|, unsigned
+  localparam int unsigned ENVELOPE_WIDTH = MAGNITUDE_WIDTH + 4;  // 8 |x| or |x|**2 / 2**14, signed
+  localparam int unsigned SYMBOL_WIDTH = ENVELOPE_WIDTH + 1;
   localparam int unsigned SEGMENT_WIDTH = SYMBOL_WIDTH + 6;  // up to 64 symbols
   localparam int unsigned WINDOW_WIDTH = SEGMENT_WIDTH + 3;  // up to 8 segments
   localparam int unsigned SEGMENTS = 8;
@@ -64,22 +66,40 @@ module bgl_timing_est
   logic                                  drop_s2;
   logic signed [        POWER_WIDTH-1:0] power_s2;
 
+  logic        [    MAGNITUDE_WIDTH-1:0] magnitude_re_s1;
+  logic        [    MAGNITUDE_WIDTH-1:0] magnitude_im_s1;
+  logic        [    MAGNITUDE_WIDTH-1:0] larger_s2;
+  logic        [    MAGNITUDE_WIDTH-1:0] smaller_s2;
+  logic                                  valid_s3;
+  logic        [                    1:0] index_s3;
+  logic                                  drop_s3;
+  logic signed [        POWER_WIDTH-1:0] power_s3;
+  logic        [    MAGNITUDE_WIDTH+2:0] seven_larger_s3;
+  logic        [    MAGNITUDE_WIDTH-1:0] larger_s3;
+  logic        [    MAGNITUDE_WIDTH-1:0] smaller_s3;
+  logic                                  blend_s3;
+  logic                                  magnitude_s3;
+  logic                                  valid_s4;
+  logic        [                    1:0] index_s4;
+  logic                                  drop_s4;
+  logic signed [     ENVELOPE_WIDTH-1:0] envelope_s4;
+
   logic signed [       SYMBOL_WIDTH-1:0] symbol_re_q;
   logic signed [       SYMBOL_WIDTH-1:0] symbol_im_q;
   logic                                  symbol_drop_q;
-  logic                                  symbol_valid_s3;
-  logic                                  symbol_keep_s3;
-  logic signed [       SYMBOL_WIDTH-1:0] symbol_re_s3;
-  logic signed [       SYMBOL_WIDTH-1:0] symbol_im_s3;
+  logic                                  symbol_valid_s5;
+  logic                                  symbol_keep_s5;
+  logic signed [       SYMBOL_WIDTH-1:0] symbol_re_s5;
+  logic signed [       SYMBOL_WIDTH-1:0] symbol_im_s5;
 
   logic        [                    2:0] block_log2_q;
   logic        [                    5:0] segment_last;
   logic        [                    5:0] segment_count_q;
   logic signed [      SEGMENT_WIDTH-1:0] segment_re_q;
   logic signed [      SEGMENT_WIDTH-1:0] segment_im_q;
-  logic                                  segment_valid_s4;
-  logic signed [      SEGMENT_WIDTH-1:0] segment_re_s4;
-  logic signed [      SEGMENT_WIDTH-1:0] segment_im_s4;
+  logic                                  segment_valid_s6;
+  logic signed [      SEGMENT_WIDTH-1:0] segment_re_s6;
+  logic signed [      SEGMENT_WIDTH-1:0] segment_im_s6;
 
   logic signed [      SEGMENT_WIDTH-1:0] ring_re_q         [SEGMENTS];
   logic signed [      SEGMENT_WIDTH-1:0] ring_im_q         [SEGMENTS];
@@ -87,7 +107,7 @@ module bgl_timing_est
   logic        [                    3:0] needed;
   logic signed [       WINDOW_WIDTH-1:0] window_re_q;
   logic signed [       WINDOW_WIDTH-1:0] window_im_q;
-  logic                                  estimate_start_s5;
+  logic                                  estimate_start_s7;
 
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic                                  cordic_busy;
@@ -119,17 +139,25 @@ module bgl_timing_est
   end
 
   // ---------------------------------------------------------------------------
-  // SQUARED ENVELOPE
+  // ENVELOPE
   // ---------------------------------------------------------------------------
+  // Roll-off 0.20 and 0.35 take the squared envelope. At 0.05 and 0.10 its
+  // line is too weak to relock within the reacquisition budget, so those take
+  // the magnitude, approximated as max(L, 7/8 L + 1/2 S) of the larger and
+  // smaller rail magnitude and kept as eight times that value, which is exact.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s0 <= 1'b0;
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
     end else begin
       valid_s0 <= sample_valid_i;
       valid_s1 <= valid_s0;
       valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
     end
   end
 
@@ -150,6 +178,48 @@ module bgl_timing_est
       index_s2 <= index_s1;
       drop_s2  <= drop_s1;
       power_s2 <= power_rounded;
+    end
+    if (valid_s2) begin
+      index_s3 <= index_s2;
+      drop_s3  <= drop_s2;
+      power_s3 <= power_s2;
+    end
+    if (valid_s3) begin
+      index_s4 <= index_s3;
+      drop_s4  <= drop_s3;
+    end
+  end
+
+  // magnitude
+  always_ff @(posedge clk_i) begin
+    if (valid_s0) begin
+      magnitude_re_s1 <= re_s0[SAMPLE_WIDTH-1] ? MAGNITUDE_WIDTH'(-re_s0) : MAGNITUDE_WIDTH'(re_s0);
+      magnitude_im_s1 <= im_s0[SAMPLE_WIDTH-1] ? MAGNITUDE_WIDTH'(-im_s0) : MAGNITUDE_WIDTH'(im_s0);
+    end
+    if (valid_s1) begin
+      if (magnitude_re_s1 >= magnitude_im_s1) begin
+        larger_s2  <= magnitude_re_s1;
+        smaller_s2 <= magnitude_im_s1;
+      end else begin
+        larger_s2  <= magnitude_im_s1;
+        smaller_s2 <= magnitude_re_s1;
+      end
+    end
+    if (valid_s2) begin
+      seven_larger_s3 <= {larger_s2, 3'b000} - (MAGNITUDE_WIDTH + 3)'(larger_s2);
+      larger_s3       <= larger_s2;
+      smaller_s3      <= smaller_s2;
+      blend_s3        <= {smaller_s2, 2'b00} >= (MAGNITUDE_WIDTH + 2)'(larger_s2);
+      magnitude_s3    <= (rolloff_i == ROLLOFF_005) || (rolloff_i == ROLLOFF_010);
+    end
+    if (valid_s3) begin
+      if (!magnitude_s3) begin
+        envelope_s4 <= ENVELOPE_WIDTH'(power_s3);
+      end else if (blend_s3) begin
+        envelope_s4 <= ENVELOPE_WIDTH'(seven_larger_s3) + ENVELOPE_WIDTH'({smaller_s3, 2'b00});
+      end else begin
+        envelope_s4 <= ENVELOPE_WIDTH'({larger_s3, 3'b000});
+      end
     end
   end
 
@@ -174,30 +244,30 @@ module bgl_timing_est
   // cut by a restart, is dropped whole.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      symbol_valid_s3 <= 1'b0;
-      symbol_keep_s3  <= 1'b0;
+      symbol_valid_s5 <= 1'b0;
+      symbol_keep_s5  <= 1'b0;
       symbol_drop_q   <= 1'b0;
     end else begin
-      symbol_valid_s3 <= valid_s2 && (index_s2 == 2'd3);
-      symbol_keep_s3  <= valid_s2 && (index_s2 == 2'd3) && !symbol_drop_q && !drop_s2
+      symbol_valid_s5 <= valid_s4 && (index_s4 == 2'd3);
+      symbol_keep_s5  <= valid_s4 && (index_s4 == 2'd3) && !symbol_drop_q && !drop_s4
                          && !acq_timing_restart_i;
       if (acq_timing_restart_i) begin
-        symbol_drop_q <= !(valid_s2 && (index_s2 == 2'd3));
-      end else if (valid_s2) begin
-        symbol_drop_q <= (index_s2 == 2'd3) ? 1'b0 : (symbol_drop_q || drop_s2);
+        symbol_drop_q <= !(valid_s4 && (index_s4 == 2'd3));
+      end else if (valid_s4) begin
+        symbol_drop_q <= (index_s4 == 2'd3) ? 1'b0 : (symbol_drop_q || drop_s4);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_s2) begin
-      unique case (index_s2)
-        2'd0: symbol_re_q <= SYMBOL_WIDTH'(power_s2);
-        2'd1: symbol_im_q <= -SYMBOL_WIDTH'(power_s2);
-        2'd2: symbol_re_q <= symbol_re_q - SYMBOL_WIDTH'(power_s2);
+    if (valid_s4) begin
+      unique case (index_s4)
+        2'd0: symbol_re_q <= SYMBOL_WIDTH'(envelope_s4);
+        2'd1: symbol_im_q <= -SYMBOL_WIDTH'(envelope_s4);
+        2'd2: symbol_re_q <= symbol_re_q - SYMBOL_WIDTH'(envelope_s4);
         default: begin
-          symbol_re_s3 <= symbol_re_q;
-          symbol_im_s3 <= symbol_im_q + SYMBOL_WIDTH'(power_s2);
+          symbol_re_s5 <= symbol_re_q;
+          symbol_im_s5 <= symbol_im_q + SYMBOL_WIDTH'(envelope_s4);
         end
       endcase
     end
@@ -211,7 +281,7 @@ module bgl_timing_est
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_log2_q <= '0;
-    end else if ((filled_q == '0) && (segment_count_q == '0) && !segment_valid_s4) begin
+    end else if ((filled_q == '0) && (segment_count_q == '0) && !segment_valid_s6) begin
       block_log2_q <= {1'b0, cfg_i.block_log2};
     end
   end
@@ -221,15 +291,15 @@ module bgl_timing_est
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       segment_count_q  <= '0;
-      segment_valid_s4 <= 1'b0;
+      segment_valid_s6 <= 1'b0;
     end else begin
-      segment_valid_s4 <= 1'b0;
+      segment_valid_s6 <= 1'b0;
       if (acq_timing_restart_i) begin
         segment_count_q <= '0;
-      end else if (symbol_keep_s3) begin
+      end else if (symbol_keep_s5) begin
         if (segment_count_q == segment_last) begin
           segment_count_q  <= '0;
-          segment_valid_s4 <= 1'b1;
+          segment_valid_s6 <= 1'b1;
         end else begin
           segment_count_q <= segment_count_q + 1'b1;
         end
@@ -239,16 +309,16 @@ module bgl_timing_est
 
   // a segment starts from its first symbol, so nothing depends on a clear
   always_ff @(posedge clk_i) begin
-    if (symbol_keep_s3) begin
+    if (symbol_keep_s5) begin
       if (segment_count_q == segment_last) begin
-        segment_re_s4 <= segment_re_q + SEGMENT_WIDTH'(symbol_re_s3);
-        segment_im_s4 <= segment_im_q + SEGMENT_WIDTH'(symbol_im_s3);
+        segment_re_s6 <= segment_re_q + SEGMENT_WIDTH'(symbol_re_s5);
+        segment_im_s6 <= segment_im_q + SEGMENT_WIDTH'(symbol_im_s5);
       end else if (segment_count_q == '0) begin
-        segment_re_q <= SEGMENT_WIDTH'(symbol_re_s3);
-        segment_im_q <= SEGMENT_WIDTH'(symbol_im_s3);
+        segment_re_q <= SEGMENT_WIDTH'(symbol_re_s5);
+        segment_im_q <= SEGMENT_WIDTH'(symbol_im_s5);
       end else begin
-        segment_re_q <= segment_re_q + SEGMENT_WIDTH'(symbol_re_s3);
-        segment_im_q <= segment_im_q + SEGMENT_WIDTH'(symbol_im_s3);
+        segment_re_q <= segment_re_q + SEGMENT_WIDTH'(symbol_re_s5);
+        segment_im_q <= segment_im_q + SEGMENT_WIDTH'(symbol_im_s5);
       end
     end
   end
@@ -263,37 +333,37 @@ module bgl_timing_est
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filled_q          <= '0;
-      estimate_start_s5 <= 1'b0;
+      estimate_start_s7 <= 1'b0;
     end else begin
-      estimate_start_s5 <= 1'b0;
+      estimate_start_s7 <= 1'b0;
       if (acq_timing_restart_i) begin
         filled_q <= '0;
-      end else if (segment_valid_s4) begin
+      end else if (segment_valid_s6) begin
         if (filled_q != 4'(SEGMENTS)) begin
           filled_q <= filled_q + 1'b1;
         end
-        estimate_start_s5 <= (filled_q + 1'b1 >= needed);
+        estimate_start_s7 <= (filled_q + 1'b1 >= needed);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (segment_valid_s4) begin
+    if (segment_valid_s6) begin
       for (int unsigned i = SEGMENTS - 1; i > 0; i--) begin
         ring_re_q[i] <= ring_re_q[i-1];
         ring_im_q[i] <= ring_im_q[i-1];
       end
-      ring_re_q[0] <= segment_re_s4;
-      ring_im_q[0] <= segment_im_s4;
+      ring_re_q[0] <= segment_re_s6;
+      ring_im_q[0] <= segment_im_s6;
       if (filled_q == '0) begin
-        window_re_q <= WINDOW_WIDTH'(segment_re_s4);
-        window_im_q <= WINDOW_WIDTH'(segment_im_s4);
+        window_re_q <= WINDOW_WIDTH'(segment_re_s6);
+        window_im_q <= WINDOW_WIDTH'(segment_im_s6);
       end else if (filled_q == 4'(SEGMENTS)) begin
-        window_re_q <= window_re_q + WINDOW_WIDTH'(segment_re_s4) - WINDOW_WIDTH'(ring_re_q[SEGMENTS-1]);
-        window_im_q <= window_im_q + WINDOW_WIDTH'(segment_im_s4) - WINDOW_WIDTH'(ring_im_q[SEGMENTS-1]);
+        window_re_q <= window_re_q + WINDOW_WIDTH'(segment_re_s6) - WINDOW_WIDTH'(ring_re_q[SEGMENTS-1]);
+        window_im_q <= window_im_q + WINDOW_WIDTH'(segment_im_s6) - WINDOW_WIDTH'(ring_im_q[SEGMENTS-1]);
       end else begin
-        window_re_q <= window_re_q + WINDOW_WIDTH'(segment_re_s4);
-        window_im_q <= window_im_q + WINDOW_WIDTH'(segment_im_s4);
+        window_re_q <= window_re_q + WINDOW_WIDTH'(segment_re_s6);
+        window_im_q <= window_im_q + WINDOW_WIDTH'(segment_im_s6);
       end
     end
   end
@@ -309,7 +379,7 @@ module bgl_timing_est
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(acq_timing_restart_i),
-      .start_i(estimate_start_s5 && !acq_timing_restart_i),
+      .start_i(estimate_start_s7 && !acq_timing_restart_i),
       .x_i    (CORDIC_WIDTH'(window_re_q)),
       .y_i    (CORDIC_WIDTH'(window_im_q)),
       .busy_o (cordic_busy),
@@ -385,8 +455,8 @@ module bgl_timing_est
       .rate_i          (acq_timing_rate_i),
       .rate_clamp_i    (rate_clamp_q),
       .span_log2_i     (cfg_i.rate_span_log2),
-      .symbol_i        (symbol_valid_s3),
-      .drop_i          (symbol_valid_s3 && !symbol_keep_s3),
+      .symbol_i        (symbol_valid_s5),
+      .drop_i          (symbol_valid_s5 && !symbol_keep_s5),
       .estimate_valid_i(estimate_valid_q),
       .estimate_i      (estimate_q),
       .window_class_i  (window_class),

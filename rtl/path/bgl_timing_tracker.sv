@@ -84,10 +84,8 @@ module bgl_timing_tracker
 
   function automatic prior_rule_t prior_rule(rolloff_e rolloff);
     unique case (rolloff)
-      ROLLOFF_005: return '{2'd3, 2'd3, 2'd2, 2'd1, 3 * QUARTER_SAMPLE, 4 * QUARTER_SAMPLE};
-      ROLLOFF_010: return '{2'd3, 2'd1, 2'd1, 2'd0, 2 * QUARTER_SAMPLE, 3 * QUARTER_SAMPLE};
-      ROLLOFF_020: return '{2'd1, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
-      default:     return '{2'd0, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
+      ROLLOFF_035: return '{2'd0, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
+      default:     return '{2'd1, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
     endcase
   endfunction
 

@@ -70,6 +70,20 @@ def frequency_search(y, power, frames, first_sample=0, window=None):
 
 
 # BLIND TIMING
+MAGNITUDE_ROLLOFFS = (0.05, 0.10)  # roll-offs whose timing line comes from |y| instead of |y|^2
+
+
+def timing_envelope(y, rolloff):
+    """Envelope whose spectral line gives the timing: |y|^2, or at roll-off 0.05 and 0.10 the
+    magnitude approximation max(L, 7/8 L + 1/2 S) of the larger and smaller rail magnitude."""
+    y = np.asarray(y)
+    if rolloff not in MAGNITUDE_ROLLOFFS:
+        return np.abs(y) ** 2
+    larger = np.maximum(np.abs(y.real), np.abs(y.imag))
+    smaller = np.minimum(np.abs(y.real), np.abs(y.imag))
+    return np.maximum(larger, 7 / 8 * larger + smaller / 2)
+
+
 def timing_segments(y, segment_symbols):
     """Oerder-Meyr segment sums of |y|^2 e^(-j pi n / 2), n counted from sample 0."""
     samples = segment_symbols * SAMPLES_PER_SYMBOL
@@ -505,8 +519,9 @@ SEARCH_POWER_LATENCY = 13  # normalization and squaring stages ahead of the FFT
 FCW_LATENCY = 16  # done to the first derotator sample with the new FCW
 ROLLOFF_LATENCY = 9  # done to the first matched-filter output with the new set
 RESEED_LATENCY = 2  # done to the reseed pulse at carrier recovery
-TIMING_LATENCY = 34  # last sample of a segment to the phase seen by the interpolator
-ADVANCE_LATENCY = 7  # last sample of a symbol slot to its phase advance at the interpolator
+TIMING_LATENCY = 36  # last sample of a segment to the phase seen by the interpolator
+ADVANCE_LATENCY = 9  # last sample of a symbol slot to its phase advance at the interpolator
+ENVELOPE_LEAD = 1  # samples before the search's done whose envelope follows the new roll-off
 INTERP_LATENCY = 12  # strobe sample to the symbol at carrier recovery
 CARRIER_GEAR_LATENCY = 5  # symbols from the end of a lock window to the gear change
 SEED_DELAY_SYMBOLS = 24
@@ -650,11 +665,13 @@ class TimingTrace:
     lock: int | None  # matched-filter index at which the timing lock rose
 
 
-def path_timing(y, settings, tracking_from):
+def path_timing(y, settings, tracking_from, envelope_from=0):
     """Oerder-Meyr window, tracker and interpolator strobe over matched-filter output y.
 
     tracking_from is the matched-filter index from which a locked tracker
-    runs its tracking gear (the acquisition controller's settling state).
+    runs its tracking gear (the acquisition controller's settling state), and
+    envelope_from the one from which the envelope follows the configured roll-off
+    (the cold search runs with the 0.35 set).
     """
     spb = SAMPLES_PER_SYMBOL
     segment = settings.timing_block // 8
@@ -662,6 +679,7 @@ def path_timing(y, settings, tracking_from):
     kp = {0: gain_value(*settings.timing_acq_kp), 1: gain_value(*settings.timing_track_kp)}
     ki = {0: gain_value(*settings.timing_acq_ki), 1: gain_value(*settings.timing_track_ki)}
     power = np.abs(y) ** 2
+    power[envelope_from:] = timing_envelope(y[envelope_from:], settings.rolloff)
     count = len(y) // spb
     p = power[:count * spb].reshape(count, spb)
     terms = (p[:, 0] - p[:, 2]) + 1j * (p[:, 3] - p[:, 1])
@@ -861,7 +879,7 @@ class PathMirror:
         fcw = cfg.base_fcw + search.offset
         y = path_filter(path_derotate(x, cfg.base_fcw, fcw, search.done + FCW_LATENCY),
                         0.35, cfg.rolloff, search.done + ROLLOFF_LATENCY)
-        timing = path_timing(y, cfg, search.done + RESEED_LATENCY)
+        timing = path_timing(y, cfg, search.done + RESEED_LATENCY, max(search.done - ENVELOPE_LEAD, 0))
         carrier = path_carrier(timing.symbols, timing.strobes, cfg, search.done + RESEED_LATENCY, modulation_order)
         self.log.update(search=search, fcw=fcw, timing=timing, carrier=carrier)
         return carrier.corrected

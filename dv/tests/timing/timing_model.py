@@ -4,6 +4,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from model.bglmodel.receiver import timing_envelope
+
 SPS = 4
 SEGMENTS = 8
 MIN_WINDOW = 64  # symbols before the first estimate
@@ -52,6 +54,7 @@ class TimingModel:
     gains: Gains = field(default_factory=Gains)
     rate_clamp_ppm: int = 64
     rate_span_log2: int = 1  # cold slope over 512 << value symbols
+    rolloff: float = 0.20  # 0.05 and 0.10 take the magnitude instead of the squared envelope
 
     def __post_init__(self):
         self.segment = 8 << self.block_log2
@@ -176,7 +179,7 @@ class TimingModel:
             self.taps = [x] + self.taps[:2]
             # estimator
             index = n % SPS
-            power = abs(x) ** 2
+            power = float(timing_envelope(np.array([x]), self.rolloff)[0])
             self.symbol_sum += power * np.exp(-1j * np.pi / 2 * index)
             self.symbol_drop |= bool(blocked[n] or hold[n])
             if index == SPS - 1:
