@@ -13,12 +13,30 @@ knows the symbol rate.
 Estimator
 ---------
 
-We use the Oerder-Meyr spectral line. The squared envelope ``|x|^2`` of the
-matched-filter output carries a line at the symbol rate whose phase is
-``-2*pi*tau/4`` for a symbol instant ``tau`` samples into the grid. Multiplying
-by ``exp(-j*pi*n/2)`` at four samples per symbol is a sign and a swap, so one
-symbol contributes ``(p0 - p2) + j*(p3 - p1)``, where ``p0`` to ``p3`` are
-``|x|^2`` of its four samples.
+We use the Oerder-Meyr spectral line. The envelope of the matched-filter
+output carries a line at the symbol rate whose phase is ``-2*pi*tau/4`` for a
+symbol instant ``tau`` samples into the grid. Multiplying by
+``exp(-j*pi*n/2)`` at four samples per symbol is a sign and a swap, so one
+symbol contributes ``(p0 - p2) + j*(p3 - p1)``, where ``p0`` to ``p3`` are the
+envelope of its four samples.
+
+The envelope depends on the roll-off in use (``rolloff_i``):
+
+- At 0.20 and 0.35 it is the squared envelope ``|x|^2``.
+- At 0.05 and 0.10 it is the magnitude ``|x|``. The squared envelope's line
+  comes only from the excess band, so at these roll-offs a 64-symbol window
+  of QPSK at Es/N0 6 dB spreads by 0.84 and 0.57 samples. The line of the
+  magnitude does not depend on the excess band alone, and the same windows
+  spread by 0.21 and 0.18 samples.
+
+The magnitude is approximated as ``max(L, 7/8 L + 1/2 S)``, with ``L`` and
+``S`` the larger and smaller of ``|re|`` and ``|im|`` (at most 3 % off). It is
+kept as eight times that value, so it needs no rounding. Against the exact
+magnitude the approximation moves the line by at most 0.0013 samples and
+widens the spread by at most 0.006 samples for BPSK, QPSK and 8PSK at Es/N0
+6 dB. These figures come from ``test_timing_weights.py``
+(``test_magnitude_envelope``, ``make test``), which also prints the spreads
+of 128- and 256-symbol windows.
 
 - Symbol sums are added into segments of ``S = L/8`` symbols, with
   ``L = 64 << block_log2`` (64, 128, 256 or 512).
@@ -241,8 +259,8 @@ not updated meanwhile. The weights are powers of two:
 ========  ============  =============  =============  ===============  ===============  ===============
 roll-off  w, W 64-127   w, W 128-255   w, W 256-511   agree from W     agree within     lock lost beyond
 ========  ============  =============  =============  ===============  ===============  ===============
-0.05      1/8           1/8            1/4            128              3/4 sample       1 sample
-0.10      1/8           1/2            1/2            64               1/2 sample       3/4 sample
+0.05      1/2           1              1              64               1/4 sample       1/2 sample
+0.10      1/2           1              1              64               1/4 sample       1/2 sample
 0.20      1/2           1              1              64               1/4 sample       1/2 sample
 0.35      1             1              1              64               1/4 sample       1/2 sample
 ========  ============  =============  =============  ===============  ===============  ===============
@@ -256,10 +274,10 @@ weight grows with the window instead.
 
 We chose each weight as roughly the share that an extrapolation good to a
 quarter sample should give an estimate of the spread of that window at
-Es/N0 6 dB (the spreads under Verification). At roll-off 0.05 a 64-symbol
-estimate spreads by about 0.8 samples and is barely better than a guess,
-so it moves the phase by an eighth of its error. At 0.35 every estimate is
-good enough to jump to.
+Es/N0 6 dB (the spreads under Verification). With the magnitude, a
+64-symbol estimate at roll-off 0.05 and 0.10 spreads about as much as one of
+the squared envelope at 0.20, so the three share one row. At 0.35 every
+estimate is good enough to jump to.
 
 The held phase is dropped, and the gains of the gear apply again, at the
 first estimate of a full window (``W = L``), at any estimate in the tracking
@@ -382,9 +400,10 @@ Numeric formats of the estimator
 value                format
 ===================  ====================================================
 ``|x|^2``            19 bit, ``|x|^2 / 2**14``, rounded (never saturates)
-symbol sum           20 bit
-segment sum          26 bit (64 symbols)
-window sum           29 bit, into a 32-bit CORDIC
+``8 |x|``            20 bit, exact (at most 360,448)
+symbol sum           21 bit
+segment sum          27 bit (64 symbols)
+window sum           30 bit, into a 32-bit CORDIC
 angle                20 bit, 2*pi = 2**20
 tracker phase, rate  Q6.26 samples
 slope term           Q6.16, an estimate less the first, rounded
@@ -426,7 +445,7 @@ Latency
 path                                                   cycles
 =====================================================  ============================
 strobe sample (``m+2``) to symbol valid                12
-last sample of a segment to ``timing_interp_phase_o``  34, of them 18 in the CORDIC
+last sample of a segment to ``timing_interp_phase_o``  36, of them 18 in the CORDIC
 ``timing_interp_phase_o`` to the applied phase         next strobe, then 2
 =====================================================  ============================
 
@@ -453,7 +472,7 @@ port                       dir  type                meaning
 ``acq_timing_measure_i``   in   1 bit               with the restart, a cold start that measures the rate
 ``acq_timing_rate_load_i`` in   1 bit               with the restart, load ``acq_timing_rate_i``
 ``acq_timing_rate_i``      in   ``timing_rate_t``   stored rate of the carrier returned to
-``rolloff_i``              in   ``rolloff_e``       matched-filter set in use, selects the restart weights
+``rolloff_i``              in   ``rolloff_e``       matched-filter set in use, selects the envelope and restart weights
 ``timing_interp_phase_o``  out  ``timing_phase_t``  registered timing phase
 ``timing_acq_lock_o``      out  1 bit               registered lock
 ``timing_acq_rate_o``      out  ``timing_rate_t``   registered tracker rate, Q6.26, 20 bits
@@ -512,9 +531,11 @@ the worst case for the extrapolation; they have the cold budget.
 Es/N0 6 dB, the spread of 64-, 128- and 256-symbol estimates at every
 roll-off and checks that each restart weight is within a factor of two of
 ``0.25^2 / (0.25^2 + spread^2)``, the weight for an extrapolation good to a
-quarter sample. The spreads it finds are 0.82, 0.61 and 0.40 samples at
-roll-off 0.05, 0.54, 0.30 and 0.18 at 0.10, 0.26, 0.15 and 0.10 at 0.20, and
-0.16, 0.11 and 0.08 at 0.35.
+quarter sample. It takes the envelope of each roll-off. The spreads it finds
+are 0.21, 0.14 and 0.10 samples at roll-off 0.05, 0.19, 0.13 and 0.09 at
+0.10, 0.26, 0.15 and 0.10 at 0.20, and 0.16, 0.11 and 0.08 at 0.35. With the
+squared envelope they were 0.82, 0.61 and 0.40 at 0.05 and 0.54, 0.30 and
+0.18 at 0.10.
 
 The checkers in ``dv/sva`` assert the symbol spacing, the strobe spacing, the
 strobe interval range, ``seq``, the single CORDIC in use, the window fill and
@@ -530,34 +551,34 @@ those):
 ==============================  ==================================================  ==========================  =======================================================
 test                            conditions                                          lock (symbols)              result
 ==============================  ==================================================  ==========================  =======================================================
-``acquire_r020``                0.20, L 256, QPSK 13 dB, +50 ppm, 70% valids        136                         0 errors in 3,779, EVM -13.05 dB (genie -13.07)
+``acquire_r020``                0.20, L 256, QPSK 13 dB, +50 ppm, 70% valids        137                         0 errors in 3,779, EVM -13.05 dB (genie -13.07)
 ``acquire_r035``                0.35, L 64, QPSK 13 dB, -50 ppm, no restart         88                          0 errors in 3,827, EVM -12.93 dB (genie -12.96)
-``acquire_r020_low_snr``        0.20, L 512, QPSK 10 dB, +50 ppm                    201                         9 errors in 3,714 (genie 9), EVM -9.88 dB (genie -9.93)
-``strobe_skip``                 0.35, L 128, QPSK 13 dB, -50 ppm                    105                         one skip, 0 errors in 2,812
-``strobe_insert``               0.20, L 256, QPSK 13 dB, +50 ppm                    137                         one insert, 0 errors in 2,779
-``gap_return``                  0.20, L 256, QPSK 13 dB, 600-symbol dead gap        137, then 72 after return   0 errors, no symbol lost across the gap
-``acquire_r005_cold_qpsk``      0.05, L 512, QPSK 6 dB, +50 ppm                     201                         within the genie EVM and the error limit
-``acquire_r005_cold_bpsk``      0.05, L 512, BPSK 6 dB, -50 ppm                     585                         within the genie EVM and the error limit
-``acquire_r010_cold_qpsk``      0.10, L 256, QPSK 6 dB, +50 ppm                     137                         within the genie EVM and the error limit
-``acquire_r010_cold_bpsk``      0.10, L 256, BPSK 6 dB, -50 ppm                     137                         within the genie EVM and the error limit
-``warm_r005_bpsk``              0.05, L 512, BPSK 6 dB, +50 ppm, gap                329, then 136 after return  no symbol lost across the gap
-``warm_r005_qpsk``              0.05, L 512, QPSK 8.5 dB                            329, then 136 after return  no symbol lost across the gap
-``warm_r005_8psk``              0.05, L 512, 8PSK 14 dB                             265, then 136 after return  no symbol lost across the gap
-``warm_r010_bpsk``              0.10, L 256, BPSK 6 dB                              201, then 72 after return   no symbol lost across the gap
-``warm_r010_qpsk``              0.10, L 256, QPSK 8.5 dB                            169, then 73 after return   no symbol lost across the gap
-``warm_r010_8psk``              0.10, L 256, 8PSK 14 dB                             137, then 72 after return   no symbol lost across the gap
-``warm_r005_shifted``           0.05, L 512, QPSK 8.5 dB, timing moved 2 samples    265, then 264 after return  within the cold budget
-``warm_r010_shifted``           0.10, L 256, QPSK 8.5 dB, timing moved 2 samples    137, then 136 after return  within the cold budget
+``acquire_r020_low_snr``        0.20, L 512, QPSK 10 dB, +50 ppm                    202                         9 errors in 3,714 (genie 9), EVM -9.88 dB (genie -9.93)
+``strobe_skip``                 0.35, L 128, QPSK 13 dB, -50 ppm                    106                         one skip, 0 errors in 2,811
+``strobe_insert``               0.20, L 256, QPSK 13 dB, +50 ppm                    138                         one insert, 0 errors in 2,779
+``gap_return``                  0.20, L 256, QPSK 13 dB, 600-symbol dead gap        138, then 73 after return   0 errors, no symbol lost across the gap
+``acquire_r005_cold_qpsk``      0.05, L 512, QPSK 6 dB, +50 ppm                     202                         175 errors (genie 177), EVM -5.89 dB (genie -5.92)
+``acquire_r005_cold_bpsk``      0.05, L 512, BPSK 6 dB, -50 ppm                     202                         7 errors (genie 9), EVM -5.89 dB (genie -5.91)
+``acquire_r010_cold_qpsk``      0.10, L 256, QPSK 6 dB, +50 ppm                     138                         176 errors (genie 173), EVM -5.82 dB (genie -5.85)
+``acquire_r010_cold_bpsk``      0.10, L 256, BPSK 6 dB, -50 ppm                     138                         6 errors (genie 4), EVM -6.02 dB (genie -6.04)
+``warm_r005_bpsk``              0.05, L 512, BPSK 6 dB, +50 ppm, gap                202, then 201 after return  no symbol lost across the gap
+``warm_r005_qpsk``              0.05, L 512, QPSK 8.5 dB                            202, then 72 after return   no symbol lost across the gap
+``warm_r005_8psk``              0.05, L 512, 8PSK 14 dB                             202, then 73 after return   no symbol lost across the gap
+``warm_r010_bpsk``              0.10, L 256, BPSK 6 dB                              138, then 73 after return   no symbol lost across the gap
+``warm_r010_qpsk``              0.10, L 256, QPSK 8.5 dB                            138, then 73 after return   no symbol lost across the gap
+``warm_r010_8psk``              0.10, L 256, 8PSK 14 dB                             138, then 73 after return   no symbol lost across the gap
+``warm_r005_shifted``           0.05, L 512, QPSK 8.5 dB, timing moved 2 samples    202, then 201 after return  within the cold budget
+``warm_r010_shifted``           0.10, L 256, QPSK 8.5 dB, timing moved 2 samples    138, then 137 after return  within the cold budget
 ``first_estimate_after_reset``  0.35, L 64, QPSK 13 dB, no restart after reset                                  first estimate within 0.002 samples of the float line
 ``rate_measured``               0.35, L 128, QPSK 20 dB, +50 ppm, span 512          slope at 1,145 symbols      rate 2.8 ppm off the clock after the slope
 ``rate_clamped``                as ``rate_measured``, clamp 20 ppm                                              rate at the clamp after the slope
-``gap_limit``                   0.10, L 256, QPSK 8.5 dB, timing moved 2 samples,   136 after return            no held phase taken, stored rate loaded exactly
+``gap_limit``                   0.10, L 256, QPSK 8.5 dB, timing moved 2 samples,   137 after return            no held phase taken, stored rate loaded exactly
                                 no prior, stored rate loaded
 ``bandwidth_acquisition``       0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.563e-2 (design 1.562e-2)
 ``bandwidth_tracking``          0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.255e-3 (design 1.255e-3)
-``warm_rate_r005``              0.05, L 512, QPSK 8.5 dB, 20 returns                median 136, worst 201       20 of 20 within 256
-``warm_rate_r010``              0.10, L 256, QPSK 8.5 dB, 20 returns                median 72, worst 168        20 of 20 within 256
-``rate_cold_6db``               every roll-off, QPSK 6 dB, +50 ppm, 3 seeds each    105 to 585                  rate at the slope 1.1 to 14.0 ppm off (table below)
+``warm_rate_r005``              0.05, L 512, QPSK 8.5 dB, 20 returns                median 73, worst 136        20 of 20 within 256
+``warm_rate_r010``              0.10, L 256, QPSK 8.5 dB, 20 returns                median 73, worst 73         20 of 20 within 256
+``rate_cold_6db``               every roll-off, QPSK 6 dB, +50 ppm, 3 seeds each    106 to 266                  rate at the slope 1.1 to 12.1 ppm off (table below)
 ==============================  ==================================================  ==========================  =======================================================
 
 The bandwidth targets fit a second-order model from the unwrapped estimate to
@@ -567,10 +588,17 @@ also fit the estimates against the 50 ppm ramp of the transmitted timing and
 find a slope of 0.99.
 
 The ``warm_rate`` targets repeat a return after a 300-symbol gap over 20
-channel seeds and require every relock within 256 symbols. The lock and
-result columns of the rows above ``rate_measured`` were measured before the
-cold slope and the unwrap against the held phase went in. Those tests still
-pass, but their lock figures were not read again.
+channel seeds and require every relock within 256 symbols. Every figure of
+the table was read again after the magnitude went in at roll-off 0.05 and
+0.10. The 0.20 and 0.35 locks come one symbol later than before, from the
+two pipeline stages that the magnitude added in front of the symbol sums.
+Before the magnitude, ``warm_r005_bpsk`` relocked after 136 symbols, on the
+128-symbol estimate within 3/4 sample of the held phase. It now needs the
+third estimate, because the held phase of that run is more than 1/4 sample
+off and the tolerance follows the new spread of the estimates. With the
+squared envelope ``warm_r005_shifted`` took 264 symbols, ``warm_rate_r005``
+had a median of 136 and a worst case of 201, and ``warm_rate_r010`` a median
+of 72 and a worst case of 168.
 
 ``rate_cold_6db`` starts cold at Es/N0 6 dB, the lowest that the
 specification names, with the recommended block lengths, a span of 2,048
@@ -588,24 +616,25 @@ roll-off  L     gear change  rate at gear    rate before     rate after      tim
                 (symbols)    change (ppm)    slope (ppm)     slope (ppm)     symbols after gear  at the end
                                                                              change (samples)    (ppm RMS)
 ========  ====  ===========  ==============  ==============  ==============  ==================  ===========
-0.05      512   265, 585,    +50 in each     -1.8, -14.3,    -13.0, -12.0,   -0.065, -0.008,     7.7, 9.8,
-                457                          -18.0           -14.0           +0.423              8.8
-0.10      256   201, 201,    +50 in each     -25.9, -0.7,    -3.0, -3.4,     -0.034, -0.008,     23.8, 35.1,
-                265                          -24.0           -13.3           +0.260              14.7
-0.20      256   137 in each  +50 in each     -13.7, +10.9,   -7.3, +1.6,     +0.076, +0.090,     14.4, 22.5,
+0.05      512   202, 266,    +50 in each     +5.8, +8.5,     -3.2, -3.0,     +0.165, +0.082,     5.6, 5.2,
+                202                          -1.7            -8.2            +0.156              2.8
+0.10      256   138, 170,    +50 in each     +0.1, +27.1,    -1.9, -3.2,     +0.124, +0.034,     9.4, 7.4,
+                138                          -22.4           -9.3            +0.100              12.3
+0.20      256   138 in each  +50 in each     -13.7, +10.9,   -7.3, +1.6,     +0.076, +0.090,     14.4, 22.5,
                                              -16.0           -12.0           +0.237              9.6
-0.35      128   105 in each  +50 in each     -23.9, +28.4,   -12.1, +1.1,    +0.085, -0.019,     44.4, 42.6,
+0.35      128   106 in each  +50 in each     -23.9, +28.4,   -12.1, +1.1,    +0.085, -0.019,     44.4, 42.6,
                                              -25.3           -9.0            +0.128              30.1
 ========  ====  ===========  ==============  ==============  ==============  ==================  ===========
 
 The three seeds use the same symbols and noise at every roll-off, so the
 columns are not independent across roll-offs. The slope lands at 4,553,
 4,329, 4,329 and 4,217 symbols. It improves on the rate that the tracking
-gear has learned by then in ten of the twelve runs, by 2 to 27 ppm, and is
-worse by 11 and 3 ppm in the other two. The rate at the gear change and the
+gear has learned by then in ten of the twelve runs, by 3 to 27 ppm, and is
+worse by 6.5 and 1.8 ppm in the other two. The rate at the gear change and the
 timing error 512 symbols later do not depend on the slope, which lands
 thousands of symbols after both. The timing error 512 symbols after the gear
-change reached 0.42 samples in one run at roll-off 0.05 and 0.26 at 0.10. We
+change reached 0.17 samples at roll-off 0.05 and 0.12 at 0.10 (0.42 and 0.26
+with the squared envelope). We
 have not separated the share of the 50 ppm that the tracking gear starts with
 from that of the estimate noise in these figures.
 
@@ -622,13 +651,19 @@ slope over two spans went in, and the runs above reach 44 ppm at roll-off
 Limits and open points
 ----------------------
 
-- At roll-off 0.05 a quiet return locks at the 128- or 192-symbol estimate
-  when it agrees with the extrapolation within 3/4 sample. The 256-symbol
-  estimate is taken right at 256 symbols, so it is too late for the budget.
+- The specification names a squared-envelope estimator. At roll-off 0.05 and
+  0.10 the estimator takes the magnitude instead, because with the squared
+  envelope a return with no prior relocked after up to 330 symbols at
+  1 Msym/s and QPSK 8.5 dB (``make reacquisition``), against the
+  specification's 256. This is a departure from the specification's
+  estimator at those two roll-offs.
+- At L = 512 a segment is 64 symbols, so a return that does not agree with
+  the held phase relocks on the third estimate, about 200 symbols after the
+  return (``warm_r005_bpsk``, ``warm_r005_shifted``). At the reset L of 256
+  the estimates are 32 symbols apart.
 - The PHASE_GAP reset value (20 ticks) is below the GAP reset value (100
   ticks), so with both at reset every warm return restarts with no prior and
-  relocks on consecutive estimates only. At roll-off 0.05 that took 264
-  symbols in ``warm_r005_shifted``, beyond the 256-symbol budget. A gap up to
+  relocks on consecutive estimates only. A gap up to
   GAP resumes in the tracking gear with no restart and trusts the held phase
   fully, although 100 ticks at 100 Msym/s and 30 ppm move it by 1.2 samples.
 - The tracked rate error that sets the gap limit is the loop's own noise at
@@ -637,10 +672,10 @@ Limits and open points
   would allow a gap limit of milliseconds, and is not built.
 - After a gap that the held rate cannot bridge (a long gap at a high symbol
   rate), the held phase can be wrong by any amount and the restart takes as
-  long as a cold acquisition, 264 symbols in ``warm_r005_shifted``.
+  long as a cold acquisition, 201 symbols in ``warm_r005_shifted``.
 - At L = 512 a cold lock needs two agreeing estimates of an expanding window,
-  which come at 128 symbols at the earliest and took 201 to 585 symbols at
-  6 to 10 dB.
+  which come at 128 symbols at the earliest and took 202 to 266 symbols at
+  6 to 10 dB (201 to 585 with the squared envelope).
 - The tracking gear takes thousands of symbols to learn a 50 ppm rate from
   zero, and the cold slope replaces the rate only two spans after the first
   full window, so a gap soon after a cold start is bridged with a partly
