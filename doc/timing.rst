@@ -29,8 +29,8 @@ The envelope depends on the roll-off in use (``rolloff_i``):
   magnitude does not depend on the excess band alone, and the same windows
   spread by 0.21 and 0.18 samples.
 
-The magnitude is approximated as ``max(L, 7/8 L + 1/2 S)``, with ``L`` and
-``S`` the larger and smaller of ``|re|`` and ``|im|`` (at most 3 % off). It is
+The magnitude is approximated as ``max(a, 7/8 a + 1/2 b)``, with ``a`` and
+``b`` the larger and smaller of ``|re|`` and ``|im|`` (at most 3 % off). It is
 kept as eight times that value, so it needs no rounding. Against the exact
 magnitude the approximation moves the line by at most 0.0013 samples and
 widens the spread by at most 0.006 samples for BPSK, QPSK and 8PSK at Es/N0

@@ -143,7 +143,7 @@ module bgl_timing_est
   // ---------------------------------------------------------------------------
   // Roll-off 0.20 and 0.35 take the squared envelope. At 0.05 and 0.10 its
   // line is too weak to relock within the reacquisition budget, so those take
-  // the magnitude, approximated as max(L, 7/8 L + 1/2 S) of the larger and
+  // the magnitude, approximated as max(a, 7/8 a + 1/2 b) of the larger and
   // smaller rail magnitude and kept as eight times that value, which is exact.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

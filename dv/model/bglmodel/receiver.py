@@ -75,7 +75,7 @@ MAGNITUDE_ROLLOFFS = (0.05, 0.10)  # roll-offs whose timing line comes from |y| 
 
 def timing_envelope(y, rolloff):
     """Envelope whose spectral line gives the timing: |y|^2, or at roll-off 0.05 and 0.10 the
-    magnitude approximation max(L, 7/8 L + 1/2 S) of the larger and smaller rail magnitude."""
+    magnitude approximation max(a, 7/8 a + 1/2 b) of the larger and smaller rail magnitude."""
     y = np.asarray(y)
     if rolloff not in MAGNITUDE_ROLLOFFS:
         return np.abs(y) ** 2
