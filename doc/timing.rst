@@ -655,8 +655,10 @@ Limits and open points
   0.10 the estimator takes the magnitude instead, because with the squared
   envelope a return with no prior relocked after up to 330 symbols at
   1 Msym/s and QPSK 8.5 dB (``make reacquisition``), against the
-  specification's 256. This is a departure from the specification's
-  estimator at those two roll-offs.
+  specification's 256. With the magnitude the same runs (seed 1) relocked
+  after 170 to 173 symbols at 1 Msym/s, and after 185.75 symbols at
+  100 Msym/s for the returns that were warm. This is a departure from the
+  specification's estimator at those two roll-offs.
 - At L = 512 a segment is 64 symbols, so a return that does not agree with
   the held phase relocks on the third estimate, about 200 symbols after the
   return (``warm_r005_bpsk``, ``warm_r005_shifted``). At the reset L of 256
