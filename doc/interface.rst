@@ -623,7 +623,9 @@ read-write register. Bits not listed read as zero and ignore writes.
      - GAP
      - RW
      - 0x00000064
-     - [15:0] gaps up to this many ticks resume in the tracking gear
+     - [15:0] a gap of at most this many ticks that began while the path
+       was tracking or settling resumes in that state with the gears it
+       had, with no search or restart
    * - 0x048
      - STALE
      - RW
@@ -1054,10 +1056,13 @@ The path learns only while it trusts its lock:
   PATH_STATE shows warm search, settling or tracking and CTRL carrier select
   equals the entry.
 - Trust is withdrawn until the next such UW when the acquisition state
-  leaves tracking, when a search starts or the other M = 8 line is tried,
-  when either lock bit (PATH_STATE[4] or [5]) falls, when the path is
-  blocked (also for a gap short enough to resume), on ``COMMAND[0]``, on
+  leaves tracking for anything but a blockage, when a search starts or the
+  other M = 8 line is tried, when either lock bit (PATH_STATE[4] or [5])
+  falls, when a blockage ends without resuming, on ``COMMAND[0]``, on
   disable, and when CTRL carrier select differs from the entry.
+- A gap that resumes (see GAP) keeps trust, because both loops were held
+  through it and the integrator is unchanged. Learning stops while the path
+  is blocked, so the next write after the resume is a re-anchor.
 - The path learns while trust is open, the state is tracking and both lock
   bits are set.
 

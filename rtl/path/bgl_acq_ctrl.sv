@@ -152,6 +152,7 @@ module bgl_acq_ctrl
   logic trial_q;  // a trial runs through a blockage
   logic trial_started_q;
   logic resume_track_q;  // blocked while tracking
+  logic resume_settle_q;  // blocked while settling
   logic enter_blocked;
   logic enter_change;  // a carrier change counts as a gap of no ticks
   logic trial_start;
@@ -290,7 +291,7 @@ module bgl_acq_ctrl
     GO_WARM,
     GO_BLOCKED,
     GO_ABANDON,      // trial over, back to waiting in the blockage
-    GO_RESUME,       // short gap, straight back to tracking
+    GO_RESUME,       // short gap, straight back to tracking or settling
     GO_COLD_FOUND,
     GO_WARM_FOUND,
     GO_WARM_FAILED,
@@ -375,7 +376,8 @@ module bgl_acq_ctrl
               if (store_acq_predict_done_i && !acq_store_predict_o) begin
                 action = store_acq_hit_i ? GO_WARM : GO_COLD;
               end
-            end else if (!trial_started_q && resume_track_q && short_gap_q && same_carrier) begin
+            end else if (!trial_started_q && (resume_track_q || resume_settle_q) && short_gap_q &&
+                         same_carrier) begin
               action = GO_RESUME;
             end else begin
               action = GO_PREDICT;
@@ -466,8 +468,12 @@ module bgl_acq_ctrl
       acq_store_confirm_o <= confirm_pass;
       acq_store_predict_o <= (action == GO_PREDICT);
       acq_store_track_o <= (state_q == ACQ_TRACK) && (action == GO_NONE);
-      acq_store_restart_o   <= (action != GO_NONE) && (action != GO_TRACK) &&
-          (action != GO_WARM_FOUND);
+      // A gap that resumes keeps the trust, because the held loops leave the integrator as it
+      // was. Every other return takes the prediction, which withdraws it. A blockage that meets
+      // a carrier change still withdraws it at once, as the change alone would.
+      acq_store_restart_o <= (action != GO_NONE) && (action != GO_TRACK) &&
+          (action != GO_WARM_FOUND) && (action != GO_RESUME) &&
+          ((action != GO_BLOCKED) || !same_carrier);
       acq_store_total_fcw_o <= credited_fcw + carrier_integrator_i;
       if (confirm_pass) begin
         acq_store_confirm_mod_o <= frame_confirm_mod_i;
@@ -495,6 +501,7 @@ module bgl_acq_ctrl
       trial_q                <= 1'b0;
       trial_started_q        <= 1'b0;
       resume_track_q         <= 1'b0;
+      resume_settle_q        <= 1'b0;
       base_q                 <= '0;
       cold_offset_q          <= '0;
       cold_m_log2_q          <= 2'd2;
@@ -563,6 +570,7 @@ module bgl_acq_ctrl
         cold_result_q               <= 1'b0;
         retry_done_q                <= 1'b0;
         resume_track_q              <= 1'b0;
+        resume_settle_q             <= 1'b0;
         trial_q                     <= trial_start;
         acq_mf_rolloff_o            <= ROLLOFF_035;
         acq_search_start_o          <= 1'b1;
@@ -616,6 +624,7 @@ module bgl_acq_ctrl
           trial_q                    <= 1'b0;
           trial_started_q            <= 1'b0;
           resume_track_q             <= (state_q == ACQ_TRACK);
+          resume_settle_q            <= (state_q == ACQ_SETTLE);
           acq_timing_hold_o          <= 1'b1;
           acq_crec_hold_o            <= 1'b1;
           acq_stat_events_o.blockage <= 1'b1;
@@ -632,16 +641,20 @@ module bgl_acq_ctrl
           state_q           <= ACQ_BLOCKED;
           trial_q           <= 1'b0;
           resume_track_q    <= 1'b0;
+          resume_settle_q   <= 1'b0;
           acq_timing_hold_o <= 1'b1;
           acq_crec_hold_o   <= 1'b1;
         end
 
+        // settling goes on with the gears it had
         GO_RESUME: begin
-          state_q           <= ACQ_TRACK;
-          acq_timing_gear_o <= 1'b1;
+          state_q           <= resume_track_q ? ACQ_TRACK : ACQ_SETTLE;
           acq_timing_hold_o <= 1'b0;
-          acq_crec_gear_o   <= 1'b1;
           acq_crec_hold_o   <= 1'b0;
+          if (resume_track_q) begin
+            acq_timing_gear_o <= 1'b1;
+            acq_crec_gear_o   <= 1'b1;
+          end
         end
 
         GO_COLD_FOUND: begin

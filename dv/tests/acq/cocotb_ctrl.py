@@ -680,15 +680,16 @@ async def ctrl_store_confirm(dut):
     await bench.locks()
     await bench.until(lambda e: e["store_track"], 20, "store track again")
 
-    # a short gap: restart at the blockage, track again after the resume
+    # a short gap: track drops at the blockage, and neither it nor the resume pulses restart
     dut.frame_locked_i.value = 1
     mark = bench.cycle
     dut.blocked_i.value = 1
     entry = await bench.settle()
-    assert not entry["store_track"] and bench.pulses("store_restart", mark)
+    assert not entry["store_track"]
     await bench.cycles(5 * TICK_CYCLES)
     dut.blocked_i.value = 0
     await bench.until(lambda e: e["store_track"], 20, "store track after a short gap")
+    assert not bench.pulses("store_restart", mark), "restart pulse at a gap that resumed"
 
     # no restart pulse while tracking goes on
     mark = bench.cycle
@@ -1025,4 +1026,50 @@ async def ctrl_blocked_in_search(dut):
     await bench.cycles(20)
     await block_and_return()
     assert len(bench.predictions) == 2
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_short_gap_settling(dut):
+    """A short gap while settling resumes settling with the gears it had, and a long one takes the
+    prediction with a restart pulse."""
+    bench = Bench(dut)
+    await bench.begin()
+    await bench.until(lambda e: e["start"], 100, "search start")
+    await bench.search_result(1, RS_8 // 5)
+    found = await bench.until(lambda e: e["reseed"], 20, "carrier reseed")
+    assert found["state"] == SETTLE
+    await bench.locks(timing=1, carrier=0)
+    await bench.cycles(20)
+    entry = await bench.settle()
+    assert entry["state"] == SETTLE and entry["timing_gear"] and not entry["crec_gear"]
+
+    mark = bench.cycle
+    dut.blocked_i.value = 1
+    entry = await bench.settle()
+    assert entry["state"] == BLOCKED and entry["timing_hold"] and entry["crec_hold"]
+    await bench.cycles(3 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    entry = await bench.until(lambda e: e["state"] == SETTLE, PREDICT_CYCLES + 20, "settling after a short gap")
+    entry = await bench.settle()
+    assert entry["state"] == SETTLE and entry["timing_gear"] and not entry["crec_gear"]
+    assert not entry["timing_hold"] and not entry["crec_hold"] and entry["fcw"] == found["fcw"]
+    for name in ("start", "fs_restart", "reseed", "timing_restart", "store_restart"):
+        assert not bench.pulses(name, mark), f"{name} at a short gap while settling"
+    assert not bench.predictions
+
+    await bench.locks()
+    entry = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the gap")
+    assert entry["fcw"] == found["fcw"]
+
+    # a long gap from settling still takes the prediction
+    await bench.locks(timing=1, carrier=0)
+    await bench.until(lambda e: e["state"] == SETTLE, 20, "settling after a lock loss")
+    mark = bench.cycle
+    dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(220 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "cold search after a long gap")
+    assert entry["state"] == COLD and bench.pulses("store_restart", mark)
     bench.check()

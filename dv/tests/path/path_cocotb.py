@@ -5,10 +5,11 @@ from dataclasses import dataclass
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
 from scipy.special import erfc
 
 import pkg_layout
-from path_bench import TOK_BYTE, TOK_END, TOK_SLIPPED, TOK_START, PathBench, Stimulus, check_tokens, \
+from path_bench import STATE_NAMES, TOK_BYTE, TOK_END, TOK_SLIPPED, TOK_START, PathBench, Stimulus, check_tokens, \
     frames_covering, make_stimulus
 from model.bglmodel import channel as chm
 from model.bglmodel import receiver as rx
@@ -461,6 +462,82 @@ async def warm_step_tracking(dut):
         errors.append(f"{len(slipped)} slipped verdicts, {len(unchecked)} of them given at the restart")
     if not int(dut.fs_acq_locked.value):
         errors.append("frame sync not locked at the end")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+@cocotb.test()
+async def short_gap_settling(dut):
+    """A 48-symbol gap in a payload while the path is still settling, the carrier lock held off by an
+    unreachable threshold. The noise goes on through the gap. The path resumes settling with no new
+    search, and every burst from the first delivered one arrives whole, with erasures only under the
+    gap. A gap much shorter than two detector windows is not tagged at all."""
+    gap_after, gap_symbols, gap_offset = 3800, 48, 30
+    case = Case("short_gap_settling", QPSK, 0.05, 50.0, esn0_db=15.0, symbols=6000, seed=33)
+    marks = {}
+
+    def gap(channel, schedule):
+        index = next(i for i, start in enumerate(schedule.burst_start) if start >= gap_after)
+        start = schedule.burst_start[index] + tx.UW_LENGTH + tx.HEADER_SYMBOLS + gap_offset
+        channel.add_blockage(channel.sample_count(start), channel.sample_count(start + gap_symbols)
+                             - channel.sample_count(start))
+        marks["burst"], marks["start"] = index, channel.sample_count(start)
+
+    stimulus = edited_stimulus(case, gap)
+    lock = pkg_layout.register_resets()["CARRIER_LOCK"]
+    bench = PathBench(dut, stimulus, config(case, BLOCK_THRESHOLD=0xC0008000,
+                                            CARRIER_LOCK=(lock & 0xFFFF) | 0x7FFF0000), seed=case.seed)
+    states = []
+
+    async def watch_states():
+        state = None
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            now = int(dut.acq_stat_state.value)
+            if now != state:
+                states.append((bench.position, now))
+                state = now
+
+    await bench.start()
+    cocotb.start_soon(watch_states())
+    await bench.run(len(stimulus.re) + 20000)
+    obs = bench.observed
+    schedule = stimulus.schedule
+    errors = []
+
+    entered = [sample for sample, tag in obs.blocked if tag and sample > marks["start"] - 256]
+    at_gap = [state for sample, state in states if sample <= marks["start"]]
+    dut._log.info("gap at sample %d in burst %d, detector tag from sample %s, states %s", marks["start"],
+                  marks["burst"], entered[:1], [(s, STATE_NAMES[x]) for s, x in states])
+    if not entered:
+        errors.append("the gap was not detected")
+    if not at_gap or at_gap[-1] != STATE_NAMES.index("SETTLE"):
+        errors.append("the path was not settling at the gap")
+    after = [STATE_NAMES[state] for sample, state in states if sample > marks["start"]]
+    if any(name in ("COLD", "WARM") for name in after):
+        errors.append(f"states after the gap: {after}")
+
+    result = check_tokens(obs.tokens, schedule)
+    errors += result.errors
+    if result.first_burst is None or result.first_burst >= marks["burst"]:
+        errors.append(f"first burst delivered {result.first_burst}, gap in burst {marks['burst']}")
+    elif result.bursts < len(schedule.bursts) - result.first_burst - 1:
+        errors.append(f"{result.bursts} bursts whole of {len(schedule.bursts) - result.first_burst - 1}")
+    delivered = delivered_bursts(obs.tokens)
+    gap_key = (schedule.frames[schedule.bursts[marks["burst"]][0]].frame_count,
+               schedule.bursts[marks["burst"]][1].header.b)
+    # the tag widens by the detector window and the matched filter's span on each side
+    erasure_limit = math.ceil((gap_symbols + 16 + 16 + 2) * 2 / 8) + 2
+    for key, (_, erased, _) in sorted(delivered.items()):
+        if erased and (key != gap_key or erased > erasure_limit):
+            errors.append(f"burst {key}: {erased} bytes erased")
+    if gap_key not in delivered:
+        errors.append(f"burst {gap_key} under the gap not delivered")
+    else:
+        dut._log.info("burst %s under the gap: %d bytes erased, at most %d", gap_key, delivered[gap_key][1],
+                      erasure_limit)
     for text in errors[:20]:
         dut._log.error(text)
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
