@@ -13,15 +13,15 @@ Ingest
 
 Ingest is ``bgl_ingest`` with the blockage detector in
 ``bgl_ingest_blockage``: window energy, reference, thresholds, the blocked
-decision and the window RAM that also delays the raw samples for the sample
-path. The tag alignment, the DC loop, the AGC and the outputs stay in
+decision, and the window RAM and confirmation RAM that also delay the raw
+samples for the sample path. The tag alignment, the DC loop, the AGC and the outputs stay in
 ``bgl_ingest``, which passes the running DC estimate to the detector.
 
 Every register of the ingest sample path advances on ``sample_valid_i``. All
 delays and loop delays are therefore counted in samples, and the output
 stream is the same for any spacing of the input valids. Sample ``s`` leaves
-the unit one cycle after input sample ``s + 76`` arrives (``WINDOW + 12`` with
-the window of 64 samples), so the last 76 samples stay inside until more
+the unit one cycle after input sample ``s + 140`` arrives (``2 x WINDOW + 12``
+with the window of 64 samples), so the last 140 samples stay inside until more
 samples come.
 
 Window energy and blockage
@@ -45,8 +45,30 @@ The reference ``R`` tracks the unblocked level once per window:
 Each sample's window is compared with both thresholds, and the state changes
 with hysteresis:
 
-- unblocked to blocked when ``E * 2^16 < enter_threshold * R``;
+- unblocked to blocked when ``E[j] * 2^16 < enter_threshold * R`` and the
+  same held for ``E[j - 64]``, the window just before;
 - blocked to unblocked when ``E * 2^16 > exit_threshold * R``.
+
+The entry is confirmed over two windows because a single window is too
+short at low Es/N0. At 6 dB with the blocked level at 0.5 of the reference,
+the spread of a 64-sample window leaves an entry threshold only about 2.9
+standard deviations from either level, and with a decision on every sample a
+path in traffic entered false blockages many times per run in the
+reacquisition campaign (``make reacquisition``). Two windows that do
+not overlap must now both fall below the threshold, which squares the chance
+for a single false window. It has two costs:
+
+- 64 samples (16 symbols) more latency through ingest, for every sample and
+  not only at an entry. A 64 x 24-bit confirmation RAM (``bgl_ram_1r1w``,
+  1,536 bits) behind the window RAM gives the extra delay.
+- A window is below the entry ratio ``r`` once more than
+  ``F = (1 - r) / (1 - b)`` of it is blocked, with ``b`` the blocked level
+  against the reference. Both windows need that, so the shortest gap that is
+  tagged grows from ``F`` to ``2F`` windows. That is 112 samples at the reset
+  ratio with no noise left in the gap, and 81 samples at BPSK 6 dB with the
+  reacquisition bench's ratio of 0.684. A shorter gap passes untagged, and
+  its symbols reach the outer code as errors, not erasures. The gaps of the
+  requirements last milliseconds.
 
 There is no divide. ``ratio * R`` is formed exactly from two 16 x 15
 partial products, and the comparison uses ``floor(ratio * R / 2^15)`` with a
@@ -54,14 +76,19 @@ flag for the remainder. Decisions start with sample 67 (counting from 0 after
 reset), and a new reference applies from the fourth sample after its window
 end.
 
-A sample is tagged blocked when any window that contains it was judged
-blocked. The last such window ends 63 samples after the sample, so the sample
-path waits for that decision. A counter of unblocked decisions in a row gives
-the tag (blocked while it is below 64). The tag therefore covers every sample
-of a gap and extends it by less than one window on each side. With the
-default ratios (entry 1/8, exit 1/2) and a step change of level, entry is
-decided 5/8 of a window into the gap and exit 1/3 of a window after the
-return, which ``ingest_hysteresis`` measures exactly.
+A sample is tagged blocked when any decision within the 128 samples from it
+on was blocked. A blocked decision thus tags its own window and the window
+before it, which confirmed the entry, so the tag still starts with the first
+window below the threshold. The sample path waits for the last decision that
+can tag a sample, 127 samples after it. A counter of unblocked decisions in a
+row gives the tag (blocked while it is below 128). The tag covers every
+sample of a gap and extends it by less than one window on each side, because
+every decision in the blocked state is preceded by the confirmed window.
+
+With the default ratios (entry 1/8, exit 1/2) and a step change of level,
+entry is decided 1 5/8 windows into the gap with the tag starting 3/8 of a
+window before it, and exit 1/3 of a window after the return, which
+``ingest_hysteresis`` measures exactly.
 
 While the detector is blocked, ``R`` holds. The DC loop and the AGC sit behind
 the delay line and hold for exactly the tagged samples, so no blocked sample
@@ -312,7 +339,7 @@ range).
      - level within 0.5 dB and DC within 8 % of the RMS after the return
    * - ingest_alignment
      - exact zeros in a gap
-     - all tagged, tag within a window of them, latency 76 samples and one cycle
+     - all tagged, tag within a window of them, latency 140 samples and one cycle
    * - ingest_agc
      - three input levels, each from reset
      - RMS within 0.25 dB of 8192, no output saturation

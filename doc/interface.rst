@@ -551,7 +551,9 @@ read-write register. Bits not listed read as zero and ignore writes.
      - RW
      - 0x80002000
      - [15:0] entry threshold, [31:16] exit threshold, each a ratio of the
-       short-window energy to the tracked reference, Q0.16
+       64-sample window energy to the tracked reference, Q0.16. Entry needs
+       two windows, one ending 64 samples after the other, both below the
+       entry ratio, and the blocked tag covers both.
    * - 0x014
      - AGC
      - RW

@@ -7,6 +7,7 @@ module bgl_ingest_blockage_sva #(
     input logic                           sample_valid_i,
     input logic                           reload_i,
     input logic                           blocked_q,
+    input logic                           entry_confirmed,      // window before also below entry
     input logic        [ENERGY_WIDTH-1:0] reference_q,
     input logic                           reference_update_s9,
     input logic signed [  ENERGY_WIDTH:0] reference_next,
@@ -40,6 +41,9 @@ module bgl_ingest_blockage_sva #(
   // RANGES
   assert property (reference_update_s9 |-> !reference_next[ENERGY_WIDTH]);
 
+  // an entry needs the window before it below the entry threshold too
+  assert property ($rose(blocked_q) |-> $past(entry_confirmed));
+
   // a blocked decision tags the sample path
   assert property (blocked_q && sample_valid_i |=> tag_o);
 
@@ -53,6 +57,7 @@ bind bgl_ingest_blockage bgl_ingest_blockage_sva #(
     .sample_valid_i     (sample_valid_i),
     .reload_i           (reload_i),
     .blocked_q          (blocked_q),
+    .entry_confirmed    (below_history_q[WINDOW-1]),
     .reference_q        (reference_q),
     .reference_update_s9(reference_update_s9),
     .reference_next     (reference_next),

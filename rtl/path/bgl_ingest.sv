@@ -22,10 +22,10 @@ module bgl_ingest
   localparam int unsigned RAILS = 2;
 
   // sample offsets from the input register
-  localparam int unsigned OUTPUT_OFFSET = (1 << WINDOW_LOG2) + 12;
+  localparam int unsigned OUTPUT_OFFSET = (2 << WINDOW_LOG2) + 12;
   localparam int unsigned COUNT_LIMIT = OUTPUT_OFFSET;
   localparam int unsigned SAMPLE_COUNT_WIDTH = $clog2(COUNT_LIMIT + 1);
-  localparam int unsigned OUTPUT_DELAY = 6;  // RAM read to DC removal
+  localparam int unsigned OUTPUT_DELAY = 5;  // RAM read to DC removal
 
   localparam int unsigned DC_WIDTH = 32;  // Q12.20 ADC LSBs
   localparam int unsigned DC_FRACTION = 20;
@@ -93,8 +93,8 @@ module bgl_ingest
   // ---------------------------------------------------------------------------
   // TAG ALIGNMENT
   // ---------------------------------------------------------------------------
-  // The raw sample leaves the window RAM a window late and waits here for the
-  // decision on the last window that holds it.
+  // The raw sample leaves the detector two windows late and waits here for
+  // the last decision that can tag it.
   logic signed [ADC_WIDTH-1:0] aligned_q[OUTPUT_DELAY][RAILS];
 
   always_ff @(posedge clk_i) begin

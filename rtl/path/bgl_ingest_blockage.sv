@@ -16,7 +16,7 @@ module bgl_ingest_blockage
     input  logic signed [   DC_WIDTH-1:0] dc_re_i,            // running DC estimate
     input  logic signed [   DC_WIDTH-1:0] dc_im_i,
     input  logic                          reload_i,
-    output logic        [2*ADC_WIDTH-1:0] delayed_o,          // raw sample WINDOW samples back
+    output logic        [2*ADC_WIDTH-1:0] delayed_o,          // raw sample two windows back
     output logic                          tag_o,              // blocked tag for the sample path
     output logic                          saturated_o
 );
@@ -40,7 +40,8 @@ module bgl_ingest_blockage
   localparam int unsigned PARTIAL_WIDTH = RATIO_WIDTH + ENERGY_WIDTH - HALF_WIDTH;
   localparam int unsigned UPPER_WIDTH = PARTIAL_WIDTH + 1;
   localparam int unsigned REFERENCE_STEP_SHIFT = 15;
-  localparam int unsigned CLEAR_WIDTH = WINDOW_LOG2 + 1;
+  localparam int unsigned TAG_SPAN = 2 * WINDOW;  // samples a blocked decision tags
+  localparam int unsigned CLEAR_WIDTH = WINDOW_LOG2 + 2;
 
   // ---------------------------------------------------------------------------
   // SAMPLE COUNT
@@ -155,6 +156,22 @@ module bgl_ingest_blockage
     end
   end
 
+  // confirmation delay
+  logic [2*ADC_WIDTH-1:0] confirm_delayed_s4;
+
+  bgl_ram_1r1w #(
+      .WIDTH(2 * ADC_WIDTH),
+      .DEPTH(WINDOW)
+  ) u_confirm_ram (
+      .clk_i       (clk_i),
+      .write_i     (sample_valid_i),
+      .write_addr_i(pointer_q),
+      .write_data_i(delayed_s3[2*ADC_WIDTH+:2*ADC_WIDTH]),
+      .read_i      (sample_valid_i),
+      .read_addr_i (pointer_q),
+      .read_data_o (confirm_delayed_s4)
+  );
+
   // ---------------------------------------------------------------------------
   // BLOCKAGE DETECTOR
   // ---------------------------------------------------------------------------
@@ -184,6 +201,7 @@ module bgl_ingest_blockage
   logic                            reference_update_s9;
   logic                            reference_load_s9;
   logic        [  CLEAR_WIDTH-1:0] clear_q;
+  logic        [       WINDOW-1:0] below_history_q;  // entry comparisons of the last window
   logic        [  UPPER_WIDTH-1:0] energy_doubled;
   logic                            below_enter;
   logic                            above_exit;
@@ -264,7 +282,11 @@ module bgl_ingest_blockage
   assign below_enter = (energy_doubled < enter_upper_s8)
                     || ((energy_doubled == enter_upper_s8) && enter_rest_s8);
   assign above_exit = (energy_doubled > exit_upper_s8);
-  assign blocked_next = !compare_s8 ? blocked_q : blocked_q ? !above_exit : below_enter;
+  // An entry needs the window that ended WINDOW samples earlier below the entry
+  // threshold as well. The tag still starts with that earlier window, because
+  // the sample path waits TAG_SPAN samples for the decision.
+  assign blocked_next = !compare_s8 ? blocked_q :
+      blocked_q ? !above_exit : below_enter && below_history_q[WINDOW-1];
   assign decision = !reload_i && blocked_next;
 
   // reference step 2^-ref_shift per window
@@ -299,6 +321,7 @@ module bgl_ingest_blockage
     if (!rst_ni) begin
       blocked_q           <= 1'b0;
       clear_q             <= '0;
+      below_history_q     <= '0;
       compare_s7          <= 1'b0;
       compare_s8          <= 1'b0;
       energy_s9           <= '0;
@@ -315,9 +338,10 @@ module bgl_ingest_blockage
         reference_step_s9   <= reference_step;
         reference_update_s9 <= window_end_s8 && compare_s8 && !decision;
         reference_load_s9   <= window_end_s8 && !reference_valid_q;
+        below_history_q     <= {below_history_q[WINDOW-2:0], compare_s8 && below_enter};
         if (decision_live) begin
           blocked_q <= decision;
-          clear_q   <= decision ? '0 : (clear_q == CLEAR_WIDTH'(WINDOW)) ? clear_q : clear_q + 1'b1;
+          clear_q <= decision ? '0 : (clear_q == CLEAR_WIDTH'(TAG_SPAN)) ? clear_q : clear_q + 1'b1;
         end
         if (reference_load_s9) begin
           reference_q       <= energy_s9;
@@ -330,6 +354,7 @@ module bgl_ingest_blockage
       // comparisons in flight used the old reference and are dropped
       if (reload_i) begin
         blocked_q           <= 1'b0;
+        below_history_q     <= '0;
         compare_s7          <= 1'b0;
         compare_s8          <= 1'b0;
         reference_update_s9 <= 1'b0;
@@ -343,18 +368,18 @@ module bgl_ingest_blockage
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  // A sample is blocked when any window holding it was judged blocked. Its
-  // last such window ends WINDOW - 1 samples later, so the sample path waits
-  // for that decision.
+  // A blocked decision tags its own window and the one before it, which
+  // confirmed the entry. The last decision that can tag a sample comes
+  // TAG_SPAN - 1 samples after it, so the sample path waits for that decision.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_o <= 1'b1;
     end else if (sample_valid_i) begin
-      tag_o <= (clear_q != CLEAR_WIDTH'(WINDOW));
+      tag_o <= (clear_q != CLEAR_WIDTH'(TAG_SPAN));
     end
   end
 
-  assign delayed_o = delayed_s3[2*ADC_WIDTH+:2*ADC_WIDTH];
+  assign delayed_o = confirm_delayed_s4;
   assign saturated_o = (|energy_saturated) || reference_step_saturated
                      || (reference_update_s9 && reference_saturated);
 

@@ -45,6 +45,7 @@ class IngestModel:
         """Returns (dc_free, tags, states): the DC-free Q12.3 samples and tags
         that reach the AGC, and the detector state after each decision."""
         cfg, window = self.cfg, self.window
+        span = 2 * window  # samples tagged by a blocked decision
         n = len(samples)
         reloads = set(reloads)
         dc = [0, 0]
@@ -61,13 +62,15 @@ class IngestModel:
         cancelled = set()
         tags = []
         states = []
+        below = {}  # decision -> energy below the entry threshold
 
-        for edge in range(n + window + 12):
+        for edge in range(n + span + 12):
             # reload pulse in the idle cycle before this edge
             if edge in reloads:
                 reference = energy[edge - 6] if edge >= 6 else 0
                 reference_valid = True
                 state = 0
+                below.clear()
                 cancelled.update((edge - 7, edge - 8))
                 pending.pop(edge, None)
             reference_before[edge] = reference
@@ -92,14 +95,15 @@ class IngestModel:
                 if compare:
                     scaled = energy[j] << 16
                     ref = reference_before[j + 6]
+                    below[j] = scaled < cfg.enter_threshold * ref
                     if state:
                         state = 0 if scaled > cfg.exit_threshold * ref else 1
                     else:
-                        state = 1 if scaled < cfg.enter_threshold * ref else 0
+                        state = 1 if below[j] and below.get(j - window, False) else 0
                 states.append(state)
-                clear = 0 if state else min(clear + 1, window)
-                if j >= window - 1:
-                    tags.append(clear < window)
+                clear = 0 if state else min(clear + 1, span)
+                if j >= span - 1:
+                    tags.append(clear < span)
                 if j % window == window - 1 and j not in cancelled:
                     if not valid_before[edge]:
                         pending[j + 9] = energy[j]
@@ -108,11 +112,11 @@ class IngestModel:
                         step = round_shift((energy[j] - base) << (15 - cfg.ref_shift), 15)
                         pending[j + 9] = base + step
 
-            # DC removal of aligned sample edge - W - 9, then the step from the one before
-            s = edge - window - 9
+            # DC removal of aligned sample edge - 2W - 9, then the step from the one before
+            s = edge - span - 9
             if 0 <= s < n and s < len(tags):
                 free.append(tuple(round_sat((samples[s][rail] << 20) - dc[rail], 17, 16)[0] for rail in range(2)))
-            s = edge - window - 10
+            s = edge - span - 10
             if 0 <= s < len(free) and not tags[s] and cfg.dc_shift:
                 for rail in range(2):
                     step = (free[s][rail] << 17) >> cfg.dc_shift

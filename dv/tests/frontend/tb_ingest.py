@@ -19,7 +19,7 @@ from frontend_bench import (
 from ingest_model import IngestConfig, IngestModel
 
 WINDOW = 64
-LATENCY = WINDOW + 12  # samples from input to output register
+LATENCY = 2 * WINDOW + 12  # samples from input to output register
 
 
 async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range(0), sample_tags=None):
@@ -244,7 +244,7 @@ async def ingest_hold(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def ingest_alignment(dut):
     """Exact zeros in a gap reach the output tagged; the tag extends at most a
-    window past them on each side; latency is WINDOW + 12 samples and one cycle."""
+    window past them on each side; latency is 2 x WINDOW + 12 samples and one cycle."""
     rng = np.random.default_rng(15)
     await start(dut)
     gap_start, gap_length = 2000, 500
