@@ -471,6 +471,10 @@ write the points as cover properties and keep covergroups out of the checkers.
    * - ``u_bgl_acq_ctrl_sva.rate_load_at_warm_start``
      - the stored timing rate is loaded at a warm start
      - ``acq_ctrl::ctrl_timing_rate``
+   * - ``u_bgl_acq_ctrl_sva.seed_wait_in_warm``
+     - the carrier is held in ``ACQ_WARM`` for the seed wait after a gap
+       past ``phase_gap_ticks``
+     - ``acq_ctrl::ctrl_blockage``
 
 .. list-table:: Reset
    :header-rows: 1

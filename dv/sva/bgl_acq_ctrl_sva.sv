@@ -30,7 +30,8 @@ module bgl_acq_ctrl_sva
     input logic                                acq_store_restart_o,
     input logic                                acq_store_predict_o,
     input logic                                store_acq_predict_done_i,
-    input logic                                predict_pending_q
+    input logic                                predict_pending_q,
+    input logic                                seed_waiting
 );
 
   // Checks start at the first reset, because two-state simulation begins with random values.
@@ -126,6 +127,12 @@ module bgl_acq_ctrl_sva
   rate_load_at_warm_start :
   cover property (acq_search_start_o && acq_search_warm_o && acq_timing_rate_load_o);
 
+  // the carrier is held in a running state only while a warm start waits for the timing
+  assert property (acq_stat_state_o inside {ACQ_WARM, ACQ_SETTLE, ACQ_TRACK} && acq_crec_hold_o |->
+                   seed_waiting);
+  seed_wait_in_warm :
+  cover property (acq_stat_state_o == ACQ_WARM && acq_crec_hold_o);
+
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
   assert property (acq_timing_restart_o |=> !acq_timing_restart_o);
@@ -186,5 +193,6 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .acq_store_restart_o     (acq_store_restart_o),
     .acq_store_predict_o     (acq_store_predict_o),
     .store_acq_predict_done_i(store_acq_predict_done_i),
-    .predict_pending_q       (predict_pending_q)
+    .predict_pending_q       (predict_pending_q),
+    .seed_waiting            (seed_wait_q != '0)
 );

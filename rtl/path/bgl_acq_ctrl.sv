@@ -64,6 +64,12 @@ module bgl_acq_ctrl
   localparam int unsigned TIMER_WIDTH = 16;
   localparam logic signed [FCW_WIDTH:0] WINDOW_FCW = (FCW_WIDTH + 1)'(1 << 27);  // Rs/8
   localparam int unsigned LINE_SPACING_LOG2 = 30;  // Rs in the M domain is 2**30 / M
+  // After a gap past the timing prior the symbols run at a random timing phase until the first
+  // estimate of the new window (64 symbols, 34 cycles of estimate latency, the slew and the
+  // interpolator), and a seed taken from them can miss the line by more than the loop pulls in.
+  // The carrier is therefore held for 80 symbols of samples after such a warm start.
+  localparam int unsigned SEED_WAIT_SAMPLES = 320;
+  localparam int unsigned SEED_WAIT_WIDTH = $clog2(SEED_WAIT_SAMPLES + 1);
 
   // ---------------------------------------------------------------------------
   // INPUTS
@@ -400,6 +406,32 @@ module bgl_acq_ctrl
   assign search_launch = cold_entry || (action == GO_WARM);
 
   // ---------------------------------------------------------------------------
+  // SEED WAIT
+  // ---------------------------------------------------------------------------
+  // Every action that ends the wait early sets the hold itself.
+  logic                       seed_wait_start;
+  logic                       seed_wait_keep;
+  logic                       seed_wait_end;
+  logic [SEED_WAIT_WIDTH-1:0] seed_wait_q;
+
+  assign seed_wait_start = (action == GO_WARM) && !phase_gap_q;
+  assign seed_wait_keep = (action == GO_NONE) || (action == GO_WARM_FOUND) || (action == GO_TRACK) ||
+      (action == GO_LOCK_LOST) || (action == GO_RETRY);
+  assign seed_wait_end = seed_wait_keep && sample_valid_i && (seed_wait_q == SEED_WAIT_WIDTH'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_wait_q <= '0;
+    end else if (seed_wait_start) begin
+      seed_wait_q <= SEED_WAIT_WIDTH'(SEED_WAIT_SAMPLES);
+    end else if (!seed_wait_keep) begin
+      seed_wait_q <= '0;
+    end else if (sample_valid_i && seed_wait_q != '0) begin
+      seed_wait_q <= seed_wait_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // FCW AND STEP
   // ---------------------------------------------------------------------------
   logic signed [FCW_WIDTH-1:0] next_fcw;
@@ -556,6 +588,10 @@ module bgl_acq_ctrl
         acq_crec_gear_o   <= carrier_locked;
       end
 
+      if (seed_wait_end) begin
+        acq_crec_hold_o <= 1'b0;
+      end
+
       // cold search from the base FCW, also as a trial or after a failed warm search
       if (cold_entry) begin
         state_q                     <= ACQ_COLD;
@@ -607,7 +643,7 @@ module bgl_acq_ctrl
           acq_timing_hold_o      <= 1'b0;
           acq_crec_reseed_o      <= 1'b1;
           acq_crec_gear_o        <= 1'b0;
-          acq_crec_hold_o        <= 1'b0;
+          acq_crec_hold_o        <= seed_wait_start;
           acq_fs_restart_o       <= 1'b1;
         end
 

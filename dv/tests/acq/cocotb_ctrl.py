@@ -34,6 +34,9 @@ RS_8 = 1 << 27  # Rs/8 in FCW units
 # the offset store answers a prediction this many cycles after the request (at most 40)
 PREDICT_CYCLES = 35
 
+# sample valids for which a warm start past the timing gap limit holds the carrier
+SEED_WAIT_SAMPLES = 320
+
 # acq_cfg_t fields, least significant first: (name, width)
 CFG_FIELDS = [("store_beta_shift", 4), ("store_alpha_shift", 4), ("store_update_log2", 4),
               ("trial_period_ticks", 16), ("trial_delay_ticks", 24), ("retry_ticks", 16),
@@ -378,8 +381,14 @@ async def ctrl_blockage(dut):
     assert entry["state"] == WARM and entry["warm"] and entry["m_log2"] == 2
     assert entry["fcw"] == wrap32(predicted) and not entry["step_valid"]
     assert entry["reseed"] and entry["timing_restart"] and entry["fs_restart"]
-    assert not entry["events"] and not entry["crec_hold"]
+    assert not entry["events"] and not entry["timing_prior"]
     assert entry["m_hunt"] == MOD_QPSK, "hunting after a warm search uses the stored order"
+
+    # past the timing gap limit the carrier is held until the first timing estimate
+    assert entry["crec_hold"], "a warm start past PHASE_GAP must hold the carrier"
+    released = await bench.until(lambda e: not e["crec_hold"], 4 * SEED_WAIT_SAMPLES, "carrier release")
+    valids = sum(e["sample"] for e in bench.log if entry["cycle"] < e["cycle"] <= released["cycle"])
+    assert released["state"] == WARM and abs(valids - SEED_WAIT_SAMPLES) <= 1, (released, valids)
     await bench.search_result(1, -777)
     entry = await bench.until(lambda e: e["state"] == SETTLE, 20, "warm result")
     assert entry["events"] >> EV_WARM & 1 and not entry["step_valid"] and not entry["reseed"]
@@ -883,13 +892,15 @@ async def ctrl_timing_rate(dut):
         await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
         return found
 
-    # within the gap limit: the held phase and the entry's rate
+    # within the gap limit: the held phase and the entry's rate, and the carrier seeds at once
     entry = await gap(DEFAULT_CFG["phase_gap_ticks"] - 10)
     assert entry["timing_prior"] and not entry["timing_measure"] and entry["rate_load"] and entry["rate"] == -13000
+    assert not entry["crec_hold"]
 
-    # beyond it: no held phase, the entry's rate
+    # beyond it: no held phase, the entry's rate, and the carrier held for the seed wait
     entry = await gap(DEFAULT_CFG["phase_gap_ticks"] + 10)
     assert not entry["timing_prior"] and not entry["timing_measure"] and entry["rate_load"]
+    assert entry["crec_hold"]
 
     # onto another carrier: its stored rate is loaded
     bench.write_cfg(carrier_select=5)
