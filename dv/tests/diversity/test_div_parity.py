@@ -59,6 +59,7 @@ SHARED = [
 SHARED_TARGETS = [
     (TOP / "bdm_directed.py", "first_burst_after_blockage"),
     (TOP / "bdm_directed.py", "warm_return_into_8psk"),
+    (TOP / "bdm_directed.py", "warm_return_timing_step_8psk"),
     (TOP / "bdm_directed.py", "weaker_return_after_blockage"),
     (TOP / "bdm_directed.py", "m_acq_8_two_lines"),
 ]

@@ -28,6 +28,8 @@ PATH_STATE = 0x100
 PATH_SLIPS = 0x12C
 PATH_BLOCKAGES = 0x130
 PATH_WARM_ACQUISITIONS = 0x138
+PHASE_GAP = 0x068
+BLOCK_THRESHOLD = 0x010
 
 IRQ_BLOCKAGE = 6
 IRQ_SLIP = 7
@@ -766,17 +768,21 @@ async def first_burst_after_restart(dut):
     await reacquire_after_restart(dut, SEED + 25)
 
 
-async def warm_return(dut, seed, modulations, gap_symbols, hunt_order, lock_symbols=256):
+async def warm_return(dut, seed, modulations, gap_symbols, hunt_order, lock_symbols=256, channel=CLEAN,
+                      codes=None, timing_step=None, phase_gap=None, noise_gap=None):
     """A dead input that ends in mid-payload, long enough for a warm search (GAP of 2 ticks).
 
     Every frame starting after the return that is delivered must be unerased, and every frame
-    starting lock_symbols after the return must be delivered. Returns (errors, lock cycles).
+    starting lock_symbols after the return must be delivered. timing_step moves the channel's
+    timing phase at the return, and phase_gap is written to PHASE_GAP. noise_gap is the
+    BLOCK_THRESHOLD of a gap that takes 30 dB off the signal and leaves the noise, instead of a
+    dead input. Returns (errors, lock cycles).
     """
     rng = np.random.default_rng(seed)
     specs = warm_up(rng)
     first = len(specs)
     before = 3
-    codes = solo_codes(before + 8)
+    codes = codes or solo_codes(before + 8)
     specs += [(code, [int(rng.choice((BPSK, QPSK)))]) for code in codes[:before]]
     specs += [(code, [int(rng.choice(modulations))]) for code in codes[before:]]
     tail_index = len(specs)
@@ -788,9 +794,14 @@ async def warm_return(dut, seed, modulations, gap_symbols, hunt_order, lock_symb
         state["return_symbol"] = (start + end) // 2
         first_sample = int(channel.sample_of_symbol(state["return_symbol"] - gap_symbols))
         state["return_sample"] = int(channel.sample_of_symbol(state["return_symbol"]))
-        channel.add_blockage(first_sample, state["return_sample"] - first_sample, zero_noise=True)
+        if noise_gap is None:
+            channel.add_blockage(first_sample, state["return_sample"] - first_sample, zero_noise=True)
+        else:
+            channel.add_blockage(first_sample, state["return_sample"] - first_sample, attenuation_db=30.0)
+        if timing_step is not None:
+            channel.add_timing_step(state["return_sample"], timing_step)
 
-    stimulus = make_stimulus(specs, seed, CLEAN, tail_frames=[(CODE_SHORT, [QPSK, QPSK])], edit_channel=block)
+    stimulus = make_stimulus(specs, seed, channel, tail_frames=[(CODE_SHORT, [QPSK, QPSK])], edit_channel=block)
     cut_after_first_header(stimulus, tail_index)
     schedule = stimulus.schedule
     checks = lenient_frames(schedule, LOCK_SYMBOLS, after_frame=tail_index - 1)
@@ -803,8 +814,12 @@ async def warm_return(dut, seed, modulations, gap_symbols, hunt_order, lock_symb
         # The store writes an entry one update interval after the first accepted UW, and the reset
         # interval of 1,024 ticks is longer than this bench's traffic before the gap, so U is 4 here.
         assert await registers.write(STORE, 0x314) == 0
+        if phase_gap is not None:
+            assert await registers.write(PHASE_GAP, phase_gap) == 0
+        if noise_gap is not None:
+            assert await registers.write(BLOCK_THRESHOLD, noise_gap) == 0
 
-    bench, registers = await open_bench(dut, CLEAN["rolloff"], seed=seed, setup=setup)
+    bench, registers = await open_bench(dut, channel["rolloff"], seed=seed, setup=setup)
     bench.load(stimulus.words)
     # one 64-symbol search frame for the warm search, written once the cold search is over
     await wait_for_sample(bench, state["return_sample"] - 4 * gap_symbols - 2048, len(stimulus.words) * 2,
@@ -853,6 +868,26 @@ async def warm_return_into_8psk(dut):
     """The blockage ends in 8PSK traffic with M_acq = 4: timing and carrier lock within 256 symbols of the
     return, and the bursts after the next UW decode (requirements, reacquisition target)."""
     errors, cycles = await warm_return(dut, SEED + 27, (PSK8,), 200, 2)
+    if cycles is None or cycles > 256 * 4:
+        errors.append(f"both locks {cycles} cycles after the return, limit 1024 (256 symbols at one sample "
+                      "per cycle)")
+    report(dut, errors)
+
+
+# BLOCK_THRESHOLD for a gap that leaves the noise at Es/N0 14 dB, entry 0.322 and exit 0.661 of the
+# unblocked energy
+NOISE_GAP_14DB = 0xA92A_5254
+
+
+@cocotb.test()
+async def warm_return_timing_step_8psk(dut):
+    """8PSK at 14 dB, a gap past PHASE_GAP that leaves the noise and ends in mid-payload, and the
+    timing phase moved by 0.807 symbol at the return: with the carrier held for the seed wait, both
+    locks come within 256 symbols and every burst after the next UW decodes with no erasure."""
+    codes = [tx.Code(200 + 2 * i, 32, 1, 1) for i in range(3 + 6)]
+    errors, cycles = await warm_return(dut, SEED + 29, (PSK8,), 200, 2, channel=dict(CHANNEL, esn0_db=14.0),
+                                       codes=codes, timing_step=0.807, phase_gap=4,
+                                       noise_gap=NOISE_GAP_14DB)
     if cycles is None or cycles > 256 * 4:
         errors.append(f"both locks {cycles} cycles after the return, limit 1024 (256 symbols at one sample "
                       "per cycle)")

@@ -20,6 +20,7 @@ TESTS = [
 TARGET_TESTS = [
     "first_burst_after_blockage",
     "warm_return_into_8psk",
+    "warm_return_timing_step_8psk",
     "weaker_return_after_blockage",
     "m_acq_8_two_lines",
 ]
