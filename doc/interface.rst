@@ -573,7 +573,9 @@ read-write register. Bits not listed read as zero and ignore writes.
      - TIMING
      - RW
      - 0x00000002
-     - [1:0] timing block L = 64 x 2^value symbols
+     - [1:0] timing block L = 64 x 2^value symbols, [4] squared (0: the
+       timing line comes from the envelope that the roll-off selects, 1: from
+       the squared envelope at every roll-off)
    * - 0x024
      - TIMING_ACQ_GAIN
      - RW
@@ -1119,7 +1121,8 @@ changes behaviour is:
 - the roll-off applies when the acquisition controller next loads the matched
   filter set, which is at the end of a cold search, and M_acq, the search
   frames and the window apply to the next search started;
-- the timing block length applies at the next timing restart;
+- the timing block length and TIMING.squared apply at the next timing
+  restart, or at once while the window is empty after reset;
 - TIMING_RATE.span applies from the first full-window estimate after the
   next cold search start, and the clamp to the next slope taken;
 - PHASE_GAP is compared with the gap when the blockage ends, so a write

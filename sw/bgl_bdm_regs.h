@@ -27,7 +27,9 @@
 #define BGL_AGC                     0x014u /* RW, [15:0] target, [19:16] agc, [23:20] dc, [27:24] reference shift */
 #define BGL_SEARCH                  0x018u /* RW, [5:0] frames, [31:16] peak threshold Q8.8 */
 #define BGL_SEARCH_WINDOW           0x01Cu /* RW, warm window, FCW units */
-#define BGL_TIMING                  0x020u /* RW, [1:0] log2(L / 64) */
+#define BGL_TIMING                  0x020u /* RW, reset 0x00000002 */
+#define BGL_TIMING_BLOCK_MASK       0x00000003u /* [1:0] log2(L / 64) */
+#define BGL_TIMING_SQUARED          (1u << 4)   /* squared envelope at every roll-off, applies at the next restart */
 #define BGL_TIMING_ACQ_GAIN         0x024u /* RW, [8:0] kp, [24:16] ki */
 #define BGL_TIMING_TRACK_GAIN       0x028u /* RW, [8:0] kp, [24:16] ki */
 #define BGL_CARRIER_ACQ_GAIN        0x02Cu /* RW, [8:0] kp, [24:16] ki */

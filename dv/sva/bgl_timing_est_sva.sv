@@ -10,6 +10,7 @@ module bgl_timing_est_sva (
     input logic [ 5:0] segment_count_q,
     input logic [ 5:0] segment_last,
     input logic [ 9:0] window_symbols,
+    input logic        squared_q,
     input logic        timing_acq_lock_o,
     input logic [17:0] timing_interp_phase_o
 );
@@ -36,6 +37,9 @@ module bgl_timing_est_sva (
   assert property (filled_q <= 4'd8);
   assert property (segment_count_q <= segment_last);
 
+  // the envelope never changes inside a window
+  assert property ((filled_q != 4'd0) || (segment_count_q != 6'd0) |=> $stable(squared_q));
+
   // every estimate spans at least 64 symbols and at most 512
   assert property (estimate_valid_q && !acq_timing_restart_i |-> window_symbols >= 10'd64 &&
                    window_symbols <= 10'd512);
@@ -60,6 +64,7 @@ bind bgl_timing_est bgl_timing_est_sva u_bgl_timing_est_sva (
     .segment_count_q      (segment_count_q),
     .segment_last         (segment_last),
     .window_symbols       (window_symbols),
+    .squared_q            (squared_q),
     .timing_acq_lock_o    (timing_acq_lock_o),
     .timing_interp_phase_o(timing_interp_phase_o)
 );

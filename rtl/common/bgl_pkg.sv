@@ -290,9 +290,10 @@ package bgl_pkg;
   typedef logic signed [TIMING_RATE_WIDTH-1:0] timing_rate_t;  // Q6.26 samples per symbol slot
 
   typedef struct packed {
-    logic [1:0] block_log2;      // L = 64 << block_log2
-    logic [7:0] rate_clamp_ppm;  // cold-start rate clamp in ppm of the symbol rate
-    logic [1:0] rate_span_log2;  // cold-start slope over 512 << value symbols
+    logic [1:0] block_log2;        // L = 64 << block_log2
+    logic       squared_envelope;  // squared envelope at every roll-off
+    logic [7:0] rate_clamp_ppm;    // cold-start rate clamp in ppm of the symbol rate
+    logic [1:0] rate_span_log2;    // cold-start slope over 512 << value symbols
     loop_gain_t acq_kp;
     loop_gain_t acq_ki;
     loop_gain_t track_kp;

@@ -79,10 +79,13 @@ module bgl_timing_est
   logic        [    MAGNITUDE_WIDTH-1:0] smaller_s3;
   logic                                  blend_s3;
   logic                                  magnitude_s3;
+  logic                                  squared_s3;
+  logic                                  squared_s4;
   logic                                  valid_s4;
   logic        [                    1:0] index_s4;
   logic                                  drop_s4;
   logic signed [     ENVELOPE_WIDTH-1:0] envelope_s4;
+  logic                                  discard_s4;
 
   logic signed [       SYMBOL_WIDTH-1:0] symbol_re_q;
   logic signed [       SYMBOL_WIDTH-1:0] symbol_im_q;
@@ -93,6 +96,7 @@ module bgl_timing_est
   logic signed [       SYMBOL_WIDTH-1:0] symbol_im_s5;
 
   logic        [                    2:0] block_log2_q;
+  logic                                  squared_q;
   logic        [                    5:0] segment_last;
   logic        [                    5:0] segment_count_q;
   logic signed [      SEGMENT_WIDTH-1:0] segment_re_q;
@@ -145,6 +149,8 @@ module bgl_timing_est
   // line is too weak to relock within the reacquisition budget, so those take
   // the magnitude, approximated as max(a, 7/8 a + 1/2 b) of the larger and
   // smaller rail magnitude and kept as eight times that value, which is exact.
+  // The squared envelope can be forced at every roll-off. Both paths keep the
+  // same stages, so the estimate latency does not depend on the choice.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s0 <= 1'b0;
@@ -210,9 +216,11 @@ module bgl_timing_est
       larger_s3       <= larger_s2;
       smaller_s3      <= smaller_s2;
       blend_s3        <= {smaller_s2, 2'b00} >= (MAGNITUDE_WIDTH + 2)'(larger_s2);
-      magnitude_s3    <= (rolloff_i == ROLLOFF_005) || (rolloff_i == ROLLOFF_010);
+      magnitude_s3    <= !squared_q && ((rolloff_i == ROLLOFF_005) || (rolloff_i == ROLLOFF_010));
+      squared_s3      <= squared_q;
     end
     if (valid_s3) begin
+      squared_s4 <= squared_s3;
       if (!magnitude_s3) begin
         envelope_s4 <= ENVELOPE_WIDTH'(power_s3);
       end else if (blend_s3) begin
@@ -241,7 +249,11 @@ module bgl_timing_est
   // ---------------------------------------------------------------------------
   // Multiplying by exp(-j*pi*n/2) is a sign and swap, so one symbol adds up to
   // (p0 - p2) + j*(p3 - p1). A symbol with any blocked or held sample, or one
-  // cut by a restart, is dropped whole.
+  // cut by a restart, is dropped whole. So is a symbol with a sample taken
+  // before the envelope changed, because the change is latched at a restart
+  // while the first symbol of the new window is already in the envelope stages.
+  assign discard_s4 = drop_s4 || (squared_s4 != squared_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       symbol_valid_s5 <= 1'b0;
@@ -249,12 +261,12 @@ module bgl_timing_est
       symbol_drop_q   <= 1'b0;
     end else begin
       symbol_valid_s5 <= valid_s4 && (index_s4 == 2'd3);
-      symbol_keep_s5  <= valid_s4 && (index_s4 == 2'd3) && !symbol_drop_q && !drop_s4
+      symbol_keep_s5  <= valid_s4 && (index_s4 == 2'd3) && !symbol_drop_q && !discard_s4
                          && !acq_timing_restart_i;
       if (acq_timing_restart_i) begin
         symbol_drop_q <= !(valid_s4 && (index_s4 == 2'd3));
       end else if (valid_s4) begin
-        symbol_drop_q <= (index_s4 == 2'd3) ? 1'b0 : (symbol_drop_q || drop_s4);
+        symbol_drop_q <= (index_s4 == 2'd3) ? 1'b0 : (symbol_drop_q || discard_s4);
       end
     end
   end
@@ -276,13 +288,23 @@ module bgl_timing_est
   // ---------------------------------------------------------------------------
   // SEGMENT SUMS
   // ---------------------------------------------------------------------------
-  // The block length is taken only while the window is empty, so a register
-  // write never splits a window. It takes effect at the next restart.
+  // The block length and the envelope are taken only while the window is
+  // empty, so a register write never splits a window. They take effect at the
+  // next restart.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_log2_q <= '0;
     end else if ((filled_q == '0) && (segment_count_q == '0) && !segment_valid_s6) begin
       block_log2_q <= {1'b0, cfg_i.block_log2};
+    end
+  end
+
+  // the envelope also stays while the first symbol of a window is added
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squared_q <= 1'b0;
+    end else if ((filled_q == '0) && (segment_count_q == '0) && !segment_valid_s6 && !symbol_keep_s5) begin
+      squared_q <= cfg_i.squared_envelope;
     end
   end
 
@@ -448,6 +470,7 @@ module bgl_timing_est
       .segment_log2_i  (block_log2_q + 3'd3),
       .gear_i          (acq_timing_gear_i),
       .rolloff_i       (rolloff_i),
+      .squared_i       (squared_q),
       .restart_i       (acq_timing_restart_i),
       .prior_allow_i   (acq_timing_prior_i),
       .measure_i       (acq_timing_measure_i),

@@ -13,6 +13,7 @@ module bgl_timing_tracker
     input logic [2:0] segment_log2_i,
     input logic gear_i,
     input rolloff_e rolloff_i,
+    input logic squared_i,  // squared envelope at 0.05 and 0.10
     input logic restart_i,
     input logic prior_allow_i,  // with restart_i: the held phase may be weighted
     input logic measure_i,  // with restart_i: measure the rate from the slope
@@ -82,10 +83,24 @@ module bgl_timing_tracker
     logic signed [TRACK_WIDTH-1:0] leave_tolerance;   // lock lost outside this
   } prior_rule_t;
 
-  function automatic prior_rule_t prior_rule(rolloff_e rolloff);
+  // The squared envelope at 0.05 and 0.10 spreads three to four times as much
+  // as the magnitude, so it keeps its own, lighter weights and wider tolerances.
+  function automatic prior_rule_t prior_rule(rolloff_e rolloff, logic squared);
     unique case (rolloff)
-      ROLLOFF_035: return '{2'd0, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
-      default:     return '{2'd1, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
+      ROLLOFF_005: begin
+        if (squared) begin
+          return '{2'd3, 2'd3, 2'd2, 2'd1, 3 * QUARTER_SAMPLE, 4 * QUARTER_SAMPLE};
+        end
+        return '{2'd1, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
+      end
+      ROLLOFF_010: begin
+        if (squared) begin
+          return '{2'd3, 2'd1, 2'd1, 2'd0, 2 * QUARTER_SAMPLE, 3 * QUARTER_SAMPLE};
+        end
+        return '{2'd1, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
+      end
+      ROLLOFF_020: return '{2'd1, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
+      default:     return '{2'd0, 2'd0, 2'd0, 2'd0, QUARTER_SAMPLE, 2 * QUARTER_SAMPLE};
     endcase
   endfunction
 
@@ -208,7 +223,7 @@ module bgl_timing_tracker
   logic                                lock_by_steps;
   logic                                reject_prior;
 
-  assign rule = prior_rule(rolloff_i);
+  assign rule = prior_rule(rolloff_i, squared_i);
 
   // ---------------------------------------------------------------------------
   // UNWRAP

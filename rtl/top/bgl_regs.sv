@@ -170,7 +170,7 @@ module bgl_regs
       32'h0FFF_FFFF,
       32'hFFFF_003F,
       32'hFFFF_FFFF,
-      32'h0000_0003,
+      32'h0000_0013,
       32'h01FF_01FF,
       32'h01FF_01FF,
       32'h01FF_01FF,
@@ -297,60 +297,61 @@ module bgl_regs
   endfunction
 
   always_comb begin
-    path_cfg_o                        = '0;
+    path_cfg_o                         = '0;
 
-    path_cfg_o.acq.enable             = rw_q[RW_CTRL][0];
-    path_cfg_o.acq.restart            = restart_q;
-    path_cfg_o.acq.carrier_select     = rw_q[RW_CTRL][7:4];
-    path_cfg_o.acq.rolloff            = rolloff_e'(rw_q[RW_CTRL][9:8]);
-    path_cfg_o.search.m_acq_log2      = rw_q[RW_CTRL][13:12];
+    path_cfg_o.acq.enable              = rw_q[RW_CTRL][0];
+    path_cfg_o.acq.restart             = restart_q;
+    path_cfg_o.acq.carrier_select      = rw_q[RW_CTRL][7:4];
+    path_cfg_o.acq.rolloff             = rolloff_e'(rw_q[RW_CTRL][9:8]);
+    path_cfg_o.search.m_acq_log2       = rw_q[RW_CTRL][13:12];
 
-    path_cfg_o.ingest.enter_threshold = rw_q[RW_BLOCK_THRESHOLD][15:0];
-    path_cfg_o.ingest.exit_threshold  = rw_q[RW_BLOCK_THRESHOLD][31:16];
-    path_cfg_o.ingest.agc_target      = rw_q[RW_AGC][15:0];
-    path_cfg_o.ingest.agc_shift       = rw_q[RW_AGC][19:16];
-    path_cfg_o.ingest.dc_shift        = rw_q[RW_AGC][23:20];
-    path_cfg_o.ingest.ref_shift       = rw_q[RW_AGC][27:24];
+    path_cfg_o.ingest.enter_threshold  = rw_q[RW_BLOCK_THRESHOLD][15:0];
+    path_cfg_o.ingest.exit_threshold   = rw_q[RW_BLOCK_THRESHOLD][31:16];
+    path_cfg_o.ingest.agc_target       = rw_q[RW_AGC][15:0];
+    path_cfg_o.ingest.agc_shift        = rw_q[RW_AGC][19:16];
+    path_cfg_o.ingest.dc_shift         = rw_q[RW_AGC][23:20];
+    path_cfg_o.ingest.ref_shift        = rw_q[RW_AGC][27:24];
 
-    path_cfg_o.search.search_frames   = rw_q[RW_SEARCH][5:0];
-    path_cfg_o.search.peak_threshold  = rw_q[RW_SEARCH][31:16];
-    path_cfg_o.search.warm_window     = rw_q[RW_SEARCH_WINDOW];
+    path_cfg_o.search.search_frames    = rw_q[RW_SEARCH][5:0];
+    path_cfg_o.search.peak_threshold   = rw_q[RW_SEARCH][31:16];
+    path_cfg_o.search.warm_window      = rw_q[RW_SEARCH_WINDOW];
 
-    path_cfg_o.timing.block_log2      = rw_q[RW_TIMING][1:0];
-    path_cfg_o.timing.rate_clamp_ppm  = rw_q[RW_TIMING_RATE][7:0];
-    path_cfg_o.timing.rate_span_log2  = rw_q[RW_TIMING_RATE][9:8];
-    path_cfg_o.timing.acq_kp          = gain_field(rw_q[RW_TIMING_ACQ_GAIN][8:0]);
-    path_cfg_o.timing.acq_ki          = gain_field(rw_q[RW_TIMING_ACQ_GAIN][24:16]);
-    path_cfg_o.timing.track_kp        = gain_field(rw_q[RW_TIMING_TRACK_GAIN][8:0]);
-    path_cfg_o.timing.track_ki        = gain_field(rw_q[RW_TIMING_TRACK_GAIN][24:16]);
+    path_cfg_o.timing.block_log2       = rw_q[RW_TIMING][1:0];
+    path_cfg_o.timing.squared_envelope = rw_q[RW_TIMING][4];
+    path_cfg_o.timing.rate_clamp_ppm   = rw_q[RW_TIMING_RATE][7:0];
+    path_cfg_o.timing.rate_span_log2   = rw_q[RW_TIMING_RATE][9:8];
+    path_cfg_o.timing.acq_kp           = gain_field(rw_q[RW_TIMING_ACQ_GAIN][8:0]);
+    path_cfg_o.timing.acq_ki           = gain_field(rw_q[RW_TIMING_ACQ_GAIN][24:16]);
+    path_cfg_o.timing.track_kp         = gain_field(rw_q[RW_TIMING_TRACK_GAIN][8:0]);
+    path_cfg_o.timing.track_ki         = gain_field(rw_q[RW_TIMING_TRACK_GAIN][24:16]);
 
-    path_cfg_o.carrier.acq_kp         = gain_field(rw_q[RW_CARRIER_ACQ_GAIN][8:0]);
-    path_cfg_o.carrier.acq_ki         = gain_field(rw_q[RW_CARRIER_ACQ_GAIN][24:16]);
-    path_cfg_o.carrier.track_kp       = gain_field(rw_q[RW_CARRIER_TRACK_GAIN][8:0]);
-    path_cfg_o.carrier.track_ki       = gain_field(rw_q[RW_CARRIER_TRACK_GAIN][24:16]);
-    path_cfg_o.carrier.seed_log2      = rw_q[RW_CARRIER_LOCK][4:0];
-    path_cfg_o.carrier.lock_enter     = rw_q[RW_CARRIER_LOCK][11:8];
-    path_cfg_o.carrier.lock_leave     = rw_q[RW_CARRIER_LOCK][15:12];
-    path_cfg_o.carrier.lock_threshold = rw_q[RW_CARRIER_LOCK][31:16];
+    path_cfg_o.carrier.acq_kp          = gain_field(rw_q[RW_CARRIER_ACQ_GAIN][8:0]);
+    path_cfg_o.carrier.acq_ki          = gain_field(rw_q[RW_CARRIER_ACQ_GAIN][24:16]);
+    path_cfg_o.carrier.track_kp        = gain_field(rw_q[RW_CARRIER_TRACK_GAIN][8:0]);
+    path_cfg_o.carrier.track_ki        = gain_field(rw_q[RW_CARRIER_TRACK_GAIN][24:16]);
+    path_cfg_o.carrier.seed_log2       = rw_q[RW_CARRIER_LOCK][4:0];
+    path_cfg_o.carrier.lock_enter      = rw_q[RW_CARRIER_LOCK][11:8];
+    path_cfg_o.carrier.lock_leave      = rw_q[RW_CARRIER_LOCK][15:12];
+    path_cfg_o.carrier.lock_threshold  = rw_q[RW_CARRIER_LOCK][31:16];
 
-    path_cfg_o.demap.erase_threshold  = rw_q[RW_DEMAP][7:0];
+    path_cfg_o.demap.erase_threshold   = rw_q[RW_DEMAP][7:0];
 
-    path_cfg_o.frame.uw_threshold     = rw_q[RW_FRAME][15:0];
-    path_cfg_o.frame.miss_limit       = rw_q[RW_FRAME][19:16];
-    path_cfg_o.frame.verdict_bpsk     = rw_q[RW_VERDICT][7:0];
-    path_cfg_o.frame.verdict_qpsk     = rw_q[RW_VERDICT][15:8];
-    path_cfg_o.frame.verdict_8psk     = rw_q[RW_VERDICT][23:16];
+    path_cfg_o.frame.uw_threshold      = rw_q[RW_FRAME][15:0];
+    path_cfg_o.frame.miss_limit        = rw_q[RW_FRAME][19:16];
+    path_cfg_o.frame.verdict_bpsk      = rw_q[RW_VERDICT][7:0];
+    path_cfg_o.frame.verdict_qpsk      = rw_q[RW_VERDICT][15:8];
+    path_cfg_o.frame.verdict_8psk      = rw_q[RW_VERDICT][23:16];
 
-    path_cfg_o.acq.base_fcw           = rw_q[RW_BASE_FCW];
-    path_cfg_o.acq.short_gap_ticks    = rw_q[RW_GAP][15:0];
-    path_cfg_o.acq.phase_gap_ticks    = rw_q[RW_PHASE_GAP][23:0];
-    path_cfg_o.acq.stale_ticks        = rw_q[RW_STALE][23:0];
-    path_cfg_o.acq.retry_ticks        = rw_q[RW_RETRY][15:0];
-    path_cfg_o.acq.trial_delay_ticks  = rw_q[RW_TRIAL_DELAY][23:0];
-    path_cfg_o.acq.trial_period_ticks = rw_q[RW_TRIAL_PERIOD][15:0];
-    path_cfg_o.acq.store_update_log2  = rw_q[RW_STORE][3:0];
-    path_cfg_o.acq.store_alpha_shift  = rw_q[RW_STORE][7:4];
-    path_cfg_o.acq.store_beta_shift   = rw_q[RW_STORE][11:8];
+    path_cfg_o.acq.base_fcw            = rw_q[RW_BASE_FCW];
+    path_cfg_o.acq.short_gap_ticks     = rw_q[RW_GAP][15:0];
+    path_cfg_o.acq.phase_gap_ticks     = rw_q[RW_PHASE_GAP][23:0];
+    path_cfg_o.acq.stale_ticks         = rw_q[RW_STALE][23:0];
+    path_cfg_o.acq.retry_ticks         = rw_q[RW_RETRY][15:0];
+    path_cfg_o.acq.trial_delay_ticks   = rw_q[RW_TRIAL_DELAY][23:0];
+    path_cfg_o.acq.trial_period_ticks  = rw_q[RW_TRIAL_PERIOD][15:0];
+    path_cfg_o.acq.store_update_log2   = rw_q[RW_STORE][3:0];
+    path_cfg_o.acq.store_alpha_shift   = rw_q[RW_STORE][7:4];
+    path_cfg_o.acq.store_beta_shift    = rw_q[RW_STORE][11:8];
   end
 
   always_comb begin

@@ -144,6 +144,7 @@ def path_config(**overrides):
         },
         "timing": {
             "block_log2": regs["TIMING"] & 3,
+            "squared_envelope": (regs["TIMING"] >> 4) & 1,
             "rate_clamp_ppm": regs.get("TIMING_RATE", 0) & 0xFF,
             "rate_span_log2": (regs.get("TIMING_RATE", 0) >> 8) & 3,
             "acq_kp": gain(regs["TIMING_ACQ_GAIN"]),

@@ -195,6 +195,7 @@ def mirror_settings(cfg, rolloff, m_acq):
         agc_shift=ingest["agc_shift"],
         dc_shift=ingest["dc_shift"],
         timing_block=64 << timing["block_log2"],
+        timing_squared=bool(timing.get("squared_envelope", 0)),
         timing_acq_kp=pair(timing["acq_kp"]),
         timing_acq_ki=pair(timing["acq_ki"]),
         timing_track_kp=pair(timing["track_kp"]),

@@ -18,7 +18,7 @@ SAMPLE_COUNT = 120000
 def timing_cfg():
     """The reset values of TIMING, TIMING_RATE, TIMING_ACQ_GAIN and TIMING_TRACK_GAIN, packed as timing_cfg_t."""
     block, rate, acq, track = 0x2, 0x00000240, 0x00000103, 0x010B0106
-    fields = [(block & 3, 2), (rate & 0xFF, 8), ((rate >> 8) & 3, 2), (acq & 0x1FF, 9), ((acq >> 16) & 0x1FF, 9),
+    fields = [(block & 3, 2), ((block >> 4) & 1, 1), (rate & 0xFF, 8), ((rate >> 8) & 3, 2), (acq & 0x1FF, 9), ((acq >> 16) & 0x1FF, 9),
               (track & 0x1FF, 9), ((track >> 16) & 0x1FF, 9)]
     value = 0
     for field, width in fields:
