@@ -73,11 +73,13 @@ def frequency_search(y, power, frames, first_sample=0, window=None):
 MAGNITUDE_ROLLOFFS = (0.05, 0.10)  # roll-offs whose timing line comes from |y| instead of |y|^2
 
 
-def timing_envelope(y, rolloff):
+def timing_envelope(y, rolloff, squared=False):
     """Envelope whose spectral line gives the timing: |y|^2, or at roll-off 0.05 and 0.10 the
-    magnitude approximation max(a, 7/8 a + 1/2 b) of the larger and smaller rail magnitude."""
+    magnitude approximation max(a, 7/8 a + 1/2 b) of the larger and smaller rail magnitude.
+
+    squared takes |y|^2 at every roll-off (TIMING.squared)."""
     y = np.asarray(y)
-    if rolloff not in MAGNITUDE_ROLLOFFS:
+    if squared or rolloff not in MAGNITUDE_ROLLOFFS:
         return np.abs(y) ** 2
     larger = np.maximum(np.abs(y.real), np.abs(y.imag))
     smaller = np.minimum(np.abs(y.real), np.abs(y.imag))
@@ -399,6 +401,7 @@ class Receiver:
     power: int = 4  # M_acq
     search_frames: int = 16
     timing_block: int = 256
+    timing_squared: bool = False  # squared envelope at every roll-off
     uw_threshold: float = 0.6  # fraction of the ideal correlation
     erase_threshold: int = 0  # reliability code below which a symbol is erased
     carrier: CarrierLoop = field(default_factory=CarrierLoop)
@@ -551,6 +554,7 @@ class PathSettings:
     agc_shift: int = 2
     dc_shift: int = 14
     timing_block: int = 256
+    timing_squared: bool = False  # squared envelope at every roll-off
     timing_acq_kp: tuple = (8, 3)
     timing_acq_ki: tuple = (0, 0)
     timing_track_kp: tuple = (8, 6)
@@ -679,7 +683,7 @@ def path_timing(y, settings, tracking_from, envelope_from=0):
     kp = {0: gain_value(*settings.timing_acq_kp), 1: gain_value(*settings.timing_track_kp)}
     ki = {0: gain_value(*settings.timing_acq_ki), 1: gain_value(*settings.timing_track_ki)}
     power = np.abs(y) ** 2
-    power[envelope_from:] = timing_envelope(y[envelope_from:], settings.rolloff)
+    power[envelope_from:] = timing_envelope(y[envelope_from:], settings.rolloff, settings.timing_squared)
     count = len(y) // spb
     p = power[:count * spb].reshape(count, spb)
     terms = (p[:, 0] - p[:, 2]) + 1j * (p[:, 3] - p[:, 1])

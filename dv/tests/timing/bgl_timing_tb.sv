@@ -9,6 +9,7 @@ module bgl_timing_tb
     input  logic signed   [SAMPLE_WIDTH-1:0] sample_im_i,
     input  logic                             sample_blocked_i,
     input  logic          [             1:0] block_log2_i,
+    input  logic                             squared_envelope_i,
     input  logic          [             3:0] acq_kp_mantissa_i,
     input  logic          [             4:0] acq_kp_shift_i,
     input  logic          [             3:0] acq_ki_mantissa_i,
@@ -43,6 +44,7 @@ module bgl_timing_tb
   symbol_t     symbol;
 
   assign cfg.block_log2        = block_log2_i;
+  assign cfg.squared_envelope  = squared_envelope_i;
   assign cfg.rate_clamp_ppm    = rate_clamp_ppm_i;
   assign cfg.rate_span_log2    = rate_span_log2_i;
   assign cfg.acq_kp.mantissa   = acq_kp_mantissa_i;

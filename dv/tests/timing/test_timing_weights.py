@@ -12,16 +12,17 @@ HELD_SPREAD = 0.25  # samples, the extrapolation the weights assume
 SYMBOLS = 40000
 # estimate weight per roll-off for windows of 64, 128 and 256 symbols, as in the tracker
 WEIGHTS = {0.05: (1 / 2, 1, 1), 0.10: (1 / 2, 1, 1), 0.20: (1 / 2, 1, 1), 0.35: (1, 1, 1)}
+SQUARED_WEIGHTS = {0.05: (1 / 8, 1 / 8, 1 / 4), 0.10: (1 / 8, 1 / 2, 1 / 2)}  # with TIMING.squared
 
 
-def window_spread(rolloff, window, seed=5):
+def window_spread(rolloff, window, seed=5, squared=False):
     """Standard deviation in samples of the spectral-line estimate over windows of `window` symbols,
     with the envelope that the estimator takes at this roll-off."""
     rng = np.random.default_rng(seed)
     labels = rng.integers(0, 4, SYMBOLS)
     channel = Channel(rolloff=rolloff, esn0_db=ESN0_DB, timing=0.3, level=1.0, seed=seed + 1000)
     x = channel.run(np.exp(0.5j * np.pi * labels), channel.sample_count(SYMBOLS - 20))
-    power = timing_envelope(matched_filter(x, rolloff), rolloff)
+    power = timing_envelope(matched_filter(x, rolloff), rolloff, squared)
     power = power[:len(power) // SPS * SPS].reshape(-1, SPS)[40:-40]
     line = (power[:, 0] - power[:, 2]) + 1j * (power[:, 3] - power[:, 1])
     blocks = line[:len(line) // window * window].reshape(-1, window).sum(axis=1)
@@ -30,15 +31,25 @@ def window_spread(rolloff, window, seed=5):
     return float(np.std((estimate - truth + 2) % SPS - 2))
 
 
-@pytest.mark.parametrize("rolloff", sorted(WEIGHTS))
-def test_restart_weights(rolloff):
-    """Each weight is within a factor of two of held^2 / (held^2 + spread^2), at most one."""
-    for window, weight in zip((64, 128, 256), WEIGHTS[rolloff]):
-        spread = window_spread(rolloff, window)
+def check_weights(rolloff, weights, squared=False):
+    for window, weight in zip((64, 128, 256), weights):
+        spread = window_spread(rolloff, window, squared=squared)
         ideal = HELD_SPREAD ** 2 / (HELD_SPREAD ** 2 + spread ** 2)
         print(f"roll-off {rolloff:.2f}, window {window}: spread {spread:.3f} samples, "
               f"ideal weight {ideal:.3f}, weight {weight}")
         assert ideal / 2 <= weight <= min(2 * ideal, 1.0), f"window {window}: weight {weight}, ideal {ideal:.3f}"
+
+
+@pytest.mark.parametrize("rolloff", sorted(WEIGHTS))
+def test_restart_weights(rolloff):
+    """Each weight is within a factor of two of held^2 / (held^2 + spread^2), at most one."""
+    check_weights(rolloff, WEIGHTS[rolloff])
+
+
+@pytest.mark.parametrize("rolloff", sorted(SQUARED_WEIGHTS))
+def test_restart_weights_squared(rolloff):
+    """As test_restart_weights for the weights that TIMING.squared selects, with the squared envelope."""
+    check_weights(rolloff, SQUARED_WEIGHTS[rolloff], squared=True)
 
 
 def line_estimates(envelope, window):

@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import timing_model as tm
 from model.bglmodel.channel import Channel
-from model.bglmodel.receiver import matched_filter
+from model.bglmodel.receiver import MAGNITUDE_ROLLOFFS, matched_filter, timing_envelope
 
 SPS = 4
 MF_RMS = 4096  # matched-filter output level driven into the bench
@@ -46,6 +46,7 @@ class Scenario:
     rate_clamp_ppm: int = 64
     rate_span_log2: int = 1  # cold slope over 512 << value symbols
     load_rate: float | None = None  # rate loaded at a return, samples per symbol (a stored carrier's)
+    squared: bool = False  # TIMING.squared, the squared envelope at every roll-off
 
 
 def make_samples(scenario):
@@ -137,6 +138,7 @@ async def run_bench(dut, scenario, re, im, blocked, restart_at=(), hold=None, tr
     dut.sample_im_i.value = 0
     dut.sample_blocked_i.value = 0
     dut.block_log2_i.value = scenario.block_log2
+    dut.squared_envelope_i.value = int(scenario.squared)
     dut.rolloff_i.value = ROLLOFF_CODES[scenario.rolloff]
     gain_fields(dut, scenario.gains)
     dut.restart_i.value = 0
@@ -580,6 +582,134 @@ async def first_estimate_after_reset(dut):
     error = tm.wrap(estimates[0] - expected, SPS)
     dut._log.info("first estimate %.4f samples, float %.4f, difference %.5f", estimates[0], expected, error)
     assert abs(error) < 0.002, "the first window after reset is not the first 64 symbols"
+
+
+def window_lines(re, im, rolloff, squared, starts, length=256):
+    """Timing estimate and line magnitude of the model over `length` samples from each start.
+
+    The envelope is in the units that the specification gives it, |x|^2 / 2**14 rounded half to
+    even or eight times the magnitude, because at roll-off 0.05 and 6 dB the line of the squared
+    envelope is weak enough for the rounding to move it.
+    """
+    y = re.astype(float) + 1j * im.astype(float)
+    phases, magnitudes = [], []
+    for start in starts:
+        envelope = timing_envelope(y[start:start + length], rolloff, squared)
+        if squared or rolloff not in MAGNITUDE_ROLLOFFS:
+            envelope = np.round(envelope / (1 << 14))
+        else:
+            envelope = 8 * envelope
+        line = np.sum(envelope * np.exp(-0.5j * np.pi * np.arange(start, start + length)))
+        phases.append((-np.angle(line) / (2 * np.pi) * SPS) % SPS)
+        magnitudes.append(abs(line))
+    return np.array(phases), np.array(magnitudes)
+
+
+ENVELOPE_TOLERANCE = 0.002  # samples, estimate against the model line of the same window
+CORDIC_STEPS = 18  # micro-rotations, each may drop one LSB of the window sum
+ENVELOPE_APART = 0.1  # samples beyond the tolerance that tell the other envelope apart
+
+
+def check_envelope(dut, name, estimates, expected, other):
+    """Every estimate on the model line, and a quarter of them clearly off the other envelope's line.
+
+    The tolerance of a window grows with the angle that the CORDIC's truncation can cost on its
+    line, because at 6 dB some lines of the squared envelope are only tens of LSB long.
+    """
+    phases, magnitudes = expected
+    tolerance = ENVELOPE_TOLERANCE + SPS / (2 * np.pi) * CORDIC_STEPS / magnitudes
+    error = np.abs(tm.wrap(np.asarray(estimates) - phases, SPS))
+    apart = np.abs(tm.wrap(np.asarray(estimates) - other[0], SPS)) > tolerance + ENVELOPE_APART
+    dut._log.info("%s: %d estimates, largest error %.5f (tolerance %.5f there), %d off the other envelope",
+                  name, len(estimates), error.max(), tolerance[np.argmax(error)], int(np.sum(apart)))
+    assert np.all(error < tolerance), f"{name}: estimates {np.flatnonzero(error >= tolerance)} off the model line"
+    assert np.sum(apart) >= len(estimates) / 4, f"{name}: the two envelopes cannot be told apart"
+
+
+@cocotb.test()
+async def squared_r005(dut):
+    """TIMING.squared at roll-off 0.05 from reset: every estimate is the line of the squared envelope.
+
+    L = 64 at QPSK 6 dB, where the lines of the squared envelope and of the
+    magnitude are far apart, with no restart after reset.
+    """
+    scenario = Scenario(rolloff=0.05, esn0_db=6.0, symbols=700, block_log2=0, ppm=0.0, timing=1.3, seed=82,
+                        start_restart=False, squared=True)
+    labels, channel, re, im, blocked = make_samples(scenario)
+    estimator = dut.u_timing_est
+    estimates = []
+
+    def observe(cycle, sample):
+        if int(estimator.estimate_valid_q.value):
+            estimates.append(int(estimator.estimate_q.value) / (1 << 18))
+
+    await run_bench(dut, scenario, re, im, blocked, observe=observe)
+    # window k covers samples 32 k to 32 k + 255
+    count = min(len(estimates), (len(re) - 256) // 32)
+    assert count >= 12, f"{len(estimates)} estimates"
+    starts = 32 * np.arange(count)
+    check_envelope(dut, "squared", estimates[:count], window_lines(re, im, 0.05, True, starts),
+                   window_lines(re, im, 0.05, False, starts))
+
+
+@cocotb.test()
+async def squared_at_restart(dut):
+    """A write of TIMING.squared applies at the next restart and never inside a running window.
+
+    Roll-off 0.05, L = 64, QPSK 6 dB. The field is set after 600 samples of
+    a window running from reset, and the estimator is restarted at sample
+    1,600. Before the restart every estimate is the line of the magnitude,
+    after it the line of the squared envelope. The first window after the
+    restart is aligned to the symbol grid by the model line that fits best,
+    within a symbol either way, because the specification leaves open which
+    symbol a restart cuts.
+    """
+    scenario = Scenario(rolloff=0.05, esn0_db=6.0, symbols=1000, block_log2=0, ppm=0.0, timing=2.2, seed=83,
+                        start_restart=False)
+    labels, channel, re, im, blocked = make_samples(scenario)
+    estimator = dut.u_timing_est
+    restart = 1600
+    before, after = [], []
+
+    def observe(cycle, sample):
+        if sample >= 600:
+            dut.squared_envelope_i.value = 1
+        if int(estimator.estimate_valid_q.value):
+            (before if sample < restart else after).append(int(estimator.estimate_q.value) / (1 << 18))
+
+    await run_bench(dut, scenario, re, im, blocked, restart_at=(restart,), observe=observe)
+    # estimates that left the CORDIC before the restart cover windows from reset on
+    count = min(len(before), (restart - 256) // 32)
+    assert count >= 30, f"{len(before)} estimates before the restart"
+    starts = 32 * np.arange(count)
+    check_envelope(dut, "before the restart", before[:count], window_lines(re, im, 0.05, False, starts),
+                   window_lines(re, im, 0.05, True, starts))
+    count = min(len(after), (len(re) - restart - 256 - 4) // 32)
+    assert count >= 10, f"{len(after)} estimates after the restart"
+    best = None
+    for offset in (-4, 0, 4):
+        starts = restart + offset + 32 * np.arange(count)
+        expected = window_lines(re, im, 0.05, True, starts)
+        error = np.abs(tm.wrap(np.asarray(after[:count]) - expected[0], SPS)).max()
+        if best is None or error < best[0]:
+            best = (error, starts, expected)
+    dut._log.info("first window after the restart starts at sample %d", best[1][0])
+    check_envelope(dut, "after the restart", after[:count], best[2],
+                   window_lines(re, im, 0.05, False, best[1]))
+
+
+@cocotb.test()
+async def warm_r005_squared(dut):
+    """As warm_r005_qpsk with TIMING.squared, the squared envelope and its restart weights at 0.05."""
+    await warm_return(dut, Scenario(rolloff=0.05, esn0_db=8.5, block_log2=3, timing=1.7, seed=72, squared=True,
+                                    **WARM))
+
+
+@cocotb.test()
+async def warm_r010_squared(dut):
+    """As warm_r010_qpsk with TIMING.squared."""
+    await warm_return(dut, Scenario(rolloff=0.10, esn0_db=8.5, block_log2=2, timing=3.6, seed=75, squared=True,
+                                    **WARM))
 
 
 async def warm_rate(dut, rolloff, block_log2, runs):

@@ -55,6 +55,7 @@ class TimingModel:
     rate_clamp_ppm: int = 64
     rate_span_log2: int = 1  # cold slope over 512 << value symbols
     rolloff: float = 0.20  # 0.05 and 0.10 take the magnitude instead of the squared envelope
+    squared: bool = False  # squared envelope at every roll-off
 
     def __post_init__(self):
         self.segment = 8 << self.block_log2
@@ -179,7 +180,7 @@ class TimingModel:
             self.taps = [x] + self.taps[:2]
             # estimator
             index = n % SPS
-            power = float(timing_envelope(np.array([x]), self.rolloff)[0])
+            power = float(timing_envelope(np.array([x]), self.rolloff, self.squared)[0])
             self.symbol_sum += power * np.exp(-1j * np.pi / 2 * index)
             self.symbol_drop |= bool(blocked[n] or hold[n])
             if index == SPS - 1:
