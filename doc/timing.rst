@@ -38,6 +38,33 @@ widens the spread by at most 0.006 samples for BPSK, QPSK and 8PSK at Es/N0
 (``test_magnitude_envelope``, ``make test``), which also prints the spreads
 of 128- and 256-symbol windows.
 
+TIMING.squared (``cfg_i.squared_envelope``) set to 1 takes the squared
+envelope at every roll-off, which is the estimator that the specification
+names, and roll-off 0.05 and 0.10 then keep the restart weights of the
+squared envelope (see Restart after a gap). Both envelopes pass through the
+same stages, so the estimate latency does not depend on the field. The field
+is latched with the block length while the window is empty and stays latched
+until the first symbol of the window is added, so a write applies at the next
+restart. A symbol with a sample that entered the envelope stages before the
+latched value changed is dropped whole, because its samples would otherwise
+mix the two envelopes. The table gives the lock times of both settings in
+the same runs, ``warm_r005_qpsk`` and ``warm_r010_qpsk`` against
+``warm_r005_squared`` and ``warm_r010_squared`` (``test_timing.py``,
+``make test``, QPSK 8.5 dB, 600-symbol gap), in symbols:
+
+========  ====  =========================  =========================
+roll-off  L     TIMING.squared 0:          TIMING.squared 1:
+                cold lock, relock          cold lock, relock
+========  ====  =========================  =========================
+0.05      512   202, 72                    330, 136
+0.10      256   138, 73                    170, 73
+========  ====  =========================  =========================
+
+Both settings relock within the specification's 256 symbols in these runs.
+We ran no reacquisition target with the field set, so the relock times of
+up to 330 symbols that the squared envelope had at 1 Msym/s (see Limits and
+open points) are not measured again here.
+
 - Symbol sums are added into segments of ``S = L/8`` symbols, with
   ``L = 64 << block_log2`` (64, 128, 256 or 512).
 - The last eight segments are kept in a shift register and the window sum is
@@ -265,6 +292,16 @@ roll-off  w, W 64-127   w, W 128-255   w, W 256-511   agree from W     agree wit
 0.35      1             1              1              64               1/4 sample       1/2 sample
 ========  ============  =============  =============  ===============  ===============  ===============
 
+With TIMING.squared set, roll-off 0.05 and 0.10 take the squared envelope
+and these weights instead:
+
+========  ============  =============  =============  ===============  ===============  ===============
+roll-off  w, W 64-127   w, W 128-255   w, W 256-511   agree from W     agree within     lock lost beyond
+========  ============  =============  =============  ===============  ===============  ===============
+0.05      1/8           1/8            1/4            128              3/4 sample       1 sample
+0.10      1/8           1/2            1/2            64               1/2 sample       3/4 sample
+========  ============  =============  =============  ===============  ===============  ===============
+
 The reference receiver ("Recetor SDR para Comunicações DSRC", sections
 5.4.3 and 6.2) found that a clock correction left at acquisition strength
 while data flows causes decision errors, and proposed an abrupt correction
@@ -462,7 +499,7 @@ Ports
 =========================  ===  ==================  =====================================
 port                       dir  type                meaning
 =========================  ===  ==================  =====================================
-``cfg_i``                  in   ``timing_cfg_t``    block length and gains of both gears
+``cfg_i``                  in   ``timing_cfg_t``    block length, envelope and gains of both gears
 ``sample_valid_i``         in   1 bit               matched-filter valid
 ``sample_i``               in   ``sample_t``        matched-filter sample and blocked tag
 ``acq_timing_restart_i``   in   1 bit               one-cycle pulse, empties the window
@@ -527,6 +564,21 @@ restarted on return. The ``shifted`` tests also cut two samples out of the
 gap, so the signal's timing moves by half a symbol against the held phase,
 the worst case for the extrapolation; they have the cold budget.
 
+Two tests check the envelope that TIMING.squared selects at roll-off 0.05,
+with L = 64 and QPSK at 6 dB, where the lines of the two envelopes are far
+apart. They compare every estimate with the model's line of the same window
+in the units of the specification (``|x|^2 / 2**14`` rounded, or ``8 |x|``).
+The tolerance is 0.002 samples plus the angle that 18 truncated CORDIC
+micro-rotations can cost on that line, which reaches 0.48 samples on a line
+of 24 LSB. At least a quarter of the estimates must also be 0.1 samples
+beyond that tolerance from the other envelope's line.
+``squared_r005`` sets the field from reset. ``squared_at_restart`` sets it
+inside a running window, expects the magnitude until a restart and the
+squared envelope after it, and lets the first window after the restart
+start within one symbol of the restart sample. ``warm_r005_squared`` and
+``warm_r010_squared`` repeat ``warm_r005_qpsk`` and ``warm_r010_qpsk`` with
+the field set.
+
 ``test_timing_weights.py`` recomputes, from the floating-point estimator at
 Es/N0 6 dB, the spread of 64-, 128- and 256-symbol estimates at every
 roll-off and checks that each restart weight is within a factor of two of
@@ -574,6 +626,10 @@ test                            conditions                                      
 ``rate_clamped``                as ``rate_measured``, clamp 20 ppm                                              rate at the clamp after the slope
 ``gap_limit``                   0.10, L 256, QPSK 8.5 dB, timing moved 2 samples,   137 after return            no held phase taken, stored rate loaded exactly
                                 no prior, stored rate loaded
+``squared_r005``                0.05, L 64, QPSK 6 dB, squared from reset                                       76 estimates on the squared line, 57 off the other
+``squared_at_restart``          0.05, L 64, QPSK 6 dB, squared set mid-window                                   magnitude line until the restart, squared after it
+``warm_r005_squared``           0.05, L 512, QPSK 8.5 dB, squared, gap              330, then 136 after return  no symbol lost across the gap
+``warm_r010_squared``           0.10, L 256, QPSK 8.5 dB, squared, gap              170, then 73 after return   no symbol lost across the gap
 ``bandwidth_acquisition``       0.20, L 256, QPSK 10 dB, acquisition gear                                       B_L T 1.563e-2 (design 1.562e-2)
 ``bandwidth_tracking``          0.20, L 256, QPSK 10 dB, tracking gear                                          B_L T 1.255e-3 (design 1.255e-3)
 ``warm_rate_r005``              0.05, L 512, QPSK 8.5 dB, 20 returns                median 73, worst 136        20 of 20 within 256
@@ -658,7 +714,8 @@ Limits and open points
   specification's 256. With the magnitude the same runs (seed 1) relocked
   after 170 to 173 symbols at 1 Msym/s, and after 185.75 symbols at
   100 Msym/s for the returns that were warm. This is a departure from the
-  specification's estimator at those two roll-offs.
+  specification's estimator at those two roll-offs, and TIMING.squared
+  selects the specification's estimator instead (see Estimator).
 - At L = 512 a segment is 64 symbols, so a return that does not agree with
   the held phase relocks on the third estimate, about 200 symbols after the
   return (``warm_r005_bpsk``, ``warm_r005_shifted``). At the reset L of 256
