@@ -47,6 +47,7 @@ PATH_WARM_FAILS = 0x13C
 PATH_STRIDE = 0x40
 ACQ_COLD, ACQ_WARM, ACQ_TRACK = 1, 2, 4  # PATH_STATE[2:0]
 SEARCH_COLD = 0x0200_0010  # reset value: threshold 2.0, 16 frames
+STORE_RESET = 0x0000_071A  # U 10, alpha shift 1, beta shift 7
 SEARCH_WARM = 0x0200_0001  # one 64-symbol frame, as in the reacquisition timeline
 
 
@@ -391,6 +392,21 @@ def burst_code(modulation, index):
     """D = 1 codes with p = 32 whose payload is at least 587 symbols, k told apart by index."""
     base = {BPSK: 100, QPSK: 200, PSK8: 255}[modulation]
     return tx.Code(base - 2 * (index % 8), 32, 1, 1)
+
+
+def update_ticks(store):
+    """Ticks of one offset store update interval, 2^U, from a STORE value."""
+    return 1 << (store & 0xF)
+
+
+def following_symbols(rate_msym, modulation, store=STORE_RESET):
+    """Traffic after the burst of each return, so that the store writes its entry again before the
+    next gap: the UW and header that open trust, one update interval, and a margin of two of the
+    longest bursts in case the first UWs after the return are missed. With less, the entry ages
+    over two gaps and the stale limit turns the 2 s return cold."""
+    longest = max(BURST_OVERHEAD + tx.payload_symbol_count(burst_code(modulation, index).payload_bytes, modulation)
+                  for index in range(8))
+    return BURST_OVERHEAD + update_ticks(store) * rate_msym + 2 * longest
 
 
 def burst_position(schedule, frame_index):

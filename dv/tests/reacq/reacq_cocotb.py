@@ -3,9 +3,10 @@ import os
 
 import cocotb
 
-from reacq_bench import (DRIFT_BOUND_FCW, PHASE_GAP_TICKS, ROOT_RESULTS, SEARCH, SEARCH_WARM, STRESS_DRIFT_FCW,
-                         TARGET_SYMBOLS, Gap, build_stream, drift_errors, finish, first_burst_errors, load_stream,
-                         noise_block_threshold, open_run, pass_gap, payload_start, signed32, stream_checks)
+from reacq_bench import (DRIFT_BOUND_FCW, PHASE_GAP_TICKS, ROOT_RESULTS, SEARCH, SEARCH_WARM, STORE, STORE_RESET,
+                         STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap, build_stream, drift_errors, finish, first_burst_errors,
+                         following_symbols, load_stream, noise_block_threshold, open_run, pass_gap, payload_start,
+                         signed32, stream_checks)
 from reacq_cases import (DIVERSITY, GAPS_S, LEARN_SYMBOLS, MOD_LABELS, NOISE, SINGLE, SPARSE_CYCLES, STRESS,
                          STRESS_LEARN_SYMBOLS)
 
@@ -20,10 +21,14 @@ async def reacquisition(dut, case):
     stress = case.drift == STRESS
     stream_args = (dict(drift_fcw=STRESS_DRIFT_FCW, learn_symbols=STRESS_LEARN_SYMBOLS) if stress else
                    dict(learn_symbols=LEARN_SYMBOLS[case.rate_msym]))
+    after = following_symbols(case.rate_msym, case.modulation, STORE_RESET)
     stream = build_stream(case.seed, case.modulation, case.rolloff, gaps, noise_blockage=noise, paths=paths,
-                          rate_msym=case.rate_msym, **stream_args)
+                          rate_msym=case.rate_msym, after_symbols=after, **stream_args)
     bench, registers = await open_run(dut, case.seed, case.rolloff, paths, SPARSE_CYCLES[case.rate_msym],
                                       stream=stream)
+    store, _ = await registers.read(STORE)
+    assert store == STORE_RESET, f"STORE reads {store:#010x}, the traffic after each gap is sized for {STORE_RESET:#x}"
+    dut._log.info("%d symbols of traffic after the burst of each return (STORE %#010x)", after, store)
     load_stream(bench, stream)
     dut._log.info("channel drift %.4f FCW per tick, one tick per %d samples in traffic", stream.drift_fcw,
                   stream.tick_samples)
