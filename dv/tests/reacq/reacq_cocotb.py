@@ -1,7 +1,9 @@
 import json
+import logging
 import os
 
 import cocotb
+from cocotb.logging import SimLogFormatter, SimTimeContextFilter
 
 from reacq_bench import (DRIFT_BOUND_FCW, PHASE_GAP_TICKS, ROOT_RESULTS, SEARCH, SEARCH_WARM, STORE, STORE_RESET,
                          STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap, build_stream, drift_errors, finish, first_burst_errors,
@@ -16,6 +18,8 @@ async def reacquisition(dut, case):
     path, against 256, and every burst after the return decoded with no erasure. A stress run also
     needs the stored drift within its bound before every gap."""
     paths = int(os.environ.get("REACQ_PATHS", "1"))
+    build = os.environ.get("REACQ_BUILD", "reacq")
+    keep_log(ROOT_RESULTS / f"{build}__{case.name}.log")
     gaps = [Gap(seconds) for seconds in GAPS_S]
     noise = case.blockage == NOISE
     stress = case.drift == STRESS
@@ -49,7 +53,7 @@ async def reacquisition(dut, case):
             if symbols is None or symbols > TARGET_SYMBOLS:
                 errors.append(f"{gap.seconds} s gap, path {path}: both locks after {symbols} symbols, target "
                               f"{TARGET_SYMBOLS}")
-    record = dict(case=case.name, build=os.environ.get("REACQ_BUILD", "reacq"), paths=paths,
+    record = dict(case=case.name, build=build, paths=paths,
                   modulation=MOD_LABELS[case.modulation], rolloff=case.rolloff, rate_msym=case.rate_msym,
                   seed=case.seed, esn0_db=stream.channel_args["esn0_db"], blockage=case.blockage, drift=case.drift,
                   channel_drift=stream.drift_fcw, drift_bound=DRIFT_BOUND_FCW if stress else None,
@@ -67,6 +71,16 @@ async def reacquisition(dut, case):
     for text in errors[:30]:
         dut._log.error(text)
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+def keep_log(path):
+    """Copy of the run's log beside its results, because the test runner shows a run's output only
+    when it fails, and not for a listed known failure."""
+    path.parent.mkdir(parents=True, exist_ok=True)
+    handler = logging.FileHandler(path, mode="w")
+    handler.addFilter(SimTimeContextFilter())
+    handler.setFormatter(SimLogFormatter(strip_ansi=True))
+    logging.getLogger().addHandler(handler)
 
 
 def _register(case):
