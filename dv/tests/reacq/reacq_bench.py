@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parent / "top"))
 sys.path.insert(0, str(HERE.parent / "path"))
 
 import pkg_layout  # noqa: E402
-from bdm_bench import CLOCK_NS, Bench, RegisterAccess, decoder_counter_errors, log_status  # noqa: E402
+from bdm_bench import CLOCK_NS, PATH_COUNTERS, Bench, RegisterAccess, decoder_counter_errors, log_status  # noqa: E402
 from model.bglmodel import channel as chm  # noqa: E402
 from model.bglmodel import scoreboard as sb  # noqa: E402
 from model.bglmodel import transaction as tx  # noqa: E402
@@ -41,6 +41,7 @@ TICK_COUNT = 0x060
 PHASE_GAP = 0x068
 PATH_STATE = 0x100
 PATH_FCW = 0x104
+PATH_COUNTERS_BASE = 0x120
 PATH_COLD_ACQS = 0x134
 PATH_WARM_ACQS = 0x138
 PATH_WARM_FAILS = 0x13C

@@ -5,10 +5,10 @@ import os
 import cocotb
 from cocotb.logging import SimLogFormatter, SimTimeContextFilter
 
-from reacq_bench import (DRIFT_BOUND_FCW, PHASE_GAP_TICKS, ROOT_RESULTS, SEARCH, SEARCH_WARM, STORE, STORE_RESET,
-                         STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap, build_stream, drift_errors, finish, first_burst_errors,
-                         following_symbols, load_stream, noise_block_threshold, open_run, pass_gap, payload_start,
-                         signed32, stream_checks)
+from reacq_bench import (DRIFT_BOUND_FCW, PATH_COUNTERS, PATH_COUNTERS_BASE, PATH_STRIDE, PHASE_GAP_TICKS,
+                         ROOT_RESULTS, SEARCH, SEARCH_WARM, STORE, STORE_RESET, STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap,
+                         build_stream, drift_errors, finish, first_burst_errors, following_symbols, load_stream,
+                         noise_block_threshold, open_run, pass_gap, payload_start, signed32, stream_checks)
 from reacq_cases import (DIVERSITY, GAPS_S, LEARN_SYMBOLS, MOD_LABELS, NOISE, SINGLE, SPARSE_CYCLES, STRESS,
                          STRESS_LEARN_SYMBOLS)
 
@@ -46,6 +46,12 @@ async def reacquisition(dut, case):
             errors += drift_errors(gap, [path for path in range(paths) if gap.blocks(path, paths)])
     delivered, stream_errors = await finish(dut, bench, registers, stream, stream_checks(stream))
     errors += stream_errors
+    path_counters = {}
+    for path in range(paths):
+        values = [(await registers.read(PATH_COUNTERS_BASE + PATH_STRIDE * path + 4 * index))[0]
+                  for index in range(len(PATH_COUNTERS))]
+        path_counters[path] = dict(zip(PATH_COUNTERS, values))
+        dut._log.info("path %d counters: %s", path, ", ".join(f"{k} {v}" for k, v in path_counters[path].items()))
     for index, gap in enumerate(gaps):
         following = gaps[index + 1].frame if index + 1 < len(gaps) else stream.tail_index
         errors += first_burst_errors(stream, delivered, gap, following, stray_allowed=noise)
@@ -64,7 +70,8 @@ async def reacquisition(dut, case):
                              stored_drift={p: signed32(w[1]) / 2**16 for p, w in g.stored.items()},
                              channel_drift=g.channel_drift, prediction_error=g.prediction_error,
                              timing_steps=g.timing_steps, first_clean=g.first_clean,
-                             stray_erasures=g.stray_erasures) for g in gaps],
+                             stray_erasures=g.stray_erasures, stored=g.stored) for g in gaps],
+                  path_counters=path_counters,
                   errors=errors[:10])
     ROOT_RESULTS.mkdir(parents=True, exist_ok=True)
     (ROOT_RESULTS / f"{record['build']}__{case.name}.json").write_text(json.dumps(record, indent=1))
