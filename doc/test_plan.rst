@@ -713,12 +713,13 @@ Run time
 
 Every 2 s gap costs 2,000,000 cycles of ticks, and the whole block simulates
 at about 9,400 cycles per second with the samples held and 6,700 with a
-sample in every cycle on one core. A run of ``make reacquisition`` is
-therefore dominated by its 3.11 s of gaps. We timed one single-path run of
-``make reacquisition`` at each rate with ``/usr/bin/time`` around
-``pytest -m target``, and the stress run and the two long trust tests from
-the times the test runner records, each with the model already built, on a
-shared eight-core machine:
+sample in every cycle on one core. A run at 1 Msym/s is dominated by its
+3.11 s of gaps. A run at 100 Msym/s also drives about 2.1 million samples,
+most of them in the traffic after each return. The reacquisition runs below
+were timed from the records of the test runner, with the model already
+built, on a shared eight-core machine that ran several other simulations and
+a layout at the same time. The two long trust tests were timed earlier in
+the same way with the bench as it was then, on a less loaded machine:
 
 .. list-table:: Single-path runs of the reacquisition targets
    :header-rows: 1
@@ -727,14 +728,38 @@ shared eight-core machine:
      - Wall
      - CPU
    * - ``reacq-qpsk_r020_100m_s1``
-     - 512 s
-     - 228 s
+     - 1,171 s
+     - 419 s
+   * - ``reacq-8psk_r020_100m_s1``
+     - 1,239 s
+     - 430 s
+   * - ``reacq-bpsk_r020_100m_s1``
+     - 1,716 s
+     - 549 s
+   * - ``reacq-qpsk_r035_100m_s1``
+     - 1,667 s
+     - 608 s
+   * - ``reacq-qpsk_r020_100m_s1_dead``
+     - 1,381 s
+     - 581 s
    * - ``reacq-qpsk_r020_1m_s1``
-     - 572 s
-     - 283 s
+     - 539 s
+     - 200 s
+   * - ``reacq-8psk_r020_1m_s1``
+     - 659 s
+     - 219 s
+   * - ``reacq-bpsk_r020_1m_s1``
+     - 903 s
+     - 272 s
+   * - ``reacq-qpsk_r035_1m_s1``
+     - 832 s
+     - 285 s
+   * - ``reacq-8psk_r020_1m_s1_dead``
+     - 773 s
+     - 287 s
    * - ``reacq-qpsk_r020_1m_s1_stress``
-     - 361 s
-     - 327 s
+     - 1,368 s
+     - 415 s
    * - ``top::trust_second_gap_after_30ms``
      - 616 s
      - 366 s
@@ -742,13 +767,17 @@ shared eight-core machine:
      - 795 s
      - 538 s
 
-The wall time is up to twice the CPU time because the machine was shared. On
-the diversity build the stress run took 573 s of wall time and 515 s of CPU,
+The wall time was about three times the CPU time because the machine was
+shared. Nominal diversity runs at 1 Msym/s took 413 to 451 s of CPU, 1.6 to
+2 times the single-path figures. A nominal diversity run at 100 Msym/s took
+about 1,990 s of wall time by the simulator's own count, and its CPU time was
+not recorded. Earlier, on
+the diversity build, the stress run took 573 s of wall time and 515 s of CPU,
 and the two trust tests 1,044 s and 1,208 s of wall time and 623 s and 766 s
-of CPU, 1.4 to 1.7 times their single-path figures. No nominal diversity run
-was timed. The full set is 54 runs (48 target runs, two stress runs and four
-dead-input runs), half of them on each build, which comes to about five
-CPU-hours if a diversity run costs 1.5 times a single-path one.
+of CPU, 1.4 to 1.7 times their single-path figures. The full set is 54 runs
+(48 target runs, two stress runs and four dead-input runs), half of them on
+each build, which comes to about eight CPU-hours if a diversity run costs
+1.8 times a single-path one.
 
 CI and regression runs
 ----------------------
