@@ -12,10 +12,20 @@ module bgl_saturate_cover #(
     input logic [3:0] saturate_i
 );
 
+  // Points count from the first reset on, because the simulator can see a clock edge on its
+  // random initial state before the testbench drives rst_ni.
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
 
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !armed);
 
   if (SITES[0]) begin : g_site0
     site0 :

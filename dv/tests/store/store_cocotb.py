@@ -2,9 +2,11 @@ import random
 from dataclasses import replace
 
 import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from model.bglmodel import store as sm
-from store_bench import SETTLE_CYCLES, StoreBench, signed
+from store_bench import CLOCK_NS, SETTLE_CYCLES, StoreBench, signed
 
 BPSK, QPSK, PSK8 = 0, 1, 2
 
@@ -699,3 +701,35 @@ async def store_drift_saturation(dut):
     if bench.saturate_pulses != bench.model.saturations:
         bench.error(f"{bench.saturate_pulses} saturation flags, model {bench.model.saturations}")
     bench.finish()
+
+
+# COVER POINTS FROM RESET
+@cocotb.test()
+async def store_cover_before_reset(dut):
+    """The update stages hold a saturated alpha-beta write on four clock edges before the first
+    reset, as a random initial state can leave them, then the store is reset and left idle. The
+    pytest entry reads the coverage data of this run, in which the drift saturation point must not
+    be hit."""
+    bench = StoreBench(dut, sm.Config())
+    for name in ("tick_i", "acq_store_confirm_i", "acq_store_track_i", "acq_store_predict_i",
+                 "acq_store_restart_i", "regs_store_write_i", "tick_count_i", "acq_store_total_fcw_i"):
+        getattr(dut, name).value = 0
+    bench.drive_config()
+    dut.rst_ni.value = 1
+    cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+    # the state of an alpha-beta write whose drift saturated, held over four edges
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+        dut.update_stage_q.value = 1 << (UPDATE_STAGES - 1)
+        dut.update_killed_q.value = 0
+        dut.update_anchor_q.value = 0
+        dut.update_saturated_q.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    for _ in range(16):
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        assert int(dut.saturate_o.value) == 0, "saturate_o set after the reset with no update"
