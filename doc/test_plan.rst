@@ -91,9 +91,11 @@ We count coverage the way Verilator's line coverage instruments it:
 - The store and saturation cover points count only from the first reset.
   Verilator can take a clock edge on the random initial state before the
   testbench drives the reset, and a flag that the state left set was counted
-  there. Before this rule every path test hit ``u_store_cover.drift_saturated``
-  and several saturation sites that way. ``store::store_cover_from_reset``
-  checks the store's point on a coverage build of its own.
+  there. Before this rule ``path::cold_qpsk`` hit
+  ``u_store_cover.drift_saturated`` and the first site of the derotator,
+  timing and interpolator that way, with no flag in its saturation mask.
+  ``store::store_cover_from_reset`` checks the store's point on a coverage
+  build of its own.
 
 .. list-table:: Targets
    :header-rows: 1
