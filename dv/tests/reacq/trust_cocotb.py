@@ -308,6 +308,45 @@ def warm_lock_errors(gap):
     return errors
 
 
+STATE_NAMES = ("idle", "cold", "warm", "settle", "track", "blocked")
+RETURN_LOG_SYMBOLS = 700
+
+
+async def log_return(bench, stream, gap, watched):
+    """Log, per watched path, every change of state, locks and FCW and every search result from 64
+    symbols before its own return to RETURN_LOG_SYMBOLS after the last one, in symbols from the
+    path's return."""
+    returns = {path: stream.sample(gap.block_symbols(path)[1], path) for path in watched}
+    first = min(returns.values()) - 4 * 64
+    end = max(returns.values()) + 4 * RETURN_LOG_SYMBOLS
+    while bench.position < first:
+        await bench.wait_cycles(64)
+    last = {}
+    while bench.position < end:
+        await RisingEdge(bench.dut.clk_i)
+        await ReadOnly()
+        for path in watched:
+            unit = bench.path(path)
+            status = bench.status_layout.unpack(int(unit.path_stat_status_o.value))
+            symbol = (bench.position - returns[path]) / 4
+            if int(unit.search_acq_done.value):
+                bench.dut._log.info("%g s gap, path %d, symbol %+.1f: search done, found %d, offset %d FCW",
+                                    gap.seconds, path, symbol, int(unit.search_acq_found.value),
+                                    signed32(int(unit.search_acq_offset.value)))
+            key = (status["state"], status["timing_lock"], status["carrier_lock"], status["frame_lock"],
+                   status["fcw"])
+            if key == last.get(path):
+                continue
+            last[path] = key
+            state = STATE_NAMES[key[0]] if key[0] < len(STATE_NAMES) else str(key[0])
+            carrier = stream.channel_fcw(bench.position, path)
+            total = signed32(status["fcw"] + status["integrator"])
+            bench.dut._log.info("%g s gap, path %d, symbol %+.1f: %s, timing lock %d, carrier lock %d, frame lock "
+                                "%d, FCW %d, FCW plus integrator %+.0f from the channel", gap.seconds, path, symbol,
+                                state, key[1], key[2], key[3], signed32(status["fcw"]),
+                                signed32(round(total - carrier)))
+
+
 async def long_gaps(dut, seed, spacing_symbols, stress):
     """Two 2 s blockages at 1 Msym/s, the second starting spacing_symbols after the first return,
     with the noise through the gaps and a random timing phase after each. Both returns are one warm
@@ -324,7 +363,15 @@ async def long_gaps(dut, seed, spacing_symbols, stress):
     bench, registers = await start(dut, stream, seed, sparse_cycles=SPARSE_CYCLES[1])
     errors = []
     for gap in gaps:
+        watched = [path for path in paths() if gap.blocks(path, LAYOUT.paths)]
+        logger = cocotb.start_soon(log_return(bench, stream, gap, watched))
         errors += await pass_gap(dut, bench, registers, stream, gap)
+        if not logger.done():
+            logger.cancel()
+        for path in watched:
+            dut._log.info("%g s gap, path %d: entry before the gap %s, prediction error %s Rs, both locks after "
+                          "%s symbols", gap.seconds, path, entry_text(gap.stored[path]),
+                          gap.prediction_error.get(path), gap.lock_symbols.get(path))
         if stress:
             errors += drift_errors(gap, [path for path in paths() if gap.blocks(path, LAYOUT.paths)])
     for gap in gaps:
