@@ -310,3 +310,64 @@ that covers it.
      - medium
      - Each row's text is checked on its own line before any row runs, and a command moves a row only to the one line within 60 lines that holds its text.
      - ``make mutants``
+
+Reacquisition campaign
+----------------------
+
+Runs of ``make reacquisition`` with the noise going on through every gap, and
+probes of the runs that failed, found the faults below. Each row gives the run
+or test that showed it. Where no fix is given, the case is listed in the known
+issues.
+
+.. list-table:: Findings of the reacquisition campaign
+   :header-rows: 1
+   :widths: 34 8 38 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At 100 Msym/s the bench left 16 ticks of traffic between two gaps, so the entry aged over both and the 2 s return went cold and lost a frame.
+     - low (bench)
+     - The traffic after each return is sized from STORE as the UW and header that open trust, one update interval and two of the longest bursts.
+     - every run of ``make reacquisition`` (``reacq-qpsk_r020_100m_s1``)
+   * - With the noise going on at BPSK 6 dB, the 64-sample blockage window puts both energy levels about 2.9 standard deviations from the entry threshold. Path 0 counted 223 blockages in a run with four gaps, every blocked flag withdrew trust, the entry was never written and every return was cold.
+     - high
+     - A blockage entry needs two windows below the threshold, with the tag placed from the first (64 samples more latency through ingest). A gap that resumes keeps trust.
+     - ``frontend`` ingest tests; ``reacq_div-bpsk_r020_100m_s1`` (4 blockages counted)
+   * - A short blockage while settling took the long-gap route on return (prediction, cold search, frame-sync restart), so a false blockage of one or two windows cost UWs, headers and whole frames.
+     - high
+     - A gap within GAP resumes settling with the gears it had and no search.
+     - ``path`` short_gap_settling; ``acq`` ctrl_short_gap_settling
+   * - After a warm start past PHASE_GAP the carrier seed ran on symbols taken at the timing phase the signal returned with. At 8PSK 14 dB the seed's rate missed, the phase walked through the first burst and the next UW slipped it, so it was erased whole. Under the stress drift path 1 of the diversity build locked 412.75 symbols after a 2 s return.
+     - high
+     - The carrier is held for 320 sample valids (80 symbols) after such a warm start, so the seed follows the first timing estimate.
+     - ``acq`` ctrl_blockage, ctrl_timing_rate; ``reacq-8psk_r020_1m_s1``; ``diversity/top`` trust_two_long_gaps_stress_staggered (target)
+   * - At roll-off 0.05 and 0.10 a return past PHASE_GAP relocked after up to 330 symbols, because the squared-envelope estimates of 64 symbols spread by 0.8 and 0.57 samples there.
+     - high
+     - The estimator takes the envelope magnitude at 0.05 and 0.10, and TIMING.squared brings back the squared envelope, which the requirements name, at every roll-off.
+     - ``reacq-qpsk_r005_1m_s1``; ``timing`` test_magnitude_envelope, warm_r005_squared; ``timing/bench`` warm_rate_r005
+   * - A change of TIMING.squared latched at a restart while the first symbol of the new window was already in the envelope stages mixed the two envelopes, and the first estimate was 1.67 samples off.
+     - medium
+     - Each sample carries the envelope it used, and a symbol whose tag differs from the latched choice is dropped whole.
+     - ``timing`` squared_at_restart
+   * - The store and saturation cover points counted a clock edge on the random start-up state before reset, so the drift saturation point was hit in cold path runs where nothing saturated.
+     - medium
+     - Those cover modules count from the first reset.
+     - ``store`` store_cover_from_reset
+   * - The RS decoder, the FFT and the selector were past 40,000 cells with no parameter to reduce them, and the search accumulator was not a module of its own, so none could be laid out.
+     - medium
+     - PARITY_CAPACITY, DATA_WIDTH and BYTE_DEPTH reduce them with full-size defaults, and ``bgl_freq_accumulator`` holds everything after the FFT.
+     - ``syn/synth.sh`` runs of the reduced tops; ``rs``, ``acq`` and selector benches at the defaults
+   * - At 8PSK 14 dB and 100 Msym/s the warm search with one 64-symbol frame failed 3 times in 11 with predictions within 2.3e-5 Rs, and after one such failure the path stayed about Rs/8 off the carrier, settling with timing lock only, to the end of the stream.
+     - high
+     - None yet.
+     - ``reacq-8psk_r020_100m_s1`` (listed)
+   * - With the seed wait, a return three windows outside the stored entry shows both locks during the warm search that then fails, and the corner bench requires two frames that the following cold search loses.
+     - medium
+     - None yet. The early locks were not traced.
+     - ``top::return_outside_window``, ``diversity/top::return_outside_window_staggered`` (listed)
+   * - The reacquisition bench counts a carrier lock held from before the gap at a cold return, and it does not fail a run whose returns are all cold.
+     - medium (bench)
+     - None yet.
+     - none

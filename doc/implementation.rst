@@ -348,7 +348,15 @@ changes to the offset store, the cold slope and the verdict fields. It has
 setup slack of +734.4 ps from a derotator table register into the mixer
 (``u_derotator.trig_s6`` to ``im_cos_s7``), a worst input path of +955.9 ps
 (the tick input into the tick counter), no latch, no memory over 4,096 bits and
-no check problem, in 6,275 s. The diversity build was not run again.
+no check problem, in 6,275 s.
+
+It was synthesized once more on a clone of ``c6fd274``, with the offset store's
+trust rule, the cold slope averaging and the per-modulation verdict fields, but
+before the two-window blockage entry, the carrier seed wait, the timing
+envelope and the size parameters. It has 472,541 cells and 90,968 um2, a worst
+setup slack of +715.6 ps from the timing tracker's term difference into its
+slope sum (``u_tracker.term_difference_q`` to ``slope_sum_q``), no latch, no
+memory over 4,096 bits and no check problem, in 5,132 s beside other jobs.
 
 The runs shared the machine with simulations, so the run times are long. abc
 alone took more than 65 CPU-minutes for the single-path build and more than
@@ -587,6 +595,7 @@ Unit                   Cells  Area    Util.  WC setup  WC hold  BC setup  BC hol
 =====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
 ``bgl_acq_ctrl``       4,153  497     51 %   +766.8    +26.4    +1,435.8  +5.1     4,360  0         0    0
 ``bgl_deinterleaver``  9,467  28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770  0         0    8
+``bgl_regs``           9,501  1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765  0         0    0
 =====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
 
 ``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
@@ -605,8 +614,12 @@ worst slow-corner setup path runs from a bank state flop to a macro's chip
 enable, and the worst fast-corner hold path from the packer's write address
 into a chip enable. The reset has +1,364.1 ps of recovery slack at the slow
 corner and +95.3 ps of removal slack at the fast corner (``6_finish.rpt``).
-The run of ``bgl_regs`` in the earlier layout was stopped in global
-placement to leave the machine to the deinterleaver.
+``bgl_regs`` passes too. It was laid out with ``NUM_CORES=3`` on a clone of
+``c6fd274``, beside two synthesis runs and other jobs at a load of 14 to 24,
+in 4,419 s. Its RTL has changed since by the TIMING.squared field, so the row
+is that of the earlier register map. The reset has +1,345.6 ps of recovery
+slack at the slow corner and +22.8 ps of removal slack at the fast corner
+(``6_finish.rpt``).
 
 Not laid out
 ~~~~~~~~~~~~
