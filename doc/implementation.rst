@@ -596,6 +596,7 @@ Unit                   Cells  Area    Util.  WC setup  WC hold  BC setup  BC hol
 ``bgl_acq_ctrl``       4,153  497     51 %   +766.8    +26.4    +1,435.8  +5.1     4,360  0         0    0
 ``bgl_deinterleaver``  9,467  28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770  0         0    8
 ``bgl_regs``           9,501  1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765  0         0    0
+``bgl_derotator``      13,345 1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372 0         0    0
 =====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
 
 ``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
@@ -621,11 +622,16 @@ is that of the earlier register map. The reset has +1,345.6 ps of recovery
 slack at the slow corner and +22.8 ps of removal slack at the fast corner
 (``6_finish.rpt``).
 
+``bgl_derotator`` passes as well, from the same clone of ``c6fd274`` (its RTL
+is unchanged since), in 4,502 s. The reset has +1,814.7 ps of recovery slack
+at the slow corner and +24.5 ps of removal slack at the fast corner.
+
 Not laid out
 ~~~~~~~~~~~~
 
 Every other unit in the table of sizes was not laid out, and neither was any
-reduced top. At the speed of the runs above there was no time for them.
+reduced top. The layout of ``bgl_demapper`` was still running when the tree was
+last measured. At the speed of the runs above there was no time for them.
 ``make pnr`` with no ``UNIT`` runs every unit in the order of the table, the
 deinterleaver second and the others about smallest first, and fails while any
 of them has no result.

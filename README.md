@@ -106,7 +106,7 @@ because its proofs take about 33 minutes.
 | acquisition trials during long blockages | built, unit and path tests |
 | formal proofs at small sizes: `bgl_fifo`, AXI4-Lite, report stream and selector input proved; deinterleaver, selector and RS decoder bounded | built, `make formal` in `make ci` (`doc/formal.rst`) |
 | line, branch and cover-point coverage of the CI test run against the test plan | built, the test stage of `make ci` runs instrumented builds and `make coverage` reports them (`doc/test_plan.rst`) |
-| unit-by-unit layout on ASAP7 and gate-level checks of the synthesized netlist, with size parameters for the RS decoder (PARITY_CAPACITY), the FFT (DATA_WIDTH) and the selector (BYTE_DEPTH), and the search accumulator as a module of its own | built, `make pnr`, `make gate-sim`, `make gate-reset`; three units laid out, `make gate-sim` not run to its end on the whole netlist |
+| unit-by-unit layout on ASAP7 and gate-level checks of the synthesized netlist, with size parameters for the RS decoder (PARITY_CAPACITY), the FFT (DATA_WIDTH) and the selector (BYTE_DEPTH), and the search accumulator as a module of its own | built, `make pnr`, `make gate-sim`, `make gate-reset`; four units laid out, `make gate-sim` not run to its end on the whole netlist |
 
 ## Measured results
 
@@ -139,7 +139,7 @@ because its proofs take about 33 minutes.
 | RS decoder throughput at n = 33, p = 32 and n = 255 | 1 byte per cycle | 1.000 byte per cycle | `make test` |
 | setup slack at 2,500 ps, slow corner, before layout | no negative slack | +715.6 ps, whole single-path block (472,541 cells, 90,968 um2) on `c6fd274`, before the two-window blockage entry, the carrier seed wait and the timing envelope changes; +688.6 ps, whole diversity build (880,427 cells), on an older tree; reduced layout tops RS decoder 33,718 cells (+1,364.2 ps), FFT 34,155 (+1,098.4 ps), selector 32,082 (+970.9 ps), `bgl_freq_accumulator` 28,557 (+829.7 ps), `bgl_freq_power` 18,740 (+973.8 ps) (`doc/implementation.rst`) | `make synth` |
 | whole single-path netlist from unknown state through reset, Icarus with the ASAP7 cell models | every control output known | known from the last reset cycle for 512 cycles, netlist of `b8496c1` | `make gate-reset` |
-| layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast); `bgl_deinterleaver` with eight macros (9,467 cells): setup +641.1 / +1,683.7 ps, hold +83.1 / +11.7 ps; `bgl_regs` (9,501 cells, RTL of `c6fd274`): setup +1,186.4 / +1,439.6 ps, hold +62.2 / +16.4 ps; all three with no DRC and every net routed; no other unit finished | `make pnr` |
+| layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast); `bgl_deinterleaver` with eight macros (9,467 cells): setup +641.1 / +1,683.7 ps, hold +83.1 / +11.7 ps; `bgl_regs` (9,501 cells, RTL of `c6fd274`): setup +1,186.4 / +1,439.6 ps, hold +62.2 / +16.4 ps; `bgl_derotator` (13,345 cells): setup +617.7 / +1,377.9 ps, hold +85.7 / +24.5 ps; all four with no DRC and every net routed; no other unit finished | `make pnr` |
 | line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.4 % of lines and 99.0 % of branches; lowest units the selector (96.3 % / 95.0 %) and the registers (99.4 % / 96.5 %); no exclusion | `make ci` (`make coverage`) |
 | cover points of the test plan | every one hit | 96 of 96 | `make ci` (`make coverage`) |
 | formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass in 3.6 CPU-minutes: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34 | `make formal` |
@@ -166,7 +166,7 @@ bandwidth and the spur were not measured again.
 | mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic changed last. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
 | coverage | every unit is above 90 % and every cover point of the plan is hit, from the test stage of `make ci`; three constant functions evaluated at elaboration are excluded (`dv/coverage_exclusions.txt`). The offset store's drift saturation point and three saturation sites were hit in ordinary cold path runs because Verilator can take a clock edge on the random start-up state before reset; the store and saturation cover modules now count from the first reset, and the frame, path, register, report, interrupt, deinterleaver, selector, RS and top cover modules still count from the start |
-| layout (`make pnr`) | `bgl_acq_ctrl` (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin), `bgl_deinterleaver` with its eight macros and `bgl_regs` (from `c6fd274`, before the TIMING.squared field) finished. No other unit has a layout: the derotator's second run was stopped in routing when the session's time ran out, and the rest were not started. The reduced tops (RS decoder at PARITY_CAPACITY 14, FFT at DATA_WIDTH 11, selector at BYTE_DEPTH 128) and the accumulator and power units of the frequency search have pre-layout figures only, the reduced FFT's twiddle multiplies are 11 by 16 bits, so its layout would be optimistic there, the search control left in `bgl_freq_search` is in no layout, the reduced tops run no test of the suite, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
+| layout (`make pnr`) | `bgl_acq_ctrl` (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin), `bgl_deinterleaver` with its eight macros, `bgl_regs` (from `c6fd274`, before the TIMING.squared field) and `bgl_derotator` finished. No other unit has a layout: the demapper's was still running when the tree was last measured, and the rest were not started. The reduced tops (RS decoder at PARITY_CAPACITY 14, FFT at DATA_WIDTH 11, selector at BYTE_DEPTH 128) and the accumulator and power units of the frequency search have pre-layout figures only, the reduced FFT's twiddle multiplies are 11 by 16 bits, so its layout would be optimistic there, the search control left in `bgl_freq_search` is in no layout, the reduced tops run no test of the suite, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
 | gate-level checks | `make gate-reset` passes on the whole single-path netlist of `b8496c1` (every control output known from the last reset cycle for 512 cycles), which is not the final RTL, and was not run on a later netlist. `make gate-sim` was started on the netlist of `c6fd274` (472,541 cells, 244 MB flattened) and stopped in Verilator's elaboration at 12.5 GB of memory to keep the machine for other runs, so no burst has been decoded by a netlist |
 | whole builds not run again after the last RTL changes | the single-path build was synthesized on `c6fd274`, before the two-window blockage entry, the carrier seed wait, the magnitude envelope and TIMING.squared, and the diversity build on an older tree, so those changes have whole-build figures only from their units' own `syn/synth.sh` runs where made |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
