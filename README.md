@@ -115,8 +115,8 @@ because its proofs take about 33 minutes.
 | cold acquisition at Es/N0 6 dB, BPSK and QPSK, M_acq = 4 | at most 2,048 symbols | 1,459 to 1,555 symbols | `make acquisition` |
 | cold acquisition at Es/N0 6 dB, 8PSK, M_acq = 8 | at most 2,048 symbols | 2,611 to 4,595 symbols, or no lock | `make acquisition` |
 | lowest Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all five test offsets | (reported) | 10 dB (9 dB misses one offset) | `make acquisition` |
-| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on, a random timing phase after each gap and the channel's own drift (300 Hz/s, and 12 FCW per tick in the stress run), both locks after the return | at most 256 symbols | 12 of the 48 nominal runs (single-path, seed 1) and the single-path stress run were made on this tree, and no diversity run. Met at every gap in 7 of the 13 (BPSK 0.20 at both rates, QPSK 0.20 and 0.35 at both rates, 100 Msym/s QPSK 0.20 only with the longer learning below, and the stress run: 169 to 200 symbols). Missed: QPSK 0.05 at 1 Msym/s 330 symbols, QPSK 0.10 at 1 Msym/s 268, 8PSK at 100 Msym/s 266, and QPSK 0.05 and 0.10 at 100 Msym/s up to 407 (listed). The 100 Msym/s runs other than QPSK 0.20 and 8PSK were made with 1,600 symbols of learning, too short for the store's first write, so their returns were cold | `make reacquisition` |
-| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | 46 of the 52 returns of the same runs (listed) | `make reacquisition` |
+| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on, a random timing phase after each gap and the channel's own drift (300 Hz/s, and 12 FCW per tick in the stress run), both locks after the return | at most 256 symbols | On the final RTL (seed 1): single-path QPSK 0.05 at 1 Msym/s 193 to 196 symbols, 8PSK at 1 Msym/s 196 to 229, 8PSK at 100 Msym/s 209 to 242 (its first burst after the 2 s return erased whole, listed), BPSK at 1 Msym/s 197 to 224 and 302 at the 1 s return (missed, listed); diversity 8PSK at 1 Msym/s 196 to 229. The stress runs locked within 176 to 185 symbols with the seed wait. Earlier RTL of this tree, before the two-window blockage entry, the carrier seed wait and the magnitude envelope: 16 more nominal runs (`doc/test_plan.rst`), met for QPSK 0.20 and 0.35 at 100 Msym/s (182 to 199) and QPSK at 1 Msym/s, missed for 8PSK (up to 586), BPSK (up to 418, false blockages) and the diversity dead-input QPSK run (298). 28 of the 48 nominal runs and most seed-2 runs were not made on any RTL (listed) | `make reacquisition` |
+| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | final RTL: 19 of the 20 returns of the five runs above (the 2 s return of 8PSK at 100 Msym/s not); earlier RTL: 58 of 80 returns | `make reacquisition` |
 | cold timing and carrier lock at roll-off 0.05 and 0.10, QPSK at 6 dB, top level | at most 2,048 symbols | 1,460.25 and 1,459.25 symbols | `make test` (`top::timing_cold_rolloff_*`) |
 | warm relock 100 ms after a blockage at roll-off 0.05 and 0.10, QPSK, top level, timing phase kept through the gap | at most 256 symbols | 182 and 185 symbols (diversity build 182/183 and 185/184) | `make test` (`top::timing_warm_rolloff_*`) |
 | relock with TIMING.squared = 1 (the squared envelope at every roll-off), QPSK 8.5 dB, timing unit, after a 600-symbol gap | (reported) | roll-off 0.05, L = 512: cold lock 330, relock 136 symbols; roll-off 0.10, L = 256: 170 and 73 (with the magnitude 202/72 and 138/73) | `make test` (`timing::warm_r005_squared`, `warm_r010_squared`) |
