@@ -73,6 +73,13 @@ SEC_PAYLOAD     the descriptor's modulation (MOD_RSVD runs as 8PSK)
 
 The UW therefore runs with the payload's M, and an 8PSK slip of pi/4 is not
 seen by an M = 8 loop, so it is still whole when frame sync measures the UW.
+
+Frame sync sends MOD_RSVD when the payload's modulation is unknown, after a
+missed UW in lock or a failed first Golay word. The tag then carries an
+unknown-order flag from that descriptor through the SEC_UW section after it,
+and a SEC_HEADER or SEC_HUNT descriptor clears it. The loop runs with M = 8
+under the flag, because the nested grids make that error correct for every
+modulation. The lock detector skips flagged symbols (see Lock detector).
 The M is passed on to the demapper in ``carrier_symbol_t.modulation``.
 
 The descriptor's rotation is added to the NCO phase at its start symbol, so
@@ -199,6 +206,14 @@ from the seed's cosine table, so one threshold serves every M. It sums
 windows of 32 symbols (frozen symbols do not count) from the seed jump on
 and compares each sum with ``lock_threshold * 32``, the threshold being
 signed Q1.15. A window at or above it is a window above threshold.
+
+Symbols with the unknown-order flag do not count either, and the window sum
+and run are kept across them. We hold the detector there because cos(8*e)
+on a BPSK or QPSK signal multiplies the phase noise by 8 or 4. At BPSK 6 dB
+it averages close to zero, so with the M = 8 term the detector left lock in
+most payloads that followed a blocked UW, and the path restarted and lost the
+next UW or header as well. A modulation change hidden by the lost header is
+then seen only at the next UW and header, not by the detector.
 
 Lock is entered after ``lock_enter`` consecutive windows above threshold and
 left after ``lock_leave`` consecutive windows below it. A setting of 0 acts
@@ -477,6 +492,9 @@ loop_response            noise-free phase steps follow the design response
 reset_midstream          nothing of the symbols in flight comes out, relock
 lock_hysteresis          lock follows the window verdicts by the enter and
                          leave counts, for (1, 4), (3, 2), (0, 0), (2, 15)
+lock_unknown_order       no window ends and lock stays over 600 noise
+                         symbols of a MOD_RSVD payload and the UW after it;
+                         windows resume with the header
 weight_restart           a restart mid-stream: neutral weight and no valid
                          estimate from the pulse until 64 symbols are
                          summed, refilled quality within 1 dB of the channel

@@ -277,6 +277,14 @@ pending verdict at once:
 ``PATH_SLIPS`` counts rotations found at a UW in lock, so a burst slipped by
 the quality rule or at a restart is not counted there.
 
+A burst after a missed UW position, or one whose first Golay codeword fails or
+gives modulation 3, has no known modulation. Its payload is demodulated with
+M = 8 up to the next UW found, and so is that UW. The carrier lock detector
+is held over these symbols. It sums no term and ends no window there, so
+``PATH_STATE[5]`` keeps its value over them and the acquisition controller
+sees no lock loss from the fallback order. The detector runs again from the
+next header on, continuing the window it had open.
+
 Decoded data stream
 -------------------
 
@@ -601,7 +609,9 @@ read-write register. Bits not listed read as zero and ignore writes.
      - 0x20008104
      - [4:0] log2 of the seed block in symbols (at most 5), [11:8] windows
        above the threshold to enter lock, [15:12] windows below the threshold
-       to leave lock (0 acts as 1 in both), [31:16] lock detector threshold
+       to leave lock (0 acts as 1 in both), [31:16] lock detector threshold.
+       The detector holds while the modulation is unknown (see Burst
+       verdicts)
    * - 0x038
      - DEMAP
      - RW

@@ -56,6 +56,7 @@ module bgl_carrier_rec
     logic        unconfirmed;
     section_e    section;
     mod_e        modulation;
+    logic        order_unknown;    // fallback M = 8, lock detector held
     logic [2:0]  rotation;         // pi/4 steps added to the NCO at this symbol
     logic        seed_start;       // first symbol after a reseed
     logic        step;             // takes the pending FCW step
@@ -106,6 +107,7 @@ module bgl_carrier_rec
 
   section_e                                 section_q;
   mod_e                                     modulation_q;
+  logic                                     order_unknown_q;
   logic                                     unconfirmed_q;
   logic                                     reseed_pending_q;
   logic          [    SEED_DELAY_WIDTH-1:0] reseed_wait_q;
@@ -177,28 +179,39 @@ module bgl_carrier_rec
   assign hunt_modulation = (acq_crec_m_hunt_i == MOD_RSVD) ? MOD_8PSK : acq_crec_m_hunt_i;
 
   always_comb begin
-    entry_tag            = '0;
-    entry_tag.seq        = symbol_i.seq;
-    entry_tag.blocked    = symbol_i.blocked;
-    entry_tag.freeze     = symbol_i.blocked || acq_crec_hold_i;
-    entry_tag.gear       = acq_crec_gear_i;
-    entry_tag.section    = section_q;
-    entry_tag.modulation = (section_q == SEC_HUNT) ? hunt_modulation : modulation_q;
-    entry_tag.seed_start = reseed_due;
-    entry_tag.step       = (step_pending_q || acq_crec_step_valid_i) && !acq_crec_reseed_i;
-    entry_confirm        = 1'b0;
+    entry_tag               = '0;
+    entry_tag.seq           = symbol_i.seq;
+    entry_tag.blocked       = symbol_i.blocked;
+    entry_tag.freeze        = symbol_i.blocked || acq_crec_hold_i;
+    entry_tag.gear          = acq_crec_gear_i;
+    entry_tag.section       = section_q;
+    entry_tag.modulation    = (section_q == SEC_HUNT) ? hunt_modulation : modulation_q;
+    entry_tag.order_unknown = (section_q != SEC_HUNT) && order_unknown_q;
+    entry_tag.seed_start    = reseed_due;
+    entry_tag.step          = (step_pending_q || acq_crec_step_valid_i) && !acq_crec_reseed_i;
+    entry_confirm           = 1'b0;
 
     if (desc_apply) begin
       entry_tag.section  = desc_head.section;
       entry_tag.rotation = desc_head.rotation;
       entry_confirm      = desc_head.confirm;
       unique case (desc_head.section)
-        SEC_HUNT:   entry_tag.modulation = hunt_modulation;
-        SEC_UW:     entry_tag.modulation = modulation_q;
-        SEC_HEADER: entry_tag.modulation = MOD_BPSK;
+        SEC_HUNT: begin
+          entry_tag.modulation    = hunt_modulation;
+          entry_tag.order_unknown = 1'b0;
+        end
+        SEC_UW: begin
+          entry_tag.modulation    = modulation_q;
+          entry_tag.order_unknown = order_unknown_q;
+        end
+        SEC_HEADER: begin
+          entry_tag.modulation    = MOD_BPSK;
+          entry_tag.order_unknown = 1'b0;
+        end
         default: begin
           entry_tag.modulation = (desc_head.modulation == MOD_RSVD) ? MOD_8PSK :
               desc_head.modulation;
+          entry_tag.order_unknown = desc_head.modulation == MOD_RSVD;
         end
       endcase
     end
@@ -215,6 +228,7 @@ module bgl_carrier_rec
     if (!rst_ni) begin
       section_q        <= SEC_HUNT;
       modulation_q     <= MOD_BPSK;
+      order_unknown_q  <= 1'b0;
       unconfirmed_q    <= 1'b1;
       reseed_pending_q <= 1'b1;
       reseed_wait_q    <= '0;
@@ -222,8 +236,9 @@ module bgl_carrier_rec
       step_value_q     <= '0;
     end else begin
       if (symbol_valid_i) begin
-        section_q    <= entry_tag.section;
-        modulation_q <= entry_tag.modulation;
+        section_q       <= entry_tag.section;
+        modulation_q    <= entry_tag.modulation;
+        order_unknown_q <= entry_tag.order_unknown;
       end
 
       if (acq_crec_reseed_i) begin
@@ -361,6 +376,7 @@ module bgl_carrier_rec
       .symbol_seed_start_i (stage1_q.tag.seed_start),
       .symbol_freeze_i     (stage1_q.tag.freeze),
       .symbol_modulation_i (stage1_q.tag.modulation),
+      .symbol_lock_hold_i  (stage1_q.tag.order_unknown),
       .symbol_psi_i        (stage1_q.psi),
       .symbol_magnitude_i  (stage1_q.magnitude),
       .seed_apply_o        (seed_apply),

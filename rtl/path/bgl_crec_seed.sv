@@ -17,6 +17,7 @@ module bgl_crec_seed
     input  logic                               symbol_seed_start_i,
     input  logic                               symbol_freeze_i,
     input  mod_e                               symbol_modulation_i,
+    input  logic                               symbol_lock_hold_i,
     input  logic        [     PHASE_WIDTH-1:0] symbol_psi_i,
     input  logic        [    SAMPLE_WIDTH-1:0] symbol_magnitude_i,
     output logic                               seed_apply_o,
@@ -277,7 +278,7 @@ module bgl_crec_seed
   always_ff @(posedge clk_i) begin
     if (symbol_valid_i) begin
       term_address_q.take <= seed_take;
-      term_address_q.lock <= loop_run;
+      term_address_q.lock <= loop_run && !symbol_lock_hold_i;
       term_address_q.first      <= seed_take && (seed_index[SEED_MAX_LOG2-1:0] &
           SEED_MAX_LOG2'((1 << seed_log2_now) - 1)) == '0;
       term_address_q.last       <= seed_take && (seed_index[SEED_MAX_LOG2-1:0] &

@@ -60,7 +60,7 @@ module bgl_frame_desc
           confirm: 1'b0
       };
     end else if (first_valid_i) begin
-      // Payload M from the first Golay word, 8PSK when it is unknown. Confirm
+      // Payload M from the first Golay word, MOD_RSVD when it is unknown. Confirm
       // here and not after the CRC, because the CRC ends one symbol before the
       // payload and carrier recovery handles the payload before frame sync.
       new_request_valid = 1'b1;
@@ -68,7 +68,7 @@ module bgl_frame_desc
       new_request = '{
           start_seq: anchor_i + seq_t'(PAYLOAD_OFFSET),
           section: SEC_PAYLOAD,
-          modulation: first_ok_i ? first_modulation_i : MOD_8PSK,
+          modulation: first_ok_i ? first_modulation_i : MOD_RSVD,
           rotation: 3'd0,
           confirm: first_ok_i
       };
@@ -83,13 +83,14 @@ module bgl_frame_desc
           confirm: 1'b0
       };
     end else if (unknown_burst_i) begin
-      // Unknown modulation, so the payload runs with M = 8 up to the UW that
-      // is found. SEC_UW would keep the old M in carrier recovery.
+      // Unknown modulation, so the payload runs with M = 8 and the lock
+      // detector held up to the UW that is found. SEC_UW would keep the old M
+      // in carrier recovery.
       new_request_valid = 1'b1;
       new_request = '{
           start_seq: newest_seq_i,
           section: SEC_PAYLOAD,
-          modulation: MOD_8PSK,
+          modulation: MOD_RSVD,
           rotation: 3'd0,
           confirm: 1'b0
       };

@@ -512,7 +512,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
                     spans = burst_spans(open_frame)
                     windows = sorted(fallback + spans[mod] for mod in spans)
                     fallback = fallback + spans[last_mod]
-                    exp.descriptors.append(("eight", SEC_PAYLOAD, MOD_8PSK, 0, 0))
+                    exp.descriptors.append(("eight", SEC_PAYLOAD, MOD_RSVD, 0, 0))
                 continue
             burst = found
             from_hunt = False
@@ -529,7 +529,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
         exp.descriptors.append(("fixed", u + ROTATE_OFFSET, SEC_HEADER, MOD_BPSK, rotation, 0))
         valid, f, word0_ok, word0_mod = header_outcome(burst)
         exp.descriptors.append(("fixed", u + PAYLOAD_OFFSET, SEC_PAYLOAD,
-                                word0_mod if word0_ok else MOD_8PSK, 0, int(word0_ok)))
+                                word0_mod if word0_ok else MOD_RSVD, 0, int(word0_ok)))
         if restart_at is not None and not restarted and restart_at < u + HEADER_SYMBOLS + HEADER_TAP + 4:
             raise ValueError("restart inside a header is not modelled")
         if valid:
@@ -582,7 +582,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
                 spans = burst_spans(open_frame)
                 windows = sorted(u + spans[mod] for mod in spans)
                 fallback = u + spans[last_mod]
-                exp.descriptors.append(("eight", SEC_PAYLOAD, MOD_8PSK, 0, 0))
+                exp.descriptors.append(("eight", SEC_PAYLOAD, MOD_RSVD, 0, 0))
     exp.locked_at_end = state == "WINDOW"
     if restart_at is not None and not restarted:
         restart_verdict()
