@@ -393,6 +393,11 @@ Es/N0 has fallen, where slips are likely, as in the fade before a mast
   reset ``BLOCK_THRESHOLD`` does not tag such a gap, so the UW is missed
   while unblocked and the verdict is deferred to the next UW found.
 
+The same stimulus with 40 measured bursts, at BPSK 6 dB and QPSK 8.5 dB, is
+run by ``test_path_lock_blocked_uw`` in ``make test``. It fails when the
+carrier lock detector falls anywhere after the first measured burst, or when
+a measured burst gets no blocked-UW verdict.
+
 Header
 ------
 
@@ -461,8 +466,8 @@ hunting and hold every request and every UW back for the next 32,768.
      - rotation at the UW, 0
    * - first Golay word decoded
      - UW end + 97 (first payload symbol)
-     - SEC_PAYLOAD, the word's modulation, or 8PSK when the word fails or
-       gives 3
+     - SEC_PAYLOAD, the word's modulation, or MOD_RSVD when the word fails
+       or gives 3
      - 0, 1 when the word decoded with a defined modulation
    * - valid header
      - next UW start, or 24 symbols ahead if later
@@ -470,7 +475,7 @@ hunting and hold every request and every UW back for the next 32,768.
      - 0, 0
    * - failed header in lock (b > 0), or a search that missed
      - 24 symbols ahead
-     - SEC_PAYLOAD, 8PSK
+     - SEC_PAYLOAD, MOD_RSVD
      - 0, 0
    * - entering HUNT (failed header, miss limit, restart)
      - 24 symbols ahead
@@ -480,8 +485,12 @@ hunting and hold every request and every UW back for the next 32,768.
 The rotation is applied at the first UW as the ambiguity fix and at every
 later UW as the slip fix, always cumulative in carrier recovery. Carrier
 recovery keeps its old M on SEC_UW whatever the descriptor's M field says, so
-a burst of unknown modulation is run as SEC_PAYLOAD with M = 8 up to the next
-accepted UW.
+a burst of unknown modulation is run as SEC_PAYLOAD with MOD_RSVD up to the
+next accepted UW. Carrier recovery runs its loop with M = 8 there and holds
+its lock detector until the next header descriptor. MOD_RSVD is sent rather
+than 8PSK because an M = 8 lock term on a BPSK or QPSK burst reads almost
+nothing at their working Es/N0, and the detector would drop lock in the lost
+burst and restart the path.
 
 Confirm
 ~~~~~~~
@@ -538,7 +547,7 @@ descriptor is chosen. At three cycles per symbol, the worst case:
      - 24
    * - payload
      - 60 or more
-   * - SEC_UW, SEC_PAYLOAD with M = 8, SEC_HUNT
+   * - SEC_UW, SEC_PAYLOAD with MOD_RSVD, SEC_HUNT
      - 24 or more
 
 A descriptor reaches carrier recovery in time when carrier recovery runs fewer
@@ -581,7 +590,7 @@ Es/N0 is the last value from the demapper, which reports a payload section
 when it ends. For a burst with a verdict that is its own payload, because the
 section ends at the next UW start and the verdict follows at least 64 symbols
 later. While a verdict is held past a missed UW, new Es/N0 values are not
-taken, because the M = 8 payload section run for the lost burst reports one
+taken, because the MOD_RSVD payload section run for the lost burst reports one
 of its own.
 
 The queue in front of the token output holds four tokens and emits one a

@@ -1038,6 +1038,46 @@ async def lock_hysteresis(dut):
                       f"{flips} lock changes")
 
 
+@cocotb.test()
+async def lock_unknown_order(dut):
+    """A payload of unknown modulation (MOD_RSVD) and the UW after it hold the lock detector: no window
+    ends there, so noise under them cannot drop lock, and windows resume with the header."""
+    rng = np.random.default_rng(140)
+    bench = Bench(dut, seed=15)
+    first_seq = 100
+    await bench.start(start_seq=first_seq, seed_log2=4)
+    bench.watch_lock()
+    count = 2000
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, _ = cm.channel(tx, 12.0, AMPLITUDE, 1.0e-3, 0.4, rng)
+    noise = rng.standard_normal((2, 600)) * AMPLITUDE
+    re[800:1400] = np.round(noise[0]).astype(int)
+    im[800:1400] = np.round(noise[1]).astype(int)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(0, "reseed")
+    stream.at(400, "gear", 1)
+    schedule = [(600, {"section": cm.SEC_PAYLOAD, "modulation": 3}), (1400, {"section": cm.SEC_UW}),
+                (1464, {"section": cm.SEC_HEADER})]
+    for index, desc in schedule:
+        stream.at(index - 20, "desc", dict(desc, start_seq=(first_seq + index) & 0xFFFF))
+    await bench.run(stream)
+
+    def cycle_of(index):
+        return bench.record.input_cycle[(first_seq + index) & 0xFFFF]
+
+    held_from, held_to = cycle_of(604), cycle_of(1464)
+    assert any(lock for cycle, _above, lock in bench.windows if cycle < held_from), "no lock before"
+    held = [window for window in bench.windows if held_from <= window[0] < held_to]
+    drops = [cycle for cycle, lock in bench.lock_trace if held_from <= cycle < held_to and lock == 0]
+    resumed = [window for window in bench.windows if window[0] >= held_to]
+    dut._log.info(f"{len(held)} windows ended while the order was unknown, {len(drops)} lock drops, "
+                  f"{len(resumed)} windows after the header")
+    assert not held, f"{len(held)} lock windows ended while the order was unknown"
+    assert not drops, "lock dropped while the order was unknown"
+    assert resumed, "lock windows did not resume after the header"
+
+
 async def window_run(dut, stream, seed, gear_at, measure_from, enter=LOCK_ENTER, leave=LOCK_LEAVE):
     """Windows from symbol measure_from on: count, verdicts above threshold, windows locked, lock drops."""
     bench = Bench(dut, seed=seed)

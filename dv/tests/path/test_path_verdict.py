@@ -16,3 +16,8 @@ CASES = ["verdict_bpsk_6db", "verdict_bpsk_3db", "verdict_qpsk_8p5db", "verdict_
 @pytest.mark.parametrize("testcase", CASES)
 def test_path_verdict(testcase):
     run("path", "bgl_demod_path", SOURCES, HERE / "verdict_cocotb.py", testcase)
+
+
+@pytest.mark.parametrize("testcase", ["lock_blocked_uw_bpsk_6db", "lock_blocked_uw_qpsk_8p5db"])
+def test_path_lock_blocked_uw(testcase):
+    run("path", "bgl_demod_path", SOURCES, HERE / "verdict_cocotb.py", testcase)

@@ -81,6 +81,7 @@ class VerdictBench(PathBench):
         self.ended = {}  # frame counter -> (lowest code over the last symbols, quality_ok_o)
         self.verdicts = []  # (frame counter, lowest code, kind, given at a restart, rule)
         self.mismatches = []
+        self.lock_falls = []  # samples accepted when the carrier lock detector fell
 
     def threshold(self, modulation):
         return self.config["frame"][VERDICT_FIELDS[modulation]]
@@ -93,6 +94,7 @@ class VerdictBench(PathBench):
         frame_sync = self.dut.u_frame_sync
         payload = frame_sync.u_frame_payload
         lock = frame_sync.u_frame_lock
+        lock_was = 0
         while True:
             await RisingEdge(self.dut.clk_i)
             await ReadOnly()
@@ -120,6 +122,11 @@ class VerdictBench(PathBench):
                 frame_count = token["desc"]["frame_count"]
                 lowest, rule = self.ended.get(frame_count, (None, None))
                 self.verdicts.append((frame_count, lowest, token["kind"], int(lock.restart_verdict.value), rule))
+
+            lock_now = int(self.dut.crec_acq_lock.value)
+            if lock_was and not lock_now:
+                self.lock_falls.append(self.position)
+            lock_was = lock_now
 
             if int(frame_sync.symbol_valid_i.value):
                 symbol = self.demap_layout.unpack(int(frame_sync.in_symbol_q.value))
@@ -170,6 +177,48 @@ async def measure(dut, modulation, esn0_db, name):
     for text in errors[:20]:
         dut._log.error(text)
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+LOCK_PAIRS = 40
+
+
+async def lock_over_gaps(dut, modulation, esn0_db):
+    """Blocked UWs in traffic, as in measure(), with the carrier lock detector watched from the first
+    measured burst on: it must never fall, and every measured burst must get its blocked-UW verdict."""
+    seed = SEED
+    stimulus, plan = make_stimulus(modulation, esn0_db, seed, LOCK_PAIRS)
+    case = Case("lock", modulation, 0.05, 50.0, esn0_db=esn0_db, m_acq_log2=M_ACQ_LOG2[modulation], seed=seed)
+    bench = VerdictBench(dut, stimulus, config(case), seed)
+    await bench.start()
+    await bench.run(int(len(stimulus.re) * 1.2) + 20000)
+
+    _, warm = pair_specs(modulation, LOCK_PAIRS)
+    first = int(stimulus.channel.sample_of_symbol(stimulus.schedule.burst_start[warm]))
+    falls = [sample for sample in bench.lock_falls if sample >= first]
+    judged = {frame_count for frame_count, _, _, at_restart, _ in bench.verdicts
+              if frame_count in plan and not at_restart}
+    dut._log.info("%s %.1f dB: %d carrier lock falls over %d blocked UWs (samples %s), %d of %d measured "
+                  "bursts with a blocked-UW verdict", MOD_NAMES[modulation], esn0_db, len(falls), LOCK_PAIRS,
+                  falls[:10], len(judged), len(plan))
+
+    errors = list(bench.mismatches[:5])
+    if falls:
+        errors.append(f"carrier lock fell {len(falls)} times after the first measured burst")
+    if len(judged) != len(plan):
+        errors.append(f"{len(plan) - len(judged)} of {len(plan)} measured bursts without a blocked-UW verdict")
+    for text in errors:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+@cocotb.test()
+async def lock_blocked_uw_bpsk_6db(dut):
+    await lock_over_gaps(dut, BPSK, 6.0)
+
+
+@cocotb.test()
+async def lock_blocked_uw_qpsk_8p5db(dut):
+    await lock_over_gaps(dut, QPSK, 8.5)
 
 
 @cocotb.test()
