@@ -115,8 +115,8 @@ because its proofs take about 33 minutes.
 | cold acquisition at Es/N0 6 dB, BPSK and QPSK, M_acq = 4 | at most 2,048 symbols | 1,459 to 1,555 symbols | `make acquisition` |
 | cold acquisition at Es/N0 6 dB, 8PSK, M_acq = 8 | at most 2,048 symbols | 2,611 to 4,595 symbols, or no lock | `make acquisition` |
 | lowest Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all five test offsets | (reported) | 10 dB (9 dB misses one offset) | `make acquisition` |
-| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on, a random timing phase after each gap and the channel's own drift (300 Hz/s, and 12 FCW per tick in the stress run), both locks after the return | at most 256 symbols | On the final RTL (seed 1): single-path QPSK 0.05 at 1 Msym/s 193 to 196 symbols, 8PSK at 1 Msym/s 196 to 229, 8PSK at 100 Msym/s 209 to 242 (its first burst after the 2 s return erased whole, listed), BPSK at 1 Msym/s 197 to 224 and 302 at the 1 s return (missed, listed); diversity 8PSK at 1 Msym/s 196 to 229. The stress runs locked within 176 to 185 symbols with the seed wait. Earlier RTL of this tree, before the two-window blockage entry, the carrier seed wait and the magnitude envelope: 16 more nominal runs (`doc/test_plan.rst`), met for QPSK 0.20 and 0.35 at 100 Msym/s (182 to 199) and QPSK at 1 Msym/s, missed for 8PSK (up to 586), BPSK (up to 418, false blockages) and the diversity dead-input QPSK run (298). 28 of the 48 nominal runs and most seed-2 runs were not made on any RTL (listed) | `make reacquisition` |
-| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | final RTL: 19 of the 20 returns of the five runs above (the 2 s return of 8PSK at 100 Msym/s not); earlier RTL: 58 of 80 returns | `make reacquisition` |
+| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on, a random timing phase after each gap and the channel's own drift (300 Hz/s, and 12 FCW per tick in the stress run), both locks after the return | at most 256 symbols | On the RTL of `99e0367`, before the held carrier lock detector (seed 1): single-path QPSK 0.05 at 1 Msym/s 193 to 196 symbols, 8PSK at 1 Msym/s 196 to 229, 8PSK at 100 Msym/s 209 to 242 (its first burst after the 2 s return erased whole, listed), BPSK at 1 Msym/s 197 to 224 and 302 at the 1 s return (missed, listed); diversity 8PSK at 1 Msym/s 196 to 229. The stress runs locked within 176 to 185 symbols with the seed wait. Earlier RTL of this tree, before the two-window blockage entry, the carrier seed wait and the magnitude envelope: 16 more nominal runs (`doc/test_plan.rst`), met for QPSK 0.20 and 0.35 at 100 Msym/s (182 to 199) and QPSK at 1 Msym/s, missed for 8PSK (up to 586), BPSK (up to 418, false blockages) and the diversity dead-input QPSK run (298). 28 of the 48 nominal runs and most seed-2 runs were not made on any RTL (listed) | `make reacquisition` |
+| first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | RTL of `99e0367`: 19 of the 20 returns of the five runs above (the 2 s return of 8PSK at 100 Msym/s not); earlier RTL: 58 of 80 returns | `make reacquisition` |
 | cold timing and carrier lock at roll-off 0.05 and 0.10, QPSK at 6 dB, top level | at most 2,048 symbols | 1,460.25 and 1,459.25 symbols | `make test` (`top::timing_cold_rolloff_*`) |
 | warm relock 100 ms after a blockage at roll-off 0.05 and 0.10, QPSK, top level, timing phase kept through the gap | at most 256 symbols | 182 and 185 symbols (diversity build 182/183 and 185/184) | `make test` (`top::timing_warm_rolloff_*`) |
 | relock with TIMING.squared = 1 (the squared envelope at every roll-off), QPSK 8.5 dB, timing unit, after a 600-symbol gap | (reported) | roll-off 0.05, L = 512: cold lock 330, relock 136 symbols; roll-off 0.10, L = 256: 170 and 73 (with the magnitude 202/72 and 138/73) | `make test` (`timing::warm_r005_squared`, `warm_r010_squared`) |
@@ -132,7 +132,7 @@ because its proofs take about 33 minutes.
 | EVM against the floating-point receiver at Es/N0 30 dB (QPSK) | -40 dB | -73.7 dB | `make evm` |
 | implementation loss at SER 1e-2, QPSK | 0.5 dB | 0.07 dB | `make implementation-loss` |
 | implementation loss at SER 1e-2, 8PSK | 0.5 dB | 0.22 dB | `make implementation-loss` |
-| share of bursts with a blocked next unique word passed unverified, 400 bursts per point, half of them with a 2 pi/M slip forced in their last symbols, at the VERDICT reset values | clean bursts pass at the lowest Es/N0, slipped ones do not | clean: BPSK 6 dB 0.935, QPSK 8.5 dB 0.975, 8PSK 14 dB 1.000, and 0.005 to 0.015 at 3 dB below; slipped: 0.900, 0.940 and 0.995, about as often as clean ones (listed) | `make verdict-threshold` |
+| share of bursts with a blocked next unique word passed unverified, 400 bursts per point, half of them with a 2 pi/M slip forced in their last symbols, at the VERDICT reset values, with the carrier lock detector held over a payload of unknown modulation | clean bursts pass at the lowest Es/N0, slipped ones do not | clean: BPSK 6 dB 1.000, QPSK 8.5 dB 1.000, 8PSK 14 dB 1.000, and 0.010 to 0.020 at 3 dB below; slipped: 0.990, 0.995 and 0.995, about as often as clean ones (listed); at least 195 of 200 planned bursts per point got a blocked-UW verdict | `make verdict-threshold` |
 | carrier loop noise bandwidth, acquisition and tracking gears | within 10 % | -1.1 % and +0.2 % | `make targets` |
 | timing loop noise bandwidth, both gears, L = 256 at 10 dB | within 10 % | +0.1 % and 0.0 % (after the cold slope change) | `make targets` (`timing/bench::bandwidth_*`) |
 | derotator worst spur over 8 FCWs | below -80 dBc | -100.2 dBc | `make targets` |
@@ -156,14 +156,18 @@ bandwidth and the spur were not measured again.
 | 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `top::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB. |
 | cold timing rate | the tracking gear starts a cold acquisition from the rate held at the restart (0 ppm after reset), because no slope over the 105 to 585 symbols before a cold lock is better than about 900 ppm at 6 dB. The measured slope replaces it 4,217 to 4,553 symbols after the cold start, and a blockage before that abandons it, after which the rate is learned by the loop alone. At 6 dB the tracking gear's own rate wanders by 30 to 44 ppm RMS at roll-off 0.35 (L = 128) |
 | timing envelope at roll-off 0.05 and 0.10 | the requirements name a squared-envelope (Oerder-Meyr) estimator. With it a return past PHASE_GAP at roll-off 0.05 relocked after up to 330 symbols (QPSK 8.5 dB, 1 Msym/s), because three 64-symbol estimates that agree within 1/4 sample come late when each spreads by 0.8 samples. The estimator therefore takes the envelope magnitude at 0.05 and 0.10 at reset, which departs from the requirements' wording, and TIMING.squared = 1 brings back the squared envelope at every roll-off. No reacquisition run was made with TIMING.squared = 1. At L = 512 a return whose held phase is more than 1/4 sample off now relocks on the third estimate (201 symbols in `timing::warm_r005_bpsk`, 136 before) |
+| carrier seed wait | a warm start past PHASE_GAP holds the carrier for 80 symbols so that its seed follows the first timing estimate. It adds about 8 symbols at most returns, up to 40 at some, so 8PSK returns now lock in 196 to 242 symbols and BPSK ones in 197 to 224 (302 at one, listed), with little margin to 256. With it, a return three windows outside the stored entry shows both locks during the warm search that then fails, and the corner test then loses two frames it requires (`top::return_outside_window`, `diversity/top::return_outside_window_staggered`, listed, not traced) |
+| blockage entry over two windows | a blockage enters only after two windows below the threshold, with the tag placed from the first, which adds 64 samples (16 symbols) of latency through ingest, and a gap shorter than about two windows at the entry ratio (112 samples at reset with no noise in the gap, 81 at the reacquisition bench's BPSK 6 dB setting) is not tagged, so its symbols reach RS as errors. A tagged stretch over a header or unique word still costs the burst (a frame at D = 1) |
+| carrier lock detector held over a payload of unknown modulation | after a blocked unique word or a failed header the payload runs with M = 8 and the lock detector skips it, so a carrier loss without a blocked tag in that stretch is seen only after the miss limit sends frame sync back to hunting, and the offset store may learn from the M = 8 loop's integrator in a lost burst (not measured) |
+| 8PSK warm search at 100 Msym/s | on the RTL before the carrier seed wait, warm searches with one 64-symbol frame failed 3 times in 11 with predictions within 2.3e-5 Rs, and after one such failure the path stayed about Rs/8 off the carrier, settling with timing lock only, to the end of the stream; the retry did not bring it back. The run on `99e0367` had no failed warm search, so the case was not seen again, and it was not traced |
 | held phase through short gaps | PHASE_GAP (20 ticks, from 30 ppm of tracked rate error, while the tracking gear's rate now wanders by up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 30 ppm moves it 1.2 samples. A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
-| reacquisition runs | only 12 of the 48 nominal runs of `make reacquisition` (the single-path runs of seed 1) and the single-path stress run were made on this tree, and none of the diversity build; the listed reasons of the diversity runs come from the earlier bench, which moved the channels by the stored drift. Missed: `top::qpsk_r005_1m_s1` (330 symbols), `top::qpsk_r010_1m_s1` (268), `top::8psk_r020_1m_s1` (first burst after the 1 s return), and at 100 Msym/s QPSK 0.05, 0.10 and 0.20 and 8PSK. At 100 Msym/s the store writes an entry only after 1,024 ticks (102,400 symbols) of trusted tracking, so the bench now drives 110,000 symbols of learning there; with it QPSK 0.20 returned warm in 185 to 187 symbols, but the 16 ticks of traffic between gaps write nothing, so the entry is stale at the 2 s return and that return goes cold. The zero-input runs were not made. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0 |
-| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick, so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. The lock-drop test checks the entry from the fall of the lock, because an update whose interval ended before the fall is a trusted one. The store's shifts and the prediction round toward minus infinity, not to even |
-| unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares. At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. 6.5 % of clean BPSK and 2.5 % of clean QPSK bursts at the lowest Es/N0 are slipped and erased at a blocked unique word. A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule. On the final tree `path::verdict_bpsk_3db` (`make verdict-threshold`) gives a blocked-UW verdict for only 105 of 200 clean and 85 of 200 slipped planned bursts, so that point's share no longer rests on its planned count; it is listed and not traced |
+| reacquisition runs | the campaign is not complete. The bench now gives each return's traffic the wait for trust plus one store interval plus two bursts (about 104,000 symbols at 100 Msym/s), because 16 ticks between gaps left the entry stale at the 2 s return. Of the 48 nominal runs, 16 were made on the RTL before the two-window blockage entry, the carrier seed wait and the magnitude envelope, 4 with the magnitude envelope alone and 5 on `99e0367`, and none on the final RTL with the held carrier lock detector; 28 were made on none. Listed misses of the RTL of `99e0367`: `top::bpsk_r020_1m_s1` (302 symbols at the 1 s return) and `top::8psk_r020_100m_s1` (first burst after the 2 s return erased whole, one slip). The other listed reacquisition failures come from earlier RTL or the earlier bench, each with its figures in `dv/known_failures.txt`. The bench counts a carrier lock held from before the gap at a cold return, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0 |
+| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick, so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. The lock-drop test checks the entry from the fall of the lock, because an update whose interval ended before the fall is a trusted one; since ingest delays its samples by 64 more, the fall lands on the tick that ends an interval, the five-stage update writes that trusted entry with the next tick's stamp, and `top::trust_lock_drop` and `diversity/top::trust_lock_drop_staggered` read it as a write after the fall (listed, a race of the bench's reading we have not fixed). At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.21), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
+| unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares. At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A slip check on the carrier loop's own phase (its phase against the line of its integrator over 256-symbol windows) was built and measured and not kept: a forced step of exactly 2 pi/M does not move a decision-directed loop, so the check never saw the slips of the verdict bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB as it refused 9 of 200 slipped ones. A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule. At BPSK 3 dB, 3 clean and 5 slipped planned bursts still get no blocked-UW verdict (not traced) |
 | running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
 | diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy shown at a unique word that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Bytes of an unverified copy, or of a copy slipped with no unique word to show it, pass unchecked when the other copy is verified. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s. A header error that passes the CRC is caught only when the other path decoded the same burst. We have not shown whether paths at one byte in eight cycles ever reach the input drops and cuts of a full FIFO |
 | deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased |
-| mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic changed last. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
+| mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic, nor from the two-window blockage entry, the carrier seed wait, the timing envelope or the held lock detector added last. Rows whose lines moved with these changes were moved to the line that holds their text, and `make prove` was not run again after `bgl_regs.sv` changed under M38. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
 | coverage | every unit is above 90 % and every cover point of the plan is hit, from the test stage of `make ci`; three constant functions evaluated at elaboration are excluded (`dv/coverage_exclusions.txt`). The offset store's drift saturation point and three saturation sites were hit in ordinary cold path runs because Verilator can take a clock edge on the random start-up state before reset; the store and saturation cover modules now count from the first reset, and the frame, path, register, report, interrupt, deinterleaver, selector, RS and top cover modules still count from the start |
 | layout (`make pnr`) | `bgl_acq_ctrl` (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin), `bgl_deinterleaver` with its eight macros, `bgl_regs` (from `c6fd274`, before the TIMING.squared field) and `bgl_derotator` finished. No other unit has a layout: the demapper's was still running when the tree was last measured, and the rest were not started. The reduced tops (RS decoder at PARITY_CAPACITY 14, FFT at DATA_WIDTH 11, selector at BYTE_DEPTH 128) and the accumulator and power units of the frequency search have pre-layout figures only, the reduced FFT's twiddle multiplies are 11 by 16 bits, so its layout would be optimistic there, the search control left in `bgl_freq_search` is in no layout, the reduced tops run no test of the suite, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
