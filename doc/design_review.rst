@@ -371,3 +371,7 @@ issues.
      - medium (bench)
      - None yet.
      - none
+   * - After a blocked unique word in lock, the payload of unknown modulation ran with M = 8, whose lock term averages near zero on BPSK and QPSK, so carrier lock fell after 32 of 40 blocked unique words at BPSK 6 dB and the path resettled. At BPSK 3 dB half of the bursts after a blocked unique word lost their own unique word or header.
+     - high
+     - Frame sync sends MOD_RSVD for such a payload, the loop keeps M = 8, and the lock detector skips those symbols until the next header.
+     - ``path`` lock_blocked_uw_bpsk_6db, lock_blocked_uw_qpsk_8p5db; ``carrier`` lock_unknown_order; ``make verdict-threshold``
