@@ -393,6 +393,40 @@ Es/N0 has fallen, where slips are likely, as in the fade before a mast
   reset ``BLOCK_THRESHOLD`` does not tag such a gap, so the UW is missed
   while unblocked and the verdict is deferred to the next UW found.
 
+The table was measured before the carrier lock detector was held over a
+payload of unknown modulation, when lock fell after most blocked UWs and the
+path resettled. The same run (seed 1) after that change gave the shares below,
+with at least 195 of 200 planned bursts per point getting a blocked-UW verdict.
+The lowest code of clean bursts rose from 5 to 21 at BPSK 6 dB and from 19 to
+36 at QPSK 8.5 dB, so at the reset values no clean burst at the lowest Es/N0
+is slipped by the rule. The intervals and the other columns were not
+recomputed.
+
+.. list-table:: Blocked-UW bursts passed unverified with the held lock detector, ``make verdict-threshold`` (seed 1)
+   :header-rows: 1
+
+   * - Point
+     - Clean bursts unverified
+     - Slipped bursts unverified
+   * - BPSK 6 dB
+     - 1.000
+     - 0.990
+   * - BPSK 3 dB
+     - 0.020
+     - 0.026
+   * - QPSK 8.5 dB
+     - 1.000
+     - 0.995
+   * - QPSK 5.5 dB
+     - 0.010
+     - 0.005
+   * - 8PSK 14 dB
+     - 1.000
+     - 0.995
+   * - 8PSK 11 dB
+     - 0.015
+     - 0.005
+
 The same stimulus with 40 measured bursts, at BPSK 6 dB and QPSK 8.5 dB, is
 run by ``test_path_lock_blocked_uw`` in ``make test``. It fails when the
 carrier lock detector falls anywhere after the first measured burst, or when
