@@ -833,15 +833,11 @@ took 1.7.
 Measured make ci
 ----------------
 
-We ran ``.ci/run`` on a clean clone of the tree with an empty HOME on an
-eight-core machine, with a layout paused and one single-core gate-level run
-beside it for part of the time. The test stage ran 458 tests on instrumented
-builds: 457 passed and the one listed known failure among them failed as
-listed. ``make coverage`` merged the 362 data files. The tree then differed
-from this one only in documents. The plan did not yet list the cover points
-of the offset store's trust rule and the controller's carrier change, so the
-report failed on them by name, and it was run again on the same data with the
-plan as it is now.
+We ran ``.ci/run`` on a clean clone of ``5f630da`` with an empty HOME on an
+eight-core machine, with a layout and a synthesis run paused. The test stage
+ran 472 tests on instrumented builds: 467 passed and the five listed known
+failures among them failed as listed. ``make coverage`` merged the 367 data
+files.
 
 .. list-table:: Coverage of the ``make ci`` test stage (``make coverage``)
    :header-rows: 1
@@ -850,7 +846,7 @@ plan as it is now.
      - Lines
      - Branches
    * - ingest
-     - 98.1 % (211 of 215)
+     - 98.2 % (214 of 218)
      - 100.0 % (70 of 70)
    * - derotator
      - 99.8 % (589 of 590)
@@ -859,22 +855,22 @@ plan as it is now.
      - 99.1 % (221 of 223)
      - 100.0 % (44 of 44)
    * - frequency_search
-     - 100.0 % (518 of 518)
+     - 100.0 % (519 of 519)
      - 98.8 % (237 of 240)
    * - acquisition_control
-     - 99.4 % (345 of 347)
-     - 100.0 % (86 of 86)
+     - 99.5 % (363 of 365)
+     - 100.0 % (94 of 94)
    * - offset_store
      - 100.0 % (241 of 241)
      - 100.0 % (68 of 68)
    * - timing
-     - 99.0 % (402 of 406)
-     - 100.0 % (138 of 138)
+     - 97.4 % (442 of 454)
+     - 98.8 % (160 of 162)
    * - interpolator
      - 100.0 % (126 of 126)
      - 100.0 % (46 of 46)
    * - carrier
-     - 98.8 % (415 of 420)
+     - 98.8 % (425 of 430)
      - 99.3 % (141 of 142)
    * - demapper
      - 99.7 % (928 of 931)
@@ -886,26 +882,27 @@ plan as it is now.
      - 100.0 % (26 of 26)
      - 100.0 % (6 of 6)
    * - selector
-     - 96.3 % (392 of 407)
+     - 96.6 % (393 of 407)
      - 95.0 % (114 of 120)
    * - deinterleaver
      - 99.7 % (364 of 365)
      - 97.2 % (103 of 106)
    * - rs_decoder
-     - 100.0 % (348 of 348)
+     - 100.0 % (351 of 351)
      - 100.0 % (140 of 140)
    * - registers
-     - 99.4 % (350 of 352)
+     - 99.4 % (351 of 353)
      - 96.5 % (83 of 86)
    * - common
      - 100.0 % (86 of 86)
      - 97.4 % (37 of 38)
    * - whole block
-     - 99.4 % (6,412 of 6,451)
-     - 99.0 % (1,743 of 1,760)
+     - 99.3 % (6,489 of 6,535)
+     - 98.9 % (1,773 of 1,792)
 
-Every unit is above 90 % of lines and branches, and all 96 cover points of the
-plan were hit. No line is excluded.
+Every unit is above 90 % of lines and branches, and all 97 cover points of the
+plan were hit. Three constant functions that only build ROM localparams are
+excluded (``dv/coverage_exclusions.txt``).
 
 .. list-table:: Stages of the measured ``make ci``
    :header-rows: 1
@@ -914,33 +911,29 @@ plan were hit. No line is excluded.
      - Wall (s)
      - CPU (s)
    * - lint
-     - 49
-     - 48
+     - 45
+     - 44
    * - elab
-     - 67
-     - 70
+     - 61
+     - 64
    * - formal
-     - 131
-     - 237
+     - 115
+     - 205
    * - mutants (54 rows)
-     - 750
-     - 2,680
-   * - test (458 tests, instrumented)
-     - 1,163
-     - 5,853
+     - 788
+     - 2,816
+   * - test (472 tests, instrumented)
+     - 1,214
+     - 6,259
    * - coverage
-     - 24
-     - 24
+     - 22
+     - 22
    * - all
-     - 1,187
-     - 8,912 (148.5 CPU-minutes)
+     - 1,237
+     - 9,410 (156.8 CPU-minutes)
 
 The test stage starts first and runs beside lint, elab, formal and the
 mutants, so the wall of the whole is about that of the test stage. The whole
-``.ci/run``, with the package installs, took 20.7 minutes and 149.4
-CPU-minutes. On a two-core machine the same work would take at least 75
-minutes. A second ``.ci/run`` on the commit that lists those cover points
-passed in full: 457 tests passed and one listed failure was xfail, 96 of 96
-cover points were hit with the coverage figures above, and ``make ci`` took
-18.9 minutes and 145.4 CPU-minutes (the whole ``.ci/run`` 19.6 minutes and
-146.1 CPU-minutes).
+``.ci/run``, with the package installs, took 21.3 minutes and 157.5
+CPU-minutes. On a two-core machine the same work would take at least 79
+minutes.

@@ -140,10 +140,10 @@ because its proofs take about 33 minutes.
 | setup slack at 2,500 ps, slow corner, before layout | no negative slack | +715.6 ps, whole single-path block (472,541 cells, 90,968 um2) on `c6fd274`, before the two-window blockage entry, the carrier seed wait and the timing envelope changes; +688.6 ps, whole diversity build (880,427 cells), on an older tree; reduced layout tops RS decoder 33,718 cells (+1,364.2 ps), FFT 34,155 (+1,098.4 ps), selector 32,082 (+970.9 ps), `bgl_freq_accumulator` 28,557 (+829.7 ps), `bgl_freq_power` 18,740 (+973.8 ps) (`doc/implementation.rst`) | `make synth` |
 | whole single-path netlist from unknown state through reset, Icarus with the ASAP7 cell models | every control output known | known from the last reset cycle for 512 cycles, netlist of `b8496c1` | `make gate-reset` |
 | layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast); `bgl_deinterleaver` with eight macros (9,467 cells): setup +641.1 / +1,683.7 ps, hold +83.1 / +11.7 ps; `bgl_regs` (9,501 cells, RTL of `c6fd274`): setup +1,186.4 / +1,439.6 ps, hold +62.2 / +16.4 ps; `bgl_derotator` (13,345 cells): setup +617.7 / +1,377.9 ps, hold +85.7 / +24.5 ps; all four with no DRC and every net routed; no other unit finished | `make pnr` |
-| line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.4 % of lines and 99.0 % of branches; lowest units the selector (96.3 % / 95.0 %) and the registers (99.4 % / 96.5 %); no exclusion | `make ci` (`make coverage`) |
-| cover points of the test plan | every one hit | 96 of 96 | `make ci` (`make coverage`) |
+| line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.3 % of lines and 98.9 % of branches; lowest units the selector (96.6 % / 95.0 %), the registers (99.4 % / 96.5 %) and timing (97.4 % / 98.8 %); three constant functions excluded (`dv/coverage_exclusions.txt`) | `make ci` (`make coverage`) |
+| cover points of the test plan | every one hit | 97 of 97 | `make ci` (`make coverage`) |
 | formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass in 3.6 CPU-minutes: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34 | `make formal` |
-| `make ci` (lint, elab, formal, 54 mutant rows, 458 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 200 CPU-minutes | 18.9 minutes and 145.4 CPU-minutes on `b5261f9` (the whole `.ci/run` 19.6 minutes and 146.1 CPU-minutes): tests 95.8, mutants 43.7, formal 3.6, elab 1.2, lint 0.7, coverage 0.4; 457 tests passed and 1 listed failure was xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
+| `make ci` (lint, elab, formal, 54 mutant rows, 472 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 200 CPU-minutes | 20.6 minutes and 156.8 CPU-minutes on `5f630da` (the whole `.ci/run` 21.3 minutes and 157.5 CPU-minutes): tests 104.3, mutants 46.9, formal 3.4, elab 1.1, lint 0.7, coverage 0.4; 467 tests passed and 5 listed failures were xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
 
 The EVM and implementation loss were measured after the timing rate change and
 before the likelihood weight and the verdict changes. The carrier loop
@@ -174,4 +174,4 @@ bandwidth and the spur were not measured again.
 | gate-level checks | `make gate-reset` passes on the whole single-path netlist of `b8496c1` (every control output known from the last reset cycle for 512 cycles), which is not the final RTL, and was not run on a later netlist. `make gate-sim` was started on the netlist of `c6fd274` (472,541 cells, 244 MB flattened) and stopped in Verilator's elaboration at 12.5 GB of memory to keep the machine for other runs, so no burst has been decoded by a netlist |
 | whole builds not run again after the last RTL changes | the single-path build was synthesized on `c6fd274`, before the two-window blockage entry, the carrier seed wait, the magnitude envelope and TIMING.squared, and the diversity build on an older tree, so those changes have whole-build figures only from their units' own `syn/synth.sh` runs where made |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
-| CI time | `make ci` took 18.9 minutes and 145.4 CPU-minutes on eight cores with coverage, just inside the 150 CPU-minutes, so on two cores it needs at least 73 minutes. The mutant stage runs instrumented and is the second largest (44.7 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added |
+| CI time | `make ci` took 20.6 minutes and 156.8 CPU-minutes on eight cores with coverage, inside the 200 CPU-minutes, so on two cores it needs at least 79 minutes. The mutant stage runs instrumented and is the second largest (46.9 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added, and the tests added last are not in it |
