@@ -111,19 +111,19 @@ formed by a 64-input adder tree of ternary terms, pipelined in three stages of
 four-input sums. 1/sqrt 2 is taken as 181/256, which gives the real and
 imaginary parts in Q8.8 symbols within +-16384.
 
-The metric is |C|^2 in Q16 and is compared with the square of the threshold.
+The metric is ``|C|^2`` in Q16 and is compared with the square of the threshold.
 
-- ``FRAME[15:0]`` is the threshold on |C| in whole symbols. A clean UW gives 64.
+- ``FRAME[15:0]`` is the threshold on ``|C|`` in whole symbols. A clean UW gives 64.
   A value above 64 never detects, and the hardware clamps 128 and above.
-- For random symbols |C|^2 is close to exponential with mean 64, so one
+- For random symbols ``|C|^2`` is close to exponential with mean 64, so one
   position crosses T with probability about exp(-T^2/64). The reset value 40
   gives about 1e-11 per symbol.
-- With hard 8PSK slicing the expected |C| of a UW at Es/N0 of 6 dB is still
+- With hard 8PSK slicing the expected ``|C|`` of a UW at Es/N0 of 6 dB is still
   near 58, so 40 leaves a wide margin. Detection in noise is not measured by
   the testbench.
 
 The rotation is the angle of C rounded to a multiple of pi/4. The sector test
-compares 256 |im| with 106 |re| (tan(pi/8) in Q8) and the reverse, then uses
+compares 256 ``|im|`` with 106 ``|re|`` (tan(pi/8) in Q8) and the reverse, then uses
 the signs. A pick is reported nine cycles after the symbol of its last
 position enters ``bgl_frame_sync``.
 

@@ -590,14 +590,14 @@ micrometres. Cells count the standard cells of the routed design (with the
 buffers, tie cells and clock tree that the flow adds) without tap and filler
 cells.
 
-=====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
-Unit                   Cells  Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets   Unrouted  DRC  Macros
-=====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
-``bgl_acq_ctrl``       4,153  497     51 %   +766.8    +26.4    +1,435.8  +5.1     4,360  0         0    0
-``bgl_deinterleaver``  9,467  28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770  0         0    8
-``bgl_regs``           9,501  1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765  0         0    0
-``bgl_derotator``      13,345 1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372 0         0    0
-=====================  =====  ======  =====  ========  =======  ========  =======  =====  ========  ===  ======
+=====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
+Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
+=====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
+``bgl_acq_ctrl``       4,153   497     51 %   +766.8    +26.4    +1,435.8  +5.1     4,360   0         0    0
+``bgl_deinterleaver``  9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
+``bgl_regs``           9,501   1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765   0         0    0
+``bgl_derotator``      13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
+=====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
 violation, and no setup or hold slack is negative at either corner. Its run

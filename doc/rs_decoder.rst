@@ -27,25 +27,25 @@ bytes that are never sent.
 Ports
 -----
 
-=================  =====  ============  ===============================================
-Port               Dir    Type          Meaning
-=================  =====  ============  ===============================================
-``clk_i``          in     1             clock
-``rst_ni``         in     1             active-low asynchronous reset
-``cw_valid_i``     in     1             codeword beat valid
-``cw_ready_o``     out    1             beat taken when both are high, low in reset
-``cw_i``           in     cw_beat_t     byte, erased flag, cw_first, cw_last,
-                                        frame_first, n and p, on every beat
-``out_valid_o``    out    1             data byte valid
-``out_ready_i``    in     1             data byte taken when both are high
-``out_data_o``     out    8             data byte
-``out_user_o``     out    data_tuser_t  codeword status, the same on every byte
-``out_last_o``     out    1             last data byte of the codeword
-``cw_done_o``      out    1             one-cycle pulse when a codeword's status is final
-``cw_failed_o``    out    1             with ``cw_done_o``: the codeword failed
-``cw_corrected_o`` out    1             with ``cw_done_o``: at least one byte was changed
-``cw_erasures_o``  out    8             with ``cw_done_o``: erasure flags in the codeword
-=================  =====  ============  ===============================================
+==================  =====  ============  =================================================
+Port                Dir    Type          Meaning
+==================  =====  ============  =================================================
+``clk_i``           in     1             clock
+``rst_ni``          in     1             active-low asynchronous reset
+``cw_valid_i``      in     1             codeword beat valid
+``cw_ready_o``      out    1             beat taken when both are high, low in reset
+``cw_i``            in     cw_beat_t     byte, erased flag, cw_first, cw_last,
+                                         frame_first, n and p, on every beat
+``out_valid_o``     out    1             data byte valid
+``out_ready_i``     in     1             data byte taken when both are high
+``out_data_o``      out    8             data byte
+``out_user_o``      out    data_tuser_t  codeword status, the same on every byte
+``out_last_o``      out    1             last data byte of the codeword
+``cw_done_o``       out    1             one-cycle pulse when a codeword's status is final
+``cw_failed_o``     out    1             with ``cw_done_o``: the codeword failed
+``cw_corrected_o``  out    1             with ``cw_done_o``: at least one byte was changed
+``cw_erasures_o``   out    8             with ``cw_done_o``: erasure flags in the codeword
+==================  =====  ============  =================================================
 
 Every output is driven by a flop, except ``cw_corrected_o``, which is the OR
 of the registered corrected count. ``cw_ready_o`` is a flop that is low during
@@ -215,16 +215,16 @@ Status and TUSER
 
 ``out_user_o`` (data_tuser_t) is the same on every byte of a codeword:
 
-=============  ====  ==========================================================
-Field          Bits  Meaning
-=============  ====  ==========================================================
-corrected      7:0   bytes changed by the decoder among all n bytes, parity
-                     included; 0 when failed
-erasures       15:8  erasure flags in the codeword (all n bytes)
-failed         16    decoding failed, the bytes are as received
-frame_first    17    codeword is the first of its interleaver frame
-reserved       23:18 zero
-=============  ====  ==========================================================
+=============  =====  ==========================================================
+Field          Bits   Meaning
+=============  =====  ==========================================================
+corrected      7:0    bytes changed by the decoder among all n bytes, parity
+                      included; 0 when failed
+erasures       15:8   erasure flags in the codeword (all n bytes)
+failed         16     decoding failed, the bytes are as received
+frame_first    17     codeword is the first of its interleaver frame
+reserved       23:18  zero
+=============  =====  ==========================================================
 
 ``cw_done_o`` pulses when the Chien stage writes the status into the status
 FIFO, which is before the first byte of the codeword leaves. A codeword whose

@@ -200,16 +200,16 @@ formula and measured by ``test_timing_slope.py`` (``make test``, 60,000
 symbols and three seeds per roll-off). The last column but one is the
 two-point slope that lands at the same time as the mean over 2,048 symbols.
 
-========  ===  =====  ===================  ===================  ===========  ===========
+========  ===  =====  ===================  ===================  ===========  ============
 roll-off  L    s      N = 1,024, ppm:      N = 2,048, ppm:      two points   slope lands
                       predicted, RMS,      predicted, RMS,      4,096 apart  at N = 2,048
                       largest              largest              (ppm RMS)    (symbols)
-========  ===  =====  ===================  ===================  ===========  ===========
+========  ===  =====  ===================  ===================  ===========  ============
 0.05      512  0.204  43.3, 37.5, 132      16.5, 13.6, 39       17.0         4,544
 0.10      256  0.170  27.5, 23.8, 84       10.1, 8.5, 26        14.1         4,320
 0.20      256  0.103  16.6, 14.9, 56       6.1, 5.5, 19         8.5          4,320
 0.35      128  0.113  13.3, 12.2, 52       4.8, 4.3, 16         9.1          4,208
-========  ===  =====  ===================  ===================  ===========  ===========
+========  ===  =====  ===================  ===================  ===========  ============
 
 The TIMING_RATE reset value selects a span of 2,048 symbols (``span`` = 2)
 for every roll-off. With a span of 1,024 symbols the worst single slopes of
@@ -283,24 +283,24 @@ so the weighting is always between the extrapolated phase and the latest,
 longest window, not a recursion over the short early windows. The rate is
 not updated meanwhile. The weights are powers of two:
 
-========  ============  =============  =============  ===============  ===============  ===============
+========  ============  =============  =============  ===============  ===============  ================
 roll-off  w, W 64-127   w, W 128-255   w, W 256-511   agree from W     agree within     lock lost beyond
-========  ============  =============  =============  ===============  ===============  ===============
+========  ============  =============  =============  ===============  ===============  ================
 0.05      1/2           1              1              64               1/4 sample       1/2 sample
 0.10      1/2           1              1              64               1/4 sample       1/2 sample
 0.20      1/2           1              1              64               1/4 sample       1/2 sample
 0.35      1             1              1              64               1/4 sample       1/2 sample
-========  ============  =============  =============  ===============  ===============  ===============
+========  ============  =============  =============  ===============  ===============  ================
 
 With TIMING.squared set, roll-off 0.05 and 0.10 take the squared envelope
 and these weights instead:
 
-========  ============  =============  =============  ===============  ===============  ===============
+========  ============  =============  =============  ===============  ===============  ================
 roll-off  w, W 64-127   w, W 128-255   w, W 256-511   agree from W     agree within     lock lost beyond
-========  ============  =============  =============  ===============  ===============  ===============
+========  ============  =============  =============  ===============  ===============  ================
 0.05      1/8           1/8            1/4            128              3/4 sample       1 sample
 0.10      1/8           1/2            1/2            64               1/2 sample       3/4 sample
-========  ============  =============  =============  ===============  ===============  ===============
+========  ============  =============  =============  ===============  ===============  ================
 
 The reference receiver ("Recetor SDR para Comunicações DSRC", sections
 5.4.3 and 6.2) found that a clock correction left at acquisition strength
@@ -463,9 +463,9 @@ the Farrow operands keep their headroom up to about 80% of full scale.
 Saturation flags
 ~~~~~~~~~~~~~~~~
 
-============  ===  =======================================
+============  ===  ===============================================================
 unit          bit  source
-============  ===  =======================================
+============  ===  ===============================================================
 timing_est    0    ``|x|^2`` rounding
 timing_est    1    ppm clamp conversion
 timing_est    2    error, phase step, rate step, slope term or cold slope rounding
@@ -473,7 +473,7 @@ timing_est    3    rate, output phase rounding
 interpolator  0    Farrow operands, either rail
 interpolator  1    Farrow output, either rail
 interpolator  3:2  unused (0)
-============  ===  =======================================
+============  ===  ===============================================================
 
 Latency
 -------
@@ -496,25 +496,25 @@ Ports
 
 ``bgl_timing_est``:
 
-=========================  ===  ==================  =====================================
-port                       dir  type                meaning
-=========================  ===  ==================  =====================================
-``cfg_i``                  in   ``timing_cfg_t``    block length, envelope and gains of both gears
-``sample_valid_i``         in   1 bit               matched-filter valid
-``sample_i``               in   ``sample_t``        matched-filter sample and blocked tag
-``acq_timing_restart_i``   in   1 bit               one-cycle pulse, empties the window
-``acq_timing_gear_i``      in   1 bit               0 acquisition, 1 tracking
-``acq_timing_hold_i``      in   1 bit               no accumulation, phase extrapolated
-``acq_timing_prior_i``     in   1 bit               with the restart, the held phase may be weighted
-``acq_timing_measure_i``   in   1 bit               with the restart, a cold start that measures the rate
-``acq_timing_rate_load_i`` in   1 bit               with the restart, load ``acq_timing_rate_i``
-``acq_timing_rate_i``      in   ``timing_rate_t``   stored rate of the carrier returned to
-``rolloff_i``              in   ``rolloff_e``       matched-filter set in use, selects the envelope and restart weights
-``timing_interp_phase_o``  out  ``timing_phase_t``  registered timing phase
-``timing_acq_lock_o``      out  1 bit               registered lock
-``timing_acq_rate_o``      out  ``timing_rate_t``   registered tracker rate, Q6.26, 20 bits
-``saturate_o``             out  4 bits              registered flags
-=========================  ===  ==================  =====================================
+==========================  ===  ==================  ===================================================================
+port                        dir  type                meaning
+==========================  ===  ==================  ===================================================================
+``cfg_i``                   in   ``timing_cfg_t``    block length, envelope and gains of both gears
+``sample_valid_i``          in   1 bit               matched-filter valid
+``sample_i``                in   ``sample_t``        matched-filter sample and blocked tag
+``acq_timing_restart_i``    in   1 bit               one-cycle pulse, empties the window
+``acq_timing_gear_i``       in   1 bit               0 acquisition, 1 tracking
+``acq_timing_hold_i``       in   1 bit               no accumulation, phase extrapolated
+``acq_timing_prior_i``      in   1 bit               with the restart, the held phase may be weighted
+``acq_timing_measure_i``    in   1 bit               with the restart, a cold start that measures the rate
+``acq_timing_rate_load_i``  in   1 bit               with the restart, load ``acq_timing_rate_i``
+``acq_timing_rate_i``       in   ``timing_rate_t``   stored rate of the carrier returned to
+``rolloff_i``               in   ``rolloff_e``       matched-filter set in use, selects the envelope and restart weights
+``timing_interp_phase_o``   out  ``timing_phase_t``  registered timing phase
+``timing_acq_lock_o``       out  1 bit               registered lock
+``timing_acq_rate_o``       out  ``timing_rate_t``   registered tracker rate, Q6.26, 20 bits
+``saturate_o``              out  4 bits              registered flags
+==========================  ===  ==================  ===================================================================
 
 ``bgl_interpolator``:
 
@@ -667,11 +667,11 @@ the cold budget and take its slope, and the rate after every slope must be
 less than 50 ppm off, so that the slope is never worse than starting from
 zero. It passes.
 
-========  ====  ===========  ==============  ==============  ==============  ==================  ===========
+========  ====  ===========  ==============  ==============  ==============  ==================  ============
 roll-off  L     gear change  rate at gear    rate before     rate after      timing error 512    tracked rate
                 (symbols)    change (ppm)    slope (ppm)     slope (ppm)     symbols after gear  at the end
                                                                              change (samples)    (ppm RMS)
-========  ====  ===========  ==============  ==============  ==============  ==================  ===========
+========  ====  ===========  ==============  ==============  ==============  ==================  ============
 0.05      512   202, 266,    +50 in each     +5.8, +8.5,     -3.2, -3.0,     +0.165, +0.082,     5.6, 5.2,
                 202                          -1.7            -8.2            +0.156              2.8
 0.10      256   138, 170,    +50 in each     +0.1, +27.1,    -1.9, -3.2,     +0.124, +0.034,     9.4, 7.4,
@@ -680,7 +680,7 @@ roll-off  L     gear change  rate at gear    rate before     rate after      tim
                                              -16.0           -12.0           +0.237              9.6
 0.35      128   106 in each  +50 in each     -23.9, +28.4,   -12.1, +1.1,    +0.085, -0.019,     44.4, 42.6,
                                              -25.3           -9.0            +0.128              30.1
-========  ====  ===========  ==============  ==============  ==============  ==================  ===========
+========  ====  ===========  ==============  ==============  ==============  ==================  ============
 
 The three seeds use the same symbols and noise at every roll-off, so the
 columns are not independent across roll-offs. The slope lands at 4,553,
