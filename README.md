@@ -115,7 +115,7 @@ because its proofs take about 33 minutes.
 | cold acquisition at Es/N0 6 dB, BPSK and QPSK, M_acq = 4 | at most 2,048 symbols | 1,459 to 1,555 symbols | `make acquisition` |
 | cold acquisition at Es/N0 6 dB, 8PSK, M_acq = 8 | at most 2,048 symbols | 2,611 to 4,595 symbols, or no lock | `make acquisition` |
 | lowest Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all five test offsets | (reported) | 10 dB (9 dB misses one offset) | `make acquisition` |
-| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on, a random timing phase after each gap and the channel's own drift (300 Hz/s, and 12 FCW per tick in the stress run), both locks after the return | at most 256 symbols | On the final RTL (`5f630da`, seed 1), four runs at 1 Msym/s, all passed with clean first bursts: single-path QPSK 0.10 193 to 199 symbols, QPSK 0.20 193 to 253, QPSK 0.35 192 to 199, diversity QPSK 0.20 197 to 201. On the RTL of `99e0367`, before the held carrier lock detector (seed 1): single-path QPSK 0.05 at 1 Msym/s 193 to 196 symbols, 8PSK at 1 Msym/s 196 to 229, 8PSK at 100 Msym/s 209 to 242 (its first burst after the 2 s return erased whole, listed), BPSK at 1 Msym/s 197 to 224 and 302 at the 1 s return (missed, listed); diversity 8PSK at 1 Msym/s 196 to 229. The stress runs locked within 176 to 185 symbols with the seed wait. Earlier RTL of this tree, before the two-window blockage entry, the carrier seed wait and the magnitude envelope: 16 more nominal runs (`doc/test_plan.rst`), met for QPSK 0.20 and 0.35 at 100 Msym/s (182 to 199) and QPSK at 1 Msym/s, missed for 8PSK (up to 586), BPSK (up to 418, false blockages) and the diversity dead-input QPSK run (298). 27 of the 48 nominal runs and most seed-2 runs were not made on any RTL (listed) | `make reacquisition` |
+| reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on, a random timing phase after each gap and the channel's own drift (300 Hz/s, and 12 FCW per tick in the stress run), both locks after the return | at most 256 symbols | On the final RTL (`5f630da`, seed 1), four runs at 1 Msym/s, all passed with clean first bursts: single-path QPSK 0.10 193 to 199 symbols, QPSK 0.20 193 to 253, QPSK 0.35 192 to 199, diversity QPSK 0.20 197 to 201. On the RTL of `99e0367`, before the held carrier lock detector (seed 1): single-path QPSK 0.05 at 1 Msym/s 193 to 196 symbols, 8PSK at 1 Msym/s 196 to 229, 8PSK at 100 Msym/s 209 to 242 (its first burst after the 2 s return erased whole, listed), BPSK at 1 Msym/s 197 to 224 and 302 at the 1 s return (missed, listed); diversity 8PSK at 1 Msym/s 196 to 229. The stress runs locked within 176 to 185 symbols with the seed wait. Earlier RTL of this tree, before the two-window blockage entry, the carrier seed wait and the magnitude envelope: 16 more nominal runs (`doc/test_plan.rst`), met for QPSK 0.20 and 0.35 at 100 Msym/s (182 to 199) and QPSK at 1 Msym/s, missed for 8PSK (up to 586), BPSK (up to 418, false blockages) and the diversity dead-input QPSK run (298). 28 of the 48 nominal runs and most seed-2 runs were not made on any RTL (listed) | `make reacquisition` |
 | first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | final RTL: 16 of the 16 returns of its four runs; RTL of `99e0367`: 19 of the 20 returns of the five runs above (the 2 s return of 8PSK at 100 Msym/s not); earlier RTL: 58 of 80 returns | `make reacquisition` |
 | cold timing and carrier lock at roll-off 0.05 and 0.10, QPSK at 6 dB, top level | at most 2,048 symbols | 1,460.25 and 1,459.25 symbols | `make test` (`top::timing_cold_rolloff_*`) |
 | warm relock 100 ms after a blockage at roll-off 0.05 and 0.10, QPSK, top level, timing phase kept through the gap | at most 256 symbols | 182 and 185 symbols (diversity build 182/183 and 185/184) | `make test` (`top::timing_warm_rolloff_*`) |
@@ -161,7 +161,7 @@ bandwidth and the spur were not measured again.
 | carrier lock detector held over a payload of unknown modulation | after a blocked unique word or a failed header the payload runs with M = 8 and the lock detector skips it, so a carrier loss without a blocked tag in that stretch is seen only after the miss limit sends frame sync back to hunting, and the offset store may learn from the M = 8 loop's integrator in a lost burst (not measured) |
 | 8PSK warm search at 100 Msym/s | on the RTL before the carrier seed wait, warm searches with one 64-symbol frame failed 3 times in 11 with predictions within 2.3e-5 Rs, and after one such failure the path stayed about Rs/8 off the carrier, settling with timing lock only, to the end of the stream; the retry did not bring it back. The run on `99e0367` had no failed warm search, so the case was not seen again, and it was not traced |
 | held phase through short gaps | PHASE_GAP (20 ticks, from 30 ppm of tracked rate error, while the tracking gear's rate now wanders by up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 30 ppm moves it 1.2 samples. A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
-| reacquisition runs | the campaign is not complete. The bench now gives each return's traffic the wait for trust plus one store interval plus two bursts (about 104,000 symbols at 100 Msym/s), because 16 ticks between gaps left the entry stale at the 2 s return. Of the 48 nominal runs, 16 were made on the RTL before the two-window blockage entry, the carrier seed wait and the magnitude envelope, 4 with the magnitude envelope alone, 5 on `99e0367` and 4 on the final RTL (all four passed, QPSK 0.20 with 253 symbols at the 10 ms return, little margin); 27 were made on none. Listed misses of the RTL of `99e0367`: `top::bpsk_r020_1m_s1` (302 symbols at the 1 s return) and `top::8psk_r020_100m_s1` (first burst after the 2 s return erased whole, one slip). The other listed reacquisition failures come from earlier RTL or the earlier bench, each with its figures in `dv/known_failures.txt`. The bench counts a carrier lock held from before the gap at a cold return, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0 |
+| reacquisition runs | the campaign is not complete. The bench now gives each return's traffic the wait for trust plus one store interval plus two bursts (about 104,000 symbols at 100 Msym/s), because 16 ticks between gaps left the entry stale at the 2 s return. Of the 48 nominal runs, 16 were made on the RTL before the two-window blockage entry, the carrier seed wait and the magnitude envelope, 4 with the magnitude envelope alone, 5 on `99e0367` and 4 on the final RTL (all four passed, QPSK 0.20 with 253 symbols at the 10 ms return, little margin); 28 were made on none (the runs on later RTL repeat earlier ones). Listed misses of the RTL of `99e0367`: `top::bpsk_r020_1m_s1` (302 symbols at the 1 s return) and `top::8psk_r020_100m_s1` (first burst after the 2 s return erased whole, one slip). The other listed reacquisition failures come from earlier RTL or the earlier bench, each with its figures in `dv/known_failures.txt`. The bench counts a carrier lock held from before the gap at a cold return, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0 |
 | offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick, so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. The lock-drop test checks the entry from the fall of the lock, because an update whose interval ended before the fall is a trusted one; since ingest delays its samples by 64 more, the fall lands on the tick that ends an interval, the five-stage update writes that trusted entry with the next tick's stamp, and `top::trust_lock_drop` and `diversity/top::trust_lock_drop_staggered` read it as a write after the fall (listed, a race of the bench's reading we have not fixed). At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.21), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
 | unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares. At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A slip check on the carrier loop's own phase (its phase against the line of its integrator over 256-symbol windows) was built and measured and not kept: a forced step of exactly 2 pi/M does not move a decision-directed loop, so the check never saw the slips of the verdict bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB as it refused 9 of 200 slipped ones. A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule. At BPSK 3 dB, 3 clean and 5 slipped planned bursts still get no blocked-UW verdict (not traced) |
 | running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
