@@ -34,12 +34,13 @@ for lib in asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz; do
   plain=$lib_dir/${lib%.gz}
   if [[ ! -s $plain ]]; then
+    # a private temporary name, so that two runs started together do not race
     if [[ $lib == *.gz ]]; then
-      gunzip -c "$platform/lib/NLDM/$lib" >"$plain.tmp"
+      gunzip -c "$platform/lib/NLDM/$lib" >"$plain.$$"
     else
-      cp "$platform/lib/NLDM/$lib" "$plain.tmp"
+      cp "$platform/lib/NLDM/$lib" "$plain.$$"
     fi
-    mv "$plain.tmp" "$plain"
+    mv -f "$plain.$$" "$plain"
   fi
   cell_libs+=("$plain")
 done
