@@ -1,10 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-only faults they could show with a failing case. Each finding below is stated
-in our words with the fix now in the design and the test or run that covers it.
+The first table records the faults found in the plan before design work, by
+working concrete cases through it against the requirements. Only faults shown
+with a failing case are kept. Each finding below is stated in our words with
+the fix now in the design and the test or run that covers it.
 A test is named by its folder under ``dv/tests`` (or its build name) and its
 case, and "not yet" means that no test or run covers it so far. No requirement was eased
 by a fix.
@@ -50,7 +50,7 @@ First review
      - The reacquisition timeline did not close in 256 symbols, and a late search result moved the FCW after the seed had set the integrator.
      - serious
      - A search result moves the loop integrator by the same step; seed blocks and the lock window are at most 32 symbols; the timing tracker extrapolates through the gap.
-     - ``carrier`` step_compensation; ``acq_ctrl`` ctrl_step_delay; ``path`` warm_step_tracking; ``make reacquisition`` (every run within 256 symbols, but at roll-off 0.05 the first burst after a return fails, listed); ``timing`` warm returns per roll-off
+     - ``carrier`` step_compensation; ``acq_ctrl`` ctrl_step_delay; ``path`` warm_step_tracking; ``make reacquisition`` (not complete: the four runs made on the final RTL locked within 192 to 253 symbols, but on earlier RTL the BPSK run at 1 Msym/s took 302 symbols at its 1 s return and other runs up to 586, listed); ``timing`` warm returns per roll-off
    * - R7
      - A partly blocked header passing the CRC with absurd fields (n = 3 with D = 16, or p > n) breaks the read walk and the decoder.
      - serious
@@ -69,8 +69,8 @@ First review
    * - R10
      - The full matched filter is about 60,000 cells, beyond what one layout run can take on the machines.
      - serious
-     - One real FIR per rail is laid out alone; the frequency search is laid out as FFT and accumulator separately.
-     - not yet: no layout was run; ``make synth`` times the units and the whole block
+     - One real FIR rail is laid out alone, at 10-bit samples and coefficients because at full width it is 69,584 cells; the frequency search is laid out as three parts (``bgl_freq_power``, ``bgl_fft256`` and ``bgl_freq_accumulator``).
+     - not yet: the rail and the three search parts have no layout; ``make pnr`` has laid out four other units (``bgl_acq_ctrl``, ``bgl_deinterleaver``, ``bgl_regs`` and ``bgl_derotator``, implementation notes, Layout results); ``make synth`` times the units and the whole block
    * - R11
      - The carrier loop path needs three register stages, but symbols could come two cycles apart.
      - minor
@@ -141,7 +141,7 @@ Second review
 -------------
 
 A second reading of the plan against the requirements found the cases below.
-Nothing was run for them by the reviewers.
+They come from reading alone, and nothing was run for them.
 
 .. list-table:: Findings of the second review
    :header-rows: 1
@@ -189,7 +189,8 @@ Third review
 Three changes were read against the requirements and the plan after the first
 measurements of reacquisition and diversity: the timing rate at the gear
 change, selection by likelihood, and the verdict of a burst whose next unique
-word is blocked. Nothing was run for them by the reviewers.
+word is blocked. The findings come from reading alone, and nothing was run
+for them.
 
 .. list-table:: Findings of the third review
    :header-rows: 1
@@ -203,8 +204,8 @@ word is blocked. Nothing was run for them by the reviewers.
    * - T1
      - Roll-off 0.05, estimates at 128 and 256 symbols over windows that start at the return have centres 64 symbols apart, not 128, so a 50 ppm clock reads as 25 ppm.
      - serious
-     - The cold slope is taken between the first full-window estimate and the one 512 x 2^span symbols later (a shift), clamped to TIMING_RATE.
-     - ``timing/bench`` rate_measured; ``timing/bench`` rate_cold_6db (target, listed: the slope is 40 to 80 ppm noisy at 6 dB and lands after the gear change)
+     - The cold slope is taken from full-window estimates only, over 512 x 2^span symbols (a shift), clamped to TIMING_RATE. It is now the mean of the estimates over a second span less the mean over the first (code review findings below).
+     - ``timing/bench`` rate_measured; ``timing/bench`` rate_cold_6db (target, passes: -12.1 to +1.6 ppm off the 50 ppm clock once the slope lands, which is after the gear change)
    * - T2
      - Two overlapping estimates 64 symbols apart spread by about 110 ppm, and a warm return would replace a rate refined over seconds with that.
      - serious
@@ -214,7 +215,7 @@ word is blocked. Nothing was run for them by the reviewers.
      - 1 Msym/s QPSK, path 0 fades 6 dB for part of a burst without a blockage flag and keeps a weight taken from the last burst, so the selected stream is worse than path 1 alone.
      - serious
      - The reliability is 128 + 8 log2 of the nearest-boundary likelihood ratio, weighted per path by a running Es/N0 from leaky sums over 64 symbols (``bgl_demap_quality``), neutral after a restart until filled.
-     - ``carrier`` weight_fade, weight_restart, weight_fill, weight_code_change; ``diversity/select`` test_div_select_weight; ``diversity/top`` fade_code_change, weaker_after_restart, qpsk_6_10; ``make diversity-gain`` (two of eight pairs run)
+     - ``carrier`` weight_fade, weight_restart, weight_fill, weight_code_change; ``diversity/select`` test_div_select_weight; ``diversity/top`` fade_code_change, weaker_after_restart, qpsk_6_10; ``make diversity-gain`` (all eight pairs, three seeds each, met in every pair and seed, on ``b8496c1``; the results file of that run is not in the tree)
    * - T4
      - 8PSK, a slip in the last 500 symbols of a burst during a mast's fade-in. The lock detector works on M times the phase error and does not see a 2 pi/M slip, so "lock held" would pass about 190 wrong bytes.
      - serious
@@ -228,8 +229,8 @@ word is blocked. Nothing was run for them by the reviewers.
    * - T6
      - A 1 s gap is simulated as a few thousand symbols, so the held timing phase is still right at the return. In a terminal 0.1 ppm of rate error over 10 ms at 100 Msym/s moves it 0.4 sample.
      - serious
-     - The held phase is used only for a warm return whose gap is at most PHASE_GAP ticks (625/d for a rate error of d ppm, 20 ticks at reset for the 30 ppm measured), and estimates are then unwrapped against it. The reacquisition bench keeps the noise through the gap and draws the timing phase at the return at random beyond the limit.
-     - ``timing/bench`` gap_limit; ``make reacquisition`` (15 of 48 runs made, on the tree before the timing and verdict changes; misses listed)
+     - The held phase is used only for a warm return whose gap is at most PHASE_GAP ticks (625/d for a rate error of d ppm, 20 ticks at reset for the 30 ppm that ``timing/bench`` rate_cold_6db measured before the cold slope over two spans; the same target now reads up to 44 ppm, which would give 14 ticks), and estimates are then unwrapped against it. The reacquisition bench keeps the noise through the gap and draws the timing phase at the return at random beyond the limit.
+     - ``timing/bench`` gap_limit; ``make reacquisition`` (not complete: 20 of the 48 nominal runs were made on some RTL of this tree, four of them on the final RTL; misses listed)
 
 A minor point of the third review is built as well. The weighted reliability
 does not fit a linear 8-bit field, so it is carried on a log2 scale.
