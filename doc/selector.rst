@@ -426,7 +426,9 @@ of the cells are the two buffers in flops and their read multiplexers. The
 same run gave 42,193 cells and 1,006 ps before the verdict limit, and 43,728
 cells and 1,053 ps at commit ``366c543``. The counts move by more than the
 few flops and gates that were added, so they do not measure a change this
-small.
+small. On the tree of the commit that made the FIFO depths parameters, the
+same run gave 42,715 cells and +933.1 ps at the defaults, and 32,082 cells
+and +970.9 ps with ``BYTE_DEPTH=128`` (implementation notes, Layout).
 
 Reset and configuration
 -----------------------
@@ -534,13 +536,66 @@ its own.
      - 7,132, 2,084
      - met in each seed
 
-All seeds of the other six pairs
-(``qpsk_7_7``, ``qpsk_7_9``, ``psk8_12_12``, ``psk8_11_14``,
-``qpsk_7_9_erase`` and ``psk8_12_12_erase``) have not been run with the
-weighted reliability, so the choice of the unerased copy under a set
-threshold is not measured yet, and three seeds give only a first idea of the
-spread. One seed of a pair took between 20 minutes and an hour with two
-simulations in parallel, depending on the load of the machine.
+The table above was recorded before ``b8496c1``. All eight pairs, three seeds
+each, were then run on ``b8496c1``. That run gave the totals below, and its
+breakdown into corrected, erased and failed bytes was not recorded. Its
+results file (``build/div_gain/results.md``) is not in the tree, so these
+figures cannot be checked against it.
+
+.. list-table:: Symbol errors summed over three seeds, ``make diversity-gain`` on ``b8496c1``
+   :header-rows: 1
+
+   * - Pair
+     - Path 0 alone
+     - Path 1 alone
+     - Selected
+   * - ``qpsk_7_7``
+     - 973
+     - 924
+     - 348
+   * - ``qpsk_7_9``
+     - 884
+     - 160
+     - 65
+   * - ``qpsk_6_10``
+     - 1,604
+     - 75
+     - 50
+   * - ``psk8_12_12``
+     - 812
+     - 821
+     - 308
+   * - ``psk8_11_14``
+     - 1,355
+     - 170
+     - 106
+   * - ``qpsk_7_9_erase``
+     - 2,989
+     - 610
+     - 161
+   * - ``psk8_12_12_erase``
+     - 2,890
+     - 2,867
+     - 746
+   * - ``qpsk_11_8_fade``
+     - 650
+     - 443
+     - 106
+
+The selected stream has fewer symbol errors than the better path alone in
+every pair and in every seed (14 to 267 per seed against 20 to 930). Three
+seeds give only a first idea of the spread. One seed of a pair took 20 minutes
+to an hour of wall time on a loaded machine.
+
+Since ``b8496c1``, ``bgl_div_select.sv`` has changed only in ``f7964be``,
+which made the skew FIFO depths parameters (``BYTE_DEPTH``, ``CTRL_DEPTH``)
+and derived the force levels and the timeout clamp from them. The block
+instantiates the selector with the defaults, 192 bytes and 16 entries, which
+give force levels of 176 bytes and 12 entries and a timeout clamp of 160
+bytes, the same constants as before. The other selector files have not
+changed. The paths ahead of the selector have changed since (the two-window
+blockage entry, the carrier seed wait, the timing envelope and the held
+carrier lock detector among others), and the pairs were not run again.
 
 At 6 and 10 dB the selected stream has 50 symbol errors against 75 on path 1
 alone over three seeds (14 to 19 against 20 to 29 per seed) and takes 95 % of
