@@ -104,18 +104,15 @@ a path is found from its two ends and the cell types between them.
 Results
 -------
 
-The runs below were made on a copy of ``rtl/`` taken at 11:31:57 UTC on
-2026-12-20 (machine clock), at commit ``89e3157`` with the unit sources that
-were in the tree but not yet committed. Several units were still being edited
-at the time, so the figures are those of that copy. Eight files in ``rtl/``
-had changed by 12:00 UTC (``bgl_pkg``, ``bgl_round_sat``, ``bgl_acq_ctrl``,
-``bgl_carrier_rec``, ``bgl_demod_path``, ``bgl_frame_sync``, ``bgl_regs`` and
-a table generator). Each unit is its own top with default parameters, so every
-port of the unit is a timed port with the delays above.
+The runs below were made on a copy of ``rtl/`` that held commit ``89e3157``
+and unit sources not yet committed, while several units were still being
+edited. No commit holds that RTL, so this table cannot be reproduced from the
+history. It is kept as the first record of the unit sizes. Each unit is its
+own top with default parameters, so every port of the unit is a timed port
+with the delays above.
 
 Area is in square micrometres and includes the macros. Run time is the wall
-clock of Yosys and OpenSTA for that top, with two runs sharing a loaded
-machine.
+time of Yosys and OpenSTA for that top, on a loaded machine.
 
 =====================  =======  ======  ======  ==========  =====  =======  =====
 Unit                   Cells    Flops   Area    Macros      Worst  Reg2reg  Run
@@ -274,9 +271,8 @@ The units were run again on a clone of commit ``15898d7``, the first commit
 with the offset store, the selector and the split register file wired at the
 top. Later commits changed the deinterleaver's close logic, the frame lock's
 restart verdict and some checkers, not the sizes below by much, but they were
-not run again. Each unit was run alone and one after the other while the two
-whole builds and the simulations of other work shared the machine, so the run
-times are long.
+not run again. Each unit was run alone, one after the other, on a loaded
+machine, so the run times are long.
 
 =====================  =======  ======  ======  =====
 Unit                   Cells    Area    Worst   Run
@@ -358,10 +354,9 @@ setup slack of +715.6 ps from the timing tracker's term difference into its
 slope sum (``u_tracker.term_difference_q`` to ``slope_sum_q``), no latch, no
 memory over 4,096 bits and no check problem, in 5,132 s beside other jobs.
 
-The runs shared the machine with simulations, so the run times are long. abc
-alone took more than 65 CPU-minutes for the single-path build and more than
-130 for the diversity build, which is why the earlier attempt at both builds
-was stopped before it finished.
+The runs were made on a loaded machine, so the run times are long. abc alone
+took more than 65 CPU-minutes for the single-path build and more than 130 for
+the diversity build.
 
 Memories and tables
 -------------------
@@ -582,13 +577,31 @@ full-scale output of 32,736, because its rails keep 11 of 16 bits.
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs below were made with ``NUM_CORES=3`` on a clone of commit
-``c7abf66`` (the RTL of ``978b786``), two units at a time, on a machine
-shared with other jobs at a load of 40 to 50. The table is the output of
-``syn/pnr_report.py``. Slack is in ps and area in square
-micrometres. Cells count the standard cells of the routed design (with the
-buffers, tie cells and clock tree that the flow adds) without tap and filler
-cells.
+Each unit was laid out on a clone of its own commit, on a loaded machine, so
+the run times are long:
+
+=====================  ==========================  =============  ========
+Unit                   Clone                       ``NUM_CORES``  Run (s)
+=====================  ==========================  =============  ========
+``bgl_acq_ctrl``       ``c7abf66`` (RTL of         3              6,970
+                       ``978b786``)
+``bgl_deinterleaver``  ``b8496c1``                 4              7,922
+``bgl_regs``           ``c6fd274``                 3              4,419
+``bgl_derotator``      ``c6fd274``                 not recorded   4,502
+=====================  ==========================  =============  ========
+
+The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
+since their clones. ``bgl_regs`` has changed since by the TIMING.squared
+field, so its row is that of the earlier register map. ``bgl_acq_ctrl`` has
+changed since by the timing rate load and the gap limit of the held phase,
+the offset store's trust rule and the restart on a carrier change, the
+carrier seed wait and the resume of a short gap while settling, so its row is
+that of the earlier controller.
+
+The results table is the output of ``syn/pnr_report.py``. Slack is in ps and
+area in square micrometres. Cells count the standard cells of the routed
+design (with the buffers, tie cells and clock tree that the flow adds)
+without tap and filler cells.
 
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
@@ -600,30 +613,26 @@ Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC ho
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
-violation, and no setup or hold slack is negative at either corner. Its run
-took 6,970 s. The worst setup path at both corners runs from the
-``blocked_i`` port into ``u_step.step_o``, an input path from the same port
-as the worst path before layout. Reading the routed design again in OpenROAD, the reset
-has +1,529.1 ps of recovery slack at the slow corner (``rst_ni`` to a
-``SETN`` pin) and +14.3 ps of removal slack at the fast corner (to a
-``RESETN`` pin of ``u_step.step_o``).
+violation, and no setup or hold slack is negative at either corner. The worst
+setup path at both corners runs from the ``blocked_i`` port into
+``u_step.step_o``, an input path from the same port as the worst path before
+layout. Reading the routed design again in OpenROAD, the reset has +1,529.1 ps
+of recovery slack at the slow corner (``rst_ni`` to a ``SETN`` pin) and +14.3
+ps of removal slack at the fast corner (to a ``RESETN`` pin of
+``u_step.step_o``).
 
 ``bgl_deinterleaver`` with its eight ``fakeram7_2048x39`` macros passes as
-well. It was laid out with ``NUM_CORES=4`` on a clone of ``b8496c1`` (its RTL
-is unchanged since), beside other jobs at a load of 20 to 40, in 7,922 s. The
-worst slow-corner setup path runs from a bank state flop to a macro's chip
-enable, and the worst fast-corner hold path from the packer's write address
-into a chip enable. The reset has +1,364.1 ps of recovery slack at the slow
-corner and +95.3 ps of removal slack at the fast corner (``6_finish.rpt``).
-``bgl_regs`` passes too. It was laid out with ``NUM_CORES=3`` on a clone of
-``c6fd274``, beside two synthesis runs and other jobs at a load of 14 to 24,
-in 4,419 s. Its RTL has changed since by the TIMING.squared field, so the row
-is that of the earlier register map. The reset has +1,345.6 ps of recovery
-slack at the slow corner and +22.8 ps of removal slack at the fast corner
+well. The worst slow-corner setup path runs from a bank state flop to a
+macro's chip enable, and the worst fast-corner hold path from the packer's
+write address into a chip enable. The reset has +1,364.1 ps of recovery slack
+at the slow corner and +95.3 ps of removal slack at the fast corner
 (``6_finish.rpt``).
 
-``bgl_derotator`` passes as well, from the same clone of ``c6fd274`` (its RTL
-is unchanged since), in 4,502 s. The reset has +1,814.7 ps of recovery slack
+``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
+slow corner and +22.8 ps of removal slack at the fast corner
+(``6_finish.rpt``).
+
+``bgl_derotator`` passes as well. The reset has +1,814.7 ps of recovery slack
 at the slow corner and +24.5 ps of removal slack at the fast corner.
 
 Not laid out
@@ -686,6 +695,6 @@ Not run
 - ``bgl_matched_filter``, ``bgl_demod_path`` and the other sub-blocks were not
   run as tops of their own. They are inside the whole build.
 - Hold, the fast corner, recovery and removal are checked in layout only, and
-  only ``bgl_acq_ctrl`` and ``bgl_deinterleaver`` have finished layouts (see
-  Layout results).
+  four units have finished layouts (``bgl_acq_ctrl``, ``bgl_deinterleaver``,
+  ``bgl_regs`` and ``bgl_derotator``, see Layout results).
 - ``make gate-sim`` was not run on the whole netlist (see Gate-level checks).
