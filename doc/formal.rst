@@ -65,9 +65,9 @@ in ``dv/formal`` and is used by the proofs that name it.
 Results
 -------
 
-The times were measured with ``make formal`` (two proofs at a time) on a
-eight-core machine busy with other jobs, so the wall times are long. The
-whole run took 4.1 CPU-minutes (249 s) and 4.2 minutes of wall time.
+The times were measured with ``make formal``, two proofs at a time, on a
+loaded eight-core machine, so the wall times are long. The whole run took
+4.1 CPU-minutes (249 s) and 4.2 minutes of wall time.
 
 .. list-table::
    :header-rows: 1

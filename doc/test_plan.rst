@@ -38,16 +38,16 @@ unchanged. The models of the target measurements are built without coverage in
 Coverage puts a counter into every block and branch. Verilator emits the
 combinational logic of a large model as a few functions of about 11,000 lines
 each, and the largest one of the path model holds 2,000 counters and 1,800
-branches. gcc at its default ``-Os`` spent over 250 CPU-seconds on each of the
-two files that hold such functions and had not finished them when we stopped
-the build after 13 minutes on a loaded machine. The instrumented builds
+branches. gcc at its default ``-Os`` had not finished either of the two files
+that hold such functions after 13 minutes and more than 250 CPU-seconds each,
+on a loaded machine. The instrumented builds
 therefore pass ``--output-split 3000 --output-split-cfuncs 500``. The largest
 function of the path model is then about 2,200 lines long, and the parallel
 make compiles about 90 files for the path model, 250 for the single-path top
 level and 300 for the diversity build. The other options are those of every
 build, with no trace.
 
-.. list-table:: Instrumented builds, ``BGL_BUILD_JOBS=2``, shared eight-core machine at a load average of 26 to 30, no compiler cache
+.. list-table:: Instrumented builds, ``BGL_BUILD_JOBS=2``, no compiler cache, on a loaded eight-core machine (load average 26 to 30)
    :header-rows: 1
 
    * - Build
@@ -727,11 +727,10 @@ Every 2 s gap costs 2,000,000 cycles of ticks, and the whole block simulates
 at about 9,400 cycles per second with the samples held and 6,700 with a
 sample in every cycle on one core. A run at 1 Msym/s is dominated by its
 3.11 s of gaps. A run at 100 Msym/s also drives about 2.1 million samples,
-most of them in the traffic after each return. The reacquisition runs below
-were timed from the records of the test runner, with the model already
-built, on a shared eight-core machine that ran several other simulations and
-a layout at the same time. The two long trust tests were timed earlier in
-the same way with the bench as it was then, on a less loaded machine:
+most of them in the traffic after each return. The runs below were timed by
+the test runner with the model already built, on a loaded eight-core machine,
+so the wall times are long. The two long trust tests were timed with an
+earlier bench on a less loaded machine:
 
 .. list-table:: Single-path runs of the reacquisition targets
    :header-rows: 1
@@ -780,7 +779,7 @@ the same way with the bench as it was then, on a less loaded machine:
      - 538 s
 
 The wall time was about three times the CPU time because the machine was
-shared. Nominal diversity runs at 1 Msym/s took 413 to 451 s of CPU, 1.6 to
+loaded. Nominal diversity runs at 1 Msym/s took 413 to 451 s of CPU, 1.6 to
 2 times the single-path figures. A nominal diversity run at 100 Msym/s took
 about 1,990 s of wall time by the simulator's own count, and its CPU time was
 not recorded. Earlier, on
@@ -834,7 +833,7 @@ Measured make ci
 ----------------
 
 We ran ``.ci/run`` on a clean clone of ``5f630da`` with an empty HOME on an
-eight-core machine, with a layout and a synthesis run paused. The test stage
+eight-core machine that ran no other long job at the time. The test stage
 ran 472 tests on instrumented builds: 467 passed and the five listed known
 failures among them failed as listed. ``make coverage`` merged the 367 data
 files.
