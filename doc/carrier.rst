@@ -384,8 +384,8 @@ demapper input in cycle k and the restart pulse in cycle t:
 
 The estimate is decision-directed, so at low Es/N0 the wrapped decisions bias
 sigma^2 low and the quality high (for QPSK noise alone reads about 2 dB, for
-8PSK about 9 dB). At the working points of the paths the bias is a few tenths
-of a dB.
+8PSK about 9 dB, figures that no make target measures). At the working points
+of the paths the bias is a few tenths of a dB.
 
 M2M4 Es/N0
 ~~~~~~~~~~
@@ -527,7 +527,7 @@ Weaknesses
 
 - The running estimate is decision-directed, so below about 3 dB (QPSK) or
   9 dB (8PSK) it reads high, and a path in such a state gets more weight than
-  its decisions deserve.
+  its decisions deserve. These levels were not measured by a make target.
 - The weight before the estimate fills assumes 10 dB at magnitude 8192. A path
   far from that (a changed AGC target, or a much weaker signal) is misjudged
   for those symbols, which are nearly always unconfirmed and erased anyway.
