@@ -547,7 +547,8 @@ Weaknesses
 - The seed range is +-1/(2*M*N) cycles per symbol. A larger residual after
   the frequency search leaves a frequency error that only the acquisition gear
   can pull in.
-- The stage contents follow the budget of one multiply or two adds, but these
-  units have not been synthesized on their own. Loop stage 2 (gain shift,
-  rounding and saturation) is the longest and the first to check in
-  ``make synth``.
+- The stage contents follow the budget of one multiply or two adds. In the
+  first unit runs of ``make synth`` the worst path of ``bgl_carrier_rec`` was
+  loop stage 2 (gain shift, rounding and saturation) with +709 ps of slack
+  before layout, and on ``15898d7`` the unit had +716 ps (implementation
+  notes, Results). Neither unit has been laid out.
