@@ -77,13 +77,14 @@ The target measurements have their own targets: `make acquisition`,
 `make reacquisition`, `make evm`, `make implementation-loss`,
 `make diversity-gain`, `make verdict-threshold` and `make targets` (all of
 them). `make synth` synthesizes every unit and both whole builds to ASAP7 and
-times them at the slow corner. It needs `FLOW_HOME` and takes about three
-hours on one core. `make pnr` lays out the units one after the other with the
-stock OpenROAD flow (`make pnr UNIT=name` for one), and `make gate-sim` and
-`make gate-reset` run the synthesized whole-block netlist (see
-`doc/implementation.rst`). `make prove` runs the equivalence proofs of the
-mutant rows listed in `dv/mutants/proved.tsv`. It is not part of `make ci`
-because its proofs take about 33 minutes.
+times them at the slow corner. It needs `FLOW_HOME`. It has not been timed as
+one run, and its longest top, the whole diversity build, took 11,212 s on a
+loaded machine (`doc/implementation.rst`). `make pnr` lays out the units one
+after the other with the stock OpenROAD flow (`make pnr UNIT=name` for one),
+and `make gate-sim` and `make gate-reset` run the synthesized whole-block
+netlist (see `doc/implementation.rst`). `make prove` runs the equivalence
+proofs of the mutant rows listed in `dv/mutants/proved.tsv`. It is not part of
+`make ci` because its proofs take about 33 minutes.
 
 ## Features
 
@@ -100,7 +101,7 @@ because its proofs take about 33 minutes.
 | frame sync, Golay header, descrambling, token stream, burst verdicts at the expected position of the next unique word (verified, slipped, deferred, or unverified by the short-window Es/N0 against a per-modulation VERDICT field when that position is blocked) | built, unit and top-level tests in both builds |
 | deinterleaver with two banks, erasure bits and a backstop counted in symbols, erasing a burst with no verdict at an early close | built, own bench |
 | RS errors-and-erasures decoder at one byte per cycle | built, own bench |
-| diversity selector with skew FIFOs, byte-level choice by likelihood, a verdict vote and timer | built, own bench, top-level tests of the diversity build for every single-path top-level test, the reacquisition corner tests with staggered and one-path blockages, selection gain measured in part |
+| diversity selector with skew FIFOs, byte-level choice by likelihood, a verdict vote and timer | built, own bench, top-level tests of the diversity build for every single-path top-level test, the reacquisition corner tests with staggered and one-path blockages, selection gain measured at all eight pairs of `make diversity-gain` on `b8496c1` |
 | registers, counters, interrupts, report stream with selection reports and burst verdicts | built, top-level tests |
 | single-path and diversity builds from samples to decoded bytes | run end to end in the top-level tests |
 | acquisition trials during long blockages | built, unit and path tests |
@@ -112,8 +113,8 @@ because its proofs take about 33 minutes.
 
 | figure | target | result | make target |
 |---|---|---|---|
-| cold acquisition at Es/N0 6 dB, BPSK and QPSK, M_acq = 4 | at most 2,048 symbols | 1,459 to 1,555 symbols | `make acquisition` |
-| cold acquisition at Es/N0 6 dB, 8PSK, M_acq = 8 | at most 2,048 symbols | 2,611 to 4,595 symbols, or no lock | `make acquisition` |
+| cold acquisition at Es/N0 6 dB, BPSK and QPSK, M_acq = 4, five offsets | at most 2,048 symbols | path bench 1,459 to 1,555 symbols (`path::acquisition_bpsk_6db`, `acquisition_qpsk_6db`); whole block 1,457 to 1,550 (`top::cold_bpsk`, `cold_qpsk`); both recorded on the RTL of `710b022` and not since (`doc/acquisition.rst`) | `make acquisition` (path bench), `make targets` (whole block) |
+| cold acquisition at Es/N0 6 dB, 8PSK, M_acq = 8, five offsets | at most 2,048 symbols | missed (listed). Path bench 2,611 to 4,595 symbols, or no lock (`path::acquisition_8psk_6db`; no record of that run is in the tree); whole block on `fb54947` 2,833 symbols on the right line at one offset, false locks on a wrong line after 3,185 to 4,435 at three, no lock at one (`top::cold_8psk`) | `make acquisition` (path bench), `make targets` (whole block) |
 | lowest Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all five test offsets | (reported) | 10 dB (9 dB misses one offset) | `make acquisition` |
 | reacquisition after 10 ms, 100 ms, 1 s and 2 s gaps, signal 30 dB down with the noise going on, a random timing phase after each gap and the channel's own drift (300 Hz/s, and 12 FCW per tick in the stress run), both locks after the return | at most 256 symbols | On the final RTL (`5f630da`, seed 1), four runs at 1 Msym/s, all passed with clean first bursts: single-path QPSK 0.10 193 to 199 symbols, QPSK 0.20 193 to 253, QPSK 0.35 192 to 199, diversity QPSK 0.20 197 to 201. On the RTL of `99e0367`, before the held carrier lock detector (seed 1): single-path QPSK 0.05 at 1 Msym/s 193 to 196 symbols, 8PSK at 1 Msym/s 196 to 229, 8PSK at 100 Msym/s 209 to 242 (its first burst after the 2 s return erased whole, listed), BPSK at 1 Msym/s 197 to 224 and 302 at the 1 s return (missed, listed); diversity 8PSK at 1 Msym/s 196 to 229. The stress runs locked within 176 to 185 symbols with the seed wait. Earlier RTL of this tree, before the two-window blockage entry, the carrier seed wait and the magnitude envelope: 16 more nominal runs (`doc/test_plan.rst`), met for QPSK 0.20 and 0.35 at 100 Msym/s (182 to 199) and QPSK at 1 Msym/s, missed for 8PSK (up to 586), BPSK (up to 418, false blockages) and the diversity dead-input QPSK run (298). 28 of the 48 nominal runs and most seed-2 runs were not made on any RTL (listed) | `make reacquisition` |
 | first whole burst after each return decoded with no erasures beyond the blocked bytes | every burst | final RTL: 16 of the 16 returns of its four runs; RTL of `99e0367`: 19 of the 20 returns of the five runs above (the 2 s return of 8PSK at 100 Msym/s not); earlier RTL: 58 of 80 returns | `make reacquisition` |
@@ -126,7 +127,7 @@ because its proofs take about 33 minutes.
 | carrier lock drops of a locked loop, QPSK and BPSK 6 dB, 8PSK 14 dB, register reset counts (enter 1, leave 8) | none | none in 4,752, 4,752 and 1,752 windows | `make targets` (`carrier/bench::lock_missed_default`) |
 | offset store drift learned under the trust rule, 1,200 FCW per tick at STORE U = 4 and beta 3, top level | (reported) | 1,054 to 1,512 FCW per tick before the gap, single-path and diversity | `make test` (`top::drift_learned_then_long_gap`, `return_onto_selected_carrier`) |
 | symbol errors with unequal Es/N0 per path (QPSK 9.0 and 10.5 dB), diversity build | fewer than either path | 25 (path 0), 1 (path 1), 0 (selected) | `make targets` (`diversity/top::unequal_esn0`) |
-| RS symbol errors summed over 3 seeds of 48 codewords of RS(64,32), path 0 alone / path 1 alone / selected, diversity build, on `b8496c1` (the selection logic is unchanged since): QPSK 7 and 7 dB; 7 and 9; 6 and 10; 8PSK 12 and 12; 11 and 14; QPSK 7 and 9 with erasure below reliability 136; 8PSK 12 and 12 with erasure below 136; QPSK 11 and 8 with a 6 dB fade of path 0 over a quarter of each payload and no blockage flag | selected fewer than the better path alone, in every pair | 973/924/348; 884/160/65; 1,604/75/50; 812/821/308; 1,355/170/106; 2,989/610/161; 2,890/2,867/746; 650/443/106. Met in every pair and in every seed (per seed the selected stream has 14 to 267 against the better path's 20 to 930) | `make diversity-gain` |
+| RS symbol errors summed over 3 seeds of 48 codewords of RS(64,32), path 0 alone / path 1 alone / selected, diversity build, on `b8496c1`: QPSK 7 and 7 dB; 7 and 9; 6 and 10; 8PSK 12 and 12; 11 and 14; QPSK 7 and 9 with erasure below reliability 136; 8PSK 12 and 12 with erasure below 136; QPSK 11 and 8 with a 6 dB fade of path 0 over a quarter of each payload and no blockage flag | selected fewer than the better path alone, in every pair | 973/924/348; 884/160/65; 1,604/75/50; 812/821/308; 1,355/170/106; 2,989/610/161; 2,890/2,867/746; 650/443/106. Met in every pair and in every seed (per seed the selected stream has 14 to 267 against the better path's 20 to 930). The results file of that run is not in the tree. `bgl_div_select.sv` has changed since only in `f7964be`, which made the skew FIFO depths parameters and derived the force levels from them; at the defaults that the block uses, the depths (192 bytes, 16 entries), the force levels (176 and 12) and the timeout clamp (160 bytes) are the same as before. The paths ahead of the selector have changed since, and the pairs were not run again (`doc/selector.rst`) | `make diversity-gain` |
 | stored drift before each gap in the stress run (12 FCW per tick at 1 Msym/s, 240 ms of learning), and the frequency error of the prediction at each return | within 1.05 FCW per tick (a quarter of the warm window's half-width over 2 s) | 11.83 FCW per tick single-path, 11.71 and 11.95 on the two paths of the diversity build; prediction errors +6.6e-7 to -5.8e-4 Rs; all four returns warm with the carrier seed wait, within 175.75 to 181.75 symbols single-path and 179 to 185 in the diversity build (the diversity figures and the drift of its paths from a build whose seed hold ended on a slightly different set of actions, `doc/acquisition.rst`) | `make reacquisition` (`reacq-qpsk_r020_1m_s1_stress`, `reacq_div-qpsk_r020_1m_s1_stress`) |
 | two 2 s gaps a few hundred milliseconds apart under the stress drift, both returns | at most 256 symbols | single-path 182.75 and 179.75; diversity build with staggered blockages 183.75/182.75 and 179.75/180.75 (412.75 on path 1 before the seed wait); measured on the build of the diversity stress figures above | `make targets` (`top::trust_two_long_gaps_stress`, `diversity/top::trust_two_long_gaps_stress_staggered`) |
 | EVM against the floating-point receiver at Es/N0 30 dB (QPSK) | -40 dB | -73.7 dB | `make evm` |
@@ -142,8 +143,8 @@ because its proofs take about 33 minutes.
 | layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast); `bgl_deinterleaver` with eight macros (9,467 cells): setup +641.1 / +1,683.7 ps, hold +83.1 / +11.7 ps; `bgl_regs` (9,501 cells, RTL of `c6fd274`): setup +1,186.4 / +1,439.6 ps, hold +62.2 / +16.4 ps; `bgl_derotator` (13,345 cells): setup +617.7 / +1,377.9 ps, hold +85.7 / +24.5 ps; all four with no DRC and every net routed; no other unit finished | `make pnr` |
 | line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.3 % of lines and 98.9 % of branches; lowest units the selector (96.6 % / 95.0 %), the registers (99.4 % / 96.5 %) and timing (97.4 % / 98.8 %); three constant functions excluded (`dv/coverage_exclusions.txt`) | `make ci` (`make coverage`) |
 | cover points of the test plan | every one hit | 97 of 97 | `make ci` (`make coverage`) |
-| formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass in 3.6 CPU-minutes: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34 | `make formal` |
-| `make ci` (lint, elab, formal, 54 mutant rows, 472 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes and 200 CPU-minutes | 20.6 minutes and 156.8 CPU-minutes on `5f630da` (the whole `.ci/run` 21.3 minutes and 157.5 CPU-minutes): tests 104.3, mutants 46.9, formal 3.4, elab 1.1, lint 0.7, coverage 0.4; 467 tests passed and 5 listed failures were xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
+| formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34; 3.4 CPU-minutes in the `make ci` run on `5f630da`, 4.1 in the run of `doc/formal.rst` | `make formal` |
+| `make ci` (lint, elab, formal, 54 mutant rows, 472 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes (the requirements' half hour) and 150 CPU-minutes (the budget of `doc/test_plan.rst`) | 20.6 minutes, met, and 156.8 CPU-minutes, over the budget, on `5f630da` (the whole `.ci/run` 21.3 minutes and 157.5 CPU-minutes): tests 104.3, mutants 46.9, formal 3.4, elab 1.1, lint 0.7, coverage 0.4; 467 tests passed and 5 listed failures were xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
 
 The EVM and implementation loss were measured after the timing rate change and
 before the likelihood weight and the verdict changes. The carrier loop
@@ -153,19 +154,19 @@ bandwidth and the spur were not measured again.
 
 | issue | reason |
 |---|---|
-| 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `top::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB. |
-| cold timing rate | the tracking gear starts a cold acquisition from the rate held at the restart (0 ppm after reset), because no slope over the 105 to 585 symbols before a cold lock is better than about 900 ppm at 6 dB. The measured slope replaces it 4,217 to 4,553 symbols after the cold start, and a blockage before that abandons it, after which the rate is learned by the loop alone. At 6 dB the tracking gear's own rate wanders by 30 to 44 ppm RMS at roll-off 0.35 (L = 128) |
-| timing envelope at roll-off 0.05 and 0.10 | the requirements name a squared-envelope (Oerder-Meyr) estimator. With it a return past PHASE_GAP at roll-off 0.05 relocked after up to 330 symbols (QPSK 8.5 dB, 1 Msym/s), because three 64-symbol estimates that agree within 1/4 sample come late when each spreads by 0.8 samples. The estimator therefore takes the envelope magnitude at 0.05 and 0.10 at reset, which departs from the requirements' wording, and TIMING.squared = 1 brings back the squared envelope at every roll-off. No reacquisition run was made with TIMING.squared = 1. At L = 512 a return whose held phase is more than 1/4 sample off now relocks on the third estimate (201 symbols in `timing::warm_r005_bpsk`, 136 before) |
-| carrier seed wait | a warm start past PHASE_GAP holds the carrier for 80 symbols so that its seed follows the first timing estimate. It adds about 8 symbols at most returns, up to 40 at some, so 8PSK returns now lock in 196 to 242 symbols and BPSK ones in 197 to 224 (302 at one, listed), with little margin to 256. With it, a return three windows outside the stored entry shows both locks during the warm search that then fails, and the corner test then loses two frames it requires (`top::return_outside_window`, `diversity/top::return_outside_window_staggered`, listed, not traced) |
-| blockage entry over two windows | a blockage enters only after two windows below the threshold, with the tag placed from the first, which adds 64 samples (16 symbols) of latency through ingest, and a gap shorter than about two windows at the entry ratio (112 samples at reset with no noise in the gap, 81 at the reacquisition bench's BPSK 6 dB setting) is not tagged, so its symbols reach RS as errors. A tagged stretch over a header or unique word still costs the burst (a frame at D = 1) |
+| 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `top::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB (`make acquisition`, `path::acquisition_8psk_sweep`). |
+| cold timing rate | the tracking gear starts a cold acquisition from the rate held at the restart (0 ppm after reset), because no slope over the 105 to 585 symbols before a cold lock is better than about 900 ppm at 6 dB (computed in `doc/timing.rst`, Slope span). The measured slope replaces it 4,217 to 4,553 symbols after the cold start, and a blockage before that abandons it, after which the rate is learned by the loop alone. At 6 dB the tracking gear's own rate wanders by 30 to 44 ppm RMS at roll-off 0.35 (L = 128). Both figures come from `make targets` (`timing/bench::rate_cold_6db`) |
+| timing envelope at roll-off 0.05 and 0.10 | the requirements name a squared-envelope (Oerder-Meyr) estimator. With it a return past PHASE_GAP at roll-off 0.05 relocked after up to 330 symbols (QPSK 8.5 dB, 1 Msym/s, `make reacquisition`, `top::qpsk_r005_1m_s1` on the RTL before the magnitude envelope), because three 64-symbol estimates that agree within 1/4 sample come late when each spreads by 0.8 samples. The estimator therefore takes the envelope magnitude at 0.05 and 0.10 at reset, which departs from the requirements' wording, and TIMING.squared = 1 brings back the squared envelope at every roll-off. No reacquisition run was made with TIMING.squared = 1. At L = 512 a return whose held phase is more than 1/4 sample off now relocks on the third estimate (201 symbols in `timing::warm_r005_bpsk`, 136 before) |
+| carrier seed wait | a warm start past PHASE_GAP holds the carrier for 80 symbols so that its seed follows the first timing estimate. It moved the lock by 7 to 10 symbols at most returns and by -40 to +39 symbols at some (single-path seed-1 runs of `make reacquisition` against the runs before it, `doc/acquisition.rst`, Warm reacquisition). On the RTL of `99e0367` 8PSK returns locked in 196 to 242 symbols and BPSK ones in 197 to 224 (302 at one, listed), with little margin to 256 (`make reacquisition`, `top::8psk_r020_1m_s1`, `top::8psk_r020_100m_s1`, `top::bpsk_r020_1m_s1`). With it, a return three windows outside the stored entry shows both locks during the warm search that then fails, and the corner test then loses two frames it requires (`top::return_outside_window`, `diversity/top::return_outside_window_staggered`, listed, not traced) |
+| blockage entry over two windows | a blockage enters only after two windows below the threshold, with the tag placed from the first, which adds 64 samples (16 symbols) of latency through ingest, and a gap shorter than about two windows at the entry ratio (112 samples at reset with no noise in the gap, 81 at the reacquisition bench's BPSK 6 dB setting, both computed from the entry ratio in `doc/frontend.rst` and not measured) is not tagged, so its symbols reach RS as errors. A tagged stretch over a header or unique word still costs the burst (a frame at D = 1) |
 | carrier lock detector held over a payload of unknown modulation | after a blocked unique word or a failed header the payload runs with M = 8 and the lock detector skips it, so a carrier loss without a blocked tag in that stretch is seen only after the miss limit sends frame sync back to hunting, and the offset store may learn from the M = 8 loop's integrator in a lost burst (not measured) |
-| 8PSK warm search at 100 Msym/s | on the RTL before the carrier seed wait, warm searches with one 64-symbol frame failed 3 times in 11 with predictions within 2.3e-5 Rs, and after one such failure the path stayed about Rs/8 off the carrier, settling with timing lock only, to the end of the stream; the retry did not bring it back. The run on `99e0367` had no failed warm search, so the case was not seen again, and it was not traced |
-| held phase through short gaps | PHASE_GAP (20 ticks, from 30 ppm of tracked rate error, while the tracking gear's rate now wanders by up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 30 ppm moves it 1.2 samples. A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
+| 8PSK warm search at 100 Msym/s | on the RTL before the carrier seed wait, warm searches with one 64-symbol frame failed 3 times in 11 with predictions within 2.3e-5 Rs (`make reacquisition`, `top::8psk_r020_100m_s1`), and after one such failure the path stayed about Rs/8 off the carrier, settling with timing lock only, to the end of the stream; the retry did not bring it back. The run on `99e0367` had no failed warm search, so the case was not seen again, and it was not traced |
+| held phase through short gaps | PHASE_GAP (20 ticks, from the 30 ppm of tracked rate error that `make targets` measured in `timing/bench::rate_cold_6db` before the slope over two spans, while the same test now measures up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 100 Msym/s and 30 ppm moves it 1.2 samples (computed). A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
 | reacquisition runs | the campaign is not complete. The bench now gives each return's traffic the wait for trust plus one store interval plus two bursts (about 104,000 symbols at 100 Msym/s), because 16 ticks between gaps left the entry stale at the 2 s return. Of the 48 nominal runs, 16 were made on the RTL before the two-window blockage entry, the carrier seed wait and the magnitude envelope, 4 with the magnitude envelope alone, 5 on `99e0367` and 4 on the final RTL (all four passed, QPSK 0.20 with 253 symbols at the 10 ms return, little margin); 28 were made on none (the runs on later RTL repeat earlier ones). Listed misses of the RTL of `99e0367`: `top::bpsk_r020_1m_s1` (302 symbols at the 1 s return) and `top::8psk_r020_100m_s1` (first burst after the 2 s return erased whole, one slip). The other listed reacquisition failures come from earlier RTL or the earlier bench, each with its figures in `dv/known_failures.txt`. The bench counts a carrier lock held from before the gap at a cold return, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0 |
-| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick, so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. The lock-drop test checks the entry from the fall of the lock, because an update whose interval ended before the fall is a trusted one; since ingest delays its samples by 64 more, the fall lands on the tick that ends an interval, the five-stage update writes that trusted entry with the next tick's stamp, and `top::trust_lock_drop` and `diversity/top::trust_lock_drop_staggered` read it as a write after the fall (listed, a race of the bench's reading we have not fixed). At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.21), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
-| unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares. At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A slip check on the carrier loop's own phase (its phase against the line of its integrator over 256-symbol windows) was built and measured and not kept: a forced step of exactly 2 pi/M does not move a decision-directed loop, so the check never saw the slips of the verdict bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB as it refused 9 of 200 slipped ones. A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule. At BPSK 3 dB, 3 clean and 5 slipped planned bursts still get no blocked-UW verdict (not traced) |
-| running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
-| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy shown at a unique word that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Bytes of an unverified copy, or of a copy slipped with no unique word to show it, pass unchecked when the other copy is verified. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s. A header error that passes the CRC is caught only when the other path decoded the same burst. We have not shown whether paths at one byte in eight cycles ever reach the input drops and cuts of a full FIFO |
+| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick (`make targets`, `top::trust_two_long_gaps_stress`), so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. The lock-drop test checks the entry from the fall of the lock, because an update whose interval ended before the fall is a trusted one; since ingest delays its samples by 64 more, the fall lands on the tick that ends an interval, the five-stage update writes that trusted entry with the next tick's stamp, and `top::trust_lock_drop` and `diversity/top::trust_lock_drop_staggered` read it as a write after the fall (listed, a race of the bench's reading we have not fixed). At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.21 in the results tables of `make reacquisition`; which runs gave the range is not recorded), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
+| unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares (`make verdict-threshold`). At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A slip check on the carrier loop's own phase (its phase against the line of its integrator over 256-symbol windows) was built and measured and not kept: a forced step of exactly 2 pi/M does not move a decision-directed loop, so the check never saw the slips of the verdict bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB as it refused 9 of 200 slipped ones (`make verdict-threshold` with `BGL_VERDICT_SLIP=7`, on RTL with the check, which is not in this tree). A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule. At BPSK 3 dB, 3 clean and 5 slipped planned bursts still get no blocked-UW verdict (`make verdict-threshold`, not traced) |
+| running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK, not measured by a make target), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
+| diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy shown at a unique word that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Bytes of an unverified copy, or of a copy slipped with no unique word to show it, pass unchecked when the other copy is verified. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s (52 and 157 symbols in `diversity/top::one_path_frame_blocked`, `make test`). A header error that passes the CRC is caught only when the other path decoded the same burst. We have not shown whether paths at one byte in eight cycles ever reach the input drops and cuts of a full FIFO |
 | deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased |
 | mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic, nor from the two-window blockage entry, the carrier seed wait, the timing envelope or the held lock detector added last. Rows whose lines moved with these changes were moved to the line that holds their text, and `make prove` was not run again after `bgl_regs.sv` changed under M38. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
@@ -173,5 +174,5 @@ bandwidth and the spur were not measured again.
 | layout (`make pnr`) | `bgl_acq_ctrl` (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin), `bgl_deinterleaver` with its eight macros, `bgl_regs` (from `c6fd274`, before the TIMING.squared field) and `bgl_derotator` finished. No other unit has a layout: the demapper's was still running when the tree was last measured, and the rest were not started. The reduced tops (RS decoder at PARITY_CAPACITY 14, FFT at DATA_WIDTH 11, selector at BYTE_DEPTH 128) and the accumulator and power units of the frequency search have pre-layout figures only, the reduced FFT's twiddle multiplies are 11 by 16 bits, so its layout would be optimistic there, the search control left in `bgl_freq_search` is in no layout, the reduced tops run no test of the suite, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
 | gate-level checks | `make gate-reset` passes on the whole single-path netlist of `b8496c1` (every control output known from the last reset cycle for 512 cycles), which is not the final RTL, and was not run on a later netlist. `make gate-sim` was started on the netlist of `c6fd274` (472,541 cells, 244 MB flattened) and stopped in Verilator's elaboration at 12.5 GB of memory to keep the machine for other runs, so no burst has been decoded by a netlist |
 | whole builds not run again after the last RTL changes | the single-path build was synthesized on `c6fd274`, before the two-window blockage entry, the carrier seed wait, the magnitude envelope and TIMING.squared, and the diversity build on an older tree, so those changes have whole-build figures only from their units' own `syn/synth.sh` runs where made |
-| carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows |
-| CI time | `make ci` took 20.6 minutes and 156.8 CPU-minutes on eight cores with coverage, inside the 200 CPU-minutes, so on two cores it needs at least 79 minutes. The mutant stage runs instrumented and is the second largest (46.9 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added, and the tests added last are not in it |
+| carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows (`make targets`, `carrier/bench::lock_false_rates`) |
+| CI time | `make ci` took 20.6 minutes and 156.8 CPU-minutes on eight cores with coverage, over the test plan's budget of 150 CPU-minutes, so on two cores it needs at least 79 minutes. The mutant stage runs instrumented and is the second largest (46.9 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added, and the tests added last are not in it |
