@@ -450,6 +450,11 @@ Limits and what is not covered
 - A burst start that repeats the index of a burst already reported missing
   closes the frame.
 - A frame that got no bank stays dropped even if a bank frees before its end.
-- The bench checks the rules at the unit ports only. Timing at 400 MHz on
-  ASAP7 has not been run. The longest decision path is the identity compare,
-  the verdict update and the all-verdicts check in the third write stage.
+- The bench checks the rules at the unit ports only. The unit meets 400 MHz
+  on ASAP7 in the unit runs of ``make synth`` and in its layout by
+  ``make pnr`` (implementation notes, Results and Layout results). The
+  longest decision path we expected is the identity compare, the verdict
+  update and the all-verdicts check in the third write stage. The worst path
+  of the first unit run goes instead from the frame depth and close decision
+  into the frame parameters written into the bank, and the worst path of the
+  layout from a bank state flop to a macro's chip enable.
