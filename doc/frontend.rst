@@ -295,10 +295,10 @@ Latency
 ======================  =========================  ==================================
 Unit                    Samples                    Cycles at one sample per cycle
 ======================  =========================  ==================================
-ingest                  76                         77
+ingest                  140                        141
 derotator               0                          8
 matched filter          32 to the symbol peak      38
-front end               108 to the symbol peak     123
+front end               172 to the symbol peak     187
 ======================  =========================  ==================================
 
 Verification
