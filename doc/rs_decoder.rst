@@ -135,8 +135,11 @@ The longest combinational paths are a Berlekamp-Massey step (one GF multiply,
 one XOR and the update select, with the discrepancy fanned out to about 50
 multipliers) and the chain of take signals from the Chien stage back to the
 input stall, which is a few AND-OR levels per stage. GF multipliers are an AND
-array, a 15-bit carry-less XOR tree and a fixed reduction. The design has not
-been synthesized yet, so these paths are not timed.
+array, a 15-bit carry-less XOR tree and a fixed reduction. In the unit runs
+of ``make synth`` the worst path is neither of these but the errata result
+register into the subtract and add of the data ring's free-word count, with
+more than 1,200 ps of slack before layout (implementation notes, Results).
+The decoder has not been laid out.
 
 Buffers
 -------
