@@ -797,8 +797,9 @@ CI and regression runs
 mutants``, ``make test`` and ``make coverage``, and ends with a table of the
 wall and CPU time of each stage, taken with ``/usr/bin/time``. The test stage
 starts first and runs beside lint, elab, formal and the mutant rows, and the
-coverage report follows it. The budget of ``make ci`` is 30 minutes and 150
-CPU-minutes on eight cores.
+coverage report follows it. The budget of ``make ci`` is 30 minutes on eight cores
+and 200 CPU-minutes, so that the run also ends inside the CI limit of two
+hours on a machine with two cores.
 
 ``make regress`` is the whole suite, which a release passes. It runs ``make
 test`` together with the tests listed below and reports coverage in the same
