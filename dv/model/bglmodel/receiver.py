@@ -337,6 +337,37 @@ def weighted_reliabilities(r, modulations, blocked=None, quality=None):
     return codes
 
 
+def byte_reliabilities(codes, modulation, size):
+    """Lowest code of the symbols under each of size payload bytes."""
+    bits = tx.bits_per_symbol(modulation)
+    first = 8 * np.arange(size) // bits
+    last = (8 * np.arange(size) + 7) // bits
+    codes = np.asarray(codes)
+    return np.array([codes[a:b + 1].min() for a, b in zip(first, last)], dtype=int)
+
+
+def section_modulations(previous, modulation, lead, payload_symbols):
+    """Modulation each symbol is demapped with, from lead symbols before a UW to the end of its payload.
+
+    The symbols before the UW and the UW itself run with the previous payload's modulation (or M_acq
+    while hunting), the header with BPSK and the payload with the header's modulation.
+    """
+    return [previous] * (lead + tx.UW_LENGTH) + [tx.MOD_BPSK] * tx.HEADER_SYMBOLS + [modulation] * payload_symbols
+
+
+def payload_byte_reliabilities(r, previous, modulation, size, lead, blocked=None):
+    """Byte reliability codes of a payload whose UW starts lead symbols into r.
+
+    The running estimate starts at r[0] and sums every unblocked symbol, the UW and header included,
+    so it has filled before the payload whenever at least 64 unblocked symbols precede it.
+    """
+    count = tx.payload_symbol_count(size, modulation)
+    modulations = section_modulations(previous, modulation, lead, count)
+    span = len(modulations)
+    codes = weighted_reliabilities(r[:span], modulations, None if blocked is None else blocked[:span])
+    return byte_reliabilities(codes[span - count:], modulation, size)
+
+
 def m2m4_esn0(r):
     """M2M4 Es/N0 (linear) from the magnitudes of PSK symbols."""
     magnitude = np.abs(np.asarray(r))

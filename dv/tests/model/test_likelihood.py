@@ -77,3 +77,27 @@ def test_selection_by_likelihood_beats_the_better_path():
         weighted = np.where(copies[0][1] >= copies[1][1], copies[0][0], copies[1][0]).sum()
         raw = np.where(copies[0][2] >= copies[1][2], copies[0][0], copies[1][0]).sum()
         assert weighted < better, f"{esn0}: weighted choice {weighted}, better path {better}, raw choice {raw}"
+
+
+def test_byte_reliabilities_take_the_lowest_symbol():
+    codes = np.arange(24)[::-1]
+    assert list(rx.byte_reliabilities(codes, tx.MOD_QPSK, 6)) == [20, 16, 12, 8, 4, 0]
+    # 8PSK bytes straddle symbols: byte 0 is symbols 0 to 2, byte 1 symbols 2 to 5
+    assert list(rx.byte_reliabilities(codes, tx.MOD_8PSK, 3)) == [21, 18, 16]
+
+
+def test_first_payload_weighted_with_the_filled_estimate():
+    """With the UW and header summed, the first payload bytes carry the path's own weight, which does
+    not depend on the symbol scale, and not the neutral weight, which does."""
+    rng = np.random.default_rng(4)
+    size = 16
+    lead = tx.UW_LENGTH + tx.HEADER_SYMBOLS
+    count = lead + tx.payload_symbol_count(size, tx.MOD_QPSK)
+    # BPSK points (0 and pi) in the UW and header, QPSK in the payload
+    points = np.concatenate([2 * rng.integers(0, 2, lead), rng.integers(0, 4, count - lead)])
+    _, r = psk_symbols(tx.MOD_QPSK, count, 25.0, rng, points=points)
+    readings = [rx.payload_byte_reliabilities(r * scale, tx.MOD_QPSK, tx.MOD_QPSK, size, 0) for scale in (500, 8192)]
+    assert np.array_equal(readings[0], readings[1])
+    neutral = rx.byte_reliabilities(rx.weighted_reliabilities(r[-64:] * 8192, [tx.MOD_QPSK] * 64), tx.MOD_QPSK, size)
+    # 25 dB against the neutral 10 dB is about 8 log2(30) = 39 codes
+    assert np.all(readings[1] - neutral > 30), f"{readings[1]} against {neutral}"
