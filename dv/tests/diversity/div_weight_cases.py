@@ -2,9 +2,12 @@ import cocotb
 import numpy as np
 
 from bdm_cases import CHANNEL, CODE_DEEP, CODE_SHORT, PSK8, QPSK, stream_checks, warm_up
+from bdm_weight import (MARGIN_CODES, epoch_frames, model_byte_codes, payload_only_byte_codes, restart_samples,
+                        restart_specs, write_restarts)
 from div_bench import GAP, make_dual_stimulus
 from div_top_cases import (BURST_OVERHEAD, PATH_WARM_ACQS, SEARCH, SEED, STORE, block_symbols, burst_position,
-                           payload_span, report, run_dual, skewed, touched)
+                           finish_dual, open_dual, payload_span, report, run_dual, skewed, touched)
+from model.bglmodel import scoreboard as sb
 from model.bglmodel import transaction as tx
 
 PATH_BLOCKAGES = (0x130, 0x170)  # 0x100 + 0x40 p + 0x30
@@ -129,4 +132,57 @@ async def weaker_after_restart(dut):
         errors.append(f"share from path 1 before the blockage {before:.2f}, path 0 is 2 dB stronger")
     if not after >= before + 0.1:
         errors.append(f"share from path 1 after the return {after:.2f} against {before:.2f} before")
+    report(dut, errors)
+
+
+@cocotb.test()
+async def first_burst_weight_selection(dut):
+    """Path 0 at 7 dB and path 1 at 12 dB (QPSK), from reset and after two COMMAND restarts, each followed by
+    bursts of 64 payload symbols. The UW and header fill each path's estimate before the payload, so the
+    bytes of the first burst after every restart are chosen by the paths' own weights. Every burst's
+    selection report takes from path 0 the bytes that the model gives it, give or take the bytes whose two
+    model codes are within four, both paths accept the first burst of each epoch, and every short
+    frame decodes."""
+    seed = SEED + 42
+    stimulus = make_dual_stimulus(restart_specs(), seed, [dict(CHANNEL, esn0_db=7.0),
+                                                          skewed(dict(CHANNEL, esn0_db=12.0, phase=-1.3))],
+                                  tail_frames=[(CODE_SHORT, [QPSK, QPSK])])
+    schedule = stimulus.schedule
+    checks = {index: sb.FrameCheck(strict=False) for index in range(len(schedule.frames))}
+    expected = {}
+    for epoch, (_, first, frames) in enumerate(epoch_frames()):
+        for index in frames:
+            checks[index] = sb.FrameCheck(True)
+            codes = [model_byte_codes(stimulus.path(path), index) for path in range(2)]
+            lead = codes[0] - codes[1]
+            sure = int(np.sum(lead > MARGIN_CODES))
+            near = int(np.sum(np.abs(lead) <= MARGIN_CODES))
+            expected[(schedule.frames[index].frame_count, 0)] = (index, sure, sure + near)
+            if index == first:
+                alternative = [payload_only_byte_codes(stimulus.path(path), index) for path in range(2)]
+                dut._log.info("epoch %d, frame %d: model gives path 0 %d to %d of %d bytes; with estimates "
+                              "started at the payload it would give %d", epoch, index, sure, sure + near, len(lead),
+                              int(np.sum(alternative[0] >= alternative[1])))
+    outcome = []
+
+    def expect(position, selection):
+        entry = expected.get((selection.frame_count, selection.b))
+        if entry is None:
+            return []
+        index, low, high = entry
+        outcome.append((index, selection.path0_bytes, low, high))
+        if low <= selection.path0_bytes <= high:
+            return []
+        return [f"frame {index}: {selection.path0_bytes} bytes taken from path 0, the model gives {low} to {high}"]
+
+    bench, registers = await open_dual(dut, CHANNEL["rolloff"], seed=seed)
+    bench.load_paths([p.words for p in stimulus.paths])
+    restarts = cocotb.start_soon(write_restarts(dut, bench, registers, restart_samples(stimulus.path(0))))
+    result = await finish_dual(dut, bench, registers, stimulus, checks, len(schedule.frames) - 2,
+                               quiet_cycles=2000, expect_selection=expect)
+    errors = result["errors"]
+    if not restarts.done():
+        restarts.cancel()
+        errors.append("the restarts were not all written before the samples ran out")
+    dut._log.info("bytes from path 0 by frame (frame, taken, model low, model high): %s", outcome)
     report(dut, errors)

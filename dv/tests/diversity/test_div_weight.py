@@ -9,6 +9,7 @@ CASES = Path(__file__).with_name("div_weight_cases.py")
 TESTS = [
     "fade_code_change",
     "weaker_after_restart",
+    "first_burst_weight_selection",
 ]
 
 
