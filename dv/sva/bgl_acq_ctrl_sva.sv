@@ -19,6 +19,9 @@ module bgl_acq_ctrl_sva
     input logic                                acq_timing_rate_load_o,
     input logic                                acq_crec_reseed_o,
     input logic                                acq_crec_hold_o,
+    input logic                                acq_crec_lock_clear_o,
+    input logic        [        FCW_WIDTH-1:0] warm_window_i,
+    input logic signed [        FCW_WIDTH-1:0] carrier_integrator_i,
     input mod_e                                acq_crec_m_hunt_o,
     input logic                                acq_crec_step_valid_o,
     input logic signed [        FCW_WIDTH-1:0] acq_crec_step_o,
@@ -133,6 +136,30 @@ module bgl_acq_ctrl_sva
   seed_wait_in_warm :
   cover property (acq_stat_state_o == ACQ_WARM && acq_crec_hold_o);
 
+  // WARM WINDOW
+  // Past the searched window, at most Rs/8, the carrier lock detector is held clear during a warm
+  // search, and only then. The window is registered, so a change is checked two cycles later.
+  localparam logic signed [FCW_WIDTH+1:0] SEARCH_EDGE = (FCW_WIDTH + 2)'(1 << 27);
+  logic signed [FCW_WIDTH+1:0] window_edge;
+  logic signed [FCW_WIDTH+1:0] loop_offset;
+  logic                        beyond_window;
+
+  assign window_edge = (signed'({2'b00, warm_window_i}) > SEARCH_EDGE) ? SEARCH_EDGE :
+      signed'({2'b00, warm_window_i});
+  assign loop_offset = (FCW_WIDTH + 2)'(carrier_integrator_i);
+  assign beyond_window = (loop_offset > window_edge) || (loop_offset < -window_edge);
+
+  assert property (acq_crec_lock_clear_o |-> $past(acq_stat_state_o == ACQ_WARM));
+  assert property (acq_stat_state_o == ACQ_WARM && $stable(
+      warm_window_i
+  ) && $past(
+      $stable(warm_window_i)
+  ) |=> acq_crec_lock_clear_o == $past(
+      beyond_window
+  ));
+  lock_clear_in_warm :
+  cover property (acq_stat_state_o == ACQ_WARM && acq_crec_lock_clear_o);
+
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
   assert property (acq_timing_restart_o |=> !acq_timing_restart_o);
@@ -152,6 +179,7 @@ module bgl_acq_ctrl_sva
         acq_ingest_trial_o,
         acq_timing_hold_o,
         acq_crec_hold_o,
+        acq_crec_lock_clear_o,
         acq_crec_step_valid_o,
         acq_stat_state_o,
         acq_store_carrier_o,
@@ -182,6 +210,9 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .acq_timing_rate_load_o  (acq_timing_rate_load_o),
     .acq_crec_reseed_o       (acq_crec_reseed_o),
     .acq_crec_hold_o         (acq_crec_hold_o),
+    .acq_crec_lock_clear_o   (acq_crec_lock_clear_o),
+    .warm_window_i           (warm_window_i),
+    .carrier_integrator_i    (carrier_integrator_i),
     .acq_crec_m_hunt_o       (acq_crec_m_hunt_o),
     .acq_crec_step_valid_o   (acq_crec_step_valid_o),
     .acq_crec_step_o         (acq_crec_step_o),

@@ -10,6 +10,7 @@ module bgl_acq_ctrl
     input  logic                                 rst_ni,
     input  acq_cfg_t                             cfg_i,
     input  logic         [                  1:0] m_acq_log2_i,
+    input  logic         [        FCW_WIDTH-1:0] warm_window_i,
     input  logic                                 tick_i,
     input  logic                                 sample_valid_i,
     input  logic                                 blocked_i,
@@ -52,6 +53,7 @@ module bgl_acq_ctrl
     output logic                                 acq_crec_reseed_o,
     output logic                                 acq_crec_gear_o,
     output logic                                 acq_crec_hold_o,
+    output logic                                 acq_crec_lock_clear_o,
     output mod_e                                 acq_crec_m_hunt_o,
     output logic                                 acq_crec_step_valid_o,
     output logic signed  [        FCW_WIDTH-1:0] acq_crec_step_o,
@@ -434,6 +436,33 @@ module bgl_acq_ctrl
   end
 
   // ---------------------------------------------------------------------------
+  // WARM WINDOW
+  // ---------------------------------------------------------------------------
+  // The FCW stays at the prediction until the warm result, so the integrator is the loop's
+  // distance from it. Past the window the search cannot find the loop's line, and a loop still
+  // pulling in there can hold a lock on a slipping phase, so the carrier lock detector is held
+  // clear until the loop is back inside or the search is over.
+  logic signed [FCW_WIDTH:0] window_high_q;
+  logic signed [FCW_WIDTH:0] window_low_q;
+  logic signed [FCW_WIDTH:0] integrator_wide;
+  logic                      outside_window;
+
+  // the search takes no bin past Rs/8
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_high_q <= '0;
+      window_low_q  <= '0;
+    end else begin
+      window_high_q <= (signed'({1'b0, warm_window_i}) > WINDOW_FCW) ? WINDOW_FCW :
+          signed'({1'b0, warm_window_i});
+      window_low_q <= -window_high_q;
+    end
+  end
+
+  assign integrator_wide = (FCW_WIDTH + 1)'(carrier_integrator_i);
+  assign outside_window  = (integrator_wide > window_high_q) || (integrator_wide < window_low_q);
+
+  // ---------------------------------------------------------------------------
   // FCW AND STEP
   // ---------------------------------------------------------------------------
   logic signed [FCW_WIDTH-1:0] next_fcw;
@@ -555,6 +584,7 @@ module bgl_acq_ctrl
       acq_crec_reseed_o      <= 1'b0;
       acq_crec_gear_o        <= 1'b0;
       acq_crec_hold_o        <= 1'b1;
+      acq_crec_lock_clear_o  <= 1'b0;
       acq_crec_m_hunt_o      <= MOD_QPSK;
       acq_fs_restart_o       <= 1'b0;
       acq_stat_events_o      <= '0;
@@ -598,6 +628,8 @@ module bgl_acq_ctrl
       if (seed_wait_end) begin
         acq_crec_hold_o <= 1'b0;
       end
+
+      acq_crec_lock_clear_o <= (state_q == ACQ_WARM) && outside_window;
 
       // cold search from the base FCW, also as a trial or after a failed warm search
       if (cold_entry) begin

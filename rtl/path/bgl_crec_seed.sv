@@ -12,6 +12,7 @@ module bgl_crec_seed
     input  logic        [                 3:0] lock_enter_i,
     input  logic        [                 3:0] lock_leave_i,
     input  logic                               reseed_i,
+    input  logic                               lock_clear_i,
     // symbols at loop stage 2
     input  logic                               symbol_valid_i,
     input  logic                               symbol_seed_start_i,
@@ -555,7 +556,7 @@ module bgl_crec_seed
       .threshold_i (lock_threshold_i),
       .enter_i     (lock_enter_i),
       .leave_i     (lock_leave_i),
-      .clear_i     (seed_state_q != SEED_TRACK),
+      .clear_i     ((seed_state_q != SEED_TRACK) || lock_clear_i),
       .term_valid_i(term_valid_q[2] && term_trig_q.lock),
       .term_i      (term_trig_q.cosine),
       .lock_o      (lock_o)

@@ -102,6 +102,7 @@ module bgl_demod_path
   logic                                    acq_crec_reseed;
   logic                                    acq_crec_gear;
   logic                                    acq_crec_hold;
+  logic                                    acq_crec_lock_clear;
   mod_e                                    acq_crec_m_hunt;
   logic                                    acq_crec_step_valid;
   logic signed     [        FCW_WIDTH-1:0] acq_crec_step;
@@ -233,6 +234,7 @@ module bgl_demod_path
       .acq_crec_reseed_i    (acq_crec_reseed),
       .acq_crec_gear_i      (acq_crec_gear),
       .acq_crec_hold_i      (acq_crec_hold),
+      .acq_crec_lock_clear_i(acq_crec_lock_clear),
       .acq_crec_m_hunt_i    (acq_crec_m_hunt),
       .acq_crec_step_valid_i(acq_crec_step_valid),
       .acq_crec_step_i      (acq_crec_step),
@@ -298,6 +300,7 @@ module bgl_demod_path
       .rst_ni                  (rst_ni),
       .cfg_i                   (cfg_i.acq),
       .m_acq_log2_i            (cfg_i.search.m_acq_log2),
+      .warm_window_i           (cfg_i.search.warm_window),
       .tick_i                  (tick_i),
       .sample_valid_i          (ingest_derot_valid),
       .blocked_i               (ingest_acq_blocked),
@@ -340,6 +343,7 @@ module bgl_demod_path
       .acq_crec_reseed_o       (acq_crec_reseed),
       .acq_crec_gear_o         (acq_crec_gear),
       .acq_crec_hold_o         (acq_crec_hold),
+      .acq_crec_lock_clear_o   (acq_crec_lock_clear),
       .acq_crec_m_hunt_o       (acq_crec_m_hunt),
       .acq_crec_step_valid_o   (acq_crec_step_valid),
       .acq_crec_step_o         (acq_crec_step),

@@ -41,6 +41,7 @@ module bgl_carrier_tb
       .acq_crec_reseed_i    (reseed_i),
       .acq_crec_gear_i      (gear_i),
       .acq_crec_hold_i      (hold_i),
+      .acq_crec_lock_clear_i(1'b0),
       .acq_crec_m_hunt_i    (mod_e'(m_hunt_i)),
       .acq_crec_step_valid_i(step_valid_i),
       .acq_crec_step_i      (step_i),

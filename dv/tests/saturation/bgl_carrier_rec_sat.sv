@@ -37,6 +37,7 @@ module bgl_carrier_rec_sat
       .acq_crec_reseed_i    (acq_crec_reseed_i),
       .acq_crec_gear_i      (acq_crec_gear_i),
       .acq_crec_hold_i      (acq_crec_hold_i),
+      .acq_crec_lock_clear_i(1'b0),
       .acq_crec_m_hunt_i    (acq_crec_m_hunt_i),
       .acq_crec_step_valid_i(acq_crec_step_valid_i),
       .acq_crec_step_i      (acq_crec_step_i),
