@@ -483,6 +483,10 @@ write the points as cover properties and keep covergroups out of the checkers.
      - the carrier is held in ``ACQ_WARM`` for the seed wait after a gap
        past ``phase_gap_ticks``
      - ``acq_ctrl::ctrl_blockage``
+   * - ``u_bgl_acq_ctrl_sva.lock_clear_in_warm``
+     - the carrier lock detector is held clear in ``ACQ_WARM`` with the loop
+       outside the window
+     - ``acq_ctrl::ctrl_warm_window_lock``
 
 .. list-table:: Reset
    :header-rows: 1

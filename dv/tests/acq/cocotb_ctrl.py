@@ -11,7 +11,7 @@ INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "sea
           "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
           "frame_locked_i", "frame_uw_found_i", "frame_confirm_i", "frame_confirm_mod_i",
           "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i", "store_acq_order_i",
-          "store_acq_rate_i")
+          "store_acq_rate_i", "warm_window_i")
 
 # parameters of the bench build (test_acq.py): sample valids, then cycles, from an FCW move to its step
 STEP_DELAY_SAMPLES = 6
@@ -36,6 +36,9 @@ PREDICT_CYCLES = 35
 
 # sample valids for which a warm start past the timing gap limit holds the carrier
 SEED_WAIT_SAMPLES = 320
+
+# SEARCH_WINDOW at reset, +-Rs/128
+WARM_WINDOW = 1 << 23
 
 # acq_cfg_t fields, least significant first: (name, width)
 CFG_FIELDS = [("store_beta_shift", 4), ("store_alpha_shift", 4), ("store_update_log2", 4),
@@ -81,6 +84,7 @@ class Bench:
     async def begin(self, m_acq_log2=0):
         await start(self.dut, 200_000, INPUTS)
         self.dut.m_acq_log2_i.value = m_acq_log2
+        self.dut.warm_window_i.value = WARM_WINDOW
         cocotb.start_soon(self.ticks())
         cocotb.start_soon(self.samples())
         cocotb.start_soon(self.carrier())
@@ -107,13 +111,16 @@ class Bench:
             await RisingEdge(self.dut.clk_i)
 
     async def carrier(self):
-        """Carrier lock as carrier recovery gives it: a reseed clears it from its third cycle on."""
+        """Carrier lock as carrier recovery gives it: a reseed clears it from its third cycle on,
+        and a lock clear from its second cycle on, for as long as it lasts."""
         down = []
+        clear = [0, 0]
         while True:
             await RisingEdge(self.dut.clk_i)
             if int(self.dut.acq_crec_reseed_o.value):
                 down = [False, False] + [True] * RESEED_LOCK_CYCLES
-            cleared = down.pop(0) if down else False
+            clear = [clear[1], int(self.dut.acq_crec_lock_clear_o.value)]
+            cleared = (down.pop(0) if down else False) or clear[0]
             self.dut.carrier_lock_i.value = 0 if cleared else self.carrier_lock
 
     async def offset_store(self):
@@ -174,6 +181,7 @@ class Bench:
                 reseed=int(dut.acq_crec_reseed_o.value),
                 crec_gear=int(dut.acq_crec_gear_o.value),
                 crec_hold=int(dut.acq_crec_hold_o.value),
+                lock_clear=int(dut.acq_crec_lock_clear_o.value),
                 m_hunt=int(dut.acq_crec_m_hunt_o.value),
                 fs_restart=int(dut.acq_fs_restart_o.value),
                 reload=int(dut.acq_ingest_reload_o.value),
@@ -187,6 +195,8 @@ class Bench:
                 store_restart=int(dut.acq_store_restart_o.value),
                 total=dut.acq_store_total_fcw_o.value.to_signed(),
             )
+            if now["lock_clear"] and (previous is None or previous["state"] != WARM):
+                self.errors.append(f"cycle {self.cycle}: carrier lock cleared outside a warm search")
             if previous is not None:
                 if now["fcw"] != previous["fcw"] and now["state"] == TRACK and previous["state"] == TRACK:
                     self.errors.append(f"cycle {self.cycle}: FCW moved while tracking")
@@ -1083,4 +1093,74 @@ async def ctrl_short_gap_settling(dut):
     dut.blocked_i.value = 0
     entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "cold search after a long gap")
     assert entry["state"] == COLD and bench.pulses("store_restart", mark)
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_warm_window_lock(dut):
+    """During a warm search the carrier lock detector is held clear while the loop integrator lies
+    past SEARCH_WINDOW (at most Rs/8) from the prediction, so such a lock takes no tracking gear;
+    the window edge itself is inside, and nothing is cleared outside a warm search."""
+    bench = Bench(dut)
+    await bench.begin()
+    fcw = await bench.acquire(RS_8 // 5)
+    dut.frame_locked_i.value = 1
+
+    async def warm_start():
+        dut.blocked_i.value = 1
+        await bench.settle()
+        await bench.cycles(60 * TICK_CYCLES)
+        dut.blocked_i.value = 0
+        entry = await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "warm search start")
+        await bench.locks(timing=0, carrier=0)
+        await bench.cycles(RESEED_LOCK_CYCLES)
+        return entry
+
+    async def offset(value):
+        dut.carrier_integrator_i.value = value & 0xFFFFFFFF
+        return await bench.settle()
+
+    bench.store[0] = (fcw, MOD_QPSK)
+    entry = await warm_start()
+    assert not entry["lock_clear"]
+    for value, outside in ((WARM_WINDOW, False), (WARM_WINDOW + 1, True), (-WARM_WINDOW, False),
+                           (-WARM_WINDOW - 1, True), (3 * WARM_WINDOW, True), (0, False)):
+        entry = await offset(value)
+        assert entry["state"] == WARM and entry["lock_clear"] == outside, (value, entry)
+
+    # a lock past the window is cleared and takes no gear, one inside the window does
+    await offset(3 * WARM_WINDOW)
+    entry = await bench.locks()
+    await bench.cycles(20)
+    entry = bench.log[-1]
+    assert entry["state"] == WARM and entry["lock_clear"] and not entry["crec_gear"], entry
+    assert entry["timing_gear"], "the timing lock is not the window's business"
+    assert int(dut.carrier_lock_i.value) == 0
+    entry = await offset(WARM_WINDOW // 2)
+    await bench.cycles(4)
+    entry = bench.log[-1]
+    assert entry["state"] == WARM and not entry["lock_clear"] and entry["crec_gear"], entry
+
+    # the failed search goes cold and the clear ends with the warm search
+    await offset(3 * WARM_WINDOW)
+    await bench.search_result(0, 0)
+    entry = await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
+    assert entry["state"] == COLD and entry["events"] == 1 << EV_WARM_FAIL
+    await bench.cycles(4)
+    assert not bench.log[-1]["lock_clear"]
+    await offset(0)
+    fcw = await bench.acquire(RS_8 // 7, started=True)
+
+    # a window past Rs/8 is searched to Rs/8 only; a warm result ends the clear
+    dut.warm_window_i.value = 0xFFFF_FFFF
+    bench.store[0] = (fcw, MOD_QPSK)
+    await warm_start()
+    entry = await offset(RS_8)
+    assert entry["state"] == WARM and not entry["lock_clear"], entry
+    entry = await offset(RS_8 + 1)
+    assert entry["state"] == WARM and entry["lock_clear"], entry
+    await bench.search_result(1, 100)
+    entry = await bench.until(lambda e: e["state"] == SETTLE, 20, "warm result")
+    await bench.cycles(4)
+    assert not bench.log[-1]["lock_clear"] and bench.log[-1]["state"] == SETTLE
     bench.check()
