@@ -219,8 +219,10 @@ Lock is entered after ``lock_enter`` consecutive windows above threshold and
 left after ``lock_leave`` consecutive windows below it. A setting of 0 acts
 as 1, and the register resets to enter 1 and leave 8. The run of windows
 starts again at every change of lock. ``crec_acq_lock_o`` changes only at the
-end of a window, and a reseed, or any seed state other than tracking, clears
-the lock, the run and the window sum. We suggest a threshold of 0x2000
+end of a window, and a reseed, any seed state other than tracking or
+``acq_crec_lock_clear_i`` clears the lock, the run and the window sum. The
+acquisition controller raises ``acq_crec_lock_clear_i`` during a warm search
+while the loop lies outside the searched window. We suggest a threshold of 0x2000
 (0.25). A single window at Es/N0 6 dB falls below it for QPSK about one time
 in six, which is why the detector leaves lock only after several windows:
 
