@@ -438,10 +438,10 @@ module bgl_acq_ctrl
   // ---------------------------------------------------------------------------
   // WARM WINDOW
   // ---------------------------------------------------------------------------
-  // The FCW stays at the prediction until the warm result, so the integrator is the loop's
-  // distance from it. Past the window the search cannot find the loop's line, and a loop still
-  // pulling in there can hold a lock on a slipping phase, so the carrier lock detector is held
-  // clear until the loop is back inside or the search is over.
+  // The carrier lock detector is held clear while the loop lies outside the window of a warm
+  // search, because the search cannot take that line and a lock there, often one on a loop still
+  // slipping, would be dropped with the failed search. The FCW stays at the prediction until the
+  // warm result, so the integrator is the loop's distance from it.
   logic signed [FCW_WIDTH:0] window_high_q;
   logic signed [FCW_WIDTH:0] window_low_q;
   logic signed [FCW_WIDTH:0] integrator_wide;
