@@ -20,6 +20,11 @@ module bgl_freq_search
   // so the guard only clears the M-th power pipeline of the previous gain.
   localparam int unsigned GUARD_SAMPLES = 16;
   localparam int unsigned BIN_FCW_LOG2 = 24;
+  localparam logic [1:0] M8_LOG2 = 2'd3;
+  // An eighth-power line at the Es/N0 of 8PSK traffic stands only a few dB above the noise of one
+  // frame, so one frame often shows a noise bin of the warm window as its peak or leaves the line
+  // under the threshold. A warm search with M = 8 therefore accumulates at least eight frames.
+  localparam logic [5:0] WARM_M8_FRAMES = 6'd8;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -84,8 +89,15 @@ module bgl_freq_search
   logic   [ 1:0] m_log2_start;
   logic   [ 6:0] window_bins;
   logic   [31:0] window_shifted;
+  logic   [ 5:0] frames_config;
+  logic          frames_widen;
+  logic   [ 5:0] frames_start;
 
   assign m_log2_start = (acq_search_m_log2_i == 2'd0) ? 2'd2 : acq_search_m_log2_i;
+  assign frames_config = (cfg_i.search_frames == '0) ? 6'd1 : cfg_i.search_frames;
+  assign frames_widen = acq_search_warm_i && (m_log2_start == M8_LOG2) &&
+      (frames_config < WARM_M8_FRAMES);
+  assign frames_start = frames_widen ? WARM_M8_FRAMES : frames_config;
   assign window_shifted = cfg_i.warm_window >> (BIN_FCW_LOG2 - 32'(m_log2_start));
   assign window_bins = (window_shifted > 32'(8 << m_log2_start)) ? 7'(8 << m_log2_start) :
       7'(window_shifted);
@@ -110,7 +122,7 @@ module bgl_freq_search
       if (acq_search_start_i) begin
         state_q       <= S_GUARD;
         m_log2_q      <= m_log2_start;
-        frames_q      <= (cfg_i.search_frames == '0) ? 6'd1 : cfg_i.search_frames;
+        frames_q      <= frames_start;
         range_q       <= 7'((8 << m_log2_start) + 1);
         span_q        <= 7'(8 << m_log2_start);
         limit_q       <= acq_search_warm_i ? window_bins : 7'(8 << m_log2_start);
