@@ -572,7 +572,8 @@ read-write register. Bits not listed read as zero and ignore writes.
      - SEARCH
      - RW
      - 0x02000010
-     - [5:0] 64-symbol frames per search, [31:16] peak threshold over the
+     - [5:0] 64-symbol frames per search (0 counts as 1, and a warm
+       search with M = 8 takes at least 8), [31:16] peak threshold over the
        spectrum mean, Q8.8
    * - 0x01C
      - SEARCH_WINDOW
