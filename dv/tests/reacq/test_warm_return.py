@@ -9,8 +9,14 @@ from warm_return_cocotb import SEEDS
 HERE = Path(__file__).resolve().parent
 
 
-# the shared top build, so the ids are top::<test>
-@pytest.mark.parametrize("seed", SEEDS)
+# Seed 3 runs in make test, where its second return found nothing with one frame. The other
+# seeds make up the measurement of 96 returns and run with the targets. The shared top build, so
+# the ids are top::<test>.
+CI_SEED = 3
+
+
+@pytest.mark.parametrize("seed", [seed if seed == CI_SEED else pytest.param(seed, marks=pytest.mark.target)
+                                  for seed in SEEDS])
 def test_warm_return(seed):
     run("top", "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "warm_return_cocotb.py",
         f"warm_return_8psk_s{seed}", parameters={"NUM_PATHS": 1})
