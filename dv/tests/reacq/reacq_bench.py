@@ -599,7 +599,7 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     if bench.sparse:
         await bench.wait_position(bench.position + 64, 64 * (bench.sparse_cycles + 4), "sparse window end")
         bench.sparse = False
-    # the warm search ends about 200 symbols after the return, after the locks
+    # a warm search with M = 8 takes eight frames and ends about 820 symbols after the return
     last_return = max(return_samples.values())
     await bench.wait_position(last_return + 4 * COUNT_AFTER_SYMBOLS, 8 * COUNT_AFTER_SYMBOLS + 100_000,
                               "acquisition count")
@@ -628,7 +628,7 @@ def drift_errors(gap, paths):
     return errors
 
 
-COUNT_AFTER_SYMBOLS = 600
+COUNT_AFTER_SYMBOLS = 1000
 
 
 async def acquisition_counters(registers, path=0):
