@@ -159,12 +159,16 @@ pnr:
 GATE_NETLIST ?= $(BUILD)/synth/bgl_bdm/bgl_bdm.v
 GATE_TEST ?= stream_dense
 STDCELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+# Every simulator process is held under this many bytes of address space, so that a netlist too
+# large for the machine stops with an error instead of taking the memory of other jobs.
+GATE_MEMORY ?= 9000000000
 
-# one top-level test in Verilator on the netlist, with the cells read from their Liberty functions
+# one top-level test in Verilator on the netlist, with each cell replaced by its Liberty function
 gate-sim: venv
 	@test -s $(GATE_NETLIST) || { echo "gate-sim: netlist $(GATE_NETLIST) missing, run make synth first"; exit 1; }
+	@command -v prlimit > /dev/null || { echo "gate-sim: prlimit missing"; exit 1; }
 	BGL_GATE_NETLIST=$(abspath $(GATE_NETLIST)) BGL_GATE_TEST=$(GATE_TEST) \
-	  $(PYTHON) -m pytest -p no:cacheprovider dv/gate/test_gate.py
+	  prlimit --as=$(GATE_MEMORY) $(PYTHON) -m pytest -p no:cacheprovider dv/gate/test_gate.py
 
 # the netlist in Icarus with the ASAP7 cell models, from unknown state through reset
 gate-reset:

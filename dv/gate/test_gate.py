@@ -16,37 +16,44 @@ CASES = DV / "tests" / "top" / "bdm_cases.py"
 TESTCASE = os.environ.get("BGL_GATE_TEST", "stream_dense")
 CELL_LIBS = ["AO_RVT_SS_nldm_211120.lib.gz", "INVBUF_RVT_SS_nldm_220122.lib.gz", "OA_RVT_SS_nldm_211120.lib.gz",
              "SEQ_RVT_SS_nldm_220123.lib", "SIMPLE_RVT_SS_nldm_211120.lib.gz"]
-MACRO_LIBS = ["fakeram7_2048x39.lib", "fakeregfile_128x64.lib"]
+MACROS = ["fakeram7_2048x39", "fakeregfile_128x64"]
+
+# The model of half a million cells is cut into files and functions of bounded size for the two make
+# jobs of the C++ compile. The stats file gives Verilator's peak memory by stage.
+GATE_ARGS = ["--output-split", "10000", "--output-split-cfuncs", "1000", "--stats"]
 
 
-def liberty_files():
-    """The RVT cell libraries that make synth maps to, and the macro libraries."""
+def cell_libraries():
+    """The RVT cell libraries that make synth maps to."""
     if "FLOW_HOME" not in os.environ:
         pytest.fail("FLOW_HOME must point to OpenROAD-flow-scripts")
     platform = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lib" / "NLDM"
     cells = [platform / f"asap7sc7p5t_{name}" for name in CELL_LIBS]
-    macros = [platform / name for name in MACRO_LIBS]
-    missing = [str(path) for path in cells + macros if not path.exists()]
+    missing = [str(path) for path in cells if not path.exists()]
     if missing:
         pytest.fail(f"Liberty files missing: {missing}")
-    return cells, macros
+    return cells
 
 
-def flatten(out):
-    cells, macros = liberty_files()
-    env = dict(os.environ, BGL_GATE_TOP="bgl_bdm", BGL_GATE_NETLIST=str(NETLIST), BGL_GATE_OUT=str(out),
-               BGL_CELL_LIBS=" ".join(map(str, cells)), BGL_MACRO_LIBS=" ".join(map(str, macros)))
+def inline_cells(out):
+    """The netlist with every cell replaced by its Liberty function, which Verilator reads far
+    more cheaply than half a million cell instances."""
+    command = [sys.executable, str(GATE / "inline_cells.py"), "--netlist", str(NETLIST), "--out", str(out)]
+    for macro in MACROS:
+        command += ["--provided", macro]
+    command += [str(path) for path in cell_libraries()]
     log = out.with_suffix(".log")
-    result = subprocess.run(["yosys", "-q", "-l", str(log), "-c", str(GATE / "flatten.tcl")], env=env)
-    if result.returncode != 0 or not out.exists():
-        pytest.fail(f"yosys could not flatten {NETLIST}, see {log}")
+    with open(log, "w") as text:
+        result = subprocess.run(command, stdout=text, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        pytest.fail(f"the cells of {NETLIST} could not be inlined, see {log}")
 
 
 def test_gate_top():
     if not NETLIST.exists():
         pytest.fail(f"netlist {NETLIST} missing, run make synth first")
-    out = BUILD / "gate" / "bgl_bdm_flat.v"
+    out = BUILD / "gate" / "bgl_bdm_cells.v"
     out.parent.mkdir(parents=True, exist_ok=True)
-    flatten(out)
-    sources = [out, GATE / "fakeram7_2048x39.sv", GATE / "fakeregfile_128x64.sv"]
-    run("gate/top", "bgl_bdm", sources, CASES, TESTCASE, extra_env={"BGL_NUM_PATHS": "1"})
+    inline_cells(out)
+    sources = [out] + [GATE / f"{macro}.sv" for macro in MACROS]
+    run("gate/top", "bgl_bdm", sources, CASES, TESTCASE, extra_env={"BGL_NUM_PATHS": "1"}, extra_args=GATE_ARGS)
