@@ -170,16 +170,30 @@ gate-sim: venv
 	BGL_GATE_NETLIST=$(abspath $(GATE_NETLIST)) BGL_GATE_TEST=$(GATE_TEST) \
 	  prlimit --as=$(GATE_MEMORY) $(PYTHON) -m pytest -p no:cacheprovider dv/gate/test_gate.py
 
-# the netlist in Icarus with the ASAP7 cell models, from unknown state through reset
+# The netlist in Icarus with the ASAP7 cell models, from unknown state through reset. Every output
+# port of the netlist must be checked by the bench, a port width that differs from the bench's
+# fails, and a run that has not finished after GATE_RESET_SECONDS fails.
+GATE_RESET_SECONDS ?= 5400
 gate-reset:
 	@test -s $(GATE_NETLIST) || { echo "gate-reset: netlist $(GATE_NETLIST) missing, run make synth first"; exit 1; }
 	@test -d "$(STDCELL_MODELS)" || { echo "gate-reset: cell models missing, FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@command -v prlimit > /dev/null || { echo "gate-reset: prlimit missing"; exit 1; }
 	@mkdir -p $(BUILD)/gate
-	iverilog -g2012 -o $(BUILD)/gate/reset.vvp -s bgl_reset_bench rtl/common/bgl_pkg.sv \
+	@outputs=$$(sed -n '/^module bgl_bdm(/,/^endmodule/s/^ *output *\(\[[^]]*\] *\)\{0,1\}\([A-Za-z0-9_]*\);.*/\2/p' $(GATE_NETLIST)); \
+	  test -n "$$outputs" || { echo "gate-reset: no output port of bgl_bdm found in $(GATE_NETLIST)"; exit 1; }; \
+	  for port in $$outputs; do \
+	    grep -q "check_[a-z]*(\"$$port\"" dv/gate/bgl_reset_bench.sv || { echo "gate-reset: output $$port is not checked"; exit 1; }; \
+	  done; \
+	  echo "gate-reset: every one of the $$(echo $$outputs | wc -w) output ports is checked"
+	prlimit --as=$(GATE_MEMORY) iverilog -g2012 -o $(BUILD)/gate/reset.vvp -s bgl_reset_bench rtl/common/bgl_pkg.sv \
 	  dv/gate/bgl_reset_bench.sv dv/gate/fakeram7_2048x39.sv dv/gate/fakeregfile_128x64.sv \
 	  $(GATE_NETLIST) $(wildcard $(STDCELL_MODELS)/*RVT*.v) $(STDCELL_MODELS)/empty.v \
-	  2> >(grep -v "ifnone with an edge-sensitive path" >&2)
-	vvp -n $(BUILD)/gate/reset.vvp | tee $(BUILD)/gate/reset.log; status=$${PIPESTATUS[0]}; \
+	  2> $(BUILD)/gate/reset_compile.log; status=$$?; \
+	  grep -v "ifnone with an edge-sensitive path" $(BUILD)/gate/reset_compile.log >&2; \
+	  test $$status -eq 0 || exit 1; \
+	  ! grep -Eq "expects [0-9]+ bit.*given" $(BUILD)/gate/reset_compile.log || { echo "gate-reset: a port width differs"; exit 1; }
+	timeout $(GATE_RESET_SECONDS) prlimit --as=$(GATE_MEMORY) vvp -n $(BUILD)/gate/reset.vvp | tee $(BUILD)/gate/reset.log; \
+	  status=$${PIPESTATUS[0]}; \
 	  grep -q '^PASS' $(BUILD)/gate/reset.log && exit $$status; exit 1
 
 clean:

@@ -104,6 +104,16 @@ module bgl_reset_bench;
     end
   endtask
 
+  // a data output counts only while its valid is asserted
+  task automatic check_payload(input string name, input logic valid, input logic [31:0] value);
+    if (valid === 1'b1 && $isunknown(value)) begin
+      if (unknown_cycles < 20) begin
+        $display("FAIL at %0t ps: %s is %h with its valid asserted", $time, name, value);
+      end
+      unknown_cycles++;
+    end
+  endtask
+
   always @(negedge clk) begin
     if (checking) begin
       check_known("s_axis_sample_tready", 2'(s_axis_sample_tready));
@@ -117,6 +127,12 @@ module bgl_reset_bench;
       check_known("s_axil_rvalid", 2'(s_axil_rvalid));
       check_known("s_axil_rresp", s_axil_rresp);
       check_known("irq_o", 2'(irq));
+      check_payload("m_axis_data_tdata", m_axis_data_tvalid, 32'(m_axis_data_tdata));
+      check_payload("m_axis_data_tuser", m_axis_data_tvalid, 32'(m_axis_data_tuser));
+      check_payload("m_axis_data_tlast", m_axis_data_tvalid, 32'(m_axis_data_tlast));
+      check_payload("m_axis_report_tdata", m_axis_report_tvalid, m_axis_report_tdata);
+      check_payload("m_axis_report_tlast", m_axis_report_tvalid, 32'(m_axis_report_tlast));
+      check_payload("s_axil_rdata", s_axil_rvalid, s_axil_rdata);
     end
   end
 
