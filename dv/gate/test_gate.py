@@ -37,8 +37,13 @@ def cell_libraries():
 
 def inline_cells(out):
     """The netlist with every cell replaced by its Liberty function, which Verilator reads far
-    more cheaply than half a million cell instances."""
-    command = [sys.executable, str(GATE / "inline_cells.py"), "--netlist", str(NETLIST), "--out", str(out)]
+    more cheaply than half a million cell instances.
+
+    The bench makes every signal of bgl_bdm public, which in a flat netlist is every net. The
+    netlist module is therefore renamed and held in a bgl_bdm of ports alone.
+    """
+    command = [sys.executable, str(GATE / "inline_cells.py"), "--netlist", str(NETLIST), "--out", str(out),
+               "--top", "bgl_bdm"]
     for macro in MACROS:
         command += ["--provided", macro]
     command += [str(path) for path in cell_libraries()]
