@@ -101,6 +101,11 @@ def inline_netlist(netlist, models, out, top=None, suffix=""):
                 continue
             match = INSTANCE.match(line)
             if not match or match.group(1) == "assign":
+                # Yosys writes an instance over several lines, and one written otherwise would
+                # pass through here and leave the simulator without its module
+                first = stripped.split("(")[0].split()
+                if first and first[0] in models:
+                    raise LibertyError(f"cell instance not in the form Yosys writes: {stripped[:80]!r}")
                 out.write(line)
                 continue
             cell, instance = match.groups()
@@ -164,4 +169,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except LibertyError as error:
+        print(f"inline_cells: {error}")
+        sys.exit(1)
