@@ -13,6 +13,9 @@ from bgl_sim import BUILD, run  # noqa: E402
 GATE = Path(__file__).resolve().parent
 NETLIST = Path(os.environ.get("BGL_GATE_NETLIST", BUILD / "synth" / "bgl_bdm" / "bgl_bdm.v"))
 CASES = DV / "tests" / "top" / "bdm_cases.py"
+# The cocotb runner hands this process's sys.path to the simulator as its PYTHONPATH, so the folder of
+# the test module must be on it.
+sys.path.insert(0, str(CASES.parent))
 TESTCASE = os.environ.get("BGL_GATE_TEST", "stream_dense")
 CELL_LIBS = ["AO_RVT_SS_nldm_211120.lib.gz", "INVBUF_RVT_SS_nldm_220122.lib.gz", "OA_RVT_SS_nldm_211120.lib.gz",
              "SEQ_RVT_SS_nldm_220123.lib", "SIMPLE_RVT_SS_nldm_211120.lib.gz"]
