@@ -648,7 +648,10 @@ Gate-level checks
 
 Two make targets check the netlist of ``syn/synth.sh bgl_bdm``, the whole
 single-path build. Both take ``GATE_NETLIST``, by default
-``build/synth/bgl_bdm/bgl_bdm.v``, and fail when it is missing. The macros are
+``build/synth/bgl_bdm/bgl_bdm.v``, and fail when it is missing. Every
+simulator process runs under an address-space limit of ``GATE_MEMORY`` bytes
+(``prlimit``, 9 GB by default), so a netlist too large for the machine stops
+with an error instead of taking the memory of other jobs. The macros are
 simulated with the models in ``dv/gate``, which follow the pins of the
 Liberty files: ``fakeram7_2048x39`` is one port with no write mask, and
 ``fakeregfile_128x64`` has one read and one write port with a bit mask. Their
@@ -659,26 +662,120 @@ read data holds while no read is made, as in the behavioural branch of
   (``stream_dense`` of ``dv/tests/top/bdm_cases.py`` by default, or
   ``GATE_TEST``), a cold start and four frames decoded end to end from
   samples. Verilator cannot run the UDP tables of the ASAP7 cell models, so
-  ``dv/gate/flatten.tcl`` first reads the cells from their Liberty functions
-  in Yosys (``read_liberty -ignore_miss_func``), flattens the netlist and
-  writes it as plain logic.
+  ``dv/gate/inline_cells.py`` first replaces every standard cell by its
+  Liberty function on the nets of the instance: a gate becomes one
+  continuous assignment and a flop one always block. The functions and flop
+  groups are read from the RVT SS Liberty files by
+  ``dv/gate/liberty_cells.py``. The macros stay instances. The netlist module
+  is renamed ``bgl_bdm_cells`` and placed in a ``bgl_bdm`` that has the ports
+  alone, because the top-level bench makes every signal of ``bgl_bdm``
+  public, and in a flat netlist that is every net.
 - ``make gate-reset`` runs ``dv/gate/bgl_reset_bench.sv`` on the netlist in
   Icarus with the ASAP7 cell models (``*RVT*.v`` and ``empty.v``), in which
   every flop starts unknown. The clock runs for four cycles, reset is held for
   16 cycles and released, and every control output (sample ``tready``, data
   and report ``tvalid``, the five AXI4-Lite ready and valid outputs, ``bresp``,
   ``rresp`` and ``irq_o``) must be 0 or 1 from the last reset cycle for 512
-  cycles.
+  cycles. A data output (``tdata``, ``tuser`` and ``tlast`` of both streams,
+  and ``rdata``) must be known whenever its valid is asserted. Before the run
+  the target reads the output ports of ``bgl_bdm`` in the netlist and fails
+  if the bench does not check one of them. It also fails on a port whose
+  width differs from the bench's, on an Icarus error, and on a run that has
+  not finished after ``GATE_RESET_SECONDS`` (5,400 s).
 
-``make gate-reset`` passes on the whole single-path netlist of ``b8496c1``
-(472,276 cells, see Whole builds): every control output is known from the last
-reset cycle for 512 cycles. ``make gate-sim`` was not run on it, so no burst
-has been decoded by the netlist. Earlier the reset bench was run on a
-hand-written stand-in for ``bgl_bdm`` (it passes with known outputs and fails
-with an unknown ``rresp``), and the cell models were run in Icarus on the
-routed netlist of ``bgl_acq_ctrl``: with reset none of its 25 outputs was
-unknown in 200 cycles, and without reset they stayed unknown, so the models
-start from X as intended.
+We tried the reset target on hand-written stand-ins for ``bgl_bdm``. It
+passes with every output known, and it fails with an unknown ``irq_o``, with
+an unknown ``rresp`` bit, with unknown report data while its ``tvalid`` is
+asserted, with an extra output port, with a two-bit sample ``tvalid``, with a
+truncated netlist and with no netlist. The cell models were earlier run in
+Icarus on the routed netlist of ``bgl_acq_ctrl``: with reset none of its 25
+outputs was unknown in 200 cycles, and without reset they stayed unknown, so
+the models start from X as intended.
+
+Memory of the Verilator build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Flattening the netlist with Yosys after ``read_liberty -ignore_miss_func``
+was stopped at 12.5 GB while Verilator was still elaborating. We then measured
+three ways of giving Verilator the cells on two unit netlists of
+``syn/synth.sh``, made from this tree. Each row is ``verilator --cc`` with
+``-O2 --x-assign unique --x-initial unique`` as in the benches. The rows of one
+module per cell were run with and without ``--assert --timing``, which made no
+difference. The memory is the largest resident set from ``/usr/bin/time -v``
+(MiB), on a machine at a load of 10 to 25.
+
+==================  ======  ==========================================  ========  =========
+Netlist             Cells   Cells given to Verilator                    Memory    Verilator
+                                                                        (MiB)     time (s)
+==================  ======  ==========================================  ========  =========
+``bgl_acq_ctrl``    2,952   one module per cell, from Liberty           72        4
+``bgl_acq_ctrl``    2,952   inlined (``inline_cells.py``)               43        2
+``bgl_demapper``    21,178  flattened by Yosys from Liberty             515       47
+``bgl_demapper``    21,178  one module per cell, from Liberty           337       32
+``bgl_demapper``    21,178  the same with ``-fno-dfg``                  336       31
+``bgl_demapper``    21,178  the same with ``-fno-inline``               437       30
+``bgl_demapper``    21,178  the same with ``-O0``                       498       37
+``bgl_demapper``    21,178  inlined (``inline_cells.py``)               160       21
+==================  ======  ==========================================  ========  =========
+
+The inlined netlist grows by about 6.6 KiB per cell, and each cell is one
+statement with no ports. The whole netlists took 3,145 MiB (472,541 cells)
+and 3,203 MiB (481,766 cells) in Verilator. A first build of the whole
+netlist with every net public reached 4,401 MiB and wrote a symbol table of
+75 MB, which is why the netlist module is held in a ``bgl_bdm`` of ports
+alone. Turning off the DFG optimization or the module
+inlining of Verilator saved nothing. The C++ compile of the inlined
+``bgl_demapper`` took 100 s with two make jobs, at most 240 MiB per compiler
+process.
+
+The inliner was compared with Yosys's own reading of the same Liberty files
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct`` after ``async2sync``,
+so the asynchronous set and reset are compared as synchronous). A netlist
+with one instance of each of the 186 modelled cells and the netlist of
+``bgl_acq_ctrl`` both proved equal. This comparison was run by hand and is not
+a make target.
+
+Results
+~~~~~~~
+
+The checks were run on the whole single-path netlists of two commits, with
+the benches and tests of ``6985a02``. The netlist of ``c6fd274`` has 472,541
+cells. Its RTL differs from that of ``6985a02`` in 22 files, so its rows
+check that netlist against the tests of the later tree. The netlist of
+``6985a02`` has 481,766 cells and +575.9 ps of worst slack. Times are wall
+clock on a machine shared with two layouts, a reacquisition campaign and
+other builds, at a load of about 23 on eight cores. Memory is the largest
+resident set of one process.
+
+=====================  ===========  ==========================================  ==========  ========
+Target                 Netlist      Result                                      Wall time   Memory
+                                                                                            (GiB)
+=====================  ===========  ==========================================  ==========  ========
+``make gate-reset``    ``c6fd274``  passes, every output known from the last    8 min 53 s  4.9
+                                    reset cycle for 512 cycles
+``make gate-sim``      ``c6fd274``  ``stream_dense`` passes (see below)          55 min      3.1
+``make gate-reset``    ``6985a02``  passes, every output known from the last    3 min 46 s  5.0
+                                    reset cycle for 512 cycles
+``make gate-sim``      ``6985a02``  not finished (see below)                    n/a         3.1
+=====================  ===========  ==========================================  ==========  ========
+
+On ``c6fd274`` the first ``make gate-sim`` built the model and then failed,
+because the simulator could not import the test module (its folder was not
+on the path that the cocotb runner hands to the simulator). That was fixed in
+``dv/gate/test_gate.py``, and the model already built was run once more
+through the cocotb runner outside make, with the same test, seed and
+arguments. ``stream_dense`` passed: 41,764 cycles of samples, a cold start
+and the strict frames after the lock allowance decoded and scored against the
+model, with the reports and decoder counters checked. The row gives the build
+of the failed run (Verilator 553 s at a peak of 3,145 MiB, then 43 minutes of
+C++ with two make jobs) and the 141 s run. The simulation itself took 292 MiB.
+``make gate-reset`` had passed before on the netlist of ``b8496c1`` (472,276
+cells).
+
+On ``6985a02`` Verilator finished in 487 s at a peak of 3,203 MiB, and the
+run was stopped in the C++ compile after a few minutes, because at the rate
+of the ``c6fd274`` build it would have needed about 45 minutes more. No burst
+has been decoded by the netlist of ``6985a02``.
 
 Not run
 -------
@@ -688,4 +785,6 @@ Not run
 - Hold, the fast corner, recovery and removal are checked in layout only, and
   only ``bgl_acq_ctrl`` and ``bgl_deinterleaver`` have finished layouts (see
   Layout results).
-- ``make gate-sim`` was not run on the whole netlist (see Gate-level checks).
+- ``make gate-sim`` was not run to its end on the netlist of ``6985a02``, and
+  the run that passed on ``c6fd274`` was made outside make (see Gate-level
+  checks).
