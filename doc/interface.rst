@@ -1088,15 +1088,28 @@ entry was invalid) and valid is set. Every later write is an alpha-beta step
 with the STORE fields, f_p = fcw + (drift * 2^U) >>> 16, r = f_m - f_p,
 fcw = f_p + (r >>> alpha) and drift = drift + ((r << 16) >>> (beta + U))
 saturated to 32 bits, with arithmetic shifts. The measured total frequency
-f_m is the derotator FCW plus the carrier loop integrator, taken at the tick
-(an FCW step that has not reached the loop yet is not counted). Both kinds of write
-set STORE_STAMP to the tick count, clear stale, take PATH_TIMING_RATE into
-STORE_INFO[31:12] and raise the order to the modulation of the last accepted
-header if that is higher. An accepted header also raises the order of a
-valid entry at once, and writes nothing else. A register write of the entry
+f_m is the derotator FCW plus the carrier loop integrator in the cycle of the
+tick that ends the interval (an FCW step that has not reached the loop yet is
+not counted). Both kinds of write take PATH_TIMING_RATE of that cycle into
+STORE_INFO[31:12], set STORE_STAMP to the count of that tick (the value
+TICK_COUNT holds from the cycle after it), clear stale and raise the order to
+the modulation of the last accepted header if that is higher. The write lands
+five cycles after the tick, and ticks that come in between change neither
+the stamp nor the values written. An accepted header also raises the order of
+a valid entry at once, and writes nothing else. A register write of the entry
 while the path learns, or a write that drops an update (see Requests that
 meet), makes the next write a re-anchor. A step whose drift saturates is
 counted in PATH_SATURATIONS and sets PATH_SAT_MASK bit 36.
+
+The tick that ends an interval belongs to it, so learning must still hold in
+the cycle of that tick. A lock that falls in that cycle, or any other
+withdrawal there, means the interval was not held whole: nothing is written
+for it, and the next write is a re-anchor. A withdrawal in any later cycle
+leaves the write to land, because f_m was taken while both locks held.
+PATH_STATE shows each lock one cycle after the cycle it describes. The write
+is therefore made exactly when PATH_STATE[4] and [5] are both still set in
+the first cycle in which TICK_COUNT holds the count of the tick, and a lock
+bit that first reads 0 in that cycle drops it.
 
 The reset values of STORE and STALE are derived in the acquisition notes
 (Offset store) from the carrier loop's noise, the longest gap of 2 s and the

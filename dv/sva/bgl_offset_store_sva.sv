@@ -22,6 +22,7 @@ module bgl_offset_store_sva
     input logic                                 update_anchor_q,
     input logic         [STORE_INDEX_WIDTH-1:0] update_entry_q,
     input logic signed  [        FCW_WIDTH-1:0] update_measured_q,
+    input logic signed  [        FCW_WIDTH-1:0] acq_store_total_fcw_i,
     input logic         [                  3:0] saturate_o,
     input logic                                 acq_store_predict_i,
     input logic                                 store_acq_predict_done_o,
@@ -169,6 +170,10 @@ module bgl_offset_store_sva
       acq_store_track_i && timing_held && crec_held && !withdraw && confirm_seen_q
   ));
 
+  // trust still holds in the cycle of the tick that ends the interval
+  assert property (update_start |-> acq_store_track_i && timing_held && crec_held && !withdraw &&
+                   confirm_seen_q);
+
   // an update starts only at the end of a whole interval of trust
   assert property (update_start |-> trust_q && tick_i &&
                    trusted_ticks_q + 17'd1 >= (17'd1 << update_log2_i));
@@ -197,6 +202,28 @@ module bgl_offset_store_sva
   assert property (anchor_check_q |-> entries_q[anchor_entry_q].fcw == anchor_fcw_q &&
                    entries_q[anchor_entry_q].drift == anchor_drift_q);
 
+  // STAMP
+  // The count moves at the end of the tick's cycle, so the count of the
+  // update's tick is the one of the cycle after it, whatever ticks follow.
+  logic                  start_seen_q;
+  logic [TICK_WIDTH-1:0] stamp_tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_seen_q <= 1'b0;
+      stamp_tick_q <= '0;
+    end else begin
+      start_seen_q <= update_start;
+      if (start_seen_q) begin
+        stamp_tick_q <= tick_count_i;
+      end
+    end
+  end
+
+  // the frequency is the one measured at the tick, and the stamp is the tick's count
+  assert property (update_start |=> update_measured_q == $past(acq_store_total_fcw_i));
+  assert property (update_write |=> entries_q[$past(update_entry_q)].stamp == $past(stamp_tick_q));
+
   // a saturation flag belongs to an alpha-beta write
   assert property (saturate_o[0] |-> $past(update_write && !update_anchor_q));
   assert property (saturate_o[3:1] == '0);
@@ -216,8 +243,22 @@ module bgl_offset_store_sva
         (regs_write && regs_entry == STORE_INDEX_WIDTH'(e)) ||
         (update_write && update_entry_q == STORE_INDEX_WIDTH'(e))
     ));
-    // stale falls only with a write, which stamps the entry
-    assert property ($fell(stale_q[e]) |-> entries_q[e].stamp == $past(tick_count_i));
+    // stale falls only with a write, which stamps the entry: a register write with the present
+    // count and an update with the count of its tick
+    assert property ($fell(
+        stale_q[e]
+    ) && $past(
+        regs_write && regs_entry == STORE_INDEX_WIDTH'(e)
+    ) |-> entries_q[e].stamp == $past(
+        tick_count_i
+    ));
+    assert property ($fell(
+        stale_q[e]
+    ) && !$past(
+        regs_write && regs_entry == STORE_INDEX_WIDTH'(e)
+    ) |-> entries_q[e].stamp == $past(
+        stamp_tick_q
+    ));
     assert property ($rose(stale_q[e]) |-> $past(stale_ticks_i) != '0);
   end
 
@@ -258,6 +299,7 @@ bind bgl_offset_store bgl_offset_store_sva u_bgl_offset_store_sva (
     .update_anchor_q         (update_anchor_q),
     .update_entry_q          (update_entry_q),
     .update_measured_q       (update_measured_q),
+    .acq_store_total_fcw_i   (acq_store_total_fcw_i),
     .saturate_o              (saturate_o),
     .acq_store_predict_i     (acq_store_predict_i),
     .store_acq_predict_done_o(store_acq_predict_done_o),

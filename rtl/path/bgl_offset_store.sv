@@ -101,6 +101,7 @@ module bgl_offset_store
   logic same_carrier;
   logic trust_withdraw;
   logic confirmed_q;  // confirm since the last withdrawal
+  logic trust_now;  // trust in this cycle, the tick's own included
   logic trust_q;
 
   assign timing_held = acq_store_timing_gear_i && timing_store_lock_i;
@@ -108,6 +109,7 @@ module bgl_offset_store
   assign same_carrier = (cfg_i.carrier_select == acq_store_carrier_i);
   assign trust_withdraw = acq_store_restart_i || !same_carrier || (acq_store_carrier_i != carrier_q) ||
       (timing_held_q && !timing_held) || (crec_held_q && !crec_held);
+  assign trust_now = confirmed_q && !trust_withdraw && acq_store_track_i && timing_held && crec_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,7 +129,7 @@ module bgl_offset_store
         confirmed_q <= 1'b1;
       end
 
-      trust_q <= confirmed_q && !trust_withdraw && acq_store_track_i && timing_held && crec_held;
+      trust_q <= trust_now;
     end
   end
 
@@ -138,13 +140,15 @@ module bgl_offset_store
   // prediction over the interval, residual, new frequency and drift term, new
   // drift. All shifts are arithmetic and round toward minus infinity. The
   // first write after trust begins re-anchors the entry instead, so the time
-  // since its last write is never taken as one interval.
+  // since its last write is never taken as one interval. The tick that ends an
+  // interval belongs to it, so a withdrawal in the tick's own cycle drops the
+  // update.
   logic [UPDATE_COUNT_WIDTH-1:0] update_ticks_q;
   logic                          update_due;
   logic [UPDATE_COUNT_WIDTH-1:0] update_last;
 
   assign update_last = UPDATE_COUNT_WIDTH'((1 << cfg_i.store_update_log2) - 1);
-  assign update_due  = trust_q && tick_i && (update_ticks_q == update_last);
+  assign update_due  = trust_q && trust_now && tick_i && (update_ticks_q == update_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,6 +171,7 @@ module bgl_offset_store
   logic         [                  4:0] update_beta_q;  // beta + U
   mod_e                                 update_order_q;
   timing_rate_t                         update_rate_q;
+  logic         [       TICK_WIDTH-1:0] update_stamp_q;
   logic signed  [        FCW_WIDTH-1:0] update_fcw_q;
   logic signed  [        FCW_WIDTH-1:0] update_drift_q;
   logic signed  [        FCW_WIDTH-1:0] update_measured_q;
@@ -261,6 +266,7 @@ module bgl_offset_store
       update_beta_q         <= '0;
       update_order_q        <= MOD_BPSK;
       update_rate_q         <= '0;
+      update_stamp_q        <= '0;
       update_fcw_q          <= '0;
       update_drift_q        <= '0;
       update_measured_q     <= '0;
@@ -294,8 +300,11 @@ module bgl_offset_store
         update_measured_q <= acq_store_total_fcw_i;
       end
 
-      // prediction
+      // Prediction. The stamp is taken here, one cycle after the tick, because
+      // the count holds that tick from this cycle and no later tick can have
+      // moved it yet.
       if (update_stage_q[0]) begin
+        update_stamp_q     <= tick_count_i;
         update_predicted_q <= update_fcw_q + drift_interval;
       end
 
@@ -395,7 +404,7 @@ module bgl_offset_store
               acq_store_confirm_i && acq_store_carrier_i == STORE_INDEX_WIDTH'(e)
           );
           entries_q[e].rate <= update_rate_q;
-          entries_q[e].stamp <= tick_count_i;
+          entries_q[e].stamp <= update_stamp_q;
           stale_q[e] <= 1'b0;
           if (update_anchor_q) begin
             entries_q[e].fcw   <= update_measured_q;

@@ -188,7 +188,9 @@ class OffsetStore:
         self.track = track
 
     def tick(self):
-        """One tick_i while the tracker may run; True when an update is due."""
+        """One tick_i while the tracker may run; True when an update is due. The tick that ends an
+        interval belongs to it, so a change in the tick's own cycle must be applied before the tick,
+        and a withdrawal there drops the update."""
         if not self.track:
             return False
         self.ticks_tracked += 1
@@ -227,7 +229,9 @@ class OffsetStore:
 
     def track_update(self, index, measured, now, rate=0, order=0):
         """The write of an interval held with trust: a re-anchor (frequency, stamp, drift kept) or an
-        alpha-beta step. Returns True when the drift saturated."""
+        alpha-beta step. measured, rate and order are those of the tick that ended the interval, and
+        now is the tick count after that tick, however many ticks come before the write lands.
+        Returns True when the drift saturated."""
         entry, saturated = self.write_terms(index, measured, rate, order)
         self.entries[index] = replace(entry, stamp=now & TICK_MASK, stale=False)
         self.anchored = self.track

@@ -44,7 +44,6 @@ class StoreBench:
         self.errors = []
         self.confirm_mod = 0
         self.done_events = []  # (cycle, hit, fcw, order)
-        self.stamp_choices = []  # stamps seen on tracking updates: "tick" or "after"
         self.saturate_pulses = 0
         self.unknown_saturate = 0
 
@@ -175,10 +174,9 @@ class StoreBench:
 
     async def tick(self, step=1, hold=TICK_HOLD_CYCLES):
         """A tick_i pulse, then the count moves by step. A write due at this tick (re-anchor or
-        alpha-beta step) is checked against the model; its stamp may be the count at the pulse or
-        after it. Returns the kind of write, or None."""
+        alpha-beta step) is checked against the model, and its stamp is the count after the tick.
+        Returns the kind of write, or None."""
         dut = self.dut
-        before = self.now
         due = self.model.tick()
         expected = None
         kind = None
@@ -202,16 +200,75 @@ class StoreBench:
             if seen != wanted:
                 self.error(f"tick {self.now}: {kind} of entry {self.carrier} on {self.total}: fcw, drift, info "
                            f"{[hex(w) for w in seen]}, model {[hex(w) for w in wanted]}")
-            if stamp not in (before, self.now):
-                self.error(f"tick {self.now}: update stamp {stamp}, expected {before} or {self.now}")
+            if stamp != self.now:
+                self.error(f"tick {self.now}: update stamp {stamp}, expected {self.now}")
             if self.saturate_pulses - pulses != int(saturated):
                 self.error(f"tick {self.now}: {self.saturate_pulses - pulses} saturation flags for a {kind} "
                            f"whose drift {'saturated' if saturated else 'did not saturate'}")
-            self.stamp_choices.append("tick" if stamp == before and before != self.now else "after")
-            self.model.track_update(self.carrier, self.total, stamp if stamp in (before, self.now) else self.now,
-                                    self.rate, self.confirm_mod)
+            self.model.track_update(self.carrier, self.total, self.now, self.rate, self.confirm_mod)
         self.model.update_stale(self.now)
         return kind
+
+    async def tick_train(self, totals, spacing, rates=None, loops_at=None, tail_cycles=12):
+        """Ticks spacing cycles apart, one per value of totals, as close as the update pipeline or
+        closer. The measured total and the rate are those given for a tick in its own cycle and other
+        values between ticks, so that a write shows the cycle it took them from. loops_at maps
+        (tick index, cycle offset from the tick) to new loop levels, applied in that cycle. The stamp
+        word of the entry is read in every cycle. Returns the kinds of write due, and the stamps read
+        and those of the model, each in order of change from the one before the train."""
+        dut = self.dut
+        rates = rates or [self.rate] * len(totals)
+        loops_at = loops_at or {}
+        kinds, stamps = [], []
+        expected = [self.model.entries[self.carrier].stamp]
+        dut.regs_store_raddr_i.value = self.carrier << 2 | sm.WORD_STAMP
+
+        def sample():
+            stamp = int(dut.store_regs_rdata_o.value)
+            if not stamps or stamps[-1] != stamp:
+                stamps.append(stamp)
+
+        def drive_loops(levels):
+            self.loops = tuple(bool(level) for level in levels)
+            for name, level in zip(("acq_store_timing_gear_i", "timing_store_lock_i", "acq_store_crec_gear_i",
+                                    "crec_store_lock_i"), self.loops):
+                getattr(dut, name).value = int(level)
+            self.model.drive(**self.levels())
+
+        for index, (total, rate) in enumerate(zip(totals, rates)):
+            for offset in range(spacing):
+                if offset == 0:
+                    dut.tick_i.value = 1
+                    dut.acq_store_total_fcw_i.value = sm.wrap(total) & 0xFFFFFFFF
+                    dut.timing_store_rate_i.value = rate & sm.RATE_MASK
+                else:
+                    dut.acq_store_total_fcw_i.value = sm.wrap(total + 0x0010_0000) & 0xFFFFFFFF
+                    dut.timing_store_rate_i.value = (-rate - 1) & sm.RATE_MASK
+                # a change in the tick's own cycle reaches the model before the tick
+                if (index, offset) in loops_at:
+                    drive_loops(loops_at[index, offset])
+                if offset == 0:
+                    due = self.model.tick()
+                    kinds.append(("anchor" if self.model.is_anchor(self.carrier) else "step") if due else None)
+                    if due:
+                        self.model.track_update(self.carrier, total, (self.now + 1) & sm.TICK_MASK, rate,
+                                                self.confirm_mod)
+                        if expected[-1] != self.model.entries[self.carrier].stamp:
+                            expected.append(self.model.entries[self.carrier].stamp)
+                await self.cycles(1)
+                sample()
+                if offset == 0:
+                    dut.tick_i.value = 0
+                    self.now = (self.now + 1) & sm.TICK_MASK
+                    dut.tick_count_i.value = self.now
+        self.total, self.rate = sm.wrap(totals[-1]), rates[-1]
+        dut.acq_store_total_fcw_i.value = self.total & 0xFFFFFFFF
+        dut.timing_store_rate_i.value = self.rate & sm.RATE_MASK
+        for _ in range(tail_cycles):
+            await self.cycles(1)
+            sample()
+        self.model.update_stale(self.now)
+        return kinds, stamps, expected
 
     async def confirm(self, carrier, modulation, total=None, track=None):
         """A confirm pulse of the controller: a UW and a valid header on the carrier."""
@@ -302,7 +359,4 @@ class StoreBench:
     def finish(self):
         if self.unknown_saturate:
             self.error(f"saturate_o unknown in {self.unknown_saturate} cycles")
-        if self.stamp_choices:
-            self.dut._log.info("tracking update stamps: %d at the tick's count, %d after it",
-                               self.stamp_choices.count("tick"), self.stamp_choices.count("after"))
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"

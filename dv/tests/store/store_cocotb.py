@@ -340,11 +340,12 @@ async def store_register_meets_update(dut):
                 bench.error("the first write after trust is not a re-anchor")
             await bench.set_inputs(total=measured)
             base = bench.model.snapshot()
-            # the count moves the cycle after the tick, and either count is a legal stamp
+            # The count moves the cycle after the tick. A register write takes the count of its own
+            # cycle, and the update the count after its tick.
             counts = (bench.now, (bench.now + 1) & sm.TICK_MASK)
             outcomes = {}
             for register_now in counts:
-                for update_now in counts:
+                for update_now in counts[1:]:
                     def hw(model, update_now=update_now):
                         model.track_update(target, measured, update_now, bench.rate, bench.confirm_mod)
 
@@ -700,6 +701,77 @@ async def store_drift_saturation(dut):
             bench.error(f"{label}: the model counts {saturated} saturations")
     if bench.saturate_pulses != bench.model.saturations:
         bench.error(f"{bench.saturate_pulses} saturation flags, model {bench.model.saturations}")
+    bench.finish()
+
+
+# TICKS CLOSER THAN THE UPDATE
+async def train(bench, what, totals, spacing, **args):
+    """A tick train checked on the stamps read during it and on every entry after it."""
+    kinds, stamps, expected = await bench.tick_train(totals, spacing, **args)
+    if stamps != expected:
+        bench.error(f"{what}: stamps {stamps} read in turn, model {expected}")
+    await bench.check_all(what)
+    return [kind for kind in kinds if kind]
+
+
+@cocotb.test()
+async def store_dense_ticks(dut):
+    """Ticks 1, 2, 3 and 4 cycles apart, so that up to four more ticks move the count before the
+    five-stage update lands. Each write takes the frequency and rate of the tick that ends its
+    interval, not of a later cycle, and its stamp is the count after that tick. Every interval spans
+    at least six cycles, so no update is skipped."""
+    rng = random.Random(9)
+    bench = await open_bench(dut, update_log2=1, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    carrier, total = 7, 0x0100_0000
+    await bench.preload(carrier, total, 40 << 16, order=QPSK)
+    for spacing, update_log2 in ((1, 3), (2, 2), (3, 1), (4, 1)):
+        await bench.set_inputs(track=False)
+        await bench.set_config(update_log2=update_log2)
+        await trusted(bench, carrier, total, rate=-1000 * spacing)
+        interval = 1 << update_log2
+        count = 3 * interval + interval - 1  # the last write lands after the ticks that follow it
+        totals = [total + 40 * (index + 1) + rng.randint(-8, 8) for index in range(count)]
+        rates = [rng.randrange(-200_000, 200_000) for _ in range(count)]
+        kinds = await train(bench, f"ticks {spacing} cycles apart", totals, spacing, rates=rates)
+        if kinds != ["anchor", "step", "step"]:
+            bench.error(f"ticks {spacing} cycles apart, U = {update_log2}: writes {kinds}, expected a re-anchor "
+                        "and two steps")
+        total = totals[-1]
+    if bench.saturate_pulses != bench.model.saturations:
+        bench.error(f"{bench.saturate_pulses} saturation flags, model {bench.model.saturations}")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_lock_at_interval_tick(dut):
+    """The tick that ends an interval belongs to it. With ticks 4 and 40 cycles apart, a carrier or
+    timing lock that falls in the cycle of that tick drops its update, and the write after the next
+    confirm re-anchors. A lock that falls in the cycle after the tick leaves the update to land,
+    with the frequency and stamp of the tick."""
+    bench = await open_bench(dut, update_log2=2, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    carrier, total = 3, -0x0080_0000
+    await bench.preload(carrier, total, -25 << 16, order=BPSK)
+    cases = [(4, (True, True, True, False), "carrier lock"), (40, (True, False, True, True), "timing lock"),
+             (4, (True, False, True, True), "timing lock"), (40, (True, True, True, False), "carrier lock")]
+    for spacing, lost, name in cases:
+        for offset in (0, 1):
+            what = f"{name} lost {offset} cycles after the second interval's tick, ticks {spacing} cycles apart"
+            await bench.set_inputs(track=False)
+            await trusted(bench, carrier, total)
+            totals = [total - 30 * (index + 1) for index in range(10)]
+            kinds = await train(bench, what, totals, spacing, loops_at={(7, offset): lost})
+            wanted = ["anchor"] if offset == 0 else ["anchor", "step"]
+            if kinds != wanted:
+                bench.error(f"{what}: writes {kinds}, expected {wanted}")
+            await bench.set_inputs(loops=(True,) * 4)
+            if bench.model.track:
+                bench.error(f"{what}: the model still trusts")
+            await bench.confirm(carrier, QPSK)
+            totals = [totals[-1] - 30 * (index + 1) for index in range(4)]
+            kinds = await train(bench, f"{what}, after a confirm", totals, spacing)
+            if kinds != ["anchor"]:
+                bench.error(f"{what}, after a confirm: writes {kinds}, expected a re-anchor")
+            total = totals[-1]
     bench.finish()
 
 

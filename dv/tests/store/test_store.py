@@ -30,6 +30,8 @@ TESTS = [
     "store_gap_reanchor",
     "store_anchor_after_register_write",
     "store_drift_saturation",
+    "store_dense_ticks",
+    "store_lock_at_interval_tick",
 ]
 
 
