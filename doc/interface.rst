@@ -1111,6 +1111,10 @@ is therefore made exactly when PATH_STATE[4] and [5] are both still set in
 the first cycle in which TICK_COUNT holds the count of the tick, and a lock
 bit that first reads 0 in that cycle drops it.
 
+Only one write is in flight. An interval that ends fewer than six cycles after
+the tick of the write before it (possible only when 2^U ticks span fewer than
+six cycles) is not written, and the next write is a re-anchor.
+
 The reset values of STORE and STALE are derived in the acquisition notes
 (Offset store) from the carrier loop's noise, the longest gap of 2 s and the
 warm search window.

@@ -128,12 +128,16 @@ module bgl_offset_store_sva
   logic confirm_seen_q;
   logic [16:0] trusted_ticks_q;
   logic first_pending_q;
+  logic skip;  // a whole interval ends while an update is in flight
+  logic skipped_q;
 
   assign timing_held = acq_store_timing_gear_i && timing_store_lock_i;
   assign crec_held = acq_store_crec_gear_i && crec_store_lock_i;
   assign withdraw = acq_store_restart_i || carrier_select_i != acq_store_carrier_i ||
       acq_store_carrier_i != carrier_q ||
       (timing_held_q && !timing_held) || (crec_held_q && !crec_held);
+  assign skip = tick_i && trust_q && trusted_ticks_q + 17'd1 >= (17'd1 << update_log2_i) &&
+      update_stage_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +147,7 @@ module bgl_offset_store_sva
       confirm_seen_q  <= 1'b0;
       trusted_ticks_q <= '0;
       first_pending_q <= 1'b0;
+      skipped_q       <= 1'b0;
     end else begin
       carrier_q     <= acq_store_carrier_i;
       timing_held_q <= timing_held;
@@ -157,10 +162,15 @@ module bgl_offset_store_sva
       end else if (tick_i && trusted_ticks_q != '1) begin
         trusted_ticks_q <= trusted_ticks_q + 1'b1;
       end
-      if (!trust_q) begin
+      if (update_start) begin
+        skipped_q <= 1'b0;
+      end else if (skip) begin
+        skipped_q <= 1'b1;
+      end
+      if (!trust_q || skip) begin
         first_pending_q <= 1'b1;
       end else if (update_write) begin
-        first_pending_q <= 1'b0;
+        first_pending_q <= skipped_q;
       end
     end
   end
@@ -178,7 +188,8 @@ module bgl_offset_store_sva
   assert property (update_start |-> trust_q && tick_i &&
                    trusted_ticks_q + 17'd1 >= (17'd1 << update_log2_i));
 
-  // the first write after trust begins re-anchors: frequency measured, drift kept
+  // the first write after trust begins or after a skipped interval re-anchors: frequency
+  // measured, drift kept
   assert property (update_write && first_pending_q && trust_q |-> update_anchor_q);
   logic                                anchor_check_q;
   logic        [STORE_INDEX_WIDTH-1:0] anchor_entry_q;

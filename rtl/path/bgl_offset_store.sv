@@ -187,6 +187,7 @@ module bgl_offset_store
   logic                                 update_conflict;
   logic                                 anchored_q;  // written since trust began
   logic                                 anchor_lost;
+  logic                                 update_skipped_q;  // an interval fell due in flight
 
   assign update_start = update_due && (update_stage_q == '0);
   assign update_write = update_stage_q[UPDATE_STAGES-1] && !update_killed_q && !update_conflict;
@@ -199,14 +200,23 @@ module bgl_offset_store
   assign anchor_lost = !trust_q || (regs_write && regs_entry == acq_store_carrier_i) ||
       update_conflict || (update_stage_q[UPDATE_STAGES-1] && update_killed_q);
 
+  // An interval that falls due while an update is in flight is skipped, and the
+  // write after it re-anchors, because the entry then misses an interval.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchored_q <= 1'b0;
+      anchored_q       <= 1'b0;
+      update_skipped_q <= 1'b0;
     end else begin
       if (anchor_lost) begin
         anchored_q <= 1'b0;
       end else if (update_write) begin
-        anchored_q <= 1'b1;
+        anchored_q <= !update_skipped_q && !update_due;
+      end
+
+      if (update_start) begin
+        update_skipped_q <= 1'b0;
+      end else if (update_due) begin
+        update_skipped_q <= 1'b1;
       end
     end
   end

@@ -199,6 +199,11 @@ class OffsetStore:
             return True
         return False
 
+    def skip(self):
+        """An interval that fell due while the previous update was in flight: nothing is written, and
+        the next write re-anchors, because the entry then misses an interval."""
+        self.anchored = False
+
     def tracker_terms(self, entry, measured):
         """Predicted frequency, new frequency, new drift and saturation of one alpha-beta step.
 

@@ -13,6 +13,7 @@ from model.bglmodel import store as sm  # noqa: E402
 
 CLOCK_NS = 2.5
 PREDICT_LIMIT_CYCLES = 40
+UPDATE_CYCLES = 6  # from an update's tick to the first tick that can start the next (acquisition notes)
 SETTLE_CYCLES = 6  # between operations, so that their order is the one the bench applied
 TICK_HOLD_CYCLES = 40  # a tick count is held at least this long, as a 400 MHz clock sees a 1 us tick
 
@@ -212,15 +213,18 @@ class StoreBench:
     async def tick_train(self, totals, spacing, rates=None, loops_at=None, tail_cycles=12):
         """Ticks spacing cycles apart, one per value of totals, as close as the update pipeline or
         closer. The measured total and the rate are those given for a tick in its own cycle and other
-        values between ticks, so that a write shows the cycle it took them from. loops_at maps
+        values between ticks, so that a write shows the cycle it took them from. An interval that ends
+        fewer than UPDATE_CYCLES after the tick of the update before it is skipped. loops_at maps
         (tick index, cycle offset from the tick) to new loop levels, applied in that cycle. The stamp
-        word of the entry is read in every cycle. Returns the kinds of write due, and the stamps read
-        and those of the model, each in order of change from the one before the train."""
+        word of the entry is read in every cycle. Returns the kinds of write due ("skipped" for a
+        skipped one), and the stamps read and those of the model, each in order of change from the
+        one before the train."""
         dut = self.dut
         rates = rates or [self.rate] * len(totals)
         loops_at = loops_at or {}
         kinds, stamps = [], []
         expected = [self.model.entries[self.carrier].stamp]
+        free_at = self.cycle
         dut.regs_store_raddr_i.value = self.carrier << 2 | sm.WORD_STAMP
 
         def sample():
@@ -249,12 +253,18 @@ class StoreBench:
                     drive_loops(loops_at[index, offset])
                 if offset == 0:
                     due = self.model.tick()
-                    kinds.append(("anchor" if self.model.is_anchor(self.carrier) else "step") if due else None)
-                    if due:
+                    if due and self.cycle < free_at:
+                        kinds.append("skipped")
+                        self.model.skip()
+                    elif due:
+                        kinds.append("anchor" if self.model.is_anchor(self.carrier) else "step")
+                        free_at = self.cycle + UPDATE_CYCLES
                         self.model.track_update(self.carrier, total, (self.now + 1) & sm.TICK_MASK, rate,
                                                 self.confirm_mod)
                         if expected[-1] != self.model.entries[self.carrier].stamp:
                             expected.append(self.model.entries[self.carrier].stamp)
+                    else:
+                        kinds.append(None)
                 await self.cycles(1)
                 sample()
                 if offset == 0:

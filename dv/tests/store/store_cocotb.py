@@ -743,6 +743,30 @@ async def store_dense_ticks(dut):
 
 
 @cocotb.test()
+async def store_skipped_interval(dut):
+    """Intervals shorter than the update: U = 0 with ticks 4 and 5 cycles apart and U = 1 with ticks
+    2 cycles apart. An interval that ends while the update before it is in flight is skipped, and the
+    write after it re-anchors, so a step never spans a skipped interval. With ticks 6 cycles apart
+    and U = 0 none is skipped."""
+    bench = await open_bench(dut, update_log2=0, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    carrier, total = 12, 0x0200_0000
+    await bench.preload(carrier, total, 12 << 16, order=QPSK)
+    cases = [(0, 4, ["anchor", "skipped"] * 4), (0, 5, ["anchor", "skipped"] * 4),
+             (1, 2, ["anchor", "skipped"] * 4), (0, 6, ["anchor"] + ["step"] * 7)]
+    for update_log2, spacing, wanted in cases:
+        what = f"U = {update_log2}, ticks {spacing} cycles apart"
+        await bench.set_inputs(track=False)
+        await bench.set_config(update_log2=update_log2)
+        await trusted(bench, carrier, total)
+        totals = [total + 12 * (index + 1) + 3 * (index % 2) for index in range(8 << update_log2)]
+        kinds = await train(bench, what, totals, spacing)
+        if kinds != wanted:
+            bench.error(f"{what}: writes {kinds}, expected {wanted}")
+        total = totals[-1]
+    bench.finish()
+
+
+@cocotb.test()
 async def store_lock_at_interval_tick(dut):
     """The tick that ends an interval belongs to it. With ticks 4 and 40 cycles apart, a carrier or
     timing lock that falls in the cycle of that tick drops its update, and the write after the next

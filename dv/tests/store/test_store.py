@@ -32,6 +32,7 @@ TESTS = [
     "store_drift_saturation",
     "store_dense_ticks",
     "store_lock_at_interval_tick",
+    "store_skipped_interval",
 ]
 
 
