@@ -1103,13 +1103,13 @@ counted in PATH_SATURATIONS and sets PATH_SAT_MASK bit 36.
 
 The tick that ends an interval belongs to it, so learning must still hold in
 the cycle of that tick. A lock that falls in that cycle, or any other
-withdrawal there, means the interval was not held whole: nothing is written
-for it, and the next write is a re-anchor. A withdrawal in any later cycle
+withdrawal there, means that the interval was not held whole. Nothing is
+written for it, and the next write is a re-anchor. A withdrawal in any later cycle
 leaves the write to land, because f_m was taken while both locks held.
-PATH_STATE shows each lock one cycle after the cycle it describes. The write
-is therefore made exactly when PATH_STATE[4] and [5] are both still set in
-the first cycle in which TICK_COUNT holds the count of the tick, and a lock
-bit that first reads 0 in that cycle drops it.
+PATH_STATE shows each lock one cycle after the cycle it describes. As seen in
+the registers, a lock bit (PATH_STATE[4] or [5]) that first reads 0 in the
+first cycle in which TICK_COUNT holds the count of the tick drops the write,
+and one that first reads 0 in any later cycle does not.
 
 Only one write is in flight. An interval that ends fewer than six cycles after
 the tick of the write before it (possible only when 2^U ticks span fewer than
