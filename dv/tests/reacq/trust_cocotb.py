@@ -75,7 +75,8 @@ class Seen:
     cycles: int = 0
     both_locks: int = 0
     carrier_low: int = 0
-    carrier_low_tick: int | None = None  # bench tick count when the carrier lock was first seen low
+    carrier_low_count: int | None = None  # tick count in the first cycle with the carrier lock bit low
+    carrier_low_count_new: bool = False  # the count moved in that cycle
     frame_lock: int = 0
     unblocked: int = 0
 
@@ -83,10 +84,12 @@ class Seen:
 async def watch_status(bench, watched, seen, until, since=0):
     """Count per cycle from sample since on, on each watched path, the cycles out of the blocked
     state and among them those with both locks, with carrier lock low and with frame lock, until
-    until() holds."""
+    until() holds. The block's tick count in a cycle is the number of ticks driven before it."""
+    count = None
     while not until():
         await RisingEdge(bench.dut.clk_i)
         await ReadOnly()
+        last_count, count = count, bench.ticks - int(bench.dut.time_tick_i.value)
         if bench.position < since:
             continue
         for path in watched:
@@ -98,8 +101,9 @@ async def watch_status(bench, watched, seen, until, since=0):
             record.unblocked += 1
             record.both_locks += bool(status["timing_lock"] and status["carrier_lock"])
             record.carrier_low += not status["carrier_lock"]
-            if not status["carrier_lock"] and record.carrier_low_tick is None:
-                record.carrier_low_tick = bench.ticks
+            if not status["carrier_lock"] and record.carrier_low_count is None:
+                record.carrier_low_count = count
+                record.carrier_low_count_new = count != last_count
             record.frame_lock += bool(status["frame_lock"])
 
 
@@ -204,8 +208,11 @@ async def trust_lock_drop(dut):
     window to leave), and it relocks on the next window. The entry was being updated before the
     drop, and it keeps its frequency, drift and rate from the fall of the lock up to the next UW.
     The lock falls up to two windows after the register write, and an update whose interval ended
-    before the fall is a trusted one, so the check starts at the fall: no write may carry a later
-    stamp."""
+    before the fall is a trusted one, so the check starts at the fall. An update is written only if
+    the lock bits are still set in the first cycle in which the tick count holds the tick that ends
+    its interval, and that count is its stamp. A write is therefore late if its stamp is above the
+    count in the first cycle with the carrier lock bit low, or equal to it when the count moved in
+    that very cycle."""
     seed = SEED + 63
     stream = make_stream(seed, QPSK, [], esn0_db=12.0, learn_symbols=6000, noise_blockage=False,
                          phase_gap_ticks=None)
@@ -235,17 +242,23 @@ async def trust_lock_drop(dut):
                           "shows nothing")
         if not seen[path].carrier_low:
             errors.append(f"path {path}: the carrier lock never dropped")
-        fall = seen[path].carrier_low_tick
+        fall = seen[path].carrier_low_count
         if fall is not None and after[2] != before[path][2]:
-            if after[2] > fall:
-                errors.append(f"lock drop: path {path} entry 0 written at tick {after[2]}, after the carrier lock "
-                              f"fell at tick {fall}: before {entry_text(before[path])}, after {entry_text(after)}")
+            moved = seen[path].carrier_low_count_new
+            fell_at = f"tick count {fall}{', in the cycle the count moved' if moved else ''}"
+            if after[2] > fall or (after[2] == fall and moved):
+                errors.append(f"lock drop: path {path} entry 0 written with stamp {after[2]}, but the carrier lock "
+                              f"bit read 0 at {fell_at}: before {entry_text(before[path])}, after "
+                              f"{entry_text(after)}")
             else:
-                dut._log.info("path %d: update at tick %d, before the lock fell at tick %d", path, after[2], fall)
+                dut._log.info("path %d: update stamped %d, before the carrier lock bit read 0 at %s", path,
+                              after[2], fell_at)
         else:
             errors += unchanged_errors("lock drop", before[path], after, path)
-        dut._log.info("path %d: stamps %d, %d before the drop and %d before the next UW, %d symbols after it", path,
-                      earlier[path][2], before[path][2], after[2], next_uw - drop)
+        dut._log.info("path %d: stamps %d, %d before the drop and %d before the next UW, %d symbols after it, "
+                      "carrier lock bit first 0 at tick count %s%s", path, earlier[path][2], before[path][2],
+                      after[2], next_uw - drop, fall, " (the count moved in that cycle)"
+                      if seen[path].carrier_low_count_new else "")
     report(dut, errors)
 
 
