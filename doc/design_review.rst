@@ -312,15 +312,16 @@ that covers it.
      - Each row's text is checked on its own line before any row runs, and a command moves a row only to the one line within 60 lines that holds its text.
      - ``make mutants``
 
-Reacquisition campaign
-----------------------
+Reacquisition runs and the gate-level checks
+--------------------------------------------
 
-Runs of ``make reacquisition`` with the noise going on through every gap, and
-probes of the runs that failed, found the faults below. Each row gives the run
-or test that showed it. Where no fix is given, the case is listed in the known
-issues.
+Runs of ``make reacquisition`` with the noise going on through every gap,
+probes of the runs that failed, directed tests written against the
+specification and the first runs of the gate-level targets found the faults
+below. Each row gives the run or test that showed it. Where no fix is given,
+the case is listed in the known issues.
 
-.. list-table:: Findings of the reacquisition campaign
+.. list-table:: Findings of the reacquisition runs, the directed tests and the gate-level checks
    :header-rows: 1
    :widths: 34 8 38 20
 
@@ -360,14 +361,18 @@ issues.
      - medium
      - PARITY_CAPACITY, DATA_WIDTH and BYTE_DEPTH reduce them with full-size defaults, and ``bgl_freq_accumulator`` holds everything after the FFT.
      - ``syn/synth.sh`` runs of the reduced tops; ``rs``, ``acq`` and selector benches at the defaults
-   * - At 8PSK 14 dB and 100 Msym/s the warm search with one 64-symbol frame failed 3 times in 11 with predictions within 2.3e-5 Rs, and after one such failure the path stayed about Rs/8 off the carrier, settling with timing lock only, to the end of the stream.
+   * - At 8PSK 14 dB and 100 Msym/s the warm search with one 64-symbol frame took another bin of the window in 27 of 96 returns and found nothing in 9 (prediction within 1e-3 Rs). Each miss started a cold search at M_acq = 4, whose fourth power holds no line for 8PSK, and the path settled off the carrier with timing lock only until the next gap.
      - high
-     - None yet.
-     - ``reacq-8psk_r020_100m_s1`` (listed)
-   * - With the seed wait, a return three windows outside the stored entry shows both locks during the warm search that then fails, and the corner bench requires two frames that the following cold search loses.
+     - A warm search with M = 8 accumulates at least eight frames. Its result then comes 753 to 817 symbols after the return, and 96 of 96 searches land on the line. The reacquisition bench counts the acquisitions 1,000 symbols after the return.
+     - ``top::warm_return_8psk_s1`` to ``s24`` (seed 3 in ``make test``, the others targets)
+   * - In the same returns the carrier seed left up to 4.1e-3 Rs, more than the prediction's error in 26 of 96, so 10 of 96 returns locked after 256 symbols (up to 596.75) and 4 first whole bursts were lost, one with a slip.
+     - high
+     - None yet. Keeping the integrator on a warm seed, or ending the seed wait on the first timing estimate, are the candidates.
+     - ``top::warm_return_8psk_s6``, ``s7``, ``s10``, ``s12`` to ``s16``, ``s18`` (listed)
+   * - After a return three windows (0.0234 Rs) from the prediction, the seed's rate is ambiguous (1.5 cycles of the fourth power per seed block). 1,039 symbols after the return one 32-symbol lock window read 0.32 against 0.25 with the loop still slipping 0.0035 Rs off, the carrier took its tracking gear and held that false lock through the failed warm search and the cold search, and the corner bench lost two frames.
      - medium
-     - None yet. The early locks were not traced.
-     - ``top::return_outside_window``, ``diversity/top::return_outside_window_staggered`` (listed)
+     - During a warm search the carrier lock detector is held clear while the loop integrator lies outside the search window (at most Rs/8). A false lock of a loop slipping inside the window remains.
+     - ``acq`` ctrl_warm_window_lock; ``top::return_outside_window``, ``diversity/top::return_outside_window_staggered``
    * - The reacquisition bench counts a carrier lock held from before the gap at a cold return, and it does not fail a run whose returns are all cold.
      - medium (bench)
      - None yet.
@@ -376,3 +381,27 @@ issues.
      - high
      - Frame sync sends MOD_RSVD for such a payload, the loop keeps M = 8, and the lock detector skips those symbols until the next header.
      - ``path`` lock_blocked_uw_bpsk_6db, lock_blocked_uw_qpsk_8p5db; ``carrier`` lock_unknown_order; ``make verdict-threshold``
+   * - With one store tick every 4 cycles the carrier lock fell in the cycle of the tick that ends an update interval. Trust, registered from the cycle before, still started the update, and the five-stage write carried the next tick's count as its stamp (7108 against a fall at 7107).
+     - medium
+     - The interval includes its last tick, so an update starts only if trust also holds in that tick's cycle, and otherwise nothing is written and the next write re-anchors. The stamp is latched one cycle after the tick and is that tick's count whatever the tick spacing.
+     - ``store`` store_lock_at_interval_tick, store_dense_ticks; the store checker; ``top`` and ``diversity/top`` trust_lock_drop
+   * - With 2^U ticks in fewer than six cycles, an interval that ended while an update was in flight was skipped, and the next alpha-beta step took both intervals as one.
+     - low
+     - The write after a skipped interval re-anchors.
+     - ``store`` store_skipped_interval; the store checker
+   * - If the running Es/N0 estimate counted payload symbols only, the first 64 payload symbols after a restart would get the neutral weight, so a weaker path would win bytes and a strong burst under a DEMAP threshold would be erased. No top-level test looked at the first bytes.
+     - minor
+     - None needed in the design, which sums every unblocked symbol, the unique word and header included. The model's floating-point receiver still sums payload symbols only.
+     - ``top::first_burst_weight_erasure``, ``diversity/top::first_burst_weight_selection``
+   * - The W1C of path 1's interrupt bit was raced only while path 0's bit was set in the same cycle and not checked, and the statistics clear was raced against path 0's counter only.
+     - minor
+     - None needed, tests added.
+     - ``diversity/top::irq_clear_race_path1``
+   * - The Yosys-flattened single-path netlist (472,541 cells) took more than 12.5 GB in Verilator's elaboration, and the bench's public-signal list made every net of a flat netlist public, so ``make gate-sim`` could not run.
+     - medium
+     - Every cell is inlined from its Liberty function (3.1 GiB in Verilator), and the netlist is held in a ``bgl_bdm`` of ports alone.
+     - ``make gate-sim``
+   * - The cocotb runner replaced the simulator's PYTHONPATH, so the gate-level test could not import its cases after its build, and the reset bench checked neither every output port nor data under its valid, and a hung simulation had no time-out.
+     - medium
+     - The test folder is put on the module path, and the reset bench checks the netlist's port list, widths and every data output whose valid is asserted, under a time-out.
+     - ``make gate-reset``, ``make gate-sim``
