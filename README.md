@@ -94,7 +94,7 @@ proofs of the mutant rows listed in `dv/mutants/proved.tsv`. It is not part of
 | 32-bit NCO derotator, RRC matched filter with four roll-offs | built, unit tests bit-exact against a model |
 | cold frequency search with a 256-point FFT on the M-th power | built, unit and path tests |
 | 16-carrier offset store with alpha-beta drift learning only from a trusted lock (a unique word with a valid header since the last withdrawal, both loops locked in their tracking gears over a whole update interval), trust kept through a gap short enough to resume, a re-anchor at the first write, the timing rate per carrier, extrapolation over the gap, a restart on a carrier change and register access | built, own bench against the model, controller tests, top-level trust tests in both builds |
-| warm search from the stored prediction with the stored modulation order, retry of the other line, the carrier seed held after a warm start past PHASE_GAP until the first timing estimate, a short gap while settling resumed without a search | built, controller, path and top-level tests |
+| warm search from the stored prediction with the stored modulation order, retry of the other line, at least eight search frames with M = 8, the carrier lock detector held clear while the loop lies outside the searched window, the carrier seed held after a warm start past PHASE_GAP until the first timing estimate, a short gap while settling resumed without a search | built, controller, path and top-level tests, a directed 8PSK warm-return test over 24 seeds |
 | Oerder-Meyr blind timing (squared envelope at roll-off 0.20 and 0.35, envelope magnitude at 0.05 and 0.10 unless TIMING.squared selects the squared envelope everywhere) with a two-gear tracker, a cold rate slope clamped by TIMING_RATE, the rate kept per carrier, the held phase used only below PHASE_GAP, cubic Farrow interpolator | built, unit, path and top-level tests at every roll-off |
 | carrier recovery with an M-th power seed, a two-gear decision-directed loop and a lock detector with hysteresis | built, unit tests |
 | demapper with a log-likelihood reliability weighted by a 64-symbol running Es/N0, erasure on the weighted code, M2M4 Es/N0 per burst | built, unit tests bit-exact against a fixed-point model |
@@ -157,18 +157,20 @@ bandwidth and the spur were not measured again.
 | 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `top::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB (`make acquisition`, `path::acquisition_8psk_sweep`). |
 | cold timing rate | the tracking gear starts a cold acquisition from the rate held at the restart (0 ppm after reset), because no slope over the 105 to 585 symbols before a cold lock is better than about 900 ppm at 6 dB (computed in `doc/timing.rst`, Slope span). The measured slope replaces it 4,217 to 4,553 symbols after the cold start, and a blockage before that abandons it, after which the rate is learned by the loop alone. At 6 dB the tracking gear's own rate wanders by 30 to 44 ppm RMS at roll-off 0.35 (L = 128). Both figures come from `make targets` (`timing/bench::rate_cold_6db`) |
 | timing envelope at roll-off 0.05 and 0.10 | the requirements name a squared-envelope (Oerder-Meyr) estimator. With it a return past PHASE_GAP at roll-off 0.05 relocked after up to 330 symbols (QPSK 8.5 dB, 1 Msym/s, `make reacquisition`, `top::qpsk_r005_1m_s1` on the RTL before the magnitude envelope), because three 64-symbol estimates that agree within 1/4 sample come late when each spreads by 0.8 samples. The estimator therefore takes the envelope magnitude at 0.05 and 0.10 at reset, which departs from the requirements' wording, and TIMING.squared = 1 brings back the squared envelope at every roll-off. No reacquisition run was made with TIMING.squared = 1. At L = 512 a return whose held phase is more than 1/4 sample off now relocks on the third estimate (201 symbols in `timing::warm_r005_bpsk`, 136 before) |
-| carrier seed wait | a warm start past PHASE_GAP holds the carrier for 80 symbols so that its seed follows the first timing estimate. It moved the lock by 7 to 10 symbols at most returns and by -40 to +39 symbols at some (single-path seed-1 runs of `make reacquisition` against the runs before it, `doc/acquisition.rst`, Warm reacquisition). On the RTL of `99e0367` 8PSK returns locked in 196 to 242 symbols and BPSK ones in 197 to 224 (302 at one, listed), with little margin to 256 (`make reacquisition`, `top::8psk_r020_1m_s1`, `top::8psk_r020_100m_s1`, `top::bpsk_r020_1m_s1`). With it, a return three windows outside the stored entry shows both locks during the warm search that then fails, and the corner test then loses two frames it requires (`top::return_outside_window`, `diversity/top::return_outside_window_staggered`, listed, not traced) |
+| carrier seed wait | a warm start past PHASE_GAP holds the carrier for 80 symbols so that its seed follows the first timing estimate. It moved the lock by 7 to 10 symbols at most returns and by -40 to +39 symbols at some (single-path seed-1 runs of `make reacquisition` against the runs before it, `doc/acquisition.rst`, Warm reacquisition). On the RTL of `99e0367` 8PSK returns locked in 196 to 242 symbols and BPSK ones in 197 to 224 (302 at one, listed), with little margin to 256 (`make reacquisition`, `top::8psk_r020_1m_s1`, `top::8psk_r020_100m_s1`, `top::bpsk_r020_1m_s1`). At 8PSK 14 dB and 100 Msym/s the seed itself leaves up to 4.1e-3 Rs after a warm start, more than the prediction's error in 26 of 96 returns, so 10 of 96 returns lock after 256 symbols (up to 596.75) and 4 of 96 first whole bursts are lost, one with a slip (`make targets`, `top::warm_return_8psk_s1` to `s24`, nine seeds listed); keeping the integrator on a warm seed, or ending the wait on the first timing estimate, was not tried |
 | blockage entry over two windows | a blockage enters only after two windows below the threshold, with the tag placed from the first, which adds 64 samples (16 symbols) of latency through ingest, and a gap shorter than about two windows at the entry ratio (112 samples at reset with no noise in the gap, 81 at the reacquisition bench's BPSK 6 dB setting, both computed from the entry ratio in `doc/frontend.rst` and not measured) is not tagged, so its symbols reach RS as errors. A tagged stretch over a header or unique word still costs the burst (a frame at D = 1) |
 | carrier lock detector held over a payload of unknown modulation | after a blocked unique word or a failed header the payload runs with M = 8 and the lock detector skips it, so a carrier loss without a blocked tag in that stretch is seen only after the miss limit sends frame sync back to hunting, and the offset store may learn from the M = 8 loop's integrator in a lost burst (not measured) |
-| 8PSK warm search at 100 Msym/s | on the RTL before the carrier seed wait, warm searches with one 64-symbol frame failed 3 times in 11 with predictions within 2.3e-5 Rs (`make reacquisition`, `top::8psk_r020_100m_s1`), and after one such failure the path stayed about Rs/8 off the carrier, settling with timing lock only, to the end of the stream; the retry did not bring it back. The run on `99e0367` had no failed warm search, so the case was not seen again, and it was not traced |
+| 8PSK warm search | a warm search with M = 8 takes at least eight frames whatever SEARCH holds, because one frame found the line in only 60 of 96 returns at 14 dB (`top::warm_return_8psk_s1` to `s24`). Its result comes 753 to 817 symbols after the return, so the first learning of the store and the FCW step of the result come about 450 symbols later, inside the first whole burst after the return. A separate warm frame count would be cleaner. A warm search that finds nothing is followed by a cold search at M_acq, which at 4 holds no line for 8PSK |
+| false carrier lock inside the warm window | with enter 1 a single window above 0.25 locks a loop that still slips a fraction of a window off, and the tracking gear taken on it in ACQ_WARM stops the pull-in. The lock clear covers only a loop outside the window, and an 8PSK return between half a window and a window off can be left that way (reasoning, not tested) |
 | held phase through short gaps | PHASE_GAP (20 ticks, from the 30 ppm of tracked rate error that `make targets` measured in `timing/bench::rate_cold_6db` before the slope over two spans, while the same test now measures up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 100 Msym/s and 30 ppm moves it 1.2 samples (computed). A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
 | reacquisition runs | the campaign is not complete. The bench now gives each return's traffic the wait for trust plus one store interval plus two bursts (about 104,000 symbols at 100 Msym/s), because 16 ticks between gaps left the entry stale at the 2 s return. Of the 48 nominal runs, 16 were made on the RTL before the two-window blockage entry, the carrier seed wait and the magnitude envelope, 4 with the magnitude envelope alone, 5 on `99e0367` and 4 on the final RTL (all four passed, QPSK 0.20 with 253 symbols at the 10 ms return, little margin); 28 were made on none (the runs on later RTL repeat earlier ones). Listed misses of the RTL of `99e0367`: `top::bpsk_r020_1m_s1` (302 symbols at the 1 s return) and `top::8psk_r020_100m_s1` (first burst after the 2 s return erased whole, one slip). The other listed reacquisition failures come from earlier RTL or the earlier bench, each with its figures in `dv/known_failures.txt`. The bench counts a carrier lock held from before the gap at a cold return, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0 |
-| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick (`make targets`, `top::trust_two_long_gaps_stress`), so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. The lock-drop test checks the entry from the fall of the lock, because an update whose interval ended before the fall is a trusted one; since ingest delays its samples by 64 more, the fall lands on the tick that ends an interval, the five-stage update writes that trusted entry with the next tick's stamp, and `top::trust_lock_drop` and `diversity/top::trust_lock_drop_staggered` read it as a write after the fall (listed, a race of the bench's reading we have not fixed). At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.21 in the results tables of `make reacquisition`; which runs gave the range is not recorded), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
+| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick (`make targets`, `top::trust_two_long_gaps_stress`), so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. An update whose lock falls in the cycle of the tick that ends its interval is not written, and every write carries the count of its own tick whatever the tick spacing (`top::trust_lock_drop`, `diversity/top::trust_lock_drop_staggered` pass). A restart, gear drop or carrier change in exactly that cycle is covered by the rule and the checker but by no directed test. At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.21 in the results tables of `make reacquisition`; which runs gave the range is not recorded), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
 | unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares (`make verdict-threshold`). At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A slip check on the carrier loop's own phase (its phase against the line of its integrator over 256-symbol windows) was built and measured and not kept: a forced step of exactly 2 pi/M does not move a decision-directed loop, so the check never saw the slips of the verdict bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB as it refused 9 of 200 slipped ones (`make verdict-threshold` with `BGL_VERDICT_SLIP=7`, on RTL with the check, which is not in this tree). A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule. At BPSK 3 dB, 3 clean and 5 slipped planned bursts still get no blocked-UW verdict (`make verdict-threshold`, not traced) |
 | running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK, not measured by a make target), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
+| model receiver | the floating-point receiver of `dv/model` sums the running Es/N0 estimate over payload symbols only, while the specification (and the design) sums every unblocked symbol, the unique word and header included. Only `model::test_blind_receiver_decodes_stream` uses it, with no erasure threshold, and the bit-exact demapper model used by the weight tests follows the specification |
 | diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy shown at a unique word that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Bytes of an unverified copy, or of a copy slipped with no unique word to show it, pass unchecked when the other copy is verified. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s (52 and 157 symbols in `diversity/top::one_path_frame_blocked`, `make test`). A header error that passes the CRC is caught only when the other path decoded the same burst. We have not shown whether paths at one byte in eight cycles ever reach the input drops and cuts of a full FIFO |
 | deinterleaver backstop | in the single-path build a frame whose input samples stop altogether is closed only by the next frame or a reset, and in the diversity build only when the samples of both paths stop. When path 0's samples stop, path 1's symbols stand in after 1,024 cycles, so the backstop runs out up to 1,024 cycles of symbols late (256 symbols at 100 Msym/s). A burst that has no verdict when its frame closes early is read as erased |
-| mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic, nor from the two-window blockage entry, the carrier seed wait, the timing envelope or the held lock detector added last. Rows whose lines moved with these changes were moved to the line that holds their text, and `make prove` was not run again after `bgl_regs.sv` changed under M38. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
+| mutants | no survivor is open and all 54 rows run in CI. M24 and M25 take the two waivers by reading, not by proof. M16, M38 and M42 are proved equivalent with eqy by `make prove`, which is outside CI. M58 (a bit of the likelihood weight's energy sum that the symbol spacing keeps clear) is shown equivalent over the reachable states by a SymbiYosys induction proof, not by eqy or mcy, which the requirements name, because eqy takes the matched registers as free inputs. No row was drawn from the timing rate, offset store, controller or verdict threshold logic, nor from the two-window blockage entry, the carrier seed wait, the timing envelope, the held lock detector, the warm window lock clear, the eight-frame warm search or the store's stamp and boundary rule added last. Rows whose lines moved with these changes were moved to the line that holds their text, and `make prove` was not run again after `bgl_regs.sv` changed under M38. Until the line check, M01, M06 and M32 ran on another line holding the same text; on their own lines they are killed |
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
 | coverage | every unit is above 90 % and every cover point of the plan is hit, from the test stage of `make ci`; three constant functions evaluated at elaboration are excluded (`dv/coverage_exclusions.txt`). The offset store's drift saturation point and three saturation sites were hit in ordinary cold path runs because Verilator can take a clock edge on the random start-up state before reset; the store and saturation cover modules now count from the first reset, and the frame, path, register, report, interrupt, deinterleaver, selector, RS and top cover modules still count from the start |
 | layout (`make pnr`) | `bgl_acq_ctrl` (fast-corner hold +5.1 ps and reset removal +14.3 ps, thin), `bgl_deinterleaver` with its eight macros, `bgl_regs` (from `c6fd274`, before the TIMING.squared field) and `bgl_derotator` finished. No other unit has a layout: the demapper's was still running when the tree was last measured, and the rest were not started. The reduced tops (RS decoder at PARITY_CAPACITY 14, FFT at DATA_WIDTH 11, selector at BYTE_DEPTH 128) and the accumulator and power units of the frequency search have pre-layout figures only, the reduced FFT's twiddle multiplies are 11 by 16 bits, so its layout would be optimistic there, the search control left in `bgl_freq_search` is in no layout, the reduced tops run no test of the suite, and the matched-filter rail is laid out at 10-bit samples and coefficients only |
