@@ -405,3 +405,7 @@ the case is listed in the known issues.
      - medium
      - The test folder is put on the module path, and the reset bench checks the netlist's port list, widths and every data output whose valid is asserted, under a time-out.
      - ``make gate-reset``, ``make gate-sim``
+   * - The store checker required the write already in flight when an interval was skipped to re-anchor, though that update keeps the kind it started with and only the next one re-anchors. It fired in the diversity corners with one path blocked, where the unblocked path learns under the compressed ticks of the other path's gap.
+     - low (checker)
+     - A skip or a loss of trust binds the next update to start, and the check takes the expectation at the update's start.
+     - ``diversity/top`` blockage_in_unique_word_one_path, return_mid_payload_one_path, warm_return_8psk_stored_order_one_path; ``store`` store_skipped_interval

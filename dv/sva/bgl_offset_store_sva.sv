@@ -128,8 +128,8 @@ module bgl_offset_store_sva
   logic confirm_seen_q;
   logic [16:0] trusted_ticks_q;
   logic first_pending_q;
+  logic anchor_expected_q;  // the update in flight must re-anchor
   logic skip;  // a whole interval ends while an update is in flight
-  logic skipped_q;
 
   assign timing_held = acq_store_timing_gear_i && timing_store_lock_i;
   assign crec_held = acq_store_crec_gear_i && crec_store_lock_i;
@@ -141,13 +141,13 @@ module bgl_offset_store_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carrier_q       <= '0;
-      timing_held_q   <= 1'b0;
-      crec_held_q     <= 1'b0;
-      confirm_seen_q  <= 1'b0;
-      trusted_ticks_q <= '0;
-      first_pending_q <= 1'b0;
-      skipped_q       <= 1'b0;
+      carrier_q         <= '0;
+      timing_held_q     <= 1'b0;
+      crec_held_q       <= 1'b0;
+      confirm_seen_q    <= 1'b0;
+      trusted_ticks_q   <= '0;
+      first_pending_q   <= 1'b0;
+      anchor_expected_q <= 1'b0;
     end else begin
       carrier_q     <= acq_store_carrier_i;
       timing_held_q <= timing_held;
@@ -162,15 +162,15 @@ module bgl_offset_store_sva
       end else if (tick_i && trusted_ticks_q != '1) begin
         trusted_ticks_q <= trusted_ticks_q + 1'b1;
       end
-      if (update_start) begin
-        skipped_q <= 1'b0;
-      end else if (skip) begin
-        skipped_q <= 1'b1;
-      end
+      // A skip or a loss of trust while an update is in flight binds the next
+      // update to start, not the one in flight, which keeps the kind it started with.
       if (!trust_q || skip) begin
         first_pending_q <= 1'b1;
-      end else if (update_write) begin
-        first_pending_q <= skipped_q;
+      end else if (update_start) begin
+        first_pending_q <= 1'b0;
+      end
+      if (update_start) begin
+        anchor_expected_q <= first_pending_q;
       end
     end
   end
@@ -190,7 +190,7 @@ module bgl_offset_store_sva
 
   // the first write after trust begins or after a skipped interval re-anchors: frequency
   // measured, drift kept
-  assert property (update_write && first_pending_q && trust_q |-> update_anchor_q);
+  assert property (update_write && anchor_expected_q |-> update_anchor_q);
   logic                                anchor_check_q;
   logic        [STORE_INDEX_WIDTH-1:0] anchor_entry_q;
   logic signed [        FCW_WIDTH-1:0] anchor_fcw_q;

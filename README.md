@@ -164,7 +164,7 @@ bandwidth and the spur were not measured again.
 | false carrier lock inside the warm window | with enter 1 a single window above 0.25 locks a loop that still slips a fraction of a window off, and the tracking gear taken on it in ACQ_WARM stops the pull-in. The lock clear covers only a loop outside the window, and an 8PSK return between half a window and a window off can be left that way (reasoning, not tested) |
 | held phase through short gaps | PHASE_GAP (20 ticks, from the 30 ppm of tracked rate error that `make targets` measured in `timing/bench::rate_cold_6db` before the slope over two spans, while the same test now measures up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 100 Msym/s and 30 ppm moves it 1.2 samples (computed). A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
 | reacquisition runs | the campaign is not complete. The bench now gives each return's traffic the wait for trust plus one store interval plus two bursts (about 104,000 symbols at 100 Msym/s), because 16 ticks between gaps left the entry stale at the 2 s return. Of the 48 nominal runs, 16 were made on the RTL before the two-window blockage entry, the carrier seed wait and the magnitude envelope, 4 with the magnitude envelope alone, 5 on `99e0367` and 4 on the final RTL (all four passed, QPSK 0.20 with 253 symbols at the 10 ms return, little margin); 28 were made on none (the runs on later RTL repeat earlier ones). Listed misses of the RTL of `99e0367`: `top::bpsk_r020_1m_s1` (302 symbols at the 1 s return) and `top::8psk_r020_100m_s1` (first burst after the 2 s return erased whole, one slip). The other listed reacquisition failures come from earlier RTL or the earlier bench, each with its figures in `dv/known_failures.txt`. The bench counts a carrier lock held from before the gap at a cold return, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0 |
-| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick (`make targets`, `top::trust_two_long_gaps_stress`), so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. An update whose lock falls in the cycle of the tick that ends its interval is not written, and every write carries the count of its own tick whatever the tick spacing (`top::trust_lock_drop`, `diversity/top::trust_lock_drop_staggered` pass). A restart, gear drop or carrier change in exactly that cycle is covered by the rule and the checker but by no directed test. At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.21 in the results tables of `make reacquisition`; which runs gave the range is not recorded), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
+| offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick (`make targets`, `top::trust_two_long_gaps_stress`), so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. An update whose lock falls in the cycle of the tick that ends its interval is not written, and every write carries the count of its own tick whatever the tick spacing (`top::trust_lock_drop`, `diversity/top::trust_lock_drop_staggered` pass). A restart, gear drop or carrier change in exactly that cycle is covered by the rule and the checker but by no directed test. In the diversity corners with one path blocked the tick is compressed over that path's gap while the other path is in traffic, so the unblocked path learns under ticks a few cycles apart, which a terminal never sees. At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.21 in the results tables of `make reacquisition`; which runs gave the range is not recorded), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
 | unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares (`make verdict-threshold`). At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A slip check on the carrier loop's own phase (its phase against the line of its integrator over 256-symbol windows) was built and measured and not kept: a forced step of exactly 2 pi/M does not move a decision-directed loop, so the check never saw the slips of the verdict bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB as it refused 9 of 200 slipped ones (`make verdict-threshold` with `BGL_VERDICT_SLIP=7`, on RTL with the check, which is not in this tree). A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule. At BPSK 3 dB, 3 clean and 5 slipped planned bursts still get no blocked-UW verdict (`make verdict-threshold`, not traced) |
 | running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK, not measured by a make target), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
 | model receiver | the floating-point receiver of `dv/model` sums the running Es/N0 estimate over payload symbols only, while the specification (and the design) sums every unblocked symbol, the unique word and header included. Only `model::test_blind_receiver_decodes_stream` uses it, with no erasure threshold, and the bit-exact demapper model used by the weight tests follows the specification |
