@@ -354,6 +354,18 @@ setup slack of +715.6 ps from the timing tracker's term difference into its
 slope sum (``u_tracker.term_difference_q`` to ``slope_sum_q``), no latch, no
 memory over 4,096 bits and no check problem, in 5,132 s beside other jobs.
 
+The single-path build was synthesized again on a clone of ``6985a02``, with the
+two-window blockage entry, the carrier seed wait, the timing envelope and the
+size parameters. It has 481,766 cells and 92,341 um2, a worst setup slack of
++575.9 ps, no latch, no memory over 4,096 bits and no check problem. The RTL
+merged after it (the warm window lock clear in ``bgl_acq_ctrl`` and the
+carrier lock detector, the eight-frame warm search in ``bgl_freq_search`` and
+the store's boundary rule in ``bgl_offset_store``) was synthesized by unit only:
+``bgl_offset_store`` 23,443 cells and +854.2 ps, ``bgl_acq_ctrl`` 3,377 cells
+and +735.8 ps, both with no latch, no large memory and no check problem. The
+diversity build was started on the same clone and stopped in abc after two and
+a half hours, so its figures above are still those of ``8d642bb``.
+
 The runs were made on a loaded machine, so the run times are long. abc alone
 took more than 65 CPU-minutes for the single-path build and more than 130 for
 the diversity build.
@@ -588,6 +600,12 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 ``bgl_deinterleaver``  ``b8496c1``                 4              7,922
 ``bgl_regs``           ``c6fd274``                 3              4,419
 ``bgl_derotator``      ``c6fd274``                 not recorded   4,502
+``bgl_rs_decoder``     ``6985a02``                 4              7,978, killed
+                                                                  in detailed
+                                                                  routing
+``bgl_fft256``         ``6985a02``                 3              stopped in
+                                                                  detailed
+                                                                  routing
 =====================  ==========================  =============  ========
 
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
@@ -635,12 +653,39 @@ slow corner and +22.8 ps of removal slack at the fast corner
 ``bgl_derotator`` passes as well. The reset has +1,814.7 ps of recovery slack
 at the slow corner and +24.5 ps of removal slack at the fast corner.
 
+The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
+and the reduced FFT (``DATA_WIDTH=11``, one ``fakeregfile_128x64``) were laid
+out side by side on a clone of ``6985a02`` and reached detailed routing
+without finishing it, so neither has a result in the table above. Their
+global-route reports give these figures, at the slow corner for setup and the
+fast corner for hold:
+
+=====================  ======  =====  =========  ========  ==========================
+Unit                   Cells   Util.  Setup      Hold      Detailed routing
+=====================  ======  =====  =========  ========  ==========================
+``bgl_rs_decoder``     34,769  41 %   +989.1     +1.7      killed by signal 9 a
+                                                           quarter of the way through
+                                                           its first pass, 8.3 GB
+``bgl_fft256``         37,050  36 %   +898.7     +22.0     stopped halfway through its
+                                                           first pass, 1,003
+                                                           violations open, 9 GB
+=====================  ======  =====  =========  ========  ==========================
+
+The router of the RS decoder was killed while the machine's memory was taken
+by the other jobs (a synthesis run, a gate-level compile and simulations), so
+the kill is taken to be the kernel's, which the log does not say. Its worst
+hold path ends at a register-file macro with +1.7 ps before detailed routing,
+which is thin. The FFT's router was stopped to keep the machine for the CI
+run. Both are first attempts.
+
 Not laid out
 ~~~~~~~~~~~~
 
-Every other unit in the table of sizes was not laid out, and neither was any
-reduced top. The layout of ``bgl_demapper`` was still running when the tree was
-last measured. At the speed of the runs above there was no time for them.
+Every other unit in the table of sizes was not laid out, and neither was the
+reduced selector. The layouts of ``bgl_fir_rail`` and ``bgl_demapper`` were
+started after the RS decoder and stopped in synthesis. At the speed of the
+runs above (about 10,000 cells per hour on a loaded machine) the remaining
+260,000 cells did not fit in the machine time.
 ``make pnr`` with no ``UNIT`` runs every unit in the order of the table, the
 deinterleaver second and the others about smallest first, and fails while any
 of them has no result.
