@@ -810,7 +810,7 @@ Target                 Netlist      Result                                      
 ``make gate-sim``      ``c6fd274``  ``stream_dense`` passes (see below)          55 min      3.1
 ``make gate-reset``    ``6985a02``  passes, every output known from the last    3 min 46 s  5.0
                                     reset cycle for 512 cycles
-``make gate-sim``      ``6985a02``  not finished (see below)                    n/a         3.1
+``make gate-sim``      ``6985a02``  ``stream_dense`` passes                     39 min      3.1
 =====================  ===========  ==========================================  ==========  ========
 
 On ``c6fd274`` the first ``make gate-sim`` built the model and then failed,
@@ -826,10 +826,15 @@ C++ with two make jobs) and the 141 s run. The simulation itself took 292 MiB.
 ``make gate-reset`` had passed before on the netlist of ``b8496c1`` (472,276
 cells).
 
-On ``6985a02`` Verilator finished in 487 s at a peak of 3,203 MiB, and the
-run was stopped in the C++ compile after a few minutes, because at the rate
-of the ``c6fd274`` build it would have needed about 45 minutes more. No burst
-has been decoded by the netlist of ``6985a02``.
+On ``6985a02`` a first build was stopped in the C++ compile. ``make
+gate-sim`` was then run whole from a clone of the tree with the fixed module
+path (``GATE_NETLIST`` set to the netlist of ``6985a02``), and it passed in
+38 minutes 58 seconds of wall time at a peak of 3.2 GB, most of it the
+Verilator build and the C++ compile. ``stream_dense`` ran 104,552.5 ns of
+simulated time (about 41,800 cycles) in 96 s. The frames the netlist
+delivered were scored against the model by the test, not compared with an
+RTL run of the same stimulus. The RTL merged after ``6985a02`` has no netlist
+run.
 
 Not run
 -------

@@ -107,7 +107,7 @@ proofs of the mutant rows listed in `dv/mutants/proved.tsv`. It is not part of
 | acquisition trials during long blockages | built, unit and path tests |
 | formal proofs at small sizes: `bgl_fifo`, AXI4-Lite, report stream and selector input proved; deinterleaver, selector and RS decoder bounded | built, `make formal` in `make ci` (`doc/formal.rst`) |
 | line, branch and cover-point coverage of the CI test run against the test plan | built, the test stage of `make ci` runs instrumented builds and `make coverage` reports them (`doc/test_plan.rst`) |
-| unit-by-unit layout on ASAP7 and gate-level checks of the synthesized netlist, with size parameters for the RS decoder (PARITY_CAPACITY), the FFT (DATA_WIDTH) and the selector (BYTE_DEPTH), and the search accumulator as a module of its own | built, `make pnr`, `make gate-sim` (cells inlined from their Liberty functions), `make gate-reset`; four units laid out, two more routed globally |
+| unit-by-unit layout on ASAP7 and gate-level checks of the synthesized netlist, with size parameters for the RS decoder (PARITY_CAPACITY), the FFT (DATA_WIDTH) and the selector (BYTE_DEPTH), and the search accumulator as a module of its own | built, `make pnr`, `make gate-sim` (cells inlined from their Liberty functions), `make gate-reset`; four units laid out, two more routed globally, both gate-level targets passed on one netlist |
 
 ## Measured results
 
@@ -143,7 +143,7 @@ proofs of the mutant rows listed in `dv/mutants/proved.tsv`. It is not part of
 | RS decoder throughput at n = 33, p = 32 and n = 255 | 1 byte per cycle | 1.000 byte per cycle | `make test` |
 | setup slack at 2,500 ps, slow corner, before layout | no negative slack | +575.9 ps, whole single-path block (481,766 cells, 92,341 um2, no latch, no memory over 4,096 bits) on `6985a02`, before the warm window lock clear, the eight-frame warm search and the store's boundary rule, whose units alone give `bgl_offset_store` +854.2 ps (23,443 cells) and `bgl_acq_ctrl` +735.8 ps (3,377 cells) on the final RTL; +688.6 ps, whole diversity build (880,427 cells), on an older tree (the run on `6985a02` was stopped in abc after two and a half hours); reduced layout tops RS decoder 33,718 cells (+1,364.2 ps), FFT 34,155 (+1,098.4 ps), selector 32,082 (+970.9 ps), `bgl_freq_accumulator` 28,557 (+829.7 ps), `bgl_freq_power` 18,740 (+973.8 ps) (`doc/implementation.rst`) | `make synth` |
 | whole single-path netlist from unknown state through reset, Icarus with the ASAP7 cell models | every control output known | known from the last reset cycle for 512 cycles on the netlist of `6985a02` (481,766 cells, 3 min 46 s, 5.3 GB) and of `c6fd274`, all 17 output ports checked and every data output under its valid | `make gate-reset` |
-| whole single-path netlist decoding a burst stream end to end, Verilator with every cell inlined from its Liberty function | one top-level test passes | `stream_dense` passes on the netlist of `c6fd274` (472,541 cells, 41,764 cycles; Verilator 3.1 GiB, 43 minutes of C++ compile with two jobs), run from the built model outside make before the fix of the test's module path; not run to its end on a later netlist | `make gate-sim` |
+| whole single-path netlist decoding a burst stream end to end, Verilator with every cell inlined from its Liberty function | one top-level test passes | `stream_dense` (a cold start and the frames after it, about 41,800 cycles) passes on the netlist of `6985a02` (481,766 cells) in 39 minutes at 3.2 GB, most of it the build; it also passed on the netlist of `c6fd274` | `make gate-sim` |
 | layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells, RTL of `978b786`): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast); `bgl_deinterleaver` with eight macros (9,467 cells): setup +641.1 / +1,683.7 ps, hold +83.1 / +11.7 ps; `bgl_regs` (9,501 cells, RTL of `c6fd274`): setup +1,186.4 / +1,439.6 ps, hold +62.2 / +16.4 ps; `bgl_derotator` (13,345 cells): setup +617.7 / +1,377.9 ps, hold +85.7 / +24.5 ps; all four with no DRC and every net routed. After global routing only, on `6985a02`: RS decoder at PARITY_CAPACITY 14 with three register files (34,769 cells, 41 % utilization) setup +989.1 ps, worst hold +1.7 ps (fast corner, into a register file); FFT at DATA_WIDTH 11 (37,050 cells, 36 %) setup +898.7 ps, hold +22.0 ps; neither finished detailed routing. No other unit has a layout | `make pnr` |
 | line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.3 % of lines and 98.9 % of branches; lowest units the selector (96.6 % / 95.0 %), the registers (99.4 % / 96.5 %) and timing (97.4 % / 98.8 %); three constant functions excluded (`dv/coverage_exclusions.txt`) | `make ci` (`make coverage`) |
 | cover points of the test plan | every one hit | 97 of 97 | `make ci` (`make coverage`) |
@@ -178,7 +178,7 @@ bandwidth and the spur were not measured again.
 | formal proofs are partly bounded | the deinterleaver, selector and RS decoder proofs are bounded at small sizes with stand-ins (a tracked RAM word, skew FIFOs of 4 entries, a free multiplier and buffer). Pauses in the token streams, the backstop, the verdict limit, overflow, the 16-entry control FIFO at its own depth and decoded values are not proved (`doc/formal.rst`) |
 | coverage | every unit is above 90 % and every cover point of the plan is hit, from the test stage of `make ci`; three constant functions evaluated at elaboration are excluded (`dv/coverage_exclusions.txt`). The offset store's drift saturation point and three saturation sites were hit in ordinary cold path runs because Verilator can take a clock edge on the random start-up state before reset; the store and saturation cover modules now count from the first reset, and the frame, path, register, report, interrupt, deinterleaver, selector, RS and top cover modules still count from the start |
 | layout (`make pnr`) | `bgl_acq_ctrl` (of an earlier controller, fast-corner hold +5.1 ps and reset removal +14.3 ps, thin), `bgl_deinterleaver` with its eight macros, `bgl_regs` (from `c6fd274`, before the TIMING.squared field) and `bgl_derotator` finished. On `6985a02` the RS decoder's detailed routing was killed by signal 9 a quarter of the way through its first pass (8.3 GB, 53 minutes into the router, with the machine's memory taken by other runs), and the FFT's was stopped halfway through its first pass (1,003 violations open, 9 GB) to keep the machine for CI; both are first attempts, with only their global-route figures. The matched-filter rail, the demapper, the accumulator, the selector, the power unit, timing, interpolator, offset store, frame sync, carrier recovery, ingest and report have no layout: at about 10,000 cells per hour of a loaded machine the remaining 260,000 cells did not fit in the machine time. The reduced FFT's twiddle multiplies are 11 by 16 bits, so its layout would be optimistic there, the search control left in `bgl_freq_search` is in no layout, the reduced tops run no test of the suite, and the matched-filter rail would be laid out at 10-bit samples and coefficients only |
-| gate-level checks | `make gate-reset` passes on the netlist of `6985a02`, which is before the last RTL changes. `make gate-sim` decoded `stream_dense` on the netlist of `c6fd274` from a model run outside make (the committed target then failed on the test's module path, since fixed), and its run on `6985a02` did not reach its end before the tree was last measured, so the committed target has not completed a run. Its C++ compile takes about 45 minutes with two jobs. Verilator is two-state, so unknown values are checked by `make gate-reset` only, and the two targets use different cell models (the Liberty functions of the slow corner, and the typical Verilog models). The decoded frames were not compared with an RTL run of the same stimulus |
+| gate-level checks | both targets pass on the netlist of `6985a02`, which is before the last RTL changes (the warm window lock clear, the eight-frame warm search and the store's boundary rule have no netlist run). The C++ compile of `make gate-sim` takes about 35 minutes with two jobs. Verilator is two-state, so unknown values are checked by `make gate-reset` only, and the two targets use different cell models (the Liberty functions of the slow corner, and the typical Verilog models). The frames decoded by the netlist were scored against the model, not compared with an RTL run of the same stimulus |
 | whole builds not run again after the last RTL changes | the single-path build was synthesized on `6985a02`, before the warm window lock clear, the eight-frame warm search and the store's boundary rule (those units alone were synthesized on the final RTL), and the diversity build on an older tree, because its run on `6985a02` was still in abc when it was stopped |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows (`make targets`, `carrier/bench::lock_false_rates`) |
 | CI time | `make ci` took 20.6 minutes and 156.8 CPU-minutes on eight cores with coverage, inside the test plan's 200 CPU-minutes, so on two cores it needs at least 79 minutes. The mutant stage runs instrumented and is the second largest (46.9 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added, and the tests added last are not in it |
