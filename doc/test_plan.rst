@@ -837,11 +837,11 @@ took 1.7.
 Measured make ci
 ----------------
 
-We ran ``.ci/run`` on a clean clone of ``5f630da`` with an empty HOME on an
-eight-core machine that ran no other long job at the time. The test stage
-ran 472 tests on instrumented builds: 467 passed and the five listed known
-failures among them failed as listed. ``make coverage`` merged the 367 data
-files.
+We ran ``.ci/run`` on a clean clone of ``a4d0fa1`` with an empty HOME on an
+eight-core machine that also ran one synthesis job on one core. The test
+stage ran 482 tests on instrumented builds: 480 passed and the two listed
+known failures among them failed as listed. ``make coverage`` merged the 378
+data files.
 
 .. list-table:: Coverage of the ``make ci`` test stage (``make coverage``)
    :header-rows: 1
@@ -860,13 +860,13 @@ files.
      - 100.0 % (44 of 44)
    * - frequency_search
      - 100.0 % (519 of 519)
-     - 98.8 % (237 of 240)
+     - 99.2 % (240 of 242)
    * - acquisition_control
-     - 99.5 % (363 of 365)
-     - 100.0 % (94 of 94)
+     - 99.5 % (372 of 374)
+     - 100.0 % (98 of 98)
    * - offset_store
-     - 100.0 % (241 of 241)
-     - 100.0 % (68 of 68)
+     - 100.0 % (248 of 248)
+     - 100.0 % (70 of 70)
    * - timing
      - 97.4 % (442 of 454)
      - 98.8 % (160 of 162)
@@ -901,10 +901,10 @@ files.
      - 100.0 % (86 of 86)
      - 97.4 % (37 of 38)
    * - whole block
-     - 99.3 % (6,489 of 6,535)
-     - 98.9 % (1,773 of 1,792)
+     - 99.3 % (6,505 of 6,551)
+     - 99.0 % (1,782 of 1,800)
 
-Every unit is above 90 % of lines and branches, and all 97 cover points of the
+Every unit is above 90 % of lines and branches, and all 98 cover points of the
 plan were hit. Three constant functions that only build ROM localparams are
 excluded (``dv/coverage_exclusions.txt``).
 
@@ -915,29 +915,29 @@ excluded (``dv/coverage_exclusions.txt``).
      - Wall (s)
      - CPU (s)
    * - lint
-     - 45
-     - 44
+     - 50
+     - 49
    * - elab
-     - 61
-     - 64
+     - 74
+     - 79
    * - formal
-     - 115
-     - 205
+     - 108
+     - 190
    * - mutants (54 rows)
-     - 788
-     - 2,816
-   * - test (472 tests, instrumented)
-     - 1,214
-     - 6,259
+     - 809
+     - 2,538
+   * - test (482 tests, instrumented)
+     - 1,284
+     - 5,990
    * - coverage
-     - 22
-     - 22
+     - 23
+     - 23
    * - all
-     - 1,237
-     - 9,410 (156.8 CPU-minutes)
+     - 1,308
+     - 8,868 (147.8 CPU-minutes)
 
 The test stage starts first and runs beside lint, elab, formal and the
 mutants, so the wall of the whole is about that of the test stage. The whole
-``.ci/run``, with the package installs, took 21.3 minutes and 157.5
-CPU-minutes. On a two-core machine the same work would take at least 79
+``.ci/run``, with the package installs, took 22.6 minutes and 148.5
+CPU-minutes. On a two-core machine the same work would take at least 74
 minutes.

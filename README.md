@@ -145,10 +145,10 @@ proofs of the mutant rows listed in `dv/mutants/proved.tsv`. It is not part of
 | whole single-path netlist from unknown state through reset, Icarus with the ASAP7 cell models | every control output known | known from the last reset cycle for 512 cycles on the netlist of `6985a02` (481,766 cells, 3 min 46 s, 5.3 GB) and of `c6fd274`, all 17 output ports checked and every data output under its valid | `make gate-reset` |
 | whole single-path netlist decoding a burst stream end to end, Verilator with every cell inlined from its Liberty function | one top-level test passes | `stream_dense` (a cold start and the frames after it, about 41,800 cycles) passes on the netlist of `6985a02` (481,766 cells) in 39 minutes at 3.2 GB, most of it the build; it also passed on the netlist of `c6fd274` | `make gate-sim` |
 | layout at 2,500 ps, slow and fast corner | no negative setup or hold slack, no DRC, every net routed | `bgl_acq_ctrl` (4,153 cells, RTL of `978b786`): setup +766.8 / +1,435.8 ps, hold +26.4 / +5.1 ps (slow / fast); `bgl_deinterleaver` with eight macros (9,467 cells): setup +641.1 / +1,683.7 ps, hold +83.1 / +11.7 ps; `bgl_regs` (9,501 cells, RTL of `c6fd274`): setup +1,186.4 / +1,439.6 ps, hold +62.2 / +16.4 ps; `bgl_derotator` (13,345 cells): setup +617.7 / +1,377.9 ps, hold +85.7 / +24.5 ps; all four with no DRC and every net routed. After global routing only, on `6985a02`: RS decoder at PARITY_CAPACITY 14 with three register files (34,769 cells, 41 % utilization) setup +989.1 ps, worst hold +1.7 ps (fast corner, into a register file); FFT at DATA_WIDTH 11 (37,050 cells, 36 %) setup +898.7 ps, hold +22.0 ps; neither finished detailed routing. No other unit has a layout | `make pnr` |
-| line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.3 % of lines and 98.9 % of branches; lowest units the selector (96.6 % / 95.0 %), the registers (99.4 % / 96.5 %) and timing (97.4 % / 98.8 %); three constant functions excluded (`dv/coverage_exclusions.txt`) | `make ci` (`make coverage`) |
-| cover points of the test plan | every one hit | 97 of 97 | `make ci` (`make coverage`) |
-| formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34; 3.4 CPU-minutes in the `make ci` run on `5f630da`, 4.1 in the run of `doc/formal.rst` | `make formal` |
-| `make ci` (lint, elab, formal, 54 mutant rows, 472 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes (the requirements' half hour) and 200 CPU-minutes (`doc/test_plan.rst`) | 20.6 minutes and 156.8 CPU-minutes, both met, on `5f630da` (the whole `.ci/run` 21.3 minutes and 157.5 CPU-minutes): tests 104.3, mutants 46.9, formal 3.4, elab 1.1, lint 0.7, coverage 0.4; 467 tests passed and 5 listed failures were xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
+| line and branch coverage of the `make ci` test run, per unit and whole block | 90 % | whole block 99.3 % of lines and 99.0 % of branches on `a4d0fa1`; lowest units the selector (96.6 % / 95.0 %), the registers (99.4 % / 96.5 %) and timing (97.4 % / 98.8 %); three constant functions excluded (`dv/coverage_exclusions.txt`) | `make ci` (`make coverage`) |
+| cover points of the test plan | every one hit | 98 of 98 | `make ci` (`make coverage`) |
+| formal proofs | every proof passes, bounded ones state their depth | 10 of 10 pass: six proved, deinterleaver to depth 24, selector to depths 24 and 11, RS decoder to depth 34; 3.2 CPU-minutes in the `make ci` run on `a4d0fa1`, 4.1 in the run of `doc/formal.rst` | `make formal` |
+| `make ci` (lint, elab, formal, 54 mutant rows, 482 tests on instrumented builds, coverage report) on a clean clone with an empty HOME, eight cores | at most 30 minutes (the requirements' half hour) and 200 CPU-minutes (`doc/test_plan.rst`) | 21.8 minutes and 147.8 CPU-minutes, both met, on `a4d0fa1` (the whole `.ci/run` 22.6 minutes and 148.5 CPU-minutes, beside one synthesis job on one core): tests 99.8, mutants 42.3, formal 3.2, elab 1.3, lint 0.8, coverage 0.4; 480 tests passed and 2 listed failures were xfail (`doc/test_plan.rst`, Measured make ci) | `make ci` |
 
 The EVM and implementation loss were measured after the timing rate change and
 before the likelihood weight and the verdict changes. The carrier loop
@@ -182,4 +182,4 @@ bandwidth and the spur were not measured again.
 | gate-level checks | both targets pass on the netlist of `6985a02`, which is before the last RTL changes (the warm window lock clear, the eight-frame warm search and the store's boundary rule have no netlist run). The C++ compile of `make gate-sim` takes about 35 minutes with two jobs. Verilator is two-state, so unknown values are checked by `make gate-reset` only, and the two targets use different cell models (the Liberty functions of the slow corner, and the typical Verilog models). The frames decoded by the netlist were scored against the model, not compared with an RTL run of the same stimulus |
 | whole builds not run again after the last RTL changes | the single-path build was synthesized on `6985a02`, before the warm window lock clear, the eight-frame warm search and the store's boundary rule (those units alone were synthesized on the final RTL), and the diversity build on an older tree, because its run on `6985a02` was still in abc when it was stopped |
 | carrier lock detector | it cannot reject the wrong line of an eighth-power search (M = 8 does not see a turn of 2 pi/8 per symbol), so the unique word has to; with enter 1 noise holds a false lock in about 8 % of the windows (`make targets`, `carrier/bench::lock_false_rates`) |
-| CI time | `make ci` took 20.6 minutes and 156.8 CPU-minutes on eight cores with coverage, inside the test plan's 200 CPU-minutes, so on two cores it needs at least 79 minutes. The mutant stage runs instrumented and is the second largest (46.9 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added, and the tests added last are not in it |
+| CI time | `make ci` took 21.8 minutes and 147.8 CPU-minutes on eight cores with coverage, inside the test plan's 200 CPU-minutes, so on two cores it needs at least 74 minutes. The mutant stage runs instrumented and is the second largest (42.3 CPU-minutes); M25 still runs all ten RS tests. The order of the tests comes from a committed duration table (`dv/tests/durations.json`) that goes stale as tests are added, and the tests added last are not in it |
