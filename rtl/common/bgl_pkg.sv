@@ -385,6 +385,13 @@ package bgl_pkg;
   localparam int unsigned TICK_WIDTH = 32;  // tick counter and stamps
   localparam int unsigned DRIFT_FRAC_BITS = 16;  // drift is FCW per tick * 2**16
 
+  // modulation orders that an entry's trusted headers carried
+  typedef struct packed {
+    logic psk8;
+    logic qpsk;
+    logic bpsk;
+  } mod_set_t;
+
   typedef struct packed {
     logic                        valid;
     timing_rate_t                rate;   // timing rate of the carrier's transmitter

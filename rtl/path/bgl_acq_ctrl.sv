@@ -29,6 +29,9 @@ module bgl_acq_ctrl
     input  logic signed  [        FCW_WIDTH-1:0] store_acq_fcw_i,
     input  mod_e                                 store_acq_order_i,
     input  timing_rate_t                         store_acq_rate_i,
+    input  mod_set_t                             store_acq_orders_i,
+    input  logic         [        FCW_WIDTH-1:0] store_acq_bound_i,
+    input  logic         [                  1:0] search_m_log2_i,
     output logic         [STORE_INDEX_WIDTH-1:0] acq_store_carrier_o,
     output logic                                 acq_store_confirm_o,
     output mod_e                                 acq_store_confirm_mod_o,
@@ -43,6 +46,7 @@ module bgl_acq_ctrl
     output logic                                 acq_search_start_o,
     output logic                                 acq_search_warm_o,
     output logic         [                  1:0] acq_search_m_log2_o,
+    output logic                                 acq_search_alternate_o,
     output logic                                 acq_timing_restart_o,
     output logic                                 acq_timing_gear_o,
     output logic                                 acq_timing_hold_o,
@@ -55,6 +59,8 @@ module bgl_acq_ctrl
     output logic                                 acq_crec_hold_o,
     output logic                                 acq_crec_lock_clear_o,
     output mod_e                                 acq_crec_m_hunt_o,
+    output logic                                 acq_crec_seed_warm_o,
+    output logic         [        FCW_WIDTH-1:0] acq_crec_rate_bound_o,
     output logic                                 acq_crec_step_valid_o,
     output logic signed  [        FCW_WIDTH-1:0] acq_crec_step_o,
     output logic                                 acq_fs_restart_o,
@@ -773,6 +779,11 @@ module bgl_acq_ctrl
 
   // while a trial runs, ingest passes its samples on as unblocked
   assign acq_ingest_trial_o = trial_q;
-  assign acq_stat_state_o   = state_q;
+  assign acq_stat_state_o = state_q;
+
+  // INTERFACE PLACEHOLDER
+  assign acq_search_alternate_o = 1'b0;
+  assign acq_crec_seed_warm_o = 1'b0;
+  assign acq_crec_rate_bound_o = '0;
 
 endmodule

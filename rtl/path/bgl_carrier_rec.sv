@@ -17,6 +17,8 @@ module bgl_carrier_rec
     input  logic                            acq_crec_hold_i,
     input  logic                            acq_crec_lock_clear_i,
     input  mod_e                            acq_crec_m_hunt_i,
+    input  logic                            acq_crec_seed_warm_i,
+    input  logic            [FCW_WIDTH-1:0] acq_crec_rate_bound_i,
     input  logic                            acq_crec_step_valid_i,
     input  logic signed     [FCW_WIDTH-1:0] acq_crec_step_i,
     output logic                            crec_demap_valid_o,

@@ -121,6 +121,12 @@ module bgl_demod_path
   logic                                    store_acq_hit;
   logic signed     [        FCW_WIDTH-1:0] store_acq_fcw;
   mod_e                                    store_acq_order;
+  mod_set_t                                store_acq_orders;
+  logic            [        FCW_WIDTH-1:0] store_acq_bound;
+  logic            [                  1:0] search_acq_m_log2;
+  logic                                    acq_search_alternate;
+  logic                                    acq_crec_seed_warm;
+  logic            [        FCW_WIDTH-1:0] acq_crec_rate_bound;
 
   logic            [                  3:0] store_saturate;
 
@@ -167,18 +173,20 @@ module bgl_demod_path
   );
 
   bgl_freq_search u_freq_search (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cfg_i              (cfg_i.search),
-      .sample_valid_i     (mf_valid),
-      .sample_i           (mf_sample),
-      .acq_search_start_i (acq_search_start),
-      .acq_search_warm_i  (acq_search_warm),
-      .acq_search_m_log2_i(acq_search_m_log2),
-      .search_acq_done_o  (search_acq_done),
-      .search_acq_found_o (search_acq_found),
-      .search_acq_offset_o(search_acq_offset),
-      .saturate_o         (search_saturate)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg_i.search),
+      .sample_valid_i        (mf_valid),
+      .sample_i              (mf_sample),
+      .acq_search_start_i    (acq_search_start),
+      .acq_search_warm_i     (acq_search_warm),
+      .acq_search_m_log2_i   (acq_search_m_log2),
+      .acq_search_alternate_i(acq_search_alternate),
+      .search_acq_done_o     (search_acq_done),
+      .search_acq_found_o    (search_acq_found),
+      .search_acq_offset_o   (search_acq_offset),
+      .search_acq_m_log2_o   (search_acq_m_log2),
+      .saturate_o            (search_saturate)
   );
 
   // ---------------------------------------------------------------------------
@@ -236,6 +244,8 @@ module bgl_demod_path
       .acq_crec_hold_i      (acq_crec_hold),
       .acq_crec_lock_clear_i(acq_crec_lock_clear),
       .acq_crec_m_hunt_i    (acq_crec_m_hunt),
+      .acq_crec_seed_warm_i (acq_crec_seed_warm),
+      .acq_crec_rate_bound_i(acq_crec_rate_bound),
       .acq_crec_step_valid_i(acq_crec_step_valid),
       .acq_crec_step_i      (acq_crec_step),
       .crec_demap_valid_o   (crec_demap_valid),
@@ -319,6 +329,9 @@ module bgl_demod_path
       .store_acq_fcw_i         (store_acq_fcw),
       .store_acq_order_i       (store_acq_order),
       .store_acq_rate_i        (store_acq_rate),
+      .store_acq_orders_i      (store_acq_orders),
+      .store_acq_bound_i       (store_acq_bound),
+      .search_m_log2_i         (search_acq_m_log2),
       .acq_store_carrier_o     (acq_store_carrier),
       .acq_store_confirm_o     (acq_store_confirm),
       .acq_store_confirm_mod_o (acq_store_confirm_mod),
@@ -333,6 +346,7 @@ module bgl_demod_path
       .acq_search_start_o      (acq_search_start),
       .acq_search_warm_o       (acq_search_warm),
       .acq_search_m_log2_o     (acq_search_m_log2),
+      .acq_search_alternate_o  (acq_search_alternate),
       .acq_timing_restart_o    (acq_timing_restart),
       .acq_timing_gear_o       (acq_timing_gear),
       .acq_timing_hold_o       (acq_timing_hold),
@@ -345,6 +359,8 @@ module bgl_demod_path
       .acq_crec_hold_o         (acq_crec_hold),
       .acq_crec_lock_clear_o   (acq_crec_lock_clear),
       .acq_crec_m_hunt_o       (acq_crec_m_hunt),
+      .acq_crec_seed_warm_o    (acq_crec_seed_warm),
+      .acq_crec_rate_bound_o   (acq_crec_rate_bound),
       .acq_crec_step_valid_o   (acq_crec_step_valid),
       .acq_crec_step_o         (acq_crec_step),
       .acq_fs_restart_o        (acq_fs_restart),
@@ -375,6 +391,8 @@ module bgl_demod_path
       .store_acq_fcw_o         (store_acq_fcw),
       .store_acq_order_o       (store_acq_order),
       .store_acq_rate_o        (store_acq_rate),
+      .store_acq_orders_o      (store_acq_orders),
+      .store_acq_bound_o       (store_acq_bound),
       .regs_store_write_i      (regs_store_write_i),
       .regs_store_addr_i       (regs_store_addr_i),
       .regs_store_wdata_i      (regs_store_wdata_i),

@@ -10,9 +10,11 @@ module bgl_freq_search
     input  logic                        acq_search_start_i,
     input  logic                        acq_search_warm_i,
     input  logic        [          1:0] acq_search_m_log2_i,
+    input  logic                        acq_search_alternate_i,
     output logic                        search_acq_done_o,
     output logic                        search_acq_found_o,
     output logic signed [FCW_WIDTH-1:0] search_acq_offset_o,
+    output logic        [          1:0] search_acq_m_log2_o,
     output logic        [          3:0] saturate_o
 );
 
@@ -230,5 +232,8 @@ module bgl_freq_search
       saturate_o <= {bin_saturate, |fft_saturate, power_saturate};
     end
   end
+
+  // INTERFACE PLACEHOLDER
+  assign search_acq_m_log2_o = acq_search_m_log2_i;
 
 endmodule

@@ -24,6 +24,8 @@ module bgl_offset_store
     output logic signed  [        FCW_WIDTH-1:0] store_acq_fcw_o,
     output mod_e                                 store_acq_order_o,
     output timing_rate_t                         store_acq_rate_o,
+    output mod_set_t                             store_acq_orders_o,
+    output logic         [        FCW_WIDTH-1:0] store_acq_bound_o,
     input  logic                                 regs_store_write_i,
     input  logic         [                  5:0] regs_store_addr_i,
     input  logic         [                 31:0] regs_store_wdata_i,
@@ -561,5 +563,13 @@ module bgl_offset_store
       endcase
     end
   end
+
+  // INTERFACE PLACEHOLDER
+  assign store_acq_orders_o = '{
+          psk8: store_acq_order_o inside {MOD_8PSK, MOD_RSVD},
+          qpsk: store_acq_order_o == MOD_QPSK,
+          bpsk: store_acq_order_o == MOD_BPSK
+      };
+  assign store_acq_bound_o = '0;
 
 endmodule
