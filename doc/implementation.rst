@@ -7,8 +7,7 @@ with OpenSTA at the slow corner (SS, 0.63 V, 100 C) against one 400 MHz clock
 with no argument, which synthesizes every path and decode unit as a top of its
 own and then ``bgl_bdm`` whole. The unit runs are there so that a critical path
 can be sent back to the designer of the unit that owns it, and the whole run is
-the full-size figure that the requirements ask for. Layout (``make pnr``) and
-the gate-level checks of the netlist are described at the end.
+the full-size figure that the requirements ask for.
 
 Flow
 ----
@@ -104,72 +103,60 @@ a path is found from its two ends and the cell types between them.
 Results
 -------
 
-The runs below were made on a copy of ``rtl/`` that held commit ``89e3157``
-and unit sources not yet committed, while several units were still being
-edited. No commit holds that RTL, so this table cannot be reproduced from the
-history. It is kept as the first record of the unit sizes. Each unit is its
-own top with default parameters, so every port of the unit is a timed port
-with the delays above.
+Each unit is synthesized as its own top with default parameters, so every
+port of the unit is a timed port with the delays above. Most rows were run
+on a clone of ``15898d7``, the first commit with the offset store, the
+selector and the split register file wired at the top. Later commits changed
+several units, and only the three units with a later commit in the table were
+run again. The RTL merged after ``6985a02`` (the warm window lock clear, the
+eight-frame warm search and the store's boundary rule) was synthesized for
+``bgl_acq_ctrl`` and ``bgl_offset_store`` only. Area is in square micrometres
+and includes the macros. Run time is the wall time of Yosys and OpenSTA on a
+loaded machine.
 
-Area is in square micrometres and includes the macros. Run time is the wall
-time of Yosys and OpenSTA for that top, on a loaded machine.
-
-=====================  =======  ======  ======  ==========  =====  =======  =====
-Unit                   Cells    Flops   Area    Macros      Worst  Reg2reg  Run
-                                                            slack  slack    (s)
-                                                            (ps)   (ps)
-=====================  =======  ======  ======  ==========  =====  =======  =====
-``bgl_rs_decoder``     67,467   6,741   10,079  3 regfile   1,279  1,279    103
-``bgl_deinterleaver``  5,416    881     27,598  8 fakeram   1,104  1,104    9
-``bgl_frame_sync``     19,944   2,694   2,775               929    1,255    40
-``bgl_timing_est``     13,651   1,431   1,799               889    1,092    80
-``bgl_interpolator``   20,137   1,875   2,661               986    986      41
-``bgl_carrier_rec``    22,371   2,298   2,947               709    752      410
-``bgl_demapper``       12,661   942     1,580               838    971      27
-``bgl_fir_rail``       69,507   3,203   8,655               511    959      403
-``bgl_derotator``      11,955   683     1,472               918    986      30
-``bgl_ingest``         37,799   4,396   5,059               658    995      217
-``bgl_fft256``         45,001   6,354   6,646   1 regfile   924    924      101
-``bgl_freq_search``    90,752   12,250  12,876  1 regfile   919    919      330
-``bgl_acq_ctrl``       2,397    351     339                 615    967      8
-``bgl_regs``           4,974    929     751                 1,123  1,538    21
-``bgl_bdm``            420,600  42,729  84,294  8 fakeram,  673    673      2,471
-                                                4 regfile
-=====================  =======  ======  ======  ==========  =====  =======  =====
+=====================  =======  ======  ======  ==========  =====================
+Unit                   Cells    Area    Worst   Run         RTL
+                                        slack   (s)
+                                        (ps)
+=====================  =======  ======  ======  ==========  =====================
+``bgl_rs_decoder``     67,467   10,079  1,279   2,629       ``15898d7``
+``bgl_deinterleaver``  5,377    27,589  1,277   83          ``15898d7``
+``bgl_frame_sync``     20,346   2,833   1,027   488         ``15898d7``
+``bgl_timing_est``     14,703   1,937   764     149         ``15898d7``
+``bgl_interpolator``   20,126   2,660   1,007   77          ``15898d7``
+``bgl_carrier_rec``    22,532   2,973   716     1,959       ``15898d7``
+``bgl_demapper``       12,749   1,588   870     53          ``15898d7``
+``bgl_fir_rail``       69,584   8,661   511     404         ``15898d7``
+``bgl_derotator``      12,018   1,507   933     47          ``15898d7``
+``bgl_ingest``         37,794   5,060   617     1,430       ``15898d7``
+``bgl_fft256``         44,965   6,647   885     560         ``15898d7``
+``bgl_freq_search``    93,387   13,061  899     550         ``15898d7``
+``bgl_regs``           5,288    801     1,078   16          ``15898d7``
+``bgl_div_select``     42,452   6,278   1,026   50          ``a94a4f0``
+``bgl_acq_ctrl``       3,377    n/a     735.8   n/a         merged after
+                                                            ``6985a02``
+``bgl_offset_store``   23,443   n/a     854.2   n/a         merged after
+                                                            ``6985a02``
+=====================  =======  ======  ======  ==========  =====================
 
 ``bgl_freq_search`` contains ``bgl_fft256``, so the two rows overlap. Every
-unit and the whole single-path build (``bgl_bdm`` with its default
-``NUM_PATHS=1``) meet 2500 ps at the slow corner before layout.
-The table above was measured on the tree before the constant tables were
-split. The whole single-path build was then run again on the tree with the
-split tables and the per-rail coefficient registers (before the later
-acquisition fixes): 437,437 cells, 86,310 um2, worst slack +746.8 ps (inside
-the carrier recovery CORDIC), no latch, no memory over 4,096 bits and no
-check problem, so ``syn/synth.sh bgl_bdm`` passes. ``bgl_derotator`` and
-``bgl_fft256`` pass the memory check alone too. ``bgl_freq_search`` was not
-run again. The first whole
-build took 41 minutes and 2 GB of memory, of which abc took 33 minutes, so
-``make synth`` with every unit and the whole build takes about 70 minutes on
-one core.
+unit meets 2,500 ps at the slow corner with no latch, no memory over 4,096
+bits and no check problem. The selector's skew FIFOs and the offset store's
+16 entries are in flops, with their read multiplexers, which we take to be
+most of their cells. The cell breakdown was not read.
 
-The worst path of the whole build is the worst path of the rail run, with the
-coefficient port replaced by its register in ``bgl_matched_filter``. That
-register drives the taps of both rails through a buffer tree, and its net will
-be long after placement. A copy of the register for each rail would shorten it if the
-layout loses the margin. The worst slack of a unit
-is an input-to-register path wherever the two slack columns differ, and those
-paths carry the assumed 500 ps input delay.
+Five units are past 40,000 cells, which matters for the unit-by-unit layout
+(see Units and sizes). One matched-filter rail is about 69,500 cells, so the
+whole filter is about 139,000, more than twice the estimate of about 60,000
+in the architecture. A rail alone is then larger than the 60,000 cells that
+take 18 GB in layout, so its layout at full width would need close to the
+24 GB of the machine. This was not tried.
 
-Four units are past 40,000 cells, which matters for the unit-by-unit layout.
-One matched-filter rail is 69,507 cells, so the whole filter is about 139,000,
-more than twice the estimate of about 60,000 in the architecture. A rail alone
-is then larger than the 60,000 cells that take 18 GB in layout, so its layout
-is likely to need close to the 24 GB of a machine. This was not tried. The RS
-decoder (67,467), the FFT (45,001) and the frequency search with its FFT
-(90,752) are past 40,000 as well.
-
-The worst path of each unit, and its worst register-to-register path where that
-is a different path:
+The worst path of each unit, and its worst register-to-register path where
+that is a different path, were read in the first unit runs, on RTL that no
+commit holds, and were not read again. The worst slack of a unit is an
+input-to-register path wherever the two differ, and those paths carry the
+assumed 500 ps input delay.
 
 .. list-table::
    :header-rows: 1
@@ -256,119 +243,43 @@ is a different path:
      - ``path_events_i[0]`` to ``path_count[239]`` (``bgl_counter.sv``):
        event enable and the 32-bit saturating increment of a counter
      - ``path_count[224]`` to ``path_count[239]``: the same increment
-   * - ``bgl_bdm``
-     - ``u_matched_filter.coeff_q[18]`` (``bgl_matched_filter.sv``) to
-       ``u_matched_filter.u_rail_re.product_s2[0][345]`` (``bgl_fir_rail.sv``),
-       both under ``g_path[0].u_demod_path``: five buffers (about 260 ps)
-       that spread the coefficient register to the taps of both rails, then
-       the tap multiply
-     - same
 
-Results after the offset store and the selector
------------------------------------------------
+Whole builds
+------------
 
-The units were run again on a clone of commit ``15898d7``, the first commit
-with the offset store, the selector and the split register file wired at the
-top. Later commits changed the deinterleaver's close logic, the frame lock's
-restart verdict and some checkers, not the sizes below by much, but they were
-not run again. Each unit was run alone, one after the other, on a loaded
-machine, so the run times are long.
-
-=====================  =======  ======  ======  =====
-Unit                   Cells    Area    Worst   Run
-                                        slack   (s)
-                                        (ps)
-=====================  =======  ======  ======  =====
-``bgl_rs_decoder``     67,467   10,079  1,279   2,629
-``bgl_deinterleaver``  5,377    27,589  1,277   83
-``bgl_frame_sync``     20,346   2,833   1,027   488
-``bgl_timing_est``     14,703   1,937   764     149
-``bgl_interpolator``   20,126   2,660   1,007   77
-``bgl_carrier_rec``    22,532   2,973   716     1,959
-``bgl_demapper``       12,749   1,588   870     53
-``bgl_fir_rail``       69,584   8,661   511     404
-``bgl_derotator``      12,018   1,507   933     47
-``bgl_ingest``         37,794   5,060   617     1,430
-``bgl_fft256``         44,965   6,647   885     560
-``bgl_freq_search``    93,387   13,061  899     550
-``bgl_acq_ctrl``       2,693    384     813     12
-``bgl_offset_store``   19,932   2,633   871     40
-``bgl_div_select``     42,193   6,259   1,007   106
-``bgl_regs``           5,288    801     1,078   16
-=====================  =======  ======  ======  =====
-
-Every unit above meets 2,500 ps at the slow corner with no latch, no memory
-over 4,096 bits and no check problem. The selector's skew FIFOs and the
-offset store's 16 entries are in flops, with their read multiplexers, which
-we take to be most of their cells. The cell breakdown was not read.
-
-The selector was run again alone after its verdict timer went in (commit
-``a94a4f0``): 42,452 cells, 6,278 um2 and +1,026 ps, in 50 s.
-
-The two whole builds (``syn/synth.sh bgl_bdm`` and ``syn/synth.sh bgl_bdm
-NUM_PATHS=2``) were run side by side on clones of commit ``8d642bb``, which has
-the offset store, the split register file and the selector. Later commits
-changed the selector's verdict wait, the deinterleaver's early close and the
-interrupt enable strobes. They were not run again as whole builds, but the
-selector alone still meets the period with the verdict timer (above).
+The single-path build (``syn/synth.sh bgl_bdm``) was synthesized on a clone of
+``6985a02``, and the diversity build (``syn/synth.sh bgl_bdm NUM_PATHS=2``)
+on a clone of ``8d642bb``, which has the offset store, the split register
+file and the selector. A run of the diversity build on ``6985a02`` was
+stopped in abc after two and a half hours. Neither build was run on the RTL
+merged after ``6985a02``.
 
 ================================  ====================  ====================
 Whole build                       Single-path           Diversity
 ================================  ====================  ====================
-Cells                             459,216               880,427
-Flops                             46,272                92,402
-Area (um2, with macros)           89,225                145,936
+RTL                               ``6985a02``           ``8d642bb``
+Cells                             481,766               880,427
+Flops                             not recorded          92,402
+Area (um2, with macros)           92,341                145,936
 Macros                            8 fakeram, 4 regfile  8 fakeram, 5 regfile
-Worst setup slack (ps)            +718.0                +688.6
-Worst input-to-register (ps)      +953.6                +967.7
-Run (s)                           6,780                 11,212
+Worst setup slack (ps)            +575.9                +688.6
+Worst input-to-register (ps)      not recorded          +967.7
+Run (s)                           not recorded          11,212
 ================================  ====================  ====================
 
 Both builds have no latch, no memory over 4,096 bits and no check problem, so
-both runs pass. The worst path of the single-path build is the one of the
-earlier whole build: the per-rail coefficient register ``coeff_re_q`` in
-``bgl_matched_filter`` through two buffers into a tap multiply of
-``bgl_fir_rail``. Next come two CORDIC micro-rotations of the carrier recovery
-(+723.2 ps) and the configuration register into the ingest DC filter
-(+726.8 ps). In the diversity build the worst path is those two CORDIC
-micro-rotations in path 1 (``u_carrier_rec.u_cordic.vector_q``), and no
-endpoint in the selector is among the 50 worst register-to-register endpoints. The worst input path of both builds
-is the block's tick input into the 32-bit tick counter. The diversity build
-adds a second path, the selector and the wider register file, so it is about
-1.9 times the single-path build in cells.
+both runs pass. The worst path of the single-path run on ``6985a02`` was not
+recorded. In the diversity build the worst path is two CORDIC micro-rotations
+of the carrier recovery in path 1 (``u_carrier_rec.u_cordic.vector_q``), and
+no endpoint in the selector is among the 50 worst register-to-register
+endpoints. Its worst input path is the block's tick input into the 32-bit
+tick counter. The diversity build adds a second path, the selector and the
+wider register file, so it is about 1.9 times the single-path build in cells.
 
-The single-path build was synthesized again on a clone of ``b8496c1``, whose
-RTL has the timing rate, likelihood weight and verdict units but not the later
-changes to the offset store, the cold slope and the verdict fields. It has
-472,276 cells (47,684 of them flops), 90,963 um2 with the same macros, a worst
-setup slack of +734.4 ps from a derotator table register into the mixer
-(``u_derotator.trig_s6`` to ``im_cos_s7``), a worst input path of +955.9 ps
-(the tick input into the tick counter), no latch, no memory over 4,096 bits and
-no check problem, in 6,275 s.
-
-It was synthesized once more on a clone of ``c6fd274``, with the offset store's
-trust rule, the cold slope averaging and the per-modulation verdict fields, but
-before the two-window blockage entry, the carrier seed wait, the timing
-envelope and the size parameters. It has 472,541 cells and 90,968 um2, a worst
-setup slack of +715.6 ps from the timing tracker's term difference into its
-slope sum (``u_tracker.term_difference_q`` to ``slope_sum_q``), no latch, no
-memory over 4,096 bits and no check problem, in 5,132 s beside other jobs.
-
-The single-path build was synthesized again on a clone of ``6985a02``, with the
-two-window blockage entry, the carrier seed wait, the timing envelope and the
-size parameters. It has 481,766 cells and 92,341 um2, a worst setup slack of
-+575.9 ps, no latch, no memory over 4,096 bits and no check problem. The RTL
-merged after it (the warm window lock clear in ``bgl_acq_ctrl`` and the
-carrier lock detector, the eight-frame warm search in ``bgl_freq_search`` and
-the store's boundary rule in ``bgl_offset_store``) was synthesized by unit only:
-``bgl_offset_store`` 23,443 cells and +854.2 ps, ``bgl_acq_ctrl`` 3,377 cells
-and +735.8 ps, both with no latch, no large memory and no check problem. The
-diversity build was started on the same clone and stopped in abc after two and
-a half hours, so its figures above are still those of ``8d642bb``.
-
-The runs were made on a loaded machine, so the run times are long. abc alone
-took more than 65 CPU-minutes for the single-path build and more than 130 for
-the diversity build.
+``make synth`` has not been timed as one run. Its longest top is the whole
+diversity build, and abc alone took more than 65 CPU-minutes for the
+single-path build and more than 130 for the diversity build, on a loaded
+machine.
 
 Memories and tables
 -------------------
@@ -376,8 +287,8 @@ Memories and tables
 No unit infers a latch, and no RAM over 4,096 bits sits outside the wrappers.
 The deinterleaver maps to eight ``fakeram7_2048x39``, and the RS decoder to
 three and the FFT to one ``fakeregfile_128x64``. Every other array is at most
-4,096 bits and is built from flops. Two constant tables were over the limit
-in the first run:
+4,096 bits and is built from flops. Two constant tables would be over the
+limit whole:
 
 =========================  ==================================  ==========================
 Unit                       Table                               Size
@@ -388,9 +299,9 @@ Unit                       Table                               Size
                            instances
 =========================  ==================================  ==========================
 
-The layout flow would stop on such tables, so both are now split into banks
-of at most 4,096 bits (128 words each) with the same outputs and latency.
-Yosys proved the old and new tables equal over every address.
+The layout flow would stop on such tables, so both are split into banks of
+at most 4,096 bits (128 words each) with the same outputs and latency. Yosys
+proved the banked tables equal to the whole ones over every address.
 
 Layout
 ------
@@ -793,48 +704,48 @@ Results
 ~~~~~~~
 
 The checks were run on the whole single-path netlists of two commits, with
-the benches and tests of ``6985a02``. The netlist of ``c6fd274`` has 472,541
-cells. Its RTL differs from that of ``6985a02`` in 22 files, so its rows
-check that netlist against the tests of the later tree. The netlist of
-``6985a02`` has 481,766 cells and +575.9 ps of worst slack. Times are wall
-clock on a machine shared with two layouts, a reacquisition campaign and
-other builds, at a load of about 23 on eight cores. Memory is the largest
-resident set of one process.
+the benches and tests of ``6985a02``. The netlist of ``6985a02`` has 481,766
+cells and +575.9 ps of worst slack. The netlist of ``c6fd274`` has 472,541
+cells, and its RTL differs from that of ``6985a02`` in 22 files, so its rows
+check that netlist against the tests of the later tree. Times are wall clock
+on a machine shared with two layouts, a reacquisition campaign and other
+builds, at a load of about 23 on eight cores. Memory is the largest resident
+set of one process.
 
 =====================  ===========  ==========================================  ==========  ========
 Target                 Netlist      Result                                      Wall time   Memory
                                                                                             (GiB)
 =====================  ===========  ==========================================  ==========  ========
-``make gate-reset``    ``c6fd274``  passes, every output known from the last    8 min 53 s  4.9
-                                    reset cycle for 512 cycles
-``make gate-sim``      ``c6fd274``  ``stream_dense`` passes (see below)          55 min      3.1
 ``make gate-reset``    ``6985a02``  passes, every output known from the last    3 min 46 s  5.0
                                     reset cycle for 512 cycles
 ``make gate-sim``      ``6985a02``  ``stream_dense`` passes                     39 min      3.1
+``make gate-reset``    ``c6fd274``  passes, every output known from the last    8 min 53 s  4.9
+                                    reset cycle for 512 cycles
+``make gate-sim``      ``c6fd274``  ``stream_dense`` passes                     55 min      3.1
 =====================  ===========  ==========================================  ==========  ========
 
-On ``c6fd274`` the first ``make gate-sim`` built the model and then failed,
-because the simulator could not import the test module (its folder was not
-on the path that the cocotb runner hands to the simulator). That was fixed in
-``dv/gate/test_gate.py``, and the model already built was run once more
-through the cocotb runner outside make, with the same test, seed and
-arguments. ``stream_dense`` passed: 41,764 cycles of samples, a cold start
-and the strict frames after the lock allowance decoded and scored against the
-model, with the reports and decoder counters checked. The row gives the build
-of the failed run (Verilator 553 s at a peak of 3,145 MiB, then 43 minutes of
-C++ with two make jobs) and the 141 s run. The simulation itself took 292 MiB.
-``make gate-reset`` had passed before on the netlist of ``b8496c1`` (472,276
-cells).
+On ``6985a02``, ``make gate-sim`` was run whole from a clone of the tree with
+``GATE_NETLIST`` set to the netlist of ``6985a02``. It passed in 38 minutes
+58 seconds of wall time at a peak of 3.2 GB, most of it the Verilator build
+and the C++ compile, which takes about 35 minutes with two make jobs.
+``stream_dense`` ran 104,552.5 ns of simulated time (about 41,800 cycles) in
+96 s. The frames the netlist delivered were scored against the model by the
+test, not compared with an RTL run of the same stimulus.
 
-On ``6985a02`` a first build was stopped in the C++ compile. ``make
-gate-sim`` was then run whole from a clone of the tree with the fixed module
-path (``GATE_NETLIST`` set to the netlist of ``6985a02``), and it passed in
-38 minutes 58 seconds of wall time at a peak of 3.2 GB, most of it the
-Verilator build and the C++ compile. ``stream_dense`` ran 104,552.5 ns of
-simulated time (about 41,800 cycles) in 96 s. The frames the netlist
-delivered were scored against the model by the test, not compared with an
-RTL run of the same stimulus. The RTL merged after ``6985a02`` has no netlist
-run.
+On ``c6fd274`` the model built by ``make gate-sim`` was run once more through
+the cocotb runner outside make, with the same test, seed and arguments,
+because the simulator could not import the test module in the first run
+(its folder was not on the path, which ``dv/gate/test_gate.py`` now sets).
+``stream_dense`` passed: 41,764 cycles of samples, a cold start and the strict
+frames after the lock allowance decoded and scored against the model, with
+the reports and decoder counters checked. The row gives the build of the
+failed run (Verilator 553 s at a peak of 3,145 MiB, then 43 minutes of C++
+with two make jobs) and the 141 s run. The simulation itself took 292 MiB.
+
+Verilator is two-state, so unknown values are checked by ``make gate-reset``
+only. The two targets use different cell models: ``make gate-sim`` the
+Liberty functions of the slow corner, and ``make gate-reset`` the typical
+Verilog models of the cells.
 
 Not run
 -------
@@ -844,6 +755,8 @@ Not run
 - Hold, the fast corner, recovery and removal are checked in layout only, and
   four units have finished layouts (``bgl_acq_ctrl``, ``bgl_deinterleaver``,
   ``bgl_regs`` and ``bgl_derotator``, see Layout results).
-- ``make gate-sim`` was not run to its end on the netlist of ``6985a02``, and
-  the run that passed on ``c6fd274`` was made outside make (see Gate-level
-  checks).
+- The run of ``make gate-sim`` that passed on ``c6fd274`` was made outside
+  make (see Gate-level checks).
+- The RTL merged after ``6985a02`` (the warm window lock clear, the
+  eight-frame warm search and the store's boundary rule) has no netlist run
+  and no whole-build synthesis.
