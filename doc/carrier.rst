@@ -554,3 +554,45 @@ Weaknesses
   loop stage 2 (gain shift, rounding and saturation) with +709 ps of slack
   before layout, and on ``15898d7`` the unit had +716 ps (implementation
   notes, Results). Neither unit has been laid out.
+- The floating-point receiver of ``dv/model`` sums the running Es/N0
+  estimate over payload symbols only, while the specification and the design
+  sum every unblocked symbol, the unique word and header included. Only
+  ``model::test_blind_receiver_decodes_stream`` uses that receiver, with no
+  erasure threshold. The bit-exact demapper model that the weight tests use
+  follows the specification.
+
+Measured results
+----------------
+
+.. list-table:: Whole-chain figures against the floating-point receiver
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+     - Make target
+   * - EVM of the symbol outputs against the floating-point receiver fed the
+       same samples, QPSK at Es/N0 30 dB
+     - -40 dB or better
+     - -73.7 dB
+     - ``make evm``
+   * - implementation loss at a symbol error rate of 1e-2, QPSK
+     - 0.5 dB
+     - 0.07 dB
+     - ``make implementation-loss``
+   * - implementation loss at a symbol error rate of 1e-2, 8PSK
+     - 0.5 dB
+     - 0.22 dB
+     - ``make implementation-loss``
+
+The three figures were measured after the timing rate change and before the
+likelihood weight and the verdict changes. Their commit was not recorded.
+The carrier loop bandwidths under Verification and the derotator spur were
+not measured again after those changes either.
+
+The weight of the first bytes after a reset or a restart must come from the
+filled estimate from the first payload byte on. ``top::first_burst_weight_erasure``
+(``make test``, single-path) erased 0 of 16 bytes at 30 dB with DEMAP 184,
+and ``diversity/top::first_burst_weight_selection`` took 0 of 16 bytes from
+the 7 dB path against a 12 dB path, in each first burst. Both are within the
+model's range.

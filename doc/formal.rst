@@ -67,7 +67,9 @@ Results
 
 The times were measured with ``make formal``, two proofs at a time, on a
 loaded eight-core machine, so the wall times are long. The whole run took
-4.1 CPU-minutes (249 s) and 4.2 minutes of wall time.
+4.1 CPU-minutes (249 s) and 4.2 minutes of wall time. In the ``make ci`` run
+on ``a4d0fa1`` all ten proofs passed, and the formal stage took 3.2
+CPU-minutes beside the other stages.
 
 .. list-table::
    :header-rows: 1

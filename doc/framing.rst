@@ -766,3 +766,21 @@ pulses are counted against the symbols driven.
 
 Not covered here: detection and false-alarm rates in noise, and the interplay
 with the real carrier recovery and demapper (top-level tests).
+
+Limits
+------
+
+- A burst with a 2 pi/M slip before a blocked unique word passes unverified
+  about as often as a clean one at the same Es/N0 (Verdict threshold). The
+  slip then reaches RS as byte errors, and beyond p/2 of them a wrong
+  codeword can leave the decoder unflagged.
+- We built and measured a slip check on the carrier loop's own phase and did
+  not keep it. A forced step of exactly 2 pi/M does not move a
+  decision-directed loop, so the check never saw the slips of the verdict
+  bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK
+  bursts at 6 dB as it refused 9 of 200 slipped ones.
+- A restart before the verdict point takes the quality rule whatever its
+  cause, a partly blocked unique word that is missed counts as blocked, and
+  ``PATH_SLIPS`` does not count slips given by the quality rule.
+- In the run with the held lock detector, 3 clean and 5 slipped planned
+  bursts at BPSK 3 dB still got no blocked-UW verdict. They were not traced.

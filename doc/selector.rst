@@ -505,40 +505,8 @@ failed codeword are not delivered. The selected stream must have fewer symbol
 errors than the better path alone, and each seed's test holds it to that on
 its own.
 
-.. list-table:: Symbol errors as total (corrected + erased + wrong bytes of failed codewords), 48 codewords per run and seed, summed over the seeds run
-   :header-rows: 1
-
-   * - Pair
-     - Seeds run
-     - Path 0 alone
-     - Path 1 alone
-     - Selected
-     - Per seed (path 0 / path 1 / selected)
-     - Failed codewords (path 0, path 1, selected)
-     - Bytes taken from path 0, path 1
-     - Result
-   * - QPSK 6 and 10 dB
-     - 3 of 3
-     - 1,604 (1,526 + 0 + 78)
-     - 75 (75 + 0 + 0)
-     - 50 (50 + 0 + 0)
-     - 531 / 20 / 14, 531 / 29 / 17, 542 / 26 / 19
-     - 9, 0, 0
-     - 428, 8,788
-     - met in each seed
-   * - QPSK 11 and 8 dB, path 0 fading 6 dB
-     - 3 of 3
-     - 650 (650 + 0 + 0)
-     - 443 (443 + 0 + 0)
-     - 106 (106 + 0 + 0)
-     - 219 / 131 / 34, 220 / 183 / 40, 211 / 129 / 32
-     - 0, 0, 0
-     - 7,132, 2,084
-     - met in each seed
-
-The table above was recorded before ``b8496c1``. All eight pairs, three seeds
-each, were then run on ``b8496c1``. That run gave the totals below, and its
-breakdown into corrected, erased and failed bytes was not recorded. Its
+All eight pairs, three seeds each, were run on ``b8496c1``. The breakdown of
+that run into corrected, erased and failed bytes was not recorded, and its
 results file (``build/div_gain/results.md``) is not in the tree, so these
 figures cannot be checked against it.
 
@@ -597,16 +565,15 @@ changed. The paths ahead of the selector have changed since (the two-window
 blockage entry, the carrier seed wait, the timing envelope and the held
 carrier lock detector among others), and the pairs were not run again.
 
-At 6 and 10 dB the selected stream has 50 symbol errors against 75 on path 1
-alone over three seeds (14 to 19 against 20 to 29 per seed) and takes 95 % of
-its bytes from path 1. The samples of
-the first seed are those of the earlier single-seed measurement, in which the
-choice by raw distance after the AGC gave 32 against 20. With the fade the
-selection takes 77 % of its bytes from path 0, the stronger path outside
-the fades, and removes about three quarters of the errors of path 1 alone.
+We chose the likelihood over the raw distance after the AGC, which gave 32
+symbol errors against 20 on path 1 alone at 6 and 10 dB in a single-seed run
+on an earlier tree. The AGC normalizes signal plus noise, so the same
+distance means a larger likelihood on the stronger path.
 
-The raw distance failed there because the AGC normalizes signal plus noise,
-so the same distance means a larger likelihood on the stronger path.
+``diversity/top::unequal_esn0`` (``make targets``) runs QPSK at 9.0 and
+10.5 dB on the two paths and requires fewer symbol errors in the selected
+stream than on either path. It counted 25 on path 0, 1 on path 1 and 0 in
+the selected stream. Its commit was not recorded.
 
 Limits
 ------

@@ -794,6 +794,130 @@ of CPU, 1.4 to 1.7 times their single-path figures. The full set is 54 runs
 each build, which comes to about eight CPU-hours if a diversity run costs
 1.8 times a single-path one.
 
+Results on 6985a02
+~~~~~~~~~~~~~~~~~~
+
+We made 28 of the 54 runs on the RTL of ``6985a02`` with seed 1: the 24
+nominal runs, both stress runs and the two dead-input runs at 1 Msym/s. At
+each gap the signal falls by 30 dB and the noise goes on, and after each gap
+the bench moves the timing phase by a random fraction of a symbol. The 24
+seed-2 runs and the two dead-input runs at 100 Msym/s were not made. A run at
+100 Msym/s took 40 to 90 minutes of wall time beside other jobs, and the
+whole set did not fit in the machine time left after the layouts. No run was
+made on the RTL merged after ``6985a02`` (the warm window lock clear, the
+eight-frame warm search with M = 8, the store's boundary rule and the
+acquisition count at 1,000 symbols).
+
+.. list-table:: Symbols from the return to both locks, worst path, ``make reacquisition`` on ``6985a02`` (seed 1)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Build and rate
+     - Within 256 symbols
+     - Missed
+   * - single-path, 1 Msym/s
+     - QPSK at the four roll-offs 192 to 253, 8PSK 194 to 196 (dead input
+       193 to 226)
+     - BPSK, 197 to 224 and 302 at the 1 s return
+   * - diversity, 1 Msym/s
+     - QPSK 197 to 229, 8PSK 195 to 229 (dead input 194 to 227), BPSK 203 to
+       256
+     - none
+   * - single-path, 100 Msym/s
+     - BPSK 208 to 240, 8PSK 209 to 242
+     - QPSK at every roll-off, 369, 369, 401 and 465 at the 10 ms return
+       (roll-off 0.05, 0.10, 0.20 and 0.35) and 243 to 275 at the 100 ms
+       return
+   * - diversity, 100 Msym/s
+     - QPSK at roll-off 0.35 212 to 246, 8PSK 211 to 243
+     - QPSK at roll-off 0.05 to 0.20, path 0 277.75 after the 100 ms return
+       in all three, and BPSK 264 and 268
+
+Every return started a warm search. On diversity path 1, five warm searches
+failed with predictions within 1.4e-5 Rs, and a cold search followed each.
+The single-path QPSK misses at 100 Msym/s come with accurate warm predictions
+and were not traced. Their figures step in 32-symbol lock windows, and the
+same cases lock within 199 symbols at 1 Msym/s. The worst return of the runs
+with the noise through the gap took 465 symbols.
+
+The first whole burst decoded with no erasure beyond the blocked bytes after
+107 of the 112 returns. It did not after the 10 ms return of single-path QPSK
+at roll-off 0.05, 0.10 and 0.35 and of diversity QPSK at 0.10, and after the
+2 s return of single-path 8PSK, all at 100 Msym/s. In the diversity 8PSK run
+at 100 Msym/s three later bursts were lost after path 1's failed warm
+searches. The eight-frame warm search came after these runs, so its effect on
+those searches is not measured. Each miss is listed with its figures in
+``dv/known_failures.txt``.
+
+.. list-table:: Stored drift before each gap and prediction error at each return, ``make reacquisition`` on ``6985a02``
+   :header-rows: 1
+
+   * - Run
+     - Channel drift (FCW per tick)
+     - Stored drift (FCW per tick)
+     - Prediction error
+   * - stress, single-path
+     - 12
+     - 10.974 to 11.580
+     - down to -2.3e-3 Rs in the stress runs
+   * - stress, diversity path 0
+     - 12
+     - 11.447 to 12.018
+     -
+   * - stress, diversity path 1
+     - 12
+     - 10.762 to 11.421, missing the bound by 0.19 before the 2 s gap
+     -
+   * - nominal, 100 Msym/s
+     - 0.0032
+     - 0
+     - within 5.6e-5 Rs
+   * - nominal, 1 Msym/s
+     - 0.322
+     - -1.24 to +1.84
+     - up to 2.4e-3 Rs
+
+Every return of the stress runs was warm, with both locks within 196 to 200
+symbols. At 1 Msym/s the nominal runs do not learn the drift, because each
+return adds a re-anchor and at most one alpha-beta step. At 100 Msym/s the
+stored drift stays 0.
+
+The two long trust tests were run one by one on the tree of the store's
+boundary rule, before its merge with the warm window lock clear and the
+eight-frame search. No commit holds that tree. Both returns of every run were
+warm.
+
+.. list-table:: Symbols from the return to both locks in the long trust tests (``make targets``)
+   :header-rows: 1
+
+   * - Test
+     - Single-path
+     - Diversity, path 0 / path 1
+   * - ``trust_two_long_gaps_stress``
+     - 198.75 and 195.75, stored drift 11.41 and 11.88 against 12
+     - 199.75 / 198.75 and 195.75 / 196.75
+   * - ``trust_second_gap_after_30ms``
+     - 197.75 and 200.75
+     - 197.75 / 194.75 and 200.75 / 195.75
+
+With 24,000 symbols of learning before the first gap the stress trust test
+had stored 4.2 against 12 FCW per tick, which is why the bench now gives it
+240,000 symbols.
+
+The bench has these limits:
+
+- It counts the locks seen during a warm search that then fails as the
+  return's lock, and it passes a run whose returns are all cold.
+- With the noise going on, the reset blockage thresholds cannot see a 30 dB
+  drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets ``BLOCK_THRESHOLD``
+  from the Es/N0.
+- The scoreboard can match a failed strict frame to a later lenient frame of
+  the same code, so the lost-frame lists of the two QPSK runs at roll-off
+  0.10 and 100 Msym/s are longer than the decoder's failure counts.
+- In the diversity corners with one path blocked, the tick is compressed over
+  that path's gap while the other path is in traffic. The unblocked path then
+  learns under ticks a few cycles apart, which a terminal never sees.
+
 CI and regression runs
 ----------------------
 
@@ -833,6 +957,13 @@ simulation whose bench never decodes a codeword no longer spends several
 CPU-seconds on it. On the loaded machine a process that loaded the model,
 galois and the field took 7.2 CPU-seconds, and one that loaded the model alone
 took 1.7.
+
+Whole-block models
+~~~~~~~~~~~~~~~~~~
+
+The whole-block models make public only the ports and the signals listed in
+``dv/tests/top/bgl_bdm_public.vlt``, which keeps them about six times faster.
+A whole-block bench that reads another internal signal adds it there.
 
 Measured make ci
 ----------------
@@ -941,3 +1072,54 @@ mutants, so the wall of the whole is about that of the test stage. The whole
 ``.ci/run``, with the package installs, took 22.6 minutes and 148.5
 CPU-minutes. On a two-core machine the same work would take at least 74
 minutes.
+
+Limits of the measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The mutant stage runs on instrumented builds and is the second largest, at
+  42.3 CPU-minutes. Its row M25 still runs all ten RS tests.
+- The test order comes from the committed duration table, which goes stale
+  as tests are added. The tests added last are not in it.
+- Only the store and saturation cover points count from the first reset. The
+  frame, path, register, report, interrupt, deinterleaver, selector, RS and
+  top cover modules still count from the start of the simulation.
+
+Mutants
+-------
+
+``make mutants`` runs the rows of ``dv/mutants/mutants.tsv`` whose units are
+listed in ``dv/mutants/enabled.txt``. Each row is applied to a copy of the
+tree and run against the test named in the row. All 54 rows run in ``make
+ci``, and no survivor is open in the run on ``a4d0fa1``.
+
+.. list-table:: Survivors
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Rows
+     - Closed by
+   * - M24, M25
+     - the two waivers of ``dv/mutants/waivers.tsv``, each with its reason.
+       Both were judged equivalent by reading the code, not by a proof.
+   * - M16, M38, M42
+     - proofs of equivalence with eqy, run by ``make prove``
+   * - M58
+     - a bit of the likelihood weight's energy sum that the symbol spacing
+       keeps clear. A SymbiYosys induction proof in ``make prove`` shows it
+       equivalent over the reachable states. The requirements name eqy or
+       mcy, but eqy takes the matched registers as free inputs and cannot
+       show this.
+
+``make prove`` is not part of ``make ci``, because its proofs take about
+33 minutes.
+
+- No row was drawn from the timing rate, offset store, controller or verdict
+  threshold logic, nor from the two-window blockage entry, the carrier seed
+  wait, the timing envelope, the held lock detector, the warm window lock
+  clear, the eight-frame warm search or the store's stamp and boundary rule,
+  all added after the draw.
+- Rows whose lines moved with those changes were moved to the line that holds
+  their text. ``make prove`` was not run again after ``bgl_regs.sv`` changed
+  under M38.
+- Until the runner checked each row's line, M01, M06 and M32 ran on another
+  line holding the same text. On their own lines they are killed.

@@ -656,6 +656,14 @@ squared envelope ``warm_r005_shifted`` took 264 symbols, ``warm_rate_r005``
 had a median of 136 and a worst case of 201, and ``warm_rate_r010`` a median
 of 72 and a worst case of 168.
 
+Two top-level tests of ``make test`` run the same roll-offs through the whole
+block with QPSK. ``top::timing_cold_rolloff_005`` and ``_010`` lock cold at
+6 dB after 1,460.25 and 1,459.25 symbols, against 2,048.
+``top::timing_warm_rolloff_005`` and ``_010`` relock 100 ms after a
+blockage, with the timing phase kept through the gap, after 182 and 185
+symbols (182 and 183, and 185 and 184 on the two paths of the diversity
+build), against 256. Their commit was not recorded.
+
 ``rate_cold_6db`` starts cold at Es/N0 6 dB, the lowest that the
 specification names, with the recommended block lengths, a span of 2,048
 symbols and a clamp of 64 ppm, and runs 6,400 symbols. It reads the rate
@@ -750,3 +758,5 @@ Limits and open points
   tracker, which extrapolates per sample, not per unit of time.
 - The controller allows the held phase only for a warm return within the
   gap limit, never for a cold search.
+- An offset store entry that software wrote and the path never learned
+  keeps rate 0, and a warm return onto it loads that rate.
