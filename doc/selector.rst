@@ -603,3 +603,6 @@ Limits
   that send one token a cycle can still lose bytes, bursts or MISSING tokens at
   the input. We have not shown that paths at their real rate of one byte in
   eight cycles never do.
+- A slip shown at a unique word on a copy that supplied any byte erases the
+  whole burst, also when it comes from a path whose loop ran on noise through
+  a fade.

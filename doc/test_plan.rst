@@ -958,6 +958,14 @@ CPU-seconds on it. On the loaded machine a process that loaded the model,
 galois and the field took 7.2 CPU-seconds, and one that loaded the model alone
 took 1.7.
 
+Lint and elaboration
+~~~~~~~~~~~~~~~~~~~~
+
+``make lint`` runs ``verible-verilog-format --verify`` on every SystemVerilog
+file and then Verilator ``-Wall`` and slang on both builds. ``make elab``
+reads both builds into Yosys with ``read_slang`` and fails on a latch, a
+combinational loop, or an undriven or multiply driven net.
+
 Whole-block models
 ~~~~~~~~~~~~~~~~~~
 
