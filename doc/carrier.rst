@@ -564,7 +564,7 @@ Weaknesses
 Measured results
 ----------------
 
-.. list-table:: Whole-chain figures against the floating-point receiver
+.. list-table:: Whole-chain figures
    :header-rows: 1
 
    * - Figure
@@ -590,9 +590,10 @@ likelihood weight and the verdict changes. Their commit was not recorded.
 The carrier loop bandwidths under Verification and the derotator spur were
 not measured again after those changes either.
 
-The weight of the first bytes after a reset or a restart must come from the
-filled estimate from the first payload byte on. ``top::first_burst_weight_erasure``
-(``make test``, single-path) erased 0 of 16 bytes at 30 dB with DEMAP 184,
-and ``diversity/top::first_burst_weight_selection`` took 0 of 16 bytes from
-the 7 dB path against a 12 dB path, in each first burst. Both are within the
-model's range.
+From the first payload byte after a reset or a restart, the weight must come
+from the filled estimate. In each first burst,
+``top::first_burst_weight_erasure`` (``make test``, single-path) erased 0 of
+16 bytes at 30 dB with DEMAP 184, and
+``diversity/top::first_burst_weight_selection`` took 0 of 16 bytes from the
+7 dB path against a 12 dB path. Both are within the model's range. Their
+commit was not recorded.

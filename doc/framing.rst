@@ -774,11 +774,11 @@ Limits
   about as often as a clean one at the same Es/N0 (Verdict threshold). The
   slip then reaches RS as byte errors, and beyond p/2 of them a wrong
   codeword can leave the decoder unflagged.
-- We built and measured a slip check on the carrier loop's own phase and did
-  not keep it. A forced step of exactly 2 pi/M does not move a
-  decision-directed loop, so the check never saw the slips of the verdict
-  bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK
-  bursts at 6 dB as it refused 9 of 200 slipped ones.
+- We built and measured a slip check on the carrier loop's phase and did not
+  keep it. It did not see the slips of the verdict bench, because a forced
+  step of 2 pi/M does not move a decision-directed loop. At a threshold of
+  7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB and 9 of 200
+  slipped ones.
 - A restart before the verdict point takes the quality rule whatever its
   cause, a partly blocked unique word that is missed counts as blocked, and
   ``PATH_SLIPS`` does not count slips given by the quality rule.

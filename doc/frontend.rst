@@ -204,6 +204,8 @@ Limits
 - The detector sees only samples that arrive. A gap with no samples at all is
   invisible to it, so a testbench must drive at least two windows of
   low-level samples for a gap to be tagged.
+- A tagged stretch over a header or unique word still costs the burst, and
+  at D = 1 the whole frame.
 
 Derotator
 ---------

@@ -422,13 +422,10 @@ The unit alone was synthesized with the unit run of ``make synth``
 2,500 ps clock at the slow corner, before placement, with no latch, no memory
 over 4,096 bits and no check problem. The worst path runs from the timeout
 configuration through the head decision to the count of a control FIFO. Most
-of the cells are the two buffers in flops and their read multiplexers. The
-same run gave 42,193 cells and 1,006 ps before the verdict limit, and 43,728
-cells and 1,053 ps at commit ``366c543``. The counts move by more than the
-few flops and gates that were added, so they do not measure a change this
-small. On the tree of the commit that made the FIFO depths parameters, the
-same run gave 42,715 cells and +933.1 ps at the defaults, and 32,082 cells
-and +970.9 ps with ``BYTE_DEPTH=128`` (implementation notes, Layout).
+of the cells are the two buffers in flops and their read multiplexers. On
+the tree of ``f7964be``, which made the FIFO depths parameters, the same run
+gave 42,715 cells and +933.1 ps at the defaults, and 32,082 cells and
++970.9 ps with ``BYTE_DEPTH=128`` (implementation notes, Layout).
 
 Reset and configuration
 -----------------------

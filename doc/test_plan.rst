@@ -849,33 +849,31 @@ searches. The eight-frame warm search came after these runs, so its effect on
 those searches is not measured. Each miss is listed with its figures in
 ``dv/known_failures.txt``.
 
-.. list-table:: Stored drift before each gap and prediction error at each return, ``make reacquisition`` on ``6985a02``
+.. list-table:: Stored drift before each gap, ``make reacquisition`` on ``6985a02``
    :header-rows: 1
 
    * - Run
      - Channel drift (FCW per tick)
      - Stored drift (FCW per tick)
-     - Prediction error
    * - stress, single-path
      - 12
      - 10.974 to 11.580
-     - down to -2.3e-3 Rs in the stress runs
    * - stress, diversity path 0
      - 12
      - 11.447 to 12.018
-     -
    * - stress, diversity path 1
      - 12
      - 10.762 to 11.421, missing the bound by 0.19 before the 2 s gap
-     -
    * - nominal, 100 Msym/s
      - 0.0032
      - 0
-     - within 5.6e-5 Rs
    * - nominal, 1 Msym/s
      - 0.322
      - -1.24 to +1.84
-     - up to 2.4e-3 Rs
+
+The prediction error at the returns of the stress runs reached -2.3e-3 Rs
+(path 1 at the 2 s return). In the nominal runs it stayed within 5.6e-5 Rs at
+100 Msym/s and reached 2.4e-3 Rs at 1 Msym/s.
 
 Every return of the stress runs was warm, with both locks within 196 to 200
 symbols. At 1 Msym/s the nominal runs do not learn the drift, because each
@@ -884,8 +882,8 @@ stored drift stays 0.
 
 The two long trust tests were run one by one on the tree of the store's
 boundary rule, before its merge with the warm window lock clear and the
-eight-frame search. No commit holds that tree. Both returns of every run were
-warm.
+eight-frame search. Their commit was not recorded. Both returns of every run
+were warm.
 
 .. list-table:: Symbols from the return to both locks in the long trust tests (``make targets``)
    :header-rows: 1
@@ -912,8 +910,8 @@ The bench has these limits:
   drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets ``BLOCK_THRESHOLD``
   from the Es/N0.
 - The scoreboard can match a failed strict frame to a later lenient frame of
-  the same code, so the lost-frame lists of the two QPSK runs at roll-off
-  0.10 and 100 Msym/s are longer than the decoder's failure counts.
+  the same code. The lost-frame lists of the two QPSK runs at roll-off 0.10
+  and 100 Msym/s are therefore longer than the decoder's failure counts.
 - In the diversity corners with one path blocked, the tick is compressed over
   that path's gap while the other path is in traffic. The unblocked path then
   learns under ticks a few cycles apart, which a terminal never sees.
@@ -1112,20 +1110,20 @@ ci``, and no survivor is open in the run on ``a4d0fa1``.
    * - M16, M38, M42
      - proofs of equivalence with eqy, run by ``make prove``
    * - M58
-     - a bit of the likelihood weight's energy sum that the symbol spacing
-       keeps clear. A SymbiYosys induction proof in ``make prove`` shows it
-       equivalent over the reachable states. The requirements name eqy or
-       mcy, but eqy takes the matched registers as free inputs and cannot
-       show this.
+     - a SymbiYosys induction proof, run by ``make prove``. The row changes a
+       bit of the likelihood weight's energy sum that the symbol spacing keeps
+       clear, and the proof shows it equivalent over the reachable states.
+       The requirements name eqy or mcy, but eqy takes the matched registers
+       as free inputs and cannot show this.
 
 ``make prove`` is not part of ``make ci``, because its proofs take about
 33 minutes.
 
 - No row was drawn from the timing rate, offset store, controller or verdict
-  threshold logic, nor from the two-window blockage entry, the carrier seed
-  wait, the timing envelope, the held lock detector, the warm window lock
-  clear, the eight-frame warm search or the store's stamp and boundary rule,
-  all added after the draw.
+  threshold logic, nor from the changes added last (the two-window blockage
+  entry, the carrier seed wait, the timing envelope, the held lock detector,
+  the warm window lock clear, the eight-frame warm search and the store's
+  stamp and boundary rule).
 - Rows whose lines moved with those changes were moved to the line that holds
   their text. ``make prove`` was not run again after ``bgl_regs.sv`` changed
   under M38.

@@ -644,17 +644,14 @@ also fit the estimates against the 50 ppm ramp of the transmitted timing and
 find a slope of 0.99.
 
 The ``warm_rate`` targets repeat a return after a 300-symbol gap over 20
-channel seeds and require every relock within 256 symbols. Every figure of
-the table was read again after the magnitude went in at roll-off 0.05 and
-0.10. The 0.20 and 0.35 locks come one symbol later than before, from the
-two pipeline stages that the magnitude added in front of the symbol sums.
-Before the magnitude, ``warm_r005_bpsk`` relocked after 136 symbols, on the
-128-symbol estimate within 3/4 sample of the held phase. It now needs the
-third estimate, because the held phase of that run is more than 1/4 sample
-off and the tolerance follows the new spread of the estimates. With the
-squared envelope ``warm_r005_shifted`` took 264 symbols, ``warm_rate_r005``
-had a median of 136 and a worst case of 201, and ``warm_rate_r010`` a median
-of 72 and a worst case of 168.
+channel seeds and require every relock within 256 symbols. The two pipeline
+stages of the magnitude in front of the symbol sums cost one symbol of lock
+time at every roll-off. ``warm_r005_bpsk`` relocks on the third estimate,
+because the held phase of that run is more than 1/4 sample off and the
+tolerance follows the spread of the magnitude's estimates. With the squared
+envelope, on the tree before the magnitude, ``warm_r005_shifted`` took 264
+symbols, ``warm_rate_r005`` had a median of 136 and a worst case of 201, and
+``warm_rate_r010`` a median of 72 and a worst case of 168.
 
 Two top-level tests of ``make test`` run the same roll-offs through the whole
 block with QPSK. ``top::timing_cold_rolloff_005`` and ``_010`` lock cold at
