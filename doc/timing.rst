@@ -644,17 +644,22 @@ also fit the estimates against the 50 ppm ramp of the transmitted timing and
 find a slope of 0.99.
 
 The ``warm_rate`` targets repeat a return after a 300-symbol gap over 20
-channel seeds and require every relock within 256 symbols. Every figure of
-the table was read again after the magnitude went in at roll-off 0.05 and
-0.10. The 0.20 and 0.35 locks come one symbol later than before, from the
-two pipeline stages that the magnitude added in front of the symbol sums.
-Before the magnitude, ``warm_r005_bpsk`` relocked after 136 symbols, on the
-128-symbol estimate within 3/4 sample of the held phase. It now needs the
-third estimate, because the held phase of that run is more than 1/4 sample
-off and the tolerance follows the new spread of the estimates. With the
-squared envelope ``warm_r005_shifted`` took 264 symbols, ``warm_rate_r005``
-had a median of 136 and a worst case of 201, and ``warm_rate_r010`` a median
-of 72 and a worst case of 168.
+channel seeds and require every relock within 256 symbols. The two pipeline
+stages of the magnitude in front of the symbol sums cost one symbol of lock
+time at every roll-off. ``warm_r005_bpsk`` relocks on the third estimate,
+because the held phase of that run is more than 1/4 sample off and the
+tolerance follows the spread of the magnitude's estimates. With the squared
+envelope, on the tree before the magnitude, ``warm_r005_shifted`` took 264
+symbols, ``warm_rate_r005`` had a median of 136 and a worst case of 201, and
+``warm_rate_r010`` a median of 72 and a worst case of 168.
+
+Two top-level tests of ``make test`` run the same roll-offs through the whole
+block with QPSK. ``top::timing_cold_rolloff_005`` and ``_010`` lock cold at
+6 dB after 1,460.25 and 1,459.25 symbols, against 2,048.
+``top::timing_warm_rolloff_005`` and ``_010`` relock 100 ms after a
+blockage, with the timing phase kept through the gap, after 182 and 185
+symbols (182 and 183, and 185 and 184 on the two paths of the diversity
+build), against 256. Their commit was not recorded.
 
 ``rate_cold_6db`` starts cold at Es/N0 6 dB, the lowest that the
 specification names, with the recommended block lengths, a span of 2,048
@@ -750,3 +755,5 @@ Limits and open points
   tracker, which extrapolates per sample, not per unit of time.
 - The controller allows the held phase only for a warm return within the
   gap limit, never for a cold search.
+- An offset store entry that software wrote and the path never learned
+  keeps rate 0, and a warm return onto it loads that rate.
