@@ -5,26 +5,29 @@ module bgl_freq_interp
     parameter int unsigned ACC_WIDTH  = 30,
     parameter int unsigned SUM_WIDTH  = 38,
     parameter int unsigned ADDR_WIDTH = 8,
-    parameter int unsigned BIN_OFFSET = 65   // address of bin 0
+    parameter int unsigned BANKS      = 2
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         start_i,
-    input  logic                         cancel_i,
-    input  logic        [ ACC_WIDTH-1:0] peak_i,
-    input  logic signed [           7:0] peak_bin_i,
-    input  logic        [ SUM_WIDTH-1:0] sum_i,
-    input  logic        [           7:0] count_i,      // bins in the sum
-    input  logic        [          15:0] threshold_i,  // peak over mean, Q8.8
-    input  logic        [           1:0] m_log2_i,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        start_i,
+    input  logic                                        cancel_i,
+    input  logic                                        alternate_i,  // test bank 1, then bank 0
+    input  logic        [     BANKS-1:0][ACC_WIDTH-1:0] peak_i,
+    input  logic        [     BANKS-1:0][          7:0] peak_bin_i,
+    input  logic        [     BANKS-1:0][SUM_WIDTH-1:0] sum_i,
+    input  logic        [     BANKS-1:0][          7:0] count_i,      // bins in the sum
+    input  logic        [     BANKS-1:0][          7:0] base_i,       // address of bin 0
+    input  logic        [     BANKS-1:0][          1:0] m_log2_i,
+    input  logic        [          15:0]                threshold_i,  // peak over mean, Q8.8
     // accumulator read port
-    output logic                         read_o,
-    output logic        [ADDR_WIDTH-1:0] read_addr_o,
-    input  logic        [ ACC_WIDTH-1:0] read_data_i,
+    output logic                                        read_o,
+    output logic        [ADDR_WIDTH-1:0]                read_addr_o,
+    input  logic        [ ACC_WIDTH-1:0]                read_data_i,
     // result
-    output logic                         done_o,
-    output logic                         found_o,
-    output logic signed [ FCW_WIDTH-1:0] offset_o
+    output logic                                        done_o,
+    output logic                                        found_o,
+    output logic signed [ FCW_WIDTH-1:0]                offset_o,
+    output logic        [           1:0]                m_log2_o
 );
 
   localparam int unsigned ROOT_WIDTH = ACC_WIDTH / 2;
@@ -95,27 +98,40 @@ module bgl_freq_interp
   // ---------------------------------------------------------------------------
   // OPERANDS
   // ---------------------------------------------------------------------------
-  logic        [  ACC_WIDTH-1:0] peak_q;
-  logic signed [            7:0] bin_q;
-  logic        [  SUM_WIDTH-1:0] sum_q;
-  logic        [            7:0] count_q;
-  logic        [           15:0] threshold_q;
-  logic        [            1:0] m_log2_q;
-  logic        [  ACC_WIDTH-1:0] mean_q;
-  logic        [  SUM_WIDTH-1:0] ratio_q;
-  logic        [  ACC_WIDTH-1:0] low_q;
-  logic        [  ACC_WIDTH-1:0] high_q;
-  logic        [  ACC_WIDTH-1:0] excess_low_q;
-  logic        [  ACC_WIDTH-1:0] excess_peak_q;
-  logic        [  ACC_WIDTH-1:0] excess_high_q;
-  logic        [ ROOT_WIDTH-1:0] root_low_q;
-  logic        [ ROOT_WIDTH-1:0] root_peak_q;
-  logic        [ ROOT_WIDTH-1:0] root_high_q;
-  logic                          upper_side_q;
-  logic        [ ROOT_WIDTH-1:0] side_root_q;
-  logic        [   ROOT_WIDTH:0] side_sum_q;
-  logic        [DELTA_WIDTH-1:0] delta_q;
-  logic                          read_pending_q;
+  // Each bank is tested against its own mean, and the one that passes with the
+  // larger ratio is interpolated. Bank 1 goes first, so a tie goes to it.
+  logic        [      BANKS-1:0][ACC_WIDTH-1:0] bank_peak_q;
+  logic        [      BANKS-1:0][          7:0] bank_bin_q;
+  logic        [      BANKS-1:0][SUM_WIDTH-1:0] bank_sum_q;
+  logic        [      BANKS-1:0][          7:0] bank_count_q;
+  logic        [      BANKS-1:0][          7:0] bank_base_q;
+  logic        [      BANKS-1:0][          1:0] bank_m_log2_q;
+  logic                                         bank_q;  // bank under test
+  logic        [  ACC_WIDTH-1:0]                bank_mean_q;
+  logic                                         bank_pass;
+  logic                                         bank_wins;
+  logic                                         winner_q;  // a bank has passed
+  logic        [  SUM_WIDTH-1:0]                winner_ratio_q;
+  logic        [  ACC_WIDTH-1:0]                peak_q;
+  logic signed [            7:0]                bin_q;
+  logic        [            7:0]                base_q;
+  logic        [           15:0]                threshold_q;
+  logic        [            1:0]                m_log2_q;
+  logic        [  ACC_WIDTH-1:0]                mean_q;
+  logic        [  SUM_WIDTH-1:0]                ratio_q;
+  logic        [  ACC_WIDTH-1:0]                low_q;
+  logic        [  ACC_WIDTH-1:0]                high_q;
+  logic        [  ACC_WIDTH-1:0]                excess_low_q;
+  logic        [  ACC_WIDTH-1:0]                excess_peak_q;
+  logic        [  ACC_WIDTH-1:0]                excess_high_q;
+  logic        [ ROOT_WIDTH-1:0]                root_low_q;
+  logic        [ ROOT_WIDTH-1:0]                root_peak_q;
+  logic        [ ROOT_WIDTH-1:0]                root_high_q;
+  logic                                         upper_side_q;
+  logic        [ ROOT_WIDTH-1:0]                side_root_q;
+  logic        [   ROOT_WIDTH:0]                side_sum_q;
+  logic        [DELTA_WIDTH-1:0]                delta_q;
+  logic                                         read_pending_q;
 
   function automatic logic [ACC_WIDTH-1:0] excess(logic [ACC_WIDTH-1:0] value,
                                                   logic [ACC_WIDTH-1:0] mean);
@@ -131,13 +147,13 @@ module bgl_freq_interp
     unique case (state_q)
       S_MEAN: begin
         divide_start = enter_q;
-        dividend     = sum_q;
-        divisor      = ACC_WIDTH'(count_q);
+        dividend     = bank_sum_q[bank_q];
+        divisor      = ACC_WIDTH'(bank_count_q[bank_q]);
       end
       S_RATIO: begin
         divide_start = enter_q;
-        dividend     = SUM_WIDTH'(peak_q) << RATIO_FRACTION;
-        divisor      = mean_q;
+        dividend     = SUM_WIDTH'(bank_peak_q[bank_q]) << RATIO_FRACTION;
+        divisor      = bank_mean_q;
       end
       S_ROOT_LOW: begin
         root_start = enter_q;
@@ -165,7 +181,7 @@ module bgl_freq_interp
   // ---------------------------------------------------------------------------
   // Each neighbour is read alone: address, then one cycle for the read.
   assign read_o = (state_q == S_READ_LOW || state_q == S_READ_HIGH) && !read_pending_q;
-  assign read_addr_o = ADDR_WIDTH'(BIN_OFFSET) +
+  assign read_addr_o = ADDR_WIDTH'(base_q) +
       ADDR_WIDTH'((state_q == S_READ_LOW) ? bin_q - 8'sd1 : bin_q + 8'sd1);
 
   logic signed [POSITION_WIDTH-1:0] position_q;
@@ -175,6 +191,8 @@ module bgl_freq_interp
 
   assign divide_ready = divide_done && !enter_q;
   assign root_ready   = root_done && !enter_q;
+  assign bank_pass    = (ratio_q >= SUM_WIDTH'(threshold_q)) && (bank_peak_q[bank_q] != '0);
+  assign bank_wins    = bank_pass && (!winner_q || ratio_q > winner_ratio_q);
 
   always_comb begin
     state_d = state_q;
@@ -182,7 +200,9 @@ module bgl_freq_interp
       S_MEAN:      if (divide_ready) state_d = S_RATIO;
       S_RATIO:     if (divide_ready) state_d = S_TEST;
       S_TEST: begin
-        if ((ratio_q >= SUM_WIDTH'(threshold_q)) && (peak_q != '0)) begin
+        if (bank_q) begin
+          state_d = S_MEAN;
+        end else if (bank_wins || winner_q) begin
           state_d = S_READ_LOW;
         end else begin
           state_d = S_IDLE;
@@ -215,6 +235,7 @@ module bgl_freq_interp
       done_o         <= 1'b0;
       found_o        <= 1'b0;
       offset_o       <= '0;
+      m_log2_o       <= 2'd2;
     end else begin
       state_q        <= state_d;
       enter_q        <= (state_d != state_q) || start_i;
@@ -224,11 +245,13 @@ module bgl_freq_interp
         done_o   <= 1'b1;
         found_o  <= 1'b0;
         offset_o <= '0;
+        m_log2_o <= bank_m_log2_q[0];
       end
       if (state_q == S_DONE && !cancel_i) begin
         done_o   <= 1'b1;
         found_o  <= 1'b1;
         offset_o <= offset_fcw;
+        m_log2_o <= m_log2_q;
       end
     end
   end
@@ -240,22 +263,48 @@ module bgl_freq_interp
   // bin b with fraction d is (b + d) 2**(24 - m) in FCW units, exactly
   assign offset_fcw = FCW_WIDTH'(position_q) <<< (BIN_FCW_LOG2 - FRACTION_BITS - 32'(m_log2_q));
 
+  // bank under test and the winner so far
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q   <= 1'b0;
+      winner_q <= 1'b0;
+    end else if (start_i) begin
+      bank_q   <= alternate_i;
+      winner_q <= 1'b0;
+    end else if (state_q == S_TEST) begin
+      bank_q <= 1'b0;
+      if (bank_wins) begin
+        winner_q <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      peak_q      <= peak_i;
-      bin_q       <= peak_bin_i;
-      sum_q       <= sum_i;
-      count_q     <= count_i;
-      threshold_q <= threshold_i;
-      m_log2_q    <= m_log2_i;
+      bank_peak_q   <= peak_i;
+      bank_bin_q    <= peak_bin_i;
+      bank_sum_q    <= sum_i;
+      bank_count_q  <= count_i;
+      bank_base_q   <= base_i;
+      bank_m_log2_q <= m_log2_i;
+      threshold_q   <= threshold_i;
     end
 
     if (state_q == S_MEAN && divide_ready) begin
-      // the mean is at most the peak, so it fits the accumulator width
-      mean_q <= ACC_WIDTH'(quotient);
+      // a mean of bin totals fits the accumulator width
+      bank_mean_q <= ACC_WIDTH'(quotient);
     end
     if (state_q == S_RATIO && divide_ready) begin
       ratio_q <= quotient;
+    end
+
+    if (state_q == S_TEST && bank_wins) begin
+      winner_ratio_q <= ratio_q;
+      peak_q         <= bank_peak_q[bank_q];
+      bin_q          <= bank_bin_q[bank_q];
+      base_q         <= bank_base_q[bank_q];
+      m_log2_q       <= bank_m_log2_q[bank_q];
+      mean_q         <= bank_mean_q;
     end
 
     if (state_q == S_READ_LOW && read_pending_q) begin

@@ -11,6 +11,7 @@ module bgl_freq_power
     output logic        gain_ready_o,    // the gain of the present search is set
     output logic        power_valid_o,
     output cplx_t       power_o,
+    output cplx_t       fourth_o,        // fourth power beside an eighth power_o
     output logic  [1:0] saturate_o       // [0] normalizer, [1] squares
 );
 
@@ -229,37 +230,66 @@ module bgl_freq_power
   );
 
   // ---------------------------------------------------------------------------
+  // FOURTH POWER DELAY
+  // ---------------------------------------------------------------------------
+  // An alternating search runs the eighth power and takes its M = 4 frames from
+  // this copy of the fourth power, delayed like the last squaring stage.
+  logic  [1:0] fourth_valid_q;
+  cplx_t [2:0] fourth_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fourth_valid_q <= '0;
+    end else begin
+      fourth_valid_q <= {fourth_valid_q[0], square4_valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (square4_valid) begin
+      fourth_q[0] <= square4;
+    end
+    if (fourth_valid_q[0]) begin
+      fourth_q[1] <= fourth_q[0];
+    end
+    if (fourth_valid_q[1]) begin
+      fourth_q[2] <= fourth_q[1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // LIMITER
   // ---------------------------------------------------------------------------
   // The M-th power is clipped on each rail well below its typical size. This
   // is intended limiting, which raises the line against the pattern noise of
   // the pulse-shaped signal, so it is not counted as a saturation.
-  logic signed [GAIN_WIDTH-1:0] gained_re;
-  logic signed [GAIN_WIDTH-1:0] gained_im;
+  function automatic logic signed [GAIN_WIDTH-1:0] clip(logic signed [SAMPLE_WIDTH-1:0] rail);
+    logic signed [GAIN_WIDTH-1:0] gained;
+    gained = GAIN_WIDTH'(rail) <<< LIMIT_GAIN;
+    if (gained > LIMIT) begin
+      return LIMIT;
+    end else if (gained < -LIMIT) begin
+      return -LIMIT;
+    end
+    return gained;
+  endfunction
+
   logic signed [GAIN_WIDTH-1:0] clipped_re;
   logic signed [GAIN_WIDTH-1:0] clipped_im;
+  logic signed [GAIN_WIDTH-1:0] fourth_clipped_re;
+  logic signed [GAIN_WIDTH-1:0] fourth_clipped_im;
   cplx_t                        limited;
+  cplx_t                        fourth_limited;
   logic                         limited_sat_re;
   logic                         limited_sat_im;
+  logic                         fourth_sat_re;
+  logic                         fourth_sat_im;
   logic                         limit_saturate_q;
 
-  assign gained_re = GAIN_WIDTH'(square8.re) <<< LIMIT_GAIN;
-  assign gained_im = GAIN_WIDTH'(square8.im) <<< LIMIT_GAIN;
-
-  always_comb begin
-    clipped_re = gained_re;
-    clipped_im = gained_im;
-    if (gained_re > LIMIT) begin
-      clipped_re = LIMIT;
-    end else if (gained_re < -LIMIT) begin
-      clipped_re = -LIMIT;
-    end
-    if (gained_im > LIMIT) begin
-      clipped_im = LIMIT;
-    end else if (gained_im < -LIMIT) begin
-      clipped_im = -LIMIT;
-    end
-  end
+  assign clipped_re = clip(square8.re);
+  assign clipped_im = clip(square8.im);
+  assign fourth_clipped_re = clip(fourth_q[2].re);
+  assign fourth_clipped_im = clip(fourth_q[2].im);
 
   bgl_round_sat #(
       .IN_WIDTH (GAIN_WIDTH),
@@ -281,6 +311,26 @@ module bgl_freq_power
       .saturated_o(limited_sat_im)
   );
 
+  bgl_round_sat #(
+      .IN_WIDTH (GAIN_WIDTH),
+      .OUT_WIDTH(SAMPLE_WIDTH),
+      .SHIFT    (0)
+  ) u_fourth_re (
+      .value_i    (fourth_clipped_re),
+      .value_o    (fourth_limited.re),
+      .saturated_o(fourth_sat_re)
+  );
+
+  bgl_round_sat #(
+      .IN_WIDTH (GAIN_WIDTH),
+      .OUT_WIDTH(SAMPLE_WIDTH),
+      .SHIFT    (0)
+  ) u_fourth_im (
+      .value_i    (fourth_clipped_im),
+      .value_o    (fourth_limited.im),
+      .saturated_o(fourth_sat_im)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       power_valid_o    <= 1'b0;
@@ -288,7 +338,8 @@ module bgl_freq_power
       saturate_o       <= '0;
     end else begin
       power_valid_o <= square8_valid;
-      limit_saturate_q <= square8_valid && (limited_sat_re || limited_sat_im);
+      limit_saturate_q <= square8_valid &&
+          (limited_sat_re || limited_sat_im || fourth_sat_re || fourth_sat_im);
       saturate_o <= {
         square2_saturate || square4_saturate || square8_saturate || limit_saturate_q,
         norm_saturate_q
@@ -298,7 +349,8 @@ module bgl_freq_power
 
   always_ff @(posedge clk_i) begin
     if (square8_valid) begin
-      power_o <= limited;
+      power_o  <= limited;
+      fourth_o <= fourth_limited;
     end
   end
 

@@ -7,7 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from acq_bench import SAMPLES_PER_SYMBOL, mf_output, pack_cplx, start
 
 INPUTS = ("cfg_i", "sample_valid_i", "sample_i", "acq_search_start_i", "acq_search_warm_i",
-          "acq_search_m_log2_i")
+          "acq_search_m_log2_i", "acq_search_alternate_i")
 
 FRAMES = 16
 THRESHOLD = 0x0200  # peak over mean 2.0, Q8.8
@@ -45,6 +45,7 @@ class Search:
         self.cycle = 0
         self.done = []
         self.saturations = [0, 0, 0, 0]  # cycles with each saturate_o bit set
+        self.m_log2 = None  # M of the last line
 
     async def feed(self):
         dut = self.dut
@@ -69,16 +70,21 @@ class Search:
                 self.saturations[bit] += (flags >> bit) & 1
             if int(dut.search_acq_done_o.value):
                 self.done.append((self.cycle, int(dut.search_acq_found_o.value),
-                                  dut.search_acq_offset_o.value.to_signed()))
+                                  dut.search_acq_offset_o.value.to_signed(),
+                                  int(dut.search_acq_m_log2_o.value)))
 
-    async def run(self, samples, m_log2, warm=False, timeout=None):
-        """Load new samples, pulse start, wait for done; returns (found, offset, cycles)."""
+    async def run(self, samples, m_log2, warm=False, timeout=None, alternate=False):
+        """Load new samples, pulse start, wait for done; returns (found, offset, cycles).
+
+        The M of the line is left in self.m_log2.
+        """
         dut = self.dut
         self.samples = samples
         self.position = 0
         count = len(self.done)
         dut.acq_search_m_log2_i.value = m_log2
         dut.acq_search_warm_i.value = int(warm)
+        dut.acq_search_alternate_i.value = int(alternate)
         dut.acq_search_start_i.value = 1
         await RisingEdge(dut.clk_i)
         started = self.cycle
@@ -87,8 +93,10 @@ class Search:
         while len(self.done) == count:
             await RisingEdge(dut.clk_i)
             assert self.cycle - started < limit, f"no result within {limit} cycles"
-        cycle, found, offset = self.done[-1]
+        cycle, found, offset, self.m_log2 = self.done[-1]
         assert len(self.done) == count + 1, "more than one result for one start"
+        if not (alternate and warm):
+            assert self.m_log2 == (m_log2 or 2), f"M of the line {1 << self.m_log2} for a search with M = {1 << m_log2}"
         return found, offset, cycle - started
 
 
@@ -256,3 +264,109 @@ async def search_after_gap(dut):
         for _ in range(2000):
             await RisingEdge(dut.clk_i)
     assert search.saturations == [0, 0, 0, 0], f"saturations per flag bit {search.saturations}"
+
+
+# ALTERNATING WARM SEARCH
+RESET_WINDOW = 0x00800000  # SEARCH_WINDOW reset value, Rs/128
+
+
+def alternate_cycles(frames, density=1.0):
+    """Start to done of an alternating search: the first gain block after reset, the gain block, alignment,
+    M = 4 and M = 8 frames and the drain."""
+    total = max(frames, 4) + max(frames, 8)
+    return int((3 * 256 + total * 256 + 255) / density) + 600
+
+
+async def alternate_case(dut, search, bits, esn0_db, offset_rs, frames, want_m_log2):
+    """One alternating warm search around a prediction of zero; want_m_log2 None expects no line."""
+    density = search.density
+    found, offset, cycles = await search.run(signal(search.rng, bits, esn0_db, offset_rs, symbols=(2 * frames + 16) * 64 + 800),
+                                             2, warm=True, alternate=True,
+                                             timeout=alternate_cycles(frames, density))
+    m_log2 = search.m_log2
+    if want_m_log2 is None:
+        dut._log.info(f"{1 << bits}PSK at {esn0_db} dB, line {offset_rs:+.4f} Rs outside the window: found {found}, "
+                      f"M = {1 << m_log2}, {cycles} cycles")
+        return [] if not found else [(bits, offset_rs, "found", offset, 1 << m_log2)]
+    error = bin_error(offset, offset_rs, m_log2)
+    dut._log.info(f"{1 << bits}PSK at {esn0_db} dB, line {offset_rs:+.4f} Rs: found {found}, M = {1 << m_log2}, "
+                  f"error {error:+.3f} bin, {cycles} cycles")
+    if not found or m_log2 != want_m_log2 or abs(error) > BIN_ERROR:
+        return [(bits, offset_rs, found, 1 << m_log2, round(error, 3))]
+    return []
+
+
+@cocotb.test()
+async def search_alternate_8psk(dut):
+    """Alternating warm search, one frame configured: 8PSK at 14 dB is found with M = 8."""
+    search, _ = await setup(dut, 40, frames=1, warm_window=RESET_WINDOW, watchdog=200_000)
+    failures = []
+    for offset_rs in (-0.004, 0.001, 0.0065):
+        failures += await alternate_case(dut, search, 3, 14.0, offset_rs, 1, 3)
+    assert not failures, f"(bits, offset, found, M, bin error): {failures}"
+
+
+@cocotb.test()
+async def search_alternate_qpsk(dut):
+    """Alternating warm search, one frame configured: QPSK at 8.5 dB and BPSK at 6 dB are found with M = 4."""
+    search, _ = await setup(dut, 41, frames=1, warm_window=RESET_WINDOW, watchdog=200_000)
+    failures = []
+    for offset_rs in (-0.0055, 0.002):
+        failures += await alternate_case(dut, search, 2, 8.5, offset_rs, 1, 2)
+    failures += await alternate_case(dut, search, 1, 6.0, 0.0035, 1, 2)
+    assert not failures, f"(bits, offset, found, M, bin error): {failures}"
+
+
+@cocotb.test()
+async def search_alternate_outside(dut):
+    """Alternating warm search with the line outside the window finds nothing, for 8PSK and QPSK."""
+    search, _ = await setup(dut, 42, warm_window=RESET_WINDOW, watchdog=400_000)
+    failures = []
+    failures += await alternate_case(dut, search, 3, 14.0, -0.06, FRAMES, None)
+    failures += await alternate_case(dut, search, 2, 8.5, 0.05, FRAMES, None)
+    assert not failures, f"lines reported from outside the window: {failures}"
+
+
+@cocotb.test()
+async def search_alternate_wide(dut):
+    """A window of Rs/8 is clamped to 41 bins with M = 8 and 20 with M = 4; lines near those edges are found."""
+    search, _ = await setup(dut, 43, frames=1, warm_window=int(fcw_of(0.125)), watchdog=200_000)
+    failures = []
+    failures += await alternate_case(dut, search, 3, 20.0, 0.075, 1, 3)
+    failures += await alternate_case(dut, search, 2, 8.5, -0.07, 1, 2)
+    assert not failures, f"(bits, offset, found, M, bin error): {failures}"
+
+
+@cocotb.test()
+async def search_alternate_sparse(dut):
+    """Alternating warm search at 40 % of the full sample rate, so the M of a frame is held through input gaps."""
+    search, _ = await setup(dut, 44, frames=1, warm_window=RESET_WINDOW, density=0.4, watchdog=300_000)
+    failures = []
+    failures += await alternate_case(dut, search, 3, 14.0, 0.003, 1, 3)
+    failures += await alternate_case(dut, search, 2, 8.5, -0.003, 1, 2)
+    assert not failures, f"(bits, offset, found, M, bin error): {failures}"
+
+
+@cocotb.test()
+async def search_not_alternating(dut):
+    """Without alternation the search runs as before: a warm search with M = 4 or M = 8 and a cold search
+    that has the alternate input set report the M they were started with."""
+    search, rng = await setup(dut, 45, frames=1, warm_window=RESET_WINDOW)
+    found, offset, cycles = await search.run(signal(rng, 2, 8.5, 0.004), 2, warm=True)
+    error = bin_error(offset, 0.004, 2)
+    dut._log.info(f"warm M = 4: found {found}, M = {1 << search.m_log2}, error {error:+.3f} bin, {cycles} cycles")
+    assert found and abs(error) <= BIN_ERROR
+    assert cycles < 96 + 256 + 3 * 256 + 255 + 400, f"a one-frame warm search took {cycles} cycles"
+    found, offset, cycles = await search.run(signal(rng, 3, 14.0, -0.003), 3, warm=True)
+    error = bin_error(offset, -0.003, 3)
+    dut._log.info(f"warm M = 8: found {found}, M = {1 << search.m_log2}, error {error:+.3f} bin, {cycles} cycles")
+    assert found and abs(error) <= BIN_ERROR
+    assert cycles < 96 + 256 + 10 * 256 + 255 + 400, f"an eight-frame warm search took {cycles} cycles"
+    # alternate without warm is a cold search
+    dut.cfg_i.value = search_cfg(FRAMES, THRESHOLD, RESET_WINDOW)
+    found, offset, cycles = await search.run(signal(rng, 2, 6.0, 0.09), 2, alternate=True)
+    error = bin_error(offset, 0.09, 2)
+    dut._log.info(f"cold with alternate set: found {found}, M = {1 << search.m_log2}, error {error:+.3f} bin, "
+                  f"{cycles} cycles")
+    assert found and abs(error) <= BIN_ERROR and search.m_log2 == 2
+    assert cycles < SEARCH_CYCLES, f"a cold search took {cycles} cycles"

@@ -16,22 +16,25 @@ module bgl_freq_search_sat
     output logic                        search_acq_done_o,
     output logic                        search_acq_found_o,
     output logic signed [FCW_WIDTH-1:0] search_acq_offset_o,
+    output logic        [          1:0] search_acq_m_log2_o,
     output logic        [          3:0] saturate_o
 );
 
   bgl_freq_search u_dut (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cfg_i              (cfg_i),
-      .sample_valid_i     (sample_valid_i),
-      .sample_i           (sample_i),
-      .acq_search_start_i (acq_search_start_i),
-      .acq_search_warm_i  (acq_search_warm_i),
-      .acq_search_m_log2_i(acq_search_m_log2_i),
-      .search_acq_done_o  (search_acq_done_o),
-      .search_acq_found_o (search_acq_found_o),
-      .search_acq_offset_o(search_acq_offset_o),
-      .saturate_o         (saturate_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg_i),
+      .sample_valid_i        (sample_valid_i),
+      .sample_i              (sample_i),
+      .acq_search_start_i    (acq_search_start_i),
+      .acq_search_warm_i     (acq_search_warm_i),
+      .acq_search_m_log2_i   (acq_search_m_log2_i),
+      .acq_search_alternate_i(1'b0),
+      .search_acq_done_o     (search_acq_done_o),
+      .search_acq_found_o    (search_acq_found_o),
+      .search_acq_offset_o   (search_acq_offset_o),
+      .search_acq_m_log2_o   (search_acq_m_log2_o),
+      .saturate_o            (saturate_o)
   );
 
   // FORCED SITES
