@@ -16,6 +16,30 @@ Everything after the FFT is one module, ``bgl_freq_accumulator``, so that it
 can be laid out apart from the FFT. The search control in
 ``bgl_freq_search`` marks the frames and tells it which bins to keep.
 
+The search has the ports below besides the samples and its configuration. A
+start pulse samples ``acq_search_warm_i``, ``acq_search_m_log2_i`` and
+``acq_search_alternate_i``. A start in mid-search abandons the running search,
+which then gives no result.
+
+==========================  =====  =================================================
+port                        width  meaning
+==========================  =====  =================================================
+``acq_search_start_i``      1      start pulse
+``acq_search_warm_i``       1      warm search (window around the prediction)
+``acq_search_m_log2_i``     2      M of the search, 1, 2 or 3 for M = 2, 4, 8 (0 acts
+                                   as 2)
+``acq_search_alternate_i``  1      with warm: M = 4 and M = 8 on alternate frames,
+                                   ignored in a cold search
+``search_acq_done_o``       1      one-cycle result pulse, one per start
+``search_acq_found_o``      1      a line passed the threshold, valid with done
+``search_acq_offset_o``     32     offset of the line in FCW units, 0 without a line
+``search_acq_m_log2_o``     2      M of the frames whose line was found, held from
+                                   done to the next done
+==========================  =====  =================================================
+
+``search_acq_m_log2_o`` equals the M of the search when it does not alternate.
+An alternating search that finds no line reports M = 8 there.
+
 M-th power
 ~~~~~~~~~~
 
@@ -34,7 +58,10 @@ from the second block. M is taken at the start.
 Three squaring stages follow (``bgl_freq_square``), each three 16x16 products,
 one add and a requantization to 16 bits. They drop s = 12, 8 and 8 LSBs. For
 M = 2 or 4 the later stages are bypassed with the same latency, so the output
-rate and latency do not depend on M.
+rate and latency do not depend on M. An alternating search runs all three
+stages and keeps a copy of the fourth power, delayed by three cycles like the
+last stage, with a limiter of its own (below). The search selects one of the
+two at the FFT input for each frame, from its first sample on.
 
 A large input would overflow the 16-bit square, so each stage scales it by a
 power of two first. With m the top bit of ``|re| | |im|`` of its input (in ones'
@@ -112,53 +139,94 @@ for every frame still marked inside the FFT to leave it. It then marks the next
 at least eight frames (see Warm search with M = 8). Only marked frames are
 accumulated, so a restart in mid-search cannot mix two searches.
 
+An alternating search marks ``F4 = max(F, 4)`` frames with M = 4 and
+``F8 = max(F, 8)`` frames with M = 8, where F is ``search_frames``. Marked frame
+k (from 0) takes M = 4 when k is even and below ``2 F4``, and M = 8 otherwise.
+With F = 1 the order is 4, 8, 4, 8, 4, 8, 4, 8, 8, 8, 8, 8. F8 is never below
+F4, so the last frame of the search is an M = 8 frame. The reasons for the
+counts are given in Alternating warm search.
+
 Bin mapping and accumulation
 ----------------------------
 
 One bin is fs/256 in the M-th power domain. With fs = 4 Rs, +-Rs/8 is +-8M bins,
 and a line at bin b means an offset of ``b 2^24 / M`` in FCW units.
 
-============  ==========================  ===========================
-quantity      value                       use
-============  ==========================  ===========================
-k             FFT index, 0..255           b = k for k < 128, else k - 256
-accumulated   abs(b) <= 8M + 1            neighbours of an edge peak
-mean          abs(b) <= 8M                noise estimate, cold and warm
-searched      abs(b) <= 8M (cold)         peak candidates
-searched      abs(b) <= min(8M, W)        warm, W = warm_window >> (24 - log2 M)
-address       b + 65                      accumulator, 131 words of 30 bits
-============  ==========================  ===========================
+============  ==============================  =====================================
+quantity      value                           use
+============  ==============================  =====================================
+k             FFT index, 0..255               b = k for k < 128, else k - 256
+mean          abs(b) <= 8M                    noise estimate, cold and warm
+searched      abs(b) <= 8M (cold)             peak candidates
+searched      abs(b) <= S = min(8M, W)        warm, W = warm_window >> (24 - log2 M)
+kept          abs(b) <= 8M + 1                neighbours of an edge peak
+address       b + 65                          accumulator, 131 words of 30 bits
+============  ==============================  =====================================
+
+An alternating search keeps two accumulations apart in the same 131 words.
+Each keeps only its searched bins and their two neighbours, and each window is
+clamped so that the two ranges never meet:
+
+=====  ======================  ========  ===========  ======================
+M      searched                kept      addresses    widest window
+=====  ======================  ========  ===========  ======================
+8      abs(b) <= min(W8, 41)   S + 1     b + 88       41 x 2^21 (0.080 Rs)
+4      abs(b) <= min(W4, 20)   S + 1     b + 21       20 x 2^22 (0.078 Rs)
+=====  ======================  ========  ===========  ======================
+
+Here ``W8 = warm_window >> 21`` and ``W4 = warm_window >> 22``. The window in
+FCW units around the prediction is +-W M / 2^24 bins in the M-th power domain,
+so the reset window of Rs/128 (2^23) is +-4 bins with M = 8 and +-2 bins with
+M = 4. The M = 8 words lie at 46..130 and the M = 4 words at 0..42. A
+checker asserts that each accumulation writes only its own words. A window
+wider than the clamp is searched only up to it, and no bin of the window is
+lost below about 0.078 Rs, which is ten times the reset window.
 
 Bin power ``re^2 + im^2`` drops 8 LSBs (at most 2^23 per frame), and the first
-marked frame overwrites its words, so the accumulator needs no clearing. The
-accumulator is 3,930 bits and stays in flops behind ``bgl_ram_1r1w``. A bin is
-read while its power is rounded and written one cycle later; the same bin
-returns 256 samples later.
+marked frame of each accumulation overwrites its words, so the accumulator
+needs no clearing. The accumulator is 3,930 bits and stays in flops behind
+``bgl_ram_1r1w``. The alternation adds no word to it. A bin is read while its
+power is rounded and written one cycle later. The same bin returns 256 samples
+later, or 512 in an alternation.
 
 Only the searched bins take part in the peak, but the mean is always taken over
-all +-8M bins. A narrow warm window holds few bins, and most of them belong to
-the line itself, so its own mean would be no noise estimate.
+all +-8M bins of the accumulation's own M. A narrow warm window holds few bins,
+and most of them belong to the line itself, so its own mean would be no noise
+estimate. The mean is summed from the bin powers of every marked frame as they
+pass (one 38-bit sum per accumulation), not from the kept words, so an
+accumulation needs to keep only the bins that can be the peak or its
+neighbours. The sum equals the sum of the final bin totals that the search took
+before the alternation, so cold and single-M warm results are unchanged.
+
+The alternation adds about 520 flops, counted from the declared registers:
+130 for the fourth-power copy and its output, 120 for the second sum, peak and
+count, 220 for the operands of both accumulations and the winner in
+``bgl_freq_interp``, and 50 in the search control.
 
 Detection and interpolation
 ---------------------------
 
-During the last marked frame each final bin value is compared with the running
-peak and added to the sum. ``bgl_freq_interp`` then runs one shared restoring
-divider (38-bit dividend, 30-bit divisor, one bit per cycle) and one
-digit-by-digit square root, so no divide operator is used.
+During the last marked frame of an accumulation each final total of a
+searched bin is compared with the running peak, and the bins of the mean are
+counted. After the last frame of the search ``bgl_freq_interp`` runs one
+shared restoring divider (38-bit dividend, 30-bit divisor, one bit per cycle)
+and one digit-by-digit square root, so no divide operator is used.
 
-1. mean = sum / count.
-2. ratio = 256 peak / mean. The search has found a line when ratio is at least
-   ``peak_threshold`` (Q8.8) and the peak is not zero. Otherwise it reports
-   done with found = 0 and offset 0.
-3. The neighbours ``P(b-1)``, ``P(b+1)`` are read, and the mean is subtracted
-   from them and from the peak (floored at zero).
+1. mean = sum / count, for each accumulation (M = 4 first in an alternation).
+2. ratio = 256 peak / mean, each peak over its own mean. An accumulation passes
+   when its ratio is at least ``peak_threshold`` (Q8.8) and its peak is not
+   zero. When both pass, the larger ratio wins, and a tie goes to M = 4. When
+   neither passes, the search reports done with found = 0 and offset 0.
+3. The neighbours ``P(b-1)``, ``P(b+1)`` of the winning peak are read from its
+   own words, and its mean is subtracted from them and from the peak (floored
+   at zero).
 4. Their square roots give magnitudes ``a``, ``p``, ``c``. Without a window a
    tone between bins has ``|X(b+1)| / (|X(b)| + |X(b+1)|)`` equal to its
    fraction of a bin, so the fraction is ``d = c / (p + c)`` when ``c >= a`` and
    ``d = -a / (p + a)`` otherwise, to 10 fractional bits. A zero denominator
    gives ``d = 0``.
-5. offset = ``(b 2^10 + d) << (14 - log2 M)``, exact in FCW units.
+5. offset = ``(b 2^10 + d) << (14 - log2 M)``, exact in FCW units, with the
+   M of the winner, which goes to ``search_acq_m_log2_o``.
 
 A parabola through the three powers would be far off here: for a tone a quarter
 bin from a bin centre it gives 0.02 bin.
@@ -194,9 +262,18 @@ frame alignment                    0 to 255 samples to a frame start
 marked frames                      256 F samples
 last frame through the FFT         255 samples plus 29 cycles
 bin power and peak                 5 cycles
-mean, ratio, roots, interpolation  181 cycles (found), about 85 (not found)
+mean, ratio, roots, interpolation  181 cycles (found), about 85 (not found),
+                                   about 85 more in an alternation for the
+                                   mean and ratio of M = 4
 total, found, F = 16               4,838 to 5,093 cycles, 4,863 and 4,911 seen
 =================================  =========================================
+
+An alternating search marks ``F4 + F8`` frames, 12 with F = 1 and 32 with
+F = 16. With F = 1 its result comes 3,900 to 4,160 cycles after the start
+(975 to 1,040 symbols at one sample per cycle), against 2,790 to 3,045 cycles
+for a warm search with M = 8 alone, so the alternation costs four frames (256
+symbols). The unit tests saw 4,095 cycles at every start but the first after
+reset, which waits for a second gain block (4,403 cycles).
 
 A start while marked frames are still inside the FFT waits up to two more
 frames (5,181 cycles were measured for a restart). At lower sample rates the
@@ -864,6 +941,85 @@ result, because they lock on the prediction. The reacquisition bench counts
 the acquisitions 1,000 symbols after the return (600 before this change), so
 that an eight-frame result is in. The returns that still fail with eight frames are those of the
 carrier seed (see Not built and known weaknesses).
+
+Alternating warm search
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The modulation at a return is not known. When the entry's order set holds
+8PSK, the controller starts the warm search with ``acq_search_alternate_i``
+set, and the search runs M = 4 and M = 8 on alternate frames with separate
+accumulations (see Frames and marks and Bin mapping and accumulation). Each
+peak is tested against the mean of its own spectrum, and the larger ratio wins
+when both pass. The fourth power holds no line for 8PSK, and the eighth power
+of QPSK at 8.5 dB or BPSK at 6 dB is far too weak to be found, so normally one
+of the two holds the line and the other only noise.
+
+M = 8 keeps the eight frames of the rule above. One frame of the fourth power
+of QPSK at 8.5 dB or BPSK at 6 dB already gives a strong line, but one frame is
+too few for the other case. On 8PSK the M = 4 accumulation holds only noise,
+and the largest of its window bins in one frame is a single exponential draw,
+which beat the eight-frame eighth-power line in about one search in eight. We
+therefore give M = 4 at least four frames.
+
+On a NumPy model of the search chain (the design's normalization, squaring
+drops and limiter, the 256-point FFT and the two accumulations; 1,000 trials
+per row, roll-off 0.20, the prediction off by up to 1e-3 Rs, the reset window
+and a threshold of 2.0, eight M = 8 frames) the outcomes were:
+
+=========  =============  ==============  ===============  ===========
+M = 4      8PSK 14 dB     8PSK 14 dB      QPSK 8.5 dB      BPSK 6 dB
+frames     line, M = 8    M = 4 taken     line, M = 4      line, M = 4
+=========  =============  ==============  ===============  ===========
+1          87.6 %         12.2 %          99.3 %           99.1 %
+2          96.0 %         3.6 %           100.0 %          100.0 %
+4          97.9 %         1.3 %           100.0 %          100.0 %
+8          98.5 %         0.2 %           100.0 %          100.0 %
+=========  =============  ==============  ===============  ===========
+
+With four M = 4 frames the median ratios were 4.3 (M = 8) against 1.6 (M = 4)
+on 8PSK at 14 dB and 10.9 (M = 4) against 1.8 (M = 8) on QPSK at 8.5 dB. At
+15 dB the eighth power of QPSK holds a real line (median ratio 7.6), but the
+fourth power stays far ahead (25). An eighth-power line taken on QPSK would
+still give the right frequency, only the seed would run with M = 8.
+
+Four frames more than a warm search with M = 8 alone cost 256 symbols, so the
+result comes about 975 to 1,040 symbols after the start (see Search latency).
+Eight M = 4 frames would cost another 256 symbols for 0.6 % more lines on
+8PSK. With larger ``search_frames`` both accumulations take that many frames.
+
+The alternation also takes a noise bin more often when the carrier lies
+outside the window. With the line 0.02 to 0.1 Rs from the prediction, the same
+model accepted a window bin in 26.9 % of the 8PSK returns at 14 dB (5.4 % for
+the eight-frame search with M = 8 alone) and in 19.4 % of the QPSK returns at
+8.5 dB (43.0 % for a one-frame search with M = 4 alone). With eight M = 4
+frames the figures were 10.3 % and 13.2 %. Such a result moves the FCW by at
+most the window and starts no cold search.
+
+The unit tests in ``dv/tests/acq`` (``acq_search``) check the alternation on
+the RTL against the channel's offset, with the three-quarter-bin bound of the
+other search tests. They ran on the RTL of 026a31e and all passed:
+
+============================  ==================================================
+test                          case
+============================  ==================================================
+``search_alternate_8psk``     8PSK at 14 dB, lines -0.004, +0.001 and +0.0065 Rs
+                              from the prediction, reset window, one frame
+                              configured: found with M = 8, within 0.12 bin
+``search_alternate_qpsk``     QPSK at 8.5 dB (-0.0055, +0.002 Rs) and BPSK at
+                              6 dB (+0.0035 Rs): found with M = 4, within
+                              0.14 bin
+``search_alternate_outside``  8PSK at -0.06 Rs and QPSK at +0.05 Rs, 16 frames
+                              configured: nothing found
+``search_alternate_wide``     window of Rs/8, clamped: 8PSK at 20 dB at
+                              +0.075 Rs (M = 8 bin 38) and QPSK at -0.07 Rs
+                              (M = 4 bin -18) found with their M
+``search_alternate_sparse``   input at 40 % of the full rate, 8PSK and QPSK
+                              found with their M
+``search_not_alternating``    warm searches with M = 4 (one frame) and M = 8
+                              (eight frames) and a cold search with the
+                              alternate input set behave as before and report
+                              the M they were started with
+============================  ==================================================
 
 Timeline to lock
 ~~~~~~~~~~~~~~~~

@@ -573,13 +573,16 @@ read-write register. Bits not listed read as zero and ignore writes.
      - RW
      - 0x02000010
      - [5:0] 64-symbol frames per search (0 counts as 1, and a warm
-       search with M = 8 takes at least 8), [31:16] peak threshold over the
-       spectrum mean, Q8.8
+       search with M = 8 takes at least 8; a warm search that alternates
+       M = 4 and M = 8 takes this many of each, at least 4 with M = 4 and 8
+       with M = 8), [31:16] peak threshold over the spectrum mean, Q8.8
    * - 0x01C
      - SEARCH_WINDOW
      - RW
      - 0x00800000
-     - warm search window, +- this many FCW units
+     - warm search window, +- this many FCW units (a warm search that
+       alternates M = 4 and M = 8 searches at most +-41 x 2^21 with M = 8 and
+       +-20 x 2^22 with M = 4)
    * - 0x020
      - TIMING
      - RW
