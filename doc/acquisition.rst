@@ -174,10 +174,10 @@ M      searched                kept      addresses    widest window
 4      abs(b) <= min(W4, 20)   S + 1     b + 21       20 x 2^22 (0.078 Rs)
 =====  ======================  ========  ===========  ======================
 
-Here ``W8 = warm_window >> 21`` and ``W4 = warm_window >> 22``. The window in
-FCW units around the prediction is +-W M / 2^24 bins in the M-th power domain,
-so the reset window of Rs/128 (2^23) is +-4 bins with M = 8 and +-2 bins with
-M = 4. The M = 8 words lie at 46..130 and the M = 4 words at 0..42. A
+Here ``W8 = warm_window >> 21`` and ``W4 = warm_window >> 22``. A window of
++-w FCW units around the prediction is +-w M / 2^24 bins in the M-th power
+domain (Rs/8, 2^27, is +-8M bins), so the reset window of Rs/128 (2^23) is +-4
+bins with M = 8 and +-2 bins with M = 4. The M = 8 words lie at 46..130 and the M = 4 words at 0..42. A
 checker asserts that each accumulation writes only its own words. A window
 wider than the clamp is searched only up to it, and no bin of the window is
 lost below about 0.078 Rs, which is ten times the reset window.
