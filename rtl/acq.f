@@ -10,5 +10,6 @@ rtl/path/bgl_freq_interp.sv
 rtl/path/bgl_freq_accumulator.sv
 rtl/path/bgl_freq_search.sv
 rtl/path/bgl_acq_step.sv
+rtl/path/bgl_acq_timers.sv
 rtl/path/bgl_acq_ctrl.sv
 rtl/path/bgl_offset_store.sv

@@ -225,5 +225,5 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .acq_store_predict_o     (acq_store_predict_o),
     .store_acq_predict_done_i(store_acq_predict_done_i),
     .predict_pending_q       (predict_pending_q),
-    .seed_waiting            (seed_wait_q != '0)
+    .seed_waiting            (u_timers.seed_wait_q != '0)
 );

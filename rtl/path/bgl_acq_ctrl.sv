@@ -68,16 +68,8 @@ module bgl_acq_ctrl
     output path_events_t                         acq_stat_events_o
 );
 
-  localparam int unsigned GAP_WIDTH = 24;
-  localparam int unsigned TIMER_WIDTH = 16;
   localparam logic signed [FCW_WIDTH:0] WINDOW_FCW = (FCW_WIDTH + 1)'(1 << 27);  // Rs/8
   localparam int unsigned LINE_SPACING_LOG2 = 30;  // Rs in the M domain is 2**30 / M
-  // After a gap past the timing prior the symbols run at a random timing phase until the first
-  // estimate of the new window (64 symbols, 34 cycles of estimate latency, the slew and the
-  // interpolator), and a seed taken from them can miss the line by more than the loop pulls in.
-  // The carrier is therefore held for 80 symbols of samples after such a warm start.
-  localparam int unsigned SEED_WAIT_SAMPLES = 320;
-  localparam int unsigned SEED_WAIT_WIDTH = $clog2(SEED_WAIT_SAMPLES + 1);
 
   // ---------------------------------------------------------------------------
   // INPUTS
@@ -95,16 +87,6 @@ module bgl_acq_ctrl
 
   // the retry window is counted in ticks, no symbol strobe reaches this unit
   assign unused_uw_found = frame_uw_found_i;
-
-  // the stale limit and the tracker gains belong to the offset store
-  logic unused_cfg;
-
-  assign unused_cfg = ^{
-      cfg_i.stale_ticks,
-      cfg_i.store_update_log2,
-      cfg_i.store_alpha_shift,
-      cfg_i.store_beta_shift
-  };
 
   // Ingest tags its first samples blocked until its detector has judged full windows. That is
   // no blockage of the carrier, so the tag counts only once it has been clear.
@@ -157,12 +139,9 @@ module bgl_acq_ctrl
   assign timing_locked = timing_lock_i && !timing_lock_stale_q;
 
   // ---------------------------------------------------------------------------
-  // TIMERS
+  // PATH STATE
   // ---------------------------------------------------------------------------
   acq_state_e state_q;
-  logic [GAP_WIDTH-1:0] gap_ticks_q;  // length of the present blockage
-  logic [TIMER_WIDTH-1:0] trial_ticks_q;  // since the last trial started
-  logic [TIMER_WIDTH-1:0] retry_ticks_q;  // since the last FCW from a search, without frame lock
   logic trial_q;  // a trial runs through a blockage
   logic trial_started_q;
   logic resume_track_q;  // blocked while tracking
@@ -172,62 +151,13 @@ module bgl_acq_ctrl
   logic trial_start;
   logic retry_clear;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_ticks_q   <= '0;
-      trial_ticks_q <= '0;
-      retry_ticks_q <= '0;
-    end else begin
-      if (enter_blocked || enter_change) begin
-        gap_ticks_q <= '0;
-      end else if (tick_i && blocked && gap_ticks_q != '1) begin
-        gap_ticks_q <= gap_ticks_q + 1'b1;
-      end
-
-      if (enter_blocked || trial_start) begin
-        trial_ticks_q <= '0;
-      end else if (tick_i && trial_ticks_q != '1) begin
-        trial_ticks_q <= trial_ticks_q + 1'b1;
-      end
-
-      if (retry_clear) begin
-        retry_ticks_q <= '0;
-      end else if (tick_i && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
-                   retry_ticks_q != '1) begin
-        retry_ticks_q <= retry_ticks_q + 1'b1;
-      end
-    end
-  end
-
-  // Limits are compared one cycle ahead of their use, and a flag is cleared
-  // with its counter, so no compare sits in front of the sequencer.
+  // limits, registered in the timers
   logic trial_due_q;
   logic trial_over_q;  // the present trial has had its period
   logic retry_expired_q;
   logic short_gap_q;
   logic phase_gap_q;  // the held timing phase is still worth weighting
   logic trial_expired;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trial_due_q     <= 1'b0;
-      trial_over_q    <= 1'b0;
-      retry_expired_q <= 1'b0;
-      short_gap_q     <= 1'b1;
-      phase_gap_q     <= 1'b1;
-    end else begin
-      trial_due_q <= !enter_blocked && !trial_start && (cfg_i.trial_delay_ticks != '0) &&
-          (gap_ticks_q >= cfg_i.trial_delay_ticks) &&
-          (!trial_started_q || trial_ticks_q >= cfg_i.trial_period_ticks);
-      trial_over_q <= !enter_blocked && !trial_start && (cfg_i.trial_period_ticks != '0) &&
-          (trial_ticks_q >= cfg_i.trial_period_ticks);
-      retry_expired_q <= !retry_clear && (cfg_i.retry_ticks != '0) &&
-          (retry_ticks_q >= cfg_i.retry_ticks);
-      short_gap_q <= enter_blocked || enter_change ||
-          (gap_ticks_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
-      phase_gap_q <= enter_blocked || enter_change || (gap_ticks_q <= cfg_i.phase_gap_ticks);
-    end
-  end
 
   assign trial_expired = trial_q && blocked && trial_over_q;
 
@@ -320,8 +250,6 @@ module bgl_acq_ctrl
   logic    locked;
   logic    predict_pending_q;
   logic    same_carrier;
-
-  assign same_carrier = (cfg_i.carrier_select == acq_store_carrier_o);
 
   assign locked = timing_lock_i && carrier_locked;
 
@@ -416,59 +344,6 @@ module bgl_acq_ctrl
   assign search_launch = cold_entry || (action == GO_WARM);
 
   // ---------------------------------------------------------------------------
-  // SEED WAIT
-  // ---------------------------------------------------------------------------
-  // Every action that ends the wait early sets the hold itself.
-  logic                       seed_wait_start;
-  logic                       seed_wait_keep;
-  logic                       seed_wait_end;
-  logic [SEED_WAIT_WIDTH-1:0] seed_wait_q;
-
-  assign seed_wait_start = (action == GO_WARM) && !phase_gap_q;
-  assign seed_wait_keep = (action == GO_NONE) || (action == GO_WARM_FOUND) || (action == GO_TRACK) ||
-      (action == GO_LOCK_LOST) || (action == GO_RETRY);
-  assign seed_wait_end = seed_wait_keep && sample_valid_i && (seed_wait_q == SEED_WAIT_WIDTH'(1));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seed_wait_q <= '0;
-    end else if (seed_wait_start) begin
-      seed_wait_q <= SEED_WAIT_WIDTH'(SEED_WAIT_SAMPLES);
-    end else if (!seed_wait_keep) begin
-      seed_wait_q <= '0;
-    end else if (sample_valid_i && seed_wait_q != '0) begin
-      seed_wait_q <= seed_wait_q - 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // WARM WINDOW
-  // ---------------------------------------------------------------------------
-  // The carrier lock detector is held clear while the loop lies outside the window of a warm
-  // search, because the search cannot take that line and a lock there, often one on a loop still
-  // slipping, would be dropped with the failed search. The FCW stays at the prediction until the
-  // warm result, so the integrator is the loop's distance from it.
-  logic signed [FCW_WIDTH:0] window_high_q;
-  logic signed [FCW_WIDTH:0] window_low_q;
-  logic signed [FCW_WIDTH:0] integrator_wide;
-  logic                      outside_window;
-
-  // the search takes no bin past Rs/8
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_high_q <= '0;
-      window_low_q  <= '0;
-    end else begin
-      window_high_q <= (signed'({1'b0, warm_window_i}) > WINDOW_FCW) ? WINDOW_FCW :
-          signed'({1'b0, warm_window_i});
-      window_low_q <= -window_high_q;
-    end
-  end
-
-  assign integrator_wide = (FCW_WIDTH + 1)'(carrier_integrator_i);
-  assign outside_window  = (integrator_wide > window_high_q) || (integrator_wide < window_low_q);
-
-  // ---------------------------------------------------------------------------
   // FCW AND STEP
   // ---------------------------------------------------------------------------
   logic signed [FCW_WIDTH-1:0] next_fcw;
@@ -509,55 +384,66 @@ module bgl_acq_ctrl
   );
 
   // ---------------------------------------------------------------------------
-  // OFFSET STORE
+  // TIMERS AND OFFSET STORE
   // ---------------------------------------------------------------------------
-  // The total frequency takes the FCW that the loop integrator is relative to,
-  // so a step still on its way does not count twice. A UW and header confirm
-  // the carrier only while the loops run on the line of the last search.
-  logic confirm_open;
-  logic confirm_pass;
+  logic seed_wait_keep;
+  logic seed_wait_end;
+  logic store_restart;
+  logic line_kept;
 
-  assign confirm_open = (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
-      same_carrier && (action == GO_NONE || action == GO_TRACK || action == GO_WARM_FOUND);
-  assign confirm_pass = frame_confirm_i && confirm_open;
+  assign seed_wait_keep = (action == GO_NONE) || (action == GO_WARM_FOUND) || (action == GO_TRACK) ||
+      (action == GO_LOCK_LOST) || (action == GO_RETRY);
+  assign line_kept = (action == GO_NONE) || (action == GO_TRACK) || (action == GO_WARM_FOUND);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      predict_pending_q       <= 1'b0;
-      acq_store_carrier_o     <= '0;
-      acq_store_confirm_o     <= 1'b0;
-      acq_store_confirm_mod_o <= MOD_BPSK;
-      acq_store_track_o       <= 1'b0;
-      acq_store_restart_o     <= 1'b0;
-      acq_store_total_fcw_o   <= '0;
-      acq_store_predict_o     <= 1'b0;
-    end else begin
-      acq_store_confirm_o <= confirm_pass;
-      acq_store_predict_o <= (action == GO_PREDICT);
-      acq_store_track_o <= (state_q == ACQ_TRACK) && (action == GO_NONE);
-      // A gap that resumes keeps the trust, because the held loops leave the integrator as it
-      // was. Every other return takes the prediction, which withdraws it. A blockage that meets
-      // a carrier change still withdraws it at once, as the change alone would.
-      acq_store_restart_o <= (action != GO_NONE) && (action != GO_TRACK) &&
-          (action != GO_WARM_FOUND) && (action != GO_RESUME) &&
-          ((action != GO_BLOCKED) || !same_carrier);
-      acq_store_total_fcw_o <= credited_fcw + carrier_integrator_i;
-      if (confirm_pass) begin
-        acq_store_confirm_mod_o <= frame_confirm_mod_i;
-      end
+  // A gap that resumes keeps the trust, because the held loops leave the integrator as it
+  // was. Every other return takes the prediction, which withdraws it. A blockage that meets
+  // a carrier change still withdraws it at once, as the change alone would.
+  assign store_restart = (action != GO_NONE) && (action != GO_TRACK) &&
+      (action != GO_WARM_FOUND) && (action != GO_RESUME) &&
+      ((action != GO_BLOCKED) || !same_carrier);
 
-      // the carrier is chosen at each search start and at each return
-      if (action == GO_PREDICT || cold_entry) begin
-        acq_store_carrier_o <= cfg_i.carrier_select;
-      end
-
-      if (action == GO_PREDICT) begin
-        predict_pending_q <= 1'b1;
-      end else if (blocked || action != GO_NONE) begin
-        predict_pending_q <= 1'b0;
-      end
-    end
-  end
+  bgl_acq_timers u_timers (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .cfg_i                  (cfg_i),
+      .warm_window_i          (warm_window_i),
+      .tick_i                 (tick_i),
+      .sample_valid_i         (sample_valid_i),
+      .blocked_i              (blocked),
+      .state_i                (state_q),
+      .trial_started_i        (trial_started_q),
+      .carrier_integrator_i   (carrier_integrator_i),
+      .credited_fcw_i         (credited_fcw),
+      .frame_confirm_i        (frame_confirm_i),
+      .frame_confirm_mod_i    (frame_confirm_mod_i),
+      .wait_i                 (action == GO_NONE),
+      .enter_blocked_i        (enter_blocked),
+      .enter_change_i         (enter_change),
+      .trial_start_i          (trial_start),
+      .retry_clear_i          (retry_clear),
+      .warm_start_i           (action == GO_WARM),
+      .seed_wait_keep_i       (seed_wait_keep),
+      .predict_request_i      (action == GO_PREDICT),
+      .cold_entry_i           (cold_entry),
+      .line_kept_i            (line_kept),
+      .store_restart_i        (store_restart),
+      .trial_due_o            (trial_due_q),
+      .trial_over_o           (trial_over_q),
+      .retry_expired_o        (retry_expired_q),
+      .short_gap_o            (short_gap_q),
+      .phase_gap_o            (phase_gap_q),
+      .seed_wait_end_o        (seed_wait_end),
+      .same_carrier_o         (same_carrier),
+      .predict_pending_o      (predict_pending_q),
+      .acq_crec_lock_clear_o  (acq_crec_lock_clear_o),
+      .acq_store_carrier_o    (acq_store_carrier_o),
+      .acq_store_confirm_o    (acq_store_confirm_o),
+      .acq_store_confirm_mod_o(acq_store_confirm_mod_o),
+      .acq_store_track_o      (acq_store_track_o),
+      .acq_store_restart_o    (acq_store_restart_o),
+      .acq_store_total_fcw_o  (acq_store_total_fcw_o),
+      .acq_store_predict_o    (acq_store_predict_o)
+  );
 
   // ---------------------------------------------------------------------------
   // SEQUENCER
@@ -590,7 +476,6 @@ module bgl_acq_ctrl
       acq_crec_reseed_o      <= 1'b0;
       acq_crec_gear_o        <= 1'b0;
       acq_crec_hold_o        <= 1'b1;
-      acq_crec_lock_clear_o  <= 1'b0;
       acq_crec_m_hunt_o      <= MOD_QPSK;
       acq_fs_restart_o       <= 1'b0;
       acq_stat_events_o      <= '0;
@@ -634,8 +519,6 @@ module bgl_acq_ctrl
       if (seed_wait_end) begin
         acq_crec_hold_o <= 1'b0;
       end
-
-      acq_crec_lock_clear_o <= (state_q == ACQ_WARM) && outside_window;
 
       // cold search from the base FCW, also as a trial or after a failed warm search
       if (cold_entry) begin
@@ -689,7 +572,7 @@ module bgl_acq_ctrl
           acq_timing_hold_o      <= 1'b0;
           acq_crec_reseed_o      <= 1'b1;
           acq_crec_gear_o        <= 1'b0;
-          acq_crec_hold_o        <= seed_wait_start;
+          acq_crec_hold_o        <= !phase_gap_q;
           acq_fs_restart_o       <= 1'b1;
         end
 
