@@ -487,6 +487,13 @@ write the points as cover properties and keep covergroups out of the checkers.
      - the carrier lock detector is held clear in ``ACQ_WARM`` with the loop
        outside the window
      - ``acq_ctrl::ctrl_warm_window_lock``
+   * - ``u_bgl_acq_ctrl_sva.warm_reseed_at_result``
+     - a warm line found with another M than the hunting one re-seeds in the
+       warm form
+     - ``acq_ctrl::ctrl_warm_orders``
+   * - ``u_bgl_acq_ctrl_sva.resume_with_timing_restart``
+     - a resume past ``phase_gap_ticks`` restarts the timing window
+     - ``acq_ctrl::ctrl_gap_from_lock``
 
 .. list-table:: Reset
    :header-rows: 1

@@ -7,6 +7,9 @@ module bgl_acq_ctrl_sva
     input logic                                enable_i,
     input logic                                restart_i,
     input logic        [STORE_INDEX_WIDTH-1:0] carrier_select_i,
+    input logic        [                 15:0] short_gap_ticks_i,
+    input logic        [                 23:0] phase_gap_ticks_i,
+    input logic                                tick_i,
     input logic                                acq_ingest_reload_o,
     input logic                                acq_ingest_trial_o,
     input logic signed [        FCW_WIDTH-1:0] acq_derot_fcw_o,
@@ -14,8 +17,10 @@ module bgl_acq_ctrl_sva
     input logic                                acq_search_start_o,
     input logic                                acq_search_warm_o,
     input logic        [                  1:0] acq_search_m_log2_o,
+    input logic                                acq_search_alternate_o,
     input logic                                acq_timing_restart_o,
     input logic                                acq_timing_hold_o,
+    input logic                                acq_timing_prior_o,
     input logic                                acq_timing_rate_load_o,
     input logic                                acq_crec_reseed_o,
     input logic                                acq_crec_hold_o,
@@ -23,6 +28,8 @@ module bgl_acq_ctrl_sva
     input logic        [        FCW_WIDTH-1:0] warm_window_i,
     input logic signed [        FCW_WIDTH-1:0] carrier_integrator_i,
     input mod_e                                acq_crec_m_hunt_o,
+    input logic                                acq_crec_seed_warm_o,
+    input logic        [        FCW_WIDTH-1:0] acq_crec_rate_bound_o,
     input logic                                acq_crec_step_valid_o,
     input logic signed [        FCW_WIDTH-1:0] acq_crec_step_o,
     input logic                                acq_fs_restart_o,
@@ -34,7 +41,9 @@ module bgl_acq_ctrl_sva
     input logic                                acq_store_predict_o,
     input logic                                store_acq_predict_done_i,
     input logic                                predict_pending_q,
-    input logic                                seed_waiting
+    input logic                                seed_waiting,
+    input logic                                tracking_lock,
+    input logic                                enter_change
 );
 
   // Checks start at the first reset, because two-state simulation begins with random values.
@@ -87,7 +96,44 @@ module bgl_acq_ctrl_sva
   assert property (acq_search_start_o |->
                    acq_stat_state_o == (acq_search_warm_o ? ACQ_WARM : ACQ_COLD));
   assert property (acq_search_m_log2_o != 2'd0);
-  assert property (acq_crec_m_hunt_o == mod_e'(acq_search_m_log2_o - 2'd1));
+  assert property (!acq_search_start_o |-> $stable(
+      acq_search_m_log2_o
+  ) && $stable(
+      acq_search_alternate_o
+  ) && $stable(
+      acq_search_warm_o
+  ));
+  assert property (acq_search_alternate_o |-> acq_search_warm_o && acq_search_m_log2_o == 2'd3);
+
+  // HUNTING ORDER
+  // Hunting starts at the M of each search and moves to the M that found the line with its
+  // result, which is a reseed or the step from a warm search to settling.
+  assert property (acq_search_start_o |-> acq_crec_m_hunt_o == mod_e'(acq_search_m_log2_o - 2'd1));
+  assert property ($changed(
+      acq_crec_m_hunt_o
+  ) |-> acq_search_start_o || acq_crec_reseed_o || ($past(
+      acq_stat_state_o
+  ) == ACQ_WARM && acq_stat_state_o == ACQ_SETTLE));
+  assert property (acq_crec_m_hunt_o != MOD_RSVD);
+
+  // SEED FORM
+  // The form and the bound change only with a reseed. A warm start takes the warm form, a cold
+  // result the cold form, and the cold form carries no bound.
+  assert property ($changed(
+      acq_crec_seed_warm_o
+  ) || $changed(
+      acq_crec_rate_bound_o
+  ) |-> acq_crec_reseed_o);
+  assert property (!acq_crec_seed_warm_o |-> acq_crec_rate_bound_o == '0);
+  assert property (acq_search_start_o && acq_search_warm_o |-> acq_crec_reseed_o &&
+                   acq_crec_seed_warm_o);
+  assert property (acq_crec_reseed_o && $past(
+      acq_stat_state_o == ACQ_COLD
+  ) |-> !acq_crec_seed_warm_o);
+  assert property (acq_crec_reseed_o && acq_crec_seed_warm_o |->
+                   acq_stat_state_o inside {ACQ_WARM, ACQ_SETTLE});
+  warm_reseed_at_result :
+  cover property (acq_crec_reseed_o && acq_crec_seed_warm_o && $past(acq_stat_state_o == ACQ_WARM));
   assert property (acq_ingest_reload_o |-> acq_stat_state_o == ACQ_TRACK && acq_ingest_trial_o);
   assert property (acq_ingest_trial_o |->
                    acq_stat_state_o inside {ACQ_COLD, ACQ_SETTLE, ACQ_TRACK});
@@ -160,6 +206,38 @@ module bgl_acq_ctrl_sva
   lock_clear_in_warm :
   cover property (acq_stat_state_o == ACQ_WARM && acq_crec_lock_clear_o);
 
+  // GAP LIMITS
+  // Ticks since the last cycle of both locks in the tracking gears, or since a carrier change.
+  // The limits are registered twice in the controller, so they may trail this count by a tick.
+  logic [23:0] lock_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_age_q <= '1;
+    end else if (tracking_lock || enter_change) begin
+      lock_age_q <= '0;
+    end else if (tick_i && lock_age_q != '1) begin
+      lock_age_q <= lock_age_q + 1'b1;
+    end
+  end
+
+  logic resumed;
+
+  assign resumed = $past(
+      acq_stat_state_o
+  ) == ACQ_BLOCKED && acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK};
+
+  assert property (resumed |-> $past(lock_age_q) <= 24'(short_gap_ticks_i) + 24'd1);
+  assert property (acq_timing_prior_o |-> $past(lock_age_q) <= phase_gap_ticks_i + 24'd1);
+  assert property (resumed && $past(
+      lock_age_q
+  ) > phase_gap_ticks_i + 24'd1 |-> acq_timing_restart_o && acq_stat_state_o == ACQ_SETTLE);
+  assert property (resumed && !acq_timing_restart_o |-> $past(
+      lock_age_q
+  ) <= phase_gap_ticks_i + 24'd1);
+  resume_with_timing_restart :
+  cover property (resumed && acq_timing_restart_o);
+
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
   assert property (acq_timing_restart_o |=> !acq_timing_restart_o);
@@ -180,6 +258,8 @@ module bgl_acq_ctrl_sva
         acq_timing_hold_o,
         acq_crec_hold_o,
         acq_crec_lock_clear_o,
+        acq_crec_seed_warm_o,
+        acq_search_alternate_o,
         acq_crec_step_valid_o,
         acq_stat_state_o,
         acq_store_carrier_o,
@@ -198,6 +278,9 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .enable_i                (cfg_i.enable),
     .restart_i               (cfg_i.restart),
     .carrier_select_i        (cfg_i.carrier_select),
+    .short_gap_ticks_i       (cfg_i.short_gap_ticks),
+    .phase_gap_ticks_i       (cfg_i.phase_gap_ticks),
+    .tick_i                  (tick_i),
     .acq_ingest_reload_o     (acq_ingest_reload_o),
     .acq_ingest_trial_o      (acq_ingest_trial_o),
     .acq_derot_fcw_o         (acq_derot_fcw_o),
@@ -205,8 +288,10 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .acq_search_start_o      (acq_search_start_o),
     .acq_search_warm_o       (acq_search_warm_o),
     .acq_search_m_log2_o     (acq_search_m_log2_o),
+    .acq_search_alternate_o  (acq_search_alternate_o),
     .acq_timing_restart_o    (acq_timing_restart_o),
     .acq_timing_hold_o       (acq_timing_hold_o),
+    .acq_timing_prior_o      (acq_timing_prior_o),
     .acq_timing_rate_load_o  (acq_timing_rate_load_o),
     .acq_crec_reseed_o       (acq_crec_reseed_o),
     .acq_crec_hold_o         (acq_crec_hold_o),
@@ -214,6 +299,8 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .warm_window_i           (warm_window_i),
     .carrier_integrator_i    (carrier_integrator_i),
     .acq_crec_m_hunt_o       (acq_crec_m_hunt_o),
+    .acq_crec_seed_warm_o    (acq_crec_seed_warm_o),
+    .acq_crec_rate_bound_o   (acq_crec_rate_bound_o),
     .acq_crec_step_valid_o   (acq_crec_step_valid_o),
     .acq_crec_step_o         (acq_crec_step_o),
     .acq_fs_restart_o        (acq_fs_restart_o),
@@ -225,5 +312,7 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .acq_store_predict_o     (acq_store_predict_o),
     .store_acq_predict_done_i(store_acq_predict_done_i),
     .predict_pending_q       (predict_pending_q),
-    .seed_waiting            (u_timers.seed_wait_q != '0)
+    .seed_waiting            (u_timers.seed_wait_q != '0),
+    .tracking_lock           (tracking_lock),
+    .enter_change            (enter_change)
 );

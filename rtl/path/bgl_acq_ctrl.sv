@@ -70,20 +70,27 @@ module bgl_acq_ctrl
 
   localparam logic signed [FCW_WIDTH:0] WINDOW_FCW = (FCW_WIDTH + 1)'(1 << 27);  // Rs/8
   localparam int unsigned LINE_SPACING_LOG2 = 30;  // Rs in the M domain is 2**30 / M
+  localparam logic [1:0] M8_LOG2 = 2'd3;
 
   // ---------------------------------------------------------------------------
   // INPUTS
   // ---------------------------------------------------------------------------
   logic [1:0] m_acq_log2;
-  logic [1:0] stored_m_log2;
+  logic [1:0] warm_m_log2;
   logic       unused_uw_found;
+  mod_e       unused_order;
 
   // an unset M_acq field acquires with the default of 4
   assign m_acq_log2 = (m_acq_log2_i == 2'd0) ? 2'd2 : m_acq_log2_i;
 
-  // warm search and hunting after it use the order stored with the entry
-  assign stored_m_log2 = (store_acq_order_i == MOD_BPSK) ? 2'd1 :
-      (store_acq_order_i == MOD_QPSK) ? 2'd2 : 2'd3;
+  // A warm start searches and hunts with M = 8 when the entry's headers carried 8PSK, the
+  // search then taking M = 4 on the other frames, and otherwise with the highest order they
+  // carried. An entry with no order at all takes M_acq.
+  assign warm_m_log2 = store_acq_orders_i.psk8 ? M8_LOG2 :
+      store_acq_orders_i.qpsk ? 2'd2 : store_acq_orders_i.bpsk ? 2'd1 : m_acq_log2;
+
+  // the single stored order gives way to the order set
+  assign unused_order = store_acq_order_i;
 
   // the retry window is counted in ticks, no symbol strobe reaches this unit
   assign unused_uw_found = frame_uw_found_i;
@@ -205,20 +212,30 @@ module bgl_acq_ctrl
   logic                        search_found_q;
   logic signed [FCW_WIDTH-1:0] search_offset_q;
   logic signed [FCW_WIDTH-1:0] found_fcw_q;
+  logic        [          1:0] found_m_log2_q;  // M of the frames that held the line
+  logic                        found_m_change_q;  // differs from the hunting M
+  logic        [          1:0] result_m_log2;
   logic                        search_launch;
+
+  // a found line always names its M, and an unset one is taken as the search's own
+  assign result_m_log2 = (search_m_log2_i == 2'd0) ? acq_search_m_log2_o : search_m_log2_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      search_done_q   <= 1'b0;
-      search_found_q  <= 1'b0;
-      search_offset_q <= '0;
-      found_fcw_q     <= '0;
+      search_done_q    <= 1'b0;
+      search_found_q   <= 1'b0;
+      search_offset_q  <= '0;
+      found_fcw_q      <= '0;
+      found_m_log2_q   <= 2'd2;
+      found_m_change_q <= 1'b0;
     end else begin
       search_done_q <= search_done_i && !acq_search_start_o && !search_launch;
       if (search_done_i) begin
-        search_found_q  <= search_found_i;
-        search_offset_q <= search_offset_i;
-        found_fcw_q     <= acq_derot_fcw_o + search_offset_i;
+        search_found_q   <= search_found_i;
+        search_offset_q  <= search_offset_i;
+        found_fcw_q      <= acq_derot_fcw_o + search_offset_i;
+        found_m_log2_q   <= result_m_log2;
+        found_m_change_q <= (mod_e'(result_m_log2 - 2'd1) != acq_crec_m_hunt_o);
       end
     end
   end
@@ -251,7 +268,7 @@ module bgl_acq_ctrl
   logic    predict_pending_q;
   logic    same_carrier;
 
-  assign locked = timing_lock_i && carrier_locked;
+  assign locked = timing_locked && carrier_locked;
 
   always_comb begin
     action = GO_NONE;
@@ -343,6 +360,43 @@ module bgl_acq_ctrl
   assign cold_entry = (action == GO_COLD) || (action == GO_TRIAL) || (action == GO_WARM_FAILED);
   assign search_launch = cold_entry || (action == GO_WARM);
 
+  // A warm line found with another M than the hunting one re-seeds the carrier at the found M,
+  // unless frame sync has locked, whose header then gives the modulation.
+  logic hunt_reseed;
+
+  assign hunt_reseed = (action == GO_WARM_FOUND) && found_m_change_q && !frame_locked_i;
+
+  // ---------------------------------------------------------------------------
+  // COLD SEARCH ORDER
+  // ---------------------------------------------------------------------------
+  // After a return whose entry carried 8PSK, successive cold searches take M_acq and M = 8 in
+  // turn, beginning with M_acq, until the next prediction, restart or disable.
+  logic       cold_alternate_q;
+  logic       cold_eighth_q;  // the next cold search of the alternation takes M = 8
+  logic       cold_anew;  // restart or enable
+  logic       cold_return;  // a return whose prediction missed
+  logic [1:0] cold_m_log2;
+
+  assign cold_anew = cfg_i.restart || (state_q == ACQ_IDLE);
+  assign cold_return = (state_q == ACQ_BLOCKED) && (action == GO_COLD);
+  assign cold_m_log2 = (cold_alternate_q && cold_eighth_q && !cold_anew && !cold_return) ?
+      M8_LOG2 : m_acq_log2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cold_alternate_q <= 1'b0;
+      cold_eighth_q    <= 1'b0;
+    end else if ((cold_entry && cold_anew) || action == GO_IDLE) begin
+      cold_alternate_q <= 1'b0;
+      cold_eighth_q    <= 1'b0;
+    end else if (cold_return || action == GO_WARM) begin
+      cold_alternate_q <= store_acq_orders_i.psk8;
+      cold_eighth_q    <= store_acq_orders_i.psk8 && cold_return;
+    end else if (cold_entry) begin
+      cold_eighth_q <= cold_alternate_q && !cold_eighth_q;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // FCW AND STEP
   // ---------------------------------------------------------------------------
@@ -363,7 +417,8 @@ module bgl_acq_ctrl
   end
 
   assign fcw_move = fcw_write && (next_fcw != acq_derot_fcw_o);
-  assign reseed   = (action == GO_WARM) || (action == GO_COLD_FOUND) || (action == GO_RETRY);
+  assign reseed   = (action == GO_WARM) || (action == GO_COLD_FOUND) || (action == GO_RETRY) ||
+      hunt_reseed;
 
   logic signed [FCW_WIDTH-1:0] credited_fcw;
 
@@ -388,18 +443,23 @@ module bgl_acq_ctrl
   // ---------------------------------------------------------------------------
   logic seed_wait_keep;
   logic seed_wait_end;
+  logic tracking_lock;
   logic store_restart;
   logic line_kept;
 
   assign seed_wait_keep = (action == GO_NONE) || (action == GO_WARM_FOUND) || (action == GO_TRACK) ||
       (action == GO_LOCK_LOST) || (action == GO_RETRY);
-  assign line_kept = (action == GO_NONE) || (action == GO_TRACK) || (action == GO_WARM_FOUND);
+  assign line_kept = (action == GO_NONE) || (action == GO_TRACK) ||
+      ((action == GO_WARM_FOUND) && !hunt_reseed);
+
+  assign tracking_lock = !blocked && locked && acq_timing_gear_o && acq_crec_gear_o &&
+      (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK);
 
   // A gap that resumes keeps the trust, because the held loops leave the integrator as it
   // was. Every other return takes the prediction, which withdraws it. A blockage that meets
   // a carrier change still withdraws it at once, as the change alone would.
   assign store_restart = (action != GO_NONE) && (action != GO_TRACK) &&
-      (action != GO_WARM_FOUND) && (action != GO_RESUME) &&
+      ((action != GO_WARM_FOUND) || hunt_reseed) && (action != GO_RESUME) &&
       ((action != GO_BLOCKED) || !same_carrier);
 
   bgl_acq_timers u_timers (
@@ -412,6 +472,7 @@ module bgl_acq_ctrl
       .blocked_i              (blocked),
       .state_i                (state_q),
       .trial_started_i        (trial_started_q),
+      .tracking_lock_i        (tracking_lock),
       .carrier_integrator_i   (carrier_integrator_i),
       .credited_fcw_i         (credited_fcw),
       .frame_confirm_i        (frame_confirm_i),
@@ -466,6 +527,7 @@ module bgl_acq_ctrl
       acq_search_start_o     <= 1'b0;
       acq_search_warm_o      <= 1'b0;
       acq_search_m_log2_o    <= 2'd2;
+      acq_search_alternate_o <= 1'b0;
       acq_timing_restart_o   <= 1'b0;
       acq_timing_gear_o      <= 1'b0;
       acq_timing_hold_o      <= 1'b1;
@@ -477,6 +539,8 @@ module bgl_acq_ctrl
       acq_crec_gear_o        <= 1'b0;
       acq_crec_hold_o        <= 1'b1;
       acq_crec_m_hunt_o      <= MOD_QPSK;
+      acq_crec_seed_warm_o   <= 1'b0;
+      acq_crec_rate_bound_o  <= '0;
       acq_fs_restart_o       <= 1'b0;
       acq_stat_events_o      <= '0;
     end else begin
@@ -509,7 +573,7 @@ module bgl_acq_ctrl
       // prediction long before the search result and the acquisition gear
       // would cost symbol errors in the traffic meanwhile.
       if (state_q == ACQ_SETTLE && action == GO_NONE) begin
-        acq_timing_gear_o <= timing_lock_i;
+        acq_timing_gear_o <= timing_locked;
         acq_crec_gear_o   <= carrier_locked;
       end else if (state_q == ACQ_WARM && action == GO_NONE) begin
         acq_timing_gear_o <= timing_locked;
@@ -532,8 +596,9 @@ module bgl_acq_ctrl
         acq_mf_rolloff_o            <= ROLLOFF_035;
         acq_search_start_o          <= 1'b1;
         acq_search_warm_o           <= 1'b0;
-        acq_search_m_log2_o         <= m_acq_log2;
-        acq_crec_m_hunt_o           <= mod_e'(m_acq_log2 - 2'd1);
+        acq_search_m_log2_o         <= cold_m_log2;
+        acq_search_alternate_o      <= 1'b0;
+        acq_crec_m_hunt_o           <= mod_e'(cold_m_log2 - 2'd1);
         acq_timing_restart_o        <= 1'b1;
         acq_timing_measure_o        <= 1'b1;
         acq_timing_gear_o           <= 1'b0;
@@ -561,8 +626,9 @@ module bgl_acq_ctrl
           cold_result_q          <= 1'b0;
           acq_search_start_o     <= 1'b1;
           acq_search_warm_o      <= 1'b1;
-          acq_search_m_log2_o    <= stored_m_log2;
-          acq_crec_m_hunt_o      <= mod_e'(stored_m_log2 - 2'd1);
+          acq_search_m_log2_o    <= warm_m_log2;
+          acq_search_alternate_o <= store_acq_orders_i.psk8;
+          acq_crec_m_hunt_o      <= mod_e'(warm_m_log2 - 2'd1);
           acq_mf_rolloff_o       <= cfg_i.rolloff;
           acq_timing_restart_o   <= 1'b1;
           acq_timing_prior_o     <= phase_gap_q;
@@ -571,6 +637,8 @@ module bgl_acq_ctrl
           acq_timing_gear_o      <= 1'b0;
           acq_timing_hold_o      <= 1'b0;
           acq_crec_reseed_o      <= 1'b1;
+          acq_crec_seed_warm_o   <= 1'b1;
+          acq_crec_rate_bound_o  <= store_acq_bound_i;
           acq_crec_gear_o        <= 1'b0;
           acq_crec_hold_o        <= !phase_gap_q;
           acq_fs_restart_o       <= 1'b1;
@@ -603,14 +671,20 @@ module bgl_acq_ctrl
           acq_crec_hold_o   <= 1'b1;
         end
 
-        // settling goes on with the gears it had
+        // Settling goes on with the gears it had. Past the phase-gap limit the held timing
+        // phase is not used: the timing window restarts in the acquisition gear with no prior,
+        // and the path settles until both loops lock again.
         GO_RESUME: begin
-          state_q           <= resume_track_q ? ACQ_TRACK : ACQ_SETTLE;
+          state_q           <= (resume_track_q && phase_gap_q) ? ACQ_TRACK : ACQ_SETTLE;
           acq_timing_hold_o <= 1'b0;
           acq_crec_hold_o   <= 1'b0;
           if (resume_track_q) begin
             acq_timing_gear_o <= 1'b1;
             acq_crec_gear_o   <= 1'b1;
+          end
+          if (!phase_gap_q) begin
+            acq_timing_restart_o <= 1'b1;
+            acq_timing_gear_o    <= 1'b0;
           end
         end
 
@@ -618,10 +692,13 @@ module bgl_acq_ctrl
           state_q                    <= ACQ_SETTLE;
           acq_stat_events_o.cold_acq <= 1'b1;
           cold_offset_q              <= search_offset_q;
-          cold_m_log2_q              <= acq_search_m_log2_o;
+          cold_m_log2_q              <= found_m_log2_q;
           cold_result_q              <= 1'b1;
           acq_mf_rolloff_o           <= cfg_i.rolloff;
           acq_crec_reseed_o          <= 1'b1;
+          acq_crec_seed_warm_o       <= 1'b0;
+          acq_crec_rate_bound_o      <= '0;
+          acq_crec_m_hunt_o          <= mod_e'(found_m_log2_q - 2'd1);
           acq_crec_hold_o            <= 1'b0;
           // frame sync may have locked on the held carrier during the search; the re-seed
           // loses the ambiguity, so the next UW must be hunted, not counted as a slip
@@ -631,15 +708,24 @@ module bgl_acq_ctrl
         GO_WARM_FOUND: begin
           state_q                    <= ACQ_SETTLE;
           acq_stat_events_o.warm_acq <= 1'b1;
+          acq_crec_m_hunt_o          <= mod_e'(found_m_log2_q - 2'd1);
+          acq_crec_reseed_o          <= hunt_reseed;
+          acq_fs_restart_o           <= hunt_reseed;
+          if (hunt_reseed) begin
+            acq_crec_gear_o <= 1'b0;
+          end
         end
 
+        // the other line is as uncertain as the cold one, so its seed takes the cold form
         GO_RETRY: begin
-          state_q           <= ACQ_SETTLE;
-          retry_done_q      <= 1'b1;
-          acq_timing_gear_o <= 1'b1;
-          acq_crec_reseed_o <= 1'b1;
-          acq_crec_gear_o   <= 1'b0;
-          acq_fs_restart_o  <= 1'b1;
+          state_q               <= ACQ_SETTLE;
+          retry_done_q          <= 1'b1;
+          acq_timing_gear_o     <= 1'b1;
+          acq_crec_reseed_o     <= 1'b1;
+          acq_crec_seed_warm_o  <= 1'b0;
+          acq_crec_rate_bound_o <= '0;
+          acq_crec_gear_o       <= 1'b0;
+          acq_fs_restart_o      <= 1'b1;
         end
 
         GO_TRACK: begin
@@ -662,11 +748,6 @@ module bgl_acq_ctrl
 
   // while a trial runs, ingest passes its samples on as unblocked
   assign acq_ingest_trial_o = trial_q;
-  assign acq_stat_state_o = state_q;
-
-  // INTERFACE PLACEHOLDER
-  assign acq_search_alternate_o = 1'b0;
-  assign acq_crec_seed_warm_o = 1'b0;
-  assign acq_crec_rate_bound_o = '0;
+  assign acq_stat_state_o   = state_q;
 
 endmodule

@@ -11,6 +11,7 @@ module bgl_acq_timers
     input logic blocked_i,  // after the start-up
     input acq_state_e state_i,
     input logic trial_started_i,
+    input logic tracking_lock_i,  // both loops locked in their tracking gears
     input logic signed [FCW_WIDTH-1:0] carrier_integrator_i,
     input logic signed [FCW_WIDTH-1:0] credited_fcw_i,
     input logic frame_confirm_i,
@@ -73,19 +74,33 @@ module bgl_acq_timers
   };
 
   logic [  GAP_WIDTH-1:0] gap_ticks_q;  // length of the present blockage
+  logic [  GAP_WIDTH-1:0] lock_age_q;  // since the last cycle of tracking lock
+  logic                   tracking_lock_q;
   logic [TIMER_WIDTH-1:0] trial_ticks_q;  // since the last trial started
   logic [TIMER_WIDTH-1:0] retry_ticks_q;  // since the last FCW from a search, without frame lock
 
+  // The gap limits count from the last cycle in which both loops held lock in their tracking
+  // gears, so a blockage that comes before the relock of an earlier gap adds to that gap. A
+  // carrier change counts as a gap of no ticks. The path has held no lock out of reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gap_ticks_q   <= '0;
-      trial_ticks_q <= '0;
-      retry_ticks_q <= '0;
+      gap_ticks_q     <= '0;
+      lock_age_q      <= '1;
+      tracking_lock_q <= 1'b0;
+      trial_ticks_q   <= '0;
+      retry_ticks_q   <= '0;
     end else begin
       if (enter_blocked_i || enter_change_i) begin
         gap_ticks_q <= '0;
       end else if (tick_i && blocked_i && gap_ticks_q != '1) begin
         gap_ticks_q <= gap_ticks_q + 1'b1;
+      end
+
+      tracking_lock_q <= tracking_lock_i;
+      if (tracking_lock_q || enter_change_i) begin
+        lock_age_q <= '0;
+      end else if (tick_i && lock_age_q != '1) begin
+        lock_age_q <= lock_age_q + 1'b1;
       end
 
       if (enter_blocked_i || trial_start_i) begin
@@ -110,8 +125,8 @@ module bgl_acq_timers
       trial_due_o     <= 1'b0;
       trial_over_o    <= 1'b0;
       retry_expired_o <= 1'b0;
-      short_gap_o     <= 1'b1;
-      phase_gap_o     <= 1'b1;
+      short_gap_o     <= 1'b0;
+      phase_gap_o     <= 1'b0;
     end else begin
       trial_due_o <= !enter_blocked_i && !trial_start_i && (cfg_i.trial_delay_ticks != '0) &&
           (gap_ticks_q >= cfg_i.trial_delay_ticks) &&
@@ -120,9 +135,8 @@ module bgl_acq_timers
           (trial_ticks_q >= cfg_i.trial_period_ticks);
       retry_expired_o <= !retry_clear_i && (cfg_i.retry_ticks != '0) &&
           (retry_ticks_q >= cfg_i.retry_ticks);
-      short_gap_o <= enter_blocked_i || enter_change_i ||
-          (gap_ticks_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
-      phase_gap_o <= enter_blocked_i || enter_change_i || (gap_ticks_q <= cfg_i.phase_gap_ticks);
+      short_gap_o <= enter_change_i || (lock_age_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
+      phase_gap_o <= enter_change_i || (lock_age_q <= cfg_i.phase_gap_ticks);
     end
   end
 

@@ -11,7 +11,7 @@ INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "sea
           "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
           "frame_locked_i", "frame_uw_found_i", "frame_confirm_i", "frame_confirm_mod_i",
           "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i", "store_acq_order_i",
-          "store_acq_rate_i", "warm_window_i")
+          "store_acq_rate_i", "store_acq_orders_i", "store_acq_bound_i", "search_m_log2_i", "warm_window_i")
 
 # parameters of the bench build (test_acq.py): sample valids, then cycles, from an FCW move to its step
 STEP_DELAY_SAMPLES = 6
@@ -24,6 +24,8 @@ RESEED_LOCK_CYCLES = 6
 IDLE, COLD, WARM, SETTLE, TRACK, BLOCKED = range(6)
 ROLLOFF_005, ROLLOFF_010, ROLLOFF_020, ROLLOFF_035 = range(4)
 MOD_BPSK, MOD_QPSK, MOD_8PSK = range(3)
+# mod_set_t bits
+SET_BPSK, SET_QPSK, SET_8PSK = 1, 2, 4
 
 # path_events_t bits
 EV_BLOCKAGE, EV_COLD, EV_WARM, EV_WARM_FAIL = 4, 3, 2, 1
@@ -52,6 +54,15 @@ DEFAULT_CFG = dict(enable=1, restart=0, carrier_select=0, rolloff=ROLLOFF_010, b
                    store_beta_shift=3)
 
 
+class Entry:
+    """A prediction of the offset store: a hit unless stale, with the order set of the entry's
+    trusted headers (one order given as mod_e stands for a set of that order alone)."""
+
+    def __init__(self, fcw, order=None, rate=0, orders=None, bound=0, hit=True):
+        self.fcw, self.rate, self.bound, self.hit = fcw, rate, bound, hit
+        self.orders = orders if orders is not None else SET_8PSK if order >= MOD_8PSK else 1 << order
+
+
 def pack_cfg(cfg):
     word, shift = 0, 0
     for name, width in CFG_FIELDS:
@@ -75,7 +86,8 @@ class Bench:
         self.rng = random.Random(7)
         self.samples_on = True
         self.carrier_lock = 0  # lock that the stand-in of carrier recovery reports when not reseeding
-        self.store = {}        # carrier -> (fcw, order) of a valid, fresh entry; others miss
+        self.timing_lock = 0   # lock that the stand-in of timing reports when not restarting
+        self.store = {}        # carrier -> (fcw, order[, rate]) or Entry of a valid, fresh entry; others miss
         self.predictions = []  # (cycle, carrier) of each request
 
     def out(self, name):
@@ -88,6 +100,7 @@ class Bench:
         cocotb.start_soon(self.ticks())
         cocotb.start_soon(self.samples())
         cocotb.start_soon(self.carrier())
+        cocotb.start_soon(self.timing())
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.offset_store())
         self.write_cfg()
@@ -123,6 +136,16 @@ class Bench:
             cleared = (down.pop(0) if down else False) or clear[0]
             self.dut.carrier_lock_i.value = 0 if cleared else self.carrier_lock
 
+    async def timing(self):
+        """Timing lock as the timing tracker gives it: a restart clears it from its third cycle on."""
+        down = []
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            if int(self.dut.acq_timing_restart_o.value):
+                down = [False, False] + [True] * RESEED_LOCK_CYCLES
+            cleared = down.pop(0) if down else False
+            self.dut.timing_lock_i.value = 0 if cleared else self.timing_lock
+
     async def offset_store(self):
         """Prediction answers of the offset store; a new request abandons the one in progress."""
         dut = self.dut
@@ -140,11 +163,16 @@ class Bench:
                 if countdown == 0:
                     countdown = None
                     entry = self.store.get(carrier)
-                    dut.store_acq_hit_i.value = int(entry is not None)
+                    if isinstance(entry, tuple):
+                        entry = Entry(*entry)
+                    dut.store_acq_hit_i.value = int(entry is not None and entry.hit)
                     if entry is not None:
-                        dut.store_acq_fcw_i.value = entry[0] & 0xFFFFFFFF
-                        dut.store_acq_order_i.value = entry[1]
-                        dut.store_acq_rate_i.value = (entry[2] if len(entry) > 2 else 0) & 0xFFFFF
+                        dut.store_acq_fcw_i.value = entry.fcw & 0xFFFFFFFF
+                        dut.store_acq_rate_i.value = entry.rate & 0xFFFFF
+                        dut.store_acq_orders_i.value = entry.orders
+                        dut.store_acq_bound_i.value = entry.bound
+                        # the single order is left on a value that no order set gives
+                        dut.store_acq_order_i.value = MOD_BPSK if entry.orders & SET_8PSK else 3
                     dut.store_acq_predict_done_i.value = 1
 
     async def confirm(self, modulation):
@@ -183,6 +211,9 @@ class Bench:
                 crec_hold=int(dut.acq_crec_hold_o.value),
                 lock_clear=int(dut.acq_crec_lock_clear_o.value),
                 m_hunt=int(dut.acq_crec_m_hunt_o.value),
+                alternate=int(dut.acq_search_alternate_o.value),
+                seed_warm=int(dut.acq_crec_seed_warm_o.value),
+                bound=int(dut.acq_crec_rate_bound_o.value),
                 fs_restart=int(dut.acq_fs_restart_o.value),
                 reload=int(dut.acq_ingest_reload_o.value),
                 trial=int(dut.acq_ingest_trial_o.value),
@@ -229,17 +260,20 @@ class Bench:
         await RisingEdge(self.dut.clk_i)
         return self.log[-1]
 
-    async def search_result(self, found, offset, delay=50):
+    async def search_result(self, found, offset, delay=50, m_log2=None):
+        """Done of the search; m_log2 is the M of the frames that held the line, by default the
+        search's own M."""
         dut = self.dut
         await self.cycles(delay)
         dut.search_found_i.value = found
         dut.search_offset_i.value = offset & 0xFFFFFFFF
+        dut.search_m_log2_i.value = int(dut.acq_search_m_log2_o.value) if m_log2 is None else m_log2
         dut.search_done_i.value = 1
         await RisingEdge(dut.clk_i)
         dut.search_done_i.value = 0
 
     async def locks(self, timing=1, carrier=1):
-        self.dut.timing_lock_i.value = timing
+        self.timing_lock = timing
         self.carrier_lock = carrier
         return await self.settle()
 
@@ -1052,16 +1086,13 @@ async def ctrl_blocked_in_search(dut):
 
 @cocotb.test()
 async def ctrl_short_gap_settling(dut):
-    """A short gap while settling resumes settling with the gears it had, and a long one takes the
-    prediction with a restart pulse."""
+    """A short gap while settling after a lock loss resumes settling with the gears it had, and a
+    long one takes the prediction with a restart pulse."""
     bench = Bench(dut)
     await bench.begin()
-    await bench.until(lambda e: e["start"], 100, "search start")
-    await bench.search_result(1, RS_8 // 5)
-    found = await bench.until(lambda e: e["reseed"], 20, "carrier reseed")
-    assert found["state"] == SETTLE
+    fcw = await bench.acquire(RS_8 // 5)
     await bench.locks(timing=1, carrier=0)
-    await bench.cycles(20)
+    await bench.until(lambda e: e["state"] == SETTLE, 20, "settling after a lock loss")
     entry = await bench.settle()
     assert entry["state"] == SETTLE and entry["timing_gear"] and not entry["crec_gear"]
 
@@ -1074,14 +1105,14 @@ async def ctrl_short_gap_settling(dut):
     entry = await bench.until(lambda e: e["state"] == SETTLE, PREDICT_CYCLES + 20, "settling after a short gap")
     entry = await bench.settle()
     assert entry["state"] == SETTLE and entry["timing_gear"] and not entry["crec_gear"]
-    assert not entry["timing_hold"] and not entry["crec_hold"] and entry["fcw"] == found["fcw"]
+    assert not entry["timing_hold"] and not entry["crec_hold"] and entry["fcw"] == fcw
     for name in ("start", "fs_restart", "reseed", "timing_restart", "store_restart"):
         assert not bench.pulses(name, mark), f"{name} at a short gap while settling"
     assert not bench.predictions
 
     await bench.locks()
     entry = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the gap")
-    assert entry["fcw"] == found["fcw"]
+    assert entry["fcw"] == fcw
 
     # a long gap from settling still takes the prediction
     await bench.locks(timing=1, carrier=0)
@@ -1093,6 +1124,297 @@ async def ctrl_short_gap_settling(dut):
     dut.blocked_i.value = 0
     entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "cold search after a long gap")
     assert entry["state"] == COLD and bench.pulses("store_restart", mark)
+    bench.check()
+
+
+async def blockage(bench, ticks):
+    """A blockage of the given ticks; returns the log index of its end."""
+    bench.dut.blocked_i.value = 1
+    await bench.settle()
+    await bench.cycles(ticks * TICK_CYCLES)
+    bench.dut.blocked_i.value = 0
+    return len(bench.log)
+
+
+async def warm_return(bench, ticks):
+    """A gap that ends in a warm search start; returns the outputs of that start."""
+    await blockage(bench, ticks)
+    return await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "warm search start")
+
+
+@cocotb.test()
+async def ctrl_seed_form(dut):
+    """A warm start re-seeds in the warm form with the entry's bound, a warm result steps the FCW
+    with no reseed, and every cold result, the one after a failed warm search included, re-seeds
+    in the cold form with no step."""
+    bench = Bench(dut)
+    await bench.begin()
+    entry = await bench.until(lambda e: e["start"], 100, "cold search start")
+    assert not entry["seed_warm"] and entry["bound"] == 0
+    await bench.search_result(1, RS_8 // 5)
+    found = await bench.until(lambda e: e["reseed"], 20, "cold reseed")
+    assert not found["seed_warm"] and found["bound"] == 0 and not found["step_valid"]
+    await bench.locks()
+    fcw = (await bench.until(lambda e: e["state"] == TRACK, 40, "tracking"))["fcw"]
+    dut.frame_locked_i.value = 1
+
+    # warm start: warm form, the bound held until the next reseed, the result a compensated step
+    bound = 0x0012_3456
+    bench.store[0] = Entry(fcw + 5000, MOD_QPSK, bound=bound)
+    start = await warm_return(bench, 60)
+    assert start["reseed"] and start["seed_warm"] and start["bound"] == bound, start
+    dut.store_acq_bound_i.value = 7
+    await bench.search_result(1, 3000)
+    result = await bench.until(lambda e: e["state"] == SETTLE, 20, "warm result")
+    assert not result["reseed"] and result["seed_warm"] and result["bound"] == bound
+    step = await bench.until(lambda e: e["step_valid"], 60, "warm result step")
+    assert step["step"] == 3000
+    await bench.locks()
+    fcw = (await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the warm result"))["fcw"]
+    assert not bench.pulses("reseed", start["cycle"])
+
+    # a failed warm search: the cold search does not re-seed, its result re-seeds in the cold form
+    bench.store[0] = Entry(fcw - 9000, MOD_QPSK, bound=bound)
+    start = await warm_return(bench, 60)
+    assert start["seed_warm"] and start["bound"] == bound
+    await bench.search_result(0, 0)
+    cold = await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
+    assert not cold["warm"] and not cold["reseed"] and cold["events"] == 1 << EV_WARM_FAIL
+    offset = -(RS_8 // 9)
+    mark = bench.cycle
+    await bench.search_result(1, offset)
+    found = await bench.until(lambda e: e["reseed"], 20, "cold reseed after the warm failure")
+    assert found["state"] == SETTLE and not found["seed_warm"] and found["bound"] == 0, found
+    assert found["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset)
+    await bench.cycles(100)
+    # the move to the base FCW at the fallback was sent to the held loop before the result
+    assert not bench.pulses("step_valid", found["cycle"] - 1), "a cold result must not be compensated"
+    assert len(bench.pulses("reseed", mark)) == 1
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_seed_form_retry(dut):
+    """The M = 8 retry re-seeds in the cold form, also after a warm start."""
+    bench = Bench(dut)
+    await bench.begin(m_acq_log2=3)
+    offset = (RS_8 * 3) // 4
+    fcw = await bench.acquire(offset, m_log2=3)
+    dut.frame_locked_i.value = 1
+    bench.store[0] = Entry(fcw, MOD_8PSK, bound=0x4000)
+    await warm_return(bench, 60)
+    await bench.search_result(1, 0)
+    await bench.locks()
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the warm result")
+
+    # a failed warm search and a cold line without frame lock: the retry takes the cold form
+    await warm_return(bench, 60)
+    await bench.search_result(0, 0)
+    await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
+    dut.frame_locked_i.value = 0
+    await bench.search_result(1, offset)
+    await bench.until(lambda e: e["reseed"], 20, "cold reseed")
+    retry = await bench.until(lambda e: e["reseed"] and e["state"] == SETTLE and not e["start"],
+                              120 * TICK_CYCLES, "retry")
+    assert not retry["seed_warm"] and retry["bound"] == 0 and not retry["step_valid"]
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_warm_orders(dut):
+    """The warm search, seed and hunting loop follow the entry's order set: with 8PSK in it the
+    search alternates M = 4 and M = 8 and hunting starts at M = 8, then takes the M that found the
+    line, re-seeding when it changes unless frame sync has locked."""
+    bench = Bench(dut)
+    await bench.begin()
+    fcw = await bench.acquire(RS_8 // 6)
+
+    async def result(m_log2, offset=200):
+        mark = bench.cycle
+        await bench.search_result(1, offset, m_log2=m_log2)
+        entry = await bench.until(lambda e: e["state"] == SETTLE, 20, "warm result")
+        await bench.locks()
+        tracked = await bench.until(lambda e: e["state"] == TRACK, 60, "tracking after the warm result")
+        await bench.cycles(60)
+        return entry, tracked, mark
+
+    # 8PSK with QPSK: alternate, M = 8; the line found with M = 4 re-seeds at M = 4 in the warm form
+    bench.store[0] = Entry(fcw, orders=SET_8PSK | SET_QPSK, bound=0x2222)
+    start = await warm_return(bench, 60)
+    assert start["alternate"] and start["m_log2"] == 3 and start["m_hunt"] == MOD_8PSK, start
+    entry, tracked, mark = await result(2)
+    assert entry["m_hunt"] == MOD_QPSK and entry["reseed"] and entry["fs_restart"], entry
+    assert entry["seed_warm"] and entry["bound"] == 0x2222 and not entry["step_valid"]
+    assert entry["store_restart"] and not entry["crec_gear"], "the reseed withdraws trust and the gear"
+    assert entry["fcw"] == wrap32(fcw + 200) and not bench.pulses("step_valid", mark)
+    assert tracked["m_hunt"] == MOD_QPSK
+    fcw = tracked["fcw"]
+
+    # the same entry with the line found at M = 8: no change of M, a compensated step
+    start = await warm_return(bench, 60)
+    assert start["alternate"] and start["m_log2"] == 3
+    entry, tracked, mark = await result(3, 300)
+    assert entry["m_hunt"] == MOD_8PSK and not entry["reseed"] and not entry["store_restart"]
+    assert [e["step"] for e in bench.pulses("step_valid", mark)] == [300]
+    fcw = tracked["fcw"]
+
+    # found with M = 4 while frame sync is locked: the header gives the modulation, no reseed
+    dut.frame_locked_i.value = 1
+    start = await warm_return(bench, 60)
+    entry, tracked, mark = await result(2, -400)
+    assert entry["m_hunt"] == MOD_QPSK and not entry["reseed"] and not entry["fs_restart"]
+    assert [e["step"] for e in bench.pulses("step_valid", mark)] == [-400]
+    fcw = tracked["fcw"]
+
+    # without 8PSK: no alternation, the highest order of the set
+    for orders, m_log2 in ((SET_QPSK | SET_BPSK, 2), (SET_BPSK, 1), (SET_QPSK, 2), (0, 2)):
+        bench.store[0] = Entry(fcw, orders=orders)
+        start = await warm_return(bench, 60)
+        assert not start["alternate"] and start["m_log2"] == m_log2, (orders, start)
+        assert start["m_hunt"] == m_log2 - 1
+        entry, tracked, mark = await result(m_log2, 0)
+        assert not entry["reseed"] and tracked["m_hunt"] == m_log2 - 1
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_cold_alternation(dut):
+    """After a return whose entry carried 8PSK, successive cold searches take M_acq and M = 8 in
+    turn, from M_acq on, until the next prediction; a restart ends the alternation."""
+    bench = Bench(dut)
+    await bench.begin()
+    fcw = await bench.acquire(RS_8 // 6)
+
+    async def cold_searches(count):
+        found = []
+        for _ in range(count):
+            await bench.search_result(0, 0)
+            entry = await bench.until(lambda e: e["start"], 60, "next cold search")
+            assert not entry["warm"] and not entry["alternate"]
+            assert entry["m_hunt"] == entry["m_log2"] - 1
+            found.append(entry["m_log2"])
+        return found
+
+    # a failed warm search on an entry with 8PSK
+    bench.store[0] = Entry(fcw, orders=SET_8PSK | SET_QPSK)
+    await warm_return(bench, 60)
+    await bench.search_result(0, 0)
+    first = await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
+    assert first["m_log2"] == 2
+    assert await cold_searches(4) == [3, 2, 3, 2]
+
+    # the line found with M = 8 hunts at M = 8
+    await bench.search_result(0, 0)
+    await bench.until(lambda e: e["start"] and e["m_log2"] == 3, 60, "cold search with M = 8")
+    await bench.search_result(1, RS_8 // 3)
+    found = await bench.until(lambda e: e["reseed"], 20, "cold reseed")
+    assert found["m_hunt"] == MOD_8PSK and not found["seed_warm"]
+    await bench.locks()
+    fcw = (await bench.until(lambda e: e["state"] == TRACK, 40, "tracking"))["fcw"]
+
+    # a stale entry with 8PSK: the return's own cold search takes M_acq, the next M = 8
+    bench.store[0] = Entry(fcw, orders=SET_8PSK, hit=False)
+    await blockage(bench, 60)
+    first = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "cold search on the return")
+    assert not first["warm"] and first["m_log2"] == 2
+    assert await cold_searches(2) == [3, 2]
+
+    # a restart ends it
+    bench.write_cfg(restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    entry = await bench.until(lambda e: e["start"], 20, "cold search of the restart")
+    assert entry["m_log2"] == 2
+    assert await cold_searches(2) == [2, 2]
+    await bench.search_result(1, RS_8 // 4)
+    await bench.locks()
+    fcw = (await bench.until(lambda e: e["state"] == TRACK, 60, "tracking"))["fcw"]
+
+    # the next return without 8PSK ends it as well
+    bench.store[0] = Entry(fcw, orders=SET_8PSK)
+    await warm_return(bench, 60)
+    await bench.search_result(0, 0)
+    await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
+    assert await cold_searches(1) == [3]
+    await bench.search_result(1, RS_8 // 4)
+    await bench.locks()
+    fcw = (await bench.until(lambda e: e["state"] == TRACK, 60, "tracking"))["fcw"]
+    bench.store[0] = Entry(fcw, orders=SET_QPSK)
+    await warm_return(bench, 60)
+    await bench.search_result(0, 0)
+    await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
+    assert await cold_searches(3) == [2, 2, 2]
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_gap_from_lock(dut):
+    """The gap limits count from the last cycle of both locks in the tracking gears: a blockage
+    during the relock after a long gap is as long as both together, and a gap past the phase-gap
+    limit restarts the timing window even where it resumes."""
+    bench = Bench(dut, short_gap_ticks=60, phase_gap_ticks=20)
+    await bench.begin()
+
+    # settling after the first cold result with no tracking lock yet: a short gap takes the
+    # prediction, which misses, and the path searches cold again
+    await bench.until(lambda e: e["start"], 100, "cold search start")
+    await bench.search_result(1, RS_8 // 5)
+    await bench.until(lambda e: e["reseed"], 20, "cold reseed")
+    await bench.locks(timing=1, carrier=0)
+    await bench.cycles(10 * TICK_CYCLES)
+    mark = bench.cycle
+    await blockage(bench, 3)
+    entry = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 20, "search after the short gap")
+    assert entry["state"] == COLD and len(bench.predictions) == 1 and bench.predictions[0][0] > mark
+    fcw = await bench.acquire(RS_8 // 5, started=True)
+    dut.frame_locked_i.value = 1
+    bench.store[0] = Entry(fcw, MOD_QPSK)
+
+    # below both limits: back to tracking on the held phase
+    mark = bench.cycle
+    await blockage(bench, 10)
+    entry = await bench.until(lambda e: e["state"] == TRACK, 20, "resume")
+    assert not bench.pulses("timing_restart", mark) and not bench.pulses("start", mark)
+
+    # between the limits: no search, the carrier keeps its gear, the timing window restarts (the
+    # stand-in's timing lock stays down until the relock below)
+    mark = bench.cycle
+    dut.blocked_i.value = 1
+    await bench.locks(timing=0, carrier=1)
+    await blockage(bench, 40)
+    entry = await bench.until(lambda e: e["timing_restart"], 20, "timing restart at the resume")
+    assert entry["state"] == SETTLE and not entry["timing_prior"] and not entry["timing_measure"]
+    assert not entry["rate_load"] and not entry["timing_gear"] and entry["crec_gear"], entry
+    assert entry["fcw"] == fcw and not entry["timing_hold"] and not entry["crec_hold"]
+    for name in ("start", "reseed", "fs_restart", "store_restart"):
+        assert not bench.pulses(name, mark), f"{name} at a resume"
+    assert all(e["state"] != TRACK for e in bench.log if e["cycle"] >= entry["cycle"])
+
+    # a short blockage before the relock adds to the gap: the window restarts again
+    await bench.cycles(5 * TICK_CYCLES)
+    mark = bench.cycle
+    await blockage(bench, 3)
+    entry = await bench.until(lambda e: e["timing_restart"], 20, "timing restart at the second resume")
+    assert entry["state"] == SETTLE and not entry["timing_prior"] and not bench.pulses("start", mark)
+
+    # after the relock the count starts again
+    await bench.cycles(2 * TICK_CYCLES)
+    await bench.locks()
+    entry = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the relock")
+    mark = bench.cycle
+    await blockage(bench, 10)
+    await bench.until(lambda e: e["state"] == TRACK, 20, "resume after the relock")
+    assert not bench.pulses("timing_restart", mark)
+
+    # a long gap, then a short blockage 5 ticks into the warm search: still no held phase
+    start = await warm_return(bench, 70)
+    assert not start["timing_prior"] and start["crec_hold"]
+    await bench.locks(0, 0)
+    await bench.cycles(5 * TICK_CYCLES)
+    mark = bench.cycle
+    again = await warm_return(bench, 3)
+    assert not again["timing_prior"] and again["crec_hold"], "a stale phase taken as fresh"
+    assert again["cycle"] > mark
     bench.check()
 
 

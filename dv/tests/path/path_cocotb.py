@@ -469,11 +469,12 @@ async def warm_step_tracking(dut):
 
 @cocotb.test()
 async def short_gap_settling(dut):
-    """A 48-symbol gap in a payload while the path is still settling, the carrier lock held off by an
-    unreachable threshold. The noise goes on through the gap. The path resumes settling with no new
-    search, and every burst from the first delivered one arrives whole, with erasures only under the
-    gap. A gap much shorter than two detector windows is not tagged at all."""
-    gap_after, gap_symbols, gap_offset = 3800, 48, 30
+    """A 48-symbol gap in a payload while the path is settling after a lock loss, the carrier lock
+    held off by a threshold raised out of reach 600 symbols before the gap. The noise goes on through
+    the gap. The gap ends within GAP and PHASE_GAP of the last tracking lock, so the path resumes
+    settling with no new search, and every burst from the first delivered one arrives whole, with
+    erasures only under the gap. A gap much shorter than two detector windows is not tagged at all."""
+    gap_after, gap_symbols, gap_offset, unlock_before = 3800, 48, 30, 600
     case = Case("short_gap_settling", QPSK, 0.05, 50.0, esn0_db=15.0, symbols=6000, seed=33)
     marks = {}
 
@@ -486,9 +487,15 @@ async def short_gap_settling(dut):
 
     stimulus = edited_stimulus(case, gap)
     lock = pkg_layout.register_resets()["CARRIER_LOCK"]
-    bench = PathBench(dut, stimulus, config(case, BLOCK_THRESHOLD=0xC0008000,
-                                            CARRIER_LOCK=(lock & 0xFFFF) | 0x7FFF0000), seed=case.seed)
+    # PHASE_GAP as GAP (100 ticks of 16 symbols), so that the held timing phase is kept
+    bench = PathBench(dut, stimulus, config(case, BLOCK_THRESHOLD=0xC0008000, PHASE_GAP=100), seed=case.seed)
+    unlocked = config(case, BLOCK_THRESHOLD=0xC0008000, PHASE_GAP=100, CARRIER_LOCK=(lock & 0xFFFF) | 0x7FFF0000)
     states = []
+
+    async def unlock():
+        while bench.position < marks["start"] - 4 * unlock_before:
+            await RisingEdge(dut.clk_i)
+        bench.set_config(unlocked)
 
     async def watch_states():
         state = None
@@ -502,11 +509,15 @@ async def short_gap_settling(dut):
 
     await bench.start()
     cocotb.start_soon(watch_states())
+    cocotb.start_soon(unlock())
     await bench.run(len(stimulus.re) + 20000)
     obs = bench.observed
     schedule = stimulus.schedule
     errors = []
 
+    unlock_at = marks["start"] - 4 * unlock_before
+    if not any(state == STATE_NAMES.index("TRACK") for sample, state in states if sample < unlock_at):
+        errors.append("the path was not tracking before the lock threshold was raised")
     entered = [sample for sample, tag in obs.blocked if tag and sample > marks["start"] - 256]
     at_gap = [state for sample, state in states if sample <= marks["start"]]
     dut._log.info("gap at sample %d in burst %d, detector tag from sample %s, states %s", marks["start"],
