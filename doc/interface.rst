@@ -638,9 +638,10 @@ read-write register. Bits not listed read as zero and ignore writes.
      - GAP
      - RW
      - 0x00000064
-     - [15:0] a gap of at most this many ticks that began while the path
-       was tracking or settling resumes in that state with the gears it
-       had, with no search or restart
+     - [15:0] a gap that began while the path was tracking or settling and
+       ends at most this many ticks after the last tracking lock (see Gap
+       limits) resumes with the FCW, the carrier loop and the gears it had,
+       with no search
    * - 0x048
      - STALE
      - RW
@@ -692,9 +693,10 @@ read-write register. Bits not listed read as zero and ignore writes.
      - PHASE_GAP
      - RW
      - 0x00000014
-     - [23:0] a warm return after a gap of at most this many ticks weights
-       the held timing phase against its first estimates, a longer gap
-       restarts the timing window with no prior
+     - [23:0] a return at most this many ticks after the last tracking lock
+       (see Gap limits) keeps the held timing phase, as a resume or as a
+       prior of a warm start; a later one restarts the timing window with no
+       prior
    * - 0x06C
      - VERDICT
      - RW
@@ -1073,12 +1075,15 @@ The path learns only while it trusts its lock:
   equals the entry.
 - Trust is withdrawn until the next such UW when the acquisition state
   leaves tracking for anything but a blockage, when a search starts or the
-  other M = 8 line is tried, when either lock bit (PATH_STATE[4] or [5])
-  falls, when a blockage ends without resuming, on ``COMMAND[0]``, on
-  disable, and when CTRL carrier select differs from the entry.
+  other M = 8 line is tried, when a warm line found with another M re-seeds
+  the carrier, when either lock bit (PATH_STATE[4] or [5]) falls, when a
+  blockage ends without resuming, on ``COMMAND[0]``, on disable, and when
+  CTRL carrier select differs from the entry.
 - A gap that resumes (see GAP) keeps trust, because both loops were held
   through it and the integrator is unchanged. Learning stops while the path
-  is blocked, so the next write after the resume is a re-anchor.
+  is blocked, so the next write after the resume is a re-anchor. A resume
+  that restarts the timing window (see Gap limits) loses trust with its
+  timing lock.
 - The path learns while trust is open, the state is tracking and both lock
   bits are set.
 
@@ -1132,6 +1137,26 @@ PATH_INTEGRATOR lies outside +-SEARCH_WINDOW, the window being taken as at most
 cannot find a line out there, and a warm search that finds no line starts a
 cold search.
 
+The warm search and the carrier loop until the first header take their M
+from the set of modulations that the entry's trusted headers carried:
+
+- With 8PSK in the set the warm search runs M = 4 and M = 8 on alternate
+  frames and takes the line of either, and the loop hunts with M = 8.
+  Otherwise both take the highest modulation of the set, and an entry with no
+  modulation takes M_acq.
+- A found line moves PATH_FCW by the search offset. When it was found with the
+  hunting M, PATH_INTEGRATOR moves by the opposite step, so that their sum is
+  kept. When it was found with another M (M = 4 after hunting with 8) and
+  frame sync has not locked (PATH_STATE[6] low), the carrier is re-seeded at
+  the found M instead: PATH_INTEGRATOR restarts from 0, PATH_STATE[5] falls
+  and the path is unconfirmed until the next UW at zero rotation.
+- A cold line, also the one after a failed warm search, re-seeds the carrier
+  with PATH_INTEGRATOR restarting from 0, and no step follows it.
+- After a return whose entry's set holds 8PSK, successive cold searches take
+  M_acq and M = 8 in turn, beginning with M_acq. The alternation holds until
+  the next return or carrier change, which sets it again from its own entry,
+  or until ``COMMAND[0]`` or CTRL.enable.
+
 A write of CTRL carrier select that changes the entry while the path is in
 cold search, warm search, settling or tracking restarts the path at once. The
 path holds both loops and shows blocked in PATH_STATE[2:0] for about 40
@@ -1142,6 +1167,29 @@ return.
 The path block of a path that the build does not have answers SLVERR. Every
 counter is 32 bits wide, saturates at its maximum and is cleared by
 ``COMMAND[1]``.
+
+Gap limits
+~~~~~~~~~~
+
+GAP and PHASE_GAP are compared with the age, the number of ticks since the
+last tracking lock, and not with the length of the latest blockage. The last
+tracking lock is the last cycle in which the path was not blocked, showed
+warm search, settling or tracking, and had both loops locked in their
+tracking gears (each loop takes its tracking gear one cycle after its lock
+bit rises in warm search and settling). A carrier change sets the age to
+zero. The age starts at its maximum after reset, so a path that has not yet
+held both locks has no short gap.
+
+- A return with an age of at most GAP from tracking or settling resumes.
+  With an age of at most PHASE_GAP too, it keeps the held timing phase and
+  PATH_STATE shows the state it had.
+- A resume with an age past PHASE_GAP restarts the timing window with no
+  prior. PATH_STATE shows settling, the timing lock bit falls, the carrier
+  keeps its loop and gear, and the path shows tracking again when both locks
+  are back.
+- Any other return takes the prediction. Its warm search weights the held
+  timing phase only with an age of at most PHASE_GAP, so a short blockage
+  before the relock of a long gap gets no prior.
 
 When a write takes effect
 -------------------------
@@ -1165,8 +1213,8 @@ changes behaviour is:
   restart, or at once while the window is empty after reset;
 - TIMING_RATE.span applies from the first full-window estimate after the
   next cold search start, and the clamp to the next slope taken;
-- PHASE_GAP is compared with the gap when the blockage ends, so a write
-  applies to the next return;
+- GAP and PHASE_GAP are compared with the age (see Gap limits) when the
+  blockage ends, so a write applies to the next return;
 - BASE_FCW applies at the next cold search;
 - CTRL.carrier select restarts a running path at once and is latched at its
   prediction (see Offset store learning), and a change while blocked applies
