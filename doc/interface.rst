@@ -1144,18 +1144,19 @@ from the set of modulations that the entry's trusted headers carried:
   frames and takes the line of either, and the loop hunts with M = 8.
   Otherwise both take the highest modulation of the set, and an entry with no
   modulation takes M_acq.
-- A found line moves PATH_FCW by the search offset. When it was found with the
-  hunting M, PATH_INTEGRATOR moves by the opposite step, so that their sum is
-  kept. When it was found with another M (M = 4 after hunting with 8) and
-  frame sync has not locked (PATH_STATE[6] low), the carrier is re-seeded at
-  the found M instead: PATH_INTEGRATOR restarts from 0, PATH_STATE[5] falls
-  and the path is unconfirmed until the next UW at zero rotation.
+- A found warm line moves PATH_FCW by the search offset. When it was found
+  with the hunting M, PATH_INTEGRATOR moves by the opposite step, so that
+  their sum is kept. When it was found with another M (M = 4 after hunting
+  with 8) and frame sync has not locked (PATH_STATE[6] low), the carrier is
+  re-seeded at the found M instead: PATH_INTEGRATOR restarts from 0,
+  PATH_STATE[5] falls and the path is unconfirmed until the next UW at zero
+  rotation.
 - A cold line, also the one after a failed warm search, re-seeds the carrier
   with PATH_INTEGRATOR restarting from 0, and no step follows it.
 - After a return whose entry's set holds 8PSK, successive cold searches take
   M_acq and M = 8 in turn, beginning with M_acq. The alternation holds until
   the next return or carrier change, which sets it again from its own entry,
-  or until ``COMMAND[0]`` or CTRL.enable.
+  or until a restart by ``COMMAND[0]`` or CTRL.enable.
 
 A write of CTRL carrier select that changes the entry while the path is in
 cold search, warm search, settling or tracking restarts the path at once. The
