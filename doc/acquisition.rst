@@ -286,12 +286,24 @@ Acquisition controller
 never moves in ``ACQ_TRACK``, and every move is followed by a step to the
 carrier loop (below). Gear outputs are 1 for the tracking gear.
 
-The search result, the timer limits and the FCW of the other M = 8 candidate
-are registered before the sequencer uses them, so the longest path is the
-sequencer decision, the FCW select and one 32-bit subtract. The FCW step logic
-sits in ``bgl_acq_step``. A search result
-that arrives in the cycle of a new search start, or while that start is still
-out, belongs to the abandoned search and is dropped.
+The controller is split in three modules:
+
+- ``bgl_acq_ctrl`` keeps the sequencer: the input qualification, the
+  transitions, the FCW and every output to the search, the loops, ingest and
+  frame sync. It is the unit that is laid out, with the other two inside it.
+- ``bgl_acq_timers`` keeps what counts time or compares against a window:
+  the blockage, trial and retry timers with their limit flags, the seed wait,
+  the warm window lock clear and the offset store handshake (entry, confirm,
+  track, restart, total frequency and the prediction request).
+- ``bgl_acq_step`` times the FCW step to the carrier loop.
+
+The sequencer decides once per cycle and hands its decision to
+``bgl_acq_timers`` as one-bit strobes. The search result, the timer limits and
+the FCW of the other M = 8 candidate are registered before the sequencer uses
+them, so the longest path is the sequencer decision, the FCW select and one
+32-bit subtract. A search result that arrives in the cycle of a new search
+start, or while that start is still out, belongs to the abandoned search and
+is dropped.
 
 FCW steps
 ~~~~~~~~~
@@ -322,7 +334,8 @@ symbol at every sample rate. A move during the wait starts it again, and the
 step then carries both moves, so only one step is out at a time. A move that
 comes with a reseed (a cold line found, a warm start, the M = 8 retry) sends no
 step and drops one that is still waiting, because the reseed clears the
-integrator. A load that leaves the FCW unchanged sends nothing. A step may
+integrator. So does the reseed of a warm line found with another M (Seed form
+and hunting order). A load that leaves the FCW unchanged sends nothing. A step may
 still arrive after the path has reached ``ACQ_TRACK``.
 
 Carrier recovery clears its lock two cycles after a reseed, and its detector
@@ -356,7 +369,8 @@ ACQ_IDLE     path disabled, both loops held, roll-off follows the register
 ACQ_COLD     search +-Rs/8 around ``base_fcw`` with M_acq and roll-off 0.35,
              timing runs in its acquisition gear, carrier held
 ACQ_WARM     search the stored window around the offset store's prediction
-             while timing and carrier run from a restart and re-seed (the
+             with the entry's orders while timing and carrier run from a
+             restart and a warm-form re-seed (the
              carrier held for the seed wait after a gap past
              ``phase_gap_ticks``); each loop takes its tracking gear on its
              own lock, and the carrier lock detector is held clear while the
@@ -378,9 +392,11 @@ a cold search. Otherwise:
 ==================  ============================================  ===================
 from                event                                         to
 ==================  ============================================  ===================
-COLD                line found: FCW += offset, re-seed, roll-off  SETTLE
+COLD                line found: FCW += offset, cold re-seed,      SETTLE
+                    roll-off
 COLD                no line                                       COLD (new search)
-WARM                line found: FCW += offset                     SETTLE
+WARM                line found: FCW += offset and a step, or a    SETTLE
+                    warm re-seed when the found M differs
 WARM                no line (``warm_fail``)                       COLD
 SETTLE              timing and carrier lock                       TRACK
 SETTLE, TRACK       retry window over without frame lock          SETTLE (retry) or COLD
@@ -389,29 +405,38 @@ COLD, SETTLE,       CTRL carrier select differs from the entry    BLOCKED (then 
 TRACK, WARM                                                       prediction)
 COLD, SETTLE,       blocked (not in a trial)                      BLOCKED
 TRACK, WARM
-BLOCKED             unblocked, was tracking, gap <= short limit,  TRACK (no restart)
+BLOCKED             unblocked, was tracking, age <= both limits,  TRACK (no restart)
                     same carrier selected
-BLOCKED             unblocked, was settling, gap <= short limit,  SETTLE (no restart,
-                    same carrier selected                         gears kept)
+BLOCKED             unblocked, was tracking, phase limit < age    SETTLE (timing
+                    <= short limit, same carrier selected         restart only)
+BLOCKED             unblocked, was settling, age <= short limit,  SETTLE (no restart,
+                    same carrier selected                         gears kept, timing
+                                                                  restart past the
+                                                                  phase limit)
 BLOCKED             unblocked otherwise: prediction requested,    WARM
                     entry valid and not stale
 BLOCKED             prediction misses (invalid or stale)          COLD
 BLOCKED             still blocked, trial due                      COLD (trial)
 ==================  ============================================  ===================
 
+The age is the number of ticks since the last cycle in which both loops held
+lock in their tracking gears (Gap limits below).
+
 Restart pulses: a cold search start pulses ``acq_search_start_o``,
 ``acq_timing_restart_o`` and ``acq_fs_restart_o``; a found cold line pulses
 ``acq_crec_reseed_o``; a warm start pulses all four and moves the FCW to the
-prediction, and its reseed clears the integrator.
+prediction, and its reseed clears the integrator. A resume past the phase
+limit pulses ``acq_timing_restart_o`` alone.
 
 Three flags go with each timing restart:
 
 - ``acq_timing_measure_o`` with every cold search start, so the timing
   tracker measures the rate from its slope;
-- ``acq_timing_prior_o`` with a warm start whose gap was at most
+- ``acq_timing_prior_o`` with a warm start whose age was at most
   ``phase_gap_ticks``, so the held timing phase is weighted against the first
-  estimates (never with a cold search start). A warm start without it also
-  raises ``acq_crec_hold_o`` for the seed wait (Warm reacquisition);
+  estimates (never with a cold search start or a resume). A warm start
+  without it also raises ``acq_crec_hold_o`` for the seed wait (Warm
+  reacquisition);
 - ``acq_timing_rate_load_o`` with every warm start, with the entry's rate on
   ``acq_timing_rate_o``. The stored rate was learned under the trust rule of
   the offset store, while the tracker's own rate may come from a lock that
@@ -494,8 +519,8 @@ field                   bits   meaning
 ======================  =====  ==============================================
 ``carrier_select``      4      offset store entry, latched at search starts
                                and returns
-``short_gap_ticks``     16     gaps up to this resume tracking or settling
-``phase_gap_ticks``     24     gaps up to this keep the held timing phase
+``short_gap_ticks``     16     ages up to this resume tracking or settling
+``phase_gap_ticks``     24     ages up to this keep the held timing phase
 ``stale_ticks``         24     age at which an entry turns stale, 0 never
 ``retry_ticks``         16     retry window without frame lock
 ``trial_delay_ticks``   24     blockage before the first trial
@@ -544,7 +569,8 @@ from the line.
   lock or its tracking gear (timing gear and lock, carrier gear and lock,
   each pair sampled every cycle).
 - The controller pulses ``acq_store_restart`` with every action except
-  waiting, entering ``ACQ_TRACK``, a found warm line, entering a blockage
+  waiting, entering ``ACQ_TRACK``, a found warm line that keeps the hunting M
+  (Seed form and hunting order), entering a blockage
   (unless CTRL carrier select moved in the same cycle) and resuming from it:
   every search start, retry, reseed, prediction request, carrier change,
   lock loss, abandoned trial and disable.
@@ -720,12 +746,12 @@ the newly latched entry and waits in ``ACQ_BLOCKED`` for it. A hit starts the
 warm search:
 
 - the derotator FCW is loaded with the prediction and the carrier loop is
-  re-seeded, which clears its integrator;
+  re-seeded in the warm form, which clears its integrator and bounds the
+  seed's rate by the prediction's error bound;
 - the search examines only the bins of ``SEARCH.warm_window`` around it (the
   mean is still taken over all +-8M bins);
 - the search, the carrier seed, the hunting loop and its lock detector use the
-  entry's stored order (M = 2, 4 or 8 for BPSK, QPSK or 8PSK; a stored value 3
-  counts as 8PSK) until frame sync locks, and M_acq serves cold searches only;
+  entry's order set until the search result (Seed form and hunting order);
 - timing restarts its window, and frame sync goes back to hunting.
 
 After a gap past ``phase_gap_ticks`` the timing window restarts with no prior,
@@ -880,6 +906,100 @@ value:
 
 The seed wait therefore only moved the seed onto other symbols. With the clear
 the same run shows no carrier lock until the cold line is found.
+
+Seed form and hunting order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every reseed carries its form on ``acq_crec_seed_warm_o`` and a rate bound on
+``acq_crec_rate_bound_o``. Both change only with ``acq_crec_reseed_o`` and hold
+until the next one.
+
+=============================  =========  ==================  ===============
+reseed                         form       rate bound          FCW move
+=============================  =========  ==================  ===============
+warm start                     warm (1)   the store's bound   to the prediction
+warm line, another M found     warm (1)   kept                to the line
+cold line, also after a        cold (0)   0                   to the line
+failed warm search
+M = 8 retry                    cold (0)   0                   to the other line
+=============================  =========  ==================  ===============
+
+A warm line found with the hunting M is not a reseed. It moves the FCW and
+sends the compensating step, because its search was started from the
+prediction that seeded the running loop. A cold line is never compensated. The
+loop ran on the failed prediction or on nothing, so the cold result is loaded
+with the integrator cleared and the seed run in its cold form, whose rate is
+the best estimate there is after a cold search. The move to ``base_fcw`` at
+the fallback still sends its step to the held loop, and the reseed of the
+cold line then clears it. The retry keeps the cold form, because the other
+line is as uncertain as the one it replaces, and a step of Rs/M would keep
+the loop on the wrong line.
+
+The warm search takes the order set that the entry's trusted headers carried
+(``store_acq_orders_i``). The single stored order (``store_acq_order_i``) is
+no longer used.
+
+- With 8PSK in the set, ``acq_search_alternate_o`` is raised with the start,
+  ``acq_search_m_log2_o`` is 3, and the search runs M = 4 and M = 8 on
+  alternate frames. The seed, the hunting loop and the lock detector run at
+  M = 8 (``acq_crec_m_hunt_o``).
+- Otherwise the search and the hunting loop take the highest order of the set
+  (M = 4 for QPSK, M = 2 for BPSK) and ``acq_search_alternate_o`` is low. An
+  entry with an empty set takes M_acq.
+
+With the result the hunting M becomes the M of the frames that held the line
+(``search_m_log2_i``), for cold and warm lines alike, until frame sync's
+first header gives the modulation. A warm line found with another M than the
+hunting one (M = 4 after hunting at 8) re-seeds the carrier in the warm form
+at the new M, moves the FCW to the line with no step, and sends frame sync
+back to hunting. We re-seed because the loop cannot keep its state across the
+change of M. A seed at M = 8 knows the phase only modulo pi/4, so half the
+time the loop sits at pi/4 from the QPSK grid, which is the unstable point of
+the M = 4 detector and reads as the worst lock metric. Moreover the eighth
+power of BPSK or QPSK at their lowest Es/N0 carries little phase, so the
+seed taken at M = 8 is poor to begin with. When frame sync has already locked,
+its header has given the modulation and the hunting M no longer drives the
+loop, so the M changes with no reseed and the result is a step as usual.
+
+After a return whose entry's set holds 8PSK, successive cold searches take
+M_acq and M = 8 in turn, beginning with M_acq: the fallback after a failed
+warm search, the search of a return whose entry is stale, repeated searches
+that find no line, searches after a retry window runs out, and trials. The
+alternation is set or cleared at every prediction (a return or a carrier
+change) from the set of that entry, and cleared by a restart, an enable and a
+disable. Frame lock does not end it, because the modulation may change with
+every burst. The hunting M of a cold search is its own M.
+
+Gap limits
+~~~~~~~~~~
+
+``short_gap_ticks`` and ``phase_gap_ticks`` are compared with the age, the
+number of ticks since the last cycle in which both loops held lock in their
+tracking gears, and not with the length of the latest blockage. A cycle
+counts when the path is not blocked, is in ``ACQ_WARM``, ``ACQ_SETTLE`` or
+``ACQ_TRACK``, and both locks (the carrier lock only once seen low after a
+reseed, the timing lock only once seen low after a restart) and both
+tracking gears are up. A trial does not count, because the path is blocked
+through it. The age saturates at 2^24 - 1 ticks and starts saturated at
+reset, so a path that has never held both locks in its tracking gears has no
+short gap. A carrier change still counts as a gap of no ticks and sets the
+age to zero.
+
+- A blockage that comes before the relock of an earlier gap therefore adds to
+  that gap. A 20 us blockage 40 symbols after a 500 ms return finds the
+  path in ``ACQ_WARM`` with an age of half a second. It takes the prediction,
+  and its warm start has no timing prior and runs the seed wait.
+- A path that resumes with an age past ``phase_gap_ticks`` but within
+  ``short_gap_ticks`` (a 60 us gap at 100 Msym/s and 50 ppm with the reset
+  values) keeps its FCW, its carrier loop and its carrier gear, and restarts
+  the timing window with no prior and no rate load, in the acquisition gear.
+  It enters ``ACQ_SETTLE`` even when it was tracking, and reaches
+  ``ACQ_TRACK`` when both loops lock again. A second short blockage before
+  that lock restarts the window again.
+- A path that has not held both locks in its tracking gears within
+  ``short_gap_ticks`` before the return, such as one settling after its first
+  cold line with the carrier not yet locked, takes the prediction after any
+  gap.
 
 Warm search with M = 8
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1127,15 +1247,19 @@ Verification
   samples, merges two moves into one step and drops a step at a reseed, and
   ``ctrl_trials`` finds a line with the locks still up from before the trial.
   A stand-in of the offset store answers each prediction 35 cycles after the
-  request from a table the test sets. ``ctrl_warm_order`` checks that the warm
-  search and the hunting loop take the stored order (8PSK and BPSK with M_acq
-  = 4) and that the cold search after a failed warm search returns to M_acq,
+  request from a table the test sets, with the order set, the error bound
+  and a single order that no set gives, so that a use of the old port shows.
+  The stand-ins of timing and carrier recovery drop their locks two cycles
+  after a timing restart and a reseed. ``ctrl_warm_order`` checks that the
+  warm search and the hunting loop take an entry of one order (8PSK and BPSK
+  with M_acq = 4) and that the cold search after a failed warm search returns
+  to M_acq,
   ``ctrl_store_confirm`` that a confirm reaches the store only outside a cold
   search, that track follows the tracking state and that restart pulses at a
   lock loss and a search start, not at a gap that resumes, and never while
   tracking goes on, ``ctrl_short_gap_settling`` that a short gap while
-  settling resumes settling with its gears, FCW and trust and no search,
-  while a long one takes the prediction,
+  settling after a lock loss resumes settling with its gears, FCW and trust
+  and no search, while a long one takes the prediction,
   ``ctrl_carrier_select`` that the entry follows CTRL carrier select at
   search starts and returns, ``ctrl_carrier_change`` that a change of the
   selection in tracking, settling, a cold search and a warm search takes the
@@ -1150,6 +1274,43 @@ Verification
   +-(W + 1) and not at +-W, with a window past Rs/8 taken as Rs/8), that such
   a lock takes no tracking gear, and that nothing is cleared outside a warm
   search.
+- The warm-start rules have tests of their own:
+
+  =========================  ==================================================
+  test                       rule
+  =========================  ==================================================
+  ``ctrl_seed_form``         a warm start re-seeds in the warm form with the
+                             entry's bound, held through a warm result that
+                             steps the FCW with no reseed; after a failed warm
+                             search the cold search does not re-seed, and its
+                             line re-seeds in the cold form with bound 0 and
+                             no step after the reseed
+  ``ctrl_seed_form_retry``   the M = 8 retry after a cold line re-seeds in the
+                             cold form, also on a path that had warm starts
+  ``ctrl_warm_orders``       8PSK in the set raises alternate with M = 8 for
+                             the search and the hunting loop; a line found with
+                             M = 4 re-seeds at M = 4 in the warm form with no
+                             step, one found with M = 8 steps, and one found
+                             with M = 4 under frame lock moves the hunting M
+                             with a step and no reseed; sets without 8PSK take
+                             their highest order and never alternate, an empty
+                             set M_acq
+  ``ctrl_cold_alternation``  after an 8PSK entry the cold searches take 4, 8,
+                             4, 8 from the fallback on, also after a stale
+                             entry; a cold line found with M = 8 hunts at 8; a
+                             restart and the next return on a set without 8PSK
+                             end the alternation
+  ``ctrl_gap_from_lock``     with GAP 60 and PHASE_GAP 20 ticks: a 3-tick gap
+                             while settling before any tracking lock takes the
+                             prediction; 10 ticks resume tracking; 40 ticks
+                             resume settling with a timing restart (no prior,
+                             no rate load, timing gear off, carrier gear kept)
+                             and no search, reseed or frame sync restart; a
+                             3-tick blockage before the relock restarts the
+                             timing again; 10 ticks after the relock resume
+                             tracking; a 3-tick blockage 5 ticks into the warm
+                             search after a 70-tick gap gets no timing prior
+  =========================  ==================================================
 
 ``wrong_line_retry_8psk`` (``dv/tests/perf``, ``make targets``) runs the path
 on 8PSK at 13.80 dB with M_acq = 8 and a retry window of 128 ticks from a cold
@@ -1206,7 +1367,16 @@ tick as the stamp, that learned fields change only with a register write or an
 update of their entry, and that a saturation flag follows an alpha-beta write.
 The controller's checker asserts the restart on a carrier change, that the
 entry moves only at a prediction request or a cold search start, and the rate
-load with every warm start.
+load with every warm start. For the warm-start rules it asserts that the seed
+form and bound change only with a reseed, that the cold form has bound 0, that
+a warm start re-seeds in the warm form and a cold line in the cold form, that
+the search's M, alternate and warm flag change only at a search start, that
+alternate comes only with a warm search at M = 8, that the hunting M equals
+the search's at each start and changes only at a start, a reseed or a warm
+result, and, from a tick count of its own since the last tracking lock, that
+a resume and a timing prior stay within their limits (one tick of slack for
+the registered compares) and that a resume past the phase limit restarts the
+timing window and settles.
 
 ``dv/tests/path`` drives ``bgl_demod_path`` with channel-model samples and
 checks every saturation flag from the derotator on, the search included.
@@ -1344,6 +1514,17 @@ Not built and known weaknesses
   integrator at zero on a warm start, so that the prediction's frequency
   stands, or a seed wait that ends on the first timing estimate would address
   it.
+- A return on an entry that carried 8PSK hunts at M = 8 until the warm
+  result, which comes 698 to 761 symbols after the return with eight frames.
+  On BPSK or QPSK traffic at their lowest Es/N0 the eighth power carries
+  little phase, so such a return meets the 256-symbol budget only if the
+  loop locks at M = 8 on that traffic, and the reseed at the result costs a
+  further seed and lock window. No path or top-level run has measured it,
+  because the alternating search, the order set of the store and the warm
+  form of the seed were not in the tree with this controller.
+- With the alternating warm search the controller gives the search M = 8 on
+  ``acq_search_m_log2_o``. The search takes M = 4 for the other frames from
+  ``acq_search_alternate_o``.
 - The M = 8 retry tries one other line. At exactly +-Rs/8 three lines fall in
   the window and the retry may take the wrong one, after which a cold search
   follows.

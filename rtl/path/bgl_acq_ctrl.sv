@@ -68,43 +68,32 @@ module bgl_acq_ctrl
     output path_events_t                         acq_stat_events_o
 );
 
-  localparam int unsigned GAP_WIDTH = 24;
-  localparam int unsigned TIMER_WIDTH = 16;
   localparam logic signed [FCW_WIDTH:0] WINDOW_FCW = (FCW_WIDTH + 1)'(1 << 27);  // Rs/8
   localparam int unsigned LINE_SPACING_LOG2 = 30;  // Rs in the M domain is 2**30 / M
-  // After a gap past the timing prior the symbols run at a random timing phase until the first
-  // estimate of the new window (64 symbols, 34 cycles of estimate latency, the slew and the
-  // interpolator), and a seed taken from them can miss the line by more than the loop pulls in.
-  // The carrier is therefore held for 80 symbols of samples after such a warm start.
-  localparam int unsigned SEED_WAIT_SAMPLES = 320;
-  localparam int unsigned SEED_WAIT_WIDTH = $clog2(SEED_WAIT_SAMPLES + 1);
+  localparam logic [1:0] M8_LOG2 = 2'd3;
 
   // ---------------------------------------------------------------------------
   // INPUTS
   // ---------------------------------------------------------------------------
   logic [1:0] m_acq_log2;
-  logic [1:0] stored_m_log2;
+  logic [1:0] warm_m_log2;
   logic       unused_uw_found;
+  mod_e       unused_order;
 
   // an unset M_acq field acquires with the default of 4
   assign m_acq_log2 = (m_acq_log2_i == 2'd0) ? 2'd2 : m_acq_log2_i;
 
-  // warm search and hunting after it use the order stored with the entry
-  assign stored_m_log2 = (store_acq_order_i == MOD_BPSK) ? 2'd1 :
-      (store_acq_order_i == MOD_QPSK) ? 2'd2 : 2'd3;
+  // A warm start searches and hunts with M = 8 when the entry's headers carried 8PSK, the
+  // search then taking M = 4 on the other frames, and otherwise with the highest order they
+  // carried. An entry with no order at all takes M_acq.
+  assign warm_m_log2 = store_acq_orders_i.psk8 ? M8_LOG2 :
+      store_acq_orders_i.qpsk ? 2'd2 : store_acq_orders_i.bpsk ? 2'd1 : m_acq_log2;
+
+  // the single stored order gives way to the order set
+  assign unused_order = store_acq_order_i;
 
   // the retry window is counted in ticks, no symbol strobe reaches this unit
   assign unused_uw_found = frame_uw_found_i;
-
-  // the stale limit and the tracker gains belong to the offset store
-  logic unused_cfg;
-
-  assign unused_cfg = ^{
-      cfg_i.stale_ticks,
-      cfg_i.store_update_log2,
-      cfg_i.store_alpha_shift,
-      cfg_i.store_beta_shift
-  };
 
   // Ingest tags its first samples blocked until its detector has judged full windows. That is
   // no blockage of the carrier, so the tag counts only once it has been clear.
@@ -157,12 +146,9 @@ module bgl_acq_ctrl
   assign timing_locked = timing_lock_i && !timing_lock_stale_q;
 
   // ---------------------------------------------------------------------------
-  // TIMERS
+  // PATH STATE
   // ---------------------------------------------------------------------------
   acq_state_e state_q;
-  logic [GAP_WIDTH-1:0] gap_ticks_q;  // length of the present blockage
-  logic [TIMER_WIDTH-1:0] trial_ticks_q;  // since the last trial started
-  logic [TIMER_WIDTH-1:0] retry_ticks_q;  // since the last FCW from a search, without frame lock
   logic trial_q;  // a trial runs through a blockage
   logic trial_started_q;
   logic resume_track_q;  // blocked while tracking
@@ -172,62 +158,13 @@ module bgl_acq_ctrl
   logic trial_start;
   logic retry_clear;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_ticks_q   <= '0;
-      trial_ticks_q <= '0;
-      retry_ticks_q <= '0;
-    end else begin
-      if (enter_blocked || enter_change) begin
-        gap_ticks_q <= '0;
-      end else if (tick_i && blocked && gap_ticks_q != '1) begin
-        gap_ticks_q <= gap_ticks_q + 1'b1;
-      end
-
-      if (enter_blocked || trial_start) begin
-        trial_ticks_q <= '0;
-      end else if (tick_i && trial_ticks_q != '1) begin
-        trial_ticks_q <= trial_ticks_q + 1'b1;
-      end
-
-      if (retry_clear) begin
-        retry_ticks_q <= '0;
-      end else if (tick_i && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
-                   retry_ticks_q != '1) begin
-        retry_ticks_q <= retry_ticks_q + 1'b1;
-      end
-    end
-  end
-
-  // Limits are compared one cycle ahead of their use, and a flag is cleared
-  // with its counter, so no compare sits in front of the sequencer.
+  // limits, registered in the timers
   logic trial_due_q;
   logic trial_over_q;  // the present trial has had its period
   logic retry_expired_q;
   logic short_gap_q;
   logic phase_gap_q;  // the held timing phase is still worth weighting
   logic trial_expired;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trial_due_q     <= 1'b0;
-      trial_over_q    <= 1'b0;
-      retry_expired_q <= 1'b0;
-      short_gap_q     <= 1'b1;
-      phase_gap_q     <= 1'b1;
-    end else begin
-      trial_due_q <= !enter_blocked && !trial_start && (cfg_i.trial_delay_ticks != '0) &&
-          (gap_ticks_q >= cfg_i.trial_delay_ticks) &&
-          (!trial_started_q || trial_ticks_q >= cfg_i.trial_period_ticks);
-      trial_over_q <= !enter_blocked && !trial_start && (cfg_i.trial_period_ticks != '0) &&
-          (trial_ticks_q >= cfg_i.trial_period_ticks);
-      retry_expired_q <= !retry_clear && (cfg_i.retry_ticks != '0) &&
-          (retry_ticks_q >= cfg_i.retry_ticks);
-      short_gap_q <= enter_blocked || enter_change ||
-          (gap_ticks_q <= GAP_WIDTH'(cfg_i.short_gap_ticks));
-      phase_gap_q <= enter_blocked || enter_change || (gap_ticks_q <= cfg_i.phase_gap_ticks);
-    end
-  end
 
   assign trial_expired = trial_q && blocked && trial_over_q;
 
@@ -275,20 +212,30 @@ module bgl_acq_ctrl
   logic                        search_found_q;
   logic signed [FCW_WIDTH-1:0] search_offset_q;
   logic signed [FCW_WIDTH-1:0] found_fcw_q;
+  logic        [          1:0] found_m_log2_q;  // M of the frames that held the line
+  logic                        found_m_change_q;  // differs from the hunting M
+  logic        [          1:0] result_m_log2;
   logic                        search_launch;
+
+  // a found line always names its M, and an unset one is taken as the search's own
+  assign result_m_log2 = (search_m_log2_i == 2'd0) ? acq_search_m_log2_o : search_m_log2_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      search_done_q   <= 1'b0;
-      search_found_q  <= 1'b0;
-      search_offset_q <= '0;
-      found_fcw_q     <= '0;
+      search_done_q    <= 1'b0;
+      search_found_q   <= 1'b0;
+      search_offset_q  <= '0;
+      found_fcw_q      <= '0;
+      found_m_log2_q   <= 2'd2;
+      found_m_change_q <= 1'b0;
     end else begin
       search_done_q <= search_done_i && !acq_search_start_o && !search_launch;
       if (search_done_i) begin
-        search_found_q  <= search_found_i;
-        search_offset_q <= search_offset_i;
-        found_fcw_q     <= acq_derot_fcw_o + search_offset_i;
+        search_found_q   <= search_found_i;
+        search_offset_q  <= search_offset_i;
+        found_fcw_q      <= acq_derot_fcw_o + search_offset_i;
+        found_m_log2_q   <= result_m_log2;
+        found_m_change_q <= (mod_e'(result_m_log2 - 2'd1) != acq_crec_m_hunt_o);
       end
     end
   end
@@ -321,9 +268,7 @@ module bgl_acq_ctrl
   logic    predict_pending_q;
   logic    same_carrier;
 
-  assign same_carrier = (cfg_i.carrier_select == acq_store_carrier_o);
-
-  assign locked = timing_lock_i && carrier_locked;
+  assign locked = timing_locked && carrier_locked;
 
   always_comb begin
     action = GO_NONE;
@@ -415,58 +360,42 @@ module bgl_acq_ctrl
   assign cold_entry = (action == GO_COLD) || (action == GO_TRIAL) || (action == GO_WARM_FAILED);
   assign search_launch = cold_entry || (action == GO_WARM);
 
-  // ---------------------------------------------------------------------------
-  // SEED WAIT
-  // ---------------------------------------------------------------------------
-  // Every action that ends the wait early sets the hold itself.
-  logic                       seed_wait_start;
-  logic                       seed_wait_keep;
-  logic                       seed_wait_end;
-  logic [SEED_WAIT_WIDTH-1:0] seed_wait_q;
+  // A warm line found with another M than the hunting one re-seeds the carrier at the found M,
+  // unless frame sync has locked, whose header then gives the modulation.
+  logic hunt_reseed;
 
-  assign seed_wait_start = (action == GO_WARM) && !phase_gap_q;
-  assign seed_wait_keep = (action == GO_NONE) || (action == GO_WARM_FOUND) || (action == GO_TRACK) ||
-      (action == GO_LOCK_LOST) || (action == GO_RETRY);
-  assign seed_wait_end = seed_wait_keep && sample_valid_i && (seed_wait_q == SEED_WAIT_WIDTH'(1));
+  assign hunt_reseed = (action == GO_WARM_FOUND) && found_m_change_q && !frame_locked_i;
+
+  // ---------------------------------------------------------------------------
+  // COLD SEARCH ORDER
+  // ---------------------------------------------------------------------------
+  // After a return whose entry carried 8PSK, successive cold searches take M_acq and M = 8 in
+  // turn, beginning with M_acq, until the next prediction, restart or disable.
+  logic       cold_alternate_q;
+  logic       cold_eighth_q;  // the next cold search of the alternation takes M = 8
+  logic       cold_anew;  // restart or enable
+  logic       cold_return;  // a return whose prediction missed
+  logic [1:0] cold_m_log2;
+
+  assign cold_anew = cfg_i.restart || (state_q == ACQ_IDLE);
+  assign cold_return = (state_q == ACQ_BLOCKED) && (action == GO_COLD);
+  assign cold_m_log2 = (cold_alternate_q && cold_eighth_q && !cold_anew && !cold_return) ?
+      M8_LOG2 : m_acq_log2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seed_wait_q <= '0;
-    end else if (seed_wait_start) begin
-      seed_wait_q <= SEED_WAIT_WIDTH'(SEED_WAIT_SAMPLES);
-    end else if (!seed_wait_keep) begin
-      seed_wait_q <= '0;
-    end else if (sample_valid_i && seed_wait_q != '0) begin
-      seed_wait_q <= seed_wait_q - 1'b1;
+      cold_alternate_q <= 1'b0;
+      cold_eighth_q    <= 1'b0;
+    end else if ((cold_entry && cold_anew) || action == GO_IDLE) begin
+      cold_alternate_q <= 1'b0;
+      cold_eighth_q    <= 1'b0;
+    end else if (cold_return || action == GO_WARM) begin
+      cold_alternate_q <= store_acq_orders_i.psk8;
+      cold_eighth_q    <= store_acq_orders_i.psk8 && cold_return;
+    end else if (cold_entry) begin
+      cold_eighth_q <= cold_alternate_q && !cold_eighth_q;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // WARM WINDOW
-  // ---------------------------------------------------------------------------
-  // The carrier lock detector is held clear while the loop lies outside the window of a warm
-  // search, because the search cannot take that line and a lock there, often one on a loop still
-  // slipping, would be dropped with the failed search. The FCW stays at the prediction until the
-  // warm result, so the integrator is the loop's distance from it.
-  logic signed [FCW_WIDTH:0] window_high_q;
-  logic signed [FCW_WIDTH:0] window_low_q;
-  logic signed [FCW_WIDTH:0] integrator_wide;
-  logic                      outside_window;
-
-  // the search takes no bin past Rs/8
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_high_q <= '0;
-      window_low_q  <= '0;
-    end else begin
-      window_high_q <= (signed'({1'b0, warm_window_i}) > WINDOW_FCW) ? WINDOW_FCW :
-          signed'({1'b0, warm_window_i});
-      window_low_q <= -window_high_q;
-    end
-  end
-
-  assign integrator_wide = (FCW_WIDTH + 1)'(carrier_integrator_i);
-  assign outside_window  = (integrator_wide > window_high_q) || (integrator_wide < window_low_q);
 
   // ---------------------------------------------------------------------------
   // FCW AND STEP
@@ -488,7 +417,8 @@ module bgl_acq_ctrl
   end
 
   assign fcw_move = fcw_write && (next_fcw != acq_derot_fcw_o);
-  assign reseed   = (action == GO_WARM) || (action == GO_COLD_FOUND) || (action == GO_RETRY);
+  assign reseed   = (action == GO_WARM) || (action == GO_COLD_FOUND) || (action == GO_RETRY) ||
+      hunt_reseed;
 
   logic signed [FCW_WIDTH-1:0] credited_fcw;
 
@@ -509,55 +439,72 @@ module bgl_acq_ctrl
   );
 
   // ---------------------------------------------------------------------------
-  // OFFSET STORE
+  // TIMERS AND OFFSET STORE
   // ---------------------------------------------------------------------------
-  // The total frequency takes the FCW that the loop integrator is relative to,
-  // so a step still on its way does not count twice. A UW and header confirm
-  // the carrier only while the loops run on the line of the last search.
-  logic confirm_open;
-  logic confirm_pass;
+  logic seed_wait_keep;
+  logic seed_wait_end;
+  logic tracking_lock;
+  logic store_restart;
+  logic line_kept;
 
-  assign confirm_open = (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
-      same_carrier && (action == GO_NONE || action == GO_TRACK || action == GO_WARM_FOUND);
-  assign confirm_pass = frame_confirm_i && confirm_open;
+  assign seed_wait_keep = (action == GO_NONE) || (action == GO_WARM_FOUND) || (action == GO_TRACK) ||
+      (action == GO_LOCK_LOST) || (action == GO_RETRY);
+  assign line_kept = (action == GO_NONE) || (action == GO_TRACK) ||
+      ((action == GO_WARM_FOUND) && !hunt_reseed);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      predict_pending_q       <= 1'b0;
-      acq_store_carrier_o     <= '0;
-      acq_store_confirm_o     <= 1'b0;
-      acq_store_confirm_mod_o <= MOD_BPSK;
-      acq_store_track_o       <= 1'b0;
-      acq_store_restart_o     <= 1'b0;
-      acq_store_total_fcw_o   <= '0;
-      acq_store_predict_o     <= 1'b0;
-    end else begin
-      acq_store_confirm_o <= confirm_pass;
-      acq_store_predict_o <= (action == GO_PREDICT);
-      acq_store_track_o <= (state_q == ACQ_TRACK) && (action == GO_NONE);
-      // A gap that resumes keeps the trust, because the held loops leave the integrator as it
-      // was. Every other return takes the prediction, which withdraws it. A blockage that meets
-      // a carrier change still withdraws it at once, as the change alone would.
-      acq_store_restart_o <= (action != GO_NONE) && (action != GO_TRACK) &&
-          (action != GO_WARM_FOUND) && (action != GO_RESUME) &&
-          ((action != GO_BLOCKED) || !same_carrier);
-      acq_store_total_fcw_o <= credited_fcw + carrier_integrator_i;
-      if (confirm_pass) begin
-        acq_store_confirm_mod_o <= frame_confirm_mod_i;
-      end
+  assign tracking_lock = !blocked && locked && acq_timing_gear_o && acq_crec_gear_o &&
+      (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK);
 
-      // the carrier is chosen at each search start and at each return
-      if (action == GO_PREDICT || cold_entry) begin
-        acq_store_carrier_o <= cfg_i.carrier_select;
-      end
+  // A gap that resumes keeps the trust, because the held loops leave the integrator as it
+  // was. Every other return takes the prediction, which withdraws it. A blockage that meets
+  // a carrier change still withdraws it at once, as the change alone would.
+  assign store_restart = (action != GO_NONE) && (action != GO_TRACK) &&
+      ((action != GO_WARM_FOUND) || hunt_reseed) && (action != GO_RESUME) &&
+      ((action != GO_BLOCKED) || !same_carrier);
 
-      if (action == GO_PREDICT) begin
-        predict_pending_q <= 1'b1;
-      end else if (blocked || action != GO_NONE) begin
-        predict_pending_q <= 1'b0;
-      end
-    end
-  end
+  bgl_acq_timers u_timers (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .cfg_i                  (cfg_i),
+      .warm_window_i          (warm_window_i),
+      .tick_i                 (tick_i),
+      .sample_valid_i         (sample_valid_i),
+      .blocked_i              (blocked),
+      .state_i                (state_q),
+      .trial_started_i        (trial_started_q),
+      .tracking_lock_i        (tracking_lock),
+      .carrier_integrator_i   (carrier_integrator_i),
+      .credited_fcw_i         (credited_fcw),
+      .frame_confirm_i        (frame_confirm_i),
+      .frame_confirm_mod_i    (frame_confirm_mod_i),
+      .wait_i                 (action == GO_NONE),
+      .enter_blocked_i        (enter_blocked),
+      .enter_change_i         (enter_change),
+      .trial_start_i          (trial_start),
+      .retry_clear_i          (retry_clear),
+      .warm_start_i           (action == GO_WARM),
+      .seed_wait_keep_i       (seed_wait_keep),
+      .predict_request_i      (action == GO_PREDICT),
+      .cold_entry_i           (cold_entry),
+      .line_kept_i            (line_kept),
+      .store_restart_i        (store_restart),
+      .trial_due_o            (trial_due_q),
+      .trial_over_o           (trial_over_q),
+      .retry_expired_o        (retry_expired_q),
+      .short_gap_o            (short_gap_q),
+      .phase_gap_o            (phase_gap_q),
+      .seed_wait_end_o        (seed_wait_end),
+      .same_carrier_o         (same_carrier),
+      .predict_pending_o      (predict_pending_q),
+      .acq_crec_lock_clear_o  (acq_crec_lock_clear_o),
+      .acq_store_carrier_o    (acq_store_carrier_o),
+      .acq_store_confirm_o    (acq_store_confirm_o),
+      .acq_store_confirm_mod_o(acq_store_confirm_mod_o),
+      .acq_store_track_o      (acq_store_track_o),
+      .acq_store_restart_o    (acq_store_restart_o),
+      .acq_store_total_fcw_o  (acq_store_total_fcw_o),
+      .acq_store_predict_o    (acq_store_predict_o)
+  );
 
   // ---------------------------------------------------------------------------
   // SEQUENCER
@@ -580,6 +527,7 @@ module bgl_acq_ctrl
       acq_search_start_o     <= 1'b0;
       acq_search_warm_o      <= 1'b0;
       acq_search_m_log2_o    <= 2'd2;
+      acq_search_alternate_o <= 1'b0;
       acq_timing_restart_o   <= 1'b0;
       acq_timing_gear_o      <= 1'b0;
       acq_timing_hold_o      <= 1'b1;
@@ -590,8 +538,9 @@ module bgl_acq_ctrl
       acq_crec_reseed_o      <= 1'b0;
       acq_crec_gear_o        <= 1'b0;
       acq_crec_hold_o        <= 1'b1;
-      acq_crec_lock_clear_o  <= 1'b0;
       acq_crec_m_hunt_o      <= MOD_QPSK;
+      acq_crec_seed_warm_o   <= 1'b0;
+      acq_crec_rate_bound_o  <= '0;
       acq_fs_restart_o       <= 1'b0;
       acq_stat_events_o      <= '0;
     end else begin
@@ -624,7 +573,7 @@ module bgl_acq_ctrl
       // prediction long before the search result and the acquisition gear
       // would cost symbol errors in the traffic meanwhile.
       if (state_q == ACQ_SETTLE && action == GO_NONE) begin
-        acq_timing_gear_o <= timing_lock_i;
+        acq_timing_gear_o <= timing_locked;
         acq_crec_gear_o   <= carrier_locked;
       end else if (state_q == ACQ_WARM && action == GO_NONE) begin
         acq_timing_gear_o <= timing_locked;
@@ -634,8 +583,6 @@ module bgl_acq_ctrl
       if (seed_wait_end) begin
         acq_crec_hold_o <= 1'b0;
       end
-
-      acq_crec_lock_clear_o <= (state_q == ACQ_WARM) && outside_window;
 
       // cold search from the base FCW, also as a trial or after a failed warm search
       if (cold_entry) begin
@@ -649,8 +596,9 @@ module bgl_acq_ctrl
         acq_mf_rolloff_o            <= ROLLOFF_035;
         acq_search_start_o          <= 1'b1;
         acq_search_warm_o           <= 1'b0;
-        acq_search_m_log2_o         <= m_acq_log2;
-        acq_crec_m_hunt_o           <= mod_e'(m_acq_log2 - 2'd1);
+        acq_search_m_log2_o         <= cold_m_log2;
+        acq_search_alternate_o      <= 1'b0;
+        acq_crec_m_hunt_o           <= mod_e'(cold_m_log2 - 2'd1);
         acq_timing_restart_o        <= 1'b1;
         acq_timing_measure_o        <= 1'b1;
         acq_timing_gear_o           <= 1'b0;
@@ -678,8 +626,9 @@ module bgl_acq_ctrl
           cold_result_q          <= 1'b0;
           acq_search_start_o     <= 1'b1;
           acq_search_warm_o      <= 1'b1;
-          acq_search_m_log2_o    <= stored_m_log2;
-          acq_crec_m_hunt_o      <= mod_e'(stored_m_log2 - 2'd1);
+          acq_search_m_log2_o    <= warm_m_log2;
+          acq_search_alternate_o <= store_acq_orders_i.psk8;
+          acq_crec_m_hunt_o      <= mod_e'(warm_m_log2 - 2'd1);
           acq_mf_rolloff_o       <= cfg_i.rolloff;
           acq_timing_restart_o   <= 1'b1;
           acq_timing_prior_o     <= phase_gap_q;
@@ -688,8 +637,10 @@ module bgl_acq_ctrl
           acq_timing_gear_o      <= 1'b0;
           acq_timing_hold_o      <= 1'b0;
           acq_crec_reseed_o      <= 1'b1;
+          acq_crec_seed_warm_o   <= 1'b1;
+          acq_crec_rate_bound_o  <= store_acq_bound_i;
           acq_crec_gear_o        <= 1'b0;
-          acq_crec_hold_o        <= seed_wait_start;
+          acq_crec_hold_o        <= !phase_gap_q;
           acq_fs_restart_o       <= 1'b1;
         end
 
@@ -720,14 +671,20 @@ module bgl_acq_ctrl
           acq_crec_hold_o   <= 1'b1;
         end
 
-        // settling goes on with the gears it had
+        // Settling goes on with the gears it had. Past the phase-gap limit the held timing
+        // phase is not used: the timing window restarts in the acquisition gear with no prior,
+        // and the path settles until both loops lock again.
         GO_RESUME: begin
-          state_q           <= resume_track_q ? ACQ_TRACK : ACQ_SETTLE;
+          state_q           <= (resume_track_q && phase_gap_q) ? ACQ_TRACK : ACQ_SETTLE;
           acq_timing_hold_o <= 1'b0;
           acq_crec_hold_o   <= 1'b0;
           if (resume_track_q) begin
             acq_timing_gear_o <= 1'b1;
             acq_crec_gear_o   <= 1'b1;
+          end
+          if (!phase_gap_q) begin
+            acq_timing_restart_o <= 1'b1;
+            acq_timing_gear_o    <= 1'b0;
           end
         end
 
@@ -735,10 +692,13 @@ module bgl_acq_ctrl
           state_q                    <= ACQ_SETTLE;
           acq_stat_events_o.cold_acq <= 1'b1;
           cold_offset_q              <= search_offset_q;
-          cold_m_log2_q              <= acq_search_m_log2_o;
+          cold_m_log2_q              <= found_m_log2_q;
           cold_result_q              <= 1'b1;
           acq_mf_rolloff_o           <= cfg_i.rolloff;
           acq_crec_reseed_o          <= 1'b1;
+          acq_crec_seed_warm_o       <= 1'b0;
+          acq_crec_rate_bound_o      <= '0;
+          acq_crec_m_hunt_o          <= mod_e'(found_m_log2_q - 2'd1);
           acq_crec_hold_o            <= 1'b0;
           // frame sync may have locked on the held carrier during the search; the re-seed
           // loses the ambiguity, so the next UW must be hunted, not counted as a slip
@@ -748,15 +708,24 @@ module bgl_acq_ctrl
         GO_WARM_FOUND: begin
           state_q                    <= ACQ_SETTLE;
           acq_stat_events_o.warm_acq <= 1'b1;
+          acq_crec_m_hunt_o          <= mod_e'(found_m_log2_q - 2'd1);
+          acq_crec_reseed_o          <= hunt_reseed;
+          acq_fs_restart_o           <= hunt_reseed;
+          if (hunt_reseed) begin
+            acq_crec_gear_o <= 1'b0;
+          end
         end
 
+        // the other line is as uncertain as the cold one, so its seed takes the cold form
         GO_RETRY: begin
-          state_q           <= ACQ_SETTLE;
-          retry_done_q      <= 1'b1;
-          acq_timing_gear_o <= 1'b1;
-          acq_crec_reseed_o <= 1'b1;
-          acq_crec_gear_o   <= 1'b0;
-          acq_fs_restart_o  <= 1'b1;
+          state_q               <= ACQ_SETTLE;
+          retry_done_q          <= 1'b1;
+          acq_timing_gear_o     <= 1'b1;
+          acq_crec_reseed_o     <= 1'b1;
+          acq_crec_seed_warm_o  <= 1'b0;
+          acq_crec_rate_bound_o <= '0;
+          acq_crec_gear_o       <= 1'b0;
+          acq_fs_restart_o      <= 1'b1;
         end
 
         GO_TRACK: begin
@@ -779,11 +748,6 @@ module bgl_acq_ctrl
 
   // while a trial runs, ingest passes its samples on as unblocked
   assign acq_ingest_trial_o = trial_q;
-  assign acq_stat_state_o = state_q;
-
-  // INTERFACE PLACEHOLDER
-  assign acq_search_alternate_o = 1'b0;
-  assign acq_crec_seed_warm_o = 1'b0;
-  assign acq_crec_rate_bound_o = '0;
+  assign acq_stat_state_o   = state_q;
 
 endmodule
