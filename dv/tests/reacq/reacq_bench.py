@@ -23,6 +23,8 @@ ROLLOFF_CODES = {0.05: 0, 0.10: 1, 0.20: 2, 0.35: 3}
 BURST_OVERHEAD = tx.UW_LENGTH + tx.HEADER_SYMBOLS
 FCW_PER_RS = 2.0**32 / 4
 TARGET_SYMBOLS = 256
+HOLD_SYMBOLS = 64  # a return's lock must hold this long past its search result
+COLD_SEARCH_SYMBOLS = 2048
 WINDOW_FCW = 0x0080_0000  # SEARCH_WINDOW reset value
 
 # Es/N0 of each modulation in the reacquisition runs (interface specification), at or above the
@@ -155,6 +157,7 @@ class Gap:
     path_counters: dict = field(default_factory=dict)  # path -> (warm, cold, warm fails) over the return
     first_clean: bool | None = None  # first whole burst after the return decoded with no erasure
     stray_erasures: int = 0  # erased bytes in the later bursts before the next blockage
+    expect_warm: bool = False  # the case needs one warm and no cold acquisition on every blocked path
 
     def block_symbols(self, path):
         """(first blocked, first back) symbols of one path."""
@@ -185,6 +188,14 @@ class ReacqBench(Bench):
         self.resume = Event()
         self.watch = {}  # sample position -> tick count when it was presented
         self.status_layout = pkg_layout.package().layout("path_status_t")
+        offsets = {name: shift for name, shift, _, _ in self.status_layout.offsets()}
+        self.state_shift = offsets["state"]
+        self.timing_shift = offsets["timing_lock"]
+        self.carrier_shift = offsets["carrier_lock"]
+        self.status_handles = [self.path(path).path_stat_status_o for path in range(paths)]
+        self.done_handles = [self.path(path).search_acq_done for path in range(paths)]
+        self.found_handles = [self.path(path).search_acq_found for path in range(paths)]
+        self.rejected_locks = []  # (path, symbols from the return, reason) of locks that did not hold
 
     def path(self, index):
         # by name, as the model makes public only the path signals in dv/tests/top/bgl_bdm_public.vlt
@@ -268,17 +279,29 @@ class ReacqBench(Bench):
         status = self.status_layout.unpack(int(self.path(path).path_stat_status_o.value))
         return status["timing_lock"], status["carrier_lock"], status["blocked"]
 
+    def status_fields(self, path):
+        """(state, timing lock, carrier lock) of one path, by shifts, cheap enough for every cycle."""
+        word = int(self.status_handles[path].value)
+        return ((word >> self.state_shift) & 7, (word >> self.timing_shift) & 1,
+                (word >> self.carrier_shift) & 1)
+
     async def lock_watch(self, return_position, limit_symbols):
-        """Samples from the return to both locks on each path, counted once a lock has been seen low
-        after the return; None when no lock within the limit. A path whose locks never drop is
-        counted at 0 and reported. return_position is one sample for every path or a dict of
-        path -> sample for the paths to watch."""
+        """Samples from the return to the first lock that holds on each path, counted once a lock has
+        been seen low after the return; None when no lock starts within the limit. A lock holds when
+        both locks stay high from its first cycle to the result of the search running then, that
+        result finds a line, and both stay high HOLD_SYMBOLS after the later of the two with no new
+        search started. A path whose locks never drop is counted at 0 and reported.
+        return_position is one sample for every path or a dict of path -> sample for the paths to
+        watch."""
         if not isinstance(return_position, dict):
             return_position = {path: return_position for path in range(self.paths)}
         watched = sorted(return_position)
         result = {}
         dropped = {path: False for path in watched}
+        pending = {}  # path -> [lock sample, waiting for a search result, end of the hold or None]
+        last_state = {path: None for path in watched}
         notes = []
+        give_up = 4 * (limit_symbols + COLD_SEARCH_SYMBOLS + HOLD_SYMBOLS)
         while len(result) < len(watched):
             await RisingEdge(self.dut.clk_i)
             await ReadOnly()
@@ -286,11 +309,36 @@ class ReacqBench(Bench):
                 if path in result or self.position < return_position[path]:
                     continue
                 elapsed = self.position - return_position[path]
-                timing, carrier, _ = self.locks(path)
+                state, timing, carrier = self.status_fields(path)
+                searching = state in (ACQ_COLD, ACQ_WARM)
+                started = searching and state != last_state[path]
+                last_state[path] = state
+                done = int(self.done_handles[path].value)
+                lock = pending.get(path)
+                if lock is not None:
+                    reason = None
+                    if not (timing and carrier):
+                        reason = "dropped"
+                    elif done and not int(self.found_handles[path].value):
+                        reason = "its search found no line"
+                    elif started and not (done and lock[1]):
+                        reason = "a search started"
+                    elif lock[1] and done:
+                        lock[1], lock[2] = False, self.position + 4 * HOLD_SYMBOLS
+                    elif lock[2] is not None and self.position >= lock[2]:
+                        result[path] = (lock[0] - return_position[path]) / 4
+                        continue
+                    if reason is not None:
+                        self.rejected_locks.append((path, (lock[0] - return_position[path]) / 4, reason))
+                        del pending[path]
+                        dropped[path] = True
+                    if elapsed > give_up:
+                        result[path] = None
+                    continue
                 if not (timing and carrier):
                     dropped[path] = True
-                elif dropped[path]:
-                    result[path] = elapsed / 4
+                elif dropped[path] and elapsed <= limit_symbols * 4:
+                    pending[path] = [self.position, searching, None if searching else self.position + 4 * HOLD_SYMBOLS]
                     continue
                 if elapsed > limit_symbols * 4:
                     if not dropped[path]:
@@ -389,10 +437,10 @@ class Stream:
         return int(self.timebase(path).sample_of_symbol(symbol))
 
 
-def burst_code(modulation, index):
+def burst_code(modulation, index, codewords=1):
     """D = 1 codes with p = 32 whose payload is at least 587 symbols, k told apart by index."""
     base = {BPSK: 100, QPSK: 200, PSK8: 255}[modulation]
-    return tx.Code(base - 2 * (index % 8), 32, 1, 1)
+    return tx.Code(base - 2 * (index % 8), 32, codewords, 1)
 
 
 def update_ticks(store):
@@ -421,11 +469,12 @@ def payload_start(schedule, frame_index):
 def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_symbols=1600,
                  after_symbols=1600, esn0_db=None, rate_msym=100, drift_fcw=None, frequency=0.05,
                  return_offset=(200, 264), pre_symbols=128, post_symbols=8, order_choices=None,
-                 noise_blockage=True, paths=1, phase_gap_ticks=PHASE_GAP_TICKS):
+                 noise_blockage=True, paths=1, phase_gap_ticks=PHASE_GAP_TICKS, codewords=1):
     """Warm-up bursts (BPSK and QPSK, for the cold search with M_acq = 4), bursts of the case's
     modulation to confirm and learn, then per gap a burst in which the signal returns mid-payload
     followed by after_symbols of bursts (a list gives one length per gap), and two tail frames.
-    The drift is the nominal one of the symbol rate unless drift_fcw gives it."""
+    The drift is the nominal one of the symbol rate unless drift_fcw gives it, and codewords gives
+    the codewords per burst of the case's bursts."""
     rng = np.random.default_rng(seed)
     specs = []
     count = 0
@@ -439,7 +488,7 @@ def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_sy
         total = 0
         while total < symbols:
             chosen = int(rng.choice(choices))
-            code = burst_code(chosen, len(specs))
+            code = burst_code(chosen, len(specs), codewords)
             specs.append((code, [chosen]))
             total += 160 + tx.payload_symbol_count(code.payload_bytes, chosen)
 
@@ -447,7 +496,7 @@ def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_sy
     following = after_symbols if isinstance(after_symbols, (list, tuple)) else [after_symbols] * len(gaps)
     for gap, symbols in zip(gaps, following):
         gap.frame = len(specs)
-        code = burst_code(modulation, len(specs))
+        code = burst_code(modulation, len(specs), codewords)
         specs.append((code, [modulation]))
         add_bursts(symbols)
     tail_index = len(specs)
@@ -607,6 +656,11 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
         if not task.done():
             task.cancel()
     await count_acquisitions(registers, gap)
+    errors += cold_return_errors(gap, paths)
+    for path, symbols, reason in bench.rejected_locks:
+        dut._log.info("%g s gap, path %d: lock %.2f symbols after the return did not hold (%s)", gap.seconds, path,
+                      symbols, reason)
+    bench.rejected_locks.clear()
     steps = ", ".join(f"path {path} {step:.3f}" for path, step in sorted(gap.timing_steps.items())) or "none"
     predicted = ", ".join(f"path {path} {error:+.2e}" for path, error in sorted(gap.prediction_error.items()))
     dut._log.info("%g s gap: %d ticks (target %d), stored FCW %d drift %.4f FCW per tick against the channel's "
@@ -614,6 +668,20 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
                   "acquisitions %d, cold %d", gap.seconds, gap.measured_ticks, gap.ticks, gap.stored_fcw,
                   gap.stored_drift / 2**16, gap.channel_drift, predicted or "none", steps, gap.lock_symbols,
                   gap.warm, gap.cold)
+    return errors
+
+
+def cold_return_errors(gap, paths):
+    """A return that the case needs warm must be one warm and no cold acquisition on every blocked
+    path."""
+    if not gap.expect_warm:
+        return []
+    errors = []
+    for path in paths:
+        warm, cold, fails = gap.path_counters[path]
+        if warm != 1 or cold:
+            errors.append(f"{gap.seconds} s gap, path {path}: {warm} warm and {cold} cold acquisitions and {fails} "
+                          "failed warm searches over a return that must be warm")
     return errors
 
 

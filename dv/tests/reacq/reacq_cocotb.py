@@ -20,7 +20,7 @@ async def reacquisition(dut, case):
     paths = int(os.environ.get("REACQ_PATHS", "1"))
     build = os.environ.get("REACQ_BUILD", "reacq")
     keep_log(ROOT_RESULTS / f"{build}__{case.name}.log")
-    gaps = [Gap(seconds) for seconds in GAPS_S]
+    gaps = [Gap(seconds, expect_warm=True) for seconds in GAPS_S]
     noise = case.blockage == NOISE
     stress = case.drift == STRESS
     stream_args = (dict(drift_fcw=STRESS_DRIFT_FCW, learn_symbols=STRESS_LEARN_SYMBOLS) if stress else
