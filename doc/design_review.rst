@@ -375,8 +375,8 @@ the case is listed in the known issues.
      - ``acq`` ctrl_warm_window_lock; ``top::return_outside_window``, ``diversity/top::return_outside_window_staggered``
    * - The reacquisition bench counts a carrier lock held from before the gap at a cold return, and it does not fail a run whose returns are all cold.
      - medium (bench)
-     - None yet.
-     - none
+     - A return's lock counts only from a lock seen after both locks were low that holds to the result of the search running then and 64 symbols past it (test plan, Reacquisition). Every return of ``make reacquisition`` must be one warm and no cold acquisition on every blocked path.
+     - every run of ``make reacquisition`` (not run since the change); ``diversity/top::warm_return_qpsk_on_8psk_entry_staggered`` shows a lock during a failed warm search that is not counted
    * - After a blocked unique word in lock, the payload of unknown modulation ran with M = 8, whose lock term averages near zero on BPSK and QPSK, so carrier lock fell after 32 of 40 blocked unique words at BPSK 6 dB and the path resettled. At BPSK 3 dB half of the bursts after a blocked unique word lost their own unique word or header.
      - high
      - Frame sync sends MOD_RSVD for such a payload, the loop keeps M = 8, and the lock detector skips those symbols until the next header.
@@ -409,3 +409,54 @@ the case is listed in the known issues.
      - low (checker)
      - A skip or a loss of trust binds the next update to start, and the check takes the expectation at the update's start.
      - ``diversity/top`` blockage_in_unique_word_one_path, return_mid_payload_one_path, warm_return_8psk_stored_order_one_path; ``store`` store_skipped_interval
+
+Review of the warm-start rules
+------------------------------
+
+Three rules were changed after the code review of the timing, likelihood and
+verdict landing: the carrier seed sets the phase only after a warm start, a
+short gap keeps the held timing phase only below PHASE_GAP, and the cold
+fallback takes the entry's order. One review of those rules found the cases
+below from reading, and the rules were changed for them. The tests were
+written from the changed rules before the RTL for them, and were run once on
+the RTL of ``2cc1b91``. Those that fail there are listed in
+``dv/known_failures.txt`` with what was seen.
+
+.. list-table:: Findings of the review of the warm-start rules
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A failed warm search is followed by a cold search whose result is compensated in the loop integrator, so the total frequency stays at the failed prediction, and a carrier 0.05 Rs from it turns 0.31 rad per symbol and never locks.
+     - high
+     - Only a result of the search that seeded the running loop is compensated. A cold result is loaded with the integrator cleared and the seed run again in its cold form.
+     - ``top`` and ``diversity/top`` cold_after_warm_fail (passes on ``2cc1b91``), cold_after_warm_fail_one_frame (fails there: the one-frame warm search takes a noise peak and both locks are held 0.056 Rs from the carrier)
+   * - W2
+     - The warm search and the cold fallback take one stored order. An entry that saw 8PSK searches QPSK at 8.5 dB with M = 8 (about -4 dB per bin per frame), and one that saw only QPSK searches 8PSK with M = 4, which holds no line.
+     - high
+     - The entry records the set of orders its trusted headers carried. With 8PSK in it the warm search runs M = 4 and M = 8 on alternate frames with their window bins kept apart, and successive cold searches alternate M_acq and M = 8.
+     - ``top`` and ``diversity/top`` warm_return_qpsk_on_8psk_entry (path 1 of the diversity build fails on ``2cc1b91``), warm_return_8psk_on_mixed_entry, return_8psk_mod8_line (fails there)
+   * - W3
+     - The search finds the line with M = 8 while the seed, hunting loop and lock detector run at M_acq = 4, so on 8PSK the seed phase is random and the loop sits pi/8 off with a lock metric of zero until a header arrives.
+     - high
+     - The seed, hunting loop and lock detector run at the M of the search that found the line until the first header gives the modulation.
+     - ``top`` and ``diversity/top`` warm_return_8psk_on_mixed_entry, return_8psk_mod8_line (fails on ``2cc1b91``)
+   * - W4
+     - The phase-gap and short-gap limits see only the latest blockage. A 20 us blockage 40 symbols after a 500 ms return resumes in the tracking gear on a phase that walked several symbols in the long gap.
+     - medium
+     - Both limits count from the last cycle in which both loops held lock in their tracking gears.
+     - ``top`` and ``diversity/top`` blockage_inside_relock, gap_between_phase_gap_and_gap (both fail on ``2cc1b91``)
+   * - W5
+     - The stale limit covers one gap. Two 1.5 s tunnels with less than the wait for trust between them leave the entry more than 3 s old at the second return, which goes cold although the prediction is still good.
+     - medium
+     - The stale limit is the age at which the prediction's error bound reaches half the warm window, and the store gives that bound with each prediction.
+     - ``top`` and ``diversity/top`` two_long_gaps (target, fails on ``2cc1b91``)
+
+A false lock of a loop slipping inside the window, listed in the findings of
+the reacquisition runs, is covered by ``top`` and ``diversity/top``
+false_lock_inside_window, which fails on ``2cc1b91``.

@@ -560,6 +560,25 @@ mid-payload, and measures the symbols from each return to both lock detectors
 against the 256 of the specification. The first whole burst after each return
 must decode with no erasure beyond the blocked bytes.
 
+The lock of a return is the first lock that holds. Counting starts once a lock
+bit has been seen low after the return, so a lock held from before the gap
+does not count. A lock seen in cycle t holds when both lock bits stay high
+from t on and:
+
+- if a search (PATH_STATE cold or warm search) runs at t, that search ends
+  with a line found, and both locks stay high for 64 symbols after its result
+  with no new search started;
+- otherwise both locks stay high for 64 symbols after t with no search
+  started.
+
+The return's lock time is then t. A lock that drops, whose search finds no
+line or after which a search starts (a failed warm search followed by a cold
+one, for example) is logged and not counted, and the watch goes on from the
+next lock. Every return of ``make reacquisition`` must also be one warm
+acquisition and no cold one on every blocked path (PATH_WARM_ACQS and
+PATH_COLD_ACQS read before the gap's ticks and 1,000 symbols after the
+return), and a run fails on a return that goes cold.
+
 Time base
 ~~~~~~~~~
 
@@ -724,6 +743,96 @@ are targets.
 The stress run of ``make reacquisition`` checks the same drift bound before
 each of its four gaps.
 
+Warm-start rules
+~~~~~~~~~~~~~~~~
+
+Four rules of warm start are being changed in the design: the offset store
+entry records the set of orders its trusted headers carried, a cold result
+after a failed warm search is loaded with the loop integrator cleared, both
+gap limits (GAP and PHASE_GAP) count from the last cycle in which both loops
+held lock in their tracking gears, and the stale limit becomes the age at
+which the prediction's error bound reaches half the warm window. The tests in
+``dv/tests/reacq/warm_start_cocotb.py`` check these rules at the ports. Each
+runs on both builds, as ``top::NAME`` and ``diversity/top::NAME_staggered``
+(path 1 blocked 48 symbols after path 0). The input is dead over each
+blockage unless the table says otherwise, roll-off is 0.20 and M_acq is 4.
+
+Tests that need a warm search to fail on the noise keep the SEARCH reset
+value of 16 frames for every search. With the one-frame searches of the
+reacquisition runs the warm search over the window bins took a noise peak for
+the line in a first run of ``cold_after_warm_fail``, so that case is kept as
+``cold_after_warm_fail_one_frame``. Where a test writes the entry itself, it
+writes STORE_FCW and STORE_DRIFT in the gap so that the prediction has a
+stated error at the return, and the order set through one function of the
+bench (``order_info``). Until the store defines the fields of the set, that
+function writes the highest order of the set into STORE_INFO[2:1].
+
+.. list-table:: Warm-start tests
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``cold_after_warm_fail``
+     - QPSK at 8.5 dB, 1 Msym/s ticks, 10 ms gap, the entry written 0.05 Rs
+       above the carrier, searches of 16 frames
+     - one failed warm search and one cold acquisition, both locks within
+       2,048 symbols of the cold search start, no lock while the loop is more
+       than Rs/64 from the carrier, bursts from 256 symbols after the lock on
+       decoded clean and none wrong unflagged before
+   * - ``cold_after_warm_fail_one_frame``
+     - as above with searches of one frame
+     - as above
+   * - ``warm_return_qpsk_on_8psk_entry``
+     - QPSK at 8.5 dB, 100 Msym/s, 10 ms gap, the entry written with the
+       order set {QPSK, 8PSK} 1e-3 Rs from the carrier
+     - one warm and no cold acquisition, both locks within 256 symbols, the
+       first whole burst after the return clean
+   * - ``warm_return_8psk_on_mixed_entry``
+     - as above with 8PSK at 14 dB
+     - as above
+   * - ``return_8psk_mod8_line``
+     - 8PSK at 14 dB, 100 Msym/s, bursts of eight codewords (5,440 payload
+       symbols, so that the cold searches see no BPSK unique word or header),
+       order set {QPSK, 8PSK}, the entry three window half-widths from the
+       carrier, searches of 16 frames
+     - the line found by the first or second cold search, both locks within
+       2,048 symbols of the start of the last cold search, no lock off the
+       carrier by more than Rs/64, bursts after the relock clean
+   * - ``blockage_inside_relock``
+     - QPSK at 12 dB, 100 Msym/s, a 500 ms gap with the timing phase moved by
+       half a symbol, then a 20 us gap 40 symbols after its return, PHASE_GAP
+       9,000 ticks
+     - one warm and no cold acquisition at the second return, both locks
+       within 256 symbols of it, the first whole burst after it clean
+   * - ``gap_between_phase_gap_and_gap``
+     - QPSK at 12 dB, 100 Msym/s, 50 ppm clock, a 60 us gap (PHASE_GAP 20 and
+       GAP 100 ticks, the reset values) with the timing phase moved by half a
+       symbol
+     - no cold acquisition, both locks within 256 symbols, the first whole
+       burst after the return clean
+   * - ``two_long_gaps`` (target)
+     - QPSK at 8.5 dB, 1 Msym/s ticks, noise through two 1.5 s gaps 20 ms
+       apart, samples 100 cycles apart around each return. STORE is set to
+       U = 15 in the first gap, so that no trusted update lands between the
+       gaps and the entry is 3.02 s old at the second return.
+     - both returns one warm acquisition with both locks within 256 symbols,
+       and the entry not written between the gaps
+   * - ``false_lock_inside_window``
+     - 8PSK at 14 dB, 100 Msym/s, order set {8PSK}, the entry 0.75 of the
+       window half-width from the carrier, searches of 16 frames
+     - the carrier lock never high for 32 symbols with the loop more than
+       Rs/1024 from the carrier, both locks within 5,120 symbols (a warm and
+       two cold searches), bursts from 256 symbols after the lock clean and
+       none wrong unflagged before
+
+The lock near the carrier is judged on the loop's total frequency, PATH_FCW
+plus PATH_INTEGRATOR from the path status, against the channel's carrier at
+the return. The window half-width is Rs/128, so Rs/64 separates a lock at a
+prediction outside the window from one on the line. At Rs/1024 an 8PSK loop
+turns by half a decision region (pi/8) in 64 symbols, two lock windows.
+
 Run time
 ~~~~~~~~
 
@@ -793,6 +902,63 @@ of CPU, 1.4 to 1.7 times their single-path figures. The full set is 54 runs
 (48 target runs, two stress runs and four dead-input runs), half of them on
 each build, which comes to about eight CPU-hours if a diversity run costs
 1.8 times a single-path one.
+
+Where the time of a 100 Msym/s run goes was measured with short runs of
+40,000 cycles each on the single-path top level (``-m target
+dv/tests/reacq/test_profile.py``, tree of ``2cc1b91``), as process CPU time,
+on the eight-core machine at a load average of about 14. The figures move by
+up to a third between runs at that load, so only their ratios are read.
+
+.. list-table:: CPU cost of one cycle of the whole block
+   :header-rows: 1
+
+   * - Run
+     - Cycles per CPU second
+     - CPU per cycle
+   * - Verilated model in a C++ clock loop (``model_loop.cpp``), samples held
+     - 44,500
+     - 22 us
+   * - the same with a sample in every cycle
+     - 46,400
+     - 22 us
+   * - cocotb, Python clock (the benches' clock), samples held
+     - 13,400 to 15,000
+     - 67 to 75 us
+   * - cocotb, simulator clock (``impl="gpi"``), samples held
+     - 24,200
+     - 41 us
+   * - cocotb, Python clock, one coroutine writing a sample per cycle
+     - 11,200
+     - 89 us
+   * - cocotb, simulator clock, the same coroutine
+     - 15,300
+     - 65 us
+   * - reacquisition bench in a gap (samples held, ticks one per cycle)
+     - 26,900
+     - 37 us
+   * - reacquisition bench in traffic, samples back to back
+     - 7,600
+     - 132 us
+   * - the same with the lock watch as it was (whole status unpacked)
+     - 6,100
+     - 163 us
+   * - the same with the lock watch reading three fields by shifts
+     - 6,400
+     - 155 us
+
+The model itself costs about a sixth of a cycle in traffic. The Python clock
+costs about twice the model, the sample driver, the output sinks and the
+bench's bookkeeping most of the rest, and a per-cycle watch of the path status
+about a fifth more. In a 100 Msym/s run (about 2.1 million samples and 3.11
+million ticks in gaps) the traffic is therefore about 70 % of the CPU
+time. We took the cheap part: the lock watch and the warm-start monitors read
+the state and lock fields by shifts from handles kept once, instead of
+unpacking the whole status struct through a new handle lookup in every cycle.
+The simulator clock would save about a third of the cost of a cycle, but it
+changes when the benches' writes land against the clock edge, so it would need
+every top-level test run again, and it was not taken. The gap figure above is
+faster than the bare Python clock although both run the same clock, which we
+take for the load on the machine and did not trace.
 
 CI and regression runs
 ----------------------
