@@ -833,6 +833,13 @@ the return. The window half-width is Rs/128, so Rs/64 separates a lock at a
 prediction outside the window from one on the line. At Rs/1024 an 8PSK loop
 turns by half a decision region (pi/8) in 64 symbols, two lock windows.
 
+Every test but ``two_long_gaps`` runs in ``make test``. The 16 runs took 262
+CPU-seconds together with the models built and no coverage (``pytest -m "not
+target" dv/tests/reacq`` on the RTL of ``2cc1b91``), 44.6 s for the longest,
+``diversity/top::blockage_inside_relock_staggered``. ``two_long_gaps`` drives
+3,000,000 cycles of ticks and took 208 s of wall time on the single-path build
+and 391 s on the diversity build.
+
 Run time
 ~~~~~~~~
 
@@ -950,15 +957,48 @@ The model itself costs about a sixth of a cycle in traffic. The Python clock
 costs about twice the model, the sample driver, the output sinks and the
 bench's bookkeeping most of the rest, and a per-cycle watch of the path status
 about a fifth more. In a 100 Msym/s run (about 2.1 million samples and 3.11
-million ticks in gaps) the traffic is therefore about 70 % of the CPU
-time. We took the cheap part: the lock watch and the warm-start monitors read
-the state and lock fields by shifts from handles kept once, instead of
-unpacking the whole status struct through a new handle lookup in every cycle.
-The simulator clock would save about a third of the cost of a cycle, but it
-changes when the benches' writes land against the clock edge, so it would need
-every top-level test run again, and it was not taken. The gap figure above is
-faster than the bare Python clock although both run the same clock, which we
-take for the load on the machine and did not trace.
+million ticks in gaps) the traffic is therefore about 70 % of the CPU time.
+The bench rows were taken with the Python clock, before the two changes below,
+which are the cheap part.
+
+- The lock watch and the warm-start monitors read the state and lock fields
+  by shifts from handles kept once, instead of unpacking the whole status
+  struct through a new handle lookup in every cycle.
+- The reacquisition bench lets the simulator drive the clock (cocotb's
+  ``impl="gpi"``). The other top-level benches keep the Python clock.
+
+Runs with both clocks gave the same outcome, and the same lock figures where
+the test logs them:
+``top`` cold_after_warm_fail, warm_return_qpsk_on_8psk_entry,
+warm_return_8psk_on_mixed_entry, return_outside_window,
+blockage_in_unique_word, warm_return_8psk_stored_order,
+timing_cold_rolloff_005, warm_return_8psk_s1 to s3 and trust_lock_drop, and
+``diversity/top`` return_outside_window_staggered. The CPU time of the
+simulation, as the test runner records it with the model built, fell as
+below.
+
+.. list-table:: CPU time of one run with the Python and the simulator clock
+   :header-rows: 1
+
+   * - Test
+     - Python clock
+     - Simulator clock
+   * - ``top::return_outside_window``
+     - 16.0 s
+     - 12.0 s
+   * - ``top::warm_return_8psk_s3``
+     - 24.2 s
+     - 19.2 s
+   * - ``top::trust_lock_drop``
+     - 7.6 s
+     - 5.5 s
+   * - ``diversity/top::return_outside_window_staggered``
+     - 21.8 s
+     - 15.4 s
+
+The gap row of the table above is faster than the bare Python clock although
+both run the same clock, which we take for the load on the machine and did
+not trace.
 
 CI and regression runs
 ----------------------

@@ -178,7 +178,10 @@ class ReacqBench(Bench):
     path's status."""
 
     def __init__(self, dut, seed, paths=1, sparse_cycles=1, tick_samples=400):
-        super().__init__(dut, seed=seed, data_pause=0.0, report_pause=0.0, tick_cycles=TICK_CYCLES_IDLE)
+        # The simulator drives the clock, at about a third less CPU per cycle than the Python clock.
+        # Runs compared with both clocks gave the same locks and outputs.
+        super().__init__(dut, seed=seed, data_pause=0.0, report_pause=0.0, tick_cycles=TICK_CYCLES_IDLE,
+                         clock_impl="gpi")
         self.paths = paths
         self.sparse_cycles = sparse_cycles
         self.tick_samples = tick_samples

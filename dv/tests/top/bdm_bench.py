@@ -56,7 +56,7 @@ def build_paths():
 class Bench:
     """Clock, reset, sample and tick drivers, output sinks and register master around bgl_bdm."""
 
-    def __init__(self, dut, seed=1, data_pause=0.3, report_pause=0.3, tick_cycles=64, paths=None):
+    def __init__(self, dut, seed=1, data_pause=0.3, report_pause=0.3, tick_cycles=64, paths=None, clock_impl=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.tick_cycles = tick_cycles
@@ -74,7 +74,7 @@ class Bench:
         dut.s_axis_sample_tvalid.value = 0
         dut.s_axis_sample_tdata.value = 0
         dut.time_tick_i.value = 0
-        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns", impl=clock_impl).start())
 
         for prefix in ("m_axis_data", "m_axis_report", "s_axil"):
             logging.getLogger(f"cocotb.{dut._name}.{prefix}").setLevel(logging.WARNING)
