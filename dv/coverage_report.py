@@ -27,7 +27,7 @@ UNITS = [
                         "rtl/path/bgl_fir_rail.sv"]),
     ("frequency_search", ["rtl/path/bgl_fft256*.sv", "rtl/path/bgl_freq_*.sv", "rtl/path/bgl_seq_*.sv"]),
     ("acquisition_control", ["rtl/path/bgl_acq_*.sv"]),
-    ("offset_store", ["rtl/path/bgl_offset_store.sv", "rtl/top/bgl_regs_store.sv"]),
+    ("offset_store", ["rtl/path/bgl_offset_store.sv", "rtl/path/bgl_store_limit.sv", "rtl/top/bgl_regs_store.sv"]),
     ("timing", ["rtl/path/bgl_timing_*.sv"]),
     ("interpolator", ["rtl/path/bgl_interpolator.sv", "rtl/path/bgl_farrow_rail.sv"]),
     ("carrier", ["rtl/path/bgl_crec_*.sv", "rtl/path/bgl_carrier_rec.sv", "rtl/common/bgl_cordic.sv"]),

@@ -11,4 +11,5 @@ rtl/path/bgl_freq_accumulator.sv
 rtl/path/bgl_freq_search.sv
 rtl/path/bgl_acq_step.sv
 rtl/path/bgl_acq_ctrl.sv
+rtl/path/bgl_store_limit.sv
 rtl/path/bgl_offset_store.sv

@@ -44,7 +44,9 @@
 #define BGL_FRAME                   0x03Cu /* RW, [15:0] UW threshold, [19:16] miss limit */
 #define BGL_BASE_FCW                0x040u /* RW */
 #define BGL_GAP                     0x044u /* RW, [15:0] short gap, ticks */
-#define BGL_STALE                   0x048u /* RW, [23:0] stale limit, ticks */
+#define BGL_STORE_ERROR             0x048u /* RW, reset 0x95C39600, error bound of a prediction */
+#define BGL_STORE_ERROR_FREQ_MASK   0x0000FFFFu /* [15:0] frequency error, FCW */
+#define BGL_STORE_ERROR_DRIFT_SHIFT 16u    /* [31:16] drift error, FCW per tick * 2^16 */
 #define BGL_RETRY                   0x04Cu /* RW, [15:0] ticks without frame lock after carrier lock before a retry, 0 off */
 #define BGL_TRIAL_DELAY             0x050u /* RW, [23:0] blocked ticks before acquisition trials, 0 off */
 #define BGL_TRIAL_PERIOD            0x054u /* RW, [15:0] ticks per acquisition trial */
@@ -136,8 +138,10 @@ enum bgl_acq_state {
 #define BGL_STORE_STAMP(p, e)       (BGL_STORE_ENTRY(p, e) + 0x8u) /* RO, tick count of the last write */
 #define BGL_STORE_INFO(p, e)        (BGL_STORE_ENTRY(p, e) + 0xCu) /* RW except stale */
 #define BGL_STORE_INFO_VALID        (1u << 0)
-#define BGL_STORE_INFO_ORDER_SHIFT  1u     /* [2:1] highest modulation seen, as the header field */
-#define BGL_STORE_INFO_ORDER_MASK   0x00000006u
+#define BGL_STORE_INFO_BPSK         (1u << 1) /* order set: modulations of accepted headers */
+#define BGL_STORE_INFO_QPSK         (1u << 2)
+#define BGL_STORE_INFO_8PSK         (1u << 3)
+#define BGL_STORE_INFO_ORDERS_MASK  0x0000000Eu
 #define BGL_STORE_INFO_STALE        (1u << 8) /* RO */
 #define BGL_STORE_INFO_RATE_SHIFT   12u    /* [31:12] timing rate, as BGL_PATH_TIMING_RATE, RO */
 #define BGL_STORE_DRIFT_FRAC_BITS   16u

@@ -1,10 +1,15 @@
-// Offset store checks: trust, prediction latency and hold, register writes, sticky stale.
+// Offset store checks: trust, prediction latency and hold, register writes, stale age and sticky stale.
 module bgl_offset_store_sva
   import bgl_pkg::*;
 (
     input logic                                 clk_i,
     input logic                                 rst_ni,
-    input logic         [                 23:0] stale_ticks_i,
+    input logic                                 limit_ready,
+    input logic         [       TICK_WIDTH-1:0] stale_age,
+    input logic         [                 15:0] limit_freq_error,
+    input logic         [                 15:0] limit_drift_error,
+    input logic                                 limit_done,
+    input logic         [        FCW_WIDTH-2:0] limit_half_window,
     input logic         [                  3:0] update_log2_i,
     input logic         [STORE_INDEX_WIDTH-1:0] carrier_select_i,
     input logic                                 tick_i,
@@ -28,7 +33,8 @@ module bgl_offset_store_sva
     input logic                                 store_acq_predict_done_o,
     input logic                                 store_acq_hit_o,
     input logic signed  [        FCW_WIDTH-1:0] store_acq_fcw_o,
-    input mod_e                                 store_acq_order_o,
+    input mod_set_t                             store_acq_orders_o,
+    input logic         [        FCW_WIDTH-1:0] store_acq_bound_o,
     input logic                                 regs_write,
     input logic         [STORE_INDEX_WIDTH-1:0] regs_entry,
     input store_word_e                          regs_word,
@@ -58,6 +64,8 @@ module bgl_offset_store_sva
   default disable iff (!rst_ni || !armed);
 
   // PREDICTION
+  // The latency counts from the request or, in the first cycles after reset,
+  // from the first stale age, for which the read waits.
   logic       pending_q;
   logic [5:0] waited_q;
 
@@ -70,7 +78,7 @@ module bgl_offset_store_sva
       waited_q  <= '0;
     end else if (store_acq_predict_done_o) begin
       pending_q <= 1'b0;
-    end else if (pending_q && waited_q != '1) begin
+    end else if (pending_q && limit_ready && waited_q != '1) begin
       waited_q <= waited_q + 1'b1;
     end
   end
@@ -79,7 +87,7 @@ module bgl_offset_store_sva
   assert property (pending_q |-> waited_q < 6'(PREDICT_LIMIT));
   assert property (store_acq_predict_done_o |=> !store_acq_predict_done_o);
   assert property (!store_acq_predict_done_o |-> $stable(
-      {store_acq_hit_o, store_acq_fcw_o, store_acq_order_o}
+      {store_acq_hit_o, store_acq_fcw_o, store_acq_orders_o, store_acq_bound_o}
   ));
 
   // REGISTER WRITES
@@ -112,8 +120,8 @@ module bgl_offset_store_sva
       regs_store_wdata_i[0]
   ) && entries_q[$past(
       regs_entry
-  )].order == $past(
-      regs_store_wdata_i[2:1]
+  )].orders == $past(
+      regs_store_wdata_i[3:1]
   ));
 
   // TRUST
@@ -270,8 +278,42 @@ module bgl_offset_store_sva
     ) |-> entries_q[e].stamp == $past(
         stamp_tick_q
     ));
-    assert property ($rose(stale_q[e]) |-> $past(stale_ticks_i) != '0);
+    assert property ($rose(
+        stale_q[e]
+    ) |-> $past(
+        limit_ready && (tick_count_i - entries_q[e].stamp) >= stale_age
+    ));
   end
+
+  // The stale age is the first age at which fe + (de * age) >> 16 reaches
+  // half the window, or the largest age when the bound never reaches it.
+  function automatic logic [48:0] bound_at(logic [15:0] freq_error, logic [15:0] drift_error,
+                                           logic [32:0] age);
+    return 49'(freq_error) + ((49'(drift_error) * 49'(age)) >> DRIFT_FRAC_BITS);
+  endfunction
+
+  logic limit_check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_check_q <= 1'b0;
+    end else begin
+      limit_check_q <= limit_done;
+    end
+  end
+
+  assert property (limit_check_q |-> (stale_age == '1 || bound_at(
+      limit_freq_error, limit_drift_error, 33'(stale_age)
+  ) >= 49'($past(
+      limit_half_window
+  ))) && (stale_age == '0 || bound_at(
+      limit_freq_error, limit_drift_error, 33'(stale_age) - 33'd1
+  ) < 49'($past(
+      limit_half_window
+  ))));
+  assert property (!limit_check_q |-> $stable(
+      {limit_ready, stale_age, limit_freq_error, limit_drift_error}
+  ));
 
   assert property ($onehot0(update_stage_q));
 
@@ -281,6 +323,10 @@ module bgl_offset_store_sva
         store_acq_predict_done_o,
         store_acq_hit_o,
         store_acq_fcw_o,
+        store_acq_orders_o,
+        store_acq_bound_o,
+        stale_age,
+        limit_ready,
         store_regs_rdata_o,
         stale_q,
         saturate_o
@@ -292,7 +338,12 @@ endmodule
 bind bgl_offset_store bgl_offset_store_sva u_bgl_offset_store_sva (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
-    .stale_ticks_i           (cfg_i.stale_ticks),
+    .limit_ready             (limit_ready),
+    .stale_age               (stale_age),
+    .limit_freq_error        (limit_freq_error),
+    .limit_drift_error       (limit_drift_error),
+    .limit_done              (u_limit.divide_done),
+    .limit_half_window       (u_limit.half_window_q),
     .update_log2_i           (cfg_i.store_update_log2),
     .carrier_select_i        (cfg_i.carrier_select),
     .tick_i                  (tick_i),
@@ -316,7 +367,8 @@ bind bgl_offset_store bgl_offset_store_sva u_bgl_offset_store_sva (
     .store_acq_predict_done_o(store_acq_predict_done_o),
     .store_acq_hit_o         (store_acq_hit_o),
     .store_acq_fcw_o         (store_acq_fcw_o),
-    .store_acq_order_o       (store_acq_order_o),
+    .store_acq_orders_o      (store_acq_orders_o),
+    .store_acq_bound_o       (store_acq_bound_o),
     .regs_write              (regs_write),
     .regs_entry              (regs_entry),
     .regs_word               (regs_word),

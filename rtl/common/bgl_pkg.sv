@@ -329,7 +329,6 @@ package bgl_pkg;
     logic [31:0] base_fcw;
     logic [15:0] short_gap_ticks;     // gaps up to this resume in the tracking gear
     logic [23:0] phase_gap_ticks;     // gaps up to this keep the held timing phase
-    logic [23:0] stale_ticks;         // offset store entries older than this are stale
     // acquisition controller timers, all in ticks, 0 disables
     logic [15:0] retry_ticks;         // no frame lock this long after carrier lock: retry
     logic [23:0] trial_delay_ticks;   // blocked this long: start acquisition trials
@@ -338,6 +337,10 @@ package bgl_pkg;
     logic [3:0]  store_update_log2;   // update every 2**value ticks
     logic [3:0]  store_alpha_shift;   // frequency gain 2**-value
     logic [3:0]  store_beta_shift;    // drift gain 2**-value per update interval
+    // offset store error bound
+    logic [31:0] warm_window;         // SEARCH_WINDOW, the stale limit takes half of it
+    logic [15:0] store_freq_error;    // FCW
+    logic [15:0] store_drift_error;   // FCW per tick * 2**16
   } acq_cfg_t;
 
   // all configuration of one path
@@ -394,11 +397,11 @@ package bgl_pkg;
 
   typedef struct packed {
     logic                        valid;
-    timing_rate_t                rate;   // timing rate of the carrier's transmitter
-    mod_e                        order;  // highest modulation seen on the carrier
-    logic [TICK_WIDTH-1:0]       stamp;  // tick count at the last write
-    logic signed [FCW_WIDTH-1:0] drift;  // FCW per tick * 2**DRIFT_FRAC_BITS
-    logic signed [FCW_WIDTH-1:0] fcw;    // total frequency
+    timing_rate_t                rate;    // timing rate of the carrier's transmitter
+    mod_set_t                    orders;  // orders of the carrier's trusted headers
+    logic [TICK_WIDTH-1:0]       stamp;   // tick count at the last write
+    logic signed [FCW_WIDTH-1:0] drift;   // FCW per tick * 2**DRIFT_FRAC_BITS
+    logic signed [FCW_WIDTH-1:0] fcw;     // total frequency
   } store_entry_t;
 
   // software access: entry in [5:2], word in [1:0]

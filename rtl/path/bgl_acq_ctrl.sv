@@ -96,11 +96,13 @@ module bgl_acq_ctrl
   // the retry window is counted in ticks, no symbol strobe reaches this unit
   assign unused_uw_found = frame_uw_found_i;
 
-  // the stale limit and the tracker gains belong to the offset store
+  // the error bound and the tracker gains belong to the offset store
   logic unused_cfg;
 
   assign unused_cfg = ^{
-      cfg_i.stale_ticks,
+      cfg_i.warm_window,
+      cfg_i.store_freq_error,
+      cfg_i.store_drift_error,
       cfg_i.store_update_log2,
       cfg_i.store_alpha_shift,
       cfg_i.store_beta_shift

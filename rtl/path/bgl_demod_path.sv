@@ -389,7 +389,6 @@ module bgl_demod_path
       .store_acq_predict_done_o(store_acq_predict_done),
       .store_acq_hit_o         (store_acq_hit),
       .store_acq_fcw_o         (store_acq_fcw),
-      .store_acq_order_o       (store_acq_order),
       .store_acq_rate_o        (store_acq_rate),
       .store_acq_orders_o      (store_acq_orders),
       .store_acq_bound_o       (store_acq_bound),
@@ -401,6 +400,10 @@ module bgl_demod_path
       .store_regs_rdata_o      (path_regs_store_rdata_o),
       .saturate_o              (store_saturate)
   );
+
+  // highest order of the entry's set, for the controller's single-order input
+  assign store_acq_order = store_acq_orders.psk8 ? MOD_8PSK :
+      (store_acq_orders.qpsk ? MOD_QPSK : MOD_BPSK);
 
   // ---------------------------------------------------------------------------
   // REPORT

@@ -22,7 +22,6 @@ module bgl_offset_store
     output logic                                 store_acq_predict_done_o,
     output logic                                 store_acq_hit_o,
     output logic signed  [        FCW_WIDTH-1:0] store_acq_fcw_o,
-    output mod_e                                 store_acq_order_o,
     output timing_rate_t                         store_acq_rate_o,
     output mod_set_t                             store_acq_orders_o,
     output logic         [        FCW_WIDTH-1:0] store_acq_bound_o,
@@ -42,6 +41,7 @@ module bgl_offset_store
   localparam int unsigned RESIDUAL_WIDTH = FCW_WIDTH + 1;
   localparam int unsigned TERM_WIDTH = RESIDUAL_WIDTH + DRIFT_FRAC_BITS;
   localparam int unsigned CLAMP_WIDTH = FCW_WIDTH + 2;  // drift term after its clamp
+  localparam int unsigned INFO_ORDERS_LSB = 1;
   localparam int unsigned INFO_STALE_BIT = 8;
   localparam int unsigned INFO_RATE_LSB = 12;
   localparam logic signed [TERM_WIDTH-1:0] TERM_MAX = TERM_WIDTH'(signed'({
@@ -51,7 +51,7 @@ module bgl_offset_store
     1'b0, {(FCW_WIDTH - 1) {1'b1}}
   }));
 
-  // only the store, stale and carrier fields are used here
+  // only the store, error bound and carrier fields are used here
   logic unused_cfg;
 
   assign unused_cfg = ^{
@@ -63,7 +63,8 @@ module bgl_offset_store
       cfg_i.phase_gap_ticks,
       cfg_i.retry_ticks,
       cfg_i.trial_delay_ticks,
-      cfg_i.trial_period_ticks
+      cfg_i.trial_period_ticks,
+      cfg_i.warm_window[0]
   };
 
   store_entry_t [    STORE_ENTRIES-1:0] entries_q;
@@ -351,6 +352,26 @@ module bgl_offset_store
   end
 
   // ---------------------------------------------------------------------------
+  // STALE LIMIT
+  // ---------------------------------------------------------------------------
+  logic                  limit_ready;
+  logic [TICK_WIDTH-1:0] stale_age;
+  logic [          15:0] limit_freq_error;
+  logic [          15:0] limit_drift_error;
+
+  bgl_store_limit u_limit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .half_window_i(cfg_i.warm_window[FCW_WIDTH-1:1]),
+      .freq_error_i (cfg_i.store_freq_error),
+      .drift_error_i(cfg_i.store_drift_error),
+      .limit_ready_o(limit_ready),
+      .limit_o      (stale_age),
+      .freq_error_o (limit_freq_error),
+      .drift_error_o(limit_drift_error)
+  );
+
+  // ---------------------------------------------------------------------------
   // ENTRIES
   // ---------------------------------------------------------------------------
   // A register write wins over a confirm or tracking write of the same entry
@@ -359,21 +380,31 @@ module bgl_offset_store
 
   always_comb begin
     for (int e = 0; e < STORE_ENTRIES; e++) begin
-      stale_now[e] = (cfg_i.stale_ticks != '0) &&
-          ((tick_count_i - entries_q[e].stamp) >= TICK_WIDTH'(cfg_i.stale_ticks));
+      stale_now[e] = limit_ready && ((tick_count_i - entries_q[e].stamp) >= stale_age);
     end
   end
 
-  // highest order of a valid entry, the update's and a confirm's
-  function automatic mod_e raise_order(mod_e old_order, logic keep_old, mod_e new_order,
-                                       logic take_new);
-    mod_e order;
-    order = keep_old ? old_order : MOD_BPSK;
-    if (take_new && new_order > order) begin
-      order = new_order;
-    end
-    return order;
+  // the order set bit of a header's modulation, the reserved code taken as 8PSK
+  function automatic mod_set_t order_bit(mod_e order);
+    mod_set_t orders;
+    orders = '0;
+    unique case (order)
+      MOD_BPSK: orders.bpsk = 1'b1;
+      MOD_QPSK: orders.qpsk = 1'b1;
+      default:  orders.psk8 = 1'b1;
+    endcase
+    return orders;
   endfunction
+
+  mod_set_t confirm_orders;
+  mod_set_t update_orders;  // bits that a tracking write adds
+  mod_set_t info_orders;
+  logic     update_confirm;  // a confirm of the written entry in the write's cycle
+
+  assign confirm_orders = order_bit(acq_store_confirm_mod_i);
+  assign update_confirm = acq_store_confirm_i && (acq_store_carrier_i == update_entry_q);
+  assign update_orders = order_bit(update_order_q) | (update_confirm ? confirm_orders : '0);
+  assign info_orders = regs_store_wdata_i[INFO_ORDERS_LSB+:$bits(mod_set_t)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,22 +430,15 @@ module bgl_offset_store
             end
             default: begin
               if (regs_store_wstrb_i[0]) begin
-                entries_q[e].valid <= regs_store_wdata_i[0];
-                entries_q[e].order <= mod_e'(regs_store_wdata_i[2:1]);
+                entries_q[e].valid  <= regs_store_wdata_i[0];
+                entries_q[e].orders <= info_orders;
               end
               stale_q[e] <= stale_q[e] || stale_now[e];
             end
           endcase
         end else if (update_write && update_entry_q == STORE_INDEX_WIDTH'(e)) begin
           entries_q[e].valid <= 1'b1;
-          entries_q[e].order <= raise_order(
-              raise_order(
-                  entries_q[e].order, entries_q[e].valid, update_order_q, 1'b1
-              ),
-              1'b1,
-              acq_store_confirm_mod_i,
-              acq_store_confirm_i && acq_store_carrier_i == STORE_INDEX_WIDTH'(e)
-          );
+          entries_q[e].orders <= entries_q[e].orders | update_orders;
           entries_q[e].rate <= update_rate_q;
           entries_q[e].stamp <= update_stamp_q;
           stale_q[e] <= 1'b0;
@@ -426,9 +450,8 @@ module bgl_offset_store
             entries_q[e].drift <= update_new_drift_q;
           end
         end else begin
-          if (acq_store_confirm_i && acq_store_carrier_i == STORE_INDEX_WIDTH'(e) &&
-              entries_q[e].valid && acq_store_confirm_mod_i > entries_q[e].order) begin
-            entries_q[e].order <= acq_store_confirm_mod_i;
+          if (acq_store_confirm_i && acq_store_carrier_i == STORE_INDEX_WIDTH'(e)) begin
+            entries_q[e].orders <= entries_q[e].orders | confirm_orders;
           end
           stale_q[e] <= stale_q[e] || stale_now[e];
         end
@@ -439,35 +462,47 @@ module bgl_offset_store
   // ---------------------------------------------------------------------------
   // PREDICTION
   // ---------------------------------------------------------------------------
-  // fcw + (drift * age) >>> 16, with age saturated at the stale limit. The
-  // product is built one age bit per cycle, LSB first, in a high half that
-  // takes the drift and a low half that shifts the age out.
+  // fcw + (drift * age) >>> 16 and the bound fe + (de * age) >> 16, with age
+  // saturated at the stale age. Both products are built one age bit per cycle,
+  // LSB first, each in a high half that takes the multiplicand and a low half
+  // that keeps the bits shifted out. The age itself shifts out of the drift
+  // product's low half.
+  localparam int unsigned ERROR_WIDTH = 16;
+
   logic                               predict_read_q;
   logic                               predict_run_q;
   logic         [MUL_COUNT_WIDTH-1:0] predict_steps_q;
   logic                               predict_sum_q;
   logic                               predict_valid_q;  // entry valid and not stale
   logic                               predict_stale_q;  // sticky stale, age at the limit
-  mod_e                               predict_order_q;
+  mod_set_t                           predict_orders_q;
   timing_rate_t                       predict_rate_q;
   logic signed  [      FCW_WIDTH-1:0] predict_fcw_q;
   logic signed  [      FCW_WIDTH-1:0] predict_drift_q;
   logic         [     TICK_WIDTH-1:0] predict_age_q;
+  logic         [    ERROR_WIDTH-1:0] predict_freq_error_q;
+  logic         [    ERROR_WIDTH-1:0] predict_drift_error_q;
   logic signed  [        FCW_WIDTH:0] product_high_q;
   logic         [     TICK_WIDTH-1:0] product_low_q;
-  logic         [     TICK_WIDTH-1:0] age_limit;
+  logic         [      ERROR_WIDTH:0] bound_high_q;
+  logic         [DRIFT_FRAC_BITS-1:0] bound_low_q;  // product bits that reach [31:16]
   logic                               age_at_limit;
   logic signed  [        FCW_WIDTH:0] product_sum;
   logic signed  [      FCW_WIDTH-1:0] product_scaled;
+  logic         [      ERROR_WIDTH:0] bound_sum;
+  logic         [      FCW_WIDTH-1:0] bound_scaled;
 
-  assign age_limit = TICK_WIDTH'(cfg_i.stale_ticks);
-  assign age_at_limit = (cfg_i.stale_ticks != '0) && (predict_age_q >= age_limit);
+  assign age_at_limit = predict_age_q >= stale_age;
   assign product_sum = product_high_q + (product_low_q[0] ? (FCW_WIDTH + 1)'(predict_drift_q) : '0);
+  assign bound_sum = bound_high_q + (product_low_q[0] ? {1'b0, predict_drift_error_q} : '0);
 
   // bits [47:16] of the 64-bit product; the sum with the FCW wraps as the NCO does
   assign product_scaled = {
     product_high_q[DRIFT_FRAC_BITS-1:0], product_low_q[TICK_WIDTH-1-:DRIFT_FRAC_BITS]
   };
+
+  // bits [47:16] of the 48-bit bound product
+  assign bound_scaled = {bound_high_q[ERROR_WIDTH-1:0], bound_low_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,48 +512,60 @@ module bgl_offset_store
       predict_sum_q            <= 1'b0;
       predict_valid_q          <= 1'b0;
       predict_stale_q          <= 1'b0;
-      predict_order_q          <= MOD_BPSK;
+      predict_orders_q         <= '0;
       predict_rate_q           <= '0;
       predict_fcw_q            <= '0;
       predict_drift_q          <= '0;
       predict_age_q            <= '0;
+      predict_freq_error_q     <= '0;
+      predict_drift_error_q    <= '0;
       product_high_q           <= '0;
       product_low_q            <= '0;
+      bound_high_q             <= '0;
+      bound_low_q              <= '0;
       store_acq_predict_done_o <= 1'b0;
       store_acq_hit_o          <= 1'b0;
       store_acq_fcw_o          <= '0;
-      store_acq_order_o        <= MOD_BPSK;
+      store_acq_orders_o       <= '0;
+      store_acq_bound_o        <= '0;
       store_acq_rate_o         <= '0;
     end else begin
       store_acq_predict_done_o <= 1'b0;
 
-      // read the entry and its age; a new request abandons one in progress
-      predict_read_q <= acq_store_predict_i;
+      // Read the entry and its age; a new request abandons one in progress.
+      // Until the first stale age after reset is known the read waits.
+      predict_read_q <= acq_store_predict_i || (predict_read_q && !limit_ready);
       if (acq_store_predict_i) begin
-        predict_run_q   <= 1'b0;
-        predict_sum_q   <= 1'b0;
-        predict_valid_q <= entries_q[acq_store_carrier_i].valid;
-        predict_stale_q <= stale_q[acq_store_carrier_i];
-        predict_order_q <= entries_q[acq_store_carrier_i].order;
-        predict_rate_q  <= entries_q[acq_store_carrier_i].rate;
-        predict_fcw_q   <= entries_q[acq_store_carrier_i].fcw;
-        predict_drift_q <= entries_q[acq_store_carrier_i].drift;
-        predict_age_q   <= tick_count_i - entries_q[acq_store_carrier_i].stamp;
+        predict_run_q    <= 1'b0;
+        predict_sum_q    <= 1'b0;
+        predict_valid_q  <= entries_q[acq_store_carrier_i].valid;
+        predict_stale_q  <= stale_q[acq_store_carrier_i];
+        predict_orders_q <= entries_q[acq_store_carrier_i].orders;
+        predict_rate_q   <= entries_q[acq_store_carrier_i].rate;
+        predict_fcw_q    <= entries_q[acq_store_carrier_i].fcw;
+        predict_drift_q  <= entries_q[acq_store_carrier_i].drift;
+        predict_age_q    <= tick_count_i - entries_q[acq_store_carrier_i].stamp;
       end
 
-      // saturate the age
-      if (predict_read_q && !acq_store_predict_i) begin
-        predict_run_q   <= 1'b1;
-        predict_steps_q <= MUL_COUNT_WIDTH'(MUL_STEPS);
-        predict_valid_q <= predict_valid_q && !predict_stale_q && !age_at_limit;
-        product_high_q  <= '0;
-        product_low_q   <= (predict_stale_q || age_at_limit) ? age_limit : predict_age_q;
+      // saturate the age, take the errors that the stale age was computed from
+      if (predict_read_q && !acq_store_predict_i && limit_ready) begin
+        predict_run_q         <= 1'b1;
+        predict_steps_q       <= MUL_COUNT_WIDTH'(MUL_STEPS);
+        predict_valid_q       <= predict_valid_q && !predict_stale_q && !age_at_limit;
+        predict_freq_error_q  <= limit_freq_error;
+        predict_drift_error_q <= limit_drift_error;
+        product_high_q        <= '0;
+        product_low_q         <= (predict_stale_q || age_at_limit) ? stale_age : predict_age_q;
+        bound_high_q          <= '0;
+        bound_low_q           <= '0;
       end
 
       // one age bit per cycle
       if (predict_run_q && !acq_store_predict_i) begin
         product_high_q  <= product_sum >>> 1;
         product_low_q   <= {product_sum[0], product_low_q[TICK_WIDTH-1:1]};
+        bound_high_q    <= bound_sum >> 1;
+        bound_low_q     <= {bound_sum[0], bound_low_q[DRIFT_FRAC_BITS-1:1]};
         predict_steps_q <= predict_steps_q - 1'b1;
         if (predict_steps_q == MUL_COUNT_WIDTH'(1)) begin
           predict_run_q <= 1'b0;
@@ -526,13 +573,16 @@ module bgl_offset_store
         end
       end
 
-      // add the FCW and hold the result until the next one
+      // Add the FCW and the frequency error and hold the result until the next
+      // one. The bound cannot overflow, because at an age up to the stale age
+      // it stays at or below the larger of half the window and fe.
       if (predict_sum_q && !acq_store_predict_i) begin
         predict_sum_q            <= 1'b0;
         store_acq_predict_done_o <= 1'b1;
         store_acq_hit_o          <= predict_valid_q;
         store_acq_fcw_o          <= predict_fcw_q + product_scaled;
-        store_acq_order_o        <= predict_order_q;
+        store_acq_orders_o       <= predict_orders_q;
+        store_acq_bound_o        <= bound_scaled + FCW_WIDTH'(predict_freq_error_q);
         store_acq_rate_o         <= predict_rate_q;
       end
     end
@@ -554,22 +604,14 @@ module bgl_offset_store
         STORE_WORD_DRIFT: store_regs_rdata_o <= read_entry.drift;
         STORE_WORD_STAMP: store_regs_rdata_o <= read_entry.stamp;
         default: begin
-          store_regs_rdata_o                                   <= '0;
-          store_regs_rdata_o[0]                                <= read_entry.valid;
-          store_regs_rdata_o[2:1]                              <= read_entry.order;
-          store_regs_rdata_o[INFO_STALE_BIT]                   <= stale_q[regs_store_raddr_i[5:2]];
-          store_regs_rdata_o[INFO_RATE_LSB+:TIMING_RATE_WIDTH] <= read_entry.rate;
+          store_regs_rdata_o                                    <= '0;
+          store_regs_rdata_o[0]                                 <= read_entry.valid;
+          store_regs_rdata_o[INFO_ORDERS_LSB+:$bits(mod_set_t)] <= read_entry.orders;
+          store_regs_rdata_o[INFO_STALE_BIT]                    <= stale_q[regs_store_raddr_i[5:2]];
+          store_regs_rdata_o[INFO_RATE_LSB+:TIMING_RATE_WIDTH]  <= read_entry.rate;
         end
       endcase
     end
   end
-
-  // INTERFACE PLACEHOLDER
-  assign store_acq_orders_o = '{
-          psk8: store_acq_order_o inside {MOD_8PSK, MOD_RSVD},
-          qpsk: store_acq_order_o == MOD_QPSK,
-          bpsk: store_acq_order_o == MOD_BPSK
-      };
-  assign store_acq_bound_o = '0;
 
 endmodule

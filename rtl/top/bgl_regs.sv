@@ -67,7 +67,7 @@ module bgl_regs
     RW_FRAME,
     RW_BASE_FCW,
     RW_GAP,
-    RW_STALE,
+    RW_STORE_ERROR,
     RW_RETRY,
     RW_TRIAL_DELAY,
     RW_TRIAL_PERIOD,
@@ -97,7 +97,7 @@ module bgl_regs
       12'h03C,  // FRAME
       12'h040,  // BASE_FCW
       12'h044,  // GAP
-      12'h048,  // STALE
+      12'h048,  // STORE_ERROR
       12'h04C,  // RETRY
       12'h050,  // TRIAL_DELAY
       12'h054,  // TRIAL_PERIOD
@@ -126,7 +126,7 @@ module bgl_regs
   localparam logic [31:0] FRAME_RESET = 32'h0004_0028;  // miss limit 4, UW threshold 40
   localparam logic [31:0] BASE_FCW_RESET = 32'h0000_0000;
   localparam logic [31:0] GAP_RESET = 32'h0000_0064;
-  localparam logic [31:0] STALE_RESET = 32'h0020_0B20;  // 2.1 s of ticks
+  localparam logic [31:0] STORE_ERROR_RESET = 32'h95C3_9600;  // 3 sigma: 0.585 FCW per tick, 38,400 FCW
   localparam logic [31:0] RETRY_RESET = 32'h0000_4E20;  // 20 ms
   localparam logic [31:0] TRIAL_DELAY_RESET = 32'h002D_C6C0;  // 3 s, past the longest warm return
   localparam logic [31:0] TRIAL_PERIOD_RESET = 32'h0000_2710;  // 10 ms
@@ -152,7 +152,7 @@ module bgl_regs
       FRAME_RESET,
       BASE_FCW_RESET,
       GAP_RESET,
-      STALE_RESET,
+      STORE_ERROR_RESET,
       RETRY_RESET,
       TRIAL_DELAY_RESET,
       TRIAL_PERIOD_RESET,
@@ -180,7 +180,7 @@ module bgl_regs
       32'h000F_FFFF,
       32'hFFFF_FFFF,
       32'h0000_FFFF,
-      32'h00FF_FFFF,
+      32'hFFFF_FFFF,
       32'h0000_FFFF,
       32'h00FF_FFFF,
       32'h0000_FFFF,
@@ -345,13 +345,15 @@ module bgl_regs
     path_cfg_o.acq.base_fcw            = rw_q[RW_BASE_FCW];
     path_cfg_o.acq.short_gap_ticks     = rw_q[RW_GAP][15:0];
     path_cfg_o.acq.phase_gap_ticks     = rw_q[RW_PHASE_GAP][23:0];
-    path_cfg_o.acq.stale_ticks         = rw_q[RW_STALE][23:0];
     path_cfg_o.acq.retry_ticks         = rw_q[RW_RETRY][15:0];
     path_cfg_o.acq.trial_delay_ticks   = rw_q[RW_TRIAL_DELAY][23:0];
     path_cfg_o.acq.trial_period_ticks  = rw_q[RW_TRIAL_PERIOD][15:0];
     path_cfg_o.acq.store_update_log2   = rw_q[RW_STORE][3:0];
     path_cfg_o.acq.store_alpha_shift   = rw_q[RW_STORE][7:4];
     path_cfg_o.acq.store_beta_shift    = rw_q[RW_STORE][11:8];
+    path_cfg_o.acq.warm_window         = rw_q[RW_SEARCH_WINDOW];
+    path_cfg_o.acq.store_freq_error    = rw_q[RW_STORE_ERROR][15:0];
+    path_cfg_o.acq.store_drift_error   = rw_q[RW_STORE_ERROR][31:16];
   end
 
   always_comb begin

@@ -1,4 +1,4 @@
-"""Offset store of one path: 16 carriers of frequency, drift, stamp and order.
+"""Offset store of one path: 16 carriers of frequency, drift, stamp and order set.
 
 The model works on events in the order the bench applies them. Frequencies are
 signed FCW (cycles per sample times 2^32), drift is FCW per tick times 2^16 and
@@ -15,9 +15,12 @@ TICK_MASK = (1 << TICK_BITS) - 1
 
 WORD_FCW, WORD_DRIFT, WORD_STAMP, WORD_INFO = range(4)
 INFO_VALID = 1 << 0
+INFO_ORDERS_SHIFT = 1  # order set, [3:1]: BPSK, QPSK, 8PSK
 INFO_STALE = 1 << 8
 INFO_RATE_SHIFT = 12  # timing rate, 20 bits
 RATE_MASK = 0xFFFFF
+ORDER_BITS = {0: 1, 1: 2, 2: 4, 3: 4}  # mod_e to its bit of the order set, the reserved code as 8PSK
+AGE_MAX = TICK_MASK  # stale age when the bound never reaches half the window
 
 
 def wrap(value, bits=FCW_BITS):
@@ -49,7 +52,7 @@ def shift_right(value, shift, rounding):
 @dataclass
 class Entry:
     valid: bool = False
-    order: int = 0  # mod_e: 0 BPSK, 1 QPSK, 2 8PSK
+    orders: int = 0  # order set: bit 0 BPSK, 1 QPSK, 2 8PSK
     stamp: int = 0
     drift: int = 0
     fcw: int = 0
@@ -64,7 +67,7 @@ class Entry:
             return self.drift & 0xFFFFFFFF
         if index == WORD_STAMP:
             return self.stamp & TICK_MASK
-        return (int(self.valid) | (self.order << 1) | (INFO_STALE if self.stale else 0)
+        return (int(self.valid) | (self.orders << INFO_ORDERS_SHIFT) | (INFO_STALE if self.stale else 0)
                 | (self.rate & RATE_MASK) << INFO_RATE_SHIFT)
 
 
@@ -73,16 +76,19 @@ class Config:
     update_log2: int = 10  # U, STORE[3:0]
     alpha_shift: int = 1  # STORE[7:4]
     beta_shift: int = 7  # STORE[11:8]
-    stale_ticks: int = 2_100_000  # 0: never stale
+    window: int = 0x0080_0000  # SEARCH_WINDOW, FCW
+    freq_error: int = 38_400  # STORE_ERROR[15:0], FCW
+    drift_error: int = 38_339  # STORE_ERROR[31:16], FCW per tick * 2^16
 
 
 @dataclass
 class Prediction:
     hit: bool
     fcw: int
-    order: int
+    orders: int
     age: int
     rate: int
+    bound: int
 
 
 def merge_bytes(old, new, strobe):
@@ -117,22 +123,39 @@ class OffsetStore:
     def snapshot(self):
         return [replace(entry) for entry in self.entries]
 
-    # AGE AND STALE
+    # ERROR BOUND AND STALE
+    def bound(self, age):
+        """Error bound of a prediction at an age: fe + floor(de * age / 2^16), FCW."""
+        return self.config.freq_error + ((self.config.drift_error * age) >> DRIFT_FRAC_BITS)
+
+    def stale_age(self):
+        """The first age whose bound reaches half the window, found by search rather than by the
+        hardware's division; AGE_MAX when no age below it does."""
+        half = self.config.window >> 1
+        if self.bound(0) >= half:
+            return 0
+        if self.bound(AGE_MAX) < half:
+            return AGE_MAX
+        low, high = 0, AGE_MAX  # bound(low) < half <= bound(high)
+        while high - low > 1:
+            middle = (low + high) // 2
+            if self.bound(middle) >= half:
+                high = middle
+            else:
+                low = middle
+        return high
+
     def age(self, entry, now):
-        """Ticks since the stamp, saturated at the stale limit."""
-        limit = self.config.stale_ticks
-        raw = (now - entry.stamp) & TICK_MASK
-        if limit == 0:
-            return raw
+        """Ticks since the stamp, saturated at the stale age."""
+        limit = self.stale_age()
         if entry.stale:
             return limit
-        return min(raw, limit)
+        return min((now - entry.stamp) & TICK_MASK, limit)
 
     def update_stale(self, now):
-        """Mark every entry whose age has reached the limit; the flag holds until the entry is written."""
-        limit = self.config.stale_ticks
-        if limit == 0:
-            return
+        """Mark every entry whose age has reached the stale age; the flag holds until the entry is
+        written."""
+        limit = self.stale_age()
         for entry in self.entries:
             if ((now - entry.stamp) & TICK_MASK) >= limit:
                 entry.stale = True
@@ -169,11 +192,10 @@ class OffsetStore:
 
     # HARDWARE WRITES
     def confirm(self, index, modulation):
-        """A UW and header on the carrier: opens trust and raises the order of a valid entry, and
-        writes nothing else."""
+        """A UW and header on the carrier: opens trust and adds the header's modulation to the order
+        set of the entry, valid or not, and writes nothing else."""
         entry = self.entries[index]
-        if entry.valid:
-            entry.order = max(entry.order, modulation)
+        entry.orders |= ORDER_BITS[modulation]
         if self.same_carrier():
             self.confirmed = True
         self._trust()
@@ -225,12 +247,12 @@ class OffsetStore:
     def write_terms(self, index, measured, rate=0, order=0):
         """Entry after a write due now, and whether its drift saturated, without applying it."""
         entry = self.entries[index]
-        new_order = max(entry.order, order) if entry.valid else order
+        orders = entry.orders | ORDER_BITS[order]
         if self.is_anchor(index):
             drift = entry.drift if entry.valid else 0
-            return replace(entry, valid=True, fcw=wrap(measured), drift=drift, order=new_order, rate=rate), False
+            return replace(entry, valid=True, fcw=wrap(measured), drift=drift, orders=orders, rate=rate), False
         _, fcw, drift, saturated = self.tracker_terms(entry, wrap(measured))
-        return replace(entry, fcw=fcw, drift=drift, order=new_order, rate=rate), saturated
+        return replace(entry, fcw=fcw, drift=drift, orders=orders, rate=rate), saturated
 
     def track_update(self, index, measured, now, rate=0, order=0):
         """The write of an interval held with trust: a re-anchor (frequency, stamp, drift kept) or an
@@ -245,12 +267,14 @@ class OffsetStore:
 
     # PREDICTION
     def predict(self, index, now):
+        """Hit when valid and not stale: the bound at the entry's age is below half the window, and
+        the age is below AGE_MAX."""
         entry = self.entries[index]
         age = self.age(entry, now)
-        stale = entry.stale or (self.config.stale_ticks != 0
-                                and ((now - entry.stamp) & TICK_MASK) >= self.config.stale_ticks)
+        stale = entry.stale or ((now - entry.stamp) & TICK_MASK) >= self.stale_age()
         offset = (entry.drift * age) >> DRIFT_FRAC_BITS
-        return Prediction(entry.valid and not stale, wrap(entry.fcw + offset), entry.order, age, entry.rate)
+        return Prediction(entry.valid and not stale, wrap(entry.fcw + offset), entry.orders, age, entry.rate,
+                          self.bound(age))
 
     # REGISTER WINDOW
     def register_write(self, address, data, strobe, now):
@@ -265,7 +289,7 @@ class OffsetStore:
         elif word == WORD_INFO:
             if strobe & 1:
                 entry.valid = bool(data & INFO_VALID)
-                entry.order = data >> 1 & 3
+                entry.orders = data >> INFO_ORDERS_SHIFT & 7
             return
         else:
             return

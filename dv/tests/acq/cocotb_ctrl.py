@@ -41,15 +41,16 @@ SEED_WAIT_SAMPLES = 320
 WARM_WINDOW = 1 << 23
 
 # acq_cfg_t fields, least significant first: (name, width)
-CFG_FIELDS = [("store_beta_shift", 4), ("store_alpha_shift", 4), ("store_update_log2", 4),
+CFG_FIELDS = [("store_drift_error", 16), ("store_freq_error", 16), ("warm_window", 32),
+              ("store_beta_shift", 4), ("store_alpha_shift", 4), ("store_update_log2", 4),
               ("trial_period_ticks", 16), ("trial_delay_ticks", 24), ("retry_ticks", 16),
-              ("stale_ticks", 24), ("phase_gap_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
+              ("phase_gap_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
               ("rolloff", 2), ("carrier_select", 4), ("restart", 1), ("enable", 1)]
 
 DEFAULT_CFG = dict(enable=1, restart=0, carrier_select=0, rolloff=ROLLOFF_010, base_fcw=0x0123_4567,
-                   short_gap_ticks=20, phase_gap_ticks=50, stale_ticks=200, retry_ticks=100,
+                   short_gap_ticks=20, phase_gap_ticks=50, retry_ticks=100,
                    trial_delay_ticks=0, trial_period_ticks=0, store_update_log2=8, store_alpha_shift=1,
-                   store_beta_shift=3)
+                   store_beta_shift=3, warm_window=WARM_WINDOW, store_freq_error=38_400, store_drift_error=38_339)
 
 
 def pack_cfg(cfg):

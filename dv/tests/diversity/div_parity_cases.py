@@ -24,7 +24,8 @@ SEED = cocotb.RANDOM_SEED
 
 # REGISTERS (interface specification)
 TICK_COUNT = 0x060
-STALE = 0x048
+SEARCH_WINDOW = 0x01C
+STORE_ERROR = 0x048
 IRQ_STATUS = 0x080
 COMMAND_RESTART = 0x1
 SLVERR = 2
@@ -467,32 +468,35 @@ async def register_access(dut):
             value = (other & 0xFF0000FF) | (value & 0x00FFFF00)
             await expect(address, value, f"path {path} store {entry} word {word:#x} strobe 0x9")
             written[address] = value
-        info = rng.randrange(1, 8) | STORE_INFO_STALE
+        info = rng.randrange(1, 16) | STORE_INFO_STALE
         address = store_address(path, entry, STORE_INFO)
         if await registers.write(address, info) != 0:
             errors.append(f"path {path} store {entry} INFO: write refused")
-        await expect(address, info & 0x7, f"path {path} store {entry} INFO, stale written as 1")
-        written[address] = info & 0x7
+        await expect(address, info & 0xF, f"path {path} store {entry} INFO, stale written as 1")
+        written[address] = info & 0xF
         response = await registers.write_strobed(store_address(path, entry, STORE_STAMP), 0xFFFFFFFF, 0xF)
         if response != SLVERR:
             errors.append(f"path {path} store {entry} STAMP: write answered {response}, expected SLVERR")
     for address, value in written.items():
         await expect(address, value, f"store word {address:#05x} after the other entries were written")
 
-    # stale: STALE of 4 ticks, then a rewrite clears it and STALE 0 keeps it clear
+    # stale: a window of 8 FCW and a drift error of 1 FCW per tick give a stale age of 5 ticks, then a
+    # rewrite clears stale and no error keeps it clear
     path, entry = entries[-1]
-    assert await registers.write(STALE, 4) == 0
+    assert await registers.write(SEARCH_WINDOW, 8) == 0
+    assert await registers.write(STORE_ERROR, 0xFFFF_0000) == 0
     await bench.wait_cycles(8 * bench.tick_cycles)
     info, _ = await registers.read(store_address(path, entry, STORE_INFO))
     if not info & STORE_INFO_STALE:
-        errors.append(f"path {path} store {entry} INFO {info:#x}: not stale 8 ticks after its write with STALE 4")
-    assert await registers.write(STALE, 0) == 0
+        errors.append(f"path {path} store {entry} INFO {info:#x}: not stale 8 ticks after a stale age of 5 ticks")
+    assert await registers.write(STORE_ERROR, 0) == 0
     await registers.write(store_address(path, entry, STORE_FCW), 0x1234)
     await bench.wait_cycles(8 * bench.tick_cycles)
     info, _ = await registers.read(store_address(path, entry, STORE_INFO))
     if info & STORE_INFO_STALE:
-        errors.append(f"path {path} store {entry} INFO {info:#x}: stale after a rewrite with STALE 0")
-    assert await registers.write(STALE, snapshot[STALE]) == 0
+        errors.append(f"path {path} store {entry} INFO {info:#x}: stale after a rewrite with no error")
+    for register in (SEARCH_WINDOW, STORE_ERROR):
+        assert await registers.write(register, snapshot[register]) == 0
 
     # read-only registers of the diversity map refuse writes and keep their values
     for register in table:

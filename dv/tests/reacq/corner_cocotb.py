@@ -243,8 +243,8 @@ async def return_mid_payload(dut):
 # WARM RETURN INTO 8PSK
 @cocotb.test()
 async def warm_return_8psk_stored_order(dut):
-    """8PSK traffic at Es/N0 14 dB, M_acq = 4: the entry holds order 8PSK before the blockage, and the
-    warm return with that order locks within 256 symbols."""
+    """8PSK traffic at Es/N0 14 dB, M_acq = 4: the entry's order set holds 8PSK before the blockage, and
+    the warm return with that order locks within 256 symbols."""
     seed = SEED + 44
     gap = Gap(0.1)
     stream = build_stream(seed, PSK8, 0.20, [gap], esn0_db=14.0, warm_up_symbols=WARM_UP, learn_symbols=1200, after_symbols=1600)
@@ -254,9 +254,9 @@ async def warm_return_8psk_stored_order(dut):
     async def check_order(registers):
         for path in blocked_paths(gap):
             info, _ = await registers.read(store_address(path, 0, 3))
-            if info & 1 != 1 or info >> 1 & 3 != PSK8:
-                errors.append(f"path {path}: STORE_INFO {info:#x} before the return, expected valid with order "
-                              "8PSK (2)")
+            if info & 1 != 1 or not info >> 3 & 1:
+                errors.append(f"path {path}: STORE_INFO {info:#x} before the return, expected valid with 8PSK "
+                              "in the order set (bit 3)")
 
     errors += await pass_gap(dut, bench, registers, stream, gap, before_return=check_order)
     errors += lock_errors(gap)

@@ -35,7 +35,6 @@ BLOCK_THRESHOLD = 0x010
 SEARCH = 0x018
 SEARCH_WINDOW = 0x01C
 GAP = 0x044
-STALE = 0x048
 STORE = 0x058
 TICK_COUNT = 0x060
 PHASE_GAP = 0x068
@@ -65,7 +64,7 @@ def signed32(value):
 # One tick is one microsecond everywhere. In traffic a tick goes with every 4 x rate_msym-th
 # sample, so the drift per symbol is the channel's own at the run's symbol rate even when the
 # samples are driven back to back. Inside a gap the samples stop and the gap's ticks are driven
-# one per cycle, so a 2 s blockage costs 2,000,000 cycles. GAP, STALE, RETRY and TRIAL_DELAY keep
+# one per cycle, so a 2 s blockage costs 2,000,000 cycles. GAP, STORE_ERROR, RETRY and TRIAL_DELAY keep
 # their reset values.
 SAMPLES_PER_SYMBOL = 4
 TICK_CYCLES_IDLE = 400  # one tick per microsecond at 400 MHz, once the samples have run out
@@ -404,7 +403,7 @@ def following_symbols(rate_msym, modulation, store=STORE_RESET):
     """Traffic after the burst of each return, so that the store writes its entry again before the
     next gap: the UW and header that open trust, one update interval, and a margin of two of the
     longest bursts in case the first UWs after the return are missed. With less, the entry ages
-    over two gaps and the stale limit turns the 2 s return cold."""
+    over two gaps, and the prediction's error bound grows with it."""
     longest = max(BURST_OVERHEAD + tx.payload_symbol_count(burst_code(modulation, index).payload_bytes, modulation)
                   for index in range(8))
     return BURST_OVERHEAD + update_ticks(store) * rate_msym + 2 * longest

@@ -16,6 +16,10 @@ PREDICT_LIMIT_CYCLES = 40
 UPDATE_CYCLES = 6  # from an update's tick to the first tick that can start the next (acquisition notes)
 SETTLE_CYCLES = 6  # between operations, so that their order is the one the bench applied
 TICK_HOLD_CYCLES = 40  # a tick count is held at least this long, as a 400 MHz clock sees a 1 us tick
+# The stale age is computed by a divider of 48 steps, which starts one cycle after a register change
+# is seen and ends at most LIMIT_CYCLES later; a change during a run waits for it first.
+LIMIT_CYCLES = 56
+ERROR_FIELDS = ("window", "freq_error", "drift_error")
 
 
 def signed(value, bits=32):
@@ -44,7 +48,7 @@ class StoreBench:
         self.cycle = 0
         self.errors = []
         self.confirm_mod = 0
-        self.done_events = []  # (cycle, hit, fcw, order)
+        self.done_events = []  # (cycle, hit, fcw, orders, rate, bound)
         self.saturate_pulses = 0
         self.unknown_saturate = 0
 
@@ -73,21 +77,23 @@ class StoreBench:
         self.model = sm.OffsetStore(self.model.config, self.model.rounding)
         self.model.drive(carrier=self.carrier, **self.levels())
         self.saturate_pulses = 0
-        await self.cycles(2)
+        await self.cycles(LIMIT_CYCLES)
 
     def drive_config(self):
         config = self.model.config
         fields = dict(enable=1, rolloff=2, carrier_select=self.select, short_gap_ticks=100, retry_ticks=20000,
-                      stale_ticks=config.stale_ticks,
+                      warm_window=config.window, store_freq_error=config.freq_error,
+                      store_drift_error=config.drift_error,
                       store_update_log2=config.update_log2, store_alpha_shift=config.alpha_shift,
                       store_beta_shift=config.beta_shift)
         self.dut.cfg_i.value = self.cfg_layout.pack(fields)
 
     async def set_config(self, **fields):
+        """New configuration. A change of the window or the errors waits for the stale age to follow."""
         self.model.update_stale(self.now)
         self.model.config = replace(self.model.config, **fields)
         self.drive_config()
-        await self.cycles(SETTLE_CYCLES)
+        await self.cycles(2 * LIMIT_CYCLES if set(fields) & set(ERROR_FIELDS) else SETTLE_CYCLES)
         self.model.update_stale(self.now)
 
     async def cycles(self, count):
@@ -119,8 +125,9 @@ class StoreBench:
                     self.error(f"cycle {self.cycle}: predict done with no request")
                 self.done_events.append((self.cycle, int(dut.store_acq_hit_o.value),
                                          dut.store_acq_fcw_o.value.to_signed(),
-                                         int(dut.store_acq_order_o.value),
-                                         dut.store_acq_rate_o.value.to_signed()))
+                                         int(dut.store_acq_orders_o.value),
+                                         dut.store_acq_rate_o.value.to_signed(),
+                                         int(dut.store_acq_bound_o.value)))
                 requested = None
 
     def error(self, text):
@@ -294,8 +301,9 @@ class StoreBench:
         self.model.confirm(carrier, modulation)
         await self.cycles(SETTLE_CYCLES)
 
-    async def predict(self, carrier, what=""):
-        """Request, wait for done within the limit, compare hit, FCW and order with the model."""
+    async def predict(self, carrier, what="", limit=PREDICT_LIMIT_CYCLES):
+        """Request, wait for done within the limit, compare hit, FCW, order set, rate and error bound
+        with the model. Returns (hit, fcw, orders, bound)."""
         dut = self.dut
         if carrier != self.carrier:
             await self.set_inputs(carrier=carrier)
@@ -304,23 +312,23 @@ class StoreBench:
         dut.acq_store_predict_i.value = 1
         await self.cycles(1)
         dut.acq_store_predict_i.value = 0
-        while len(self.done_events) == count and self.cycle - start <= PREDICT_LIMIT_CYCLES + 1:
+        while len(self.done_events) == count and self.cycle - start <= limit + 1:
             await self.cycles(1)
         expected = self.model.predict(carrier, self.now)
         if len(self.done_events) == count:
-            self.error(f"{what}: no predict done within {PREDICT_LIMIT_CYCLES} cycles")
+            self.error(f"{what}: no predict done within {limit} cycles")
             return None
-        cycle, hit, fcw, order, rate = self.done_events[-1]
+        cycle, hit, fcw, orders, rate, bound = self.done_events[-1]
         latency = cycle - start
-        if latency > PREDICT_LIMIT_CYCLES:
-            self.error(f"{what}: predict done {latency} cycles after the request, limit {PREDICT_LIMIT_CYCLES}")
-        observed = (hit, fcw, order)
-        wanted = (int(expected.hit), expected.fcw, expected.order)
+        if latency > limit:
+            self.error(f"{what}: predict done {latency} cycles after the request, limit {limit}")
+        observed = (hit, fcw, orders, bound)
+        wanted = (int(expected.hit), expected.fcw, expected.orders, expected.bound)
         if rate != expected.rate:
             self.error(f"{what}: predict entry {carrier}: rate {rate}, model {expected.rate}")
         if observed != wanted:
-            self.error(f"{what}: predict entry {carrier} at tick {self.now} (age {expected.age}): hit, fcw, order "
-                       f"{observed}, model {wanted}")
+            self.error(f"{what}: predict entry {carrier} at tick {self.now} (age {expected.age}): hit, fcw, orders, "
+                       f"bound {observed}, model {wanted}")
         await self.cycles(SETTLE_CYCLES)
         return observed
 
@@ -337,10 +345,10 @@ class StoreBench:
         if settle:
             await self.cycles(SETTLE_CYCLES)
 
-    async def preload(self, entry, fcw, drift, valid=True, order=0):
+    async def preload(self, entry, fcw, drift, valid=True, orders=1):
         await self.write(entry, sm.WORD_FCW, fcw)
         await self.write(entry, sm.WORD_DRIFT, drift)
-        await self.write(entry, sm.WORD_INFO, int(valid) | order << 1)
+        await self.write(entry, sm.WORD_INFO, int(valid) | orders << sm.INFO_ORDERS_SHIFT)
 
     async def read_word(self, entry, word):
         """One read: raddr before an edge, the word after it."""

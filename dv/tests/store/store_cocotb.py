@@ -6,9 +6,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from model.bglmodel import store as sm
-from store_bench import CLOCK_NS, SETTLE_CYCLES, StoreBench, signed
+from store_bench import CLOCK_NS, LIMIT_CYCLES, PREDICT_LIMIT_CYCLES, SETTLE_CYCLES, StoreBench, signed
 
 BPSK, QPSK, PSK8 = 0, 1, 2
+SET_BPSK, SET_QPSK, SET_8PSK = 1, 2, 4  # bits of the order set
+
+# The bound never reaches half the window, so an entry turns stale only at the largest age.
+NEVER_STALE = dict(freq_error=0, drift_error=0)
 
 # the tracker's shifts round toward minus infinity (acquisition specification, offset store writes)
 ROUNDING = "floor"
@@ -31,7 +35,7 @@ async def store_reset_values(dut):
     if observed is not None and observed[0]:
         bench.error("hit on an entry never written")
     for entry in range(0, 16, 3):
-        await bench.preload(entry, 0x1000 * entry + 7, -3 * entry, order=PSK8)
+        await bench.preload(entry, 0x1000 * entry + 7, -3 * entry, orders=SET_8PSK)
     await bench.confirm(1, QPSK, 0x0ABC_DEF0, track=False)
     await bench.tick(step=77)
     await bench.check_all("before the second reset")
@@ -47,7 +51,7 @@ async def store_learning(dut):
     update against the model, and the learned drift and the prediction after a 2,000,000-tick gap
     against the channel."""
     rng = random.Random(3)
-    bench = await open_bench(dut, update_log2=4, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=4, alpha_shift=1, beta_shift=2, **NEVER_STALE)
     start, rate, carrier = 0x0123_4567, 37.3, 6
     bench.now = 1000
     bench.dut.tick_count_i.value = bench.now
@@ -83,7 +87,7 @@ async def store_default_interval(dut):
     """The reset STORE value (U = 10, alpha 1, beta 7): a re-anchor and two steps of 1,024 ticks."""
     config = sm.Config()
     bench = await open_bench(dut, update_log2=config.update_log2, alpha_shift=config.alpha_shift,
-                             beta_shift=config.beta_shift, stale_ticks=0)
+                             beta_shift=config.beta_shift, **NEVER_STALE)
     await bench.confirm(0, BPSK, track=False)
     await bench.set_inputs(total=-0x0200_0000, track=True)
     kinds = []
@@ -101,11 +105,11 @@ async def store_default_interval(dut):
 @cocotb.test()
 async def store_extrapolation(dut):
     """Preloaded entries predicted at ages from 0 to 2,000,000 ticks, positive and negative drift."""
-    bench = await open_bench(dut, stale_ticks=0)
+    bench = await open_bench(dut, **NEVER_STALE)
     entries = [(0, 0x0100_0000, 1_234_567), (1, -0x0300_0000, -654_321), (2, 0x7000_0000, 65_536),
                (3, 0, -1), (4, -5, 3)]
     for entry, fcw, drift in entries:
-        await bench.preload(entry, fcw, drift, order=entry % 3)
+        await bench.preload(entry, fcw, drift, orders=1 << entry % 3)
     for step in (0, 1, 15, 1000, 65_535, 250_000, 1_683_897):
         if step:
             await bench.tick(step=step)
@@ -114,71 +118,250 @@ async def store_extrapolation(dut):
     bench.finish()
 
 
+# ERROR BOUND AND STALE AGE
+# cycles from a register change, with no run in flight, to the stale flag read through the window:
+# 51 to the new stale age, one to the flag and one to the read data
+ONE_RUN_CYCLES = 53
+TWO_RUN_CYCLES = 103  # a change in the cycle after a run starts
+# (window, frequency error, drift error) and the stale age they give: an exact quotient, the
+# reset values (rounded up), an odd window with a remainder, and the bound at 2^31
+LIMIT_CASES = [(2000, 500, 0x8000, 1000), (0x0080_0000, 38_400, 38_339, 7_104_028),
+               (2 * 1777 + 1, 1000, 12_345, 4125), (0xFFFF_FFFF, 0xFFFF, 0xFFFF, 2_147_450_880)]
+
+
+async def expect_hit(bench, entry, hit, what, **args):
+    observed = await bench.predict(entry, what, **args)
+    if observed is not None and observed[0] != int(hit):
+        bench.error(f"{what}: hit {observed[0]}, expected {int(hit)}")
+    return observed
+
+
 @cocotb.test()
-async def store_age_saturation(dut):
-    """STALE of 1,000 ticks: hit up to age 999, stale from 1,000, the age held at 1,000 in the
-    prediction, still stale when the 32-bit tick difference wraps to a small value, and fresh again
-    after a write. STALE at 0 makes nothing stale."""
-    bench = await open_bench(dut, stale_ticks=1000)
-    await bench.preload(9, 0x0400_0000, 200_000, order=QPSK)
-    await bench.tick(step=999)
-    observed = await bench.predict(9, "age 999")
-    if observed is not None and not observed[0]:
-        bench.error("no hit at age 999 with STALE 1,000")
-    await bench.check_all("age 999")
-    await bench.tick(step=1)
-    observed = await bench.predict(9, "age 1,000")
-    if observed is not None and observed[0]:
-        bench.error("hit at age 1,000 with STALE 1,000")
-    await bench.check_all("age 1,000")
-    await bench.tick(step=4000)
-    await bench.predict(9, "age 5,000, saturated")
+async def store_stale_boundary(dut):
+    """For each case the stale age of the model is checked against the figure worked out by hand, and
+    an entry is predicted one tick below it (hit, bound below half the window, not stale in INFO)
+    and at it (miss, bound at half the window, stale), then far past it with the age held at the
+    stale age, and fresh again after an FCW write."""
+    bench = await open_bench(dut)
+    for window, freq_error, drift_error, stale_age in LIMIT_CASES:
+        what = f"window {window:#x}, errors {freq_error} FCW and {drift_error / 2**16:.4f} FCW per tick"
+        await bench.set_config(window=window, freq_error=freq_error, drift_error=drift_error)
+        if bench.model.stale_age() != stale_age:
+            bench.error(f"{what}: model stale age {bench.model.stale_age()}, worked out {stale_age}")
+        half = window >> 1
+        await bench.preload(9, 0x0400_0000, 200_000, orders=SET_QPSK)
+        await bench.tick(step=stale_age - 1)
+        observed = await expect_hit(bench, 9, True, f"{what}, age {stale_age - 1}")
+        if observed is not None and not observed[3] < half:
+            bench.error(f"{what}: bound {observed[3]} one tick below the stale age, half window {half}")
+        await bench.check_all(f"{what}, one tick below the stale age")
+        await bench.tick()
+        observed = await expect_hit(bench, 9, False, f"{what}, age {stale_age}")
+        if observed is not None and observed[3] < half:
+            bench.error(f"{what}: bound {observed[3]} at the stale age, half window {half}")
+        await bench.check_all(f"{what}, at the stale age")
+        await bench.tick(step=123_457)
+        await expect_hit(bench, 9, False, f"{what}, past the stale age")
+        await bench.write(9, sm.WORD_FCW, 0x0500_0000)
+        await expect_hit(bench, 9, True, f"{what}, after an FCW write")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_stale_wrap(dut):
+    """Stale holds when the 32-bit tick difference wraps to a small value, until a DRIFT write. With
+    no drift error the bound never reaches half the window, and the entry turns stale at the largest
+    age instead, so a wrapped age never looks fresh. With the frequency error at half the window
+    every entry is stale at once."""
+    bench = await open_bench(dut, window=2000, freq_error=500, drift_error=0x8000)
+    await bench.preload(9, 0x0400_0000, 200_000, orders=SET_QPSK)
+    await bench.tick(step=5000)
+    await expect_hit(bench, 9, False, "age 5,000, stale age 1,000")
     await bench.tick(step=(1 << 32) - 5000 + 20)
-    observed = await bench.predict(9, "tick difference wrapped to 20")
-    if observed is not None and observed[0]:
-        bench.error("an entry whose tick difference wrapped to 20 looks fresh")
+    await expect_hit(bench, 9, False, "tick difference wrapped to 20")
     await bench.check_all("wrapped age")
     await bench.write(9, sm.WORD_DRIFT, 100_000, strobe=0x3)
     await bench.check_all("after a DRIFT write")
     await bench.tick(step=500)
-    observed = await bench.predict(9, "age 500 after the write")
-    if observed is not None and not observed[0]:
-        bench.error("no hit 500 ticks after a DRIFT write")
-    await bench.set_config(stale_ticks=0)
-    await bench.tick(step=3_000_000)
-    observed = await bench.predict(9, "STALE 0, age 3,000,500")
-    if observed is not None and not observed[0]:
-        bench.error("stale with STALE at 0")
-    info = await bench.read_word(9, sm.WORD_INFO)
-    if info != bench.model.register_read(9 << 2 | sm.WORD_INFO):
-        bench.error(f"STALE 0: entry 9 INFO reads {info:#x}")
+    await expect_hit(bench, 9, True, "age 500 after the write")
+
+    await bench.set_config(freq_error=1000, drift_error=0, window=0x0080_0000)
+    await bench.write(9, sm.WORD_FCW, -0x0400_0000)
+    await bench.tick(step=(1 << 32) - 2)
+    await expect_hit(bench, 9, True, "no drift error, age 2^32 - 2")
+    await bench.tick()
+    await expect_hit(bench, 9, False, "no drift error, age 2^32 - 1")
+    await bench.tick(step=5)
+    await expect_hit(bench, 9, False, "no drift error, tick difference wrapped to 4")
+    await bench.check_all("no drift error, wrapped age")
+
+    await bench.write(9, sm.WORD_FCW, 0x0100_0000)
+    await bench.set_config(window=2000, freq_error=1000, drift_error=0x8000)
+    await expect_hit(bench, 9, False, "frequency error at half the window, age 0")
+    await bench.check_all("frequency error at half the window")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_error_bound(dut):
+    """The bound of each prediction against the model's fe + (de * age) >> 16 at ages from 0 to past
+    the stale age, at the reset values and near the largest values, and the two cases of the
+    acquisition notes at the reset values: two 1.5 s gaps 20 ms apart and the 2 s longest gap, both
+    warm at 1 Msym/s with one tick per symbol."""
+    bench = await open_bench(dut)
+    entries = [(0, 0x0100_0000, 1_234_567), (1, -0x0300_0000, -654_321), (2, 0x7000_0000, 65_536)]
+    for entry, fcw, drift in entries:
+        await bench.preload(entry, fcw, drift, orders=1 << entry)
+    for step in (0, 1, 15, 1000, 65_535, 250_000, 1_683_897, 5_000_000, 2_000_000):
+        if step:
+            await bench.tick(step=step)
+        for entry, _, _ in entries:
+            await bench.predict(entry, f"entry {entry} at tick {bench.now}")
+
+    await bench.set_config(window=0xFFFF_FFFF, freq_error=0xFFFF, drift_error=0xFFFF)
+    await bench.preload(3, 0x0100_0000, 3, orders=SET_8PSK)
+    for step in (1, 1 << 20, 1 << 30, (1 << 31) - (1 << 30) - (1 << 20) - 40_000):
+        await bench.tick(step=step)
+        await bench.predict(3, f"entry 3 at age {bench.model.age(bench.model.entries[3], bench.now)}")
+
+    await bench.set_config(window=0x0080_0000, freq_error=38_400, drift_error=38_339)
+    await bench.preload(4, 0x0123_4567, 12 << 16, orders=SET_QPSK)
+    gaps = [(1_500_000, "first 1.5 s gap"), (20_000, "20 ms after it"), (1_500_000, "second 1.5 s gap")]
+    for step, what in gaps:
+        await bench.tick(step=step)
+        observed = await expect_hit(bench, 4, True, f"{what}, age {bench.now - bench.model.entries[4].stamp}")
+        if observed is not None:
+            dut._log.info("%s: bound %d FCW, half window %d", what, observed[3], 0x0080_0000 >> 1)
+    await bench.write(4, sm.WORD_FCW, 0x0123_4567)
+    await bench.tick(step=2_000_000)
+    observed = await expect_hit(bench, 4, True, "2 s gap")
+    if observed is not None:
+        dut._log.info("2 s gap: bound %d FCW", observed[3])
+    bench.finish()
+
+
+@cocotb.test()
+async def store_error_change(dut):
+    """A prediction requested in the first cycles after reset waits for the first stale age and is
+    then right. A smaller window written later turns an entry stale once the new stale age is
+    computed, and a larger one leaves it stale until it is written."""
+    bench = await open_bench(dut)
+    dut._log.info("prediction right after reset")
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await bench.cycles(4)
+    dut.rst_ni.value = 1
+    bench.model = sm.OffsetStore(bench.model.config, bench.model.rounding)
+    bench.model.drive(carrier=bench.carrier, **bench.levels())
+    await bench.write(2, sm.WORD_INFO, 1 | SET_QPSK << 1, settle=False)
+    await expect_hit(bench, 2, True, "valid entry right after reset", limit=PREDICT_LIMIT_CYCLES + LIMIT_CYCLES)
+
+    await bench.preload(5, 0x0200_0000, 1 << 16, orders=SET_BPSK)
+    await bench.tick(step=600)
+    await expect_hit(bench, 5, True, "age 600 at the reset values")
+    await bench.set_config(window=2000, freq_error=500, drift_error=0x8000)
+    await bench.check_all("stale age 1,000 at age 600")
+    # one run of the divider from the change, with no run in flight, read through the window
+    bench.model.config = replace(bench.model.config, window=1000)
+    bench.drive_config()
+    start = bench.cycle
+    while not await bench.read_word(5, sm.WORD_INFO) & sm.INFO_STALE and bench.cycle - start < 2 * LIMIT_CYCLES:
+        pass
+    dut._log.info("stale shown %d cycles after the window write", bench.cycle - start)
+    if bench.cycle - start > ONE_RUN_CYCLES:
+        bench.error(f"stale shown {bench.cycle - start} cycles after the window write, limit {ONE_RUN_CYCLES}")
+    await bench.set_config(window=1000)
+    await bench.check_all("stale age 0 at age 600")
+    await expect_hit(bench, 5, False, "window 1,000")
+    await bench.set_config(window=0x0080_0000)
+    await expect_hit(bench, 5, False, "larger window, still stale")
+    await bench.write(5, sm.WORD_DRIFT, 2 << 16)
+    await expect_hit(bench, 5, True, "written again")
+
+    # a change while a run is in flight waits for the run, then takes one of its own
+    bench.model.config = replace(bench.model.config, window=0x0040_0000)
+    bench.drive_config()
+    await bench.cycles(5)
+    bench.model.config = replace(bench.model.config, window=1000)
+    bench.drive_config()
+    start = bench.cycle
+    while not await bench.read_word(5, sm.WORD_INFO) & sm.INFO_STALE and bench.cycle - start < 3 * LIMIT_CYCLES:
+        pass
+    dut._log.info("stale shown %d cycles after a window write during a run", bench.cycle - start)
+    if bench.cycle - start > TWO_RUN_CYCLES:
+        bench.error(f"stale shown {bench.cycle - start} cycles after a window write during a run, limit "
+                    f"{TWO_RUN_CYCLES}")
+    await bench.cycles(2 * LIMIT_CYCLES)
+    await bench.check_all("after two window writes")
     bench.finish()
 
 
 # CONFIRM RULES
 @cocotb.test()
 async def store_confirm_rules(dut):
-    """A confirm raises the order of a valid entry and writes nothing else, tracking or not: no
-    frequency, drift, stamp or rate, and an invalid entry stays invalid."""
-    bench = await open_bench(dut, stale_ticks=0)
+    """A confirm adds its modulation to the order set of the entry, valid or not, and writes nothing
+    else, tracking or not: no frequency, drift, stamp or rate, and an invalid entry stays invalid."""
+    bench = await open_bench(dut, **NEVER_STALE)
     await bench.tick(step=10)
     await bench.confirm(2, QPSK, 0x0111_1111, track=False)
     await bench.check_all("confirm of an invalid entry")
     await bench.write(2, sm.WORD_DRIFT, 4321)
     await bench.tick(step=5)
     await bench.confirm(2, BPSK, 0x0222_2222)
-    await bench.check_all("confirm of a valid entry, lower order")
+    await bench.check_all("confirm of a valid entry, BPSK")
     await bench.set_inputs(track=True)
     await bench.confirm(2, PSK8, 0x0333_3333)
-    await bench.check_all("confirm while tracking, higher order")
+    await bench.check_all("confirm while tracking, 8PSK")
     await bench.confirm(2, BPSK, 0x0444_4444)
-    await bench.check_all("confirm while tracking, lower order")
+    await bench.check_all("confirm while tracking, BPSK again")
     await bench.set_inputs(track=False)
     await bench.write(7, sm.WORD_DRIFT, -999)
-    await bench.write(7, sm.WORD_INFO, PSK8 << 1)
+    await bench.write(7, sm.WORD_INFO, SET_8PSK << 1)
     await bench.tick()
     await bench.confirm(7, BPSK, -0x0555_5555)
     await bench.check_all("confirm of an invalidated entry with a drift")
+    bench.finish()
+
+
+@cocotb.test()
+async def store_order_set(dut):
+    """The order set gathers the modulation of every confirm and of every tracking write, a re-anchor
+    keeps it, an INFO write replaces it with bits 3:1, the reserved code counts as 8PSK, and each
+    prediction gives the set of its entry."""
+    bench = await open_bench(dut, update_log2=2, **NEVER_STALE)
+    await bench.preload(2, 0x0100_0000, 0, orders=SET_BPSK)
+    for modulation, label in ((QPSK, "QPSK"), (PSK8, "8PSK"), (BPSK, "BPSK again")):
+        await bench.confirm(2, modulation)
+        await bench.check_all(f"entry 2 after a {label} confirm")
+    await bench.predict(2, "entry 2 with all three orders")
+    await bench.write(2, sm.WORD_INFO, 1 | (SET_QPSK | SET_8PSK) << 1)
+    await bench.predict(2, "entry 2 after an INFO write of QPSK and 8PSK")
+    await bench.write(2, sm.WORD_INFO, 1)
+    await bench.predict(2, "entry 2 with an empty set")
+    await bench.confirm(2, 3)
+    await bench.check_all("entry 2 after a confirm of the reserved code")
+
+    # learning on an invalid entry: the re-anchor and the steps add the modulation of the last confirm
+    await trusted(bench, 6, 0x0300_0000)
+    for _ in range(4):
+        await bench.tick(hold=8)
+    await bench.check_all("entry 6 after its re-anchor")
+    await bench.confirm(6, BPSK)
+    for _ in range(4):
+        await bench.tick(hold=8)
+    await bench.check_all("entry 6 after a BPSK confirm and a step")
+    await bench.restart()
+    await bench.set_inputs(track=False)
+    await bench.confirm(6, PSK8)
+    await bench.set_inputs(track=True)
+    kinds = [await bench.tick(hold=8) for _ in range(4)]
+    if kinds[-1] != "anchor":
+        bench.error(f"writes {kinds} after a restart and a confirm, expected a re-anchor")
+    await bench.set_inputs(track=False)
+    await bench.check_all("entry 6 after the re-anchor")
+    observed = await bench.predict(6, "entry 6 after learning")
+    if observed is not None and observed[2] != SET_BPSK | SET_QPSK | SET_8PSK:
+        bench.error(f"entry 6 order set {observed[2]:#x} after QPSK, BPSK and 8PSK confirms")
     bench.finish()
 
 
@@ -188,7 +371,7 @@ async def store_register_access(dut):
     """Random words and byte strobes on every word of every entry: FCW and DRIFT take the strobed
     bytes and the stamp, STAMP ignores writes, INFO takes valid and order and ignores the rest."""
     rng = random.Random(11)
-    bench = await open_bench(dut, stale_ticks=50)
+    bench = await open_bench(dut, window=300, freq_error=100, drift_error=0xFFFF)
     for round_index in range(6):
         for _ in range(48):
             await bench.write(rng.randrange(16), rng.randrange(4), rng.getrandbits(32), rng.randrange(16),
@@ -266,18 +449,18 @@ def drive_write(dut, entry, word, value, strobe):
 
 @cocotb.test()
 async def store_register_meets_confirm(dut):
-    """A confirm (order raised to 8PSK) and a register write of INFO (order lowered to BPSK) or FCW
+    """A confirm (8PSK added to the set) and a register write of INFO (set to BPSK alone) or FCW
     (two bytes strobed), swept over the cycles around the confirm, on the same entry and on another
     one. Writes in different cycles both apply in their order, and in the same cycle the register
     write wins and the confirm's write is dropped."""
-    bench = await open_bench(dut, stale_ticks=0)
+    bench = await open_bench(dut, **NEVER_STALE)
     target, other = 3, 12
-    writes = ((sm.WORD_INFO, 1 | BPSK << 1, 0x1, "INFO"), (sm.WORD_FCW, 0x1234_5678, 0x5, "FCW"))
+    writes = ((sm.WORD_INFO, 1 | SET_BPSK << 1, 0x1, "INFO"), (sm.WORD_FCW, 0x1234_5678, 0x5, "FCW"))
     for word, value, strobe, label in writes:
         for register_entry in (target, other):
             for offset in range(-4, 7):
-                await bench.preload(target, 0x0100_0000, 777, order=QPSK)
-                await bench.preload(other, -0x0100_0000, -777, order=BPSK)
+                await bench.preload(target, 0x0100_0000, 777, orders=SET_QPSK)
+                await bench.preload(other, -0x0100_0000, -777, orders=SET_BPSK)
                 await bench.set_inputs(carrier=target, track=False)
                 base = bench.model.snapshot()
                 now = bench.now
@@ -325,14 +508,14 @@ async def store_register_meets_update(dut):
     update computed from the entry before the write must never land after it: a write while the
     update is in flight drops the update (acquisition specification, five pipeline stages), and a
     write of the learned entry before the tick makes the update a re-anchor."""
-    bench = await open_bench(dut, update_log2=0, alpha_shift=1, beta_shift=1, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=0, alpha_shift=1, beta_shift=1, **NEVER_STALE)
     anchored_at, measured, value, strobe = 0x0200_0040, 0x0200_0440, 0x00AA_55CC, 0x3
     target, other = 5, 10
     for register_entry in (target, other):
         async def prepare(register_entry=register_entry):
             await bench.set_inputs(track=False)
-            await bench.preload(target, 0x0200_0000, 5000, order=QPSK)
-            await bench.preload(other, 0x0300_0000, -5000, order=QPSK)
+            await bench.preload(target, 0x0200_0000, 5000, orders=SET_QPSK)
+            await bench.preload(other, 0x0300_0000, -5000, orders=SET_QPSK)
             await bench.set_inputs(carrier=target, total=anchored_at)
             await bench.confirm(target, QPSK)
             await bench.set_inputs(track=True)
@@ -388,8 +571,10 @@ async def random_sequence(dut, seed, operations=900):
     a ramp with noise. Values stay where no sum of the tracker overflows, which the specification
     leaves open."""
     rng = random.Random(seed)
+    errors = rng.choice((NEVER_STALE, dict(window=2800, freq_error=1000, drift_error=0xFFFF),
+                         dict(window=16_000, freq_error=3000, drift_error=0xFFFF)))
     bench = await open_bench(dut, update_log2=rng.randrange(1, 4), alpha_shift=rng.randrange(4),
-                             beta_shift=rng.randrange(2, 5), stale_ticks=rng.choice((0, 400, 5000)))
+                             beta_shift=rng.randrange(2, 5), **errors)
     bench.now = rng.choice((0, 123_456, (1 << 32) - 3000))
     dut.tick_count_i.value = bench.now
     bench.model.update_stale(bench.now)
@@ -437,7 +622,7 @@ async def random_sequence(dut, seed, operations=900):
             elif word == sm.WORD_DRIFT:
                 data = rng.randrange(-1 << 20, 1 << 20)
             else:
-                data = rng.getrandbits(32) & ~0x6 | rng.randrange(3) << 1
+                data = rng.getrandbits(32) & ~0xE | rng.randrange(8) << 1
                 strobe = rng.randrange(1, 16)
             if word in (sm.WORD_FCW, sm.WORD_DRIFT) and rng.random() < 0.3:
                 # a partial write of the low bytes only, so the value stays near the ramp
@@ -447,10 +632,9 @@ async def random_sequence(dut, seed, operations=900):
                 data = (old & ~mask) | (data & mask)
             await bench.write(entry, word, data, strobe)
         elif choice < 0.93 and not bench.track:
-            # STALE stays, because the specification leaves open whether a stale entry stays stale
-            # when STALE is set to 0
             await bench.set_config(update_log2=rng.randrange(1, 4), alpha_shift=rng.randrange(4),
-                                   beta_shift=rng.randrange(2, 5))
+                                   beta_shift=rng.randrange(2, 5), freq_error=rng.randrange(900, 1100),
+                                   drift_error=rng.choice((0, 0x8000, 0xFFFF)))
         else:
             await bench.check_all(f"operation {index}")
         if len(bench.errors) > 20:
@@ -482,7 +666,7 @@ async def store_timing_rate(dut):
     trusted interval takes the rate present at its tick, a rate seen only while untrusted is never
     stored, the rate is read in STORE_INFO[31:12] and given with the prediction, and a register
     write leaves it alone."""
-    bench = await open_bench(dut, update_log2=2, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=2, **NEVER_STALE)
     await bench.set_inputs(rate=-13421)
     await bench.confirm(3, QPSK)
     await bench.set_inputs(rate=9000)
@@ -542,8 +726,8 @@ async def ticks_without_write(bench, count, what):
 async def store_trust_interval(dut):
     """Writes come only after a whole interval of trust: none before a confirm, none when trust
     falls one tick short of the interval, and the interval restarts when trust returns."""
-    bench = await open_bench(dut, update_log2=3, stale_ticks=0)
-    await bench.preload(4, 0x0100_0000, 3000, order=QPSK)
+    bench = await open_bench(dut, update_log2=3, **NEVER_STALE)
+    await bench.preload(4, 0x0100_0000, 3000, orders=SET_QPSK)
     await bench.set_inputs(carrier=4, total=0x0100_0100, track=True)
     await ticks_without_write(bench, 20, "tracking with no confirm")
 
@@ -572,9 +756,9 @@ async def store_trust_withdrawal(dut):
     """Each way of withdrawing trust stops the writes until the next confirm, and the write after it
     re-anchors: a lock lost by either loop, a tracking gear dropped by either loop, CTRL carrier
     select moved away and back, a new entry index, a restart pulse and the end of tracking."""
-    bench = await open_bench(dut, update_log2=2, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=2, alpha_shift=1, beta_shift=2, **NEVER_STALE)
     carrier, total = 9, 0x0100_0000
-    await bench.preload(carrier, total, 50 << 16, order=QPSK)
+    await bench.preload(carrier, total, 50 << 16, orders=SET_QPSK)
     ways = [
         ("timing lock lost", dict(loops=(True, False, True, True))),
         ("carrier lock lost", dict(loops=(True, True, True, False))),
@@ -617,7 +801,7 @@ async def store_gap_reanchor(dut):
     residual built up over the gap is not read as one interval; an alpha-beta step over the gap would
     have moved the drift by the whole move."""
     rng = random.Random(5)
-    bench = await open_bench(dut, update_log2=4, alpha_shift=1, beta_shift=3, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=4, alpha_shift=1, beta_shift=3, **NEVER_STALE)
     drift, carrier = 1200.0, 11
     start = 0x0040_0000
     bench.now = 5000
@@ -663,7 +847,7 @@ async def store_gap_reanchor(dut):
 async def store_anchor_after_register_write(dut):
     """A register write of the learned entry while trusted makes the next write a re-anchor that keeps
     the written drift; a write of another entry does not."""
-    bench = await open_bench(dut, update_log2=2, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=2, **NEVER_STALE)
     await trusted(bench, 6, 0x0500_0000)
     kinds = [await bench.tick(hold=8) for _ in range(8)]
     await bench.write(6, sm.WORD_DRIFT, 123_456)
@@ -681,12 +865,12 @@ async def store_anchor_after_register_write(dut):
 async def store_drift_saturation(dut):
     """Alpha-beta steps whose drift saturates at either limit raise saturate_o[0] once each, a
     re-anchor never does, and steps that do not saturate raise nothing."""
-    bench = await open_bench(dut, update_log2=0, alpha_shift=0, beta_shift=0, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=0, alpha_shift=0, beta_shift=0, **NEVER_STALE)
     cases = [(0x7FFF_0000, 0x4000_0000, "upper limit"), (-0x7FFF_0000, -0x4000_0000, "lower limit"),
              (1000, 5000, "no saturation")]
     for drift, jump, label in cases:
         await bench.set_inputs(track=False)
-        await bench.preload(1, 0, drift, order=QPSK)
+        await bench.preload(1, 0, drift, orders=SET_QPSK)
         await trusted(bench, 1, 0)
         if await bench.tick() != "anchor":
             bench.error(f"{label}: no re-anchor")
@@ -721,9 +905,9 @@ async def store_dense_ticks(dut):
     interval, not of a later cycle, and its stamp is the count after that tick. Every interval spans
     at least six cycles, so no update is skipped."""
     rng = random.Random(9)
-    bench = await open_bench(dut, update_log2=1, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=1, alpha_shift=1, beta_shift=2, **NEVER_STALE)
     carrier, total = 7, 0x0100_0000
-    await bench.preload(carrier, total, 40 << 16, order=QPSK)
+    await bench.preload(carrier, total, 40 << 16, orders=SET_QPSK)
     for spacing, update_log2 in ((1, 3), (2, 2), (3, 1), (4, 1)):
         await bench.set_inputs(track=False)
         await bench.set_config(update_log2=update_log2)
@@ -748,9 +932,9 @@ async def store_skipped_interval(dut):
     2 cycles apart. An interval that ends while the update before it is in flight is skipped, and the
     write after it re-anchors, so a step never spans a skipped interval. With ticks 6 cycles apart
     and U = 0 none is skipped."""
-    bench = await open_bench(dut, update_log2=0, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=0, alpha_shift=1, beta_shift=2, **NEVER_STALE)
     carrier, total = 12, 0x0200_0000
-    await bench.preload(carrier, total, 12 << 16, order=QPSK)
+    await bench.preload(carrier, total, 12 << 16, orders=SET_QPSK)
     cases = [(0, 4, ["anchor", "skipped"] * 4), (0, 5, ["anchor", "skipped"] * 4),
              (1, 2, ["anchor", "skipped"] * 4), (0, 6, ["anchor"] + ["step"] * 7)]
     for update_log2, spacing, wanted in cases:
@@ -772,9 +956,9 @@ async def store_lock_at_interval_tick(dut):
     timing lock that falls in the cycle of that tick drops its update, and the write after the next
     confirm re-anchors. A lock that falls in the cycle after the tick leaves the update to land,
     with the frequency and stamp of the tick."""
-    bench = await open_bench(dut, update_log2=2, alpha_shift=1, beta_shift=2, stale_ticks=0)
+    bench = await open_bench(dut, update_log2=2, alpha_shift=1, beta_shift=2, **NEVER_STALE)
     carrier, total = 3, -0x0080_0000
-    await bench.preload(carrier, total, -25 << 16, order=BPSK)
+    await bench.preload(carrier, total, -25 << 16, orders=SET_BPSK)
     cases = [(4, (True, True, True, False), "carrier lock"), (40, (True, False, True, True), "timing lock"),
              (4, (True, False, True, True), "timing lock"), (40, (True, True, True, False), "carrier lock")]
     for spacing, lost, name in cases:

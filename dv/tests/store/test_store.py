@@ -8,6 +8,7 @@ from bgl_sim import COVERAGE, COVERAGE_ARGS, ROOT, build, file_list, run
 
 HERE = Path(__file__).resolve().parent
 DESIGN = ROOT / "rtl" / "path" / "bgl_offset_store.sv"
+UNITS = [ROOT / "rtl" / "path" / name for name in ("bgl_seq_divider.sv", "bgl_store_limit.sv")]
 CHECKER = ROOT / "dv" / "sva" / "bgl_offset_store_sva.sv"
 COVER = ROOT / "dv" / "sva" / "bgl_store_cover.sv"
 
@@ -16,7 +17,11 @@ TESTS = [
     "store_learning",
     "store_default_interval",
     "store_extrapolation",
-    "store_age_saturation",
+    "store_stale_boundary",
+    "store_stale_wrap",
+    "store_error_bound",
+    "store_error_change",
+    "store_order_set",
     "store_confirm_rules",
     "store_register_access",
     "store_register_meets_confirm",
@@ -39,7 +44,7 @@ TESTS = [
 def sources():
     if not DESIGN.exists():
         pytest.fail(f"{DESIGN.relative_to(ROOT)} is missing")
-    return file_list("common.f") + [DESIGN] + ([CHECKER] if CHECKER.exists() else []) + [COVER]
+    return file_list("common.f") + UNITS + [DESIGN] + ([CHECKER] if CHECKER.exists() else []) + [COVER]
 
 
 @pytest.mark.parametrize("testcase", TESTS)

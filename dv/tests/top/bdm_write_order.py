@@ -7,7 +7,7 @@ from bdm_bench import Bench, RegisterAccess, register_map
 from bdm_cases import SEED
 
 # plain RW registers that act only on reacquisition, so writes here leave an idle block alone
-TARGETS = ("GAP", "STALE", "RETRY", "TRIAL_DELAY", "TRIAL_PERIOD")
+TARGETS = ("GAP", "STORE_ERROR", "RETRY", "TRIAL_DELAY", "TRIAL_PERIOD")
 TIMEOUT_US = 50
 
 
