@@ -99,8 +99,8 @@ First review
    * - R16
      - The tick age of an offset store entry wraps, so a very old entry looks fresh.
      - minor
-     - The age saturates at the stale limit.
-     - ``store`` store_age_saturation (a wrapped tick difference stays stale)
+     - The age saturates at the stale age, which is at most 2^32 - 1, and stale is sticky until the entry is written.
+     - ``store`` store_stale_wrap (a wrapped tick difference stays stale)
    * - R17
      - A dropped report lost its codeword counts.
      - minor

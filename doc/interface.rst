@@ -642,10 +642,12 @@ read-write register. Bits not listed read as zero and ignore writes.
        was tracking or settling resumes in that state with the gears it
        had, with no search or restart
    * - 0x048
-     - STALE
+     - STORE_ERROR
      - RW
-     - 0x00200B20
-     - [23:0] offset store entries older than this many ticks are stale
+     - 0x95C39600
+     - error of an offset store prediction: [15:0] frequency error fe in
+       FCW units, [31:16] drift error de in FCW units per tick times 2^16.
+       They set the error bound and the stale age (see the offset store window)
    * - 0x04C
      - RETRY
      - RW
@@ -1042,19 +1044,28 @@ answer SLVERR in the single-path build.
    * - 0xC
      - STORE_INFO
      - RW
-     - [0] valid, [2:1] highest modulation seen (as the header field),
-       [8] stale (read-only), [31:12] timing rate of the carrier, as
+     - [0] valid, [3:1] order set, the modulations that the carrier's
+       accepted headers carried ([1] BPSK, [2] QPSK, [3] 8PSK), [8] stale
+       (read-only), [31:12] timing rate of the carrier, as
        PATH_TIMING_RATE (read-only)
 
 Every word of the window resets to 0. A write to STORE_FCW or STORE_DRIFT
 changes the strobed bytes, sets STORE_STAMP to the present tick count and
-clears stale. A write to STORE_INFO sets valid and the order from the strobed
-bytes, and writing valid as 0 invalidates the entry. The timing rate of an
-entry is written by the path only, with each learning write below. An entry
-that software wrote and the path never learned keeps rate 0. An entry is
-stale once TICK_COUNT minus its stamp (modulo 2^32) has reached STALE, and it
-stays stale until it is written again. STALE at 0 makes no entry stale. The
-window of a path that the build does not have answers SLVERR.
+clears stale. A write to STORE_INFO with byte 0 strobed sets valid and the
+order set from bits 3:1, and writing valid as 0 invalidates the entry. The
+timing rate of an entry is written by the path only, with each learning write
+below. An entry that software wrote and the path never learned keeps rate 0.
+The window of a path that the build does not have answers SLVERR.
+
+The age of an entry is TICK_COUNT minus its stamp, modulo 2^32. Its error
+bound at age a is fe + floor(de * a / 2^16), with fe and de from STORE_ERROR.
+The stale age is the smallest age at which the bound reaches
+floor(SEARCH_WINDOW / 2), and 2^32 - 1 when no smaller age does (with de = 0,
+for example). It is 0 when fe alone reaches half the window. An entry is
+stale once its age has reached the stale age, and it stays stale until it is
+written again, so an entry whose age wraps never looks fresh. A write of
+SEARCH_WINDOW or STORE_ERROR that changes the stale age applies to it at most
+101 cycles later, and the stale age before the write holds until then.
 
 Offset store learning
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1093,11 +1104,13 @@ f_m is the derotator FCW plus the carrier loop integrator in the cycle of the
 tick that ends the interval (an FCW step that has not reached the loop yet is
 not counted). Both kinds of write take PATH_TIMING_RATE of that cycle into
 STORE_INFO[31:12], set STORE_STAMP to the count of that tick (the value
-TICK_COUNT holds from the cycle after it), clear stale and raise the order to
-the modulation of the last accepted header if that is higher. The write lands
+TICK_COUNT holds from the cycle after it), clear stale and add the
+modulation of the last accepted header to the order set. The write lands
 five cycles after the tick, and ticks that come in between change neither
-the stamp nor the values written. An accepted header also raises the order of
-a valid entry at once, and writes nothing else. A register write of the entry
+the stamp nor the values written. An accepted header also adds its
+modulation to the order set at once, valid entry or not, and writes nothing
+else. A reserved modulation code counts as 8PSK. Orders leave the set only
+with a write of STORE_INFO, and a re-anchor keeps the set. A register write of the entry
 while the path learns, or a write that drops an update (see Requests that
 meet), makes the next write a re-anchor. A step whose drift saturates is
 counted in PATH_SATURATIONS and sets PATH_SAT_MASK bit 36.
@@ -1116,13 +1129,13 @@ Only one write is in flight. An interval that ends fewer than six cycles after
 the tick of the write before it (possible only when 2^U ticks span fewer than
 six cycles) is not written, and the next write is a re-anchor.
 
-The reset values of STORE and STALE are derived in the acquisition notes
+The reset values of STORE and STORE_ERROR are derived in the acquisition notes
 (Offset store) from the carrier loop's noise, the longest gap of 2 s and the
-warm search window.
+warm search window. At the reset values the stale age is 7,104,028 ticks.
 
 At a return from a gap that does not resume, the path predicts the entry's
-frequency as fcw + ((drift * age) >>> 16), where the age is TICK_COUNT minus
-STORE_STAMP saturated at STALE. A valid entry that is not stale starts a warm
+frequency as fcw + ((drift * age) >>> 16), where the age is saturated at the
+stale age, and the error bound at that age. A valid entry that is not stale starts a warm
 search of +-SEARCH_WINDOW around the prediction, and the entry's timing rate
 is loaded into the timing tracker (PATH_TIMING_RATE). An invalid or stale
 entry starts a cold search. While the warm search runs, PATH_FCW holds the
@@ -1172,6 +1185,8 @@ changes behaviour is:
   prediction (see Offset store learning), and a change while blocked applies
   at the return;
 - STORE applies at the next tracking update;
+- SEARCH_WINDOW and STORE_ERROR apply to the stale age within 101 cycles (see
+  the offset store window);
 - CTRL.enable cleared holds the path idle, and setting it starts a cold
   search;
 - COMMAND[0] restarts acquisition of every path from a cold search. The open

@@ -577,7 +577,7 @@ the tick only inside a gap:
   those stretches, latencies counted in cycles act as at 100 Msym/s and those
   counted in ticks as at 1 Msym/s.
 
-GAP, STALE, RETRY, TRIAL_DELAY and STORE keep their reset values. PHASE_GAP is
+GAP, STORE_ERROR, RETRY, TRIAL_DELAY and STORE keep their reset values. PHASE_GAP is
 set to 9,000 ticks, and after every gap at or above it the bench moves the
 channel's timing phase by a random fraction of a symbol.
 
@@ -586,8 +586,8 @@ its entry again before the next gap. The bench sizes it from the STORE value
 of the run as the UW and header that open trust, one update interval of 2^U
 ticks and two of the longest bursts in case the first UWs are missed. At the
 reset value this is up to 104,480 symbols at 100 Msym/s and 3,104 at
-1 Msym/s. With less traffic the entry written before the 1 s gap is past the
-stale limit at the 2 s return, which then goes cold. Masts and tunnels on a
+1 Msym/s. With less traffic the entry written before the 1 s gap would also
+serve the 2 s return, with the age and error bound of both gaps. Masts and tunnels on a
 line are seconds apart, so such a return would be an artefact of the bench.
 
 Channel drift
