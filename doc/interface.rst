@@ -1110,9 +1110,9 @@ five cycles after the tick, and ticks that come in between change neither
 the stamp nor the values written. An accepted header also adds its
 modulation to the order set at once, valid entry or not, and writes nothing
 else. A reserved modulation code counts as 8PSK. Orders leave the set only
-with a write of STORE_INFO, and a re-anchor keeps the set. A register write of the entry
-while the path learns, or a write that drops an update (see Requests that
-meet), makes the next write a re-anchor. A step whose drift saturates is
+with a write of STORE_INFO, and a re-anchor keeps the set. A register write of
+the entry while the path learns, or a write that drops an update (see Requests
+that meet), makes the next write a re-anchor. A step whose drift saturates is
 counted in PATH_SATURATIONS and sets PATH_SAT_MASK bit 36.
 
 The tick that ends an interval belongs to it, so learning must still hold in
@@ -1134,8 +1134,8 @@ The reset values of STORE and STORE_ERROR are derived in the acquisition notes
 warm search window. At the reset values the stale age is 7,104,028 ticks.
 
 At a return from a gap that does not resume, the path predicts the entry's
-frequency as fcw + ((drift * age) >>> 16), where the age is saturated at the
-stale age, and the error bound at that age. A valid entry that is not stale starts a warm
+frequency as fcw + ((drift * age) >>> 16) and its error bound, with the age
+saturated at the stale age. A valid entry that is not stale starts a warm
 search of +-SEARCH_WINDOW around the prediction, and the entry's timing rate
 is loaded into the timing tracker (PATH_TIMING_RATE). An invalid or stale
 entry starts a cold search. While the warm search runs, PATH_FCW holds the
