@@ -41,6 +41,7 @@ module bgl_offset_store
   localparam int unsigned RESIDUAL_WIDTH = FCW_WIDTH + 1;
   localparam int unsigned TERM_WIDTH = RESIDUAL_WIDTH + DRIFT_FRAC_BITS;
   localparam int unsigned CLAMP_WIDTH = FCW_WIDTH + 2;  // drift term after its clamp
+  localparam int unsigned ERROR_WIDTH = 16;  // STORE_ERROR fields
   localparam int unsigned INFO_ORDERS_LSB = 1;
   localparam int unsigned INFO_STALE_BIT = 8;
   localparam int unsigned INFO_RATE_LSB = 12;
@@ -354,12 +355,14 @@ module bgl_offset_store
   // ---------------------------------------------------------------------------
   // STALE LIMIT
   // ---------------------------------------------------------------------------
-  logic                  limit_ready;
-  logic [TICK_WIDTH-1:0] stale_age;
-  logic [          15:0] limit_freq_error;
-  logic [          15:0] limit_drift_error;
+  logic                   limit_ready;
+  logic [ TICK_WIDTH-1:0] stale_age;
+  logic [ERROR_WIDTH-1:0] limit_freq_error;
+  logic [ERROR_WIDTH-1:0] limit_drift_error;
 
-  bgl_store_limit u_limit (
+  bgl_store_limit #(
+      .ERROR_WIDTH(ERROR_WIDTH)
+  ) u_limit (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .half_window_i(cfg_i.warm_window[FCW_WIDTH-1:1]),
@@ -467,8 +470,6 @@ module bgl_offset_store
   // LSB first, each in a high half that takes the multiplicand and a low half
   // that keeps the bits shifted out. The age itself shifts out of the drift
   // product's low half.
-  localparam int unsigned ERROR_WIDTH = 16;
-
   logic                               predict_read_q;
   logic                               predict_run_q;
   logic         [MUL_COUNT_WIDTH-1:0] predict_steps_q;

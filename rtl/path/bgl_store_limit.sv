@@ -1,19 +1,20 @@
 // Stale age of the offset store: the age at which the prediction's error bound reaches half the warm window.
 module bgl_store_limit
   import bgl_pkg::*;
-(
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic [ FCW_WIDTH-2:0] half_window_i,  // SEARCH_WINDOW / 2
-    input  logic [          15:0] freq_error_i,
-    input  logic [          15:0] drift_error_i,
-    output logic                  limit_ready_o,  // a limit has been computed since reset
-    output logic [TICK_WIDTH-1:0] limit_o,
-    output logic [          15:0] freq_error_o,   // operands of limit_o
-    output logic [          15:0] drift_error_o
+#(
+    parameter int unsigned ERROR_WIDTH = 16
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic [  FCW_WIDTH-2:0] half_window_i,  // SEARCH_WINDOW / 2
+    input  logic [ERROR_WIDTH-1:0] freq_error_i,
+    input  logic [ERROR_WIDTH-1:0] drift_error_i,
+    output logic                   limit_ready_o,  // a limit has been computed since reset
+    output logic [ TICK_WIDTH-1:0] limit_o,
+    output logic [ERROR_WIDTH-1:0] freq_error_o,   // operands of limit_o
+    output logic [ERROR_WIDTH-1:0] drift_error_o
 );
 
-  localparam int unsigned ERROR_WIDTH = 16;
   localparam int unsigned HALF_WIDTH = FCW_WIDTH - 1;
   localparam int unsigned DIVIDEND_WIDTH = FCW_WIDTH + DRIFT_FRAC_BITS;
 
@@ -62,13 +63,13 @@ module bgl_store_limit
   // The low 16 bits of (H - fe) * 2**16 are zero, so adding de - 1 is a concatenation.
   logic [    HALF_WIDTH-1:0] margin;
   logic                      no_margin;  // fe >= H, stale at any age
-  logic [   ERROR_WIDTH-1:0] drift_error_less;
+  logic [   ERROR_WIDTH-1:0] drift_error_minus_one;
   logic [DIVIDEND_WIDTH-1:0] quotient;
 
   assign no_margin = (half_window_q[HALF_WIDTH-1:ERROR_WIDTH] == '0) &&
       (freq_error_q >= half_window_q[ERROR_WIDTH-1:0]);
   assign margin = half_window_q - HALF_WIDTH'(freq_error_q);
-  assign drift_error_less = drift_error_q - 1'b1;
+  assign drift_error_minus_one = drift_error_q - 1'b1;
 
   bgl_seq_divider #(
       .DIVIDEND_WIDTH(DIVIDEND_WIDTH),
@@ -77,7 +78,7 @@ module bgl_store_limit
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (launch_q),
-      .dividend_i({1'b0, margin, drift_error_less}),
+      .dividend_i({1'b0, margin, drift_error_minus_one}),
       .divisor_i (drift_error_q),
       .done_o    (divide_done),
       .quotient_o(quotient)

@@ -360,12 +360,12 @@ async def log_return(bench, stream, gap, watched):
                                 signed32(round(total - carrier)))
 
 
-async def long_gaps(dut, seed, spacing_symbols, stress):
-    """Two 2 s blockages at 1 Msym/s, the second starting spacing_symbols after the first return,
-    with the noise through the gaps and a random timing phase after each. Both returns are one warm
-    acquisition with both locks within 256 symbols, and under the stress drift the stored drift is
-    within its bound before each gap."""
-    gaps = [Gap(2.0), Gap(2.0)]
+async def long_gaps(dut, seed, spacing_symbols, stress, seconds=2.0):
+    """Two blockages of the given length at 1 Msym/s, the second starting spacing_symbols after the
+    first return, with the noise through the gaps and a random timing phase after each. Both returns
+    are one warm acquisition with both locks within 256 symbols, and under the stress drift the
+    stored drift is within its bound before each gap."""
+    gaps = [Gap(seconds), Gap(seconds)]
     args = dict(drift_fcw=STRESS_DRIFT_FCW, learn_symbols=STRESS_LEARN_SYMBOLS) if stress else {}
     stream = make_stream(seed, QPSK, gaps, esn0_db=rb.ESN0_DB[QPSK], after_symbols=[spacing_symbols + 2000, 1600],
                          **args)
@@ -406,9 +406,17 @@ async def trust_two_long_gaps_stress(dut):
     await long_gaps(dut, SEED + 66, 200_000, stress=True)
 
 
+@cocotb.test()
+async def trust_two_tunnels_20ms(dut):
+    """Two 1.5 s blockages 20 ms apart at 1 Msym/s with the nominal drift, less than the wait for
+    trust between them, so the entry can be about 3 s old at the second return: both returns resume
+    warm, because the error bound at that age is still below half the window."""
+    await long_gaps(dut, SEED + 67, 20_000, stress=False, seconds=1.5)
+
+
 # DIVERSITY BUILD
 TESTS = ["trust_wrong_line", "trust_noise_at_tunnel_mouth", "trust_lock_drop", "trust_carrier_change",
-         "trust_second_gap_after_30ms", "trust_two_long_gaps_stress"]
+         "trust_second_gap_after_30ms", "trust_two_long_gaps_stress", "trust_two_tunnels_20ms"]
 
 
 def _variant(name):
