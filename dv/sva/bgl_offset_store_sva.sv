@@ -256,6 +256,12 @@ module bgl_offset_store_sva
         (regs_write && regs_entry == STORE_INDEX_WIDTH'(e)) ||
         (update_write && update_entry_q == STORE_INDEX_WIDTH'(e))
     ));
+    // an order leaves the set only with an INFO write
+    assert property ((($past(
+        entries_q[e].orders
+    ) & ~entries_q[e].orders) != '0) |-> $past(
+        regs_write && regs_entry == STORE_INDEX_WIDTH'(e) && regs_word == STORE_WORD_INFO
+    ));
     assert property ($rose(
         entries_q[e].valid
     ) |-> $past(
