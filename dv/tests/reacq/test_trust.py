@@ -13,7 +13,8 @@ from div_run import run_diversity_top  # noqa: E402
 # about a minute or less each, in make test
 SHORT = ["trust_wrong_line", "trust_noise_at_tunnel_mouth", "trust_lock_drop", "trust_carrier_change"]
 # each runs two gaps of 1.5 s or 2 s, 3,000,000 or 4,000,000 cycles of ticks, so they are targets
-LONG = ["trust_second_gap_after_30ms", "trust_two_long_gaps_stress", "trust_two_tunnels_20ms"]
+LONG = ["trust_second_gap_after_30ms", "trust_two_long_gaps_stress", "trust_two_tunnels_20ms",
+        "trust_two_tunnels_unwritten"]
 
 
 def run_single(testcase):

@@ -360,11 +360,12 @@ async def log_return(bench, stream, gap, watched):
                                 signed32(round(total - carrier)))
 
 
-async def long_gaps(dut, seed, spacing_symbols, stress, seconds=2.0):
+async def long_gaps(dut, seed, spacing_symbols, stress, seconds=2.0, aged=False):
     """Two blockages of the given length at 1 Msym/s, the second starting spacing_symbols after the
     first return, with the noise through the gaps and a random timing phase after each. Both returns
     are one warm acquisition with both locks within 256 symbols, and under the stress drift the
-    stored drift is within its bound before each gap."""
+    stored drift is within its bound before each gap. aged requires the entry to be unwritten
+    between the gaps, so that it ages over both."""
     gaps = [Gap(seconds), Gap(seconds)]
     args = dict(drift_fcw=STRESS_DRIFT_FCW, learn_symbols=STRESS_LEARN_SYMBOLS) if stress else {}
     stream = make_stream(seed, QPSK, gaps, esn0_db=rb.ESN0_DB[QPSK], after_symbols=[spacing_symbols + 2000, 1600],
@@ -389,6 +390,11 @@ async def long_gaps(dut, seed, spacing_symbols, stress, seconds=2.0):
             errors += drift_errors(gap, [path for path in paths() if gap.blocks(path, LAYOUT.paths)])
     for gap in gaps:
         errors += warm_lock_errors(gap)
+    if aged:
+        for path in [path for path in paths() if second.blocks(path, LAYOUT.paths)]:
+            if path in first.stored and first.stored[path] != second.stored[path]:
+                errors.append(f"path {path}: entry written between the gaps, {entry_text(first.stored[path])} "
+                              f"before the first and {entry_text(second.stored[path])} before the second")
     report(dut, errors)
 
 
@@ -408,15 +414,23 @@ async def trust_two_long_gaps_stress(dut):
 
 @cocotb.test()
 async def trust_two_tunnels_20ms(dut):
-    """Two 1.5 s blockages 20 ms apart at 1 Msym/s with the nominal drift, less than the wait for
-    trust between them, so the entry can be about 3 s old at the second return: both returns resume
-    warm, because the error bound at that age is still below half the window."""
+    """Two 1.5 s blockages 20 ms apart at 1 Msym/s with the nominal drift: both returns resume warm.
+    Whether the entry is written between them depends on when the first UW comes."""
     await long_gaps(dut, SEED + 67, 20_000, stress=False, seconds=1.5)
+
+
+@cocotb.test()
+async def trust_two_tunnels_unwritten(dut):
+    """Two 1.5 s blockages at 1 Msym/s, the second 1,500 symbols after the first return, before any
+    trusted write, so the entry is about 3 s old at the second return: both returns resume warm,
+    because the error bound at that age is still below half the window."""
+    await long_gaps(dut, SEED + 68, 1500, stress=False, seconds=1.5, aged=True)
 
 
 # DIVERSITY BUILD
 TESTS = ["trust_wrong_line", "trust_noise_at_tunnel_mouth", "trust_lock_drop", "trust_carrier_change",
-         "trust_second_gap_after_30ms", "trust_two_long_gaps_stress", "trust_two_tunnels_20ms"]
+         "trust_second_gap_after_30ms", "trust_two_long_gaps_stress", "trust_two_tunnels_20ms",
+         "trust_two_tunnels_unwritten"]
 
 
 def _variant(name):
