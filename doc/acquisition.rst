@@ -521,13 +521,15 @@ field                   bits   meaning
                                and returns
 ``short_gap_ticks``     16     ages up to this resume tracking or settling
 ``phase_gap_ticks``     24     ages up to this keep the held timing phase
-``stale_ticks``         24     age at which an entry turns stale, 0 never
 ``retry_ticks``         16     retry window without frame lock
 ``trial_delay_ticks``   24     blockage before the first trial
 ``trial_period_ticks``  16     time between trial starts, longest trial
 ``store_update_log2``   4      U, tracking update every 2^U ticks
 ``store_alpha_shift``   4      frequency gain 2^-alpha
 ``store_beta_shift``    4      drift gain 2^-beta per update interval
+``warm_window``         32     SEARCH_WINDOW, half of it limits the error bound
+``store_freq_error``    16     fe, frequency error of a prediction, FCW
+``store_drift_error``   16     de, drift error, FCW per tick times 2^16
 ======================  =====  ==============================================
 
 All times are in ticks, because no symbol strobe reaches the controller.
@@ -536,8 +538,8 @@ Offset store
 ------------
 
 ``bgl_offset_store`` keeps 16 entries of ``store_entry_t`` in flops, one per
-carrier, inside each path. An entry is 119 bits (valid, 20-bit timing rate,
-order, stamp, drift and FCW), so the store holds 1,904 bits, within the
+carrier, inside each path. An entry is 120 bits (valid, 20-bit timing rate,
+order set, stamp, drift and FCW), so the store holds 1,920 bits, within the
 4,096 bits that the layout flow accepts in flops. The controller chooses the
 entry: CTRL carrier select is latched at each cold search start (restart,
 enable, trial, failed warm search) and at each prediction request of a return
@@ -617,11 +619,13 @@ next write a re-anchor. A withdrawal one cycle later leaves the write to land.
   - fcw <= f_p + (r >>> alpha)
   - drift <= drift + ((r << 16) >>> (beta + U)), saturated to 32 bits
 
-- Both kinds write rate = the tracked timing rate at the tick, stamp = the
-  count of the tick, and order = the higher of the old order (if valid) and
-  the modulation of the last confirm, and clear stale.
-- A confirm raises the order of a valid entry to the header's modulation if
-  that is higher, and writes nothing else.
+- Both kinds write rate = the tracked timing rate at the tick and stamp = the
+  count of the tick, add the modulation of the last confirm to the order set
+  (``mod_set_t``), and clear stale.
+- A confirm adds the header's modulation to the order set of the entry, valid
+  or not, and writes nothing else. The reserved code counts as 8PSK.
+
+The order set only grows, so a re-anchor keeps it, until software writes INFO.
 
 Every shift is arithmetic, so the updates round toward minus infinity. A step
 whose drift saturates, either at the clamp of its term or at the 32-bit sum,
@@ -686,17 +690,34 @@ learning time constant                 64 intervals (65 ms)
 longest gap                            2,000,000 ticks (2 s)
 wait for trust after a return          35,000 ticks (the longest bursts
                                        at 1 Msym/s)
-stale limit                            2,100,000 ticks
-prediction error at the stale limit    422,000 FCW 1 sigma, 1.27e6 FCW
-                                       3 sigma
 warm search window (reset value)       +-8,388,608 FCW (Rs/128)
+STORE_ERROR (reset value, 3 sigma)     fe = 38,400 FCW, de = 38,339 /
+                                       2^16 = 0.585 FCW per tick
+stale age at the reset values          7,104,028 ticks (7.1 s)
+bound after the longest gap            1,208,413 FCW
+bound after two 1.5 s gaps             1,805,120 FCW (20 ms apart, age
+                                       3,020,000 ticks)
 =====================================  ==============================
 
-The 3-sigma error at the stale limit is 15 % of the window. The stale limit
-covers the longest gap, the wait for trust and one interval (2,036,024 ticks),
-rounded up so that the interval before the gap and a mast of up to about
-60 ms before the gap that counts also fit. A return with an older entry goes
-cold. The learning time constant is the slow pole of the filter,
+The prediction's error bound is fe + de * age, and the entry is stale from
+the age at which the bound reaches half the window. The reset value of
+STORE_ERROR takes both errors at 3 sigma, because a bound below the true
+error sends a return into a warm search that misses the line, and a bound
+above it only sends a return cold a little early. de is rounded up to the
+next 2^-16 FCW per tick. A 2 s gap then ends warm with the bound at 29 % of
+half the window, and two 1.5 s tunnels 20 ms apart, with no trusted write in
+between (the wait for trust is 35 ms), end warm at 43 %. The entry is stale
+after 7.1 s, where the 3-sigma error reaches half the window, so the limit
+follows the error rather than the longest gap.
+
+The store bench checks these bounds (``store_error_bound``). At the top level
+the target ``trust_two_tunnels_unwritten`` (two 1.5 s gaps, the second 1,500
+symbols after the first return, before any write) returned warm both times on
+53806bf, with the entry unwritten between them and both locks 200 symbols
+after each return. One run in the single-path build, the diversity variant
+not run.
+
+The learning time constant is the slow pole of the filter,
 1 / (1 - 0.984) intervals, so the drift is learned within about 0.2 s of
 trusted tracking. These figures are computed. The stress run of ``make
 reacquisition`` at these settings (``reacq-qpsk_r020_1m_s1_stress``, one run)
@@ -711,8 +732,9 @@ Software reads and writes the entries through the window of each path (word 0
 FCW, 1 DRIFT, 2 STAMP, 3 INFO). The read data is registered and belongs to the
 read address of the cycle before. A write to FCW or DRIFT replaces the strobed
 bytes, stamps the entry with the present tick count and clears stale. A write
-to INFO with byte 0 strobed sets valid and order from bits 0 and 2:1, and
-leaves the stamp and stale as they are. Writes to STAMP are ignored.
+to INFO with byte 0 strobed sets valid and the order set from bits 0 and 3:1
+(BPSK, QPSK and 8PSK from bit 1 up), and leaves the stamp and stale as they
+are. Writes to STAMP are ignored.
 
 A register write to FCW, DRIFT or INFO of an entry wins over a hardware write
 of the same entry in the same cycle, and the whole hardware write of that cycle
@@ -724,19 +746,42 @@ later, is a re-anchor. Writes to different entries in one cycle all apply.
 Stale entries and prediction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each entry compares its age (tick count minus stamp, modulo 2^32) with
-``stale_ticks`` every cycle, and the entry turns stale one cycle after the age
-reaches the limit. Stale is sticky until the entry is written again, so an old
+The error bound at age a is fe + ((de * a) >> 16), unsigned, with fe and de
+from STORE_ERROR. The stale age is the first age at which it reaches H =
+SEARCH_WINDOW >> 1:
+
+- 0 when fe >= H;
+- ceil((H - fe) * 2^16 / de) otherwise, saturated at 2^32 - 1 (the stale age
+  of de = 0).
+
+The store computes it in ``bgl_store_limit`` as floor(((H - fe) << 16 + de -
+1) / de), where the low 16 bits of (H - fe) << 16 are zero, so the addition
+is a concatenation. A shift-subtract divider (``bgl_seq_divider``, 48 steps,
+one 17-bit subtract per cycle) runs whenever SEARCH_WINDOW or STORE_ERROR
+differs from the operands of its last run, and the old stale age holds until
+the run ends, so a write applies within two runs (101 cycles). The run also
+holds fe and de beside the stale age, and each prediction takes those, so its
+bound and its hit always come from one set of operands. The first stale age
+is ready 50 cycles after reset, and a prediction requested before then waits
+for it.
+
+Each entry compares its age (tick count minus stamp, modulo 2^32) with the
+stale age every cycle, and the entry turns stale one cycle after the age
+reaches it. Stale is sticky until the entry is written again, so an old
 entry never looks fresh when the 32-bit difference wraps (design review R16).
-``stale_ticks = 0`` means never stale. INFO bit 8 shows the stale flag.
+The stale age saturates at 2^32 - 1, so even a bound that never reaches H
+makes the entry stale before its age wraps. INFO bit 8 shows the stale flag.
 
 A prediction request (``acq_store_predict``) reads the entry and its age, then
-saturates the age at ``stale_ticks`` (a stale entry takes the limit as its
-age). The product drift * age is built by shift and add, one age bit per cycle
-for 32 cycles, and ``fcw + ((drift * age) >>> 16)`` is added modulo 2^32 as
-the NCO wraps. Done comes 35 cycles after the request with hit = valid and not
-stale, the predicted FCW, the stored order and the stored timing rate, and
-these hold until the next done. A new request abandons one in progress.
+saturates the age at the stale age (a stale entry takes the stale age as its
+age). The products drift * age and de * age are built side by side by shift
+and add, one age bit per cycle for 32 cycles, each with one add per cycle.
+``fcw + ((drift * age) >>> 16)`` is added modulo 2^32 as the NCO wraps, and
+the bound cannot overflow, because at an age up to the stale age it is at
+most the larger of H and fe. Done comes 35 cycles after the request with
+hit = valid and not stale, the predicted FCW, the order set, the error
+bound and the stored timing rate, and these hold until the next done. A new
+request abandons one in progress.
 
 Warm reacquisition
 ------------------

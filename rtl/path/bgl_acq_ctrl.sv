@@ -27,7 +27,6 @@ module bgl_acq_ctrl
     input  logic                                 store_acq_predict_done_i,
     input  logic                                 store_acq_hit_i,
     input  logic signed  [        FCW_WIDTH-1:0] store_acq_fcw_i,
-    input  mod_e                                 store_acq_order_i,
     input  timing_rate_t                         store_acq_rate_i,
     input  mod_set_t                             store_acq_orders_i,
     input  logic         [        FCW_WIDTH-1:0] store_acq_bound_i,
@@ -78,7 +77,6 @@ module bgl_acq_ctrl
   logic [1:0] m_acq_log2;
   logic [1:0] warm_m_log2;
   logic       unused_uw_found;
-  mod_e       unused_order;
 
   // an unset M_acq field acquires with the default of 4
   assign m_acq_log2 = (m_acq_log2_i == 2'd0) ? 2'd2 : m_acq_log2_i;
@@ -88,9 +86,6 @@ module bgl_acq_ctrl
   // carried. An entry with no order at all takes M_acq.
   assign warm_m_log2 = store_acq_orders_i.psk8 ? M8_LOG2 :
       store_acq_orders_i.qpsk ? 2'd2 : store_acq_orders_i.bpsk ? 2'd1 : m_acq_log2;
-
-  // the single stored order gives way to the order set
-  assign unused_order = store_acq_order_i;
 
   // the retry window is counted in ticks, no symbol strobe reaches this unit
   assign unused_uw_found = frame_uw_found_i;

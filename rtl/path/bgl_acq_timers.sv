@@ -59,7 +59,7 @@ module bgl_acq_timers
   // ---------------------------------------------------------------------------
   // TIMERS
   // ---------------------------------------------------------------------------
-  // the sequencer takes the rest, and the stale limit and the tracker gains belong to the store
+  // the sequencer takes the rest, and the error bound and the tracker gains belong to the store
   logic unused_cfg;
 
   assign unused_cfg = ^{
@@ -67,7 +67,9 @@ module bgl_acq_timers
       cfg_i.restart,
       cfg_i.rolloff,
       cfg_i.base_fcw,
-      cfg_i.stale_ticks,
+      cfg_i.warm_window,
+      cfg_i.store_freq_error,
+      cfg_i.store_drift_error,
       cfg_i.store_update_log2,
       cfg_i.store_alpha_shift,
       cfg_i.store_beta_shift

@@ -120,7 +120,6 @@ module bgl_demod_path
   logic                                    store_acq_predict_done;
   logic                                    store_acq_hit;
   logic signed     [        FCW_WIDTH-1:0] store_acq_fcw;
-  mod_e                                    store_acq_order;
   mod_set_t                                store_acq_orders;
   logic            [        FCW_WIDTH-1:0] store_acq_bound;
   logic            [                  1:0] search_acq_m_log2;
@@ -327,7 +326,6 @@ module bgl_demod_path
       .store_acq_predict_done_i(store_acq_predict_done),
       .store_acq_hit_i         (store_acq_hit),
       .store_acq_fcw_i         (store_acq_fcw),
-      .store_acq_order_i       (store_acq_order),
       .store_acq_rate_i        (store_acq_rate),
       .store_acq_orders_i      (store_acq_orders),
       .store_acq_bound_i       (store_acq_bound),
@@ -389,7 +387,6 @@ module bgl_demod_path
       .store_acq_predict_done_o(store_acq_predict_done),
       .store_acq_hit_o         (store_acq_hit),
       .store_acq_fcw_o         (store_acq_fcw),
-      .store_acq_order_o       (store_acq_order),
       .store_acq_rate_o        (store_acq_rate),
       .store_acq_orders_o      (store_acq_orders),
       .store_acq_bound_o       (store_acq_bound),

@@ -10,7 +10,7 @@ from acq_bench import start
 INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "search_done_i",
           "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
           "frame_locked_i", "frame_uw_found_i", "frame_confirm_i", "frame_confirm_mod_i",
-          "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i", "store_acq_order_i",
+          "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i",
           "store_acq_rate_i", "store_acq_orders_i", "store_acq_bound_i", "search_m_log2_i", "warm_window_i")
 
 # parameters of the bench build (test_acq.py): sample valids, then cycles, from an FCW move to its step
@@ -43,15 +43,16 @@ SEED_WAIT_SAMPLES = 320
 WARM_WINDOW = 1 << 23
 
 # acq_cfg_t fields, least significant first: (name, width)
-CFG_FIELDS = [("store_beta_shift", 4), ("store_alpha_shift", 4), ("store_update_log2", 4),
+CFG_FIELDS = [("store_drift_error", 16), ("store_freq_error", 16), ("warm_window", 32),
+              ("store_beta_shift", 4), ("store_alpha_shift", 4), ("store_update_log2", 4),
               ("trial_period_ticks", 16), ("trial_delay_ticks", 24), ("retry_ticks", 16),
-              ("stale_ticks", 24), ("phase_gap_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
+              ("phase_gap_ticks", 24), ("short_gap_ticks", 16), ("base_fcw", 32),
               ("rolloff", 2), ("carrier_select", 4), ("restart", 1), ("enable", 1)]
 
 DEFAULT_CFG = dict(enable=1, restart=0, carrier_select=0, rolloff=ROLLOFF_010, base_fcw=0x0123_4567,
-                   short_gap_ticks=20, phase_gap_ticks=50, stale_ticks=200, retry_ticks=100,
+                   short_gap_ticks=20, phase_gap_ticks=50, retry_ticks=100,
                    trial_delay_ticks=0, trial_period_ticks=0, store_update_log2=8, store_alpha_shift=1,
-                   store_beta_shift=3)
+                   store_beta_shift=3, warm_window=WARM_WINDOW, store_freq_error=38_400, store_drift_error=38_339)
 
 
 class Entry:
@@ -171,8 +172,6 @@ class Bench:
                         dut.store_acq_rate_i.value = entry.rate & 0xFFFFF
                         dut.store_acq_orders_i.value = entry.orders
                         dut.store_acq_bound_i.value = entry.bound
-                        # the single order is left on a value that no order set gives
-                        dut.store_acq_order_i.value = MOD_BPSK if entry.orders & SET_8PSK else 3
                     dut.store_acq_predict_done_i.value = 1
 
     async def confirm(self, modulation):
