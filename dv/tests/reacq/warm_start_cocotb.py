@@ -74,11 +74,13 @@ def report(dut, errors):
 
 
 # ORDER SET OF AN ENTRY
-# The entry's order field is becoming a set of orders (one bit each for BPSK, QPSK and 8PSK) in
-# fields that the offset store defines. Until they land, STORE_INFO[2:1] holds the highest order
-# seen, so the set is written as its highest order. Every test writes the set here only.
+# STORE_INFO[3:1] holds the set, one bit per modulation ([1] BPSK, [2] QPSK, [3] 8PSK), and bit 0
+# sets valid. Every test writes the set here only.
 def order_info(orders):
-    return 1 | max(orders) << 1
+    info = 1
+    for order in orders:
+        info |= 1 << (1 + order)
+    return info
 
 
 async def write_orders(registers, path, orders, entry=0):
