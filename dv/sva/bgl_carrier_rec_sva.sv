@@ -1,4 +1,4 @@
-// Carrier recovery symbol spacing, descriptor order and step handshake checks.
+// Carrier recovery symbol spacing, descriptor order, step handshake and warm seed checks.
 module bgl_carrier_rec_sva
   import bgl_pkg::*;
 (
@@ -11,6 +11,13 @@ module bgl_carrier_rec_sva
     input logic                            desc_fifo_ready,
     input logic                            acq_crec_step_valid_i,
     input logic                            acq_crec_reseed_i,
+    input logic                            acq_crec_seed_warm_i,
+    input logic            [FCW_WIDTH-1:0] acq_crec_rate_bound_i,
+    input logic                            seed_apply,
+    input logic                            stage1_valid_q,
+    input logic                            loop_write,
+    input logic signed     [  FCW_WIDTH:0] integrator_stepped,
+    input logic signed     [FCW_WIDTH-2:0] integrator_next,
     input logic                            loop_symbol,
     input logic                            loop_symbol_step,
     input logic                            crec_demap_valid_o,
@@ -83,6 +90,32 @@ module bgl_carrier_rec_sva
   // one step at a time until its symbol reaches the loop
   assert property (acq_crec_step_valid_i |-> !step_in_flight_q);
 
+  // WARM SEED
+  // After a warm reseed the seed symbol moves the integrator, less any FCW step, by at most the
+  // rate bound.
+  logic                      warm_q;
+  logic                      seed_write_q;
+  logic signed [FCW_WIDTH:0] bound_wide;
+  logic signed [FCW_WIDTH:0] seed_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warm_q       <= 1'b0;
+      seed_write_q <= 1'b0;
+    end else begin
+      if (acq_crec_reseed_i) begin
+        warm_q <= acq_crec_seed_warm_i;
+      end
+      seed_write_q <= stage1_valid_q && seed_apply;
+    end
+  end
+
+  assign bound_wide  = signed'({1'b0, acq_crec_rate_bound_i});
+  assign seed_change = (FCW_WIDTH + 1)'(integrator_next) - integrator_stepped;
+
+  assert property (seed_write_q && loop_write && warm_q |->
+                   seed_change <= bound_wide && seed_change >= -bound_wide);
+
   // KNOWN VALUES
   assert property (!$isunknown({crec_demap_valid_o, crec_acq_lock_o, crec_acq_integrator_o}));
   assert property (crec_demap_valid_o |-> !$isunknown(crec_demap_symbol_o));
@@ -99,6 +132,13 @@ bind bgl_carrier_rec bgl_carrier_rec_sva u_bgl_carrier_rec_sva (
     .desc_fifo_ready      (desc_fifo_ready),
     .acq_crec_step_valid_i(acq_crec_step_valid_i),
     .acq_crec_reseed_i    (acq_crec_reseed_i),
+    .acq_crec_seed_warm_i (acq_crec_seed_warm_i),
+    .acq_crec_rate_bound_i(acq_crec_rate_bound_i),
+    .seed_apply           (seed_apply),
+    .stage1_valid_q       (stage1_valid_q),
+    .loop_write           (loop_write),
+    .integrator_stepped   (stage2_q.integrator_stepped),
+    .integrator_next      (integrator_next),
     .loop_symbol          (loop_symbol),
     .loop_symbol_step     (cordic_out_tag.step),
     .crec_demap_valid_o   (crec_demap_valid_o),

@@ -375,6 +375,8 @@ module bgl_carrier_rec
       .lock_enter_i        (cfg_i.lock_enter),
       .lock_leave_i        (cfg_i.lock_leave),
       .reseed_i            (acq_crec_reseed_i),
+      .warm_i              (acq_crec_seed_warm_i),
+      .rate_bound_i        (acq_crec_rate_bound_i),
       .lock_clear_i        (acq_crec_lock_clear_i),
       .symbol_valid_i      (stage1_valid_q),
       .symbol_seed_start_i (stage1_q.tag.seed_start),

@@ -12,6 +12,8 @@ module bgl_crec_seed
     input  logic        [                 3:0] lock_enter_i,
     input  logic        [                 3:0] lock_leave_i,
     input  logic                               reseed_i,
+    input  logic                               warm_i,
+    input  logic        [       FCW_WIDTH-1:0] rate_bound_i,
     input  logic                               lock_clear_i,
     // symbols at loop stage 2
     input  logic                               symbol_valid_i,
@@ -145,6 +147,7 @@ module bgl_crec_seed
   logic                               seed_attempt;
   logic                               seed_apply;
   logic                               seed_ready_q;
+  logic                               seed_warm_q;
   logic signed [       FCW_WIDTH-1:0] seed_correction_q;
   logic signed [       FCW_WIDTH-1:0] seed_rate_q;
   logic                               loop_run;
@@ -230,10 +233,12 @@ module bgl_crec_seed
       seed_count_q      <= '0;
       seed_log2_q       <= '0;
       seed_generation_q <= '0;
+      seed_warm_q       <= 1'b0;
     end else if (reseed_i) begin
       seed_state_q      <= SEED_ARMED;
       seed_count_q      <= '0;
       seed_generation_q <= seed_generation_q + 1'b1;
+      seed_warm_q       <= warm_i;
     end else if (symbol_valid_i) begin
       seed_state_q <= seed_state_d;
       seed_count_q <= seed_count_d;
@@ -485,6 +490,29 @@ module bgl_crec_seed
   end
 
   // ---------------------------------------------------------------------------
+  // WARM RATE LIMIT
+  // ---------------------------------------------------------------------------
+  // The warm form clamps the block change of the M-th power angle instead of the rate, so the
+  // phase jump and the integrator both take the clamped rate. One LSB of the change is
+  // 2**NCO_FRACTION / (M * N) FCW units of rate, and the limit is rounded down so that the rate
+  // stays inside the bound.
+  localparam int unsigned LIMIT_WIDTH = PHASE_WIDTH - 1;
+
+  logic [  FCW_WIDTH-1:0] seed_limit_wide;
+  logic [LIMIT_WIDTH-1:0] seed_limit_q;
+
+  assign seed_limit_wide = rate_bound_i >> (NCO_FRACTION - 32'(seed_log2_q) - 32'(seed_log2m_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_limit_q <= '0;
+    end else if (seed_block_done_q) begin
+      seed_limit_q <= (seed_limit_wide > FCW_WIDTH'({LIMIT_WIDTH{1'b1}})) ? '1 :
+          seed_limit_wide[LIMIT_WIDTH-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SEED PHASE AND RATE
   // ---------------------------------------------------------------------------
   // Angles are of the M-th power, so dividing by M is a shift. The rate is the block-to-block
@@ -501,9 +529,23 @@ module bgl_crec_seed
   logic signed [  FCW_WIDTH-1:0] seed_partial_q;
   logic signed [  FCW_WIDTH-1:0] seed_block_rate_q;
   logic signed [PHASE_WIDTH-1:0] seed_change;
+  logic signed [PHASE_WIDTH-1:0] seed_change_limited;
+  logic signed [PHASE_WIDTH-1:0] seed_limit_high;
+  logic signed [PHASE_WIDTH-1:0] seed_limit_low;
 
   assign seed_result = result_valid_i && (result_generation_i == seed_generation_q);
   assign seed_change = signed'(result_phase_i - seed_phase0_q);
+  assign seed_limit_high = signed'({1'b0, seed_limit_q});
+  assign seed_limit_low = -seed_limit_high;
+
+  always_comb begin
+    seed_change_limited = seed_change;
+    if (seed_warm_q && seed_change > seed_limit_high) begin
+      seed_change_limited = seed_limit_high;
+    end else if (seed_warm_q && seed_change < seed_limit_low) begin
+      seed_change_limited = seed_limit_low;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,7 +570,7 @@ module bgl_crec_seed
     if (seed_result && result_block_i) begin
       seed_angle_generation_q <= result_generation_i;
       seed_angle_q <= (FCW_WIDTH'(signed'(result_phase_i)) <<< NCO_FRACTION) >>> seed_log2m_q;
-      seed_block_change_q <= (FCW_WIDTH'(seed_change) <<< NCO_FRACTION) >>> seed_log2m_q;
+      seed_block_change_q <= (FCW_WIDTH'(seed_change_limited) <<< NCO_FRACTION) >>> seed_log2m_q;
     end
     if (seed_angle_valid_q) begin
       seed_partial_generation_q <= seed_angle_generation_q;
