@@ -111,6 +111,8 @@ class Bench:
         dut.gear_i.value = 0
         dut.hold_i.value = 0
         dut.m_hunt_i.value = cm.MOD_QPSK
+        dut.seed_warm_i.value = 0
+        dut.rate_bound_i.value = 0
         if not CLOCKS:
             CLOCKS.append(cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start()))
         for _ in range(4):
@@ -179,6 +181,10 @@ class Bench:
             dut.gear_i.value = value
         elif kind == "m_hunt":
             dut.m_hunt_i.value = value
+        elif kind == "warm":
+            dut.seed_warm_i.value = value
+        elif kind == "bound":
+            dut.rate_bound_i.value = value
         else:
             raise ValueError(kind)
 
@@ -402,6 +408,89 @@ async def hunt_order(dut):
             assert errors <= 2
         else:
             assert found is None, "QPSK hunting must not lock on 8PSK"
+
+
+# ---------------------------------------------------------------------------
+# WARM SEED
+# ---------------------------------------------------------------------------
+WARM_SEED_LOG2 = 4
+WARM_SYMBOLS = 600
+WARM_JUMP = 2 * (1 << WARM_SEED_LOG2) - 1 + cm.CarrierModel.APPLY_SYMBOLS  # the seed symbol
+
+
+# a bound of 2e-5 cycles per symbol, a wide one and none
+WARM_CASES = [(1.5e-3, 21475, False), (-1.5e-3, 21475, False), (2.0e-4, 1 << 20, True), (1.5e-3, 0, False)]
+
+
+def warm_limit(bound):
+    """The seed's rate at the limit for 8PSK, in FCW units: the bound rounded down to the LSB of the
+    block change, 2^14 / (M N)."""
+    shift = 14 - WARM_SEED_LOG2 - 3
+    return (bound >> shift) << shift
+
+
+async def warm_run(dut, frequency, warm, bound):
+    """8PSK at Es/N0 30 dB after a reseed in the given form, with the model run on the same symbols."""
+    rng = np.random.default_rng(90)
+    bench = Bench(dut, seed=9)
+    await bench.start(seed_log2=WARM_SEED_LOG2)
+    tx = cm.random_points(cm.MOD_8PSK, WARM_SYMBOLS, rng)
+    re, im, carrier = cm.channel(tx, 30.0, AMPLITUDE, frequency, 0.21, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_8PSK)
+    stream.at(0, "warm", warm)
+    stream.at(0, "bound", bound)
+    stream.at(0, "reseed")
+    first = await bench.run(stream)
+    crec = by_index(bench.record.crec, first, WARM_SYMBOLS)
+
+    model = cm.CarrierModel(seed_log2=WARM_SEED_LOG2)
+    model.reseed(warm=bool(warm), rate_bound=bound / cm.FCW_PER_CYCLE_PER_SYMBOL)
+    angle = np.angle(re + 1j * im) / (2 * np.pi)
+    magnitude = np.abs(re + 1j * im)
+    model_psi = np.array([model.step(angle[n], magnitude[n], 8) for n in range(WARM_SYMBOLS)])
+    psi = np.array([c["phase"] for c in crec]) / 65536.0
+    # the integrator a symbol shows is the one before its own update
+    rate = crec[WARM_JUMP + 1]["integrator"]
+    assert crec[WARM_JUMP]["integrator"] == 0, "integrator moved before the seed"
+    residual = cm.wrap(carrier - (angle - psi), 1.0 / 8)
+    return dict(rate=rate, psi=psi, model_psi=model_psi, lock=lock_index(bench.record, first),
+                residual=residual, crec=crec)
+
+
+@cocotb.test()
+async def warm_seed(dut):
+    """A warm reseed sets the phase and moves the integrator by at most the rate bound, whatever the
+    seed's rate measures; a cold reseed takes the seed's rate as before."""
+    after = slice(WARM_JUMP + 1, WARM_JUMP + 5)
+    for frequency, bound, inside in WARM_CASES:
+        warm = await warm_run(dut, frequency, 1, bound)
+        cold = await warm_run(dut, frequency, 0, bound)
+        measured = cold["rate"] / cm.FCW_PER_CYCLE_PER_SYMBOL
+        dut._log.info(f"offset {frequency:+.1e}, bound {bound}: seed rate {cold['rate']} cold, {warm['rate']} "
+                      f"warm; lock at {cold['lock']} cold, {warm['lock']} warm")
+
+        # cold form: the seed's rate measures the offset, and the bound is not used
+        assert abs(measured - frequency) < 3e-4, f"cold seed rate {measured} against {frequency}"
+        assert np.max(np.abs(cm.wrap(cold["psi"][after] - cold["model_psi"][after]))) < 2e-3
+
+        # warm form: the integrator starts from zero and moves by the seed's own rate inside the bound
+        # and by the limit past it
+        limit = warm_limit(bound)
+        assert abs(warm["rate"]) <= bound
+        assert (abs(cold["rate"]) <= limit) == inside
+        if inside:
+            assert warm["rate"] == cold["rate"], "a rate inside the bound is the seed's own"
+        else:
+            assert warm["rate"] == np.sign(cold["rate"]) * limit, f"warm rate {warm['rate']}, limit {limit}"
+
+        # the phase is set from the second block, carried to the jump at the clamped rate
+        phase_error = np.max(np.abs(cm.wrap(warm["psi"][after] - warm["model_psi"][after])))
+        assert phase_error < 2e-3, f"warm phase {phase_error} cycles off the model"
+        # carrier less NCO, from the middle of the second block to the symbols after the jump
+        leftover = (frequency - warm["rate"] / cm.FCW_PER_CYCLE_PER_SYMBOL) * (8.5 + 8 + 1.5)
+        assert abs(np.mean(warm["residual"][after]) - leftover) < 0.01, "warm phase off the carrier"
+        assert warm["lock"] is not None and warm["lock"] < LOCK_LIMIT, f"warm lock at {warm['lock']}"
 
 
 # ---------------------------------------------------------------------------

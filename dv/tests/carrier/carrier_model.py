@@ -134,12 +134,15 @@ class CarrierModel:
         self.integrator = 0.0
         self.reseed()
 
-    def reseed(self):
+    def reseed(self, warm=False, rate_bound=0.0):
+        """A warm reseed clamps the seed's rate to +-rate_bound cycles per symbol."""
         self.integrator = 0.0
         self.state = "collect"
         self.index = 0
         self.sums = []
         self.accumulator = 0j
+        self.warm = warm
+        self.rate_bound = rate_bound
 
     def step(self, angle, magnitude, order, gear=0, freeze=False, fcw_step=0.0):
         """One symbol; returns the corrected phase psi in cycles."""
@@ -167,6 +170,9 @@ class CarrierModel:
                 first = np.angle(self.sums[0]) / (2 * np.pi)
                 second = np.angle(self.sums[1]) / (2 * np.pi)
                 change = wrap(second - first) / order
+                if self.warm:
+                    limit = self.rate_bound * self.block
+                    change = min(max(change, -limit), limit)
                 rate = change / self.block
                 correction = second / order + change / 2 + (self.APPLY_SYMBOLS + 0.5) * rate
                 increment = rate

@@ -10,7 +10,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 SOURCES = (file_list("common.f") + file_list("carrier.f") + file_list("dv/sva/carrier.f")
            + [ROOT / "dv" / "sva" / "bgl_saturate_cover.sv", HERE / "bgl_carrier_tb.sv"])
-TESTS = ["lock_bpsk", "lock_qpsk", "lock_8psk", "hunt_order", "sections", "rotation_exact",
+TESTS = ["lock_bpsk", "lock_qpsk", "lock_8psk", "hunt_order", "warm_seed", "sections", "rotation_exact",
          "step_compensation", "hold_and_blocked", "slip_through_uw", "esn0_m2m4", "loop_response",
          "reset_midstream", "lock_hysteresis", "weight_restart", "weight_fill", "weight_code_change",
          "weight_fade", "lock_unknown_order"]
