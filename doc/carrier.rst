@@ -155,7 +155,8 @@ larger settings act as 32) are averaged:
 - With block angles A0 and A1 of the M-th power, the block change is
   ``D = wrap(A1 - A0) / M`` and the rate is ``d = D / N``.
 - Eight symbols after the last symbol of the second block, the NCO jumps by
-  ``A1/M + D/2 + 8.5*d`` and the integrator by ``d``. That moves the NCO from
+  ``A1/M + D/2 + 8.5*d`` and the integrator by ``d`` (with D clamped in the
+  warm form, below). That moves the NCO from
   the middle of the second block to the next symbol. The block angles are
   ready at most 24 cycles after the last block symbol, and the eight symbols
   take at least 24 cycles, which the checker asserts.
@@ -165,6 +166,54 @@ rounding. The unambiguous rate is +-1/(2*M*N) cycles per symbol, for example
 +-3.9e-3 for 8PSK with N = 16. A frozen symbol inside a block restarts the
 seed with the next clean symbol. A seed attempt is numbered, so a block angle
 of an abandoned attempt is dropped when it returns.
+
+Cold and warm seed
+~~~~~~~~~~~~~~~~~~
+
+The reseed samples ``acq_crec_seed_warm_i``, which selects the form of the
+seed until the next reseed. Both forms clear the integrator at the reseed and
+take the same two blocks. They differ only in the rate d that the jump and
+the integrator take:
+
+=====  ===================================  ====================================
+Form   ``acq_crec_seed_warm_i``             Rate d
+=====  ===================================  ====================================
+cold   0 (a cold line, a retry)             ``D / N`` as measured
+warm   1 (a warm start)                     ``D / N`` with D clamped to +-N*B
+=====  ===================================  ====================================
+
+B is ``acq_crec_rate_bound_i``, the prediction's error bound in FCW units.
+Those are the integrator's own units (see Loop), so the bound needs no
+conversion. The clamp acts on the 16-bit change of the M-th power angle
+between the blocks, ``A1 - A0``, whose LSB is a rate of 2^14 / (M*N) FCW
+units. Its limit is
+
+.. code-block:: text
+
+   L = min(floor(B / 2^(14 - log2 N - log2 M)), 2^15 - 1)
+
+so the clamped rate never exceeds B. The clamped change also feeds the
+``D/2`` and ``8.5*d`` terms of the jump, so the warm jump takes the phase of
+the second block and carries it to the jump at the clamped rate. The
+integrator starts from zero, which leaves the total frequency at the
+prediction held in the FCW, and the seed moves it by at most B. The bound is
+read when the terms of the second block are in, so it must be held from the
+warm start until the next reseed. A bound at or past the seed's range
+(L = 2^15 - 1) leaves the rate in effect as in the cold form. The clamp is a
+16-bit compare and select in the stage that already subtracts the block
+angles, so the seed's latency and the apply point are those of the cold form.
+
+After a warm start the prediction is good to about 1e-5 Rs. The seed's rate
+from two blocks of the eighth power at Es/N0 14 dB is far worse. In the nine
+seeds of ``warm_return_8psk_s<seed>`` that failed with the cold form (the
+known-issues list at 689dc76), it left 3.5e-4 to 4.1e-3 Rs at the failing
+returns, the larger errors where the block change wrapped at +-1/(2*M*N).
+With a bound far below that spread the clamped rate is nearly always +-B,
+which adds at most B to the prediction's error. We keep the
+seed's rate inside the bound rather than dropping it, because the bound grows
+with the entry's age, and where it exceeds the seed's spread (an old entry, a
+strong signal) the seed's rate is the better estimate. No run has measured
+such a case.
 
 Gains and noise bandwidth
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -478,6 +527,14 @@ lock_8psk                offsets of 2.5e-3, -3e-3 and 1.5e-3 cycles per
                          within 2e-4 of the offset; bits and reliability
                          and quality against the model; latency 18
 hunt_order               8PSK locks with M = 8 and never with M = 4
+warm_seed                8PSK at 30 dB with offsets of +-1.5e-3 and 2e-4
+                         cycles per symbol and bounds of 2e-5, 9.8e-4 and
+                         0 cycles per symbol: the warm integrator after
+                         the seed within the bound, the seed's own rate
+                         inside it and the limit past it, the phase after
+                         the jump against the model, and the cold form on
+                         the same symbols at the seed's rate whatever the
+                         bound
 sections                 M and section per symbol across a sequence wrap
 rotation_exact           a rotation with confirm fixes QPSK and 8PSK exactly
                          from its start symbol; erasure until then only
@@ -549,6 +606,11 @@ Weaknesses
 - The seed range is +-1/(2*M*N) cycles per symbol. A larger residual after
   the frequency search leaves a frequency error that only the acquisition gear
   can pull in.
+- In the warm form a prediction error larger than the bound is left to the
+  loop, which starts from the prediction. At M = 8 and Es/N0 14 dB the
+  acquisition gear takes one or two lock windows to pull in an error near
+  1e-3 Rs, and a warm return with such an error can miss the 256-symbol
+  budget.
 - The stage contents follow the budget of one multiply or two adds. In the
   first unit runs of ``make synth`` the worst path of ``bgl_carrier_rec`` was
   loop stage 2 (gain shift, rounding and saturation) with +709 ps of slack

@@ -1124,11 +1124,15 @@ At a return from a gap that does not resume, the path predicts the entry's
 frequency as fcw + ((drift * age) >>> 16), where the age is TICK_COUNT minus
 STORE_STAMP saturated at STALE. A valid entry that is not stale starts a warm
 search of +-SEARCH_WINDOW around the prediction, and the entry's timing rate
-is loaded into the timing tracker (PATH_TIMING_RATE). An invalid or stale
-entry starts a cold search. While the warm search runs, PATH_FCW holds the
-prediction, and PATH_STATE[5] (carrier lock) is held low whenever
-PATH_INTEGRATOR lies outside +-SEARCH_WINDOW, the window being taken as at most
-2^27 (Rs/8). The hold follows the integrator within a few cycles. The search
+is loaded into the timing tracker (PATH_TIMING_RATE). The carrier loop is
+re-seeded in the warm form of its seed, which sets the loop phase only.
+PATH_INTEGRATOR starts from zero, and the seed moves it by at most the
+prediction's error bound (Cold and warm seed in the carrier recovery and
+demapper notes). An invalid or stale entry starts a cold search. While the
+warm search runs, PATH_FCW holds the prediction, and PATH_STATE[5] (carrier
+lock) is held low whenever PATH_INTEGRATOR lies outside +-SEARCH_WINDOW, the
+window being taken as at most 2^27 (Rs/8). The hold follows the integrator
+within a few cycles. The search
 cannot find a line out there, and a warm search that finds no line starts a
 cold search.
 
