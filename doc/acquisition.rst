@@ -1103,8 +1103,8 @@ after the return instead of 282 to 369, so ``ACQ_TRACK`` and the learning of
 the store start about 450 symbols later, and the FCW step of the result falls
 in the first whole burst after the return. The loops do not wait for the
 result, because they lock on the prediction. The reacquisition bench counts
-the acquisitions 1,000 symbols after the return (600 before this change), so
-that an eight-frame result is in. The returns that still fail with eight frames are those of the
+the acquisitions 1,300 symbols after the return, so that the result of an
+alternating search (below) is in. The returns that still fail with eight frames are those of the
 carrier seed (see Not built and known weaknesses).
 
 Alternating warm search

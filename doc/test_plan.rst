@@ -583,8 +583,8 @@ line or after which a search starts (a failed warm search followed by a cold
 one, for example) is logged and not counted, and the watch goes on from the
 next lock. Every return of ``make reacquisition`` must also be one warm
 acquisition and no cold one on every blocked path (PATH_WARM_ACQS and
-PATH_COLD_ACQS read before the gap's ticks and 1,000 symbols after the
-return), and a run fails on a return that goes cold.
+PATH_COLD_ACQS read before the gap's ticks and 1,300 symbols after the
+return, past the result of an alternating warm search), and a run fails on a return that goes cold.
 
 Time base
 ~~~~~~~~~

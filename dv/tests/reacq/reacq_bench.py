@@ -698,7 +698,8 @@ def drift_errors(gap, paths):
     return errors
 
 
-COUNT_AFTER_SYMBOLS = 1000
+# An alternating warm search gives its result up to about 1,080 symbols after the return.
+COUNT_AFTER_SYMBOLS = 1300
 
 
 async def acquisition_counters(registers, path=0):
