@@ -712,13 +712,15 @@ are targets.
      - Stimulus
      - Check
    * - ``trust_wrong_line``
-     - 8PSK at 20 dB, entry confirmed with order 8PSK, STORE with U = 4. Over
-       a 10 ms gap the carrier moves by Rs/8, so the warm search with M = 8
-       finds the neighbouring line at the prediction and the loops lock Rs/8
-       off the carrier.
-     - entry unchanged after 2,000 symbols of that lock, which must show both
-       locks, no frame lock and the loop within Rs/64 of -Rs/8 from the
-       carrier
+     - 8PSK at 20 dB, STORE with U = 4, 10 ms gap. At the end of the gap
+       each path's entry is written Rs/8 below its carrier at the return,
+       with the channel's drift and order set {8PSK}, so the warm search with
+       M = 8 finds the neighbouring line at the prediction and the loops lock
+       Rs/8 off the carrier.
+     - on every path, tracking with both locks and the loop within Rs/64 of
+       -Rs/8 from the carrier, held without a break for 2,000 symbols within
+       4,000 symbols of the return, no frame lock gained after the return, and
+       STORE_FCW, STORE_DRIFT, STORE_STAMP and STORE_INFO as written
    * - ``trust_noise_at_tunnel_mouth``
      - QPSK at 12 dB, U = 4. A 10 ms dead gap ends in 1,000 symbols of noise
        alone at the power of signal plus noise, then 10 ms more of dead input.

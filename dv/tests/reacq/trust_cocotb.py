@@ -1,12 +1,12 @@
 import math
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import reacq_bench as rb
-from reacq_bench import (BURST_OVERHEAD, CTRL, FCW_PER_RS, PATH_FCW, PATH_STRIDE, PSK8, QPSK, ROLLOFF_CODES, SEARCH,
-                         SEARCH_WARM, STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap, burst_position, drift_errors, entry_text,
+from reacq_bench import (ACQ_TRACK, BURST_OVERHEAD, CTRL, FCW_PER_RS, PSK8, QPSK, ROLLOFF_CODES, SEARCH, SEARCH_WARM,
+                         STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap, burst_position, drift_errors, entry_text,
                          load_stream, open_run, pass_gap, payload_start, read_entry, signed32, store_address)
 from reacq_cases import SPARSE_CYCLES, STRESS_LEARN_SYMBOLS
 
@@ -16,7 +16,6 @@ CARRIER_LOCK = 0x034
 CARRIER_LOCK_RESET = 0x2000_8104
 CARRIER_LOCK_DROP = 0x7FFF_1104  # threshold just under 1.0, lock left after one window
 CARRIER_LOCK_LOOSE = 0x0000_8104  # threshold 0, any window with a mean cos(M e) of 0 or more
-PATH_INTEGRATOR = 0x108
 ACQ_BLOCKED = 5
 FAST_STORE = (4, 1, 3)  # an update every 16 ticks, 16 symbols at 1 Msym/s
 
@@ -114,37 +113,128 @@ def report(dut, errors):
 
 
 # WRONG LINE
+WRONG_LINE_RS = -1 / 8  # loop offset from the carrier on the neighbouring line of the eighth power
+WRONG_LINE_TOLERANCE_RS = 1 / 64
+WRONG_LINE_SYMBOLS = 2000  # unbroken hold on the wrong line that the case needs, 125 update intervals
+WRONG_LINE_WATCH_SYMBOLS = 4000  # from the later return
+PSK8_ORDER_INFO = 1 | 1 << (1 + PSK8)  # valid, order set 8PSK only
+
+
+def wrong_line_entry(stream, gap, written):
+    """Entry writes at the end of the gap: each path's prediction lies Rs/8 below its carrier at the
+    return, with the channel's drift and the order set 8PSK. The write stamps the entry, so its age
+    at the return is the eight ticks from the pause. written takes the entry as read back."""
+
+    async def write(registers):
+        for path in paths():
+            back = stream.sample(gap.block_symbols(path)[1], path)
+            fcw = round(stream.channel_fcw(back, path) + WRONG_LINE_RS * FCW_PER_RS)
+            values = {0: fcw & 0xFFFFFFFF, 1: round(stream.drift_fcw * 2**16) & 0xFFFFFFFF, 3: PSK8_ORDER_INFO}
+            for word, value in values.items():
+                assert await registers.write(store_address(path, 0, word), value) == 0, "offset store write refused"
+            written[path] = await read_entry(registers, path)
+            read = {word: written[path][word] & (0xF if word == 3 else 0xFFFFFFFF) for word in values}
+            assert read == values, f"path {path}: entry written as {values}, read back as {read}"
+    return write
+
+
+@dataclass
+class Hold:
+    start: float | None = None  # symbols from the return at which the present hold began
+    longest: float = 0.0  # symbols of the longest hold
+    longest_start: float | None = None
+    cycles: int = 0  # cycles on the wrong line
+    breaks: list = field(default_factory=list)  # (symbol, state, timing lock, carrier lock, offset) ending a hold
+    frame_lock: int = 0  # cycles with a frame lock gained after the return
+    frame_lock_carried: float | None = None  # symbols from the return to the fall of the frame lock from before
+    offset: float | None = None  # loop offset from the carrier in the last cycle, Rs
+
+
+async def watch_wrong_line(bench, stream, returns, holds, end):
+    """Per cycle from each path's return up to sample end, the stretches over which the path holds
+    the lock on the wrong line: tracking, both locks set and the loop's total frequency (FCW plus
+    integrator) within the tolerance of the line Rs/8 below the carrier. A frame lock counts once
+    it has been seen low after the return, because the one from before the gap may still show in
+    the first symbols."""
+    shifts = {name: shift for name, shift, _, _ in bench.status_layout.offsets()}
+    carriers = {path: stream.channel_fcw(back, path) for path, back in returns.items()}
+    tolerance = WRONG_LINE_TOLERANCE_RS * FCW_PER_RS
+    while bench.position < end:
+        await RisingEdge(bench.dut.clk_i)
+        await ReadOnly()
+        for path, back in returns.items():
+            if bench.position < back:
+                continue
+            hold = holds[path]
+            symbol = (bench.position - back) / 4
+            word = int(bench.status_handles[path].value)
+            state, timing, carrier = bench.status_fields(path)
+            total = signed32(word >> shifts["fcw"]) + signed32(word >> shifts["integrator"])
+            frame_lock = word >> shifts["frame_lock"] & 1
+            if hold.frame_lock_carried is None and not frame_lock:
+                hold.frame_lock_carried = symbol
+            hold.frame_lock += frame_lock and hold.frame_lock_carried is not None
+            hold.offset = signed32(round(total - carriers[path])) / FCW_PER_RS
+            on_line = (state == ACQ_TRACK and timing and carrier
+                       and abs(hold.offset - WRONG_LINE_RS) * FCW_PER_RS <= tolerance)
+            if not on_line:
+                if hold.start is not None:
+                    hold.breaks.append((symbol, state, timing, carrier, hold.offset))
+                hold.start = None
+                continue
+            if hold.start is None:
+                hold.start = symbol
+            if symbol - hold.start > hold.longest:
+                hold.longest, hold.longest_start = symbol - hold.start, hold.start
+            hold.cycles += 1
+
+
 @cocotb.test()
 async def trust_wrong_line(dut):
-    """8PSK at 20 dB, the entry confirmed with order 8PSK. Over a 10 ms blockage the carrier moves by
-    Rs/8, so the warm search with M = 8 finds the neighbouring line of the eighth power at the
-    prediction and the loops lock Rs/8 off the carrier, where no UW is ever accepted. Over 2,000
-    symbols of that lock the entry keeps its frequency, drift and rate."""
+    """8PSK at 20 dB. At the end of a 10 ms blockage software writes each path's entry Rs/8 below its
+    carrier, with the channel's drift and order set 8PSK, so the warm search with M = 8 finds the
+    neighbouring line of the eighth power at the prediction and the loops lock Rs/8 off the
+    carrier, where no UW is ever accepted. Each path must hold that lock in tracking without a
+    break for 2,000 symbols within 4,000 symbols of the return, and from the write on no update
+    changes its entry."""
     seed = SEED + 61
-    gap = Gap(0.01, frequency_step=1 / 8)
-    # At 14 dB the lock on the wrong line came and went on path 1 of the diversity build, so the case
-    # was not reached there
-    stream = make_stream(seed, PSK8, [gap], esn0_db=20.0, learn_symbols=1200, after_symbols=3200,
+    gap = Gap(0.01)
+    stream = make_stream(seed, PSK8, [gap], esn0_db=20.0, learn_symbols=1200, after_symbols=4400,
                          noise_blockage=False, phase_gap_ticks=None)
     bench, registers = await start(dut, stream, seed, store=FAST_STORE)
-    errors = await pass_gap(dut, bench, registers, stream, gap)
-    seen = {path: Seen() for path in paths()}
-    end = bench.position + 4 * 2000
-    await watch_status(bench, paths(), seen, lambda: bench.position >= end)
+    written = {}
+    holds = {path: Hold() for path in paths()}
+    returns = {path: stream.sample(gap.block_symbols(path)[1], path) for path in paths()}
+    end = max(returns.values()) + 4 * WRONG_LINE_WATCH_SYMBOLS
+    watcher = cocotb.start_soon(watch_wrong_line(bench, stream, returns, holds, end))
+    errors = await pass_gap(dut, bench, registers, stream, gap, before_return=wrong_line_entry(stream, gap, written))
+    await watcher
     for path in paths():
         after = await read_entry(registers, path)
-        errors += unchanged_errors("lock on the wrong line", gap.stored[path], after, path)
-        fcw = signed32((await registers.read(PATH_FCW + PATH_STRIDE * path))[0])
-        integrator = signed32((await registers.read(PATH_INTEGRATOR + PATH_STRIDE * path))[0])
-        offset = signed32(round(fcw + integrator - stream.channel_fcw(bench.position, path))) / FCW_PER_RS
-        record = seen[path]
-        dut._log.info("path %d: both locks in %d of %d cycles, frame lock in %d, loop frequency %+.5f Rs from the "
-                      "carrier", path, record.both_locks, record.unblocked, record.frame_lock, offset)
-        if record.both_locks < record.unblocked // 2 or abs(offset + 1 / 8) > 1 / 64:
-            errors.append(f"path {path}: no lock on the wrong line to test (both locks in {record.both_locks} of "
-                          f"{record.cycles} cycles, loop {offset:+.5f} Rs from the carrier, -0.125 expected)")
-        if record.frame_lock:
-            errors.append(f"path {path}: frame lock in {record.frame_lock} cycles while Rs/8 off the carrier")
+        hold = holds[path]
+        watched = (end - returns[path]) / 4
+        dut._log.info("path %d: entry written %s, at the end %s; prediction %+.6f Rs from the carrier", path,
+                      entry_text(written[path]), entry_text(after), gap.prediction_error.get(path, float("nan")))
+        dut._log.info("path %d: on the wrong line in %d cycles of the %.0f symbols watched, longest hold %.2f symbols "
+                      "from %s symbols after the return, loop %+.5f Rs from the carrier at the end; frame lock from "
+                      "before the gap until %s symbols after the return, gained after it in %d cycles", path,
+                      hold.cycles, watched, hold.longest, hold.longest_start, hold.offset, hold.frame_lock_carried,
+                      hold.frame_lock)
+        for symbol, state, timing, carrier, offset in hold.breaks[:10]:
+            dut._log.info("path %d: off the wrong line %.2f symbols after the return, state %d, timing lock %d, "
+                          "carrier lock %d, loop %+.5f Rs from the carrier", path, symbol, state, timing, carrier,
+                          offset)
+        if hold.longest < WRONG_LINE_SYMBOLS:
+            errors.append(f"path {path}: no lock on the wrong line to test, longest hold {hold.longest:.2f} symbols "
+                          f"against {WRONG_LINE_SYMBOLS} ({hold.cycles} cycles on the line in {watched:.0f} symbols, "
+                          f"loop {hold.offset:+.5f} Rs from the carrier at the end, {WRONG_LINE_RS:+.3f} expected)")
+        for index, name in enumerate(("STORE_FCW", "STORE_DRIFT", "STORE_STAMP", "STORE_INFO")):
+            if written[path][index] != after[index]:
+                errors.append(f"lock on the wrong line: path {path} {name} changed, written "
+                              f"{entry_text(written[path])}, after {entry_text(after)}")
+        if hold.frame_lock:
+            errors.append(f"path {path}: frame lock gained in {hold.frame_lock} cycles after a return Rs/8 off the "
+                          "carrier")
     report(dut, errors)
 
 
