@@ -595,8 +595,12 @@ async def warm_prediction(bench, registers, stream, gap, path, return_sample):
     gap.prediction_error[path] = error / FCW_PER_RS
 
 
+# An alternating warm search gives its result up to about 1,080 symbols after the return.
+COUNT_AFTER_SYMBOLS = 1300
+
+
 async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=4 * TARGET_SYMBOLS,
-                   sparse_window=True, before_return=None):
+                   sparse_window=True, before_return=None, count_after=COUNT_AFTER_SYMBOLS):
     """Drive up to the pause, check the blockage is seen on every blocked path, read the entry for
     the report, run the gap's ticks, then watch the locks of the blocked paths from their own
     returns. The channel's carrier has moved by its own drift over the gap, whatever the store
@@ -650,10 +654,8 @@ async def pass_gap(dut, bench, registers, stream, gap, carrier=0, limit_symbols=
     if bench.sparse:
         await bench.wait_position(bench.position + 64, 64 * (bench.sparse_cycles + 4), "sparse window end")
         bench.sparse = False
-    # a warm search with M = 8 takes eight frames and ends about 820 symbols after the return
     last_return = max(return_samples.values())
-    await bench.wait_position(last_return + 4 * COUNT_AFTER_SYMBOLS, 8 * COUNT_AFTER_SYMBOLS + 100_000,
-                              "acquisition count")
+    await bench.wait_position(last_return + 4 * count_after, 8 * count_after + 100_000, "acquisition count")
     for task in predictions:
         if not task.done():
             task.cancel()
@@ -696,10 +698,6 @@ def drift_errors(gap, paths):
             errors.append(f"{gap.seconds} s gap, path {path}: stored drift {stored:.3f} FCW per tick against the "
                           f"channel's {gap.channel_drift:.3f}, bound {DRIFT_BOUND_FCW:.3f}")
     return errors
-
-
-# An alternating warm search gives its result up to about 1,080 symbols after the return.
-COUNT_AFTER_SYMBOLS = 1300
 
 
 async def acquisition_counters(registers, path=0):

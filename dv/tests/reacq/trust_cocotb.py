@@ -272,7 +272,9 @@ async def trust_noise_at_tunnel_mouth(dut):
     async def loosen(registers):
         assert await registers.write(CARRIER_LOCK, CARRIER_LOCK_LOOSE) == 0
 
-    errors = await pass_gap(dut, bench, registers, stream, first, limit_symbols=300, before_return=loosen)
+    # the second blockage comes before an alternating search would end, and this entry holds QPSK only
+    errors = await pass_gap(dut, bench, registers, stream, first, limit_symbols=300, before_return=loosen,
+                            count_after=NOISE_RETURN_SYMBOLS - 100)
     await watcher
     assert await registers.write(CARRIER_LOCK, CARRIER_LOCK_RESET) == 0
     errors += await pass_gap(dut, bench, registers, stream, second)
@@ -372,7 +374,7 @@ async def trust_carrier_change(dut):
     errors = []
     other = round((stream.base_frequency + CHANGE_STEP_RS) * FCW_PER_RS)
     for path in paths():
-        for word, value in ((0, other), (1, 0), (3, 1 | QPSK << 1)):
+        for word, value in ((0, other), (1, 0), (3, 1 | 1 << (1 + QPSK))):
             assert await registers.write(store_address(path, OTHER_ENTRY, word), value & 0xFFFFFFFF) == 0
     await wait_symbol(bench, stream, change, "the carrier change")
     assert await registers.write(CTRL, 1 | OTHER_ENTRY << 4 | ROLLOFF_CODES[0.20] << 8 | 2 << 12) == 0
