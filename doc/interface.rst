@@ -232,10 +232,10 @@ bytes are passed as received or erased whole.
    * - UW found with a rotation
      - slipped, counted in ``PATH_SLIPS``
      - erased
-   * - UW not found, position blocked, quality rule holds
+   * - UW not found, position blocked, quality and walk rules hold
      - unverified, counted in ``PATH_UNVERIFIED``
      - as received
-   * - UW not found, position blocked, quality rule fails
+   * - UW not found, position blocked, quality or walk rule fails
      - slipped
      - erased
    * - UW not found, position not blocked
@@ -261,6 +261,21 @@ slip of 2 pi/M itself, only the fall in Es/N0 that often comes with one. The
 reset values were set from the measured shares of clean and slipped bursts
 that pass the rule (Frame sync and header, section Verdict threshold).
 
+The walk rule holds when ``VERDICT[31:24]`` is 0, or when the carrier loop's
+walk over the payload is below it in magnitude. The walk is the change of
+the loop's NCO phase from the payload's first symbol to its end, less the
+phase that the loop integrator held at the first symbol would have advanced
+over as many loop updates, taken modulo 2 pi into (-pi, pi]. It is counted
+in the loop's own updates, from the one that carrier recovery presents in
+the cycle the first payload symbol reaches frame sync's payload reader to the
+last one before the payload's end token, so the span runs about 17 symbols
+behind the payload. The NCO phase is taken as 16 bits and the integrator
+modulo 2 pi. A burst passes when the magnitude is below
+``VERDICT[31:24]`` times 2 pi/(256 M), with M of the payload's modulation. A
+loop that slips moves its NCO by 2 pi/M against the line, whereas a clean
+loop keeps to it, so the rule refuses a slip that the quality rule misses
+because the Es/N0 came back before the payload's end.
+
 A deferred verdict is given at the next UW found, in lock or after a return
 to hunting: verified at zero rotation, slipped otherwise, and a rotation
 there slips every deferred burst since the last verdict. A path restart (warm
@@ -268,14 +283,14 @@ or cold search, search retry, lock loss, or ``COMMAND`` restart) gives every
 pending verdict at once:
 
 - a deferred verdict is slipped;
-- a verdict whose verdict point has not been reached follows the quality rule
-  (unverified or slipped), because after the restart the UW position is no
-  longer known and the carrier has been re-seeded;
+- a verdict whose verdict point has not been reached follows the quality and
+  walk rules (unverified or slipped), because after the restart the UW
+  position is no longer known and the carrier has been re-seeded;
 - a restart after the verdict point has no effect on that burst, whose
   verdict was already given.
 
 ``PATH_SLIPS`` counts rotations found at a UW in lock, so a burst slipped by
-the quality rule or at a restart is not counted there.
+the quality or walk rule or at a restart is not counted there.
 
 A burst after a missed UW position, or one whose first Golay codeword fails or
 gives modulation 3, has no known modulation. Its payload is demodulated with
@@ -446,7 +461,7 @@ handles the copies of each later burst as follows.
   and ended with all their bytes. It is slipped, and the burst erased whole,
   when any of them found a rotation at the next UW. Otherwise it is verified
   when any of them is verified. Otherwise it is slipped when any of them is
-  slipped without a UW that showed it (by the quality rule, or a deferred
+  slipped without a UW that showed it (by the quality or walk rule, or a deferred
   verdict at a restart), and unverified when all of them are unverified. So a
   verified copy beats an unverified one and one slipped by the quality
   rule. A copy that supplied no byte does
@@ -698,11 +713,13 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x06C
      - VERDICT
      - RW
-     - 0x00412414
+     - 0x40412414
      - lowest short-window Es/N0 of an unverified burst, log2 in Q4.4, per
-       modulation: [7:0] BPSK, [15:8] QPSK, [23:16] 8PSK (see Burst
-       verdicts). Sampled per symbol, so a write applies from the next symbol
-       of each path.
+       modulation: [7:0] BPSK, [15:8] QPSK, [23:16] 8PSK; [31:24] largest
+       loop walk of an unverified burst in 256ths of 2 pi/M, 0 for no walk
+       check (see Burst verdicts). The Es/N0 fields are sampled per symbol,
+       so a write applies from the next symbol of each path. The walk field
+       is sampled at the end of each payload.
 
 .. list-table:: Interrupts
    :header-rows: 1

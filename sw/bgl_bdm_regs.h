@@ -59,11 +59,13 @@
 #define BGL_TIMING_RATE_CLAMP_MASK  0x000000FFu /* [7:0] cold-start rate clamp, ppm */
 #define BGL_TIMING_RATE_SPAN_SHIFT  8u     /* [9:8] cold slope over 512 << value symbols */
 #define BGL_PHASE_GAP               0x068u /* RW, [23:0] longest gap that keeps the held timing phase, ticks */
-#define BGL_VERDICT                 0x06Cu /* RW, reset 0x00412414 */
+#define BGL_VERDICT                 0x06Cu /* RW, reset 0x40412414 */
 #define BGL_VERDICT_QUALITY_MASK    0x000000FFu /* each field: lowest short-window Es/N0 of an unverified burst, log2 Q4.4 */
 #define BGL_VERDICT_BPSK_SHIFT      0u     /* [7:0] BPSK */
 #define BGL_VERDICT_QPSK_SHIFT      8u     /* [15:8] QPSK */
 #define BGL_VERDICT_8PSK_SHIFT      16u    /* [23:16] 8PSK */
+#define BGL_VERDICT_WALK_SHIFT      24u    /* [31:24] largest loop walk of an unverified burst, 256ths of 2 pi/M, 0 off */
+#define BGL_VERDICT_WALK_MASK       0xFF000000u
 
 /* INTERRUPTS */
 #define BGL_IRQ_STATUS              0x080u /* RW1C, raw and enable */

@@ -46,6 +46,8 @@ package bgl_pkg;
 
   typedef logic [SEQ_WIDTH-1:0] seq_t;
 
+  typedef logic [PHASE_WIDTH-1:0] phase_t;  // 2*pi = 2**16
+
   // symbol instant within the four-sample symbol grid, unsigned Q2.16 in [0, 4)
   typedef logic [17:0] timing_phase_t;
 
@@ -319,6 +321,7 @@ package bgl_pkg;
     logic [QUALITY_WIDTH-1:0] verdict_bpsk;  // lowest quality of an unverified burst
     logic [QUALITY_WIDTH-1:0] verdict_qpsk;
     logic [QUALITY_WIDTH-1:0] verdict_8psk;
+    logic [7:0] verdict_walk;  // largest loop walk of an unverified burst, 256ths of 2*pi/M
   } frame_cfg_t;
 
   typedef struct packed {

@@ -25,6 +25,7 @@ module bgl_carrier_rec
     output carrier_symbol_t                 crec_demap_symbol_o,
     output logic                            crec_acq_lock_o,
     output logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o,
+    output phase_t                          crec_fs_phase_o,
     output logic            [          3:0] saturate_o
 );
 
@@ -518,6 +519,7 @@ module bgl_carrier_rec
   end
 
   assign crec_acq_integrator_o = integrator_q;
+  assign crec_fs_phase_o = nco_rounded_q;
 
   // ---------------------------------------------------------------------------
   // OUTPUT

@@ -63,6 +63,7 @@ module bgl_demod_path
   carrier_symbol_t                         crec_demap_symbol;
   logic                                    crec_acq_lock;
   logic signed     [        FCW_WIDTH-1:0] crec_acq_integrator;
+  phase_t                                  crec_fs_phase;
   logic            [                  3:0] crec_saturate;
 
   logic                                    demap_fs_valid;
@@ -252,6 +253,7 @@ module bgl_demod_path
       .crec_demap_symbol_o  (crec_demap_symbol),
       .crec_acq_lock_o      (crec_acq_lock),
       .crec_acq_integrator_o(crec_acq_integrator),
+      .crec_fs_phase_o      (crec_fs_phase),
       .saturate_o           (crec_saturate)
   );
 
@@ -278,6 +280,9 @@ module bgl_demod_path
       .esn0_valid_i        (demap_fs_esn0_valid),
       .esn0_i              (demap_fs_esn0),
       .acq_fs_restart_i    (acq_fs_restart),
+      .crec_fs_valid_i     (crec_demap_valid),
+      .crec_fs_phase_i     (crec_fs_phase),
+      .crec_fs_integrator_i(crec_acq_integrator),
       .fs_crec_desc_valid_o(fs_crec_desc_valid),
       .fs_crec_desc_o      (fs_crec_desc),
       .fs_tok_valid_o      (path_dil_tok_valid_o),

@@ -18,11 +18,20 @@ module bgl_frame_payload
     input  logic        [REL_WIDTH-1:0] symbol_reliability_i,
     input  logic                        symbol_blocked_i,
     input  logic                        symbol_quality_i,      // quality at the verdict threshold
+    // carrier loop, live
+    input  logic                        crec_valid_i,
+    input  phase_t                      crec_phase_i,
+    // whole cycles per symbol drop out of the modular walk
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic signed [FCW_WIDTH-1:0] crec_integrator_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [          7:0] walk_threshold_i,      // 256ths of 2*pi/M, 0 for no check
     // tokens
     output logic                        token_valid_o,
     output token_t                      token_o,
     output logic                        done_o,                // end token sent
     output logic                        quality_ok_o,          // with done_o
+    output logic                        walk_ok_o,             // with done_o
     output logic                        busy_o
 );
 
@@ -206,5 +215,54 @@ module bgl_frame_payload
 
   assign quality_ok_o = (quality_run_q == RUN_WIDTH'(QUALITY_SYMBOLS)) ||
                         (!quality_broken_q && (quality_run_q != '0));
+
+  // ---------------------------------------------------------------------------
+  // LOOP WALK OVER THE PAYLOAD
+  // ---------------------------------------------------------------------------
+  // The NCO phase of carrier recovery is compared with the line of the loop integrator taken at
+  // the payload's first symbol. Carrier recovery runs ahead of the payload tap, so the walk spans
+  // the loop updates from the first symbol's take to the cycle before done_o, which are as many
+  // symbols as the payload shifted by the pipeline latency. The phase and the integrator are taken
+  // in the same cycle as an update is counted, because both registers are written in the cycle in
+  // which carrier recovery presents that symbol.
+  localparam int unsigned WALK_WIDTH = 30;  // 2*pi = 2**30, the integrator's unit per symbol
+  localparam int unsigned WALK_SHIFT = WALK_WIDTH - PHASE_WIDTH;
+
+  logic                         walk_first;
+  phase_t                       walk_phase_q;
+  logic        [WALK_WIDTH-1:0] walk_rate_q;
+  logic        [WALK_WIDTH-1:0] walk_line_q;
+  logic signed [WALK_WIDTH-1:0] walk_q;
+  logic        [WALK_WIDTH-1:0] walk_limit;
+
+  assign walk_first = symbol_take && (state_q == PAY_WAIT);
+
+  always_ff @(posedge clk_i) begin
+    if (walk_first) begin
+      walk_phase_q <= crec_phase_i;
+      walk_rate_q  <= crec_integrator_i[WALK_WIDTH-1:0];
+      walk_line_q  <= crec_valid_i ? crec_integrator_i[WALK_WIDTH-1:0] : '0;
+    end else if (crec_valid_i) begin
+      walk_line_q <= walk_line_q + walk_rate_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q != PAY_IDLE) begin
+      walk_q <= signed'({crec_phase_i - walk_phase_q, WALK_SHIFT'(0)} - walk_line_q);
+    end
+  end
+
+  // threshold * 2*pi / (256 * M)
+  always_comb begin
+    unique case (modulation_q)
+      MOD_BPSK: walk_limit = WALK_WIDTH'(walk_threshold_i) << (WALK_WIDTH - 9);
+      MOD_QPSK: walk_limit = WALK_WIDTH'(walk_threshold_i) << (WALK_WIDTH - 10);
+      default:  walk_limit = WALK_WIDTH'(walk_threshold_i) << (WALK_WIDTH - 11);
+    endcase
+  end
+
+  assign walk_ok_o = (walk_threshold_i == '0) ||
+                     ((walk_q < signed'(walk_limit)) && (walk_q > -signed'(walk_limit)));
 
 endmodule

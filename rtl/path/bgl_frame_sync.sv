@@ -11,6 +11,10 @@ module bgl_frame_sync
     input  logic                           esn0_valid_i,
     input  logic signed   [ESN0_WIDTH-1:0] esn0_i,
     input  logic                           acq_fs_restart_i,
+    // carrier loop, live, for the walk check
+    input  logic                           crec_fs_valid_i,
+    input  phase_t                         crec_fs_phase_i,
+    input  logic signed   [ FCW_WIDTH-1:0] crec_fs_integrator_i,
     // section descriptors to carrier recovery
     output logic                           fs_crec_desc_valid_o,
     output section_desc_t                  fs_crec_desc_o,
@@ -231,6 +235,7 @@ module bgl_frame_sync
   token_t      payload_token;
   logic        payload_done;
   logic        payload_quality_ok;
+  logic        payload_walk_ok;
   logic        payload_busy;
 
   assign result_desc = '{
@@ -258,10 +263,15 @@ module bgl_frame_sync
       .symbol_reliability_i(line_reliability_q[PAYLOAD_TAP]),
       .symbol_blocked_i    (line_blocked_q[PAYLOAD_TAP]),
       .symbol_quality_i    (line_quality_q[PAYLOAD_TAP]),
+      .crec_valid_i        (crec_fs_valid_i),
+      .crec_phase_i        (crec_fs_phase_i),
+      .crec_integrator_i   (crec_fs_integrator_i),
+      .walk_threshold_i    (cfg_i.verdict_walk),
       .token_valid_o       (payload_token_valid),
       .token_o             (payload_token),
       .done_o              (payload_done),
       .quality_ok_o        (payload_quality_ok),
+      .walk_ok_o           (payload_walk_ok),
       .busy_o              (payload_busy)
   );
 
@@ -316,7 +326,7 @@ module bgl_frame_sync
       .open_span_i      (open_span),
       .payload_done_i   (payload_done),
       .payload_desc_i   (payload_token.desc),
-      .payload_quality_i(payload_quality_ok),
+      .payload_quality_i(payload_quality_ok && payload_walk_ok),
       .accept_o         (accept),
       .miss_o           (miss),
       .slip_o           (slip),

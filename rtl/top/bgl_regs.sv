@@ -134,7 +134,7 @@ module bgl_regs
   localparam logic [31:0] DIVERSITY_RESET = 32'h0000_0080;  // selector timeout 128 bytes
   localparam logic [31:0] TIMING_RATE_RESET = 32'h0000_0240;  // slope over 2,048 symbols, clamp 64 ppm
   localparam logic [31:0] PHASE_GAP_RESET = 32'h0000_0014;  // 20 us, from 30 ppm of tracked rate error
-  localparam logic [31:0] VERDICT_RESET = 32'h0041_2414;  // 8PSK 12.2, QPSK 6.8, BPSK 3.8 dB
+  localparam logic [31:0] VERDICT_RESET = 32'h4041_2414;  // walk 1/4 of 2*pi/M; 8PSK 12.2, QPSK 6.8, BPSK 3.8 dB
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
       CTRL_RESET,
@@ -188,7 +188,7 @@ module bgl_regs
       32'h0000_01FF,
       32'h0000_03FF,
       32'h00FF_FFFF,
-      32'h00FF_FFFF
+      32'hFFFF_FFFF
   };
 
   // ---------------------------------------------------------------------------
@@ -341,6 +341,7 @@ module bgl_regs
     path_cfg_o.frame.verdict_bpsk      = rw_q[RW_VERDICT][7:0];
     path_cfg_o.frame.verdict_qpsk      = rw_q[RW_VERDICT][15:8];
     path_cfg_o.frame.verdict_8psk      = rw_q[RW_VERDICT][23:16];
+    path_cfg_o.frame.verdict_walk      = rw_q[RW_VERDICT][31:24];
 
     path_cfg_o.acq.base_fcw            = rw_q[RW_BASE_FCW];
     path_cfg_o.acq.short_gap_ticks     = rw_q[RW_GAP][15:0];

@@ -48,7 +48,7 @@ REPORT = Packed(("desc", BURST_DESC.width), ("verdict", 2), ("esn0", 16), ("freq
 EVENTS = Packed(("burst", 1), ("uw_miss", 1), ("header_fail", 1), ("slip", 1), ("blockage", 1),
                 ("cold_acq", 1), ("warm_acq", 1), ("warm_fail", 1), ("unverified", 1))
 FRAME_CFG = Packed(("uw_threshold", 16), ("miss_limit", 4), ("verdict_bpsk", 8), ("verdict_qpsk", 8),
-                   ("verdict_8psk", 8))
+                   ("verdict_8psk", 8), ("verdict_walk", 8))
 
 
 def burst_desc(word):
@@ -163,6 +163,9 @@ class FrameSyncBench:
         dut.esn0_valid_i.value = 0
         dut.esn0_i.value = 0
         dut.acq_fs_restart_i.value = 0
+        dut.crec_fs_valid_i.value = 0
+        dut.crec_fs_phase_i.value = 0
+        dut.crec_fs_integrator_i.value = 0
         bpsk, qpsk, psk8 = self.verdict_quality
         dut.cfg_i.value = FRAME_CFG.pack(uw_threshold=self.threshold, miss_limit=self.miss_limit,
                                          verdict_bpsk=bpsk, verdict_qpsk=qpsk, verdict_8psk=psk8)

@@ -23,7 +23,8 @@ UNIT_TESTS = [("bgl_golay_dec", "golay_cocotb", "golay_words"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_windows"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_late_window"),
               ("bgl_frame_header", "header_cocotb", "header_late_start"),
-              ("bgl_frame_payload", "payload_cocotb", "payload_late_start")]
+              ("bgl_frame_payload", "payload_cocotb", "payload_late_start"),
+              ("bgl_frame_payload", "payload_cocotb", "payload_walk")]
 
 
 @pytest.mark.parametrize("testcase", FRAME_SYNC_TESTS)

@@ -169,6 +169,7 @@ def path_config(**overrides):
             "verdict_bpsk": regs.get("VERDICT", 0) & 0xFF,
             "verdict_qpsk": (regs.get("VERDICT", 0) >> 8) & 0xFF,
             "verdict_8psk": (regs.get("VERDICT", 0) >> 16) & 0xFF,
+            "verdict_walk": (regs.get("VERDICT", 0) >> 24) & 0xFF,
         },
         "acq": {
             "enable": ctrl & 1,
