@@ -97,7 +97,10 @@ Loop
 The NCO phase ``phi`` is 30 bits (2*pi = 2^30) and the integrator ``I`` is 32
 bits in the same units per symbol. One symbol is four samples, so one LSB of
 ``I`` is 2^-32 cycles per sample, which is exactly an FCW unit, and
-``crec_acq_integrator_o`` is the integrator register itself. For symbol n with
+``crec_acq_integrator_o`` is the integrator register itself, and
+``crec_fs_phase_o`` is ``round16(phi)``, the rounded NCO register, for frame
+sync's walk rule. Both registers are written in the cycle in which
+``crec_demap_valid_o`` presents the symbol that used them. For symbol n with
 phase ``theta``:
 
 .. code-block:: text

@@ -289,8 +289,8 @@ that covers it.
      - ``make verdict-threshold``; ``framing`` blocked_uw_threshold
    * - A 2 pi/M slip shortly before a blocked unique word passes unverified as often as a clean burst at the same Es/N0, because the decision-directed estimate does not move with the slip.
      - high
-     - None in the rule, which refuses only slips that come with a fall in Es/N0. Listed in the known issues.
-     - ``make verdict-threshold`` (slipped column)
+     - The loop's own slips, which the earlier bench did not make, are refused by a walk rule on the carrier loop's NCO against its integrator's line (VERDICT[31:24]). A step of exactly 2 pi/M that the loop does not follow is not seen by any rule and stays in the known issues.
+     - ``make verdict-threshold``; ``framing`` payload_walk
    * - Coverage ran as a second test run outside ``make ci``, and its builds of the path and whole-block models did not finish compiling, because each held combinational functions of about 11,000 lines with 2,000 counters.
      - medium
      - The test stage of ``make ci`` is the coverage run, with the model split into small functions and files and compiled in parallel.

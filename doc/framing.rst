@@ -31,7 +31,7 @@ increase by one, and nothing in the unit stalls.
      - in
      - ``frame_cfg_t``
      - UW threshold and miss limit (register ``FRAME``), verdict quality
-       per modulation (register ``VERDICT``)
+       per modulation and walk limit (register ``VERDICT``)
    * - ``symbol_valid_i``, ``symbol_i``
      - in
      - ``demap_symbol_t``
@@ -45,6 +45,11 @@ increase by one, and nothing in the unit stalls.
      - in
      - 1
      - restart pulse from the acquisition controller
+   * - ``crec_fs_valid_i``, ``crec_fs_phase_i``, ``crec_fs_integrator_i``
+     - in
+     - 1, ``phase_t``, 32
+     - carrier recovery's symbol valid, rounded NCO register and loop
+       integrator, live, for the walk rule
    * - ``fs_crec_desc_valid_o``, ``fs_crec_desc_o``
      - out
      - ``section_desc_t``
@@ -256,6 +261,23 @@ write applies from the next symbol. The rule is there because the lock
 detector works on M times the phase error and cannot see a slip of 2 pi/M,
 whereas a slip in a fade comes with a drop of the short-window Es/N0.
 
+The walk rule looks at the carrier loop itself. A loop that slips moves its
+NCO by 2 pi/M away from the line that its integrator draws, and a clean loop
+stays on that line. The payload unit takes the NCO phase (16 bits, a port of
+``bgl_carrier_rec`` that shows its rounded NCO register) and the integrator
+when the first payload symbol reaches the payload tap, adds the integrator
+taken then to a line at every loop update that carrier recovery presents,
+and keeps the difference between the NCO's change and that line in a
+register. Both are modulo 2 pi in 30 bits, so no requantization is needed.
+At the end token the magnitude is compared with ``VERDICT[31:24]`` times
+2 pi/(256 M). The NCO register and the integrator are written in the cycle
+in which carrier recovery presents the symbol that used them, so the phase
+and the count of updates always refer to the same updates. The updates
+counted are those of the symbols about 17 after the payload's own, which is
+the latency from carrier recovery to the payload tap. A field of 0 turns the rule off. The verdict at a blocked UW
+position, and at a restart before the verdict point, is unverified only when
+both rules hold.
+
 The MISSING tokens of UWs missed while a verdict is deferred are held (up to
 ``miss_limit``, at most 15) and sent one per cycle right after the verdict,
 so the deinterleaver sees every verdict of a frame before any token of a
@@ -287,11 +309,12 @@ burst it already treats as absent.
 Verdict threshold
 -----------------
 
-Each modulation has its own field of ``VERDICT``, because one value cannot
-serve all three. An 8PSK burst 3 dB below its lowest Es/N0 (11 dB) reads a
-higher short-window Es/N0 than a QPSK burst at its lowest (8.5 dB). We
-measure the fields with ``make verdict-threshold``, which runs the path
-bench (``bgl_demod_path``, ``dv/tests/path/test_path_verdict.py``) once per
+Each modulation has its own Es/N0 field of ``VERDICT``, because one value
+cannot serve all three. An 8PSK burst 3 dB below its lowest Es/N0 (11 dB)
+reads a higher short-window Es/N0 than a QPSK burst at its lowest (8.5 dB).
+The walk field is one value in units of 2 pi/M for every modulation. We
+measure both with ``make verdict-threshold``, which runs the path bench
+(``bgl_demod_path``, ``dv/tests/path/test_path_verdict.py``) once per
 modulation and Es/N0. The points are the lowest Es/N0 that the reacquisition
 runs use for each modulation (BPSK 6 dB, QPSK 8.5 dB, 8PSK 14 dB) and 3 dB
 below it.
@@ -304,133 +327,175 @@ below it.
   ``GAP``, so the path resumes without a restart, and the next burst is
   missing. The gap leaves no noise, so the reset ``BLOCK_THRESHOLD`` tags it
   at every Es/N0 here.
-- In every other measured burst the carrier phase steps by 2 pi/M, in either
-  direction, 4 to 59 symbols before the payload's end.
+- In every other measured burst the carrier phase steps by 1.25 pi/M, in
+  either direction, 128 to 239 symbols before the payload's end. The loop
+  pulls the wrong way and settles 2 pi/M away from the signal, so the burst
+  is slipped in truth. Such a burst is followed by one more plain burst,
+  because the loop integrator takes over a thousand symbols to return after
+  a slip, and without it the next clean burst carried that tail as a walk of
+  up to 0.42 of 2 pi/M.
+- A burst is slipped in truth when the corrected phase of its last 32
+  unblocked payload symbols, against the symbols sent, is nearer a non-zero
+  multiple of 2 pi/M than zero. This also counts slips that noise makes.
 
 The bench keeps a copy of the delay line from the frame sync input to the
-payload tap and records, for each measured burst, the lowest ``quality`` over
-the last 64 unblocked payload symbols (an invalid estimate counts as -1). The
-burst passes the rule exactly when that value is at or above the field, so
-one run gives the share for every field value. The bench checks its copy
-against the compare in frame sync on every symbol, and the verdict of every
-measured burst against the rule at the register value, and it fails with
-fewer than 180 clean or 180 slipped verdicts. ``verdict_table.py`` writes the table
-to ``build/verdict_threshold/results.md``.
+payload tap and records, for each measured burst, the lowest ``quality``
+over the last 64 unblocked payload symbols (an invalid estimate counts as -1)
+and the walk as the specification states it, from the NCO and integrator
+registers of carrier recovery. One run therefore gives the share for every
+field value. It checks its copy against the compare in frame sync on every
+symbol, its walk against the payload unit's walk result at every payload end,
+and the verdict of every measured burst against both rules at the register
+values, and it fails with fewer than 180 clean or 180 stepped verdicts. For a
+measured burst without a blocked-UW verdict it logs frame sync's tokens and
+events around it. ``verdict_table.py`` writes the tables to
+``build/verdict_threshold/results.md``. For exploration,
+``BGL_VERDICT_PAIRS`` cuts the burst count, and ``BGL_VERDICT_EXACT=1``
+gives the earlier steps of exactly 2 pi/M in the last symbols.
 
-We chose each field as the value that maximizes the share of clean bursts
-passed at the lowest Es/N0 minus the share passed 3 dB below, taking the
-lower value on a tie. The choice was made on a run with
+We chose each Es/N0 field as the value that maximizes the share of clean
+bursts passed at the lowest Es/N0 minus the share passed 3 dB below, taking
+the lower value on a tie. The choice was made on a run with
 ``BGL_VERDICT_SEED=2`` and the register at 0x20 for every modulation, and
 gave 0x14 (3.8 dB) for BPSK, 0x24 (6.8 dB) for QPSK and 0x41 (12.2 dB) for
-8PSK. The table below is the default run (seed 1) with those reset values,
-counted from the verdicts. The intervals are 95 % Wilson score intervals.
+8PSK. Those runs, and the runs on which the walk rule was first measured,
+stepped the carrier by exactly 2 pi/M in the last 4 to 59 symbols, which no
+receiver can tell from a clean burst and which the loop does not follow. A
+slipped burst then passed about as often as a clean one, and a walk check
+on that step saw nothing. The walk field is 0x40 (a quarter of 2 pi/M), between
+the largest walk of a clean burst at the lowest Es/N0 in exploratory runs
+of 20 to 60 bursts (0.09 of 2 pi/M) and the smallest walk of a stepped
+burst there (0.33). In the run below the largest clean walk at the lowest
+Es/N0 was 0.148 (QPSK 8.5 dB) and the smallest stepped walk 0.221 (the same
+point).
 
-.. list-table:: Blocked-UW bursts passed unverified, ``make verdict-threshold`` (seed 1)
-   :header-rows: 1
-
-   * - Modulation
-     - Es/N0 (dB)
-     - Field
-     - Clean bursts unverified
-     - Slipped bursts unverified
-     - Lowest code of clean bursts (min, 5 %, median)
-   * - BPSK
-     - 6
-     - 0x14
-     - 187 of 200, 0.935 (0.892 to 0.962)
-     - 180 of 200, 0.900 (0.851 to 0.934)
-     - 5, 18, 28
-   * - BPSK
-     - 3
-     - 0x14
-     - 3 of 198, 0.015 (0.005 to 0.044)
-     - 4 of 194, 0.021 (0.008 to 0.052)
-     - 4, 8, 13
-   * - QPSK
-     - 8.5
-     - 0x24
-     - 195 of 200, 0.975 (0.943 to 0.989)
-     - 188 of 200, 0.940 (0.898 to 0.965)
-     - 19, 37, 42
-   * - QPSK
-     - 5.5
-     - 0x24
-     - 1 of 186, 0.005 (0.001 to 0.030)
-     - 2 of 181, 0.011 (0.003 to 0.039)
-     - 5, 9, 28
-   * - 8PSK
-     - 14
-     - 0x41
-     - 200 of 200, 1.000 (0.981 to 1.000)
-     - 199 of 200, 0.995 (0.972 to 0.999)
-     - 67, 68, 72
-   * - 8PSK
-     - 11
-     - 0x41
-     - 3 of 200, 0.015 (0.005 to 0.043)
-     - 1 of 200, 0.005 (0.001 to 0.028)
-     - 53, 56, 60
-
-The step of 2 pi/M leaves the short-window estimate almost unchanged,
-because the estimate is decision-directed and the decisions turn with the
-carrier. Only the few symbols whose pulses straddle the step see a mixed
-phase. At every point the slipped bursts pass about as often as the clean
-ones, and their intervals overlap, so no field value tells a slipped burst
-from a clean one at the same Es/N0. The fields can only refuse bursts whose
-Es/N0 has fallen, where slips are likely, as in the fade before a mast
-(``slip_before_blocked_uw`` at the top level is such a case).
-
-- At the reset values, 6.5 % of clean BPSK bursts and 2.5 % of clean QPSK
-  bursts at the lowest Es/N0 are slipped by the rule and lose the whole burst
-  to erasures. No clean 8PSK burst at 14 dB is.
-- At 3 dB below, at most 2.1 % of the bursts pass.
-- In the choosing run, 0x20 in every field passed 10 of 200 clean BPSK bursts
-  at 6 dB and all 200 clean 8PSK bursts at 11 dB.
-- At 3 dB below, a few measured bursts got no verdict by the quality rule,
-  so those rows count fewer than 200. We have not traced each of them. A
-  missed UW or a failed header before the burst would give this.
-- These runs do not cover a gap that leaves the noise. At these Es/N0 the
-  reset ``BLOCK_THRESHOLD`` does not tag such a gap, so the UW is missed
-  while unblocked and the verdict is deferred to the next UW found.
-
-The table was measured before the carrier lock detector was held over a
-payload of unknown modulation, when lock fell after most blocked UWs and the
-path resettled. The same run (seed 1) after that change gave the shares below,
-with at least 195 of 200 planned bursts per point getting a blocked-UW verdict.
-The lowest code of clean bursts rose from 5 to 21 at BPSK 6 dB and from 19 to
-36 at QPSK 8.5 dB, so at the reset values no clean burst at the lowest Es/N0
-is slipped by the rule. The intervals and the other columns were not
-recomputed.
-
-.. list-table:: Blocked-UW bursts passed unverified with the held lock detector, ``make verdict-threshold`` (seed 1)
+.. list-table:: Blocked-UW bursts passed unverified at the reset values, ``make verdict-threshold`` (seed 1, ``f680073``)
    :header-rows: 1
 
    * - Point
-     - Clean bursts unverified
-     - Slipped bursts unverified
+     - Class
+     - Bursts
+     - Quality rule holds
+     - Walk rule holds
+     - Unverified (95 % interval)
    * - BPSK 6 dB
-     - 1.000
-     - 0.990
+     - clean
+     - 200
+     - 200
+     - 200
+     - 200, 1.000 (0.981 to 1.000)
+   * - 
+     - slipped
+     - 200
+     - 9
+     - 0
+     - 0, 0.000 (0.000 to 0.019)
    * - BPSK 3 dB
-     - 0.020
-     - 0.026
+     - clean
+     - 199
+     - 3
+     - 196
+     - 3, 0.015 (0.005 to 0.043)
+   * - 
+     - slipped
+     - 198
+     - 0
+     - 0
+     - 0, 0.000 (0.000 to 0.019)
    * - QPSK 8.5 dB
-     - 1.000
-     - 0.995
+     - clean
+     - 200
+     - 199
+     - 200
+     - 199, 0.995 (0.972 to 0.999)
+   * - 
+     - slipped
+     - 200
+     - 35
+     - 1
+     - 0, 0.000 (0.000 to 0.019)
    * - QPSK 5.5 dB
-     - 0.010
-     - 0.005
+     - clean
+     - 199
+     - 0
+     - 198
+     - 0, 0.000 (0.000 to 0.019)
+   * - 
+     - slipped
+     - 197
+     - 0
+     - 36
+     - 0, 0.000 (0.000 to 0.019)
    * - 8PSK 14 dB
-     - 1.000
-     - 0.995
+     - clean
+     - 200
+     - 200
+     - 200
+     - 200, 1.000 (0.981 to 1.000)
+   * - 
+     - slipped
+     - 200
+     - 39
+     - 0
+     - 0, 0.000 (0.000 to 0.019)
    * - 8PSK 11 dB
-     - 0.015
-     - 0.005
+     - clean
+     - 200
+     - 1
+     - 200
+     - 1, 0.005 (0.001 to 0.028)
+   * - 
+     - slipped
+     - 194
+     - 0
+     - 55
+     - 0, 0.000 (0.000 to 0.019)
 
-The same stimulus with 40 measured bursts, at BPSK 6 dB and QPSK 8.5 dB, is
-run by ``test_path_lock_blocked_uw`` in ``make test``. It fails when the
-carrier lock detector falls anywhere after the first measured burst, or when
-a measured burst gets no blocked-UW verdict.
+Here slipped means slipped in truth. The stepped bursts that were not
+slipped in truth (3 at QPSK 5.5 dB and 6 at 8PSK 11 dB, where the loop
+pulled the right way) and one slip that noise made in an unstepped burst at
+QPSK 5.5 dB are left out of the table. All ten were slipped by the quality
+rule. No other point had a noise slip, so the walk rule's share on slips
+that noise makes is not measured.
+
+- The walk rule costs no clean burst at the lowest Es/N0, where its largest
+  walk was 0.148 of 2 pi/M against the limit of 0.25. The quality rule slips
+  one clean QPSK burst there.
+- At the lowest Es/N0 the quality rule alone passes 4.5 % (BPSK), 17.5 %
+  (QPSK) and 19.5 % (8PSK) of the loop slips, because the Es/N0 has come
+  back by the payload's end. The walk rule refuses all of them but one QPSK
+  burst, which the quality rule refuses, so none passes both.
+- 3 dB below the lowest Es/N0 the loop pulls slowly, and 36 QPSK and 55
+  8PSK slips walk less than the limit. The quality rule refuses them, as it
+  refuses nearly every burst at those points.
+- A clean burst that follows a loop slip by less than about a thousand
+  symbols still carries the integrator's tail. In an exploratory run of 100
+  bursts without the settling burst such bursts walked up to 0.42 of 2 pi/M
+  at BPSK 6 dB and would be slipped if their next UW were blocked.
+
+Bursts without a blocked-UW verdict
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On ``c6fd274`` the BPSK 3 dB point gave a blocked-UW verdict to only 105 of
+200 clean and 85 of 200 slipped bursts. We ran that tree again with the
+bench's event log (same seed, exact steps) and got the same counts. In the
+95 bursts without a verdict the log shows the same sequence every time:
+
+- the carrier lock detector fell during the payload of the missing burst
+  after the blocked UW, which carrier recovery runs with M = 8 because its
+  modulation is unknown, and where the detector then worked on 8 times the
+  phase error of a BPSK signal at 3 dB;
+- with lock lost, the controller restarted the path at the return after the
+  next gap, or dropped the loop to its acquisition gear;
+- the header of the next measured burst failed, so that burst was missing
+  and no verdict was pending at its blocked UW.
+
+``b522875`` holds the lock detector over a payload of unknown modulation.
+The same run on ``689dc76``, which has it, gives a verdict to all but 2 clean
+and 2 stepped bursts. Those four are bursts whose own header failed at 3 dB,
+two of them after their UW was found with a rotation, so they were missing.
+The point passes its count check, and nothing is left to fix in frame sync
+for it.
 
 Header
 ------
@@ -763,6 +828,11 @@ pulses are counted against the symbols driven.
    * - header_late_start, payload_late_start
      - a start already passed collects the header, or the payload, from the
        next symbol, once
+   * - payload_walk
+     - the walk rule for each modulation with walks 2 % under and over the
+       limit of field 0x40, either sign, field 0xC8, and field 0 with a walk
+       of 1.5 times 2 pi/M, against a loop model 17 symbols ahead whose rate
+       wraps the phase
 
 Not covered here: detection and false-alarm rates in noise, and the interplay
 with the real carrier recovery and demapper (top-level tests).

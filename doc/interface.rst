@@ -261,20 +261,20 @@ slip of 2 pi/M itself, only the fall in Es/N0 that often comes with one. The
 reset values were set from the measured shares of clean and slipped bursts
 that pass the rule (Frame sync and header, section Verdict threshold).
 
-The walk rule holds when ``VERDICT[31:24]`` is 0, or when the carrier loop's
-walk over the payload is below it in magnitude. The walk is the change of
-the loop's NCO phase from the payload's first symbol to its end, less the
-phase that the loop integrator held at the first symbol would have advanced
-over as many loop updates, taken modulo 2 pi into (-pi, pi]. It is counted
-in the loop's own updates, from the one that carrier recovery presents in
-the cycle the first payload symbol reaches frame sync's payload reader to the
-last one before the payload's end token, so the span runs about 17 symbols
-behind the payload. The NCO phase is taken as 16 bits and the integrator
-modulo 2 pi. A burst passes when the magnitude is below
-``VERDICT[31:24]`` times 2 pi/(256 M), with M of the payload's modulation. A
-loop that slips moves its NCO by 2 pi/M against the line, whereas a clean
-loop keeps to it, so the rule refuses a slip that the quality rule misses
-because the Es/N0 came back before the payload's end.
+The walk rule holds when ``VERDICT[31:24]`` is 0, or when the magnitude of
+the carrier loop's walk over the payload is below ``VERDICT[31:24]`` times
+2 pi/(256 M), with M of the payload's modulation. The walk is the change of
+the loop's NCO phase over the payload, less the phase that the loop
+integrator held at its start would have advanced over as many loop updates,
+taken modulo 2 pi into [-pi, pi). It is counted in the loop's own updates,
+from the one that carrier recovery presents in the cycle the first payload
+symbol reaches frame sync's payload reader to the last one before the
+payload's end token. These are the updates of the symbols about 17 after the
+payload's own, the latency from carrier recovery to that reader. The NCO
+phase is taken as 16 bits and the integrator modulo 2 pi. A loop that slips
+moves its NCO by 2 pi/M against the line, whereas a clean loop keeps to it,
+so the rule refuses a slip that the quality rule misses because the Es/N0
+came back before the payload's end.
 
 A deferred verdict is given at the next UW found, in lock or after a return
 to hunting: verified at zero rotation, slipped otherwise, and a rotation
