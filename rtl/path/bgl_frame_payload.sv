@@ -18,7 +18,7 @@ module bgl_frame_payload
     input  logic        [REL_WIDTH-1:0] symbol_reliability_i,
     input  logic                        symbol_blocked_i,
     input  logic                        symbol_quality_i,      // quality at the verdict threshold
-    // carrier loop, live
+    // carrier loop for the walk rule
     input  logic                        crec_valid_i,
     input  phase_t                      crec_phase_i,
     // whole cycles per symbol drop out of the modular walk
@@ -219,12 +219,10 @@ module bgl_frame_payload
   // ---------------------------------------------------------------------------
   // LOOP WALK OVER THE PAYLOAD
   // ---------------------------------------------------------------------------
-  // The NCO phase of carrier recovery is compared with the line of the loop integrator taken at
-  // the payload's first symbol. Carrier recovery runs ahead of the payload tap, so the walk spans
-  // the loop updates from the first symbol's take to the cycle before done_o, which are as many
-  // symbols as the payload shifted by the pipeline latency. The phase and the integrator are taken
-  // in the same cycle as an update is counted, because both registers are written in the cycle in
-  // which carrier recovery presents that symbol.
+  // Carrier recovery runs ahead of the payload tap, so the walk spans the loop updates from the
+  // first symbol's take to the cycle before done_o, as many as the payload's symbols but later
+  // ones. An update is counted in the cycle carrier recovery presents its symbol, which is the
+  // cycle in which its NCO and integrator registers are written.
   localparam int unsigned WALK_WIDTH = 30;  // 2*pi = 2**30, the integrator's unit per symbol
   localparam int unsigned WALK_SHIFT = WALK_WIDTH - PHASE_WIDTH;
 

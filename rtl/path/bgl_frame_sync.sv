@@ -11,7 +11,7 @@ module bgl_frame_sync
     input  logic                           esn0_valid_i,
     input  logic signed   [ESN0_WIDTH-1:0] esn0_i,
     input  logic                           acq_fs_restart_i,
-    // carrier loop, live, for the walk check
+    // carrier loop for the walk rule
     input  logic                           crec_fs_valid_i,
     input  phase_t                         crec_fs_phase_i,
     input  logic signed   [ FCW_WIDTH-1:0] crec_fs_integrator_i,

@@ -134,7 +134,7 @@ module bgl_regs
   localparam logic [31:0] DIVERSITY_RESET = 32'h0000_0080;  // selector timeout 128 bytes
   localparam logic [31:0] TIMING_RATE_RESET = 32'h0000_0240;  // slope over 2,048 symbols, clamp 64 ppm
   localparam logic [31:0] PHASE_GAP_RESET = 32'h0000_0014;  // 20 us, from 30 ppm of tracked rate error
-  localparam logic [31:0] VERDICT_RESET = 32'h4041_2414;  // walk 1/4 of 2*pi/M; 8PSK 12.2, QPSK 6.8, BPSK 3.8 dB
+  localparam logic [31:0] VERDICT_RESET = 32'h4041_2414;  // walk 2*pi/(4M), 8PSK 12.2, QPSK 6.8, BPSK 3.8 dB
 
   localparam logic [31:0] RW_RESET[RW_COUNT] = '{
       CTRL_RESET,
