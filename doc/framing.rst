@@ -384,7 +384,7 @@ point).
      - 200
      - 200
      - 200, 1.000 (0.981 to 1.000)
-   * - 
+   * - BPSK 6 dB
      - slipped
      - 200
      - 9
@@ -396,7 +396,7 @@ point).
      - 3
      - 196
      - 3, 0.015 (0.005 to 0.043)
-   * - 
+   * - BPSK 3 dB
      - slipped
      - 198
      - 0
@@ -408,7 +408,7 @@ point).
      - 199
      - 200
      - 199, 0.995 (0.972 to 0.999)
-   * - 
+   * - QPSK 8.5 dB
      - slipped
      - 200
      - 35
@@ -420,7 +420,7 @@ point).
      - 0
      - 198
      - 0, 0.000 (0.000 to 0.019)
-   * - 
+   * - QPSK 5.5 dB
      - slipped
      - 197
      - 0
@@ -432,7 +432,7 @@ point).
      - 200
      - 200
      - 200, 1.000 (0.981 to 1.000)
-   * - 
+   * - 8PSK 14 dB
      - slipped
      - 200
      - 39
@@ -444,7 +444,7 @@ point).
      - 1
      - 200
      - 1, 0.005 (0.001 to 0.028)
-   * - 
+   * - 8PSK 11 dB
      - slipped
      - 194
      - 0
@@ -462,8 +462,8 @@ that noise makes is not measured.
   walk was 0.148 of 2 pi/M against the limit of 0.25. The quality rule slips
   one clean QPSK burst there.
 - At the lowest Es/N0 the quality rule alone passes 4.5 % (BPSK), 17.5 %
-  (QPSK) and 19.5 % (8PSK) of the loop slips, because the Es/N0 has come
-  back by the payload's end. The walk rule refuses all of them but one QPSK
+  (QPSK) and 19.5 % (8PSK) of the loop slips, whose short-window Es/N0 was
+  back above the field over the last 64 symbols. The walk rule refuses all of them but one QPSK
   burst, which the quality rule refuses, so none passes both.
 - 3 dB below the lowest Es/N0 the loop pulls slowly, and 36 QPSK and 55
   8PSK slips walk less than the limit. The quality rule refuses them, as it
