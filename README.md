@@ -170,7 +170,7 @@ bandwidth and the spur were not measured again.
 | held phase through short gaps | PHASE_GAP (20 ticks, from the 30 ppm of tracked rate error that `make targets` measured in `timing/bench::rate_cold_6db` before the slope over two spans, while the same test now measures up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 100 Msym/s and 30 ppm moves it 1.2 samples (computed). A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
 | reacquisition runs | 28 of the 54 runs of `make reacquisition` were made on one RTL (`6985a02`, seed 1): the 24 seed-2 runs and the two 100 Msym/s dead-input runs were not, because a 100 Msym/s run takes 40 to 90 minutes of wall time beside other jobs and the whole set did not fit in the machine time left after the layouts, and no run was made on the RTL merged after it. Misses on that RTL, listed with their figures in `dv/known_failures.txt`: single-path QPSK at 100 Msym/s at every roll-off, whose 10 ms return locks after 369 to 465 symbols with accurate warm predictions and whose first burst is lost at three roll-offs (not traced; the figures step in 32-symbol lock windows, and the same cases lock within 199 symbols at 1 Msym/s); diversity QPSK 0.05 to 0.20 at 100 Msym/s, path 0 at 277.75 symbols after the 100 ms return in all three; diversity BPSK at 100 Msym/s (264 and 268); single-path BPSK at 1 Msym/s (302 at the 1 s return); the first burst after the 2 s return of single-path 8PSK at 100 Msym/s erased whole with a slip; and on diversity path 1 five warm searches that failed with predictions within 1.4e-5 Rs, with three bursts lost after them in the 8PSK run (the eight-frame search with M = 8 came after these runs, so its effect on them is not measured). The bench counts the locks seen during a warm search that then fails as the return's lock, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0. The scoreboard can match a failed strict frame to a later lenient frame of the same code, so the lost-frame lists of two runs are longer than the decoder's failure counts |
 | offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick (`make targets`, `top::trust_two_long_gaps_stress`), so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. An update whose lock falls in the cycle of the tick that ends its interval is not written, and every write carries the count of its own tick whatever the tick spacing (`top::trust_lock_drop`, `diversity/top::trust_lock_drop_staggered` pass). A restart, gear drop or carrier change in exactly that cycle is covered by the rule and the checker but by no directed test. In the diversity corners with one path blocked the tick is compressed over that path's gap while the other path is in traffic, so the unblocked path learns under ticks a few cycles apart, which a terminal never sees. At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.84 over the returns of the 1 Msym/s runs of `make reacquisition` on `6985a02`, and the diversity stress run misses its bound on path 1), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
-| unverified verdicts | VERDICT has one Es/N0 field per modulation (reset BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB) and a walk limit on the carrier loop (reset 0x40, a quarter of 2 pi/M), set from measured shares (`make verdict-threshold`). A carrier step of exactly 2 pi/M, which the loop does not follow, is seen by neither rule and passes about as often as a clean burst (measured before the walk rule), so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. The walk rule sees a loop slip by the loop's pull: one in the last few tens of symbols of a payload has not pulled far by the end token (reasoning, the steps were 128 to 239 symbols before the end), and 3 dB below the lowest Es/N0 36 of 197 QPSK and 55 of 194 8PSK loop slips walked less than the limit (the Es/N0 rule slipped them there). A clean burst less than about a thousand symbols after a loop slip carries the integrator's tail (walks up to 0.42 of 2 pi/M at BPSK 6 dB) and is slipped at a blocked unique word. Only one slip made by noise was seen at the six points, so the rule's share on those is not measured. The whole-block verdict tests write VERDICT with the walk field 0, and the diversity build's tests were not run on the walk rule. A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rules whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by either rule. At BPSK 3 dB 3 of 400 bursts get no blocked-UW verdict because their own header fails (traced in the framing notes) |
+| unverified verdicts | VERDICT has one Es/N0 field per modulation (reset BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB) and a walk limit on the carrier loop (reset 0x40, a quarter of 2 pi/M), set from measured shares (`make verdict-threshold`). A carrier step of exactly 2 pi/M, which the loop does not follow, is seen by neither rule and passes about as often as a clean burst (measured before the walk rule), so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. The walk rule sees a loop slip by the loop's pull: one in the last few tens of symbols of a payload has not pulled far by the end token (reasoning, the steps were 128 to 239 symbols before the end), and 3 dB below the lowest Es/N0 36 of 197 QPSK and 55 of 194 8PSK loop slips walked less than the limit (the Es/N0 rule slipped them there). A clean burst less than about a thousand symbols after a loop slip carries the integrator's tail (walks up to 0.42 of 2 pi/M at BPSK 6 dB) and is slipped at a blocked unique word. Only one slip made by noise was seen at the six points, so the rule's share on those is not measured. The whole-block verdict tests write VERDICT with the walk field 0. Of the whole-block tests with a blocked unique word at the reset walk field, `top::blocked_burst` and `diversity/top::blocked_burst_both_paths` were run on the walk rule and pass, the others were not run. A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rules whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by either rule. At BPSK 3 dB 3 of 400 bursts get no blocked-UW verdict because their own header fails (traced in the framing notes) |
 | running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK, not measured by a make target), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
 | model receiver | the floating-point receiver of `dv/model` sums the running Es/N0 estimate over payload symbols only, while the specification (and the design) sums every unblocked symbol, the unique word and header included. Only `model::test_blind_receiver_decodes_stream` uses it, with no erasure threshold, and the bit-exact demapper model used by the weight tests follows the specification |
 | diversity selector limits | the skew FIFOs hold 192 bytes (not 256), because 256 bytes with their erasure bit and reliability exceed 4,096 bits. A slipped copy shown at a unique word that supplied any byte erases the whole burst, also when the slip comes from a path whose loop ran on noise through a fade. Bytes of an unverified copy, or of a copy slipped with no unique word to show it, pass unchecked when the other copy is verified. Once one copy's verdict is in, the other copy's verdict is given up 104 symbols after the burst's end, and the bytes taken from that copy pass without a slip check. The 104-symbol limit rests on the verdict latencies of one QPSK trace at 100 Msym/s (52 and 157 symbols in `diversity/top::one_path_frame_blocked`, `make test`). A header error that passes the CRC is caught only when the other path decoded the same burst. We have not shown whether paths at one byte in eight cycles ever reach the input drops and cuts of a full FIFO |
