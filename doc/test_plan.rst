@@ -1104,10 +1104,12 @@ ci``, and no survivor is open in the run on ``a4d0fa1``.
 
    * - Rows
      - Closed by
-   * - M24, M25
-     - the two waivers of ``dv/mutants/waivers.tsv``, each with its reason.
-       Both were judged equivalent by reading the code, not by a proof.
-   * - M16, M38, M42
+   * - M24
+     - the waiver of ``dv/mutants/waivers.tsv``, with its reason. It was
+       judged equivalent by reading the code, not by a proof. The unit alone
+       is not equivalent, because the row relies on the writer's byte order
+       and on the read side, so eqy on the unit fails.
+   * - M16, M25, M38, M42
      - proofs of equivalence with eqy, run by ``make prove``
    * - M58
      - a SymbiYosys induction proof, run by ``make prove``. The row changes a
@@ -1117,7 +1119,8 @@ ci``, and no survivor is open in the run on ``a4d0fa1``.
        as free inputs and cannot show this.
 
 ``make prove`` is not part of ``make ci``, because its proofs take about
-33 minutes.
+33 minutes for M16, M38 and M42, and the M25 proof alone took 36 minutes
+with two jobs on ``8c02d0a``.
 
 - No row was drawn from the timing rate, offset store, controller or verdict
   threshold logic, nor from the changes added last (the two-window blockage

@@ -232,5 +232,31 @@ input's partition.
 
 `bgl_regs` and `bgl_regs_axil` are now in `enabled.txt`, so every unit of
 these rows runs in CI. `run_mutants.py --only bgl_regs_axil,bgl_regs` reports
-M36 and M37 killed and M38 proved equivalent. The two waivers stay with M24
-and M25.
+M36 and M37 killed and M38 proved equivalent.
+
+## Rows M24 and M25
+
+These two rows were waived by reading the code. M25 is now proved with eqy,
+and M24 keeps its waiver.
+
+M25 (`bgl_rs_bm.sv` 88) runs the generate loop of the update terms once past
+its end. The extra instance reads index 32 of the 32-entry delta and theta
+arrays and writes its two products past the ends of `delta_scaled` and
+`theta_scaled`. It is proved in the setup of M42, with the index-oob error of
+slang turned into a warning. The gate's netlist holds the extra instance, and
+eqy split the unit into 2993 partitions, each of which passed. The run
+(`prove_equivalent.py M25 --jobs 2` on `8c02d0a`) took 35.8 minutes of wall
+time and 40.6 CPU-minutes on a loaded 8-core machine.
+
+M24 (`bgl_deinterleaver_pack.sv` 58) resets the word flag as valid. The unit
+is not equivalent at its own ports. After reset the mutant merges a first
+byte of word 0 with the word register, which has no reset, where the
+original starts from an empty word, so the other slots of that word differ
+when it is written. The waiver rests on the byte order of the writer and on
+the read side, which erases the slots of a missing burst, and neither is part
+of the unit. We ran eqy on the unit twice on `8c02d0a`, about 30 seconds
+each. With the
+flag matched, the partition of `word_valid_q` fails. With the flag left
+unmatched, the partition of `byte_merge` fails in the base case of its
+induction. An eqy proof would need the deinterleaver with a model of its
+writer, which we did not attempt.
