@@ -1115,8 +1115,10 @@ ci``, and no survivor is open in the run on ``a4d0fa1``.
      - a SymbiYosys induction proof, run by ``make prove``. The row changes a
        bit of the likelihood weight's energy sum that the symbol spacing keeps
        clear, and the proof shows it equivalent over the reachable states.
-       The requirements name eqy or mcy, but eqy takes the matched registers
-       as free inputs and cannot show this.
+       The requirements name eqy or mcy. With the sum left inside its
+       partitions, eqy's induction fails from sums that reset never reaches,
+       and ABC's PDR did not close the partition within 25 minutes, so the
+       row keeps its SBY proof.
 
 ``make prove`` is not part of ``make ci``, because its proofs take about
 33 minutes for M16, M38 and M42, and the M25 proof alone took 36 minutes

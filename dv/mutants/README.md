@@ -137,6 +137,30 @@ Three rows survived their first test, and one more survived a new test:
   without the bound assertion, and once without the spacing assumption and
   the two helper assertions that follow from it. Both ended in a failed
   induction step.
+
+  An attempt on `8c02d0a` to prove M58 with eqy instead did not succeed, so
+  the row keeps its SBY proof. A wrapper dropped every symbol offered within
+  two cycles of the last one taken, the rounding of the energy leak was left
+  unmatched on both sides, and the partitions of `energy_leak_q` and
+  `saturate_o` were amended with the gold logic of the energy sum, the fill
+  count, the valid pipeline and the wrapper's spacing. The sum then lives
+  inside those partitions instead of being a free input. We ran the SBY
+  script that eqy wrote for the `energy_leak_q` partition by hand:
+
+  - Induction at depth 4 passed its base case and failed its step (2
+    CPU-seconds). Its trace starts from a sum of 2^30 - 95 with a fill count
+    of 127, which no run from reset reaches, and grows the sum into the range
+    where the two leaks differ.
+  - ABC's PDR in place of induction ran into the 25-minute timeout at frame
+    138.
+
+  Induction of any depth would fail the same way, because such a state holds
+  through idle cycles (a conclusion by reasoning, not run). eqy builds a
+  partition from the drivers of its matched nets, so an assertion in the
+  design never reaches it and the bound cannot be given as an invariant. Only
+  an engine that finds its own invariant can close the step. PDR on the SBY
+  harness without its helper assertions had not ended after 15 minutes either.
+
 - M59 survived `cut_burst_verdict_dropped` (41 CPU-s) and a first version of
   `stray_verdict_dropped` that placed its stray verdict after END (33 CPU-s).
   The fault is seen only when a verdict arrives inside a burst, which a path
@@ -237,7 +261,8 @@ M36 and M37 killed and M38 proved equivalent.
 ## Rows M24 and M25
 
 These two rows were waived by reading the code. M25 is now proved with eqy,
-and M24 keeps its waiver.
+and M24 keeps its waiver. Two rows thus rest on something other than a test
+or an eqy proof: M24 on its waiver and M58 on its SBY proof.
 
 M25 (`bgl_rs_bm.sv` 88) runs the generate loop of the update terms once past
 its end. The extra instance reads index 32 of the 32-entry delta and theta
