@@ -284,7 +284,7 @@ async def return_onto_selected_carrier(dut):
 
     async def select(registers):
         for path in range(LAYOUT.paths):
-            for word, value in ((0, round(other * FCW_PER_RS)), (1, 0), (3, 1 | QPSK << 1)):
+            for word, value in ((0, round(other * FCW_PER_RS)), (1, 0), (3, 1 | 1 << (1 + QPSK))):
                 assert await registers.write(store_address(path, 5, word), value & 0xFFFFFFFF) == 0
         assert await registers.write(CTRL, 1 | 5 << 4 | ROLLOFF_CODES[0.20] << 8 | 2 << 12) == 0
         for path in range(LAYOUT.paths):

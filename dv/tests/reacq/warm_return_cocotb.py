@@ -40,7 +40,7 @@ def entry_writer(stream, gap, path, error_fcw):
         drift = round(stream.drift_fcw * 2**16)
         assert await registers.write(store_address(path, 0, 0), fcw & 0xFFFFFFFF) == 0
         assert await registers.write(store_address(path, 0, 1), drift & 0xFFFFFFFF) == 0
-        assert await registers.write(store_address(path, 0, 3), 1 | PSK8 << 1) == 0
+        assert await registers.write(store_address(path, 0, 3), 1 | 1 << (1 + PSK8)) == 0
     return write
 
 
