@@ -592,8 +592,9 @@ run. Both are first attempts.
 Both were started again side by side on a clone of ``2cc1b91`` with four
 cores each. They reached the first pass of detailed routing after about 85
 minutes, where each router grew past 11 GB. With 0.5 GB of the machine's
-24 GB left, the RS decoder's router was killed by the kernel and the FFT's was
-stopped by us to save the machine. A router of one of these units needs about
+24 GB left, the RS decoder's router ended without a report (its log does
+not say by what, and we take it to be the kernel) and the FFT's was stopped
+to save the machine. A router of one of these units needs about
 12 GB, so two of them do not fit side by side, and each must run beside
 nothing larger than a small layout. Neither run counts as an attempt at
 their timing.
