@@ -13,6 +13,7 @@ module bgl_carrier_rec
     input  logic                            fs_crec_desc_valid_i,
     input  section_desc_t                   fs_crec_desc_i,
     input  logic                            acq_crec_reseed_i,
+    input  logic                            acq_crec_warm_i,        // with the reseed: a warm start
     input  logic                            acq_crec_gear_i,
     input  logic                            acq_crec_hold_i,
     input  logic                            acq_crec_lock_clear_i,
@@ -373,6 +374,7 @@ module bgl_carrier_rec
       .lock_enter_i        (cfg_i.lock_enter),
       .lock_leave_i        (cfg_i.lock_leave),
       .reseed_i            (acq_crec_reseed_i),
+      .warm_i              (acq_crec_warm_i),
       .lock_clear_i        (acq_crec_lock_clear_i),
       .symbol_valid_i      (stage1_valid_q),
       .symbol_seed_start_i (stage1_q.tag.seed_start),

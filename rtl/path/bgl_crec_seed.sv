@@ -12,6 +12,7 @@ module bgl_crec_seed
     input  logic        [                 3:0] lock_enter_i,
     input  logic        [                 3:0] lock_leave_i,
     input  logic                               reseed_i,
+    input  logic                               warm_i,                // with reseed_i: a warm start
     input  logic                               lock_clear_i,
     // symbols at loop stage 2
     input  logic                               symbol_valid_i,
@@ -502,6 +503,19 @@ module bgl_crec_seed
   logic signed [  FCW_WIDTH-1:0] seed_block_rate_q;
   logic signed [PHASE_WIDTH-1:0] seed_change;
 
+  // After a warm start the prediction's frequency stands, because the block rate of two short
+  // blocks spreads far more (about 1e-3 Rs for QPSK at Es/N0 8.5 dB, against 1e-5 Rs). The seed
+  // then sets the phase only, the mean of both blocks, and leaves the integrator at zero.
+  logic                          seed_warm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_warm_q <= 1'b0;
+    end else if (reseed_i) begin
+      seed_warm_q <= warm_i;
+    end
+  end
+
   assign seed_result = result_valid_i && (result_generation_i == seed_generation_q);
   assign seed_change = signed'(result_phase_i - seed_phase0_q);
 
@@ -532,8 +546,9 @@ module bgl_crec_seed
     end
     if (seed_angle_valid_q) begin
       seed_partial_generation_q <= seed_angle_generation_q;
-      seed_partial_q            <= seed_angle_q + (seed_block_change_q >>> 1);
-      seed_block_rate_q         <= seed_block_change_q >>> seed_log2_q;
+      seed_partial_q <= seed_warm_q ? seed_angle_q - (seed_block_change_q >>> 1) :
+          seed_angle_q + (seed_block_change_q >>> 1);
+      seed_block_rate_q <= seed_warm_q ? signed'(FCW_WIDTH'(0)) : seed_block_change_q >>> seed_log2_q;
     end
     if (seed_partial_valid_q) begin
       seed_correction_q <= seed_partial_q + ((seed_block_rate_q <<< $clog2(

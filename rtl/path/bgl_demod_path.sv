@@ -232,6 +232,7 @@ module bgl_demod_path
       .fs_crec_desc_valid_i (fs_crec_desc_valid),
       .fs_crec_desc_i       (fs_crec_desc),
       .acq_crec_reseed_i    (acq_crec_reseed),
+      .acq_crec_warm_i      (acq_search_warm),
       .acq_crec_gear_i      (acq_crec_gear),
       .acq_crec_hold_i      (acq_crec_hold),
       .acq_crec_lock_clear_i(acq_crec_lock_clear),

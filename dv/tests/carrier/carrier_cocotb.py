@@ -125,6 +125,7 @@ class Bench:
         dut.desc_valid_i.value = 0
         dut.desc_i.value = 0
         dut.reseed_i.value = 0
+        dut.warm_i.value = 0
         dut.step_valid_i.value = 0
         dut.step_i.value = 0
 
@@ -167,8 +168,9 @@ class Bench:
         if kind == "desc":
             dut.desc_valid_i.value = 1
             dut.desc_i.value = pack(DESC_FIELDS, value)
-        elif kind == "reseed":
+        elif kind in ("reseed", "warm_reseed"):
             dut.reseed_i.value = 1
+            dut.warm_i.value = int(kind == "warm_reseed")
             self.record.restarts.append(self.cycle)
         elif kind == "step":
             dut.step_valid_i.value = 1
@@ -1000,6 +1002,58 @@ def hysteresis(above, enter, leave, lock=0):
                 lock, run = 1 - lock, 0
         out.append(lock)
     return out
+
+
+WARM_ROUND = 240  # symbols from one warm reseed to the next
+WARM_FIRST_STEP_RS = 2e-4  # one loop step of the acquisition gear at a quarter cycle of error, rounded up
+
+
+def first_rate(crec):
+    """The integrator at its first move after a reseed, Rs, or None."""
+    return next((c["integrator"] / cm.FCW_PER_CYCLE_PER_SYMBOL for c in crec if c["integrator"]), None)
+
+
+@cocotb.test()
+async def warm_seed_rate(dut):
+    """A warm reseed keeps the prediction's frequency: QPSK at Es/N0 8.5 dB, 1e-5 Rs off the FCW, and
+    two 16-symbol seed blocks, whose rate alone spreads by about 1e-3 Rs. In each of eight rounds
+    the integrator leaves zero by no more than one loop step, and the loop locks within the lock
+    budget after the reseed. A cold reseed on the same stream still takes the block rate."""
+    rng = np.random.default_rng(150)
+    bench = Bench(dut, seed=16)
+    await bench.start(seed_log2=4)
+    rounds = 8
+    count = rounds * WARM_ROUND
+    frequency = 1.0e-5
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, _ = cm.channel(tx, 8.5, AMPLITUDE, frequency, 1.1, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    for index in range(rounds):
+        stream.at(index * WARM_ROUND, "warm_reseed")
+    first = await bench.run(stream)
+    crec = by_index(bench.record.crec, first, count)
+    for index in range(rounds):
+        begin = index * WARM_ROUND
+        after = crec[begin + 2:begin + WARM_ROUND]
+        rate = first_rate(after)
+        locked = next((k + 2 for k, c in enumerate(after) if c["lock"]), None)
+        dut._log.info(f"round {index}: first integrator {rate:+.2e} Rs, lock at {locked}")
+        assert abs(rate) < WARM_FIRST_STEP_RS, f"round {index}: the seed moved the integrator to {rate:.2e} Rs"
+        assert locked is not None and locked < LOCK_LIMIT, f"round {index}: no lock within {LOCK_LIMIT}"
+    assert bench.record.saturations == 0
+
+    # the same stream from the start, reseeded cold
+    bench = Bench(dut, seed=16)
+    await bench.start(seed_log2=4)
+    stream = Stream(re[:WARM_ROUND], im[:WARM_ROUND])
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(0, "reseed")
+    first = await bench.run(stream)
+    cold = by_index(bench.record.crec, first, WARM_ROUND)
+    rate = first_rate(cold[2:])
+    dut._log.info(f"cold seed: first integrator {rate:+.2e} Rs")
+    assert abs(rate) >= WARM_FIRST_STEP_RS, "a cold seed sets the integrator from the block rate"
 
 
 @cocotb.test()
