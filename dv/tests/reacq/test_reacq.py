@@ -1,3 +1,4 @@
+import os
 from pathlib import Path
 
 import pytest
@@ -21,3 +22,12 @@ def run_case(name, paths):
                          ids=[f"{BUILDS[paths]}-{case.name}" for paths, case in RUNS])
 def test_reacquisition(paths, name):
     run_case(name, paths)
+
+
+# The first return of one case (REACQ_TRACE_CASE) with its internal signals logged per cycle from the
+# end of the gap, on a build that makes them public and is kept apart from the shared one.
+@pytest.mark.target
+def test_reacquisition_trace():
+    name = os.environ.get("REACQ_TRACE_CASE", "qpsk_r020_100m_s1")
+    run("top_reacq_trace", "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "reacq_trace_cocotb.py",
+        f"trace_{name}", parameters={"NUM_PATHS": 1}, extra_args=[str(HERE / "reacq_trace.vlt")])

@@ -1,0 +1,100 @@
+import os
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from reacq_bench import (ROOT_RESULTS, SEARCH, SEARCH_WARM, STORE_RESET, TARGET_SYMBOLS, Gap, build_stream,
+                         entry_text, following_symbols, load_stream, open_run, pass_gap, payload_start)
+from reacq_cases import GAPS_S, LEARN_SYMBOLS, SPARSE_CYCLES, TARGET
+
+TRACE_SYMBOLS = int(os.environ.get("REACQ_TRACE_SYMBOLS", "700"))
+
+# path signals made public by reacq_trace.vlt, one column each
+SIGNALS = [
+    "ingest_acq_blocked", "mf_valid", "interp_crec_valid", "u_acq_ctrl.state_q", "u_acq_ctrl.action",
+    "u_acq_ctrl.seed_wait_q", "u_acq_ctrl.phase_gap_q", "u_acq_ctrl.short_gap_q", "u_acq_ctrl.gap_ticks_q",
+    "u_acq_ctrl.retry_ticks_q", "u_acq_ctrl.timing_locked", "u_acq_ctrl.carrier_locked", "acq_search_start",
+    "search_acq_done", "search_acq_found", "search_acq_offset", "acq_derot_fcw", "crec_acq_integrator",
+    "acq_timing_restart", "acq_timing_gear", "acq_timing_hold", "acq_timing_prior", "acq_timing_rate_load",
+    "acq_timing_rate", "timing_acq_rate", "timing_interp_phase", "u_timing_est.u_tracker.estimate_valid_i",
+    "u_timing_est.u_tracker.estimate_i", "u_timing_est.u_tracker.window_class_i", "u_timing_est.u_tracker.phase_q",
+    "u_timing_est.u_tracker.rate_q", "u_timing_est.u_tracker.lock_q", "u_timing_est.u_tracker.agree_count_q",
+    "u_timing_est.u_tracker.disagree_count_q", "u_timing_est.u_tracker.prior_active_q",
+    "u_timing_est.u_tracker.phase_valid_q", "u_timing_est.u_tracker.reference_valid_q", "acq_crec_reseed",
+    "acq_crec_gear", "acq_crec_hold", "acq_crec_lock_clear", "acq_crec_step_valid", "acq_crec_step",
+    "u_carrier_rec.u_seed.seed_state_q", "u_carrier_rec.u_seed.seed_apply_o", "u_carrier_rec.u_seed.rate_o",
+    "u_carrier_rec.u_seed.correction_o", "u_carrier_rec.u_seed.u_lock.sum_q",
+    "u_carrier_rec.u_seed.u_lock.term_count_q", "u_carrier_rec.u_seed.u_lock.run_q",
+    "u_carrier_rec.u_seed.u_lock.lock_q", "u_carrier_rec.integrator_q", "acq_fs_restart", "fs_acq_locked",
+    "fs_acq_confirm", "u_frame_sync.u_frame_lock.state_q", "u_carrier_rec.u_seed.seed_phase0_q",
+    "u_carrier_rec.u_seed.seed_angle_q", "u_carrier_rec.u_seed.seed_angle_valid_q",
+    "u_carrier_rec.u_seed.seed_block_change_q", "u_carrier_rec.u_seed.seed_count_q",
+    "u_carrier_rec.u_seed.seed_take", "u_carrier_rec.cordic_phase", "u_carrier_rec.cordic_out_tag",
+    "u_carrier_rec.cordic_magnitude", "u_interpolator.applied_q",
+]
+
+
+def handle(root, path):
+    for part in path.split("."):
+        root = getattr(root, part)
+    return root
+
+
+async def tracer(bench, start_sample, stop_sample, out):
+    """One row per cycle in which a traced signal changes, from the end of the gap on."""
+    path = bench.path(0)
+    handles = [(signal, handle(path, signal)) for signal in SIGNALS]
+    out.write("cycle,sample," + ",".join(signal for signal, _ in handles) + "\n")
+    while bench.position < start_sample or bench.hold_at is not None:
+        await bench.wait_cycles(1)
+    previous = None
+    while bench.position < stop_sample:
+        await RisingEdge(bench.dut.clk_i)
+        await ReadOnly()
+        values = []
+        for _, h in handles:
+            try:
+                values.append(str(int(h.value)))
+            except ValueError:
+                values.append("x")
+        if values != previous:
+            out.write(f"{bench.cycle},{bench.position}," + ",".join(values) + "\n")
+        previous = values
+
+
+async def first_return(dut, case):
+    """The stream of a reacquisition case up to its first (10 ms) return and a few hundred symbols
+    after it, traced from the end of the gap: both locks within the target of the return."""
+    gaps = [Gap(seconds) for seconds in GAPS_S]
+    after = following_symbols(case.rate_msym, case.modulation, STORE_RESET)
+    stream = build_stream(case.seed, case.modulation, case.rolloff, gaps, rate_msym=case.rate_msym,
+                          learn_symbols=LEARN_SYMBOLS[case.rate_msym], after_symbols=after)
+    bench, registers = await open_run(dut, case.seed, case.rolloff, 1, SPARSE_CYCLES[case.rate_msym], stream=stream)
+    load_stream(bench, stream)
+    learn = stream.sample(payload_start(stream.schedule, stream.first_checked))
+    await bench.wait_position(learn, 4 * learn + 100_000, "end of the warm-up")
+    assert await registers.write(SEARCH, SEARCH_WARM) == 0
+    gap = gaps[0]
+    return_sample = stream.sample(gap.return_symbol)
+    ROOT_RESULTS.mkdir(parents=True, exist_ok=True)
+    name = ROOT_RESULTS / f"trace__{case.name}.csv"
+    with open(name, "w") as out:
+        task = cocotb.start_soon(tracer(bench, stream.pause_sample(gap), return_sample + 4 * TRACE_SYMBOLS, out))
+        errors = await pass_gap(dut, bench, registers, stream, gap)
+        await task
+    summary = (f"return sample {return_sample}, pause sample {stream.pause_sample(gap)}, entry before the gap: "
+               f"{entry_text(gap.stored[0])}\ntiming step {gap.timing_steps}, prediction error {gap.prediction_error}, "
+               f"both locks after {gap.lock_symbols} symbols, warm {gap.warm} cold {gap.cold}\n")
+    dut._log.info(summary)
+    (ROOT_RESULTS / f"trace__{case.name}.txt").write_text(summary)
+    assert not errors, errors
+    symbols = gap.lock_symbols[0]
+    assert symbols is not None and symbols <= TARGET_SYMBOLS, f"both locks after {symbols} symbols"
+
+
+for _case in TARGET:
+    if _case.seed == 1:
+        async def _test(dut, case=_case):
+            await first_return(dut, case)
+        _test.__name__ = _test.__qualname__ = f"trace_{_case.name}"
+        globals()[_test.__name__] = cocotb.test()(_test)
