@@ -160,6 +160,17 @@ larger settings act as 32) are averaged:
   ready at most 24 cycles after the last block symbol, and the eight symbols
   take at least 24 cycles, which the checker asserts.
 
+After a warm start (``acq_crec_warm_i`` high with the reseed, driven from the
+controller's warm search flag) the seed takes the rate as zero and sets the
+phase only. The NCO jumps by ``A1/M - D/2``, the mean phase of both blocks, and
+the integrator stays at zero, so the loop starts at the prediction. Two
+16-symbol blocks of the fourth power give a rate that spreads by about
+1.1e-3 Rs for QPSK at Es/N0 8.5 dB with ideal timing (NumPy, 200,000 trials),
+against prediction errors of 2e-5 Rs or less at the returns of ``make
+reacquisition``. The specification clamps that rate to the prediction's error
+bound instead of dropping it, which needs a bound from the offset store that is
+not built. ``warm_seed_rate`` checks both kinds of reseed.
+
 Divisions by M and N are shifts of exact values, so the seed itself has no
 rounding. The unambiguous rate is +-1/(2*M*N) cycles per symbol, for example
 +-3.9e-3 for 8PSK with N = 16. A frozen symbol inside a block restarts the
@@ -508,6 +519,11 @@ weight_code_change       QPSK then 8PSK under one descriptor: the estimate
 weight_fade              a 6 dB fade without a blocked tag: quality 6 dB
                          lower within 1.5 dB, reliability 12 to 20 codes
                          lower, back after the fade
+warm_seed_rate           QPSK at 8.5 dB, 1e-5 cycles per symbol off, eight
+                         warm reseeds: the integrator leaves zero by at most
+                         one loop step (2e-4) and lock within 256 symbols;
+                         a cold reseed of the same symbols takes the block
+                         rate (-1.75e-3 there)
 =======================  ===================================================
 
 The noise bandwidths are measured by ``make targets``
