@@ -8,6 +8,9 @@ from reacq_bench import (ROOT_RESULTS, SEARCH, SEARCH_WARM, STORE_RESET, TARGET_
 from reacq_cases import GAPS_S, LEARN_SYMBOLS, SPARSE_CYCLES, TARGET
 
 TRACE_SYMBOLS = int(os.environ.get("REACQ_TRACE_SYMBOLS", "700"))
+TRACE_GAP = int(os.environ.get("REACQ_TRACE_GAP", "0"))  # index of the traced gap in GAPS_S
+TRACE_PATHS = int(os.environ.get("REACQ_TRACE_PATHS", "1"))
+TRACE_PATH = int(os.environ.get("REACQ_TRACE_PATH", "0"))
 
 # path signals made public by reacq_trace.vlt, one column each
 SIGNALS = [
@@ -40,9 +43,9 @@ def handle(root, path):
     return root
 
 
-async def tracer(bench, start_sample, stop_sample, out):
+async def tracer(bench, start_sample, stop_sample, out, path_index=0):
     """One row per cycle in which a traced signal changes, from the end of the gap on."""
-    path = bench.path(0)
+    path = bench.path(path_index)
     handles = [(signal, handle(path, signal)) for signal in SIGNALS]
     out.write("cycle,sample," + ",".join(signal for signal, _ in handles) + "\n")
     while bench.position < start_sample or bench.hold_at is not None:
@@ -62,39 +65,46 @@ async def tracer(bench, start_sample, stop_sample, out):
         previous = values
 
 
-async def first_return(dut, case):
-    """The stream of a reacquisition case up to its first (10 ms) return and a few hundred symbols
-    after it, traced from the end of the gap: both locks within the target of the return."""
+async def traced_return(dut, case):
+    """The stream of a reacquisition case up to one of its returns (REACQ_TRACE_GAP, the first by
+    default) and a few hundred symbols after it, traced from the end of that gap on one path: both
+    locks of that path within the target of the return."""
+    paths = TRACE_PATHS
     gaps = [Gap(seconds) for seconds in GAPS_S]
     after = following_symbols(case.rate_msym, case.modulation, STORE_RESET)
-    stream = build_stream(case.seed, case.modulation, case.rolloff, gaps, rate_msym=case.rate_msym,
+    stream = build_stream(case.seed, case.modulation, case.rolloff, gaps, paths=paths, rate_msym=case.rate_msym,
                           learn_symbols=LEARN_SYMBOLS[case.rate_msym], after_symbols=after)
-    bench, registers = await open_run(dut, case.seed, case.rolloff, 1, SPARSE_CYCLES[case.rate_msym], stream=stream)
+    bench, registers = await open_run(dut, case.seed, case.rolloff, paths, SPARSE_CYCLES[case.rate_msym],
+                                      stream=stream)
     load_stream(bench, stream)
     learn = stream.sample(payload_start(stream.schedule, stream.first_checked))
     await bench.wait_position(learn, 4 * learn + 100_000, "end of the warm-up")
     assert await registers.write(SEARCH, SEARCH_WARM) == 0
-    gap = gaps[0]
-    return_sample = stream.sample(gap.return_symbol)
+    for earlier in gaps[:TRACE_GAP]:
+        await pass_gap(dut, bench, registers, stream, earlier)
+        dut._log.info("%g s gap: both locks after %s symbols", earlier.seconds, earlier.lock_symbols)
+    gap = gaps[TRACE_GAP]
+    return_sample = stream.sample(gap.block_symbols(TRACE_PATH)[1], TRACE_PATH)
     ROOT_RESULTS.mkdir(parents=True, exist_ok=True)
-    name = ROOT_RESULTS / f"trace__{case.name}.csv"
-    with open(name, "w") as out:
-        task = cocotb.start_soon(tracer(bench, stream.pause_sample(gap), return_sample + 4 * TRACE_SYMBOLS, out))
+    stem = f"trace__{paths}__{case.name}__gap{TRACE_GAP}__path{TRACE_PATH}"
+    with open(ROOT_RESULTS / f"{stem}.csv", "w") as out:
+        task = cocotb.start_soon(tracer(bench, stream.pause_sample(gap), return_sample + 4 * TRACE_SYMBOLS, out,
+                                        TRACE_PATH))
         errors = await pass_gap(dut, bench, registers, stream, gap)
         await task
     summary = (f"return sample {return_sample}, pause sample {stream.pause_sample(gap)}, entry before the gap: "
-               f"{entry_text(gap.stored[0])}\ntiming step {gap.timing_steps}, prediction error {gap.prediction_error}, "
-               f"both locks after {gap.lock_symbols} symbols, warm {gap.warm} cold {gap.cold}\n")
+               f"{entry_text(gap.stored[TRACE_PATH])}\ntiming steps {gap.timing_steps}, prediction error "
+               f"{gap.prediction_error}, both locks after {gap.lock_symbols} symbols, counters {gap.path_counters}\n")
     dut._log.info(summary)
-    (ROOT_RESULTS / f"trace__{case.name}.txt").write_text(summary)
+    (ROOT_RESULTS / f"{stem}.txt").write_text(summary)
     assert not errors, errors
-    symbols = gap.lock_symbols[0]
+    symbols = gap.lock_symbols.get(TRACE_PATH)
     assert symbols is not None and symbols <= TARGET_SYMBOLS, f"both locks after {symbols} symbols"
 
 
 for _case in TARGET:
     if _case.seed == 1:
         async def _test(dut, case=_case):
-            await first_return(dut, case)
+            await traced_return(dut, case)
         _test.__name__ = _test.__qualname__ = f"trace_{_case.name}"
         globals()[_test.__name__] = cocotb.test()(_test)

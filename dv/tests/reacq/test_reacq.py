@@ -24,10 +24,13 @@ def test_reacquisition(paths, name):
     run_case(name, paths)
 
 
-# The first return of one case (REACQ_TRACE_CASE) with its internal signals logged per cycle from the
-# end of the gap, on a build that makes them public and is kept apart from the shared one.
+# One return of one case (REACQ_TRACE_CASE, REACQ_TRACE_GAP, REACQ_TRACE_PATHS and REACQ_TRACE_PATH) with
+# the path's internal signals logged per cycle from the end of the gap, on a build that makes them
+# public and is kept apart from the shared one. By default the first return of qpsk_r020_100m_s1.
 @pytest.mark.target
 def test_reacquisition_trace():
     name = os.environ.get("REACQ_TRACE_CASE", "qpsk_r020_100m_s1")
-    run("top_reacq_trace", "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "reacq_trace_cocotb.py",
-        f"trace_{name}", parameters={"NUM_PATHS": 1}, extra_args=[str(HERE / "reacq_trace.vlt")])
+    paths = int(os.environ.get("REACQ_TRACE_PATHS", "1"))
+    build = "top_reacq_trace" if paths == 1 else "diversity/top_reacq_trace"
+    run(build, "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "reacq_trace_cocotb.py",
+        f"trace_{name}", parameters={"NUM_PATHS": paths}, extra_args=[str(HERE / "reacq_trace.vlt")])
