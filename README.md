@@ -166,9 +166,10 @@ bandwidth and the spur were not measured again.
 | carrier lock detector held over a payload of unknown modulation | after a blocked unique word or a failed header the payload runs with M = 8 and the lock detector skips it, so a carrier loss without a blocked tag in that stretch is seen only after the miss limit sends frame sync back to hunting, and the offset store may learn from the M = 8 loop's integrator in a lost burst (not measured) |
 | 8PSK warm search | a warm search with M = 8 takes at least eight frames whatever SEARCH holds, because one frame found the line in only 60 of 96 returns at 14 dB (`top::warm_return_8psk_s1` to `s24`). Its result comes 753 to 817 symbols after the return, so the first learning of the store and the FCW step of the result come about 450 symbols later, inside the first whole burst after the return. A separate warm frame count would be cleaner. A warm search that finds nothing is followed by a cold search at M_acq, which at 4 holds no line for 8PSK |
 | false carrier lock inside the warm window | with enter 1 a single window above 0.25 locks a loop that still slips a fraction of a window off, and the tracking gear taken on it in ACQ_WARM stops the pull-in. The lock clear covers only a loop outside the window, and an 8PSK return between half a window and a window off can be left that way (reasoning, not tested) |
+| noise-return trust case, diversity build | `diversity/top::trust_noise_at_tunnel_mouth_staggered` needs both paths locked on the noise for one update interval. With the phase-only warm seed (RTL of `5893af5`) path 1 holds both locks in 2 cycles against 481 before, mostly without the timing lock, so the case's precondition fails (listed); its entry stays unchanged, and path 0 and the single-path case pass. Not traced |
 | wrong-line trust case, diversity build | `diversity/top::trust_wrong_line_staggered` needs both paths locked Rs/8 off the carrier after a warm search onto the neighbouring eighth-power line. With the eight-frame warm search and the warm window lock clear, path 1 holds both locks in only 1,032 of 8,000 cycles and its loop ends 0.117 Rs off, so the case's precondition fails (listed); its entry stays unchanged and no frame lock comes, and the single-path case passes. Not traced |
 | held phase through short gaps | PHASE_GAP (20 ticks, from the 30 ppm of tracked rate error that `make targets` measured in `timing/bench::rate_cold_6db` before the slope over two spans, while the same test now measures up to 44 ppm at 6 dB, which would give 14 ticks) is below GAP (100 ticks), so a gap between the two resumes in the tracking gear and trusts the held phase fully, though 100 us at 100 Msym/s and 30 ppm moves it 1.2 samples (computed). A gap limit in milliseconds needs a rate averaged over seconds, which is not built. An offset store entry written by software keeps rate 0. A cold rate measurement abandoned by a blocked symbol is not retried until the next cold start |
-| reacquisition runs | 28 of the 54 runs of `make reacquisition` were made on one RTL (`6985a02`, seed 1): the 24 seed-2 runs and the two 100 Msym/s dead-input runs were not, because a 100 Msym/s run takes 40 to 90 minutes of wall time beside other jobs and the whole set did not fit in the machine time left after the layouts, and no run was made on the RTL merged after it. Misses on that RTL, listed with their figures in `dv/known_failures.txt`: diversity QPSK 0.05 to 0.20 at 100 Msym/s, path 0 at 277.75 symbols after the 100 ms return in all three; diversity BPSK at 100 Msym/s (264 and 268); single-path BPSK at 1 Msym/s (302 at the 1 s return); the first burst after the 2 s return of single-path 8PSK at 100 Msym/s erased whole with a slip; and on diversity path 1 five warm searches that failed with predictions within 1.4e-5 Rs, with three bursts lost after them in the 8PSK run (the eight-frame search with M = 8 came after these runs, so its effect on them is not measured). Single-path QPSK at 100 Msym/s, whose 10 ms return locked after 369 to 465 symbols on that RTL with its first burst lost at three roll-offs, was traced to the carrier seed's block rate (`doc/acquisition.rst`, Warm reacquisition). With the phase-only warm seed (RTL of `5893af5`) the four roll-offs lock within 206.75 to 211 symbols at every return, all warm, with every first burst clean and no slip (`reacq-qpsk_r005_100m_s1` to `reacq-qpsk_r035_100m_s1`). The bench counts the locks seen during a warm search that then fails as the return's lock, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0. The scoreboard can match a failed strict frame to a later lenient frame of the same code, so the lost-frame lists of two runs are longer than the decoder's failure counts |
+| reacquisition runs | 28 of the 54 runs of `make reacquisition` were made on one RTL (`6985a02`, seed 1): the 24 seed-2 runs and the two 100 Msym/s dead-input runs were not, because a 100 Msym/s run takes 40 to 90 minutes of wall time beside other jobs and the whole set did not fit in the machine time left after the layouts, and no run was made on the RTL merged after it. Misses on that RTL, listed with their figures in `dv/known_failures.txt`: diversity QPSK 0.05 to 0.20 at 100 Msym/s, path 0 at 277.75 symbols after the 100 ms return in all three (at 0.20 the same carrier seed cause as below; with the phase-only warm seed path 0 locks within 213.75 symbols there, but frame 125 is lost after a slip on path 1 that follows its failed warm search, not traced); diversity BPSK at 100 Msym/s (264 and 268); single-path BPSK at 1 Msym/s (302 at the 1 s return); the first burst after the 2 s return of single-path 8PSK at 100 Msym/s erased whole with a slip; and on diversity path 1 five warm searches that failed with predictions within 1.4e-5 Rs, with three bursts lost after them in the 8PSK run (the eight-frame search with M = 8 came after these runs, so its effect on them is not measured). Single-path QPSK at 100 Msym/s, whose 10 ms return locked after 369 to 465 symbols on that RTL with its first burst lost at three roll-offs, was traced to the carrier seed's block rate (`doc/acquisition.rst`, Warm reacquisition). With the phase-only warm seed (RTL of `5893af5`) the four roll-offs lock within 206.75 to 211 symbols at every return, all warm, with every first burst clean and no slip (`reacq-qpsk_r005_100m_s1` to `reacq-qpsk_r035_100m_s1`). The bench counts the locks seen during a warm search that then fails as the return's lock, and it passes a run whose returns are all cold. With the noise going on, the reset blockage thresholds cannot see a 30 dB drop at BPSK 6 dB or QPSK 8.5 dB, so the bench sets BLOCK_THRESHOLD from the Es/N0. The scoreboard can match a failed strict frame to a later lenient frame of the same code, so the lost-frame lists of two runs are longer than the decoder's failure counts |
 | offset store learning | the reset gains and interval (U = 10, alpha 1, beta 7) and the stale limit of 2.1 s come from a derivation in the acquisition notes (a drift error of 0.195 FCW per tick at one sigma), not from a measurement of the whole block. A bench that compresses the tick must set a short STORE interval, because an entry is first written one interval (1,024 ticks at reset) after the first accepted unique word. With 24,000 symbols of learning before the first gap the stress trust test stored 4.2 against 12 FCW per tick (`make targets`, `top::trust_two_long_gaps_stress`), so the bench now gives 240,000 symbols (0.24 s, past the 0.2 s the derivation needs), and `top::trust_two_long_gaps_stress` (target) passes with it. An update whose lock falls in the cycle of the tick that ends its interval is not written, and every write carries the count of its own tick whatever the tick spacing (`top::trust_lock_drop`, `diversity/top::trust_lock_drop_staggered` pass). A restart, gear drop or carrier change in exactly that cycle is covered by the rule and the checker but by no directed test. In the diversity corners with one path blocked the tick is compressed over that path's gap while the other path is in traffic, so the unblocked path learns under ticks a few cycles apart, which a terminal never sees. At 1 Msym/s the nominal runs do not learn the drift of 0.32 FCW per tick (the stored value wanders from -1.24 to +1.84 over the returns of the 1 Msym/s runs of `make reacquisition` on `6985a02`, and the diversity stress run misses its bound on path 1), because each return adds a re-anchor and at most one alpha-beta step; at 100 Msym/s the stored drift stays 0. The store's shifts and the prediction round toward minus infinity, not to even |
 | unverified verdicts | VERDICT has one field per modulation (reset 0x00412414: BPSK 3.8, QPSK 6.8, 8PSK 12.2 dB), set from measured shares (`make verdict-threshold`). At the same Es/N0 a burst with a 2 pi/M slip before a blocked unique word passes unverified about as often as a clean one, because the decision-directed estimate does not move with the slip, so such a slip reaches RS as byte errors, and beyond p/2 of them a wrong codeword can leave unflagged. A slip check on the carrier loop's own phase (its phase against the line of its integrator over 256-symbol windows) was built and measured and not kept: a forced step of exactly 2 pi/M does not move a decision-directed loop, so the check never saw the slips of the verdict bench, and at a threshold of 7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB as it refused 9 of 200 slipped ones (`make verdict-threshold` with `BGL_VERDICT_SLIP=7`, on RTL with the check, which is not in this tree). A gap that leaves the noise at these Es/N0 is not tagged by the reset BLOCK_THRESHOLD, so its verdict is deferred to the next unique word found (not measured). A restart before the verdict point uses the same rule whatever its cause, a partly blocked unique word that is missed counts as blocked, and PATH_SLIPS does not count slips given by the quality rule. At BPSK 3 dB, 3 clean and 5 slipped planned bursts still get no blocked-UW verdict (`make verdict-threshold`, not traced) |
 | running Es/N0 estimate | it is decision-directed, so it reads high at low Es/N0 (noise alone shows about 2 dB for QPSK and 9 dB for 8PSK, not measured by a make target), noise alone saturates the quality code (mask bit 31), the neutral weight assumes the AGC target of 8192, and up to five symbols inside carrier recovery at a reseed are summed after it |
