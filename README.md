@@ -161,7 +161,7 @@ bandwidth and the spur were not measured again.
 | 8PSK cold acquisition at Es/N0 6 dB misses 2,048 symbols | the eighth-power line is too weak there (design review R1); `acq_search::search_8psk_6db`, `top::cold_8psk` and `path::acquisition_8psk_6db` are listed failures. It meets 2,048 symbols from 10 dB (`make acquisition`, `path::acquisition_8psk_sweep`). |
 | cold timing rate | the tracking gear starts a cold acquisition from the rate held at the restart (0 ppm after reset), because no slope over the 105 to 585 symbols before a cold lock is better than about 900 ppm at 6 dB (computed in `doc/timing.rst`, Slope span). The measured slope replaces it 4,217 to 4,553 symbols after the cold start, and a blockage before that abandons it, after which the rate is learned by the loop alone. At 6 dB the tracking gear's own rate wanders by 30 to 44 ppm RMS at roll-off 0.35 (L = 128). Both figures come from `make targets` (`timing/bench::rate_cold_6db`) |
 | timing envelope at roll-off 0.05 and 0.10 | the requirements name a squared-envelope (Oerder-Meyr) estimator. With it a return past PHASE_GAP at roll-off 0.05 relocked after up to 330 symbols (QPSK 8.5 dB, 1 Msym/s, `make reacquisition`, `top::qpsk_r005_1m_s1` on the RTL before the magnitude envelope), because three 64-symbol estimates that agree within 1/4 sample come late when each spreads by 0.8 samples. The estimator therefore takes the envelope magnitude at 0.05 and 0.10 at reset, which departs from the requirements' wording, and TIMING.squared = 1 brings back the squared envelope at every roll-off. No reacquisition run was made with TIMING.squared = 1. At L = 512 a return whose held phase is more than 1/4 sample off now relocks on the third estimate (201 symbols in `timing::warm_r005_bpsk`, 136 before) |
-| carrier seed wait | a warm start past PHASE_GAP holds the carrier for 80 symbols so that its seed follows the first timing estimate. It moved the lock by 7 to 10 symbols at most returns and by -40 to +39 symbols at some (single-path seed-1 runs of `make reacquisition` against the runs before it, `doc/acquisition.rst`, Warm reacquisition). On the RTL of `99e0367` 8PSK returns locked in 196 to 242 symbols and BPSK ones in 197 to 224 (302 at one, listed), with little margin to 256 (`make reacquisition`, `top::8psk_r020_1m_s1`, `top::8psk_r020_100m_s1`, `top::bpsk_r020_1m_s1`). At 8PSK 14 dB and 100 Msym/s the seed itself leaves up to 4.1e-3 Rs after a warm start, more than the prediction's error in 26 of 96 returns, so 10 of 96 returns lock after 256 symbols (up to 596.75) and 4 of 96 first whole bursts are lost, one with a slip (`make targets`, `top::warm_return_8psk_s1` to `s24`, nine seeds listed); the seed now keeps the integrator on a warm start (RTL of `5893af5`), and these 96 returns were not run again with it; ending the wait on the first timing estimate was not tried |
+| carrier seed wait | a warm start past PHASE_GAP holds the carrier for 80 symbols so that its seed follows the first timing estimate. It moved the lock by 7 to 10 symbols at most returns and by -40 to +39 symbols at some (single-path seed-1 runs of `make reacquisition` against the runs before it, `doc/acquisition.rst`, Warm reacquisition). On the RTL of `99e0367` 8PSK returns locked in 196 to 242 symbols and BPSK ones in 197 to 224 (302 at one, listed), with little margin to 256 (`make reacquisition`, `top::8psk_r020_1m_s1`, `top::8psk_r020_100m_s1`, `top::bpsk_r020_1m_s1`). At 8PSK 14 dB and 100 Msym/s the seed itself leaves up to 4.1e-3 Rs after a warm start, more than the prediction's error in 26 of 96 returns, so 10 of 96 returns lock after 256 symbols (up to 596.75) and 4 of 96 first whole bursts are lost, one with a slip (`make targets`, `top::warm_return_8psk_s1` to `s24`, nine seeds listed); the seed now keeps the integrator on a warm start (RTL of `5893af5`), after which seven of those nine seeds pass, while returns whose written prediction is 8.5e-4 to 9.1e-4 Rs off lock after 272.75 to 274.75 symbols in seeds 8, 13 and 22 and seed 6 still loses frame 11 (four seeds listed); ending the wait on the first timing estimate was not tried |
 | blockage entry over two windows | a blockage enters only after two windows below the threshold, with the tag placed from the first, which adds 64 samples (16 symbols) of latency through ingest, and a gap shorter than about two windows at the entry ratio (112 samples at reset with no noise in the gap, 81 at the reacquisition bench's BPSK 6 dB setting, both computed from the entry ratio in `doc/frontend.rst` and not measured) is not tagged, so its symbols reach RS as errors. A tagged stretch over a header or unique word still costs the burst (a frame at D = 1) |
 | carrier lock detector held over a payload of unknown modulation | after a blocked unique word or a failed header the payload runs with M = 8 and the lock detector skips it, so a carrier loss without a blocked tag in that stretch is seen only after the miss limit sends frame sync back to hunting, and the offset store may learn from the M = 8 loop's integrator in a lost burst (not measured) |
 | 8PSK warm search | a warm search with M = 8 takes at least eight frames whatever SEARCH holds, because one frame found the line in only 60 of 96 returns at 14 dB (`top::warm_return_8psk_s1` to `s24`). Its result comes 753 to 817 symbols after the return, so the first learning of the store and the FCW step of the result come about 450 symbols later, inside the first whole burst after the return. A separate warm frame count would be cleaner. A warm search that finds nothing is followed by a cold search at M_acq, which at 4 holds no line for 8PSK |
