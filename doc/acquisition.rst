@@ -803,12 +803,38 @@ After a gap past ``phase_gap_ticks`` the timing window restarts with no prior,
 so the symbols run at the timing phase held over the gap, which may be up to
 half a symbol off, until the first estimate of the new window. The carrier is
 therefore held (``acq_crec_hold_o``) from the warm start for 320 sample valids
-at the derotator input, which is 80 symbols. That covers the 64 symbols of the
-first estimate, its 34 cycles of latency, the slew of at most two samples and
-the interpolator. Carrier recovery's seed, armed by the reseed, then takes its
+at the derotator input, which is 80 symbols. It was meant to cover the 64
+symbols of the first estimate, its 34 cycles of latency, the slew of at most
+two samples and the interpolator, but it ends a little early (see Not built and
+known weaknesses). Carrier recovery's seed, armed by the reseed, then takes its
 two blocks from the first symbols after the hold. Any action other than a warm
 result, a lock change or a retry ends the wait with its own hold value. A warm
 start within ``phase_gap_ticks`` keeps the held phase and seeds at once.
+
+After a warm start the seed's rate is clamped to the prediction's error bound,
+so the loop starts at the prediction (carrier notes, Cold and warm seed). We traced
+the 10 ms return of the QPSK runs at 100 Msym/s, the first return of each run
+(``test_reacquisition_trace`` in ``dv/tests/reacq/test_reacq.py``, which logs
+the path's internal signals per cycle from the end of the gap and requires both
+locks within 256 symbols). At roll-off 0.05, 0.20 and 0.35 the seed took the
+rate of its two 16-symbol blocks, 3.6e-3 to 4.2e-3 Rs, into the integrator on
+predictions within 2.1e-5 Rs, and the acquisition gear needed until 368.75 to
+464.75 symbols after the return to pull the loop back. The roll-offs share the
+channel's noise and data, which is why the same return missed in all of them.
+The counts in ticks and samples were not the cause. The seed wait's early end
+(Not built and known weaknesses) left three symbols of the first block at the
+held timing, which turned that block's angle by 3 degrees against the 20
+degrees between the two blocks. Path 0 of the diversity build at the 100 ms
+return of ``qpsk_r020_100m_s1`` missed in the same way (a block rate of 4.1e-3
+Rs on a prediction 4.8e-5 Rs off, both locks after 277.75 symbols).
+``warm_seed_rate`` in the carrier bench checks that a warm seed leaves the
+integrator within one loop step of zero. A first form of the fix, which dropped
+the seed's rate instead of clamping it (commit ``5893af5``, not merged), locked
+the traced return ``trace_qpsk_r020_100m_s1`` after 208.75 symbols against
+400.75 before, and the diversity one after 213.75 against 277.75. The clamp
+that was merged leaves the rate within the bound, 3.6e-5 Rs for a fresh entry
+at the reset STORE_ERROR, and the four single-path runs were run again on it
+(README, Measured results).
 
 The wait also cures a slow lock of the diversity build under the stress
 drift. In ``trust_two_long_gaps_stress_staggered`` (2 s gaps, 1 Msym/s) the
@@ -1554,11 +1580,9 @@ Not built and known weaknesses
   first estimate of the new timing window reached the tracker 134 to 138
   symbols after the return, about when the first seed block starts, so the
   80-symbol seed wait may end before the corrected timing reaches the seed
-  (not shown for every return). We did not fix this here, because the seed and
-  its wait belong to carrier recovery and the controller. A seed that keeps the
-  integrator at zero on a warm start, so that the prediction's frequency
-  stands, or a seed wait that ends on the first timing estimate would address
-  it.
+  (not shown for every return). The warm form of the seed now clamps its rate
+  to the prediction's error bound, so the prediction's frequency stands
+  (Seed form and hunting order).
 - A return on an entry that carried 8PSK hunts at M = 8 until the warm
   result, which comes 698 to 761 symbols after the return with eight frames.
   On BPSK or QPSK traffic at their lowest Es/N0 the eighth power carries
@@ -1570,6 +1594,15 @@ Not built and known weaknesses
 - With the alternating warm search the controller gives the search M = 8 on
   ``acq_search_m_log2_o``. The search takes M = 4 for the other frames from
   ``acq_search_alternate_o``.
+- The seed wait ends before the first timing estimate of the new window is in.
+  The window counts from the warm start, and the symbols still tagged blocked
+  in the matched filter and the estimate latency add to its 64 symbols. In the
+  traced 10 ms returns of ``qpsk_r020`` seed 1 the first estimate reached the
+  tracker 0.25 symbol after the wait at 1 Msym/s and 1.5 symbols after it at
+  100 Msym/s, where the first three symbols of the first seed block were still
+  interpolated at the held timing phase. A wait that ends on the first estimate
+  and the interpolator's latency would close this, and it belongs to the
+  controller.
 - The M = 8 retry tries one other line. At exactly +-Rs/8 three lines fall in
   the window and the retry may take the wrong one, after which a cold search
   follows.
