@@ -1523,6 +1523,29 @@ peak, which only the frame-lock retry can leave.
 Not built and known weaknesses
 ------------------------------
 
+- A carrier lock held away from the carrier in a warm search is the open
+  fault of the warm-start rules. We traced three cases of
+  ``dv/tests/reacq/warm_start_cocotb.py``. In ``cold_after_warm_fail`` the
+  carrier is 0.05 Rs from the prediction, the loop cannot pull in and stays at
+  the prediction inside the window, and one 32-symbol window reads 0.26
+  against the threshold of 0.25 by chance, so with ``lock_enter`` 1 both locks
+  hold until the warm search fails. In ``false_lock_inside_window`` the
+  acquisition gear pulls an 8PSK loop in while it slips through pi/4, windows
+  taken between slips pass the threshold, and the tracking gear taken on that
+  lock stops the pull-in 3.3e-3 Rs off. The detector works on cos(8e), which
+  a slip of pi/4 leaves unchanged. A lock entry that needs two windows in a
+  row cured the first case on a branch and made 8PSK warm returns lock after
+  up to 530 symbols, so it was not merged. A qualifier that holds the entry
+  off while the integrator still moves by more than about Rs/1024 per window
+  is the fix we would try next (not built).
+- An 8PSK return whose line only M = 8 finds and whose warm search fails
+  (``return_8psk_mod8_line``) takes a 16-frame cold search with M_acq before
+  the one with M = 8, so its lock comes about 2,540 symbols after the first
+  cold search starts, past the cold budget of 2,048.
+- A one-frame warm search can take a noise bin inside the window
+  (``cold_after_warm_fail_one_frame``). The rules then leave the path
+  settling on it until RETRY runs out (20,000 ticks at reset).
+
 - The return waits 35 cycles in ``ACQ_BLOCKED`` for the prediction, which is
   9 symbols of the budget at 100 Msym/s.
 - The total frequency given to the store counts a step from the cycle it
