@@ -1326,6 +1326,13 @@ ci``, and no survivor is open in the run on ``a4d0fa1``.
        and on the read side, so eqy on the unit fails.
    * - M16, M25, M38, M42
      - proofs of equivalence with eqy, run by ``make prove``
+   * - M64
+     - a proof of equivalence with eqy, run by ``make prove``. The row
+       changes the reset value of a frame lock flag that every entry to the
+       header state overwrites. The state register and the flag are left
+       unmatched, the ports that decode the state are bound, and ABC's PDR
+       proves the partition that holds the state machine, where induction at
+       depth 4 fails from unreachable pairs of states.
    * - M58
      - a SymbiYosys induction proof, run by ``make prove``. The row changes a
        bit of the likelihood weight's energy sum that the symbol spacing keeps
@@ -1337,7 +1344,8 @@ ci``, and no survivor is open in the run on ``a4d0fa1``.
 
 ``make prove`` is not part of ``make ci``, because its proofs take about
 33 minutes for M16, M38 and M42, and the M25 proof alone took 36 minutes
-with two jobs on ``8c02d0a``.
+with two jobs on ``8c02d0a``. The M64 proof took 61 seconds (105
+CPU-seconds) with two jobs on ``8fb2d6e``.
 
 - No row was drawn from the timing rate, offset store, controller or verdict
   threshold logic, nor from the changes added last (the two-window blockage

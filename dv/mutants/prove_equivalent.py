@@ -2,8 +2,10 @@
 
 Writes the original and the mutated unit side by side in build/mutants/proof_<id>/
 and runs eqy on them; exits non-zero unless eqy reports PASS. A row listed in
-SBY_PROOFS is proved by its own SBY harness instead. With --all every row of
-proved.tsv is proved again, and a missing tool or row fails the run.
+SBY_PROOFS is proved by its own SBY harness instead, and a row listed in
+MACHINE_PROOFS by eqy with its state registers unmatched and ABC's PDR. With
+--all every row of proved.tsv is proved again, and a missing tool or row fails
+the run.
 """
 
 import argparse
@@ -29,6 +31,20 @@ BLACK_BOXES = {
 SBY_PROOFS = {
     "M58": ("demap_quality_leak.sby", ".value_i    ({1'b1, energy_sum_q}),"),
 }
+
+
+# A row that differs only in states its state machine never enters is proved by eqy on the
+# whole machine. The state registers stay unmatched on both sides and the ports that decode
+# them are bound, so no partition takes them as free inputs. Induction then fails from pairs
+# of machines that disagree, and ABC's PDR finds the invariant that rules them out.
+MACHINE_PROOFS = {
+    "M64": {
+        "mutated": "from_hunt_q       <= 1'b1;",
+        "unmatched": ("state_q", "from_hunt_q"),
+        "bound": ("hunt_o", "header_wait_o", "in_window_o", "window_valid_o"),
+    },
+}
+MACHINE_TIMEOUT = 1200  # seconds per partition
 
 
 def prove_reachable(row):
@@ -73,6 +89,10 @@ def prove(mutant_id, jobs):
     if boxed_here:
         print(f"{mutant_id}: {' '.join(boxed_here)} is defined in the mutated file and cannot be a black box, not proved")
         return 1
+    machine = MACHINE_PROOFS.get(mutant_id)
+    if machine and row["new"] != machine["mutated"]:
+        print(f"{mutant_id}: its machine proof was set up for {machine['mutated']!r}, not the row's new text, not proved")
+        return 1
     box_options = "".join(f" --blackboxed-module {name}" for name in boxes)
     config = ""
     # A generate loop run one past its array (M42) indexes out of range, which
@@ -82,7 +102,13 @@ def prove(mutant_id, jobs):
         config += (f"[{side}]\nread_slang {others} {work / (side + '.sv')} --top {row['unit']} -Wno-error=index-oob"
                    f"{box_options}\n")
         config += f"prep -top {row['unit']}\n\n"
-    config += "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n"
+    if machine:
+        config += "[match *]\n"
+        config += "".join(f"{side}-nomatch {name}\n" for name in machine["unmatched"] for side in ("gold", "gate"))
+        config += "\n[collect *]\n" + "".join(f"bind {name}\n" for name in machine["bound"])
+        config += f"\n[strategy sby]\nuse sby\ndepth 4\nengine abc pdr\ntimeout {MACHINE_TIMEOUT}\n"
+    else:
+        config += "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n"
     (work / "proof.eqy").write_text(config)
     result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", str(jobs)], cwd=work, capture_output=True, text=True)
     print(result.stdout[-1500:])

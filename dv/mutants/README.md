@@ -19,9 +19,13 @@ because the M16 proof alone took 20 minutes (25 CPU-minutes) on a loaded
 8-core machine.
 
 A row that differs from its unit only in states the unit never reaches
-cannot be proved by eqy, which takes the matched registers as free inputs.
-Such a row is listed in `SBY_PROOFS` of `prove_equivalent.py` with its own
-SBY harness, which proves on the original unit that every reachable state
+cannot be proved by eqy with its registers matched, because eqy takes the
+matched registers as free inputs. When the states are those of a small state
+machine, the row is listed in `MACHINE_PROOFS` of `prove_equivalent.py`. Its
+state registers are left unmatched on both sides and the ports that decode
+them are bound, so one partition holds the whole machine of each side, and
+ABC's PDR proves it (see Row M64). Otherwise the row is listed in
+`SBY_PROOFS` with its own SBY harness, which proves on the original unit that every reachable state
 gives the mutated line the same result as the original line. The harness
 carries the mutated line itself, so the script refuses the proof when the
 row's new text differs from it.
@@ -285,3 +289,43 @@ flag matched, the partition of `word_valid_q` fails. With the flag left
 unmatched, the partition of `byte_merge` fails in the base case of its
 induction. An eqy proof would need the deinterleaver with a model of its
 writer, which we did not attempt.
+
+## Row M64
+
+M64 (`bgl_frame_lock.sv` 221) resets `from_hunt_q` to 1 instead of 0. It
+survived the frame lock test from reset and the frame sync tests. The flag is
+read only in CTRL_HEADER, which is entered only on `accept`, and every
+`accept` writes the flag. Reset and `restart_i` both lead to CTRL_HUNT, so
+the reset value is overwritten before it is read.
+
+`prove_equivalent.py M64` proves this with eqy. `state_q` and `from_hunt_q`
+are left unmatched on both sides, and `hunt_o`, `header_wait_o`,
+`in_window_o` and `window_valid_o` are bound. These ports decode `state_q`,
+and as free inputs they would let a partition enter CTRL_HEADER without an
+`accept`. The flag then lies in one partition with the state machine and its
+15 event outputs, which ABC's PDR proves in about a second. Every other
+partition keeps the usual matching. eqy's X propagation starts the gold
+registers unknown and compares only outputs the gold side defines, while the
+gate registers start anywhere, so the proof holds from any reset and from any
+later state that fixes the gold machine.
+
+We ran the script and four variants of its configuration on `8fb2d6e` with
+two jobs. The variants were run by hand, and two of them started both sides
+from their own reset values (`init` attributes on `state_q` and
+`from_hunt_q`). Wall and CPU times are eqy's own for the whole run, on a
+loaded 8-core machine:
+
+| run | start | result | wall | CPU |
+|---|---|---|---|---|
+| `prove_equivalent.py M64 --jobs 2` (abc pdr) | unknown | PASS, 185 partitions | 61 s | 105 s |
+| abc pdr | reset values | PASS | 68 s | 120 s |
+| abc pdr, ports not bound | reset values | FAIL at step 0 in `missing_token`, `hunt_again_o` and `three_windows_o` | 69 s | 123 s |
+| smtbmc and bitwuzla at depth 4 | unknown | FAIL, base case passed and induction step failed in the machine partition and in `uw_blocked_q` | 88 s | 147 s |
+| control, line 244 set to `from_hunt_q <= 1'b1;` | unknown | FAIL at step 2 in `hunt_again_o` | 64 s | 109 s |
+
+The unbound run fails because `header_wait_o` is a free input there, so
+CTRL_HEADER is entered with the two reset values still in the flags. The
+control changes the value written on `accept`, a difference the unit can
+reach, and shows that the machine partition sees it. Induction fails from a
+pair of unmatched machines that disagree, which no run reaches, so only PDR,
+which finds its own invariant, closes the two partitions.
