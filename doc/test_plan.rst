@@ -1310,8 +1310,10 @@ Mutants
 
 ``make mutants`` runs the rows of ``dv/mutants/mutants.tsv`` whose units are
 listed in ``dv/mutants/enabled.txt``. Each row is applied to a copy of the
-tree and run against the test named in the row. All 54 rows run in ``make
-ci``, and no survivor is open in the run on ``a4d0fa1``.
+tree and run against the test named in the row. All 64 rows run in ``make
+ci``. The ten rows drawn last (M61 to M70, ``dv/mutants/README.md``) were run
+alone before the final CI run, and M64 and M69 survived them and are proved
+equivalent with eqy.
 
 .. list-table:: Survivors
    :header-rows: 1
@@ -1326,6 +1328,8 @@ ci``, and no survivor is open in the run on ``a4d0fa1``.
        and on the read side, so eqy on the unit fails.
    * - M16, M25, M38, M42
      - proofs of equivalence with eqy, run by ``make prove``
+   * - M69
+     - a proof of equivalence with eqy, run by ``make prove``
    * - M64
      - a proof of equivalence with eqy, run by ``make prove``. The row
        changes the reset value of a frame lock flag that every entry to the

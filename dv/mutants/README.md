@@ -174,6 +174,33 @@ Three rows survived their first test, and one more survived a new test:
   and another after the burst's verdict while the control FIFO fills to
   exactly 16 entries, and checks the model's output with no drop.
 
+## Rows M61 to M70
+
+These rows were drawn with `draw.py` over the logic merged last, in two
+draws, each committed before its first run: four over the timing tracker and
+frame lock (M61 to M64), then six over the offset store and the controller
+with its timers (M65 to M70). The carrier lock detector was in the second
+draw's units, and no line of it was drawn. Five of the ten rows are on
+control lines. CPU seconds are per row with its build in its copy, on a loaded
+8-core machine.
+
+| row | line | fault | test | result | CPU-s |
+|---|---|---|---|---|---|
+| M61 | `bgl_frame_lock.sv` 245 | a rotated UW in lock readies a confirm | `test_frame_lock`, `test_frame_sync` | killed | 23 |
+| M62 | `bgl_timing_tracker.sv` 356 | reset branch taken out of reset | `test_timing` | killed | 27 |
+| M63 | `bgl_frame_lock.sv` 338 | fallback UW position before the anchor | `test_frame_lock`, `test_frame_sync` | killed | 27 |
+| M64 | `bgl_frame_lock.sv` 221 | `from_hunt_q` resets to 1 | `test_frame_lock`, `test_frame_sync` | survived, proved equivalent (Row M64) | 88 |
+| M65 | `bgl_offset_store.sv` 456 | a confirm marks every entry but the selected one | `test_store` | killed | 26 |
+| M66 | `bgl_offset_store.sv` 273 | reset branch taken out of reset | `test_store` | killed | 27 |
+| M67 | `bgl_acq_ctrl.sv` 450 | tracking lock whenever not blocked | `test_ctrl` | killed | 25 |
+| M68 | `bgl_acq_ctrl.sv` 135 | the timing lock is not marked stale at a restart | `test_ctrl` | killed | 37 |
+| M69 | `bgl_acq_timers.sv` 186 | the window clamp also taken at a window equal to it | `test_ctrl` | survived, proved equivalent with eqy | 60 |
+| M70 | `bgl_acq_ctrl.sv` 362 | the hunting M reseed on every action but a warm result | `test_ctrl` | killed | 54 |
+
+M69 clamps the warm window with `>=` instead of `>`, and at a window equal
+to the clamp both forms load the clamp. `prove_equivalent.py M69` proves it
+with eqy (sby strategy, smtbmc and bitwuzla at depth 4) in 39 s.
+
 ## Removed and added rows
 
 M05, M12, M13 and M21 left the table because their lines are gone from
