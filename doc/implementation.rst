@@ -511,6 +511,7 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 ``bgl_deinterleaver``  ``b8496c1``                 4              7,922
 ``bgl_regs``           ``c6fd274``                 3              4,419
 ``bgl_derotator``      ``c6fd274``                 not recorded   4,502
+``bgl_interpolator``   ``9cb5a51``                 3              2,326
 ``bgl_rs_decoder``     ``6985a02``                 4              7,978, killed
                                                                   in detailed
                                                                   routing
@@ -539,6 +540,7 @@ Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC ho
 ``bgl_deinterleaver``  9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
 ``bgl_regs``           9,501   1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765   0         0    0
 ``bgl_derotator``      13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
+``bgl_interpolator``   21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
@@ -556,6 +558,10 @@ macro's chip enable, and the worst fast-corner hold path from the packer's
 write address into a chip enable. The reset has +1,364.1 ps of recovery slack
 at the slow corner and +95.3 ps of removal slack at the fast corner
 (``6_finish.rpt``).
+
+``bgl_interpolator`` passes as well, beside one other layout and the
+simulations of the day (``make pnr UNIT=bgl_interpolator``). Its source is
+unchanged since that clone.
 
 ``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
 slow corner and +22.8 ps of removal slack at the fast corner
