@@ -1152,7 +1152,7 @@ and the largest of its window bins in one frame is a single exponential draw,
 which beat the eight-frame eighth-power line in about one search in eight. We
 therefore give M = 4 at least four frames.
 
-On a NumPy model of the search chain (the design's normalization, squaring
+On a NumPy model of the search chain, which is not committed (the design's normalization, squaring
 drops and limiter, the 256-point FFT and the two accumulations; 1,000 trials
 per row, roll-off 0.20, the prediction off by up to 1e-3 Rs, the reset window
 and a threshold of 2.0, eight M = 8 frames) the outcomes were:
