@@ -460,3 +460,13 @@ the RTL of ``2cc1b91``. Those that fail there are listed in
 A false lock of a loop slipping inside the window, listed in the findings of
 the reacquisition runs, is covered by ``top`` and ``diversity/top``
 false_lock_inside_window, which fails on ``2cc1b91``.
+
+With the rules built (``dv/tests/reacq/test_warm_start.py`` on ``c5aaa64``,
+both builds), warm_return_qpsk_on_8psk_entry, warm_return_8psk_on_mixed_entry,
+blockage_inside_relock, gap_between_phase_gap_and_gap and two_long_gaps pass.
+cold_after_warm_fail, which passed on ``2cc1b91``, fails there: the loop held
+at the failed prediction passes one lock window by chance and both locks hold
+until the warm search fails (W1 is built, the lock detector is the open
+fault). return_8psk_mod8_line, cold_after_warm_fail_one_frame and
+false_lock_inside_window still fail. Each is listed with its cause in
+``dv/known_failures.txt``.
