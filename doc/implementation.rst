@@ -607,6 +607,19 @@ to save the machine. A router of one of these units needs about
 nothing larger than a small layout. Neither run counts as an attempt at
 their timing.
 
+The controller of this tree (``bgl_acq_ctrl`` with ``bgl_acq_timers``, clone
+of ``c4c4e60``, three cores) stopped in clock-tree synthesis after 222 s. After
+the clock tree, 532 endpoints failed hold at the fast corner, the worst at
+-120.3 ps on a reset pin and most on flops that register an input port with
+little logic in between (the warm window clamp from ``warm_window_i``, the
+error bound from ``store_acq_bound_i``). The SDC gives every input a minimum
+delay of 0 ps against a clock latency of about 70 ps. The hold repair stopped
+at its buffer limit (998 buffers, RSZ-0060) with -36.0 ps left. This is the
+first attempt on this controller. Registering those inputs behind one more
+flop stage would not help, because the first flop still sees the port, so the
+fix lies in the minimum input delay that a neighbour's registered output
+really has, which we have not changed.
+
 Not laid out
 ~~~~~~~~~~~~
 
