@@ -615,10 +615,10 @@ little logic in between (the warm window clamp from ``warm_window_i``, the
 error bound from ``store_acq_bound_i``). The SDC gives every input a minimum
 delay of 0 ps against a clock latency of about 70 ps. The hold repair stopped
 at its buffer limit (998 buffers, RSZ-0060) with -36.0 ps left. This is the
-first attempt on this controller. Registering those inputs behind one more
-flop stage would not help, because the first flop still sees the port, so the
-fix lies in the minimum input delay that a neighbour's registered output
-really has, which we have not changed.
+first attempt on this controller, and neither the RTL nor the SDC was
+changed for it. The controller laid out before passed with +5.1 ps of hold at
+the fast corner, and the split added registered input buses, so the next
+attempt should start from the paths of ``4_1_cts.log``.
 
 Not laid out
 ~~~~~~~~~~~~
