@@ -98,9 +98,9 @@ figure that was recorded without its commit.
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
 | layout at the slow and fast corner | no negative slack or DRC, every net routed | met by four units, the rest not finished | `make pnr` | per unit |
 | single-path netlist | known outputs from reset, one test passes | both pass | `make gate-reset`, `make gate-sim` | `6985a02` |
-| line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, lowest unit 95.0 %, 98 of 98 points | `make ci` | `a4d0fa1` |
-| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded), 54 rows with none open | `make formal`, `make mutants` | `a4d0fa1` |
-| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 21.8 minutes, 147.8 CPU-minutes | `make ci` | `a4d0fa1` |
+| line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 100 of 100 points | `make ci` | `fad7601` |
+| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open, and M65 and M66 killed alone; 7 of 7 equivalence proofs | `make formal`, `make mutants`, `make prove` | `fad7601`, `09cc157` |
+| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 19.9 minutes, 89.5 CPU-minutes (beside two layouts and an equivalence run) | `make ci` (`.ci/run` on a clean clone) | `fad7601` |
 
 ## Known issues
 
@@ -149,4 +149,4 @@ Other missed targets and open weaknesses:
 | coverage | most cover modules count from the start of the simulation, not from reset |
 | layout | LAYOUT_PLACEHOLDER |
 | gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
-| `make ci` on two cores | CI_PLACEHOLDER |
+| `make ci` on two cores | its 89.5 CPU-minutes on `fad7601` take at least 45 minutes there |
