@@ -623,8 +623,8 @@ attempt should start from the paths of ``4_1_cts.log``.
 Not laid out
 ~~~~~~~~~~~~
 
-Every other unit in the table of sizes was not laid out, and neither was the
-reduced selector. The layouts of ``bgl_fir_rail`` and ``bgl_demapper`` were
+Every other unit in the table of sizes has no finished layout, and neither
+has the reduced selector. The layouts of ``bgl_fir_rail`` and ``bgl_demapper`` were
 started after the RS decoder and stopped in synthesis. At the speed of the
 runs above (about 10,000 cells per hour on a loaded machine) the remaining
 260,000 cells did not fit in the machine time.
