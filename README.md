@@ -147,6 +147,6 @@ Other missed targets and open weaknesses:
 | mutants | M24 rests on a waiver by reading and M58 on a SymbiYosys proof, not on eqy or mcy |
 | formal proofs | the deinterleaver, selector and RS decoder proofs are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
-| layout | ten units have no finished layout on the final RTL; the RS decoder and the FFT each need about 12 GB in detailed routing and were ended for memory side by side, and the split controller stopped in hold repair at 532 input-fed endpoints (first attempt) |
+| layout | four units have a finished layout of their final RTL (interpolator, demapper, deinterleaver, derotator), two of earlier RTL, and the others none; the RS decoder and the FFT each need about 12 GB in detailed routing and were ended for memory side by side, and the split controller stopped in hold repair at 532 input-fed endpoints (first attempt) |
 | gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
 | `make ci` on two cores | its 89.5 CPU-minutes on `fad7601` take at least 45 minutes there |
