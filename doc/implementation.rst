@@ -514,6 +514,7 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 ``bgl_interpolator``   ``9cb5a51``                 3              2,326
 ``bgl_demapper``       ``9cb5a51``                 3              2,826
 ``bgl_timing_est``     ``c4c4e60``                 3              2,229
+``bgl_offset_store``   ``c4c4e60``                 3              4,033
 ``bgl_rs_decoder``     ``6985a02``                 4              7,978, killed
                                                                   in detailed
                                                                   routing
@@ -545,6 +546,7 @@ Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC ho
 ``bgl_interpolator``   21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``       22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
 ``bgl_timing_est``     20,407  2,669   42 %   +456.4    +62.3    +1,312.5  +28.0    20,412  0         0    0
+``bgl_offset_store``   34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
@@ -563,9 +565,12 @@ write address into a chip enable. The reset has +1,364.1 ps of recovery slack
 at the slow corner and +95.3 ps of removal slack at the fast corner
 (``6_finish.rpt``).
 
-``bgl_interpolator``, ``bgl_demapper`` and ``bgl_timing_est`` pass as well.
-They were laid out two at a time beside the simulations of the day (``make
-pnr UNIT=...``), and their sources are unchanged since their clones.
+``bgl_interpolator``, ``bgl_demapper``, ``bgl_timing_est`` and
+``bgl_offset_store`` pass as well. They were laid out two at a time beside
+the simulations of the day (``make pnr UNIT=...``), and their sources are
+unchanged since their clones. The offset store is larger than the size table
+gives (19,932 cells before layout), because its error bound, order sets and
+stale-age divider were added after that synthesis run.
 
 ``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
 slow corner and +22.8 ps of removal slack at the fast corner
