@@ -10,6 +10,20 @@ import framing_model as fm
 from framing_bench import BURST_DESC, TOKEN
 
 
+async def start(dut):
+    """Clock, every input low through reset, and two cycles after its release."""
+    cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
+    dut.rst_ni.value = 0
+    for name in ("abort_i", "start_valid_i", "start_seq_i", "start_desc_i", "start_bytes_i",
+                 "symbol_valid_i", "symbol_seq_i", "symbol_bits_i", "symbol_erased_i",
+                 "symbol_reliability_i", "symbol_blocked_i", "symbol_quality_i", "crec_valid_i", "crec_phase_i",
+                 "crec_integrator_i", "walk_threshold_i"):
+        getattr(dut, name).value = 0
+    await ClockCycles(dut.clk_i, 3)
+    dut.rst_ni.value = 1
+    await ClockCycles(dut.clk_i, 2)
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def payload_late_start(dut):
     """A start whose first payload symbol has passed takes the next symbol as the first, once."""
@@ -25,16 +39,7 @@ async def payload_late_start(dut):
         expected.append((fm.TOK_BYTE, value, int(gone), rel))
     expected.append((fm.TOK_END, header.desc()))
 
-    cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
-    dut.rst_ni.value = 0
-    for name in ("abort_i", "start_valid_i", "start_seq_i", "start_desc_i", "start_bytes_i",
-                 "symbol_valid_i", "symbol_seq_i", "symbol_bits_i", "symbol_erased_i",
-                 "symbol_reliability_i", "symbol_blocked_i", "symbol_quality_i", "crec_valid_i", "crec_phase_i",
-                 "crec_integrator_i", "walk_threshold_i"):
-        getattr(dut, name).value = 0
-    await ClockCycles(dut.clk_i, 3)
-    dut.rst_ni.value = 1
-    await ClockCycles(dut.clk_i, 2)
+    await start(dut)
 
     tokens = []
 
@@ -94,16 +99,7 @@ async def payload_walk(dut):
     to its end against the line of the integrator at the first symbol, for each modulation, with walks
     just under and just over the limit, a rate that wraps the phase and a field of 0."""
     rng = random.Random(7)
-    cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
-    dut.rst_ni.value = 0
-    for name in ("abort_i", "start_valid_i", "start_seq_i", "start_desc_i", "start_bytes_i",
-                 "symbol_valid_i", "symbol_seq_i", "symbol_bits_i", "symbol_erased_i",
-                 "symbol_reliability_i", "symbol_blocked_i", "symbol_quality_i", "crec_valid_i", "crec_phase_i",
-                 "crec_integrator_i", "walk_threshold_i"):
-        getattr(dut, name).value = 0
-    await ClockCycles(dut.clk_i, 3)
-    dut.rst_ni.value = 1
-    await ClockCycles(dut.clk_i, 2)
+    await start(dut)
 
     errors = []
     seq = 1000

@@ -1,12 +1,10 @@
-from dataclasses import dataclass
-
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import reacq_bench
 from reacq_bench import (CTRL, FCW_PER_RS, PSK8, QPSK, ROLLOFF_CODES, SEARCH, SEARCH_WARM, TARGET_SYMBOLS, WINDOW_FCW,
-                         Gap, burst_position, count_acquisitions, finish, first_burst_errors, load_stream, open_run,
-                         pass_gap, payload_start, signed32, store_address, stream_checks)
+                         Gap, Layout, add_variant, burst_position, count_acquisitions, finish, first_burst_errors,
+                         load_stream, open_run, pass_gap, payload_start, signed32, store_address, stream_checks)
 from model.bglmodel import scoreboard as sb
 
 SEED = cocotb.RANDOM_SEED
@@ -17,15 +15,6 @@ WARM_UP = 2600  # symbols of BPSK and QPSK bursts for the cold acquisition
 
 
 # PATH LAYOUT
-# The single-path build runs each corner with the paths of LAYOUT; the diversity variants below
-# set it before they run the same body.
-@dataclass
-class Layout:
-    paths: int = 1
-    skew: int = 0  # symbols by which path 1's blockage follows path 0's
-    blocked: tuple = (0, 1)
-
-
 LAYOUT = Layout()
 SKEW_SYMBOLS = 48  # the rear antenna reaches the mast later
 
@@ -395,21 +384,10 @@ BOTH_COLD = ["timing_cold_rolloff_005", "timing_cold_rolloff_010"]
 ONE_PATH = {"blockage_in_unique_word": 1, "return_mid_payload": 0, "warm_return_8psk_stored_order": 1}
 
 
-def _variant(name, layout, suffix, text):
-    body = globals()[name].func
-
-    async def test(dut):
-        global LAYOUT
-        LAYOUT = layout
-        await body(dut)
-    test.__name__ = test.__qualname__ = f"{name}_{suffix}"
-    test.__doc__ = f"{name} on the diversity build, {text}."
-    globals()[test.__name__] = cocotb.test()(test)
-
-
 for _name in STAGGERED:
-    _variant(_name, Layout(2, SKEW_SYMBOLS), "staggered", f"path 1 blocked {SKEW_SYMBOLS} symbols after path 0")
+    add_variant(globals(), _name, Layout(2, SKEW_SYMBOLS), "staggered",
+                f"path 1 blocked {SKEW_SYMBOLS} symbols after path 0")
 for _name in BOTH_COLD:
-    _variant(_name, Layout(2), "both_paths", "both paths acquiring")
+    add_variant(globals(), _name, Layout(2), "both_paths", "both paths acquiring")
 for _name, _path in ONE_PATH.items():
-    _variant(_name, Layout(2, 0, (_path,)), "one_path", f"path {_path} blocked alone")
+    add_variant(globals(), _name, Layout(2, 0, (_path,)), "one_path", f"path {_path} blocked alone")

@@ -53,6 +53,29 @@ STORE_RESET = 0x0000_071A  # U 10, alpha shift 1, beta shift 7
 SEARCH_WARM = 0x0200_0001  # one 64-symbol frame, as in the reacquisition timeline
 
 
+# PATH LAYOUT
+# A case module runs its cases with the paths of its module-level LAYOUT. A diversity variant sets
+# that LAYOUT before it runs the same body, and is registered in the module beside the case.
+@dataclass
+class Layout:
+    paths: int = 1
+    skew: int = 0  # symbols by which path 1's blockage follows path 0's
+    blocked: tuple = (0, 1)
+
+
+def add_variant(namespace, name, layout, suffix, text):
+    """Register the case name of a case module's namespace again as name_suffix, run with layout."""
+    body = namespace[name].func
+
+    async def test(dut):
+        namespace["LAYOUT"] = layout
+        await body(dut)
+    test.__name__ = test.__qualname__ = f"{name}_{suffix}"
+    test.__module__ = namespace["__name__"]
+    test.__doc__ = f"{name} on the diversity build, {text}."
+    namespace[test.__name__] = cocotb.test()(test)
+
+
 def store_address(path, entry, word):
     return 0x400 + 0x100 * path + 0x10 * entry + 4 * word
 

@@ -6,8 +6,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 import reacq_bench as rb
 from reacq_bench import (ACQ_TRACK, BURST_OVERHEAD, CTRL, FCW_PER_RS, PSK8, QPSK, ROLLOFF_CODES, SEARCH, SEARCH_WARM,
-                         STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap, burst_position, drift_errors, entry_text,
-                         load_stream, open_run, pass_gap, payload_start, read_entry, signed32, store_address)
+                         STRESS_DRIFT_FCW, TARGET_SYMBOLS, Gap, Layout, add_variant, burst_position, drift_errors,
+                         entry_text, load_stream, open_run, pass_gap, payload_start, read_entry, signed32,
+                         store_address)
 from reacq_cases import SPARSE_CYCLES, STRESS_LEARN_SYMBOLS
 
 SEED = cocotb.RANDOM_SEED
@@ -21,12 +22,6 @@ FAST_STORE = (4, 1, 3)  # an update every 16 ticks, 16 symbols at 1 Msym/s
 
 
 # PATH LAYOUT
-@dataclass
-class Layout:
-    paths: int = 1
-    skew: int = 0  # symbols by which path 1's blockage follows path 0's
-
-
 LAYOUT = Layout()
 SKEW_SYMBOLS = 48
 
@@ -525,17 +520,6 @@ TESTS = ["trust_wrong_line", "trust_noise_at_tunnel_mouth", "trust_lock_drop", "
          "trust_two_tunnels_unwritten"]
 
 
-def _variant(name):
-    body = globals()[name].func
-
-    async def test(dut):
-        global LAYOUT
-        LAYOUT = Layout(2, SKEW_SYMBOLS)
-        await body(dut)
-    test.__name__ = test.__qualname__ = f"{name}_staggered"
-    test.__doc__ = f"{name} on the diversity build, path 1 blocked {SKEW_SYMBOLS} symbols after path 0."
-    globals()[test.__name__] = cocotb.test()(test)
-
-
 for _name in TESTS:
-    _variant(_name)
+    add_variant(globals(), _name, Layout(2, SKEW_SYMBOLS), "staggered",
+                f"path 1 blocked {SKEW_SYMBOLS} symbols after path 0")

@@ -1,11 +1,9 @@
-from dataclasses import dataclass
-
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import reacq_bench
-from reacq_bench import (ACQ_COLD, FCW_PER_RS, PHASE_GAP_TICKS, PSK8, QPSK, SEARCH, SEARCH_WARM, STORE,
-                         TARGET_SYMBOLS, WINDOW_FCW, Gap, burst_position, finish, first_burst_errors, load_stream,
+from reacq_bench import (ACQ_COLD, FCW_PER_RS, PHASE_GAP_TICKS, PSK8, QPSK, SEARCH, SEARCH_WARM, STORE, TARGET_SYMBOLS,
+                         WINDOW_FCW, Gap, Layout, add_variant, burst_position, finish, first_burst_errors, load_stream,
                          open_run, pass_gap, payload_start, read_entry, store_address, stream_checks)
 from reacq_cases import SPARSE_CYCLES
 from model.bglmodel import scoreboard as sb
@@ -20,12 +18,6 @@ HELD_PHASE_STEP = 0.5  # symbols, the timing phase at the return furthest from t
 
 
 # PATH LAYOUT
-@dataclass
-class Layout:
-    paths: int = 1
-    skew: int = 0  # symbols by which path 1's blockage follows path 0's
-
-
 LAYOUT = Layout()
 SKEW_SYMBOLS = 48
 
@@ -507,17 +499,6 @@ TESTS = ["cold_after_warm_fail", "cold_after_warm_fail_one_frame", "warm_return_
          "gap_between_phase_gap_and_gap", "two_long_gaps", "false_lock_inside_window"]
 
 
-def _variant(name):
-    body = globals()[name].func
-
-    async def test(dut):
-        global LAYOUT
-        LAYOUT = Layout(2, SKEW_SYMBOLS)
-        await body(dut)
-    test.__name__ = test.__qualname__ = f"{name}_staggered"
-    test.__doc__ = f"{name} on the diversity build, path 1 blocked {SKEW_SYMBOLS} symbols after path 0."
-    globals()[test.__name__] = cocotb.test()(test)
-
-
 for _name in TESTS:
-    _variant(_name)
+    add_variant(globals(), _name, Layout(2, SKEW_SYMBOLS), "staggered",
+                f"path 1 blocked {SKEW_SYMBOLS} symbols after path 0")
