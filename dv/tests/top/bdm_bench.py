@@ -1,3 +1,4 @@
+import json
 import logging
 import os
 import random
@@ -9,6 +10,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
 
 from model.bglmodel import channel as chm
@@ -18,6 +20,8 @@ from model.bglmodel import transaction as tx
 
 CLOCK_NS = 2.5
 REPORT_BEATS = 4
+# output beats of both streams go to this file, one JSON line each, when it is set
+BEAT_RECORD = os.environ.get("BGL_BEAT_RECORD")
 
 
 @dataclass
@@ -85,6 +89,8 @@ class Bench:
         self.pauses = {self.data: data_pause, self.report: report_pause}
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni,
                                   reset_active_level=False)
+        if BEAT_RECORD:
+            cocotb.start_soon(self._record(Path(BEAT_RECORD)))
 
     # RESET
     async def reset(self, cycles=16):
@@ -123,6 +129,30 @@ class Bench:
             await Timer(CLOCK_NS, unit="ns")
             self.dut.time_tick_i.value = 0
             await Timer((self.tick_cycles - 1) * CLOCK_NS, unit="ns")
+
+    # BEAT RECORD
+    async def _record(self, path):
+        """Every handshake of m_axis_data and m_axis_report, in order, for dv/gate/test_gate.py.
+
+        The handshake is sampled at the rising edge as AxiStreamSink samples it. A value with
+        unknown bits is written as its bit string, so that it differs from any known value.
+        """
+        dut = self.dut
+        streams = (("data", dut.m_axis_data_tvalid, dut.m_axis_data_tready, dut.m_axis_data_tdata,
+                    dut.m_axis_data_tuser, dut.m_axis_data_tlast),
+                   ("report", dut.m_axis_report_tvalid, dut.m_axis_report_tready, dut.m_axis_report_tdata,
+                    None, dut.m_axis_report_tlast))
+        path.parent.mkdir(parents=True, exist_ok=True)
+        with open(path, "w", buffering=1) as out:
+            while True:
+                await RisingEdge(dut.clk_i)
+                for name, valid, ready, data, user, last in streams:
+                    if not (int(valid.value) and int(ready.value)):
+                        continue
+                    beat = {"stream": name, "tdata": _known(data.value),
+                            "tuser": None if user is None else _known(user.value), "tlast": _known(last.value),
+                            "time_ns": get_sim_time("ns")}
+                    out.write(json.dumps(beat) + "\n")
 
     # SAMPLES
     def load(self, words, gap=None, words_other=None):
@@ -255,6 +285,10 @@ class Bench:
         while not self.report.empty():
             packets.append(self.report.recv_nowait(compact=False))
         return packets
+
+
+def _known(value):
+    return int(value) if value.is_resolvable else str(value)
 
 
 PATH_COUNTERS = ("bursts", "UW misses", "header failures", "slips", "blockages", "cold acquisitions",
