@@ -163,7 +163,8 @@ STDCELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 # large for the machine stops with an error instead of taking the memory of other jobs.
 GATE_MEMORY ?= 9000000000
 
-# one top-level test in Verilator on the netlist, with each cell replaced by its Liberty function
+# one top-level test on the RTL and then in Verilator on the netlist, with each cell replaced by its
+# Liberty function; the output beats of both runs must match
 gate-sim: venv
 	@test -s $(GATE_NETLIST) || { echo "gate-sim: netlist $(GATE_NETLIST) missing, run make synth first"; exit 1; }
 	@command -v prlimit > /dev/null || { echo "gate-sim: prlimit missing"; exit 1; }

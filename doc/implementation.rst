@@ -661,10 +661,14 @@ Liberty files: ``fakeram7_2048x39`` is one port with no write mask, and
 read data holds while no read is made, as in the behavioural branch of
 ``bgl_ram_sp`` and ``bgl_ram_1r1w``.
 
-- ``make gate-sim`` runs one top-level test on the netlist in Verilator
-  (``stream_dense`` of ``dv/tests/top/bdm_cases.py`` by default, or
-  ``GATE_TEST``), a cold start and four frames decoded end to end from
-  samples. Verilator cannot run the UDP tables of the ASAP7 cell models, so
+- ``make gate-sim`` runs one top-level test (``stream_dense`` of
+  ``dv/tests/top/bdm_cases.py`` by default, or ``GATE_TEST``), a cold start
+  and four frames decoded end to end from samples. The test runs twice with
+  the same seed and stimulus, first on the ordinary ``top`` build of the RTL
+  and then on the netlist in Verilator. Each run is scored against the model
+  by the test, and the output beats of the two runs are then compared (see
+  Comparison with the RTL). Verilator cannot run the UDP tables of the ASAP7
+  cell models, so
   ``dv/gate/inline_cells.py`` first replaces every standard cell by its
   Liberty function on the nets of the instance: a gate becomes one
   continuous assignment and a flop one always block. The functions and flop
@@ -694,6 +698,82 @@ truncated netlist and with no netlist. The cell models were earlier run in
 Icarus on the routed netlist of ``bgl_acq_ctrl``: with reset none of its 25
 outputs was unknown in 200 cycles, and without reset they stayed unknown, so
 the models start from X as intended.
+
+Comparison with the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``BGL_BEAT_RECORD`` names a file, the top-level bench writes every
+handshake of ``m_axis_data`` and ``m_axis_report`` to it, one JSON line per
+beat with the stream, ``tdata``, ``tuser`` (none on the report stream),
+``tlast`` and the simulated time. The handshake is sampled at the rising edge
+in the same way as the bench's AXI4-Stream sinks sample it. A value with
+unknown bits would be written as its bit string. ``dv/gate/test_gate.py``
+sets the variable for both runs, so the records are
+``build/gate/beats_<test>_rtl.jsonl`` and ``build/gate/beats_<test>_netlist.jsonl``.
+Each record is deleted before its run. The two records are compared stream by
+stream, in order:
+
+- ``tdata``, ``tuser`` and ``tlast`` of every beat must be equal. The time is
+  kept for the message and not compared.
+- The first differing beat of each stream is named with its index and both
+  values. A beat that one side lacks is shown as "no beat".
+- Both sides must have the same number of beats on each stream.
+- A record that is missing, has a line that cannot be read, or has no beat on
+  one of the streams fails the target. A test with no output on a stream
+  (the register tests, for example) therefore cannot serve as ``GATE_TEST``.
+
+The RTL runs first, so a missing or empty RTL record fails before the
+netlist is read. A netlist run that fails its scoreboard is still compared,
+and the failure gives both results. The target still fails at once, before
+any build, when the netlist or ``FLOW_HOME`` is missing. A ``BGL_BEAT_RECORD``
+set by the caller is cleared, because the cocotb runner lets the caller's
+environment override the variables that it passes to the simulator, and both
+runs would then write one file.
+
+The netlist side has not been run with the comparison. We tested the
+comparison on ``029413f`` with the RTL on both sides, from a temporary pytest
+file outside the tree that calls the functions of ``dv/gate/test_gate.py``.
+For the first check, ``test_gate_top`` ran as in the target with a second RTL
+run in place of the netlist run and with the netlist and Liberty checks
+skipped. The other checks worked on copies of its two records, changed by the
+script.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Check
+     - Result
+   * - ``stream_dense`` on the RTL twice
+     - passes, 690 data beats and 60 report beats equal, and the two records
+       identical
+   * - one field of one beat of the second record changed by one bit (data
+       beat 100 ``tdata``, data beat 0 ``tuser``, data beat 57 ``tlast``,
+       report beat 5 ``tdata``, report beat 3 ``tlast``)
+     - fails each time and names that beat, for example ``data beat 100: RTL
+       tdata 0x73 tuser 0x000000 tlast 0 at 28375.0 ns, netlist tdata 0x72
+       tuser 0x000000 tlast 0 at 28375.0 ns``
+   * - the last three lines of the second record removed
+     - fails, ``report beat 57: RTL tdata 0xf5d0009 tlast 0 at 91967.5 ns,
+       netlist no beat; report stream: RTL 60 beats, netlist 57 beats``
+   * - the second record cut inside its last line
+     - fails on the line that cannot be read, on either side
+   * - no record, on either side
+     - fails, ``the netlist run left no beat record`` (or ``the RTL run``)
+   * - an empty record, and a record of the data beats alone
+     - fails, naming the stream with no beat
+   * - the RTL run with the recorder's variable taken away
+     - ``test_gate_top`` fails after that run, ``the RTL run left no beat
+       record``
+   * - a stand-in netlist run that fails its test after 180 data beats
+     - fails with the test's failure and the comparison, ``data beat 180:
+       RTL tdata 0x52 ... netlist no beat``
+
+Changing only the time of a beat passed, as intended. ``make gate-sim`` with
+no netlist stopped with its message before any build, and so did
+``dv/gate/test_gate.py`` run alone (in 0.1 s). With a one-line stand-in
+netlist, the test built and ran the RTL, which wrote its record, and then
+failed at the inlining of the stand-in.
 
 Memory of the Verilator build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -795,6 +875,8 @@ Not run
   ``bgl_regs`` and ``bgl_derotator``, see Layout results).
 - The run of ``make gate-sim`` that passed on ``c6fd274`` was made outside
   make (see Gate-level checks).
+- The comparison of ``make gate-sim`` with the RTL has not been run on a
+  netlist. The two runs in Results scored the netlist against the model only.
 - The RTL merged after ``6985a02`` (the warm window lock clear, the
   eight-frame warm search and the store's boundary rule) has no netlist run
   and no whole-build synthesis.

@@ -97,7 +97,7 @@ figure that was recorded without its commit.
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
 | layout at the slow and fast corner | no negative slack or DRC, every net routed | met by eight units (the interpolator, the demapper, the timing estimator and the offset store on this RTL, the deinterleaver and the derotator unchanged since, the controller and the registers of earlier RTL); the split controller stopped in hold repair at its first attempt; the rest not laid out | `make pnr` | per unit (implementation notes) |
-| single-path netlist | known outputs from reset, one test passes | both pass | `make gate-reset`, `make gate-sim` | `6985a02` |
+| single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 100 of 100 points | `make ci` | `fad7601` |
 | formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open, and M65 and M66 killed alone; 7 of 7 equivalence proofs | `make formal`, `make mutants`, `make prove` | `fad7601`, `09cc157` |
 | time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 19.9 minutes, 89.5 CPU-minutes (beside two layouts and an equivalence run) | `make ci` (`.ci/run` on a clean clone) | `fad7601` |
