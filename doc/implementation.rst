@@ -731,49 +731,16 @@ environment override the variables that it passes to the simulator, and both
 runs would then write one file.
 
 The netlist side has not been run with the comparison. We tested the
-comparison on ``029413f`` with the RTL on both sides, from a temporary pytest
-file outside the tree that calls the functions of ``dv/gate/test_gate.py``.
-For the first check, ``test_gate_top`` ran as in the target with a second RTL
-run in place of the netlist run and with the netlist and Liberty checks
-skipped. The other checks worked on copies of its two records, changed by the
-script.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Check
-     - Result
-   * - ``stream_dense`` on the RTL twice
-     - passes, 690 data beats and 60 report beats equal, and the two records
-       identical
-   * - one field of one beat of the second record changed by one bit (data
-       beat 100 ``tdata``, data beat 0 ``tuser``, data beat 57 ``tlast``,
-       report beat 5 ``tdata``, report beat 3 ``tlast``)
-     - fails each time and names that beat, for example ``data beat 100: RTL
-       tdata 0x73 tuser 0x000000 tlast 0 at 28375.0 ns, netlist tdata 0x72
-       tuser 0x000000 tlast 0 at 28375.0 ns``
-   * - the last three lines of the second record removed
-     - fails, ``report beat 57: RTL tdata 0xf5d0009 tlast 0 at 91967.5 ns,
-       netlist no beat; report stream: RTL 60 beats, netlist 57 beats``
-   * - the second record cut inside its last line
-     - fails on the line that cannot be read, on either side
-   * - no record, on either side
-     - fails, ``the netlist run left no beat record`` (or ``the RTL run``)
-   * - an empty record, and a record of the data beats alone
-     - fails, naming the stream with no beat
-   * - the RTL run with the recorder's variable taken away
-     - ``test_gate_top`` fails after that run, ``the RTL run left no beat
-       record``
-   * - a stand-in netlist run that fails its test after 180 data beats
-     - fails with the test's failure and the comparison, ``data beat 180:
-       RTL tdata 0x52 ... netlist no beat``
-
-Changing only the time of a beat passed, as intended. ``make gate-sim`` with
-no netlist stopped with its message before any build, and so did
-``dv/gate/test_gate.py`` run alone (in 0.1 s). With a one-line stand-in
-netlist, the test built and ran the RTL, which wrote its record, and then
-failed at the inlining of the stand-in.
+comparison on ``029413f`` with the RTL on both sides (``test_gate_top`` with a
+second RTL run in place of the netlist run, from a temporary test outside the
+tree). Two RTL runs of ``stream_dense`` passed with 690 data beats and 60
+report beats equal. One bit changed in one field of one beat (data
+``tdata``, ``tuser`` and ``tlast``, report ``tdata`` and ``tlast``) failed
+each time and named that beat. A record with its last three lines removed,
+cut inside its last line, empty, holding data beats only, or missing on
+either side failed, and so did a stand-in netlist run that stopped after 180
+data beats. Changing only the time of a beat passed. With no netlist the
+target stopped before any build.
 
 Memory of the Verilator build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
