@@ -506,8 +506,7 @@ the run times are long:
 =====================  ==========================  =============  ========
 Unit                   Clone                       ``NUM_CORES``  Run (s)
 =====================  ==========================  =============  ========
-``bgl_acq_ctrl``       ``c7abf66`` (RTL of         3              6,970
-                       ``978b786``)
+``bgl_acq_ctrl``       ``acc051f``                 1              1,491
 ``bgl_deinterleaver``  ``b8496c1``                 4              7,922
 ``bgl_regs``           ``c6fd274``                 3              4,419
 ``bgl_derotator``      ``c6fd274``                 not recorded   4,502
@@ -525,11 +524,7 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
 since their clones. ``bgl_regs`` has changed since by the TIMING.squared
-field, so its row is that of the earlier register map. ``bgl_acq_ctrl`` has
-changed since by the timing rate load and the gap limit of the held phase,
-the offset store's trust rule and the restart on a carrier change, the
-carrier seed wait and the resume of a short gap while settling, so its row is
-that of the earlier controller.
+field, so its row is that of the earlier register map.
 
 The results table is the output of ``syn/pnr_report.py``. Slack is in ps and
 area in square micrometres. Cells count the standard cells of the routed
@@ -539,7 +534,7 @@ without tap and filler cells.
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-``bgl_acq_ctrl``       4,153   497     51 %   +766.8    +26.4    +1,435.8  +5.1     4,360   0         0    0
+``bgl_acq_ctrl``       5,075   633     48 %   +671.6    +8.6     +1,378.4  +21.7    5,385   0         0    0
 ``bgl_deinterleaver``  9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
 ``bgl_regs``           9,501   1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765   0         0    0
 ``bgl_derotator``      13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
@@ -549,14 +544,21 @@ Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC ho
 ``bgl_offset_store``   34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
-``bgl_acq_ctrl`` passes: every net is routed, the router left no DRC
-violation, and no setup or hold slack is negative at either corner. The worst
-setup path at both corners runs from the ``blocked_i`` port into
-``u_step.step_o``, an input path from the same port as the worst path before
-layout. Reading the routed design again in OpenROAD, the reset has +1,529.1 ps
-of recovery slack at the slow corner (``rst_ni`` to a ``SETN`` pin) and +14.3
-ps of removal slack at the fast corner (to a ``RESETN`` pin of
-``u_step.step_o``).
+``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
+router left no DRC violation, and no setup or hold slack is negative at either
+corner. The worst setup path at both corners runs from ``cfg_i`` into
+``u_step.step_o``. The worst hold path at both corners runs from the
+``sample_valid_i`` port into ``u_timers.seed_wait_q[0]``, with +8.6 ps at the
+slow corner and +21.7 ps at the fast corner, a port feeding one flop through
+little logic. The first attempt at this controller stopped in clock-tree
+synthesis, because the SDC then gave every input a minimum delay of 0 ps
+against a fast-corner insertion delay of 66 ps, and 532 registered inputs
+failed hold (worst -120.3 ps) until the hold repair reached its buffer limit
+(RSZ-0060). An input comes from a neighbour's flop on the same clock tree,
+so ``syn/pnr.sdc`` now gives a minimum input delay of 50 ps. The second
+attempt inserted 428 hold buffers in clock-tree synthesis and passed. The
+units laid out before the change had the 0 ps minimum, which only makes their
+hold figures harder to meet.
 
 ``bgl_deinterleaver`` with its eight ``fakeram7_2048x39`` macros passes as
 well. The worst slow-corner setup path runs from a bank state flop to a
@@ -613,19 +615,6 @@ to save the machine. A router of one of these units needs about
 12 GB, so two of them do not fit side by side, and each must run beside
 nothing larger than a small layout. Neither run counts as an attempt at
 their timing.
-
-The controller of this tree (``bgl_acq_ctrl`` with ``bgl_acq_timers``, clone
-of ``c4c4e60``, three cores) stopped in clock-tree synthesis after 222 s. After
-the clock tree, 532 endpoints failed hold at the fast corner, the worst at
--120.3 ps on a reset pin and most on flops that register an input port with
-little logic in between (the warm window clamp from ``warm_window_i``, the
-error bound from ``store_acq_bound_i``). The SDC gives every input a minimum
-delay of 0 ps against a clock latency of about 70 ps. The hold repair stopped
-at its buffer limit (998 buffers, RSZ-0060) with -36.0 ps left. This is the
-first attempt on this controller, and neither the RTL nor the SDC was
-changed for it. The controller laid out before passed with +5.1 ps of hold at
-the fast corner, and the split added registered input buses, so the next
-attempt should start from the paths of ``4_1_cts.log``.
 
 Not laid out
 ~~~~~~~~~~~~
