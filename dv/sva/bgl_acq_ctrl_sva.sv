@@ -10,6 +10,12 @@ module bgl_acq_ctrl_sva
     input logic        [                 15:0] short_gap_ticks_i,
     input logic        [                 23:0] phase_gap_ticks_i,
     input logic                                tick_i,
+    input logic                                sample_valid_i,
+    input logic                                frame_locked_i,
+    input logic        [                  1:0] m_acq_log2_i,
+    input logic                                store_acq_orders_psk8_i,
+    input mod_e                                acq_store_confirm_mod_o,
+    input logic                                warm_fail_o,
     input logic                                acq_ingest_reload_o,
     input logic                                acq_ingest_trial_o,
     input logic signed [        FCW_WIDTH-1:0] acq_derot_fcw_o,
@@ -206,6 +212,100 @@ module bgl_acq_ctrl_sva
   lock_clear_in_warm :
   cover property (acq_stat_state_o == ACQ_WARM && acq_crec_lock_clear_o);
 
+  // WARM LOCK WAIT
+  // Sample valids from a warm line while the path settles on it without frame lock. The path leaves
+  // settling within a few cycles of 1,024 of them, and falls back cold only after that many.
+  localparam int unsigned WARM_LOCK_SAMPLES = 1024;
+  acq_state_e        state_q;
+  logic              warm_line_q;
+  logic       [12:0] warm_line_samples_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q             <= ACQ_IDLE;
+      warm_line_q         <= 1'b0;
+      warm_line_samples_q <= '0;
+    end else begin
+      state_q <= acq_stat_state_o;
+      if (acq_stat_state_o == ACQ_SETTLE && state_q == ACQ_WARM) begin
+        warm_line_q         <= !frame_locked_i;
+        warm_line_samples_q <= 13'(sample_valid_i);
+      end else if (acq_stat_state_o != ACQ_SETTLE || frame_locked_i) begin
+        warm_line_q         <= 1'b0;
+        warm_line_samples_q <= '0;
+      end else if (sample_valid_i && warm_line_samples_q != '1) begin
+        warm_line_samples_q <= warm_line_samples_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (warm_fail_o && $past(
+      acq_stat_state_o
+  ) == ACQ_SETTLE |-> $past(
+      warm_line_q
+  ) && $past(
+      warm_line_samples_q
+  ) >= 13'(WARM_LOCK_SAMPLES));
+  assert property (warm_line_q && warm_line_samples_q >= 13'(WARM_LOCK_SAMPLES) |->
+                   ##[0:3] (acq_stat_state_o != ACQ_SETTLE || frame_locked_i));
+  warm_line_run_out :
+  cover property (warm_fail_o && $past(acq_stat_state_o) == ACQ_SETTLE);
+
+  // COLD SEARCH ORDER
+  // The first cold search after a prediction on an entry that carried 8PSK takes M = 8 when the
+  // last header accepted on that entry carried 8PSK, and M_acq otherwise.
+  logic                         header_psk8_q;
+  logic [STORE_INDEX_WIDTH-1:0] header_entry_q;
+  logic                         entry_psk8_q;
+  logic                         first_cold_q;
+  logic                         predicted;
+  logic                         entry_psk8;
+  logic                         first_cold;
+  logic                         lead_eighth;
+  logic [                  1:0] m_acq_log2;
+
+  assign predicted   = store_acq_predict_done_i && predict_pending_q;
+  assign entry_psk8  = predicted ? store_acq_orders_psk8_i : entry_psk8_q;
+  assign first_cold  = predicted || first_cold_q;
+  assign lead_eighth = entry_psk8 && header_psk8_q && (header_entry_q == acq_store_carrier_o);
+  assign m_acq_log2  = (m_acq_log2_i == 2'd0) ? 2'd2 : m_acq_log2_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_psk8_q  <= 1'b0;
+      header_entry_q <= '0;
+      entry_psk8_q   <= 1'b0;
+      first_cold_q   <= 1'b0;
+    end else begin
+      if (!enable_i || restart_i) begin
+        header_psk8_q <= 1'b0;
+      end else if (acq_store_confirm_o) begin
+        header_psk8_q  <= !(acq_store_confirm_mod_o inside {MOD_BPSK, MOD_QPSK});
+        header_entry_q <= acq_store_carrier_o;
+      end
+      entry_psk8_q <= entry_psk8;
+      if (!enable_i || (acq_search_start_o && !acq_search_warm_o)) begin
+        first_cold_q <= 1'b0;
+      end else if (predicted) begin
+        first_cold_q <= 1'b1;
+      end
+    end
+  end
+
+  assert property (acq_search_start_o && !acq_search_warm_o && $past(
+      first_cold && entry_psk8 && enable_i && !restart_i
+  ) |-> acq_search_m_log2_o == ($past(
+      lead_eighth
+  ) ? 2'd3 : $past(
+      m_acq_log2
+  )));
+  cold_first_eighth :
+  cover property (acq_search_start_o && !acq_search_warm_o && acq_search_m_log2_o == 2'd3 && $past(
+      first_cold && lead_eighth
+  ) && $past(
+      m_acq_log2
+  ) != 2'd3);
+
   // GAP LIMITS
   // Ticks since the last cycle of both locks in the tracking gears, or since a carrier change.
   // The limits are registered twice in the controller, so they may trail this count by a tick.
@@ -281,6 +381,12 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .short_gap_ticks_i       (cfg_i.short_gap_ticks),
     .phase_gap_ticks_i       (cfg_i.phase_gap_ticks),
     .tick_i                  (tick_i),
+    .sample_valid_i          (sample_valid_i),
+    .frame_locked_i          (frame_locked_i),
+    .m_acq_log2_i            (m_acq_log2_i),
+    .store_acq_orders_psk8_i (store_acq_orders_i.psk8),
+    .acq_store_confirm_mod_o (acq_store_confirm_mod_o),
+    .warm_fail_o             (acq_stat_events_o.warm_fail),
     .acq_ingest_reload_o     (acq_ingest_reload_o),
     .acq_ingest_trial_o      (acq_ingest_trial_o),
     .acq_derot_fcw_o         (acq_derot_fcw_o),

@@ -159,6 +159,7 @@ module bgl_acq_ctrl
   logic retry_expired_q;
   logic short_gap_q;
   logic phase_gap_q;  // the held timing phase is still worth weighting
+  logic warm_lock_over_q;  // a warm line has not given both locks in time
   logic trial_expired;
 
   assign trial_expired = trial_q && blocked && trial_over_q;
@@ -307,6 +308,8 @@ module bgl_acq_ctrl
             action = GO_ABANDON;
           end else if (locked) begin
             action = GO_TRACK;
+          end else if (warm_lock_over_q) begin
+            action = GO_WARM_FAILED;
           end else if (retry_expired_q) begin
             action = (trial_q && blocked) ? GO_ABANDON : retry_possible ? GO_RETRY : GO_COLD;
           end
@@ -365,17 +368,45 @@ module bgl_acq_ctrl
   // COLD SEARCH ORDER
   // ---------------------------------------------------------------------------
   // After a return whose entry carried 8PSK, successive cold searches take M_acq and M = 8 in
-  // turn, beginning with M_acq, until the next prediction, restart or disable.
-  logic       cold_alternate_q;
-  logic       cold_eighth_q;  // the next cold search of the alternation takes M = 8
-  logic       cold_anew;  // restart or enable
-  logic       cold_return;  // a return whose prediction missed
+  // turn until the next prediction, restart or disable. Only the first of them meets the cold
+  // budget, so the turn begins with M = 8 when the last header accepted on the entry carried
+  // 8PSK, the traffic most likely to be found at the return.
+  logic cold_alternate_q;
+  logic cold_eighth_q;  // the next cold search of the alternation takes M = 8
+  logic cold_anew;  // restart or enable
+  logic cold_return;  // a return whose prediction missed
+  logic cold_lead_eighth;  // the turn begins with M = 8
+  logic header_psk8_q;  // the last accepted header carried 8PSK
+  logic [STORE_INDEX_WIDTH-1:0] header_entry_q;  // entry of that header
   logic [1:0] cold_m_log2;
 
   assign cold_anew = cfg_i.restart || (state_q == ACQ_IDLE);
   assign cold_return = (state_q == ACQ_BLOCKED) && (action == GO_COLD);
-  assign cold_m_log2 = (cold_alternate_q && cold_eighth_q && !cold_anew && !cold_return) ?
-      M8_LOG2 : m_acq_log2;
+  assign cold_lead_eighth = store_acq_orders_i.psk8 && header_psk8_q &&
+      (header_entry_q == acq_store_carrier_o);
+
+  always_comb begin
+    if (cold_anew) begin
+      cold_m_log2 = m_acq_log2;
+    end else if (cold_return) begin
+      cold_m_log2 = cold_lead_eighth ? M8_LOG2 : m_acq_log2;
+    end else begin
+      cold_m_log2 = (cold_alternate_q && cold_eighth_q) ? M8_LOG2 : m_acq_log2;
+    end
+  end
+
+  // a reserved modulation code counts as 8PSK, as in the order set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_psk8_q  <= 1'b0;
+      header_entry_q <= '0;
+    end else if ((cold_entry && cold_anew) || action == GO_IDLE) begin
+      header_psk8_q <= 1'b0;
+    end else if (acq_store_confirm_o) begin
+      header_psk8_q  <= (acq_store_confirm_mod_o != MOD_BPSK) && (acq_store_confirm_mod_o != MOD_QPSK);
+      header_entry_q <= acq_store_carrier_o;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,9 +415,12 @@ module bgl_acq_ctrl
     end else if ((cold_entry && cold_anew) || action == GO_IDLE) begin
       cold_alternate_q <= 1'b0;
       cold_eighth_q    <= 1'b0;
-    end else if (cold_return || action == GO_WARM) begin
+    end else if (cold_return) begin
       cold_alternate_q <= store_acq_orders_i.psk8;
-      cold_eighth_q    <= store_acq_orders_i.psk8 && cold_return;
+      cold_eighth_q    <= store_acq_orders_i.psk8 && !cold_lead_eighth;
+    end else if (action == GO_WARM) begin
+      cold_alternate_q <= store_acq_orders_i.psk8;
+      cold_eighth_q    <= cold_lead_eighth;
     end else if (cold_entry) begin
       cold_eighth_q <= cold_alternate_q && !cold_eighth_q;
     end
@@ -470,6 +504,7 @@ module bgl_acq_ctrl
       .tracking_lock_i        (tracking_lock),
       .carrier_integrator_i   (carrier_integrator_i),
       .credited_fcw_i         (credited_fcw),
+      .frame_locked_i         (frame_locked_i),
       .frame_confirm_i        (frame_confirm_i),
       .frame_confirm_mod_i    (frame_confirm_mod_i),
       .wait_i                 (action == GO_NONE),
@@ -478,6 +513,7 @@ module bgl_acq_ctrl
       .trial_start_i          (trial_start),
       .retry_clear_i          (retry_clear),
       .warm_start_i           (action == GO_WARM),
+      .warm_result_i          (action == GO_WARM_FOUND),
       .seed_wait_keep_i       (seed_wait_keep),
       .predict_request_i      (action == GO_PREDICT),
       .cold_entry_i           (cold_entry),
@@ -489,6 +525,7 @@ module bgl_acq_ctrl
       .short_gap_o            (short_gap_q),
       .phase_gap_o            (phase_gap_q),
       .seed_wait_end_o        (seed_wait_end),
+      .warm_lock_over_o       (warm_lock_over_q),
       .same_carrier_o         (same_carrier),
       .predict_pending_o      (predict_pending_q),
       .acq_crec_lock_clear_o  (acq_crec_lock_clear_o),

@@ -14,6 +14,7 @@ module bgl_acq_timers
     input logic tracking_lock_i,  // both loops locked in their tracking gears
     input logic signed [FCW_WIDTH-1:0] carrier_integrator_i,
     input logic signed [FCW_WIDTH-1:0] credited_fcw_i,
+    input logic frame_locked_i,
     input logic frame_confirm_i,
     input mod_e frame_confirm_mod_i,
     // sequencer decision of this cycle
@@ -23,6 +24,7 @@ module bgl_acq_timers
     input logic trial_start_i,
     input logic retry_clear_i,
     input logic warm_start_i,
+    input logic warm_result_i,  // a warm line found
     input logic seed_wait_keep_i,
     input logic predict_request_i,
     input logic cold_entry_i,
@@ -34,6 +36,7 @@ module bgl_acq_timers
     output logic short_gap_o,
     output logic phase_gap_o,
     output logic seed_wait_end_o,
+    output logic warm_lock_over_o,
     output logic same_carrier_o,
     output logic predict_pending_o,
     output logic acq_crec_lock_clear_o,
@@ -55,6 +58,11 @@ module bgl_acq_timers
   // The carrier is therefore held for 80 symbols of samples after such a warm start.
   localparam int unsigned SEED_WAIT_SAMPLES = 320;
   localparam int unsigned SEED_WAIT_WIDTH = $clog2(SEED_WAIT_SAMPLES + 1);
+  // A true warm line gives both locks within a seed and a lock window of its result, if the loops
+  // have not locked on the prediction before it. A window bin taken on noise gives none, so the
+  // path falls back to a cold search after 256 symbols of samples without both locks.
+  localparam int unsigned WARM_LOCK_SAMPLES = 1024;
+  localparam int unsigned WARM_LOCK_WIDTH = $clog2(WARM_LOCK_SAMPLES + 1);
 
   // ---------------------------------------------------------------------------
   // TIMERS
@@ -162,6 +170,34 @@ module bgl_acq_timers
       seed_wait_q <= '0;
     end else if (sample_valid_i && seed_wait_q != '0) begin
       seed_wait_q <= seed_wait_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WARM LOCK WAIT
+  // ---------------------------------------------------------------------------
+  // The wait runs from a warm line while the path settles with no action. Every action ends it,
+  // the move to tracking on both locks included, and so does frame lock, which shows the line.
+  logic                       warm_lock_armed_q;
+  logic [WARM_LOCK_WIDTH-1:0] warm_lock_q;  // sample valids left
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warm_lock_armed_q <= 1'b0;
+      warm_lock_q       <= '0;
+      warm_lock_over_o  <= 1'b0;
+    end else begin
+      if (warm_result_i) begin
+        warm_lock_armed_q <= 1'b1;
+        warm_lock_q       <= WARM_LOCK_WIDTH'(WARM_LOCK_SAMPLES);
+      end else if (!wait_i || frame_locked_i) begin
+        warm_lock_armed_q <= 1'b0;
+        warm_lock_q       <= '0;
+      end else if (sample_valid_i && warm_lock_q != '0) begin
+        warm_lock_q <= warm_lock_q - 1'b1;
+      end
+      warm_lock_over_o <= warm_lock_armed_q && wait_i && !warm_result_i && !frame_locked_i &&
+          (warm_lock_q == '0);
     end
   end
 

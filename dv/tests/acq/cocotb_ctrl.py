@@ -39,6 +39,9 @@ PREDICT_CYCLES = 35
 # sample valids for which a warm start past the timing gap limit holds the carrier
 SEED_WAIT_SAMPLES = 320
 
+# sample valids from a warm line without both locks to the cold search
+WARM_LOCK_SAMPLES = 1024
+
 # SEARCH_WINDOW at reset, +-Rs/128
 WARM_WINDOW = 1 << 23
 
@@ -291,6 +294,15 @@ class Bench:
         await self.locks()
         entry = await self.until(lambda e: e["state"] == TRACK, 40, "tracking")
         return entry["fcw"]
+
+    async def sample_valids(self, count, since):
+        """Wait until count sample valids have been logged from cycle since on."""
+        seen = sum(e["sample"] for e in self.log if e["cycle"] >= since)
+        index = len(self.log)
+        while seen < count:
+            await RisingEdge(self.dut.clk_i)
+            seen += sum(e["sample"] for e in self.log[index:])
+            index = len(self.log)
 
     def pulses(self, name, since):
         return [e for e in self.log if e["cycle"] > since and e[name]]
@@ -1343,6 +1355,132 @@ async def ctrl_cold_alternation(dut):
     await bench.search_result(0, 0)
     await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
     assert await cold_searches(3) == [2, 2, 2]
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_cold_order_header(dut):
+    """After a return whose entry carried 8PSK, the cold searches begin with M = 8 when the last
+    header accepted on that entry carried 8PSK (a reserved code counts as 8PSK), and with M_acq
+    otherwise, a header accepted on another entry or before a restart included."""
+    bench = Bench(dut)
+    await bench.begin()
+
+    async def track(offset):
+        await bench.search_result(1, offset)
+        await bench.locks()
+        return (await bench.until(lambda e: e["state"] == TRACK, 60, "tracking"))["fcw"]
+
+    async def cold_order(count):
+        orders = []
+        for index in range(count):
+            if index:
+                await bench.search_result(0, 0)
+            entry = await bench.until(lambda e: e["start"] and not e["warm"], PREDICT_CYCLES + 80, "cold search")
+            assert not entry["alternate"] and entry["m_hunt"] == entry["m_log2"] - 1
+            orders.append(entry["m_log2"])
+        return orders
+
+    async def warm_fail(fcw, orders):
+        bench.store[bench.cfg["carrier_select"]] = Entry(fcw, orders=orders)
+        await warm_return(bench, 60)
+        await bench.search_result(0, 0)
+
+    fcw = await bench.acquire(RS_8 // 6)
+
+    # an 8PSK header before the gap: M = 8 first after the failed warm search
+    await bench.confirm(MOD_8PSK)
+    await bench.cycles(4)
+    await warm_fail(fcw, SET_8PSK | SET_QPSK)
+    assert await cold_order(4) == [3, 2, 3, 2]
+    fcw = await track(RS_8 // 5)
+
+    # a QPSK header after it: M_acq first
+    await bench.confirm(MOD_QPSK)
+    await bench.cycles(4)
+    await warm_fail(fcw, SET_8PSK | SET_QPSK)
+    assert await cold_order(3) == [2, 3, 2]
+    fcw = await track(RS_8 // 7)
+
+    # the reserved code, and a stale entry: the return's own cold search takes M = 8
+    await bench.confirm(3)
+    await bench.cycles(4)
+    bench.store[0] = Entry(fcw, orders=SET_8PSK, hit=False)
+    await blockage(bench, 60)
+    assert await cold_order(3) == [3, 2, 3]
+    fcw = await track(RS_8 // 3)
+
+    # an 8PSK header on entry 0, then a return onto entry 1: M_acq first
+    await bench.confirm(MOD_8PSK)
+    await bench.cycles(4)
+    bench.store[1] = Entry(fcw, orders=SET_8PSK)
+    dut.blocked_i.value = 1
+    await bench.settle()
+    bench.write_cfg(carrier_select=1)
+    await bench.cycles(60 * TICK_CYCLES)
+    dut.blocked_i.value = 0
+    start = await bench.until(lambda e: e["start"] and e["warm"], PREDICT_CYCLES + 20, "warm search on entry 1")
+    assert start["carrier"] == 1
+    await bench.search_result(0, 0)
+    assert await cold_order(2) == [2, 3]
+    fcw = await track(RS_8 // 4)
+
+    # a restart forgets the header
+    await bench.confirm(MOD_8PSK)
+    await bench.cycles(4)
+    bench.write_cfg(restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    assert await cold_order(1) == [2]
+    fcw = await track(RS_8 // 4)
+    await warm_fail(fcw, SET_8PSK)
+    assert await cold_order(2) == [2, 3]
+    bench.check()
+
+
+async def warm_line_without_lock(bench, entry_fcw, offset=4000):
+    """A warm return on a QPSK entry whose loops do not lock; returns the outputs at the result."""
+    bench.store[0] = Entry(entry_fcw, MOD_QPSK)
+    await warm_return(bench, 60)
+    await bench.locks(0, 0)
+    await bench.search_result(1, offset)
+    return await bench.until(lambda e: e["state"] == SETTLE, 20, "warm result")
+
+
+@cocotb.test()
+async def ctrl_warm_lock_wait(dut):
+    """A warm line that gives no lock within WARM_LOCK_SAMPLES sample valids of its result falls back
+    to a cold search with a warm failure; locks within the wait, or frame lock, keep the line."""
+    bench = Bench(dut, retry_ticks=2000)
+    await bench.begin()
+    fcw = await bench.acquire(RS_8 // 6)
+
+    # no lock: the fallback after exactly the wait, counted in sample valids
+    result = await warm_line_without_lock(bench, fcw)
+    cold = await bench.until(lambda e: e["start"], 3 * WARM_LOCK_SAMPLES, "cold search after the wait")
+    samples = sum(e["sample"] for e in bench.log if result["cycle"] <= e["cycle"] < cold["cycle"])
+    assert WARM_LOCK_SAMPLES <= samples <= WARM_LOCK_SAMPLES + 1, samples
+    assert cold["state"] == COLD and not cold["warm"] and cold["events"] == 1 << EV_WARM_FAIL, cold
+    assert cold["fcw"] == DEFAULT_CFG["base_fcw"] and cold["crec_hold"] and cold["store_restart"]
+    assert all(e["state"] == SETTLE for e in bench.log if result["cycle"] <= e["cycle"] < cold["cycle"])
+    fcw = await bench.acquire(RS_8 // 5, started=True)
+
+    # both locks within the wait: tracking, and no cold search long after it
+    result = await warm_line_without_lock(bench, fcw)
+    await bench.sample_valids(WARM_LOCK_SAMPLES - 100, result["cycle"])
+    await bench.locks()
+    tracked = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the late lock")
+    await bench.cycles(2 * WARM_LOCK_SAMPLES)
+    assert not bench.pulses("start", tracked["cycle"]) and bench.log[-1]["state"] == TRACK
+    assert not [e for e in bench.log if e["cycle"] > result["cycle"] and e["events"] >> EV_WARM_FAIL & 1]
+
+    # frame lock ends the wait for good
+    result = await warm_line_without_lock(bench, tracked["fcw"])
+    dut.frame_locked_i.value = 1
+    await bench.cycles(400)
+    dut.frame_locked_i.value = 0
+    await bench.cycles(3 * WARM_LOCK_SAMPLES)
+    assert not bench.pulses("start", result["cycle"]) and bench.log[-1]["state"] == SETTLE
     bench.check()
 
 
