@@ -399,6 +399,8 @@ WARM                line found: FCW += offset and a step, or a    SETTLE
                     warm re-seed when the found M differs
 WARM                no line (``warm_fail``)                       COLD
 SETTLE              timing and carrier lock                       TRACK
+SETTLE              no lock 1,024 sample valids after a warm      COLD
+                    line and no frame lock (``warm_fail``)
 SETTLE, TRACK       retry window over without frame lock          SETTLE (retry) or COLD
 TRACK               a lock drops                                  SETTLE
 COLD, SETTLE,       CTRL carrier select differs from the entry    BLOCKED (then the
@@ -444,7 +446,8 @@ Three flags go with each timing restart:
 
 Events: ``cold_acq`` when a
 cold search (or trial) finds its line, ``warm_acq`` when a warm search finds
-its line, ``warm_fail`` when a warm search finds nothing, ``blockage`` on every
+its line, ``warm_fail`` when a warm search finds nothing or its line gives no
+lock in time (Warm lock wait), ``blockage`` on every
 entry to ``ACQ_BLOCKED`` for a blockage (a carrier change counts none). A
 search that is started and finds nothing is not counted.
 
@@ -978,6 +981,43 @@ value:
 The seed wait therefore only moved the seed onto other symbols. With the clear
 the same run shows no carrier lock until the cold line is found.
 
+Warm lock wait
+~~~~~~~~~~~~~~
+
+A warm search accepts the largest window bin above its threshold, so with the
+carrier outside the window it can take a noise bin for the line. The
+compensated step then leaves the loop where it was, at the failed
+prediction, and no rule used to end that before the retry window ran out
+(``retry_ticks``, 20,000 ticks at reset).
+
+We traced ``top::cold_after_warm_fail_one_frame`` (QPSK at 8.5 dB, the
+carrier 0.05 Rs from the prediction, one-frame searches). The warm search
+took a noise bin 318 symbols after the return, and the path settled on it.
+On the RTL before the wait, both locks rose 816 symbols after the return with
+the loop 0.049 Rs from the carrier, after one lock window passed the threshold
+by chance, and the lock held for 256 symbols.
+
+After a warm line the path therefore waits at most 1,024 sample valids at the
+derotator input (256 symbols) in ``ACQ_SETTLE`` for both locks. When they do
+not come, it starts a cold search from ``base_fcw`` with ``warm_fail``, as if
+the warm search had found nothing. Every other action ends the wait, the move
+to ``ACQ_TRACK`` included, and so does frame lock, which shows the line. A
+true line gives both locks within the wait, which equals the 256-symbol
+budget of a return. The loops usually lock on the prediction before the
+result, and the reseed of a line found with another M needs 24 symbols of
+pipeline, two seed blocks of at most 32 symbols and a lock window of 32
+symbols times ``lock_enter`` (120 symbols with ``lock_enter`` 1). The timing
+window restarts at the warm start, and the result comes 250 symbols or more
+after it, so the timing lock is normally in by then.
+
+In the traced case the wait ran out 575 symbols after the return, before the
+chance lock, and both locks came 356 symbols after the cold search started
+(RTL of ``42543be``). A wait of 512 symbols would have ended 14 symbols after
+that lock. The wait cannot catch a chance lock that comes inside it, and a
+lock once taken in ``ACQ_TRACK`` is left to the retry window as before. Such
+locks are the open fault of the lock detector's entry (Not built and known
+weaknesses).
+
 Seed form and hunting order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1033,13 +1073,38 @@ its header has given the modulation and the hunting M no longer drives the
 loop, so the M changes with no reseed and the result is a step as usual.
 
 After a return whose entry's set holds 8PSK, successive cold searches take
-M_acq and M = 8 in turn, beginning with M_acq: the fallback after a failed
-warm search, the search of a return whose entry is stale, repeated searches
-that find no line, searches after a retry window runs out, and trials. The
-alternation is set or cleared at every prediction (a return or a carrier
-change) from the set of that entry, and cleared by a restart, an enable and a
-disable. Frame lock does not end it, because the modulation may change with
-every burst. The hunting M of a cold search is its own M.
+M_acq and M = 8 in turn: the fallback after a failed warm search, the search
+of a return whose entry is stale, repeated searches that find no line,
+searches after a retry window runs out, and trials. The alternation is set or
+cleared at every prediction (a return or a carrier change) from the set of
+that entry, and cleared by a restart, an enable and a disable. Frame lock
+does not end it, because the modulation may change with every burst. The
+hunting M of a cold search is its own M.
+
+The turn begins with M = 8 when the last header that the path passed to the
+store as a confirm carried 8PSK (or the reserved code) and was confirmed on
+the entry of the return, and with M_acq otherwise. A restart, an enable and a
+disable forget that header. Only the first cold search meets the cold budget
+of 2,048 symbols. A search of 16 frames gives its result 1,210 to 1,273
+symbols after its start (Search latency), so a second one ends past the
+budget whatever its M. Halving the frames of each search to fit two into the
+budget would raise the false alarms at the threshold of 2.0. Taking the
+searched bins of noise as independent sums of exponential draws, a bin passes
+with probability 6.6e-4 after 16 frames and 1.0e-2 after eight, which over
+the 65 bins of M = 4 gives 4 % and 48 % of searches with a false line (the
+model of Detection and interpolation measured about 1 % for 16 frames). We
+therefore order the two searches instead. The modulation at the return is
+not known, but the last accepted header is the best guess there is. A QPSK or
+BPSK return after an 8PSK header therefore still misses the cold budget,
+which the set alone could not avoid either when it holds both kinds.
+
+We traced ``top::return_8psk_mod8_line`` on a branch with a two-window
+carrier lock entry. The warm search failed 2,340 symbols after the return,
+the first cold search (M = 4) found nothing at 3,536 and the second (M = 8)
+found the line at 4,776, so both locks came 2,537 symbols after the first
+cold search started. With M = 8 first the same case (RTL of ``42543be``) found
+the line 3,560 symbols after the return and locked at 3,660.5, 1,321 symbols
+after the cold search started.
 
 Gap limits
 ~~~~~~~~~~
@@ -1371,6 +1436,15 @@ Verification
                              entry; a cold line found with M = 8 hunts at 8; a
                              restart and the next return on a set without 8PSK
                              end the alternation
+  ``ctrl_cold_order``        after an 8PSK header (or the reserved code) the
+                             cold searches take 8, 4, 8, 4, after a QPSK
+                             header 4, 8, 4, also on a stale entry; a header
+                             confirmed on another entry and a restart leave
+                             M_acq first
+  ``ctrl_warm_lock_wait``    a warm line without both locks falls back cold
+                             with ``warm_fail`` and the base FCW after 1,024 or
+                             1,025 sample valids; locks 924 sample valids after
+                             the line, and frame lock, keep the path on it
   ``ctrl_gap_from_lock``     with GAP 60 and PHASE_GAP 20 ticks: a 3-tick gap
                              while settling before any tracking lock takes the
                              prediction; 10 ticks resume tracking; 40 ticks
@@ -1444,7 +1518,10 @@ a warm start re-seeds in the warm form and a cold line in the cold form, that
 the search's M, alternate and warm flag change only at a search start, that
 alternate comes only with a warm search at M = 8, that the hunting M equals
 the search's at each start and changes only at a start, a reseed or a warm
-result, and, from a tick count of its own since the last tracking lock, that
+result, that the first cold search after a prediction on an entry with 8PSK
+takes M = 8 exactly when the last confirmed header on that entry carried
+8PSK, that a warm line without frame lock leaves ``ACQ_SETTLE`` within three
+cycles of 1,024 sample valids and falls back cold only after that many, and, from a tick count of its own since the last tracking lock, that
 a resume and a timing prior stay within their limits (one tick of slack for
 the registered compares) and that a resume past the phase limit restarts the
 timing window and settles.
@@ -1538,13 +1615,16 @@ Not built and known weaknesses
   up to 530 symbols, so it was not merged. A qualifier that holds the entry
   off while the integrator still moves by more than about Rs/1024 per window
   is the fix we would try next (not built).
-- An 8PSK return whose line only M = 8 finds and whose warm search fails
-  (``return_8psk_mod8_line``) takes a 16-frame cold search with M_acq before
-  the one with M = 8, so its lock comes about 2,540 symbols after the first
-  cold search starts, past the cold budget of 2,048.
-- A one-frame warm search can take a noise bin inside the window
-  (``cold_after_warm_fail_one_frame``). The rules then leave the path
-  settling on it until RETRY runs out (20,000 ticks at reset).
+- A QPSK or BPSK return onto an entry that carried 8PSK, after an 8PSK header
+  and a failed warm search, takes a 16-frame cold search with M = 8 before
+  the one with M_acq. By the figures of ``return_8psk_mod8_line`` its lock
+  comes about 2,540 symbols after the first cold search starts, past the cold
+  budget of 2,048 (Seed form and hunting order). No test covers it.
+- A one-frame warm search can take a noise bin inside the window. The warm
+  lock wait starts a cold search 256 symbols later unless both locks come,
+  but a chance lock inside those 256 symbols takes ``ACQ_TRACK``, and the
+  path is then left on the noise bin until the retry window runs out (20,000
+  ticks at reset).
 
 - The return waits 35 cycles in ``ACQ_BLOCKED`` for the prediction, which is
   9 symbols of the budget at 100 Msym/s.

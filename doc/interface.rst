@@ -1172,7 +1172,9 @@ lock) is held low whenever PATH_INTEGRATOR lies outside +-SEARCH_WINDOW, the
 window being taken as at most 2^27 (Rs/8). The hold follows the integrator
 within a few cycles. The search
 cannot find a line out there, and a warm search that finds no line starts a
-cold search.
+cold search. So does a warm line after which the path shows settling, without
+both locks and without frame lock (PATH_STATE[6]), for 1,024 sample valids at
+the derotator input (256 symbols). Both cases count a warm search failure.
 
 The warm search and the carrier loop until the first header take their M
 from the set of modulations that the entry's trusted headers carried:
@@ -1191,9 +1193,13 @@ from the set of modulations that the entry's trusted headers carried:
 - A cold line, also the one after a failed warm search, re-seeds the carrier
   with PATH_INTEGRATOR restarting from 0, and no step follows it.
 - After a return whose entry's set holds 8PSK, successive cold searches take
-  M_acq and M = 8 in turn, beginning with M_acq. The alternation holds until
-  the next return or carrier change, which sets it again from its own entry,
-  or until a restart by ``COMMAND[0]`` or CTRL.enable.
+  M_acq and M = 8 in turn. The turn begins with M = 8 when the last accepted
+  header that the path added to an order set (Offset store learning) carried
+  8PSK or the reserved code and was added to the entry of the return. It
+  begins with M_acq otherwise, and when no header was added since the last
+  restart by ``COMMAND[0]`` or CTRL.enable. The alternation holds until the
+  next return or carrier change, which sets it again from its own entry, or
+  until such a restart.
 
 A write of CTRL carrier select that changes the entry while the path is in
 cold search, warm search, settling or tracking restarts the path at once. The

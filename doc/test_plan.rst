@@ -494,6 +494,14 @@ write the points as cover properties and keep covergroups out of the checkers.
    * - ``u_bgl_acq_ctrl_sva.resume_with_timing_restart``
      - a resume past ``phase_gap_ticks`` restarts the timing window
      - ``acq_ctrl::ctrl_gap_from_lock``
+   * - ``u_bgl_acq_ctrl_sva.warm_line_run_out``
+     - a warm line gives no lock within the warm lock wait and the path falls
+       back to a cold search
+     - ``acq_ctrl::ctrl_warm_lock_wait``
+   * - ``u_bgl_acq_ctrl_sva.cold_first_eighth``
+     - the first cold search after a return takes M = 8 after an 8PSK header,
+       with M_acq = 4
+     - ``acq_ctrl::ctrl_cold_order``
 
 .. list-table:: Reset
    :header-rows: 1

@@ -1359,7 +1359,7 @@ async def ctrl_cold_alternation(dut):
 
 
 @cocotb.test()
-async def ctrl_cold_order_header(dut):
+async def ctrl_cold_order(dut):
     """After a return whose entry carried 8PSK, the cold searches begin with M = 8 when the last
     header accepted on that entry carried 8PSK (a reserved code counts as 8PSK), and with M_acq
     otherwise, a header accepted on another entry or before a restart included."""

@@ -42,7 +42,7 @@ CTRL_TESTS = ["ctrl_cold", "ctrl_blockage", "ctrl_trials", "ctrl_retry_m8", "ctr
               "ctrl_carrier_select", "ctrl_retry_flapping", "ctrl_timing_rate", "ctrl_settle_run_out",
               "ctrl_trial_run_out", "ctrl_blocked_in_search", "ctrl_carrier_change", "ctrl_short_gap_settling",
               "ctrl_warm_window_lock", "ctrl_seed_form", "ctrl_seed_form_retry", "ctrl_warm_orders",
-              "ctrl_cold_alternation", "ctrl_cold_order_header", "ctrl_warm_lock_wait",
+              "ctrl_cold_alternation", "ctrl_cold_order", "ctrl_warm_lock_wait",
               "ctrl_gap_from_lock"]
 # cocotb_ctrl.py states the same delays
 CTRL_PARAMETERS = {"STEP_DELAY_SAMPLES": 6, "STEP_DELAY_CYCLES": 3}

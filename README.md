@@ -43,6 +43,7 @@ plan and the implementation notes are in `doc/` as well.
 - Cold frequency search with a 256-point FFT on the M-th power.
 - 16-carrier offset store, learned from a trusted lock, with the set of modulation orders each carrier carried and an error bound with every prediction.
 - Warm search around the prediction, alternating M = 4 and M = 8 on an entry that carried 8PSK, and a carrier seed whose rate is clamped to the prediction's error bound.
+- A cold fallback when a warm line gives no lock within 256 symbols, and cold searches after an 8PSK header that begin with M = 8.
 - Gap limits counted from the last lock in the tracking gears, and a stale limit where the prediction's error bound reaches half the warm window.
 - Oerder-Meyr blind timing with a two-gear tracker and a cubic Farrow interpolator.
 - Carrier recovery with an M-th power seed, a two-gear decision-directed loop and a lock detector.
@@ -122,8 +123,7 @@ measured on in that file.
 | `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols) |
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance, and both locks hold until the warm search fails (passed before the clamped warm seed) |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip |
-| `top::return_8psk_mod8_line` and its diversity case | two 16-frame cold searches, the first with M_acq = 4, cannot meet 2,048 symbols |
-| `top::cold_after_warm_fail_one_frame` and its diversity case | a one-frame warm search takes a noise bin in the window, and the path settles on it until RETRY runs out |
+| `diversity/top::cold_after_warm_fail_one_frame_staggered` | both paths leave the warm search's noise bin after the warm lock wait, but path 1's one-frame cold search takes a bin 0.0215 Rs off and locks 2,691 symbols after it starts (`42543be`) |
 
 Other missed targets and open weaknesses:
 
@@ -133,6 +133,8 @@ Other missed targets and open weaknesses:
 | carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still slipping or is held off the line, and it cannot reject the wrong eighth-power line |
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
+| cold order after an 8PSK header | a QPSK or BPSK return after an 8PSK header and a failed warm search takes a 16-frame search with M = 8 first and misses the cold budget of 2,048 symbols (not tested) |
+| warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is left to the retry window |
 | offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`) |
 | lock detector over a payload of unknown order | a carrier loss there shows only at the miss limit |
 | unverified verdicts | a slip of exactly 2 pi/M that the loop does not follow is seen by neither the Es/N0 nor the phase-walk rule, and past p/2 such errors a wrong codeword leaves unflagged |
