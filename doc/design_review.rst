@@ -470,3 +470,12 @@ until the warm search fails (W1 is built, the lock detector is the open
 fault). return_8psk_mod8_line, cold_after_warm_fail_one_frame and
 false_lock_inside_window still fail. Each is listed with its cause in
 ``dv/known_failures.txt``.
+
+Two rules were changed after that (acquisition notes, Warm lock wait and Seed
+form and hunting order) and have not had a review of their own. A warm line
+that gives no lock within 256 symbols now falls back to a cold search, and
+after an 8PSK header the cold searches of an entry that carried 8PSK begin
+with M = 8. On ``42543be`` return_8psk_mod8_line passes on both builds and
+cold_after_warm_fail_one_frame on the single-path build. The diversity case
+of the latter fails on path 1, whose one-frame cold search takes a bin
+0.0215 Rs from the carrier.
