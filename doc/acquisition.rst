@@ -1016,7 +1016,8 @@ chance lock, and both locks came 356 symbols after the cold search started
 that lock. The wait cannot catch a chance lock that comes inside it, and a
 lock once taken in ``ACQ_TRACK`` is left to the retry window as before. Such
 locks are the open fault of the lock detector's entry (Not built and known
-weaknesses).
+weaknesses). A gap that resumes also ends the wait, so a path blocked
+briefly while it settles on a noise bin is left to the retry window.
 
 Seed form and hunting order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1625,6 +1626,17 @@ Not built and known weaknesses
   but a chance lock inside those 256 symbols takes ``ACQ_TRACK``, and the
   path is then left on the noise bin until the retry window runs out (20,000
   ticks at reset).
+- With one-frame searches the cold search after the fallback can take a
+  noise bin as well. In ``diversity/top::cold_after_warm_fail_one_frame_staggered``
+  (RTL of ``42543be``) both paths fell back after the wait, 575 and 591
+  symbols after their returns. Path 1's cold search took a bin 0.0215 Rs
+  from the carrier, and the acquisition gear pulled the loop in over 2,436
+  symbols before both locks came, 2,691 symbols after that cold search
+  started. We logged FCW and integrator every eight symbols to see it. A
+  second wait after a cold line would start another cold search, which the
+  case does not allow (one cold acquisition). A cold search of the reset 16
+  frames takes a noise bin far less often (Detection and interpolation), so
+  we left it.
 
 - The return waits 35 cycles in ``ACQ_BLOCKED`` for the prediction, which is
   9 symbols of the budget at 100 Msym/s.
@@ -1705,7 +1717,14 @@ Not built and known weaknesses
   100 Msym/s, where the first three symbols of the first seed block were still
   interpolated at the held timing phase. A wait that ends on the first estimate
   and the interpolator's latency would close this, and it belongs to the
-  controller.
+  controller. The strobe of that estimate is internal to ``bgl_timing_est``,
+  so the fix needs an output of the timing unit and an input of the
+  controller. A longer fixed count is not set reliably from one traced return
+  per rate, because the delay has a part in samples and a part in cycles, and
+  the symbols still tagged blocked at the warm start depend on the 35-cycle
+  prediction wait. Either form moves the seed of every warm return past
+  ``phase_gap_ticks``, which only the reacquisition table can check, so
+  neither was built.
 - The M = 8 retry tries one other line. At exactly +-Rs/8 three lines fall in
   the window and the retry may take the wrong one, after which a cold search
   follows.
