@@ -1173,8 +1173,9 @@ window being taken as at most 2^27 (Rs/8). The hold follows the integrator
 within a few cycles. The search
 cannot find a line out there, and a warm search that finds no line starts a
 cold search. So does a warm line after which the path shows settling, without
-both locks and without frame lock (PATH_STATE[6]), for 1,024 sample valids at
-the derotator input (256 symbols). Both cases count a warm search failure.
+both locks and without frame lock (PATH_STATE[6]), for 1,024 input samples
+(256 symbols), counted as they reach the path. Both cases count a warm search
+failure.
 
 The warm search and the carrier loop until the first header take their M
 from the set of modulations that the entry's trusted headers carried:
