@@ -1175,7 +1175,8 @@ cannot find a line out there, and a warm search that finds no line starts a
 cold search. So does a warm line after which the path shows settling, without
 both locks and without frame lock (PATH_STATE[6]), for 1,024 input samples
 (256 symbols), counted as they reach the path. Both cases count a warm search
-failure.
+failure, and the second has already counted a warm acquisition with its
+line.
 
 The warm search and the carrier loop until the first header take their M
 from the set of modulations that the entry's trusted headers carried:
