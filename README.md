@@ -112,7 +112,6 @@ measured on in that file.
 |---|---|
 | `acq_search::search_8psk_6db` | the eighth-power line of 8PSK at 6 dB is below the detection limit (design review R1) |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
-| `diversity/top::8psk_r020_100m_s1` | path 1's warm search fails at two returns, and three frames are lost (`6985a02`) |
 | `diversity/top::qpsk_r020_100m_s1_dead` | path 1 locks after 297.75 symbols (an earlier tree) |
 | `diversity/top::qpsk_r005_100m_s1`, `qpsk_r010_100m_s1`, `qpsk_r020_100m_s1` | path 0 now locks within 213.75 symbols, but path 1's warm search fails at the 10 ms return with a prediction 2.4e-6 Rs off, and path 1 locks after 736.75 symbols cold, losing frame 125 at roll-off 0.20 (`09cc157`, not traced) |
 | `diversity/top::bpsk_r020_100m_s1` | path 0 locks after 264 and 267.5 symbols at the 1 s and 2 s returns (`09cc157`, not traced) |
