@@ -330,9 +330,9 @@ async def return_8psk_mod8_line(dut):
     window half-widths from the carrier: the warm search fails. Bursts of eight codewords (5,440
     payload symbols) keep the BPSK unique words and headers, whose fourth power holds a line, out of
     the cold searches that follow, so only a search with M = 8 finds the line. The cold searches
-    alternate M_acq and M = 8, so the second finds it at the latest. Both locks come within 2,048
-    symbols of the start of that search with the loop on the carrier, and the bursts after the
-    relock decode."""
+    alternate M_acq and M = 8, beginning with M = 8 after the 8PSK headers before the gap, so the
+    second finds it at the latest. Both locks come within 2,048 symbols of the start of that search
+    with the loop on the carrier, and the bursts after the relock decode."""
     seed = SEED + 74
     gap = Gap(0.01)
     stream = build_stream(seed, PSK8, [gap], esn0_db=14.0, learn_symbols=1200, after_symbols=12_000, codewords=8)
