@@ -514,6 +514,7 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 ``bgl_demapper``       ``9cb5a51``                 3              2,826
 ``bgl_timing_est``     ``c4c4e60``                 3              2,229
 ``bgl_offset_store``   ``c4c4e60``                 3              4,033
+``bgl_freq_power``     ``acc051f``                 2              3,471
 ``bgl_rs_decoder``     ``6985a02``                 4              7,978, killed
                                                                   in detailed
                                                                   routing
@@ -542,6 +543,7 @@ Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC ho
 ``bgl_demapper``       22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
 ``bgl_timing_est``     20,407  2,669   42 %   +456.4    +62.3    +1,312.5  +28.0    20,412  0         0    0
 ``bgl_offset_store``   34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
+``bgl_freq_power``     22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
@@ -573,6 +575,11 @@ the simulations of the day (``make pnr UNIT=...``), and their sources are
 unchanged since their clones. The offset store is larger than the size table
 gives (19,932 cells before layout), because its error bound, order sets and
 stale-age divider were added after that synthesis run.
+
+``bgl_freq_power`` passes with the 0 ps minimum input delay of the earlier
+SDC. Its worst slow-corner setup path runs inside the squarer, from
+``u_square2.out_o`` into ``u_square4.im_im_q``, and its worst hold path at
+both corners from ``level_done_q`` into ``level_seen_q``.
 
 ``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
 slow corner and +22.8 ps of removal slack at the fast corner
