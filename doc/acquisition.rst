@@ -1613,9 +1613,17 @@ Not built and known weaknesses
   lock stops the pull-in 3.3e-3 Rs off. The detector works on cos(8e), which
   a slip of pi/4 leaves unchanged. A lock entry that needs two windows in a
   row cured the first case on a branch and made 8PSK warm returns lock after
-  up to 530 symbols, so it was not merged. A qualifier that holds the entry
-  off while the integrator still moves by more than about Rs/1024 per window
-  is the fix we would try next (not built).
+  up to 530 symbols, so it was not merged. A second branch entered lock only
+  on windows in which the integrator moved by at most Rs/1024 and cured
+  neither case. The loop 0.05 Rs off averages its error over the beat, so its
+  integrator moves by only 0.2 to 1.2 Rs/1024 per window, and the 8PSK loop
+  held off the entry at 593 symbols then slipped slowly through its lock
+  points 2.1e-3 Rs off, where a window of 0.32 entered lock at 945 symbols.
+  A loop off frequency sees cos(Me) at a uniform phase, whose 32-symbol mean
+  has a standard deviation of 0.125, so one window passes 0.25 about once in
+  45 whatever the integrator does. Only more windows per entry or a higher
+  threshold lower that rate, and both slow the normal locks, so both cases
+  stay open after these two attempts.
 - A QPSK or BPSK return onto an entry that carried 8PSK, after an 8PSK header
   and a failed warm search, takes a 16-frame cold search with M = 8 before
   the one with M_acq. By the figures of ``return_8psk_mod8_line`` its lock
