@@ -24,11 +24,11 @@ public_flat_rd -module "bgl_demod_path" -var "fs_acq_locked"
 public_flat_rd -module "bgl_demod_path" -var "fs_acq_confirm"
 public_flat_rd -module "bgl_acq_ctrl" -var "state_q"
 public_flat_rd -module "bgl_acq_ctrl" -var "action"
-public_flat_rd -module "bgl_acq_ctrl" -var "seed_wait_q"
+public_flat_rd -module "bgl_acq_timers" -var "seed_wait_q"
 public_flat_rd -module "bgl_acq_ctrl" -var "phase_gap_q"
 public_flat_rd -module "bgl_acq_ctrl" -var "short_gap_q"
-public_flat_rd -module "bgl_acq_ctrl" -var "gap_ticks_q"
-public_flat_rd -module "bgl_acq_ctrl" -var "retry_ticks_q"
+public_flat_rd -module "bgl_acq_timers" -var "gap_ticks_q"
+public_flat_rd -module "bgl_acq_timers" -var "retry_ticks_q"
 public_flat_rd -module "bgl_acq_ctrl" -var "timing_locked"
 public_flat_rd -module "bgl_acq_ctrl" -var "carrier_locked"
 public_flat_rd -module "bgl_timing_tracker" -var "estimate_valid_i"
@@ -62,3 +62,10 @@ public_flat_rd -module "bgl_carrier_rec" -var "cordic_phase"
 public_flat_rd -module "bgl_carrier_rec" -var "cordic_out_tag"
 public_flat_rd -module "bgl_carrier_rec" -var "cordic_magnitude"
 public_flat_rd -module "bgl_interpolator" -var "applied_q"
+public_flat_rd -module "bgl_ingest" -var "gain_q"
+public_flat_rd -module "bgl_timing_est" -var "segment_valid_s6"
+public_flat_rd -module "bgl_timing_est" -var "segment_re_s6"
+public_flat_rd -module "bgl_timing_est" -var "segment_im_s6"
+public_flat_rd -module "bgl_timing_est" -var "filled_q"
+public_flat_rd -module "bgl_timing_est" -var "window_re_q"
+public_flat_rd -module "bgl_timing_est" -var "window_im_q"

@@ -15,8 +15,9 @@ TRACE_PATH = int(os.environ.get("REACQ_TRACE_PATH", "0"))
 # path signals made public by reacq_trace.vlt, one column each
 SIGNALS = [
     "ingest_acq_blocked", "mf_valid", "interp_crec_valid", "u_acq_ctrl.state_q", "u_acq_ctrl.action",
-    "u_acq_ctrl.seed_wait_q", "u_acq_ctrl.phase_gap_q", "u_acq_ctrl.short_gap_q", "u_acq_ctrl.gap_ticks_q",
-    "u_acq_ctrl.retry_ticks_q", "u_acq_ctrl.timing_locked", "u_acq_ctrl.carrier_locked", "acq_search_start",
+    "u_acq_ctrl.u_timers.seed_wait_q", "u_acq_ctrl.phase_gap_q", "u_acq_ctrl.short_gap_q",
+    "u_acq_ctrl.u_timers.gap_ticks_q", "u_acq_ctrl.u_timers.retry_ticks_q", "u_acq_ctrl.timing_locked",
+    "u_acq_ctrl.carrier_locked", "acq_search_start",
     "search_acq_done", "search_acq_found", "search_acq_offset", "acq_derot_fcw", "crec_acq_integrator",
     "acq_timing_restart", "acq_timing_gear", "acq_timing_hold", "acq_timing_prior", "acq_timing_rate_load",
     "acq_timing_rate", "timing_acq_rate", "timing_interp_phase", "u_timing_est.u_tracker.estimate_valid_i",
@@ -33,7 +34,9 @@ SIGNALS = [
     "u_carrier_rec.u_seed.seed_angle_q", "u_carrier_rec.u_seed.seed_angle_valid_q",
     "u_carrier_rec.u_seed.seed_block_change_q", "u_carrier_rec.u_seed.seed_count_q",
     "u_carrier_rec.u_seed.seed_take", "u_carrier_rec.cordic_phase", "u_carrier_rec.cordic_out_tag",
-    "u_carrier_rec.cordic_magnitude", "u_interpolator.applied_q",
+    "u_carrier_rec.cordic_magnitude", "u_interpolator.applied_q", "u_ingest.gain_q",
+    "u_timing_est.segment_valid_s6", "u_timing_est.segment_re_s6", "u_timing_est.segment_im_s6",
+    "u_timing_est.filled_q", "u_timing_est.window_re_q", "u_timing_est.window_im_q",
 ]
 
 
