@@ -145,12 +145,13 @@ module bgl_timing_est
   // ---------------------------------------------------------------------------
   // ENVELOPE
   // ---------------------------------------------------------------------------
-  // Roll-off 0.20 and 0.35 take the squared envelope. At 0.05 and 0.10 its
-  // line is too weak to relock within the reacquisition budget, so those take
-  // the magnitude, approximated as max(a, 7/8 a + 1/2 b) of the larger and
-  // smaller rail magnitude and kept as eight times that value, which is exact.
-  // The squared envelope can be forced at every roll-off. Both paths keep the
-  // same stages, so the estimate latency does not depend on the choice.
+  // Roll-off 0.35 takes the squared envelope. At 0.05 to 0.20 its line is too
+  // weak against the pattern noise to relock within the reacquisition budget
+  // (BPSK at 0.20 is the worst), so those take the magnitude, approximated as
+  // max(a, 7/8 a + 1/2 b) of the larger and smaller rail magnitude and kept as
+  // eight times that value, which is exact. The squared envelope can be forced
+  // at every roll-off. Both paths keep the same stages, so the estimate latency
+  // does not depend on the choice.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s0 <= 1'b0;
@@ -216,7 +217,7 @@ module bgl_timing_est
       larger_s3       <= larger_s2;
       smaller_s3      <= smaller_s2;
       blend_s3        <= {smaller_s2, 2'b00} >= (MAGNITUDE_WIDTH + 2)'(larger_s2);
-      magnitude_s3    <= !squared_q && ((rolloff_i == ROLLOFF_005) || (rolloff_i == ROLLOFF_010));
+      magnitude_s3    <= !squared_q && (rolloff_i != ROLLOFF_035);
       squared_s3      <= squared_q;
     end
     if (valid_s3) begin

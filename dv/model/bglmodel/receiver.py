@@ -70,11 +70,11 @@ def frequency_search(y, power, frames, first_sample=0, window=None):
 
 
 # BLIND TIMING
-MAGNITUDE_ROLLOFFS = (0.05, 0.10)  # roll-offs whose timing line comes from |y| instead of |y|^2
+MAGNITUDE_ROLLOFFS = (0.05, 0.10, 0.20)  # roll-offs whose timing line comes from |y| instead of |y|^2
 
 
 def timing_envelope(y, rolloff, squared=False):
-    """Envelope whose spectral line gives the timing: |y|^2, or at roll-off 0.05 and 0.10 the
+    """Envelope whose spectral line gives the timing: |y|^2, or at roll-off 0.05 to 0.20 the
     magnitude approximation max(a, 7/8 a + 1/2 b) of the larger and smaller rail magnitude.
 
     squared takes |y|^2 at every roll-off (TIMING.squared)."""

@@ -60,9 +60,9 @@ def line_estimates(envelope, window):
     return -np.angle(line[:count * window].reshape(count, window).sum(axis=1)) / (2 * np.pi) * SPS
 
 
-@pytest.mark.parametrize("rolloff", [0.05, 0.10])
+@pytest.mark.parametrize("rolloff", [0.05, 0.10, 0.20])
 def test_magnitude_envelope(rolloff):
-    """At roll-off 0.05 and 0.10 the magnitude spreads less than the squared envelope at every window, and
+    """At roll-off 0.05 to 0.20 the magnitude spreads less than the squared envelope at every window, and
     the approximation of the magnitude moves the line by less than 0.01 samples against the exact one."""
     rng = np.random.default_rng(7)
     for order, phase in ((2, 0.0), (4, 0.0), (4, 0.4), (8, 0.4)):

@@ -19,6 +19,10 @@ SEGMENTS = 8
 FARROW_TOLERANCE = 3.0  # LSB against the floating-point cubic
 ACQUISITION_LIMIT = 256  # symbols from start or return to timing lock
 COLD_LIMIT = 2048  # symbols from start to timing lock, cold acquisition at Es/N0 of 6 dB and more
+# Relock with no held phase. The whole block takes its first estimate after a return 69 symbols later
+# than this bench (blockage exit, prediction and the tagged matched-filter taps), which leaves 187 of
+# the 256, the fourth estimate at L = 256.
+NO_PRIOR_LIMIT = 187
 ROLLOFF_CODES = {0.05: 0, 0.10: 1, 0.20: 2, 0.35: 3}
 SETTLE = 64  # symbols after lock before symbols are scored
 EVM_MARGIN_DB = 0.5  # against the genie receiver on the same samples
@@ -537,6 +541,18 @@ async def warm_r010_8psk(dut):
     """Roll-off 0.10, L = 256, 8PSK at 14 dB."""
     await warm_return(dut, Scenario(rolloff=0.10, esn0_db=14.0, block_log2=2, timing=1.1, seed=76, order=8,
                                     **WARM))
+
+
+@cocotb.test()
+async def warm_r020_bpsk_no_prior(dut):
+    """Roll-off 0.20, L = 256, BPSK at 6 dB, the timing moves by three samples over a gap past the gap limit.
+
+    With the squared envelope, consecutive estimates of this return
+    disagreed by more than a quarter sample twice, and the relock came 233
+    symbols after it, on the sixth estimate.
+    """
+    await warm_return(dut, Scenario(rolloff=0.20, esn0_db=6.0, block_log2=2, timing=3.14, seed=322, order=2,
+                                    shift=3, prior=False, **WARM), limit=NO_PRIOR_LIMIT)
 
 
 @cocotb.test()

@@ -54,7 +54,7 @@ class TimingModel:
     gains: Gains = field(default_factory=Gains)
     rate_clamp_ppm: int = 64
     rate_span_log2: int = 1  # cold slope over 512 << value symbols
-    rolloff: float = 0.20  # 0.05 and 0.10 take the magnitude instead of the squared envelope
+    rolloff: float = 0.20  # 0.05 to 0.20 take the magnitude instead of the squared envelope
     squared: bool = False  # squared envelope at every roll-off
 
     def __post_init__(self):
