@@ -1246,6 +1246,24 @@ The weights of the extrapolated timing phase against the first short-window
 estimates are given per roll-off in "Blind timing and interpolator" (Restart
 after a gap), with the timing relock times measured there.
 
+After a gap past ``phase_gap_ticks`` the timing lock usually comes on the
+third estimate, about 206 symbols after the return, which leaves 50 symbols
+for one more segment. We traced the 1 s return of ``reacq-bpsk_r020_1m_s1``
+(a timing step of 0.807 symbol) on the RTL of ``acc051f``. The carrier locked
+after 213.5 symbols and the timing last, after 302. The windows of 64, 96 and
+128 symbols read 0.23, 0.25 and -0.42 samples against a line near 0.1,
+because the 32-symbol segments of the squared envelope from 110 to 206
+symbols after the return pointed almost half a symbol away. Two agreeing
+steps then had to wait for the windows of 160, 192 and 224 symbols. The
+squared envelope spreads by 0.32 samples over 64 symbols of BPSK at 6 dB and
+roll-off 0.20, so such a disagreement is common there. The estimator now
+takes the magnitude at 0.20, whose windows spread by 0.12 samples, and the
+same return locks after 213.5 symbols. Path 0 of
+``reacq_div-bpsk_r020_100m_s1`` missed at its 1 s return for the same cause.
+There the carrier locked after 208.5 symbols and the windows read 2.60, 2.16,
+1.85, 1.97 and 1.75 samples against a line near 1.7, so timing locked after
+263.75.
+
 Two top-level tests of ``make targets`` measure the time from the return of
 the signal to both lock detectors asserted (PATH_STATE[4] and [5], polled every
 16 cycles) at one sample per cycle, roll-off 0.20, Es/N0 30 dB, after a

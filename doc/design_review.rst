@@ -349,6 +349,10 @@ the case is listed in the known issues.
      - high
      - The estimator takes the envelope magnitude at 0.05 and 0.10, and TIMING.squared brings back the squared envelope, which the requirements name, at every roll-off.
      - ``reacq-qpsk_r005_1m_s1``; ``timing`` test_magnitude_envelope, warm_r005_squared; ``timing/bench`` warm_rate_r005
+   * - At roll-off 0.20 BPSK returns at 6 dB past PHASE_GAP locked after 264 to 302 symbols. The squared-envelope estimates of 64 symbols spread by 0.32 samples there, and one short window more than a quarter sample off the one before it delays the timing lock by two segments.
+     - high
+     - The estimator takes the envelope magnitude at 0.20 as well, where the same windows spread by 0.12 samples.
+     - ``reacq-bpsk_r020_1m_s1``, ``reacq_div-bpsk_r020_100m_s1``; ``timing`` warm_r020_bpsk_no_prior, test_magnitude_envelope
    * - A change of TIMING.squared latched at a restart while the first symbol of the new window was already in the envelope stages mixed the two envelopes, and the first estimate was 1.67 samples off.
      - medium
      - Each sample carries the envelope it used, and a symbol whose tag differs from the latched choice is dropped whole.

@@ -908,9 +908,10 @@ their unit benches force them.
      - no. The power is at most 2^31 before its shift of 8.
    * - 16
      - timing
-     - squared envelope ``|x|^2 / 2^14`` (roll-off 0.20 and 0.35)
+     - squared envelope ``|x|^2 / 2^14`` (roll-off 0.35, every roll-off with
+       TIMING.squared)
      - no. A 16-bit sample gives at most 2^17. The magnitude that roll-off
-       0.05 and 0.10 take is exact and has no site.
+       0.05 to 0.20 take is exact and has no site.
    * - 17
      - timing
      - ppm clamp conversion

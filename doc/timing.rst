@@ -22,12 +22,19 @@ envelope of its four samples.
 
 The envelope depends on the roll-off in use (``rolloff_i``):
 
-- At 0.20 and 0.35 it is the squared envelope ``|x|^2``.
-- At 0.05 and 0.10 it is the magnitude ``|x|``. The squared envelope's line
-  comes only from the excess band, so at these roll-offs a 64-symbol window
-  of QPSK at Es/N0 6 dB spreads by 0.84 and 0.57 samples. The line of the
-  magnitude does not depend on the excess band alone, and the same windows
-  spread by 0.21 and 0.18 samples.
+- At 0.35 it is the squared envelope ``|x|^2``.
+- At 0.05, 0.10 and 0.20 it is the magnitude ``|x|``. The squared envelope's
+  line comes only from the excess band, so a 64-symbol window of QPSK at
+  Es/N0 6 dB spreads by 0.84, 0.57 and 0.31 samples at these roll-offs, and
+  one of BPSK by 0.32 samples at 0.20. The line of the magnitude does not
+  depend on the excess band alone, and the same windows spread by 0.21, 0.18
+  and 0.15 samples, and by 0.12 for BPSK at 0.20.
+
+We moved 0.20 to the magnitude after BPSK returns at 6 dB missed the
+reacquisition budget with the squared envelope. After a return with no held
+phase, lock needs consecutive short windows that agree within a quarter
+sample, and one estimate further off than that costs two segments (see Lock
+detector and the acquisition notes, Timeline to lock).
 
 The magnitude is approximated as ``max(a, 7/8 a + 1/2 b)``, with ``a`` and
 ``b`` the larger and smaller of ``|re|`` and ``|im|`` (at most 3 % off). It is
@@ -311,10 +318,9 @@ weight grows with the window instead.
 
 We chose each weight as roughly the share that an extrapolation good to a
 quarter sample should give an estimate of the spread of that window at
-Es/N0 6 dB (the spreads under Verification). With the magnitude, a
-64-symbol estimate at roll-off 0.05 and 0.10 spreads about as much as one of
-the squared envelope at 0.20, so the three share one row. At 0.35 every
-estimate is good enough to jump to.
+Es/N0 6 dB (the spreads under Verification). With the magnitude, 64-symbol
+estimates at roll-off 0.05 to 0.20 spread by 0.16 to 0.21 samples, so the
+three share one row. At 0.35 every estimate is good enough to jump to.
 
 The held phase is dropped, and the gains of the gear apply again, at the
 first estimate of a full window (``W = L``), at any estimate in the tracking
@@ -359,10 +365,10 @@ Lock detector
   tolerance of the table of the held phase (only while the held phase is in
   use);
 - two consecutive estimates that agree within 1/4 sample. In the
-  acquisition gear they are compared with each other, in the tracking gear
-  with the tracker phase. When this locks while the held phase is in use and
-  disagrees, the held phase is dropped and the tracker phase jumps to the
-  estimate.
+  acquisition gear each is compared with the estimate before it, so three
+  estimates in a row are needed, and in the tracking gear with the tracker
+  phase. When this locks while the held phase is in use and disagrees, the
+  held phase is dropped and the tracker phase jumps to the estimate.
 
 Lock falls after two consecutive estimates with ``|z - phase|`` beyond the
 loss tolerance of the table while the window expands, and beyond 1/2 sample
@@ -585,9 +591,9 @@ roll-off and checks that each restart weight is within a factor of two of
 ``0.25^2 / (0.25^2 + spread^2)``, the weight for an extrapolation good to a
 quarter sample. It takes the envelope of each roll-off. The spreads it finds
 are 0.21, 0.14 and 0.10 samples at roll-off 0.05, 0.19, 0.13 and 0.09 at
-0.10, 0.26, 0.15 and 0.10 at 0.20, and 0.16, 0.11 and 0.08 at 0.35. With the
-squared envelope they were 0.82, 0.61 and 0.40 at 0.05 and 0.54, 0.30 and
-0.18 at 0.10.
+0.10, 0.16, 0.11 and 0.08 at 0.20, and 0.16, 0.11 and 0.08 at 0.35. With the
+squared envelope they were 0.82, 0.61 and 0.40 at 0.05, 0.54, 0.30 and 0.18
+at 0.10, and 0.26, 0.15 and 0.10 at 0.20.
 
 The checkers in ``dv/sva`` assert the symbol spacing, the strobe spacing, the
 strobe interval range, ``seq``, the single CORDIC in use, the window fill and
@@ -619,6 +625,8 @@ test                            conditions                                      
 ``warm_r010_bpsk``              0.10, L 256, BPSK 6 dB                              138, then 73 after return   no symbol lost across the gap
 ``warm_r010_qpsk``              0.10, L 256, QPSK 8.5 dB                            138, then 73 after return   no symbol lost across the gap
 ``warm_r010_8psk``              0.10, L 256, 8PSK 14 dB                             138, then 73 after return   no symbol lost across the gap
+``warm_r020_bpsk_no_prior``     0.20, L 256, BPSK 6 dB, timing moved 3 samples,     138, then 137 after return  relock within 187 symbols (233 with the squared envelope)
+                                no prior
 ``warm_r005_shifted``           0.05, L 512, QPSK 8.5 dB, timing moved 2 samples    202, then 201 after return  within the cold budget
 ``warm_r010_shifted``           0.10, L 256, QPSK 8.5 dB, timing moved 2 samples    138, then 137 after return  within the cold budget
 ``first_estimate_after_reset``  0.35, L 64, QPSK 13 dB, no restart after reset                                  first estimate within 0.002 samples of the float line
@@ -718,9 +726,15 @@ Limits and open points
   1 Msym/s and QPSK 8.5 dB (``make reacquisition``), against the
   specification's 256. With the magnitude the same runs (seed 1) relocked
   after 170 to 173 symbols at 1 Msym/s, and after 185.75 symbols at
-  100 Msym/s for the returns that were warm. This is a departure from the
-  specification's estimator at those two roll-offs, and TIMING.squared
-  selects the specification's estimator instead (see Estimator).
+  100 Msym/s for the returns that were warm. At 0.20 it takes the magnitude
+  because BPSK returns at 6 dB locked after 264 to 302 symbols with the
+  squared envelope (acquisition notes, Timeline to lock). This is a
+  departure from the specification's estimator at those three roll-offs, and
+  TIMING.squared selects the specification's estimator instead (see
+  Estimator).
+- With the squared envelope at 0.20, as TIMING.squared selects, a BPSK
+  return at 6 dB with no held phase can still miss the budget, as
+  ``warm_r020_bpsk_no_prior`` does with the field set.
 - At L = 512 a segment is 64 symbols, so a return that does not agree with
   the held phase relocks on the third estimate, about 200 symbols after the
   return (``warm_r005_bpsk``, ``warm_r005_shifted``). At the reset L of 256

@@ -138,7 +138,7 @@ Other missed targets and open weaknesses:
 | unverified verdicts | a slip of exactly 2 pi/M that the loop does not follow is seen by neither the Es/N0 nor the phase-walk rule, and past p/2 such errors a wrong codeword leaves unflagged |
 | running Es/N0 estimate | it is decision-directed and reads high at low Es/N0 |
 | model receiver | it sums the running Es/N0 over payload symbols only, unlike the specification, and has no warm seed |
-| timing envelope at roll-off 0.05 and 0.10 | the magnitude replaces the squared envelope of the requirements, which relocked after up to 330 symbols on an earlier tree |
+| timing envelope at roll-off 0.05 to 0.20 | the magnitude replaces the squared envelope of the requirements, which relocked after up to 330 symbols at 0.05 and 0.10 on an earlier tree and after up to 302 symbols for BPSK at 0.20 |
 | cold timing rate | the tracking gear starts from the held rate, because no slope is good enough before a cold lock at 6 dB |
 | seed wait | it ends 1.5 symbols before the first timing estimate at 100 Msym/s, so three symbols of the first seed block use the held timing |
 | blockage entry over two windows | it adds 16 symbols of latency and leaves a gap under about 112 samples untagged |
