@@ -146,12 +146,11 @@ module bgl_timing_est
   // ENVELOPE
   // ---------------------------------------------------------------------------
   // Roll-off 0.35 takes the squared envelope. At 0.05 to 0.20 its line is too
-  // weak against the pattern noise to relock within the reacquisition budget
-  // (BPSK at 0.20 is the worst), so those take the magnitude, approximated as
-  // max(a, 7/8 a + 1/2 b) of the larger and smaller rail magnitude and kept as
-  // eight times that value, which is exact. The squared envelope can be forced
-  // at every roll-off. Both paths keep the same stages, so the estimate latency
-  // does not depend on the choice.
+  // weak to relock within the reacquisition budget (BPSK at 0.20 the worst),
+  // so those take the magnitude, max(a, 7/8 a + 1/2 b) of the larger and
+  // smaller rail magnitude, kept as eight times that value, which is exact.
+  // The squared envelope can be forced at every roll-off. Both paths keep the
+  // same stages, so the estimate latency does not depend on the choice.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s0 <= 1'b0;
