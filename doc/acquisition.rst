@@ -1258,11 +1258,12 @@ steps then had to wait for the windows of 160, 192 and 224 symbols. The
 squared envelope spreads by 0.32 samples over 64 symbols of BPSK at 6 dB and
 roll-off 0.20, so such a disagreement is common there. The estimator now
 takes the magnitude at 0.20, whose windows spread by 0.12 samples, and the
-same return locks after 213.5 symbols. Path 0 of
+same return locks after 213.5 symbols (RTL of ``4ae2d7f``). Path 0 of
 ``reacq_div-bpsk_r020_100m_s1`` missed at its 1 s return for the same cause.
 There the carrier locked after 208.5 symbols and the windows read 2.60, 2.16,
 1.85, 1.97 and 1.75 samples against a line near 1.7, so timing locked after
-263.75.
+263.75. With the magnitude both paths locked within 214.75 symbols at every
+return of that run.
 
 Two top-level tests of ``make targets`` measure the time from the return of
 the signal to both lock detectors asserted (PATH_STATE[4] and [5], polled every
@@ -1672,9 +1673,13 @@ Store learning and warm returns
 - The seed wait leaves little margin to 256 symbols. On the RTL of
   ``99e0367``, 8PSK returns locked in 196 to 242 symbols and BPSK ones in 197
   to 224, and 302 at one (``make reacquisition``, ``top::8psk_r020_1m_s1``,
-  ``top::8psk_r020_100m_s1`` and ``top::bpsk_r020_1m_s1``). Keeping the
-  integrator on a warm seed, or ending the wait on the first timing
-  estimate, was not tried.
+  ``top::8psk_r020_100m_s1`` and ``top::bpsk_r020_1m_s1``). The return at
+  302 was a late timing lock (Timeline to lock). With the magnitude envelope
+  at roll-off 0.20 the BPSK returns locked in 196.75 to 213.5 symbols at
+  1 Msym/s and 206.75 to 214.75 on both paths of the diversity build at
+  100 Msym/s (``reacq-bpsk_r020_1m_s1`` and ``reacq_div-bpsk_r020_100m_s1``,
+  RTL of ``4ae2d7f``). Keeping the integrator on a warm seed, or ending the
+  wait on the first timing estimate, was not tried.
 
 Measured results
 ----------------

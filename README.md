@@ -83,13 +83,13 @@ figure that was recorded without its commit.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; missed by single-path BPSK at 1 Msym/s (302), diversity BPSK (267.5) and diversity QPSK at 100 Msym/s, where path 1's warm search fails once (736.75 cold); eleven of 54 runs made on this RTL | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; single-path BPSK at 1 Msym/s within 213.5, diversity BPSK at 100 Msym/s within 214.75 and single-path QPSK at 1 Msym/s within 198.75 with the magnitude timing envelope at roll-off 0.20; missed by diversity QPSK at 100 Msym/s, where path 1's warm search fails once (736.75 cold); eleven of 54 runs made on the RTL of `09cc157` and three on that of `4ae2d7f` | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157`, `4ae2d7f` |
 | the other runs of the same table | 256 symbols | made on `6985a02` only, with the figures of `dv/known_failures.txt` where they missed | `make reacquisition` | `6985a02` |
 | first whole burst after each return decoded clean | every burst | missed, 107 of 112 returns | `make reacquisition` | `6985a02` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
 | 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` |
-| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -73.7 dB | `make evm` | not recorded |
-| implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.07 dB and 0.22 dB | `make implementation-loss` | not recorded |
+| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -67.3 dB, worst 1,000-symbol block -60.1 dB (-73.7 and -72.2 dB on `acc051f`, before the magnitude timing envelope at roll-off 0.20) | `make evm` | `4ae2d7f` |
+| implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.069 dB and 0.208 dB | `make implementation-loss` | `4ae2d7f` |
 | carrier and timing loop bandwidths | within 10 % | -1.1 % to +0.2 % | `make targets` | not recorded |
 | derotator worst spur | -80 dBc | -100.2 dBc | `make targets` | not recorded |
 | RS decoder throughput | 1 byte per cycle | 1.000 | `make test` | not recorded |
@@ -114,10 +114,8 @@ measured on in that file.
 | `diversity/top::8psk_r020_100m_s1` | path 1's warm search fails at two returns, and three frames are lost (`6985a02`) |
 | `diversity/top::qpsk_r020_100m_s1_dead` | path 1 locks after 297.75 symbols (an earlier tree) |
 | `diversity/top::qpsk_r005_100m_s1`, `qpsk_r010_100m_s1`, `qpsk_r020_100m_s1` | path 0 now locks within 213.75 symbols, but path 1's warm search fails at the 10 ms return with a prediction 2.4e-6 Rs off, and path 1 locks after 736.75 symbols cold, losing frame 125 at roll-off 0.20 (`09cc157`, not traced) |
-| `diversity/top::bpsk_r020_100m_s1` | path 0 locks after 264 and 267.5 symbols at the 1 s and 2 s returns (`09cc157`, not traced) |
 | `diversity/top::qpsk_r020_1m_s1_stress` | path 1 stores a drift of 10.762 against 12 FCW per tick, out of bound (`6985a02`) |
 | `top::8psk_r020_100m_s1` | the first burst after the 2 s return is erased with a slip (`6985a02`) |
-| `top::bpsk_r020_1m_s1` | the 1 s return locks after 302 symbols (`09cc157`, not traced) |
 | `top::qpsk_r020_1m_s2`, `qpsk_r035_1m_s2`, `8psk_r020_1m_s2` | first bursts after a return lost, and one lock after 255.5 symbols (an earlier tree) |
 | `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols) |
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance, and both locks hold until the warm search fails (passed before the clamped warm seed) |
