@@ -115,6 +115,7 @@ measured on in that file.
 | `diversity/top::qpsk_r020_100m_s1_dead` | path 1 locks after 297.75 symbols (an earlier tree) |
 | `diversity/top::qpsk_r005_100m_s1`, `qpsk_r010_100m_s1`, `qpsk_r020_100m_s1` | path 0 now locks within 213.75 symbols, but path 1's warm search fails at the 10 ms return with a prediction 2.4e-6 Rs off, and path 1 locks after 736.75 symbols cold, losing frame 125 at roll-off 0.20 (`09cc157`, not traced) |
 | `diversity/top::qpsk_r020_1m_s1_stress` | path 1 stores a drift of 10.762 against 12 FCW per tick, out of bound (`6985a02`) |
+| `top::qpsk_r020_1m_s1_stress` | the store holds a drift of 10.718 against 12 FCW per tick before the 1 s gap, out of bound; it held 10.974 and passed before the magnitude timing envelope at roll-off 0.20 (`4ae2d7f`) |
 | `top::8psk_r020_100m_s1` | the first burst after the 2 s return is erased with a slip (`6985a02`) |
 | `top::qpsk_r020_1m_s2`, `qpsk_r035_1m_s2`, `8psk_r020_1m_s2` | first bursts after a return lost, and one lock after 255.5 symbols (an earlier tree) |
 | `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols) |
