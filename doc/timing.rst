@@ -735,6 +735,15 @@ Limits and open points
 - With the squared envelope at 0.20, as TIMING.squared selects, a BPSK
   return at 6 dB with no held phase can still miss the budget, as
   ``warm_r020_bpsk_no_prior`` does with the field set.
+- A cold line switches the roll-off set from 0.35 to the configured one
+  without a timing restart, so at 0.05 to 0.20 the running window holds
+  squared-envelope and magnitude segments together until it has slid past
+  the switch. Eight times the magnitude exceeds ``|x|^2 / 2^14`` for every
+  16-bit sample, so the magnitude's segments dominate. With the magnitude at
+  0.20, ``make evm`` (RTL of ``4ae2d7f``) gave -60.1 and -62.7 dB in the
+  first two 1,000-symbol blocks after lock and -71.3 to -75.3 dB in the
+  others, against -72.2 dB at worst on ``acc051f``. We did not trace whether
+  the switch is the cause.
 - At L = 512 a segment is 64 symbols, so a return that does not agree with
   the held phase relocks on the third estimate, about 200 symbols after the
   return (``warm_r005_bpsk``, ``warm_r005_shifted``). At the reset L of 256
