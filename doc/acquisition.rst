@@ -1252,8 +1252,8 @@ for one more segment. We traced the 1 s return of ``reacq-bpsk_r020_1m_s1``
 (a timing step of 0.807 symbol) on the RTL of ``acc051f``. The carrier locked
 after 213.5 symbols and the timing last, after 302. The windows of 64, 96 and
 128 symbols read 0.23, 0.25 and -0.42 samples against a line near 0.1,
-because the 32-symbol segments of the squared envelope from 110 to 206
-symbols after the return pointed almost half a symbol away. Two agreeing
+because the three 32-symbol segments of the squared envelope from 110 to
+206 symbols after the return pointed 0.26 to 0.52 symbol away. Two agreeing
 steps then had to wait for the windows of 160, 192 and 224 symbols. The
 squared envelope spreads by 0.32 samples over 64 symbols of BPSK at 6 dB and
 roll-off 0.20, so such a disagreement is common there. The estimator now
