@@ -83,7 +83,7 @@ figure that was recorded without its commit.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; single-path BPSK at 1 Msym/s within 213.5, diversity BPSK at 100 Msym/s within 214.75 and single-path QPSK at 1 Msym/s within 198.75 with the magnitude timing envelope at roll-off 0.20; missed by diversity QPSK at 100 Msym/s, where path 1's warm search fails once (736.75 cold); eleven of 54 runs made on the RTL of `09cc157` and three on that of `4ae2d7f` | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157`, `4ae2d7f` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; with the magnitude timing envelope at roll-off 0.20, single-path BPSK within 213.5 at 1 Msym/s and 215.5 at 100 Msym/s, diversity BPSK at 100 Msym/s within 214.75, and single-path QPSK and 8PSK at 1 Msym/s within 198.75 and 195.75; missed by diversity QPSK at 100 Msym/s, where path 1's warm search fails once (736.75 cold); eleven of 54 runs made on the RTL of `09cc157` and six on that of `4ae2d7f`, whose single-path stress run misses its drift bound (Known issues) | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157`, `4ae2d7f` |
 | the other runs of the same table | 256 symbols | made on `6985a02` only, with the figures of `dv/known_failures.txt` where they missed | `make reacquisition` | `6985a02` |
 | first whole burst after each return decoded clean | every burst | missed, 107 of 112 returns | `make reacquisition` | `6985a02` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
