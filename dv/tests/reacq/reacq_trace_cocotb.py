@@ -15,8 +15,9 @@ TRACE_PATH = int(os.environ.get("REACQ_TRACE_PATH", "0"))
 # path signals made public by reacq_trace.vlt, one column each
 SIGNALS = [
     "ingest_acq_blocked", "mf_valid", "interp_crec_valid", "u_acq_ctrl.state_q", "u_acq_ctrl.action",
-    "u_acq_ctrl.seed_wait_q", "u_acq_ctrl.phase_gap_q", "u_acq_ctrl.short_gap_q", "u_acq_ctrl.gap_ticks_q",
-    "u_acq_ctrl.retry_ticks_q", "u_acq_ctrl.timing_locked", "u_acq_ctrl.carrier_locked", "acq_search_start",
+    "u_acq_ctrl.u_timers.seed_wait_q", "u_acq_ctrl.phase_gap_q", "u_acq_ctrl.short_gap_q",
+    "u_acq_ctrl.u_timers.gap_ticks_q", "u_acq_ctrl.u_timers.retry_ticks_q", "u_acq_ctrl.timing_locked",
+    "u_acq_ctrl.carrier_locked", "acq_search_start",
     "search_acq_done", "search_acq_found", "search_acq_offset", "acq_derot_fcw", "crec_acq_integrator",
     "acq_timing_restart", "acq_timing_gear", "acq_timing_hold", "acq_timing_prior", "acq_timing_rate_load",
     "acq_timing_rate", "timing_acq_rate", "timing_interp_phase", "u_timing_est.u_tracker.estimate_valid_i",
@@ -34,7 +35,28 @@ SIGNALS = [
     "u_carrier_rec.u_seed.seed_block_change_q", "u_carrier_rec.u_seed.seed_count_q",
     "u_carrier_rec.u_seed.seed_take", "u_carrier_rec.cordic_phase", "u_carrier_rec.cordic_out_tag",
     "u_carrier_rec.cordic_magnitude", "u_interpolator.applied_q",
+    # frequency search
+    "acq_search_warm", "acq_search_m_log2", "acq_search_alternate", "u_acq_ctrl.blocked",
+    "u_acq_ctrl.signal_seen_q", "u_acq_ctrl.predict_pending_q", "u_acq_ctrl.store_acq_predict_done_i",
+    "u_acq_ctrl.store_acq_hit_i", "u_acq_ctrl.store_acq_fcw_i", "u_acq_ctrl.store_acq_orders_i",
+    "u_acq_ctrl.found_fcw_q", "u_acq_ctrl.search_done_q", "u_acq_ctrl.search_found_q",
+    "u_freq_search.state_q", "u_freq_search.frames_q", "u_freq_search.limit_q", "u_freq_search.range_q",
+    "u_freq_search.span_q", "u_freq_search.base_q", "u_freq_search.bank_m_log2_q",
+    "u_freq_search.guard_count_q", "u_freq_search.marked_in_q", "u_freq_search.marked_out_q",
+    "u_freq_search.in_flight_q", "u_freq_search.power_gain_ready", "u_freq_search.frame_in",
+    "u_freq_search.frame_out", "u_freq_search.u_accumulator.peak_q",
+    "u_freq_search.u_accumulator.peak_bin_q", "u_freq_search.u_accumulator.sum_q",
+    "u_freq_search.u_accumulator.count_q", "u_freq_search.u_accumulator.peak_seen_q",
+    "u_freq_search.u_accumulator.u_interp.state_q", "u_freq_search.u_accumulator.u_interp.bank_mean_q",
+    "u_freq_search.u_accumulator.u_interp.ratio_q", "u_freq_search.u_accumulator.u_interp.threshold_q",
+    "u_freq_search.u_accumulator.u_interp.winner_q", "u_freq_search.u_accumulator.u_interp.bank_q",
+    "u_ingest.gain_q", "u_freq_search.u_power.norm_shift_q", "u_freq_search.u_power.level_block_q", "mf_sample",
+    "u_freq_search.power_valid", "u_freq_search.power",
 ]
+
+# the same few signals of every other path of the build
+OTHER_SIGNALS = ["ingest_acq_blocked", "u_acq_ctrl.state_q", "acq_search_start", "search_acq_done", "search_acq_found",
+                 "acq_derot_fcw"]
 
 
 def handle(root, path):
@@ -47,6 +69,9 @@ async def tracer(bench, start_sample, stop_sample, out, path_index=0):
     """One row per cycle in which a traced signal changes, from the end of the gap on."""
     path = bench.path(path_index)
     handles = [(signal, handle(path, signal)) for signal in SIGNALS]
+    for other in range(bench.paths):
+        if other != path_index:
+            handles += [(f"path{other}.{signal}", handle(bench.path(other), signal)) for signal in OTHER_SIGNALS]
     out.write("cycle,sample," + ",".join(signal for signal, _ in handles) + "\n")
     while bench.position < start_sample or bench.hold_at is not None:
         await bench.wait_cycles(1)
