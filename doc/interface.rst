@@ -587,10 +587,11 @@ read-write register. Bits not listed read as zero and ignore writes.
      - SEARCH
      - RW
      - 0x02000010
-     - [5:0] 64-symbol frames per search (0 counts as 1, and a warm
-       search with M = 8 takes at least 8; a warm search that alternates
-       M = 4 and M = 8 takes this many of each, at least 4 with M = 4 and 8
-       with M = 8), [31:16] peak threshold over the spectrum mean, Q8.8
+     - [5:0] 64-symbol frames per search (0 counts as 1, a warm search
+       with M = 4 takes at least 2 and one with M = 8 at least 8; a warm
+       search that alternates M = 4 and M = 8 takes this many of each, at
+       least 4 with M = 4 and 8 with M = 8), [31:16] peak threshold over the
+       spectrum mean, Q8.8
    * - 0x01C
      - SEARCH_WINDOW
      - RW

@@ -27,6 +27,9 @@ module bgl_freq_search
   // frame, so one frame often shows a noise bin of the warm window as its peak or leaves the line
   // under the threshold. A warm search with M = 8 therefore accumulates at least eight frames.
   localparam logic [5:0] WARM_M8_FRAMES = 6'd8;
+  // A warm search with M = 4 accumulates at least two frames, because in about one frame in a
+  // hundred the fourth-power line of QPSK at Es/N0 8.5 dB reads under a threshold of 2.0.
+  localparam logic [5:0] WARM_M4_FRAMES = 6'd2;
   // An alternating search gives its M = 4 accumulation at least four frames. With one, the fourth
   // power of 8PSK, which holds no line, beat the eighth-power line in about one search in eight.
   localparam logic [5:0] ALTERNATE_M4_FRAMES = 6'd4;
@@ -118,6 +121,7 @@ module bgl_freq_search
   logic   [     31:0]      window_shifted;
   logic   [     31:0]      fourth_window_shifted;
   logic   [      5:0]      frames_config;
+  logic   [      5:0]      warm_frames;
   logic                    frames_widen;
   logic   [      5:0]      frames_start;
   logic   [      5:0]      fourth_frames_start;
@@ -127,9 +131,10 @@ module bgl_freq_search
 
   // start settings
   assign frames_config = (cfg_i.search_frames == '0) ? 6'd1 : cfg_i.search_frames;
-  assign frames_widen = acq_search_warm_i && (m_log2_start == M8_LOG2) &&
-      (frames_config < WARM_M8_FRAMES);
-  assign frames_start = frames_widen ? WARM_M8_FRAMES : frames_config;
+  assign warm_frames = (m_log2_start == M8_LOG2) ? WARM_M8_FRAMES :
+      (m_log2_start == M4_LOG2) ? WARM_M4_FRAMES : 6'd1;
+  assign frames_widen = acq_search_warm_i && (frames_config < warm_frames);
+  assign frames_start = frames_widen ? warm_frames : frames_config;
   assign fourth_frames_start = (frames_config < ALTERNATE_M4_FRAMES) ? ALTERNATE_M4_FRAMES :
       frames_config;
 

@@ -268,6 +268,9 @@ async def search_after_gap(dut):
 
 # ALTERNATING WARM SEARCH
 RESET_WINDOW = 0x00800000  # SEARCH_WINDOW reset value, Rs/128
+# A warm search with M = 4 takes at least two frames. As the first search after reset it waits for
+# a second gain block.
+WARM_M4_CYCLES = 2 * 256 + 16 + 255 + 2 * 256 + 284 + 181 + 100
 
 
 def alternate_cycles(frames, density=1.0):
@@ -356,7 +359,7 @@ async def search_not_alternating(dut):
     error = bin_error(offset, 0.004, 2)
     dut._log.info(f"warm M = 4: found {found}, M = {1 << search.m_log2}, error {error:+.3f} bin, {cycles} cycles")
     assert found and abs(error) <= BIN_ERROR
-    assert cycles < 96 + 256 + 3 * 256 + 255 + 400, f"a one-frame warm search took {cycles} cycles"
+    assert cycles < WARM_M4_CYCLES, f"a warm search with M = 4 configured for one frame took {cycles} cycles"
     found, offset, cycles = await search.run(signal(rng, 3, 14.0, -0.003), 3, warm=True)
     error = bin_error(offset, -0.003, 3)
     dut._log.info(f"warm M = 8: found {found}, M = {1 << search.m_log2}, error {error:+.3f} bin, {cycles} cycles")
@@ -370,3 +373,30 @@ async def search_not_alternating(dut):
                   f"{cycles} cycles")
     assert found and abs(error) <= BIN_ERROR and search.m_log2 == 2
     assert cycles < SEARCH_CYCLES, f"a cold search took {cycles} cycles"
+
+
+@cocotb.test()
+async def search_warm_second_frame(dut):
+    """A warm search with M = 4 configured for one frame accumulates a second one: its first marked
+    frame carries noise alone, its second the QPSK line 1.02 bins from the prediction, and the line
+    is found. A one-frame search tested the noise frame alone and reported no line or a noise bin."""
+    search, rng = await setup(dut, 46, frames=1, warm_window=RESET_WINDOW)
+    offset_rs = 0.004
+    line = signal(rng, 2, 8.5, offset_rs)
+    noise = LEVEL / np.sqrt(2) * (rng.standard_normal(4096) + 1j * rng.standard_normal(4096))
+    result = cocotb.start_soon(search.run(noise, 2, warm=True))
+
+    # switch to the line once the first marked frame has entered the FFT
+    while int(dut.marked_in_q.value) != 1:
+        await RisingEdge(dut.clk_i)
+    switch = search.position + 256
+    while search.position < switch:
+        await RisingEdge(dut.clk_i)
+    search.samples = line
+    search.position = 0
+
+    found, offset, cycles = await result
+    error = bin_error(offset, offset_rs, 2)
+    dut._log.info(f"noise frame, then the line: found {found}, error {error:+.3f} bin, {cycles} cycles")
+    assert found and abs(error) <= BIN_ERROR, f"found {found}, error {error:+.3f} bin"
+    assert cycles < WARM_M4_CYCLES, f"a two-frame warm search took {cycles} cycles"

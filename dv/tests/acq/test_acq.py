@@ -25,7 +25,8 @@ def test_fft(testcase):
 SEARCH_TESTS = ["search_bpsk", "search_qpsk", "search_bpsk_m2", "search_8psk_6db", "search_8psk_15db",
                 "search_sparse", "search_noise", "search_warm", "search_restart", "search_in_range",
                 "search_after_gap", "search_alternate_8psk", "search_alternate_qpsk", "search_alternate_outside",
-                "search_alternate_wide", "search_alternate_sparse", "search_not_alternating"]
+                "search_alternate_wide", "search_alternate_sparse", "search_not_alternating",
+                "search_warm_second_frame"]
 
 
 @pytest.mark.parametrize("testcase", SEARCH_TESTS)
