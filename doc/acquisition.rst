@@ -1164,6 +1164,12 @@ search result by 64 symbols. The loops do not wait for it. The unit test
 ``search_warm_second_frame`` feeds a search configured for one frame a noise
 frame and then the line, and finds the line only with the second frame.
 
+With two frames the traced return read 6.0 times the mean, and path 1 locked
+233.5 symbols after it, warm. ``reacq_div-qpsk_r020_100m_s1`` and
+``reacq_div-qpsk_r005_100m_s1`` (``make reacquisition``, RTL of ``23479ef``)
+then locked both paths within 233.5 symbols at every return, every return
+warm and every first whole burst clean, frame 125 included.
+
 Alternating warm search
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1573,9 +1579,10 @@ Not built and known weaknesses
   (``return_8psk_mod8_line``) takes a 16-frame cold search with M_acq before
   the one with M = 8, so its lock comes about 2,540 symbols after the first
   cold search starts, past the cold budget of 2,048.
-- A one-frame warm search can take a noise bin inside the window
-  (``cold_after_warm_fail_one_frame``). The rules then leave the path
-  settling on it until RETRY runs out (20,000 ticks at reset).
+- A warm search of one or two frames can take a noise bin inside the window
+  (path 1 of ``cold_after_warm_fail_one_frame_staggered``, where the single-path
+  case and path 0 now fail over to the cold search). The rules then leave the
+  path settling on it until RETRY runs out (20,000 ticks at reset).
 
 - The return waits 35 cycles in ``ACQ_BLOCKED`` for the prediction, which is
   9 symbols of the budget at 100 Msym/s.
