@@ -1165,10 +1165,12 @@ search result by 64 symbols. The loops do not wait for it. The unit test
 frame and then the line, and finds the line only with the second frame.
 
 With two frames the traced return read 6.0 times the mean, and path 1 locked
-233.5 symbols after it, warm. ``reacq_div-qpsk_r020_100m_s1`` and
-``reacq_div-qpsk_r005_100m_s1`` (``make reacquisition``, RTL of ``23479ef``)
-then locked both paths within 233.5 symbols at every return, every return
-warm and every first whole burst clean, frame 125 included.
+233.5 symbols after it, warm. ``reacq_div-qpsk_r020_100m_s1``,
+``reacq_div-qpsk_r010_100m_s1`` and ``reacq_div-qpsk_r005_100m_s1`` (``make
+reacquisition``, RTL of ``23479ef``) then locked both paths within 233.5
+symbols at every return, every return warm and every first whole burst clean,
+frame 125 included. The single-path ``reacq-qpsk_r020_100m_s1`` locked within
+210.75 symbols on the same RTL, every return warm and clean.
 
 Alternating warm search
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -83,7 +83,7 @@ figure that was recorded without its commit.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; missed by single-path BPSK at 1 Msym/s (302), diversity BPSK (267.5) and diversity QPSK at 100 Msym/s, where path 1's warm search fails once (736.75 cold); eleven of 54 runs made on this RTL | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; the three diversity QPSK runs at 100 Msym/s (roll-off 0.05, 0.10 and 0.20) within 233.5 symbols, every return warm and every first burst clean, since the warm search with M = 4 takes two frames; missed by single-path BPSK at 1 Msym/s (302) and diversity BPSK (267.5); eleven of 54 runs made on this RTL, and those three and the single-path QPSK run at roll-off 0.20 (within 210.75) again on `23479ef` | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157`, `23479ef` |
 | the other runs of the same table | 256 symbols | made on `6985a02` only, with the figures of `dv/known_failures.txt` where they missed | `make reacquisition` | `6985a02` |
 | first whole burst after each return decoded clean | every burst | missed, 107 of 112 returns | `make reacquisition` | `6985a02` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
@@ -113,7 +113,6 @@ measured on in that file.
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
 | `diversity/top::8psk_r020_100m_s1` | path 1's warm search fails at two returns, and three frames are lost (`6985a02`) |
 | `diversity/top::qpsk_r020_100m_s1_dead` | path 1 locks after 297.75 symbols (an earlier tree) |
-| `diversity/top::qpsk_r005_100m_s1`, `qpsk_r010_100m_s1`, `qpsk_r020_100m_s1` | path 0 now locks within 213.75 symbols, but path 1's warm search fails at the 10 ms return with a prediction 2.4e-6 Rs off, and path 1 locks after 736.75 symbols cold, losing frame 125 at roll-off 0.20 (`09cc157`, not traced) |
 | `diversity/top::bpsk_r020_100m_s1` | path 0 locks after 264 and 267.5 symbols at the 1 s and 2 s returns (`09cc157`, not traced) |
 | `diversity/top::qpsk_r020_1m_s1_stress` | path 1 stores a drift of 10.762 against 12 FCW per tick, out of bound (`6985a02`) |
 | `top::8psk_r020_100m_s1` | the first burst after the 2 s return is erased with a slip (`6985a02`) |
@@ -123,7 +122,7 @@ measured on in that file.
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance, and both locks hold until the warm search fails (passed before the clamped warm seed) |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip |
 | `top::return_8psk_mod8_line` and its diversity case | two 16-frame cold searches, the first with M_acq = 4, cannot meet 2,048 symbols |
-| `top::cold_after_warm_fail_one_frame` and its diversity case | a one-frame warm search takes a noise bin in the window, and the path settles on it until RETRY runs out |
+| `diversity/top::cold_after_warm_fail_one_frame_staggered` | path 1's warm search of two frames takes a noise bin in the window, and the path settles on it until RETRY runs out (the single-path case passes since `23479ef`) |
 
 Other missed targets and open weaknesses:
 
