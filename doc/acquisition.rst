@@ -1162,7 +1162,11 @@ with M = 2 at 6 dB read a median of 21 times the mean in one frame and missed
 in none, so M = 2 keeps the configured count. The second frame delays the
 search result by 64 symbols. The loops do not wait for it. The unit test
 ``search_warm_second_frame`` feeds a search configured for one frame a noise
-frame and then the line, and finds the line only with the second frame.
+frame and then the line, and finds the line only with the second frame. It
+failed on ``acc051f`` (nothing found) and passed on ``23479ef`` (0.11 bin off),
+where the M = 4 search of ``search_not_alternating`` takes two frames too and
+the search and controller tests of ``dv/tests/acq`` all passed, the listed
+``search_8psk_6db`` aside.
 
 With two frames the traced return read 6.0 times the mean, and path 1 locked
 233.5 symbols after it, warm. ``reacq_div-qpsk_r020_100m_s1``,
