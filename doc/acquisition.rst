@@ -1140,10 +1140,12 @@ Warm search with M = 4
 A warm search with M = 4 accumulates at least two frames, also when
 ``search_frames`` holds one. We traced path 1 of ``reacq_div-qpsk_r020_100m_s1``
 at its 10 ms return (``test_reacquisition_trace`` with the search's frames,
-window, peak, mean and ratio added to its signals, RTL of ``acc051f``). The search was started 37
-samples after the path's own blocked tag fell and 2 samples after path 0's, with
-M = 4 and one frame, the window of +-2 bins centred on the prediction (2.4e-6
-Rs from the carrier), and its gain block and frame wholly after the return. The
+window, peak, mean and ratio added to its signals, RTL of ``acc051f``). The
+search was started 37 samples after the path's own blocked tag fell and 2
+samples after path 0's search, since the table blocks both paths at the same
+symbol. It ran with M = 4 and one frame, the window of +-2 bins centred on the
+prediction (2.4e-6 Rs from the carrier), and its gain block and frame wholly
+after the return. The
 line was the peak, at bin 0, but it read only 1.96 times the spectrum mean
 against the threshold of 2.0, so the search failed and a cold search followed.
 Path 0 read 12.3 on the same symbols, and a float analysis of path 1's
@@ -1156,8 +1158,9 @@ We checked the counts on a NumPy sketch of the search, with the channel model,
 a float matched filter and the normalizer and limiter approximated (QPSK at
 8.5 dB, roll-off 0.20, about 1,200 frames per row). One frame left the line
 under 2.0 in 0.6 % of the frames (1.5 % at roll-off 0.05 and 0.5 % at 0.20 in a
-second draw), and two frames in none. A noise bin of the window passed the threshold with the
-line 0.05 Rs away in 51 % of single frames and 37 % of two-frame searches. BPSK
+second draw), and two frames in none. A noise bin of the window passed the
+threshold with the line 0.05 Rs away in 51 % of single frames and 37 % of
+two-frame searches. BPSK
 with M = 2 at 6 dB read a median of 21 times the mean in one frame and missed
 in none, so M = 2 keeps the configured count. The second frame delays the
 search result by 64 symbols. The loops do not wait for it. The unit test
