@@ -37,7 +37,28 @@ SIGNALS = [
     "u_carrier_rec.cordic_magnitude", "u_interpolator.applied_q", "u_ingest.gain_q",
     "u_timing_est.segment_valid_s6", "u_timing_est.segment_re_s6", "u_timing_est.segment_im_s6",
     "u_timing_est.filled_q", "u_timing_est.window_re_q", "u_timing_est.window_im_q",
+    # frequency search
+    "acq_search_warm", "acq_search_m_log2", "acq_search_alternate", "u_acq_ctrl.blocked",
+    "u_acq_ctrl.signal_seen_q", "u_acq_ctrl.predict_pending_q", "u_acq_ctrl.store_acq_predict_done_i",
+    "u_acq_ctrl.store_acq_hit_i", "u_acq_ctrl.store_acq_fcw_i", "u_acq_ctrl.store_acq_orders_i",
+    "u_acq_ctrl.found_fcw_q", "u_acq_ctrl.search_done_q", "u_acq_ctrl.search_found_q",
+    "u_freq_search.state_q", "u_freq_search.frames_q", "u_freq_search.limit_q", "u_freq_search.range_q",
+    "u_freq_search.span_q", "u_freq_search.base_q", "u_freq_search.bank_m_log2_q",
+    "u_freq_search.guard_count_q", "u_freq_search.marked_in_q", "u_freq_search.marked_out_q",
+    "u_freq_search.in_flight_q", "u_freq_search.power_gain_ready", "u_freq_search.frame_in",
+    "u_freq_search.frame_out", "u_freq_search.u_accumulator.peak_q",
+    "u_freq_search.u_accumulator.peak_bin_q", "u_freq_search.u_accumulator.sum_q",
+    "u_freq_search.u_accumulator.count_q", "u_freq_search.u_accumulator.peak_seen_q",
+    "u_freq_search.u_accumulator.u_interp.state_q", "u_freq_search.u_accumulator.u_interp.bank_mean_q",
+    "u_freq_search.u_accumulator.u_interp.ratio_q", "u_freq_search.u_accumulator.u_interp.threshold_q",
+    "u_freq_search.u_accumulator.u_interp.winner_q", "u_freq_search.u_accumulator.u_interp.bank_q",
+    "u_freq_search.u_power.norm_shift_q", "u_freq_search.u_power.level_block_q", "mf_sample",
+    "u_freq_search.power_valid", "u_freq_search.power",
 ]
+
+# the same few signals of every other path of the build
+OTHER_SIGNALS = ["ingest_acq_blocked", "u_acq_ctrl.state_q", "acq_search_start", "search_acq_done", "search_acq_found",
+                 "acq_derot_fcw"]
 
 
 def handle(root, path):
@@ -50,6 +71,9 @@ async def tracer(bench, start_sample, stop_sample, out, path_index=0):
     """One row per cycle in which a traced signal changes, from the end of the gap on."""
     path = bench.path(path_index)
     handles = [(signal, handle(path, signal)) for signal in SIGNALS]
+    for other in range(bench.paths):
+        if other != path_index:
+            handles += [(f"path{other}.{signal}", handle(bench.path(other), signal)) for signal in OTHER_SIGNALS]
     out.write("cycle,sample," + ",".join(signal for signal, _ in handles) + "\n")
     while bench.position < start_sample or bench.hold_at is not None:
         await bench.wait_cycles(1)

@@ -84,7 +84,7 @@ figure that was recorded without its commit.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; with the magnitude timing envelope at roll-off 0.20, single-path BPSK within 213.5 at 1 Msym/s and 215.5 at 100 Msym/s, diversity BPSK at 100 Msym/s within 214.75, and single-path QPSK and 8PSK at 1 Msym/s within 198.75 and 195.75; missed by diversity QPSK at 100 Msym/s, where path 1's warm search fails once (736.75 cold); eleven of 54 runs made on the RTL of `09cc157` and six on that of `4ae2d7f`, whose single-path stress run misses its drift bound (Known issues) | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157`, `4ae2d7f` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | on the RTL before the whole table: the four single-path QPSK runs at 100 Msym/s within 211 symbols, single-path 8PSK at 100 Msym/s within 241.75, the three diversity QPSK runs at 100 Msym/s within 233.5 (two-frame warm search with M = 4), single-path BPSK within 213.5 at 1 Msym/s and 215.5 at 100 Msym/s and diversity BPSK within 214.75 (magnitude timing envelope at roll-off 0.20), every return warm and every first burst clean; the single-path stress run misses its drift bound (Known issues) | `make reacquisition` | `09cc157`, `23479ef`, `4ae2d7f` |
 | the other runs of the same table | 256 symbols | made on `6985a02` only, with the figures of `dv/known_failures.txt` where they missed | `make reacquisition` | `6985a02` |
 | first whole burst after each return decoded clean | every burst | missed, 107 of 112 returns | `make reacquisition` | `6985a02` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
@@ -113,7 +113,6 @@ measured on in that file.
 | `acq_search::search_8psk_6db` | the eighth-power line of 8PSK at 6 dB is below the detection limit (design review R1) |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
 | `diversity/top::qpsk_r020_100m_s1_dead` | path 1 locks after 297.75 symbols (an earlier tree) |
-| `diversity/top::qpsk_r005_100m_s1`, `qpsk_r010_100m_s1`, `qpsk_r020_100m_s1` | path 0 now locks within 213.75 symbols, but path 1's warm search fails at the 10 ms return with a prediction 2.4e-6 Rs off, and path 1 locks after 736.75 symbols cold, losing frame 125 at roll-off 0.20 (`09cc157`, not traced) |
 | `diversity/top::qpsk_r020_1m_s1_stress` | path 1 stores a drift of 10.762 against 12 FCW per tick, out of bound (`6985a02`) |
 | `top::qpsk_r020_1m_s1_stress` | the store holds a drift of 10.718 against 12 FCW per tick before the 1 s gap, out of bound; it held 10.974 and passed before the magnitude timing envelope at roll-off 0.20 (`4ae2d7f`) |
 | `top::8psk_r020_100m_s1` | the first burst after the 2 s return is erased with a slip (`6985a02`) |
