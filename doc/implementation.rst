@@ -133,6 +133,7 @@ Unit                   Cells    Area    Worst   Run         RTL
 ``bgl_freq_search``    93,387   13,061  899     550         ``15898d7``
 ``bgl_regs``           5,288    801     1,078   16          ``15898d7``
 ``bgl_div_select``     42,452   6,278   1,026   50          ``a94a4f0``
+``bgl_report``         5,431    802     1,716   15          ``acc051f``
 ``bgl_acq_ctrl``       3,377    n/a     735.8   n/a         merged after
                                                             ``6985a02``
 ``bgl_offset_store``   23,443   n/a     854.2   n/a         merged after
@@ -382,7 +383,7 @@ Unit                      Cells    Layout size
                                    ``fakeram7_2048x39``
 ``bgl_regs``              5,288    default parameters, with ``bgl_stats``,
                                    ``bgl_irq`` and ``bgl_counter`` inside
-``bgl_report``            n/a      default parameters, not synthesized alone
+``bgl_report``            5,431    default parameters
 ``bgl_derotator``         12,018   default parameters
 ``bgl_demapper``          12,749   default parameters
 ``bgl_timing_est``        14,703   default parameters
@@ -515,6 +516,7 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 ``bgl_timing_est``     ``c4c4e60``                 3              2,229
 ``bgl_offset_store``   ``c4c4e60``                 3              4,033
 ``bgl_freq_power``     ``acc051f``                 2              3,471
+``bgl_report``         ``acc051f``                 1              2,066
 ``bgl_rs_decoder``     ``6985a02``                 4              7,978, killed
                                                                   in detailed
                                                                   routing
@@ -544,6 +546,7 @@ Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC ho
 ``bgl_timing_est``     20,407  2,669   42 %   +456.4    +62.3    +1,312.5  +28.0    20,412  0         0    0
 ``bgl_offset_store``   34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
 ``bgl_freq_power``     22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
+``bgl_report``         5,812   866     42 %   +1,426.9  +17.7    +1,828.3  +22.5    5,851   0         0    0
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
@@ -580,6 +583,11 @@ stale-age divider were added after that synthesis run.
 SDC. Its worst slow-corner setup path runs inside the squarer, from
 ``u_square2.out_o`` into ``u_square4.im_im_q``, and its worst hold path at
 both corners from ``level_done_q`` into ``level_seen_q``.
+
+``bgl_report`` passes with the 50 ps minimum input delay. Its worst
+slow-corner setup path runs from the FIFO's read pointer into
+``report_data_o``, and its worst hold path at both corners from the
+``decode_events_i`` port into ``cw_ok_q``.
 
 ``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
 slow corner and +22.8 ps of removal slack at the fast corner
