@@ -517,6 +517,7 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 ``bgl_offset_store``   ``c4c4e60``                 3              4,033
 ``bgl_freq_power``     ``acc051f``                 2              3,471
 ``bgl_report``         ``acc051f``                 1              2,066
+``bgl_freq_accumulator``  ``acc051f``              2              5,056
 ``bgl_rs_decoder``     ``6985a02``                 4              7,978, killed
                                                                   in detailed
                                                                   routing
@@ -547,6 +548,7 @@ Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC ho
 ``bgl_offset_store``   34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
 ``bgl_freq_power``     22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
 ``bgl_report``         5,812   866     42 %   +1,426.9  +17.7    +1,828.3  +22.5    5,851   0         0    0
+``bgl_freq_accumulator``  32,082  4,606  42 %  +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
@@ -588,6 +590,11 @@ both corners from ``level_done_q`` into ``level_seen_q``.
 slow-corner setup path runs from the FIFO's read pointer into
 ``report_data_o``, and its worst hold path at both corners from the
 ``decode_events_i`` port into ``cw_ok_q``.
+
+``bgl_freq_accumulator`` passes with the 0 ps minimum input delay. Its
+worst setup path at both corners runs from the ``bin_i`` port into the
+squared magnitude (``re_re_q``), and its worst hold path inside the
+interpolator (``u_interp.offset_o``).
 
 ``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
 slow corner and +22.8 ps of removal slack at the fast corner
