@@ -62,3 +62,27 @@ public_flat_rd -module "bgl_carrier_rec" -var "cordic_phase"
 public_flat_rd -module "bgl_carrier_rec" -var "cordic_out_tag"
 public_flat_rd -module "bgl_carrier_rec" -var "cordic_magnitude"
 public_flat_rd -module "bgl_interpolator" -var "applied_q"
+public_flat_rd -module "bgl_offset_store" -var "tick_count_i"
+public_flat_rd -module "bgl_offset_store" -var "acq_store_confirm_i"
+public_flat_rd -module "bgl_offset_store" -var "acq_store_restart_i"
+public_flat_rd -module "bgl_offset_store" -var "acq_store_track_i"
+public_flat_rd -module "bgl_offset_store" -var "acq_store_total_fcw_i"
+public_flat_rd -module "bgl_offset_store" -var "timing_held"
+public_flat_rd -module "bgl_offset_store" -var "crec_held"
+public_flat_rd -module "bgl_offset_store" -var "same_carrier"
+public_flat_rd -module "bgl_offset_store" -var "trust_now"
+public_flat_rd -module "bgl_offset_store" -var "trust_q"
+public_flat_rd -module "bgl_offset_store" -var "confirmed_q"
+public_flat_rd -module "bgl_offset_store" -var "anchored_q"
+public_flat_rd -module "bgl_offset_store" -var "update_write"
+public_flat_rd -module "bgl_offset_store" -var "update_anchor_q"
+public_flat_rd -module "bgl_offset_store" -var "update_killed_q"
+public_flat_rd -module "bgl_offset_store" -var "update_skipped_q"
+public_flat_rd -module "bgl_offset_store" -var "update_stamp_q"
+public_flat_rd -module "bgl_offset_store" -var "update_measured_q"
+public_flat_rd -module "bgl_offset_store" -var "update_fcw_q"
+public_flat_rd -module "bgl_offset_store" -var "update_drift_q"
+public_flat_rd -module "bgl_offset_store" -var "update_predicted_q"
+public_flat_rd -module "bgl_offset_store" -var "update_residual_q"
+public_flat_rd -module "bgl_offset_store" -var "update_new_fcw_q"
+public_flat_rd -module "bgl_offset_store" -var "update_new_drift_q"

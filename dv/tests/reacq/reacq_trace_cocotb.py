@@ -1,11 +1,12 @@
 import os
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import First, ReadOnly, RisingEdge, Timer, ValueChange
 
 from reacq_bench import (ROOT_RESULTS, SEARCH, SEARCH_WARM, STORE_RESET, TARGET_SYMBOLS, Gap, build_stream,
                          entry_text, following_symbols, load_stream, open_run, pass_gap, payload_start)
-from reacq_cases import GAPS_S, LEARN_SYMBOLS, SPARSE_CYCLES, TARGET
+from reacq_cases import GAPS_S, LEARN_SYMBOLS, SPARSE_CYCLES, STRESS_RUNS, TARGET
+from reacq_cocotb import reacquisition
 
 TRACE_SYMBOLS = int(os.environ.get("REACQ_TRACE_SYMBOLS", "700"))
 TRACE_GAP = int(os.environ.get("REACQ_TRACE_GAP", "0"))  # index of the traced gap in GAPS_S
@@ -108,3 +109,68 @@ for _case in TARGET:
             await traced_return(dut, case)
         _test.__name__ = _test.__qualname__ = f"trace_{_case.name}"
         globals()[_test.__name__] = cocotb.test()(_test)
+
+
+# OFFSET STORE TRACE
+# Offset store signals made public by reacq_trace.vlt, read at each trust change, confirm, blockage
+# edge and entry write of one path.
+STORE_EVENT_SIGNALS = [
+    "tick_count_i", "trust_now", "trust_q", "confirmed_q", "anchored_q", "acq_store_confirm_i",
+    "acq_store_restart_i", "acq_store_track_i", "timing_held", "crec_held", "same_carrier", "acq_store_total_fcw_i",
+]
+STORE_UPDATE_SIGNALS = [
+    "update_anchor_q", "update_killed_q", "update_skipped_q", "update_stamp_q", "update_measured_q", "update_fcw_q",
+    "update_drift_q", "update_predicted_q", "update_residual_q", "update_new_fcw_q", "update_new_drift_q",
+]
+
+
+def signed_value(handle):
+    value = handle.value
+    return value.to_signed() if len(value) > 1 else int(value)
+
+
+async def store_events(dut, path_index, out):
+    """One row per trust change, confirm, blockage edge or state change of the path, and one per entry
+    write, with the update's operands."""
+    path = dut._id(f"g_path[{path_index}]", extended=False).u_demod_path
+    store = path.u_offset_store
+    events = [handle(store, name) for name in STORE_EVENT_SIGNALS]
+    updates = [handle(store, name) for name in STORE_UPDATE_SIGNALS]
+    blocked = path.ingest_acq_blocked
+    state = path.u_acq_ctrl.state_q
+    watched = [store.trust_now, store.acq_store_confirm_i, store.update_write, blocked, state]
+    while True:
+        await First(*[ValueChange(signal) for signal in watched])
+        await ReadOnly()
+        write = int(store.update_write.value)
+        kind = "write" if write else "event"
+        row = [str(cocotb.utils.get_sim_time("ns")), str(path_index), kind, str(int(state.value)),
+               str(int(blocked.value))]
+        row += [str(signed_value(h)) for h in events]
+        row += [str(signed_value(h)) for h in updates] if write else [""] * len(updates)
+        out.write(",".join(row) + "\n")
+        # leave the read-only phase before the next edge, so that a change there is seen
+        await Timer(1, "step")
+
+
+async def traced_store(dut, case):
+    """A whole reacquisition case with the offset store of every path traced over the run."""
+    paths = TRACE_PATHS
+    stem = f"store_trace__{paths}__{case.name}"
+    ROOT_RESULTS.mkdir(parents=True, exist_ok=True)
+    with open(ROOT_RESULTS / f"{stem}.csv", "w") as out:
+        out.write("time_ns,path,kind,state,blocked," + ",".join(STORE_EVENT_SIGNALS) + "," +
+                  ",".join(STORE_UPDATE_SIGNALS) + "\n")
+        tasks = [cocotb.start_soon(store_events(dut, path, out)) for path in range(paths)]
+        try:
+            await reacquisition(dut, case)
+        finally:
+            for task in tasks:
+                task.cancel()
+
+
+for _case in STRESS_RUNS:
+    async def _store_test(dut, case=_case):
+        await traced_store(dut, case)
+    _store_test.__name__ = _store_test.__qualname__ = f"trace_store_{_case.name}"
+    globals()[_store_test.__name__] = cocotb.test()(_store_test)

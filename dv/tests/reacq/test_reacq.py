@@ -34,3 +34,16 @@ def test_reacquisition_trace():
     build = "top_reacq_trace" if paths == 1 else "diversity/top_reacq_trace"
     run(build, "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "reacq_trace_cocotb.py",
         f"trace_{name}", parameters={"NUM_PATHS": paths}, extra_args=[str(HERE / "reacq_trace.vlt")])
+
+
+# A whole stress-drift run (REACQ_TRACE_CASE, REACQ_TRACE_PATHS) with every offset store write, trust
+# change, confirm and blockage edge of each path logged, on the trace build.
+@pytest.mark.target
+def test_store_trace():
+    name = os.environ.get("REACQ_TRACE_CASE", "qpsk_r020_1m_s1_stress")
+    paths = int(os.environ.get("REACQ_TRACE_PATHS", "2"))
+    build = "top_reacq_trace" if paths == 1 else "diversity/top_reacq_trace"
+    run(build, "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "reacq_trace_cocotb.py",
+        f"trace_store_{name}", parameters={"NUM_PATHS": paths}, extra_args=[str(HERE / "reacq_trace.vlt")],
+        extra_env={"REACQ_PATHS": str(paths), "REACQ_TRACE_PATHS": str(paths),
+                   "REACQ_BUILD": f"store_trace_{BUILDS[paths]}"})
