@@ -1124,7 +1124,9 @@ takes the measured total frequency, STORE_DRIFT is kept (set to 0 if the
 entry was invalid) and valid is set. Every later write is an alpha-beta step
 with the STORE fields, f_p = fcw + (drift * 2^U) >>> 16, r = f_m - f_p,
 fcw = f_p + (r >>> alpha) and drift = drift + ((r << 16) >>> (beta + U))
-saturated to 32 bits, with arithmetic shifts. The measured total frequency
+saturated to 32 bits, with arithmetic shifts. The first two steps after a
+re-anchor write the frequency only and keep STORE_DRIFT, so they never
+saturate. The measured total frequency
 f_m is the derotator FCW plus the carrier loop integrator in the cycle of the
 tick that ends the interval (an FCW step that has not reached the loop yet is
 not counted). Both kinds of write take PATH_TIMING_RATE of that cycle into

@@ -221,6 +221,33 @@ module bgl_offset_store_sva
   assert property (anchor_check_q |-> entries_q[anchor_entry_q].fcw == anchor_fcw_q &&
                    entries_q[anchor_entry_q].drift == anchor_drift_q);
 
+  // DRIFT HOLD
+  // the two steps after a re-anchor keep the drift
+  logic        [                  1:0] held_steps_q;
+  logic                                hold_check_q;
+  logic        [STORE_INDEX_WIDTH-1:0] hold_entry_q;
+  logic signed [        FCW_WIDTH-1:0] hold_drift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_steps_q <= '0;
+      hold_check_q <= 1'b0;
+      hold_entry_q <= '0;
+      hold_drift_q <= '0;
+    end else begin
+      hold_check_q <= update_write && !update_anchor_q && held_steps_q != '0;
+      hold_entry_q <= update_entry_q;
+      hold_drift_q <= entries_q[update_entry_q].drift;
+      if (update_write && update_anchor_q) begin
+        held_steps_q <= 2'd2;
+      end else if (update_write && held_steps_q != '0) begin
+        held_steps_q <= held_steps_q - 1'b1;
+      end
+    end
+  end
+
+  assert property (hold_check_q |-> entries_q[hold_entry_q].drift == hold_drift_q);
+
   // STAMP
   // The count moves at the end of the tick's cycle, so the count of the
   // update's tick is the one of the cycle after it, whatever ticks follow.

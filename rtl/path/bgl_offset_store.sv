@@ -42,6 +42,8 @@ module bgl_offset_store
   localparam int unsigned TERM_WIDTH = RESIDUAL_WIDTH + DRIFT_FRAC_BITS;
   localparam int unsigned CLAMP_WIDTH = FCW_WIDTH + 2;  // drift term after its clamp
   localparam int unsigned ERROR_WIDTH = 16;  // STORE_ERROR fields
+  localparam int unsigned HOLD_WIDTH = 2;
+  localparam logic [HOLD_WIDTH-1:0] DRIFT_HOLD_STEPS = 2'd2;
   localparam int unsigned INFO_ORDERS_LSB = 1;
   localparam int unsigned INFO_STALE_BIT = 8;
   localparam int unsigned INFO_RATE_LSB = 12;
@@ -192,6 +194,8 @@ module bgl_offset_store
   logic                                 anchored_q;  // written since trust began
   logic                                 anchor_lost;
   logic                                 update_skipped_q;  // an interval fell due in flight
+  logic         [       HOLD_WIDTH-1:0] drift_hold_q;  // steps left that keep the drift
+  logic                                 update_hold_q;
 
   assign update_start = update_due && (update_stage_q == '0);
   assign update_write = update_stage_q[UPDATE_STAGES-1] && !update_killed_q && !update_conflict;
@@ -206,15 +210,27 @@ module bgl_offset_store
 
   // An interval that falls due while an update is in flight is skipped, and the
   // write after it re-anchors, because the entry then misses an interval.
+  //
+  // The two steps after a re-anchor move the frequency and keep the drift. Their
+  // residuals are taken against a frequency that still holds one or two raw
+  // integrator samples, so they carry the sample noise and almost none of the
+  // drift, and a drift moved by them after every return walks off the carrier's.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchored_q       <= 1'b0;
       update_skipped_q <= 1'b0;
+      drift_hold_q     <= '0;
     end else begin
       if (anchor_lost) begin
         anchored_q <= 1'b0;
       end else if (update_write) begin
         anchored_q <= !update_skipped_q && !update_due;
+      end
+
+      if (update_write && update_anchor_q) begin
+        drift_hold_q <= DRIFT_HOLD_STEPS;
+      end else if (update_write && drift_hold_q != '0) begin
+        drift_hold_q <= drift_hold_q - 1'b1;
       end
 
       if (update_start) begin
@@ -274,6 +290,7 @@ module bgl_offset_store
       update_stage_q        <= '0;
       update_killed_q       <= 1'b0;
       update_anchor_q       <= 1'b0;
+      update_hold_q         <= 1'b0;
       update_entry_q        <= '0;
       update_log2_q         <= '0;
       update_alpha_q        <= '0;
@@ -303,6 +320,7 @@ module bgl_offset_store
       // read
       if (update_start) begin
         update_anchor_q   <= !anchored_q || !entries_q[acq_store_carrier_i].valid;
+        update_hold_q     <= drift_hold_q != '0;
         update_entry_q    <= acq_store_carrier_i;
         update_log2_q     <= cfg_i.store_update_log2;
         update_alpha_q    <= cfg_i.store_alpha_shift;
@@ -337,8 +355,8 @@ module bgl_offset_store
 
       // new drift
       if (update_stage_q[3]) begin
-        update_new_drift_q <= drift_sum_sat;
-        update_saturated_q <= update_term_clamped_q || drift_sum_over;
+        update_new_drift_q <= update_hold_q ? update_drift_q : drift_sum_sat;
+        update_saturated_q <= !update_hold_q && (update_term_clamped_q || drift_sum_over);
       end
     end
   end

@@ -21,6 +21,7 @@ INFO_RATE_SHIFT = 12  # timing rate, 20 bits
 RATE_MASK = 0xFFFFF
 ORDER_BITS = {0: 1, 1: 2, 2: 4, 3: 4}  # mod_e to its bit of the order set, the reserved code as 8PSK
 AGE_MAX = TICK_MASK  # stale age when the bound never reaches half the window
+DRIFT_HOLD_STEPS = 2  # alpha-beta steps after a re-anchor that keep the drift
 
 
 def wrap(value, bits=FCW_BITS):
@@ -115,6 +116,7 @@ class OffsetStore:
         self.ticks_tracked = 0
         self.carrier = 0
         self.anchored = False  # a write since trust began; the next one is an alpha-beta step
+        self.drift_hold = 0  # steps left that keep the drift
         self.saturations = 0
         self.confirmed = False  # confirm since the last withdrawal
         self.inputs = dict(track=False, timing_gear=False, timing_lock=False, crec_gear=False, crec_lock=False,
@@ -252,6 +254,8 @@ class OffsetStore:
             drift = entry.drift if entry.valid else 0
             return replace(entry, valid=True, fcw=wrap(measured), drift=drift, orders=orders, rate=rate), False
         _, fcw, drift, saturated = self.tracker_terms(entry, wrap(measured))
+        if self.drift_hold:
+            drift, saturated = entry.drift, False
         return replace(entry, fcw=fcw, drift=drift, orders=orders, rate=rate), saturated
 
     def track_update(self, index, measured, now, rate=0, order=0):
@@ -259,8 +263,10 @@ class OffsetStore:
         alpha-beta step. measured, rate and order are those of the tick that ended the interval, and
         now is the tick count after that tick, however many ticks come before the write lands.
         Returns True when the drift saturated."""
+        anchor = self.is_anchor(index)
         entry, saturated = self.write_terms(index, measured, rate, order)
         self.entries[index] = replace(entry, stamp=now & TICK_MASK, stale=False)
+        self.drift_hold = DRIFT_HOLD_STEPS if anchor else max(self.drift_hold - 1, 0)
         self.anchored = self.track
         self.saturations += int(saturated)
         return saturated

@@ -399,6 +399,7 @@ def copy_model(bench, base):
     model = sm.OffsetStore(bench.model.config, bench.model.rounding)
     model.entries = [replace(entry) for entry in base]
     model.carrier, model.anchored = bench.model.carrier, bench.model.anchored
+    model.drift_hold = bench.model.drift_hold
     model.confirmed, model.track, model.inputs = bench.model.confirmed, bench.model.track, dict(bench.model.inputs)
     return model
 
@@ -503,8 +504,9 @@ async def store_register_meets_confirm(dut):
 
 @cocotb.test()
 async def store_register_meets_update(dut):
-    """An alpha-beta step (U = 0, one per tick, after the re-anchor) and a register write of FCW (two
-    bytes strobed) swept over the cycles around the tick, on the same entry and on another one. An
+    """An alpha-beta step (U = 0, one per tick, after the re-anchor and the steps that keep the drift)
+    and a register write of FCW (two bytes strobed) swept over the cycles around the tick, on the
+    same entry and on another one. An
     update computed from the entry before the write must never land after it: a write while the
     update is in flight drops the update (acquisition specification, five pipeline stages), and a
     write of the learned entry before the tick makes the update a re-anchor."""
@@ -521,6 +523,10 @@ async def store_register_meets_update(dut):
             await bench.set_inputs(track=True)
             if await bench.tick() != "anchor":
                 bench.error("the first write after trust is not a re-anchor")
+            # the swept step is the first that moves the drift, so that its write is seen
+            for _ in range(sm.DRIFT_HOLD_STEPS):
+                if await bench.tick() != "step":
+                    bench.error("no alpha-beta step that keeps the drift")
             await bench.set_inputs(total=measured)
             base = bench.model.snapshot()
             # The count moves the cycle after the tick. A register write takes the count of its own
@@ -844,6 +850,53 @@ async def store_gap_reanchor(dut):
 
 
 @cocotb.test()
+async def store_drift_hold(dut):
+    """The two alpha-beta steps after a re-anchor keep the drift, and the third moves it. The stress
+    drift of 12 FCW per tick is learned, then each of three short stretches of trust (as between
+    returns) gets an anchor sample 40,000 FCW above the line and two step samples 40,000 FCW below it,
+    the integrator noise of about 1.4 sigma at QPSK 8.5 dB. Steps that took those residuals into the
+    drift would move it by about 0.6 FCW per tick per stretch."""
+    bench = await open_bench(dut, **NEVER_STALE)
+    drift, carrier, noise = 12.0, 3, 40_000
+    start = 0x0300_0000
+    learned = round(drift * 2**16)
+    await bench.preload(carrier, start, learned, orders=SET_QPSK)
+
+    def truth(tick):
+        return round(start + drift * tick)
+
+    for stretch in range(3):
+        await trusted(bench, carrier, truth(bench.now) + noise)
+        kinds = []
+        while len(kinds) < 1 + sm.DRIFT_HOLD_STEPS:
+            kind = await bench.tick(hold=2)
+            await bench.set_inputs(total=truth(bench.now) + (noise if not kinds and not kind else -noise))
+            if kind:
+                kinds.append(kind)
+        held = signed(await bench.read_word(carrier, sm.WORD_DRIFT))
+        if kinds != ["anchor"] + ["step"] * sm.DRIFT_HOLD_STEPS:
+            bench.error(f"stretch {stretch}: writes {kinds}, expected a re-anchor and two steps")
+        if held != learned:
+            bench.error(f"stretch {stretch}: drift {held / 2**16:.3f} FCW per tick after the re-anchor and two "
+                        f"steps, learned {learned / 2**16:.3f}")
+        await bench.set_inputs(track=False)
+        await bench.tick(step=100_000)
+
+    await trusted(bench, carrier, truth(bench.now))
+    kinds = []
+    while len(kinds) < 2 + sm.DRIFT_HOLD_STEPS:
+        kind = await bench.tick(hold=2)
+        await bench.set_inputs(total=truth(bench.now) + (noise if len(kinds) == 1 + sm.DRIFT_HOLD_STEPS else 0))
+        if kind:
+            kinds.append(kind)
+    moved = signed(await bench.read_word(carrier, sm.WORD_DRIFT))
+    if moved == learned:
+        bench.error("the third step after a re-anchor kept the drift")
+    await bench.check_all("after the held steps")
+    bench.finish()
+
+
+@cocotb.test()
 async def store_anchor_after_register_write(dut):
     """A register write of the learned entry while trusted makes the next write a re-anchor that keeps
     the written drift; a write of another entry does not."""
@@ -874,6 +927,9 @@ async def store_drift_saturation(dut):
         await trusted(bench, 1, 0)
         if await bench.tick() != "anchor":
             bench.error(f"{label}: no re-anchor")
+        for _ in range(sm.DRIFT_HOLD_STEPS):
+            if await bench.tick() != "step":
+                bench.error(f"{label}: no alpha-beta step that keeps the drift")
         await bench.set_inputs(total=jump)
         before = bench.model.saturations
         if await bench.tick() != "step":

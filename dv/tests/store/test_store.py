@@ -33,6 +33,7 @@ TESTS = [
     "store_trust_interval",
     "store_trust_withdrawal",
     "store_gap_reanchor",
+    "store_drift_hold",
     "store_anchor_after_register_write",
     "store_drift_saturation",
     "store_dense_ticks",
