@@ -619,6 +619,9 @@ next write a re-anchor. A withdrawal one cycle later leaves the write to land.
   - fcw <= f_p + (r >>> alpha)
   - drift <= drift + ((r << 16) >>> (beta + U)), saturated to 32 bits
 
+- The first two steps after a re-anchor write fcw as above and keep the
+  drift (``drift_hold_q``), so they never saturate (see Drift across
+  returns).
 - Both kinds write rate = the tracked timing rate at the tick and stamp = the
   count of the tick, add the modulation of the last confirm to the order set
   (``mod_set_t``), and clear stale.
@@ -719,11 +722,59 @@ not run.
 
 The learning time constant is the slow pole of the filter,
 1 / (1 - 0.984) intervals, so the drift is learned within about 0.2 s of
-trusted tracking. These figures are computed. The stress run of ``make
-reacquisition`` at these settings (``reacq-qpsk_r020_1m_s1_stress``, one run)
-stored 11.83 FCW per tick before its gaps against the channel's 12 (README,
-Measured results). That is one sample of the drift error and no measure of
-its spread.
+trusted tracking. These figures are computed.
+
+Drift across returns
+~~~~~~~~~~~~~~~~~~~~
+
+Every return re-anchors fcw to one raw sample of the integrator, and at
+1 Msym/s the traffic between two returns often holds only a re-anchor and
+two steps. The residual of the first step is the difference of two raw
+samples (sqrt(2) sigma) and that of the second is taken against their mean
+(sqrt(1.5) sigma), while a drift error of 1 FCW per tick adds only 1,024 FCW
+to either. The drift gain then moves the drift by about 0.3 FCW per tick per
+step of pure noise, and the filter has no later steps to average it out
+before the next re-anchor, so the drift walks from return to return. The two
+steps after a re-anchor therefore keep the drift. From the third step on the
+frequency estimate is within 12 % of its steady-state variance.
+
+We found this in the diversity stress run (``reacq_div-qpsk_r020_1m_s1_stress``
+on acc051f), where path 1 stored 10.88 FCW per tick before the 2 s gap
+against the channel's 12 (bound 1.05). A trace of every store write
+(``test_store_trace``) showed each sample taken in trust with both loops
+settled, 27,000 to 29,000 FCW of integrator noise per sample on the two
+paths, and measured frequencies that follow the channel (a fit over the 237
+writes before the first gap gives 11.99 FCW per tick on path 1 and 12.03 on
+path 0). Path 1 had learned 11.39 before the first gap, and the first step
+after the 1 s return alone, with a residual of -77,500 FCW, moved it by -0.59
+FCW per tick. With the hold (RTL of 7f59073) the same run kept 11.71 on path
+0 and 11.39 on path 1 through every gap, path 1's prediction at the 2 s
+return was 1.16e-3 Rs off instead of 2.10e-3, and every return locked within
+199.75 symbols. About 0.29 FCW per tick of path 1's remaining error is what
+the 237 writes leave of the learning from zero drift, and the rest is noise.
+The store bench checks the rule (``store_drift_hold``).
+
+The hold does not bound the walk. A stretch of three to about 60 writes
+between returns still ends with drift steps that the filter has not
+averaged. On an uncommitted NumPy model of the filter (28,000 FCW of noise
+per sample, 237 steps of learning from zero drift, then ten stretches,
+20,000 trials per row) the share of paths whose drift left the stress bound
+before some gap was:
+
+============================  ==============  ===========
+steps per stretch             without hold    with hold
+============================  ==============  ===========
+2                             64 %            0.07 %
+3                             70 %            32 %
+4                             71 %            43 %
+8                             67 %            43 %
+16                            48 %            24 %
+64                            1.1 %           0.4 %
+============================  ==============  ===========
+
+A drift step from the residual over the gap itself, with a gain set by the
+gap's age, would pull the drift back at every long return, and it is not
+built.
 
 Register access and conflicts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -83,7 +83,7 @@ figure that was recorded without its commit.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; missed by single-path BPSK at 1 Msym/s (302), diversity BPSK (267.5) and diversity QPSK at 100 Msym/s, where path 1's warm search fails once (736.75 cold); eleven of 54 runs made on this RTL | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | the four single-path QPSK runs at 100 Msym/s within 211 symbols at every return, single-path 8PSK at 100 Msym/s within 241.75 and at 1 Msym/s (seed 2) within 196.75, every return warm and every first burst clean; missed by single-path BPSK at 1 Msym/s (302), diversity BPSK (267.5) and diversity QPSK at 100 Msym/s, where path 1's warm search fails once (736.75 cold); eleven of 54 runs made on this RTL; on `7f59073` the stress-drift runs of both builds within 199.75 with the stored drift in bound, and the single-path dead-input runs within 225.75 | `make reacquisition` | `958eb5b`, `56b303d`, `09cc157`, `7f59073` |
 | the other runs of the same table | 256 symbols | made on `6985a02` only, with the figures of `dv/known_failures.txt` where they missed | `make reacquisition` | `6985a02` |
 | first whole burst after each return decoded clean | every burst | missed, 107 of 112 returns | `make reacquisition` | `6985a02` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
@@ -112,10 +112,9 @@ measured on in that file.
 | `acq_search::search_8psk_6db` | the eighth-power line of 8PSK at 6 dB is below the detection limit (design review R1) |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
 | `diversity/top::8psk_r020_100m_s1` | path 1's warm search fails at two returns, and three frames are lost (`6985a02`) |
-| `diversity/top::qpsk_r020_100m_s1_dead` | path 1 locks after 297.75 symbols (an earlier tree) |
+| `diversity/top::qpsk_r020_100m_s1_dead` | path 1's warm search fails at the 10 ms return, as in the noise-blockage run of the same seed, and path 1 locks after 736.75 symbols cold (`7f59073`, not traced) |
 | `diversity/top::qpsk_r005_100m_s1`, `qpsk_r010_100m_s1`, `qpsk_r020_100m_s1` | path 0 now locks within 213.75 symbols, but path 1's warm search fails at the 10 ms return with a prediction 2.4e-6 Rs off, and path 1 locks after 736.75 symbols cold, losing frame 125 at roll-off 0.20 (`09cc157`, not traced) |
 | `diversity/top::bpsk_r020_100m_s1` | path 0 locks after 264 and 267.5 symbols at the 1 s and 2 s returns (`09cc157`, not traced) |
-| `diversity/top::qpsk_r020_1m_s1_stress` | path 1 stores a drift of 10.762 against 12 FCW per tick, out of bound (`6985a02`) |
 | `top::8psk_r020_100m_s1` | the first burst after the 2 s return is erased with a slip (`6985a02`) |
 | `top::bpsk_r020_1m_s1` | the 1 s return locks after 302 symbols (`09cc157`, not traced) |
 | `top::qpsk_r020_1m_s2`, `qpsk_r035_1m_s2`, `8psk_r020_1m_s2` | first bursts after a return lost, and one lock after 255.5 symbols (an earlier tree) |
@@ -133,7 +132,7 @@ Other missed targets and open weaknesses:
 | carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still slipping or is held off the line, and it cannot reject the wrong eighth-power line |
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
-| offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`) |
+| offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns) |
 | lock detector over a payload of unknown order | a carrier loss there shows only at the miss limit |
 | unverified verdicts | a slip of exactly 2 pi/M that the loop does not follow is seen by neither the Es/N0 nor the phase-walk rule, and past p/2 such errors a wrong codeword leaves unflagged |
 | running Es/N0 estimate | it is decision-directed and reads high at low Es/N0 |
