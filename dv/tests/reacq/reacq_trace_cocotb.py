@@ -1,7 +1,7 @@
 import os
 
 import cocotb
-from cocotb.triggers import First, ReadOnly, RisingEdge, Timer, ValueChange
+from cocotb.triggers import Event, First, ReadOnly, RisingEdge, Timer, ValueChange
 
 from reacq_bench import (ROOT_RESULTS, SEARCH, SEARCH_WARM, STORE_RESET, TARGET_SYMBOLS, Gap, build_stream,
                          entry_text, following_symbols, load_stream, open_run, pass_gap, payload_start)
@@ -129,9 +129,9 @@ def signed_value(handle):
     return value.to_signed() if len(value) > 1 else int(value)
 
 
-async def store_events(dut, path_index, out):
+async def store_events(dut, path_index, out, stop):
     """One row per trust change, confirm, blockage edge or state change of the path, and one per entry
-    write, with the update's operands."""
+    write, with the update's operands, until stop is set."""
     path = dut._id(f"g_path[{path_index}]", extended=False).u_demod_path
     store = path.u_offset_store
     events = [handle(store, name) for name in STORE_EVENT_SIGNALS]
@@ -140,7 +140,9 @@ async def store_events(dut, path_index, out):
     state = path.u_acq_ctrl.state_q
     watched = [store.trust_now, store.acq_store_confirm_i, store.update_write, blocked, state]
     while True:
-        await First(*[ValueChange(signal) for signal in watched])
+        await First(stop.wait(), *[ValueChange(signal) for signal in watched])
+        if stop.is_set():
+            return
         await ReadOnly()
         write = int(store.update_write.value)
         kind = "write" if write else "event"
@@ -161,12 +163,16 @@ async def traced_store(dut, case):
     with open(ROOT_RESULTS / f"{stem}.csv", "w") as out:
         out.write("time_ns,path,kind,state,blocked," + ",".join(STORE_EVENT_SIGNALS) + "," +
                   ",".join(STORE_UPDATE_SIGNALS) + "\n")
-        tasks = [cocotb.start_soon(store_events(dut, path, out)) for path in range(paths)]
+        # The monitors end on an event, because cancelling them at the end of the run failed the
+        # test ("Task was cancelled, but continued running").
+        stop = Event()
+        tasks = [cocotb.start_soon(store_events(dut, path, out, stop)) for path in range(paths)]
         try:
             await reacquisition(dut, case)
         finally:
+            stop.set()
             for task in tasks:
-                task.cancel()
+                await task
 
 
 for _case in STRESS_RUNS:
