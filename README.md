@@ -112,9 +112,7 @@ measured on in that file.
 |---|---|
 | `acq_search::search_8psk_6db` | the eighth-power line of 8PSK at 6 dB is below the detection limit (design review R1) |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
-| `diversity/top::qpsk_r020_100m_s1_dead` | path 1 locks after 297.75 symbols (an earlier tree) |
-| `diversity/top::qpsk_r020_1m_s1_stress` | path 1 stores a drift of 10.762 against 12 FCW per tick, out of bound (`6985a02`) |
-| `top::qpsk_r020_1m_s1_stress` | the store holds a drift of 10.718 against 12 FCW per tick before the 1 s gap, out of bound; it held 10.974 and passed before the magnitude timing envelope at roll-off 0.20 (`4ae2d7f`) |
+| `diversity/top::qpsk_r020_100m_s1_dead` | path 1's warm search fails at the 10 ms return, as in the noise-blockage run of the same seed, and path 1 locks after 736.75 symbols cold (`7f59073`, not traced) |
 | `top::8psk_r020_100m_s1` | the first burst after the 2 s return is erased with a slip (`6985a02`) |
 | `top::qpsk_r020_1m_s2`, `qpsk_r035_1m_s2`, `8psk_r020_1m_s2` | first bursts after a return lost, and one lock after 255.5 symbols (an earlier tree) |
 | `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols) |
@@ -132,7 +130,7 @@ Other missed targets and open weaknesses:
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
 | cold order after an 8PSK header | a QPSK or BPSK return after an 8PSK header and a failed warm search takes a 16-frame search with M = 8 first and misses the cold budget of 2,048 symbols (not tested) |
 | warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is left to the retry window |
-| offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`) |
+| offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns) |
 | lock detector over a payload of unknown order | a carrier loss there shows only at the miss limit |
 | unverified verdicts | a slip of exactly 2 pi/M that the loop does not follow is seen by neither the Es/N0 nor the phase-walk rule, and past p/2 such errors a wrong codeword leaves unflagged |
 | running Es/N0 estimate | it is decision-directed and reads high at low Es/N0 |
