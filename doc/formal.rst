@@ -66,9 +66,10 @@ Results
 -------
 
 The times were measured with ``make formal``, two proofs at a time, on a
-loaded eight-core machine, so the wall times are long. The whole run took
-4.1 CPU-minutes (249 s) and 4.2 minutes of wall time. In the ``make ci`` run
-on ``a4d0fa1`` all ten proofs passed, and the formal stage took 3.2
+loaded eight-core machine, so the wall times are long. They were recorded in
+commit ``edc44ba``, whose RTL and harnesses are those of its parent. The whole
+run took 4.1 CPU-minutes (249 s) and 4.2 minutes of wall time. In the ``make
+ci`` run on ``a4d0fa1`` all ten proofs passed, and the formal stage took 3.2
 CPU-minutes beside the other stages.
 
 .. list-table::
@@ -176,8 +177,8 @@ pulses, because the verdict limit needs 104 of them.
   is GAP (P + 2) + 4 with GAP = 1 and P = 3. In ``div_select_events`` this
   check can only fail past the depth, so it holds there vacuously.
 
-``bgl_div_select_sva`` already checked the grammar, the key order and that
-every byte is the chosen copy. It now also checks the end bound while both
+``bgl_div_select_sva`` checks the grammar, the key order and that every byte
+is the chosen copy in every simulation. It checks the end bound while both
 paths send at least every second cycle, as GAP (P + 2) + 4 with GAP = 2.
 
 Deinterleaver
@@ -241,12 +242,12 @@ Not proved
 ----------
 
 - Every bounded proof holds only up to its depth. We checked that each one
-  reaches its point by weakening a copy of its harness until it failed: the
-  deinterleaver proof follows a byte of the second frame, after the code
-  change, out of the unit by step 20; the RS order proof sees a codeword
-  that waited behind another leave by step 28; the RS latency bound is met
-  with no cycle to spare by step 26; and the selector proof sends a chosen
-  byte of the second burst by step 12.
+  reaches its point by weakening a copy of its harness until it failed
+  (recorded in commit ``fa25f13``). The deinterleaver proof follows a byte of the second frame, after the code
+  change, out of the unit by step 20. The RS order proof sees a codeword that
+  waited behind another leave by step 28. The RS latency bound is met with no
+  cycle to spare by step 26. The selector proof sends a chosen byte of the
+  second burst by step 12.
 - Deinterleaver: pauses in the token stream (a task with pauses did not reach
   the first output within ten CPU-minutes), aborted bursts, a missing burst
   0, frame identity for late or repeated bursts, the backstop (symbol pulses
