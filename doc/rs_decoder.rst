@@ -136,9 +136,10 @@ one XOR and the update select, with the discrepancy fanned out to about 50
 multipliers) and the chain of take signals from the Chien stage back to the
 input stall, which is a few AND-OR levels per stage. GF multipliers are an AND
 array, a 15-bit carry-less XOR tree and a fixed reduction. In the unit runs
-of ``make synth`` the worst path is neither of these but the errata result
-register into the subtract and add of the data ring's free-word count, with
-more than 1,200 ps of slack before layout (implementation notes, Results).
+of ``make synth`` on ``15898d7`` the worst path is neither of these but the
+errata result register into the subtract and add of the data ring's free-word
+count, with more than 1,200 ps of slack before layout (implementation notes,
+Results).
 The decoder has not been laid out.
 
 Buffers
@@ -166,6 +167,9 @@ RS(33,1)       51 codewords (5 words)  5                          25 data, 10 er
 RS(3,1)        256 codewords (1 word)  8                          8 data, 4 error
 =============  ======================  =========================  ======================
 
+The peaks were measured by ``throughput_33_32``, ``throughput_255`` and
+``throughput_short`` (``make test``) and recorded in commit ``da36391``.
+
 Under backpressure the stages fill up one codeword each, the status FIFO fills,
 and the input stage stops at the next first byte when the data ring is full.
 No word is written before it is given back. The checker keeps its own
@@ -176,8 +180,8 @@ Failure detection
 
 A codeword is flagged failed when any of these holds:
 
-- f > p, or 2L + f > p, where L is the Berlekamp-Massey register length;
-- the number of roots of Psi among the n transmitted positions differs from
+- f > p, or 2L + f > p, where L is the Berlekamp-Massey register length.
+- The number of roots of Psi among the n transmitted positions differs from
   L + f.
 
 A failed codeword leaves as received, with corrected = 0.
@@ -243,6 +247,8 @@ the latency is
    16 + n + p + min(f, p) + min(L, p/2) cycles.
 
 At full rate a codeword also waits for the one ahead of it in the Chien stage.
+The full-rate column was measured by the three throughput tests (``make
+test``) and recorded in commit ``da36391``.
 
 ===========  ===================  ==================  ==============================
 Code         Idle, e = f = 0      Idle, worst case    Full-rate stream (measured)
@@ -262,15 +268,17 @@ initial state and on fixed seeds. Codewords are encoded with reedsolo
 field are checked against galois (GF(2^8) with 0x11D, ReedSolomon with c = 0)
 at the start of the random test. Every codeword is checked as follows:
 
-- k bytes, TLAST on the last, TUSER the same on every byte, erasure count and
-  frame_first as sent, status pulse in agreement;
-- if 2e + f <= p, the output is the sent data and the codeword did not fail;
-- if it did not fail, the re-encoded output is a codeword that differs from
+- It has k bytes, TLAST on the last and the same TUSER on every byte, with
+  the erasure count and frame_first as sent and the status pulse in
+  agreement.
+- If 2e + f <= p, the output is the sent data and the codeword did not fail.
+- If it did not fail, the re-encoded output is a codeword that differs from
   the received word in exactly ``corrected`` bytes and lies within
-  2e + f <= p of it;
-- if it failed, the data is the received data and corrected is 0;
-- the result agrees with the bounded-distance decode of the transaction model
-  (reedsolo): failed exactly when that decode fails, else the same data.
+  2e + f <= p of it.
+- If it failed, the data is the received data and corrected is 0.
+- The result agrees with the bounded-distance decode of the transaction model
+  (reedsolo). It fails exactly when that decode fails, and otherwise carries
+  the same data.
 
 ==================  ==========================================================
 Test                What it covers
@@ -290,12 +298,13 @@ reset_mid_traffic   reset under traffic, a beat offered in the first cycle
                     after reset, then a fresh stream
 ==================  ==========================================================
 
-Measured input rate is 1.000 byte per cycle in all three throughput tests.
+The measured input rate is 1.000 byte per cycle in all three throughput
+tests (recorded in commit ``da36391``).
 
 The checker ``bgl_rs_decoder_sva`` asserts the port handshakes, the input
 framing, a steady TUSER within a codeword, that every stage result is held
 until taken, that neither FIFO is pushed when full, and ownership of both
-rings: an allocation only covers free words, every write and read hits an
+rings. An allocation only covers free words, every write and read hits an
 owned word, and a release gives back owned words in order.
 
 The decoder is synthesized and timed with the other units (see Implementation),
