@@ -12,14 +12,17 @@ whatever the codes of the frames around it.
 The input never stalls. The output is a valid/ready stream of one byte per
 cycle, and backpressure on it costs no throughput once it is released.
 
-The unit is ``bgl_deinterleaver`` with four submodules:
+The unit is ``bgl_deinterleaver`` with four submodules.
 
-- ``bgl_deinterleaver_write``: token pipeline, frame identity, burst
-  bookkeeping and the backstop;
-- ``bgl_deinterleaver_pack``: packs bytes into RAM words;
-- ``bgl_deinterleaver_bank``: one bank of four macros and its port mux;
-- ``bgl_deinterleaver_read``: the read walk, the RAM read stages and the skid
-  buffer.
+==============================  ==================================================
+Submodule                       Contents
+==============================  ==================================================
+``bgl_deinterleaver_write``     token pipeline, frame identity, burst bookkeeping
+                                and the backstop
+``bgl_deinterleaver_pack``      packing of bytes into RAM words
+``bgl_deinterleaver_bank``      one bank of four macros and its port mux
+``bgl_deinterleaver_read``      read walk, RAM read stages and skid buffer
+==============================  ==================================================
 
 Ports
 -----
@@ -142,13 +145,13 @@ index alone. It remembers the counter of the last frame, its highest burst
 index and whether that frame is still open. A frame counter 1 to 15 behind the
 last one belongs to a closed frame. A burst start is handled as follows:
 
-- a start of a closed frame (the last frame after it closed, or a counter 1 to
-  15 behind it) is dropped and counted on ``burst_dropped_o``;
-- a start of the open frame whose index is not above the last index closes the
-  frame, and the burst is dropped and counted;
-- a start of the open frame with a higher index is the next burst of that
-  frame;
-- any other start closes the open frame and opens a new one with the
+- A start of a closed frame (the last frame after it closed, or a counter 1
+  to 15 behind it) is dropped and counted on ``burst_dropped_o``.
+- A start of the open frame whose index is not above the last index closes
+  the frame, and the burst is dropped and counted.
+- A start of the open frame with a higher index is the next burst of that
+  frame.
+- Any other start closes the open frame and opens a new one with the
   parameters of its own header, whatever its burst index.
 
 A missing-burst token of the open frame counts as the verdict of that burst
@@ -166,9 +169,8 @@ a burst before any token of a later burst. It decides the verdict at the
 expected position of the next unique word, blocked or not. Only when that
 unique word is missed unblocked does the verdict come from the next unique
 word found, and the missing-burst tokens of the words missed meanwhile follow
-it. The normal
-stream therefore never loses a verdict, and a frame never closes on a later
-frame's token while one of its verdicts is outstanding.
+it. The normal stream therefore never loses a verdict, and a frame never
+closes on a later frame's token while one of its verdicts is outstanding.
 
 Readable rule
 ~~~~~~~~~~~~~
@@ -178,8 +180,9 @@ bursts has a verdict (clean, unverified, slipped, missing or abort). The end
 token of a burst is not a verdict. A slip in the last burst of a frame is only
 known at the next unique word, so the frame waits for it and the slipped burst
 leaves as erasures instead of errors. This holds at D = 1 and for a blocked
-next unique word too, whose verdict comes at its expected position. A frame with all its verdicts is closed, so a
-later start of the same frame is dropped.
+next unique word too, whose verdict comes at its expected position. A frame
+with all its verdicts is closed, so a later start of the same frame is
+dropped.
 
 Backstop
 ~~~~~~~~
@@ -238,8 +241,8 @@ counted once it has closed. A frame that missed a bank never takes one later,
 even when a bank frees in mid-frame.
 
 A bank is released when its last read is issued, and at most seven bytes of
-its frame are then still in the read pipeline. For verification, a burst start that
-needs a bank finds the other bank free if the last byte of the frame held there
+its frame are then still in the read pipeline. For verification, a burst
+start that needs a bank finds the other bank free if the last byte of the frame held there
 left before the start token was presented, and busy if more than 16 bytes of
 that frame were still to leave. In between either can happen, and the overflow
 pulse says which.
@@ -328,8 +331,8 @@ The bench in ``dv/tests/dil`` has a transaction model written from the rules
 above, a stream generator and a scoreboard. The model answers "either" for a
 bank race inside the window given under Overflow, and the bench then reads the
 outcome from the overflow pulse. The random streams give every fifth clean
-burst (by frame counter plus burst index) an unverified verdict instead. The driver holds tokens back from the 8-cycle
-window around a backstop instant, so the model never has to guess it. The
+burst (by frame counter plus burst index) an unverified verdict instead. The
+driver holds tokens back from the 8-cycle window around a backstop instant, so the model never has to guess it. The
 scoreboard checks every beat against the model, fails a beat of a frame the
 model does not yet hold readable, and checks each event pulse against the
 token that caused it.
@@ -353,11 +356,12 @@ token that caused it.
        a frame opened by a missing burst with the old code
    * - ``last_burst_verdict``
      - 1
-     - D = 16, n = 255, m = 8: no byte leaves in the 25,600 cycles before the
-       slip of burst 15 is reported, then burst 15 leaves erased
+     - with D = 16, n = 255 and m = 8, no byte leaves in the 25,600 cycles
+       before the slip of burst 15 is reported, and then burst 15 leaves
+       erased
    * - ``code_change_first_burst_lost``
      - 1
-     - burst 15 of one frame and burst 0 of the next lost at a change of n; the
+     - burst 15 of one frame and burst 0 of the next lost at a change of n, and the
        second frame is readable on its last verdict and costs at most ⌈n/D⌉
        erasures per codeword
    * - ``code_change_while_draining``
@@ -378,12 +382,12 @@ token that caused it.
      - the same at 100 Msym/s
    * - ``backstop_burst_without_verdict``
      - 10
-     - burst 0 ends and its verdict never comes; the backstop closes the frame
-       and the burst is read as erased
+     - burst 0 ends and its verdict never comes, so the backstop closes the
+       frame and the burst is read as erased
    * - ``next_frame_closes_unchecked_burst``
      - 1
-     - burst 1 ends and the next frame starts before its verdict; burst 1 is
-       read as erased, burst 0 with its verdict as received
+     - burst 1 ends and the next frame starts before its verdict, so burst 1
+       is read as erased and burst 0 with its verdict as received
    * - ``verdict_after_backstop_ignored``
      - 100
      - a clean verdict after the backstop has closed the frame leaves the
@@ -451,10 +455,8 @@ Limits and what is not covered
   closes the frame.
 - A frame that got no bank stays dropped even if a bank frees before its end.
 - The bench checks the rules at the unit ports only. The unit meets 400 MHz
-  on ASAP7 in the unit runs of ``make synth`` and in its layout by
-  ``make pnr`` (implementation notes, Results and Layout results). The
-  longest decision path we expected is the identity compare, the verdict
-  update and the all-verdicts check in the third write stage. The worst path
-  of the first unit run goes instead from the frame depth and close decision
-  into the frame parameters written into the bank, and the worst path of the
-  layout from a bank state flop to a macro's chip enable.
+  on ASAP7 in its unit run of ``make synth`` on ``15898d7`` and in its layout
+  by ``make pnr`` on ``b8496c1`` (implementation notes, Results and Layout
+  results). The worst path of the synthesis run goes from the frame depth and
+  close decision into the frame parameters written into the bank, and the
+  worst path of the layout from a bank state flop to a macro's chip enable.
