@@ -12,10 +12,11 @@ Ingest
 ------
 
 Ingest is ``bgl_ingest`` with the blockage detector in
-``bgl_ingest_blockage``: window energy, reference, thresholds, the blocked
-decision, and the window RAM and confirmation RAM that also delay the raw
-samples for the sample path. The tag alignment, the DC loop, the AGC and the outputs stay in
-``bgl_ingest``, which passes the running DC estimate to the detector.
+``bgl_ingest_blockage``. The detector holds the window energy, the reference,
+the thresholds and the blocked decision. Its window RAM and confirmation RAM
+also delay the raw samples for the sample path. The tag alignment, the DC
+loop, the AGC and the outputs stay in ``bgl_ingest``, which passes the running
+DC estimate to the detector.
 
 Every register of the ingest sample path advances on ``sample_valid_i``. All
 delays and loop delays are therefore counted in samples, and the output
@@ -36,27 +37,27 @@ what it added and the sum never drifts.
 
 The reference ``R`` tracks the unblocked level once per window:
 
-- the energy of the first full window (sample 63 after reset) becomes ``R``;
-- at every later window end ``j`` (``j mod 64 = 63``) that is judged
-  unblocked, ``R += round((E[j] - R) / 2^ref_shift)``, rounded half to even;
+- The energy of the first full window (sample 63 after reset) becomes ``R``.
+- At every later window end ``j`` (``j mod 64 = 63``) that is judged
+  unblocked, ``R += round((E[j] - R) / 2^ref_shift)``, rounded half to even.
 - ``R`` is an integer, so it settles within ``2^(ref_shift-1)`` of a steady
   window energy.
 
 Each sample's window is compared with both thresholds, and the state changes
 with hysteresis:
 
-- unblocked to blocked when ``E[j] * 2^16 < enter_threshold * R`` and the
-  same held for ``E[j - 64]``, the window just before;
-- blocked to unblocked when ``E * 2^16 > exit_threshold * R``.
+- Unblocked to blocked when ``E[j] * 2^16 < enter_threshold * R`` and the
+  same held for ``E[j - 64]``, the window just before.
+- Blocked to unblocked when ``E * 2^16 > exit_threshold * R``.
 
-The entry is confirmed over two windows because a single window is too
-short at low Es/N0. At 6 dB with the blocked level at 0.5 of the reference,
-the spread of a 64-sample window leaves an entry threshold only about 2.9
-standard deviations from either level, and with a decision on every sample a
-path in traffic entered false blockages many times per run in the
-reacquisition campaign (``make reacquisition``). Two windows that do
-not overlap must now both fall below the threshold, which squares the chance
-for a single false window. It has two costs:
+The entry is confirmed over two windows that do not overlap, because a
+single window is too short at low Es/N0. At 6 dB with the blocked level at
+0.5 of the reference, the spread of a 64-sample window leaves an entry
+threshold only about 2.9 standard deviations from either level. With a
+decision on a single window, a path in traffic entered false blockages many
+times per run of ``make reacquisition`` (commit not recorded). Requiring both
+windows below the threshold squares the chance for a single false window. It
+has two costs:
 
 - 64 samples (16 symbols) more latency through ingest, for every sample and
   not only at an entry. A 64 x 24-bit confirmation RAM (``bgl_ram_1r1w``,
@@ -158,11 +159,12 @@ Linearised, the loop is ``L[n+1] = L[n] - K * L[n-7]`` with
 ``T^2 / 2^(2k)`` lies in [1, 4) and ``1 / (1 + f)`` in (0.5, 1], so ``K`` lies
 between ``mu`` and ``8 mu``:
 
-- the characteristic ``z^8 - z^7 + K`` is stable for ``K < 2 sin(pi/30) = 0.209``;
-- it settles without ringing for ``K < 7^7 / 8^8 = 0.049``;
-- the largest ``K`` is 1/16, at ``agc_shift = 0`` with ``T`` just below a power
-  of two, which is stable with a margin of 3.3;
-- at a target of 8192 ``K`` lies between ``2^-(agc_shift+7)`` and
+- The characteristic ``z^8 - z^7 + K`` is stable for
+  ``K < 2 sin(pi/30) = 0.209``.
+- It settles without ringing for ``K < 7^7 / 8^8 = 0.049``.
+- The largest ``K`` is 1/16, at ``agc_shift = 0`` with ``T`` just below a
+  power of two, which is stable with a margin of 3.3.
+- At a target of 8192 ``K`` lies between ``2^-(agc_shift+7)`` and
   ``2^-(agc_shift+6)``, below the ringing bound for every shift, and the time
   constant is 64 to 128 samples at ``agc_shift = 0``.
 
@@ -266,13 +268,15 @@ symbol are scaled so that their squares sum to 1/4, then rounded to Q0.15
 
 The output is ``round(sum(c[k] x[n-k]) / 2^15)`` in 16 bits, which gives:
 
-- a PSK signal shaped by the same pulse at input RMS ``A`` reaches magnitude
-  ``A`` at the symbol instants (unity gain at the symbol peak);
-- white noise loses 6.02 dB;
-- with the AGC target of 8192 the symbol instants are at 8192 and the largest
-  rail value seen for random QPSK is 17096 (roll-off 0.05); the worst case over
-  all symbol patterns is 2.63 times the symbol magnitude for BPSK at roll-off
-  0.05, so a noise-free signal never saturates for ``A`` up to 12450.
+- A PSK signal shaped by the same pulse at input RMS ``A`` reaches magnitude
+  ``A`` at the symbol instants (unity gain at the symbol peak).
+- White noise loses 6.02 dB.
+- With the AGC target of 8192 the symbol instants are at 8192, and the
+  largest rail value seen for random QPSK is 17096 at roll-off 0.05
+  (``mf_scaling``, recorded in commit ``89e3157``).
+- The worst case over all symbol patterns is 2.63 times the symbol magnitude
+  for BPSK at roll-off 0.05, so a noise-free signal never saturates for ``A``
+  up to 12450.
 
 The bank is loaded in one cycle, two cycles after ``rolloff_i`` changes, so
 every output is built from one set. Each rail has its own copy of the bank
@@ -369,6 +373,9 @@ range).
    * - mf_scaling
      - QPSK at RMS 8192 for every roll-off, white noise at RMS 8192
      - symbol instants 0.00 to +0.02 dB, noise -6.06 dB, no saturation
+
+The results were recorded in commit ``89e3157``, except those of
+``ingest_trial`` (``710b022``) and of ``ingest_alignment`` (``03822cf``).
 
 The spur level is measured on the output after subtracting the exact carrier
 (least-squares amplitude on the ideal phase), so the window's own leakage,
