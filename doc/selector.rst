@@ -9,14 +9,18 @@ takes every payload byte from the better copy, and sends the burst on with a
 selection report. Nothing pushes back into a path. A path's tokens are always
 taken, and a FIFO that fills costs that path's copy, never a stall.
 
-The unit is ``bgl_div_select`` with three submodules:
+The unit is ``bgl_div_select`` with three submodules.
 
-- ``bgl_div_select_input``: one per path, the input register, the grammar
-  tracking and the two FIFOs of the skew buffer;
-- ``bgl_div_select_reader``: one per path, the state of that path's copy of the
-  burst being selected, and the flush of copies that are dropped;
-- ``bgl_div_select_verdict``: the vote of the copies' verdicts and the timer
-  that gives up a missing one.
+============================  ========  =============================================
+Submodule                     Count     Contents
+============================  ========  =============================================
+``bgl_div_select_input``      per path  input register, grammar tracking and the two
+                                        FIFOs of the skew buffer
+``bgl_div_select_reader``     per path  state of that path's copy of the burst being
+                                        selected, and the flush of dropped copies
+``bgl_div_select_verdict``    one       vote of the copies' verdicts and the timer
+                                        that gives up a missing one
+============================  ========  =============================================
 
 The burst decisions, the byte choice, the output stream and the report sit in
 ``bgl_div_select`` itself. Only the diversity build instantiates it, so the
@@ -89,8 +93,8 @@ token 51, and a 256-byte buffer of whole tokens would be far over the
      - 816
 
 One path's buffer is 4,080 bits, so it stays within the limit even counted as
-one FIFO. The 192 bytes are short of the 256 bytes the architecture asked for,
-because 256 bytes of 17 bits alone come to 4,352 bits.
+one FIFO. The byte FIFO holds 192 bytes and not 256, because 256 bytes of 17
+bits alone come to 4,352 bits.
 
 The byte count is written with END and ABORT and holds the number of bytes of
 the burst that entered the byte FIFO, modulo 256. The reader of a copy needs
@@ -102,13 +106,14 @@ sends END before the next START.
 A token is registered at the input and pushed in the next cycle. The input
 stage keeps the burst grammar of its path and protects the FIFOs:
 
-- a START is taken only when the control FIFO has room for three entries
-  (START, END and verdict), otherwise the whole burst is dropped at the input;
-- a MISSING is taken when the control FIFO is not full, otherwise dropped;
-- a byte that finds the byte FIFO full cuts its burst: it and the later bytes
+- A START is taken only when the control FIFO has room for three entries
+  (START, END and verdict). Otherwise the whole burst is dropped at the input.
+- A MISSING is taken when the control FIFO is not full, and dropped
+  otherwise.
+- A byte that finds the byte FIFO full cuts its burst. It and the later bytes
   of the burst are dropped, END is written as ABORT and the verdict is
-  dropped;
-- bytes, END and ABORT outside a burst and a verdict not following END are
+  dropped.
+- Bytes, END and ABORT outside a burst and a verdict not following END are
   dropped, and a START or MISSING inside a burst is dropped and closes that
   burst with ABORT. A path never sends these, and the checker flags them.
 
@@ -213,8 +218,8 @@ slipped. Its bytes were weighed by the same short-window Es/N0 that failed the
 rule, so where the quality was low the other copy's bytes won the choice, and
 a verified copy therefore beats it. A slip shown at a UW is certain and
 erases the burst whatever the other copy says, and a verified copy beats an
-unverified one. A copy that supplied no byte does not vote, so its slip erases nothing,
-and a copy that aborted or was cut in its bytes has no verdict and does not
+unverified one. A copy that supplied no byte does not vote, so its slip
+erases nothing, and a copy that aborted or was cut in its bytes has no verdict and does not
 vote either. The bytes are chosen before any verdict is known, so when one
 copy is CLEAN and the other UNVERIFIED, the bytes taken from the unverified
 copy still pass unchecked. Holding the bytes back until both verdicts are in
@@ -223,15 +228,15 @@ would take a buffer of a whole burst per path.
 A path gives each verdict at the expected position of the next unique word,
 blocked or not (UNVERIFIED or SLIPPED when that position is blocked). Only a
 path that misses the unique word unblocked holds the burst's verdict until it
-finds a later unique word or restarts, which can be a whole frame later. When the other path still delivers, the selector does not
-wait that long. It counts the symbol pulses of ``sel_dil_symbol_o`` from the
+finds a later unique word or restarts, which can be a whole frame later.
+When the other path still delivers, the selector does not wait that long. It counts the symbol pulses of ``sel_dil_symbol_o`` from the
 cycle after END leaves, and once 104 have passed and the verdict of one
 copy is in, it gives up the verdicts still missing. A path that still
 delivers sends its verdict once the 64-symbol unique word after its END is
 in, and its next START once the header after that is decoded. In the
 top-level test ``one_path_frame_blocked`` (QPSK, 100 Msym/s) these came 52
-and 157 symbols after the path's END, so the limit lies between the two with
-about 50 symbols of margin on each side. END leaves only after the last byte
+and 157 symbols after the path's END (recorded in commit ``4ec288e``), so the
+limit lies between the two with about 50 symbols of margin on each side. END leaves only after the last byte
 of every copy, so the skew between the paths does not add to the wait.
 
 A given-up verdict is flushed when it arrives, and one that is already at the
@@ -307,11 +312,12 @@ A path's buffer is at the force level when its byte FIFO holds 176 bytes or
 more, or its control FIFO 12 entries or more. The selector then stops waiting
 for the other path wherever it waits:
 
-- deciding a head of the full path: the other path is absent (rule 4 above);
-- waiting for a byte of another copy: that copy is cut, its remaining tokens
-  of the burst are flushed, and its remaining bytes are late bytes;
-- waiting for another copy's verdict: a verdict not yet at its FIFO head is
-  given up as under Verdict, and is flushed when it comes.
+- When it decides a head of the full path, the other path is absent (rule 4
+  above).
+- When it waits for a byte of another copy, that copy is cut, its remaining
+  tokens of the burst are flushed, and its remaining bytes are late bytes.
+- When it waits for another copy's verdict, a verdict not yet at its FIFO
+  head is given up as under Verdict, and is flushed when it comes.
 
 Each forced step pulses ``overflow``. Overflow pulses that meet in one cycle
 are queued and leave one a cycle.
@@ -380,7 +386,7 @@ reports depends on arrival times, and only their sum over all reports
    * - Event
      - Pulse
    * - ``late_byte``
-     - one per late byte dropped; only one path flushes in a cycle
+     - one per late byte dropped (only one path flushes in a cycle)
    * - ``header_mismatch``
      - one per pair of STARTs with different descriptors
    * - ``overflow``
@@ -415,17 +421,16 @@ are registered.
 Synthesis
 ~~~~~~~~~
 
-The unit alone was synthesized with the unit run of ``make synth``
-(``syn/synth.sh bgl_div_select``) with the selector RTL of commit
-``a94a4f0``, which has the verdict limit and the symbol stand-in. It came to
-42,452 cells (area 6,278) with a worst setup slack of 1,026 ps against the
-2,500 ps clock at the slow corner, before placement, with no latch, no memory
-over 4,096 bits and no check problem. The worst path runs from the timeout
-configuration through the head decision to the count of a control FIFO. Most
-of the cells are the two buffers in flops and their read multiplexers. On
-the tree of ``f7964be``, which made the FIFO depths parameters, the same run
-gave 42,715 cells and +933.1 ps at the defaults, and 32,082 cells and
-+970.9 ps with ``BYTE_DEPTH=128`` (implementation notes, Layout).
+The unit run of ``make synth`` (``syn/synth.sh bgl_div_select``) on
+``f7964be``, where the FIFO depths are parameters, gave 42,715 cells and a
+worst setup slack of +933.1 ps at the defaults, and 32,082 cells and
++970.9 ps with ``BYTE_DEPTH=128`` (implementation notes, Layout). The run on
+``a94a4f0`` came to 42,452 cells (area 6,278) with a worst setup slack of
+1,026 ps against the 2,500 ps clock at the slow corner, before placement,
+with no latch, no memory over 4,096 bits and no check problem. Its worst path
+runs from the timeout configuration through the head decision to the count of
+a control FIFO. Most of the cells are the two buffers in flops and their read
+multiplexers.
 
 Reset and configuration
 -----------------------
@@ -443,26 +448,26 @@ checks:
 
 - the grammar of each input stream and of the output stream (START, P bytes,
   END and a verdict, START and fewer bytes and ABORT, or MISSING alone), with
-  the byte count and the descriptor repeated by END, ABORT and the verdict;
+  the byte count and the descriptor repeated by END, ABORT and the verdict
 - that no output burst is late against the one sent before it, so bursts leave
-  in key order and never twice;
+  in key order and never twice
 - that every byte popped from a byte FIFO is sent, is the discarded twin of the
   byte sent, or is flushed, that every byte sent was popped in the cycle before
   from the copy the choice rule names, and that at most one flush pops a byte
-  in a cycle;
-- that no FIFO is popped while empty;
+  in a cycle
+- that no FIFO is popped while empty
 - that a report comes with each verdict, ABORT and MISSING and never
   otherwise, with the descriptor of the token, byte counts that add up to the
-  bytes of the burst, and a copy field that agrees with them;
+  bytes of the burst, and a copy field that agrees with them
 - that ``sel_dil_symbol_o`` is path 0's pulse of the cycle before, or path
-  1's after 1,024 cycles without a pulse of path 0;
+  1's after 1,024 cycles without a pulse of path 0
 - that the verdict of a burst leaves within 109 symbol pulses counted while
   the verdict of one of its copies is in (104 and the pulses of the cycles
-  the give-up takes);
+  the give-up takes)
 - that a burst whose START has left sends its last token within
   2 (P + 2) + 4 cycles while both paths present a token at least every
-  second cycle;
-- known values on every output.
+  second cycle
+- known values on every output
 
 ``bgl_div_select_input_sva`` is bound to each input. It checks that neither
 FIFO is pushed when full and that each END or ABORT entry carries the number
@@ -490,14 +495,14 @@ more pairs exercise the rest of the choice:
 
 - ``qpsk_7_9_erase`` and ``psk8_12_12_erase`` set ``DEMAP`` to 136 (an LLR of
   2), which erases a fifth or so of the bytes of a path at 7 dB, so that the
-  choice of the unerased copy is taken often;
+  choice of the unerased copy is taken often.
 - ``qpsk_11_8_fade`` has path 0 at 11 dB fade by 6 dB over the second quarter
   of every traffic payload, with the noise going on, so that the ingest does
   not tag it blocked (the run checks that no blockage is counted).
 
-Symbol errors are counted at the data output: the corrected and erased bytes
-that TUSER gives for each decoded codeword, and the wrong data bytes of each
-failed codeword. The last is a lower bound, because the parity bytes of a
+Symbol errors are counted at the data output. They are the corrected and
+erased bytes that TUSER gives for each decoded codeword, and the wrong data
+bytes of each failed codeword. The last is a lower bound, because the parity bytes of a
 failed codeword are not delivered. The selected stream must have fewer symbol
 errors than the better path alone, and each seed's test holds it to that on
 its own.
@@ -552,20 +557,18 @@ every pair and in every seed (14 to 267 per seed against 20 to 930). Three
 seeds give only a first idea of the spread. One seed of a pair took 20 minutes
 to an hour of wall time on a loaded machine.
 
-Since ``b8496c1``, ``bgl_div_select.sv`` has changed only in ``f7964be``,
-which made the skew FIFO depths parameters (``BYTE_DEPTH``, ``CTRL_DEPTH``)
-and derived the force levels and the timeout clamp from them. The block
-instantiates the selector with the defaults, 192 bytes and 16 entries, which
-give force levels of 176 bytes and 12 entries and a timeout clamp of 160
-bytes, the same constants as before. The other selector files have not
-changed. The paths ahead of the selector have changed since (the two-window
-blockage entry, the carrier seed wait, the timing envelope and the held
-carrier lock detector among others), and the pairs were not run again.
+The selector RTL of ``b8496c1`` differs from the present one only in the
+skew FIFO depth parameters (``BYTE_DEPTH``, ``CTRL_DEPTH``), whose defaults
+give the same depths, force levels and timeout clamp. The paths ahead of the
+selector have changed since (the two-window blockage entry, the carrier seed
+wait, the timing envelope and the held carrier lock detector among others),
+and the pairs were not run again.
 
-We chose the likelihood over the raw distance after the AGC, which gave 32
-symbol errors against 20 on path 1 alone at 6 and 10 dB in a single-seed run
-on an earlier tree. The AGC normalizes signal plus noise, so the same
-distance means a larger likelihood on the stronger path.
+We compare likelihoods and not the raw distance after the AGC, because the
+AGC normalizes signal plus noise, so the same distance means a larger
+likelihood on the stronger path. The raw distance gave 32 symbol errors
+against 20 on path 1 alone at 6 and 10 dB in a single-seed run of ``make
+diversity-gain`` (commit not recorded).
 
 ``diversity/top::unequal_esn0`` (``make targets``) runs QPSK at 9.0 and
 10.5 dB on the two paths and requires fewer symbol errors in the selected
