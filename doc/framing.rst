@@ -4,21 +4,25 @@ Frame sync and header
 Frame sync takes the demapped symbols of one path, finds the unique word
 (UW), decodes the header, tells carrier recovery which section each symbol
 belongs to, and turns the payload into the burst token stream for the
-deinterleaver. It is ``bgl_frame_sync`` with these submodules:
+deinterleaver. It is ``bgl_frame_sync`` with these submodules.
 
-- ``bgl_uw_corr``: non-coherent UW correlator, threshold and peak pick;
-- ``bgl_frame_header``: header collection, ``bgl_golay_dec``, CRC, validity and
-  the open frame;
-- ``bgl_frame_payload``: descrambler, byte packing and the start, byte, end and
-  abort tokens;
-- ``bgl_frame_lock``: lock control, UW windows, the flywheel and the verdict
-  and missing-burst tokens;
-- ``bgl_frame_desc``: descriptor requests and their sending in start order;
-- ``bgl_frame_tokens``: the queue that merges payload and control tokens.
+======================  ======================================================
+Submodule               Contents
+======================  ======================================================
+``bgl_uw_corr``         non-coherent UW correlator, threshold and peak pick
+``bgl_frame_header``    header collection, ``bgl_golay_dec``, CRC, validity
+                        and the open frame
+``bgl_frame_payload``   descrambler, byte packing and the start, byte, end
+                        and abort tokens
+``bgl_frame_lock``      lock control, UW windows, the flywheel and the
+                        verdict and missing-burst tokens
+``bgl_frame_desc``      descriptor requests and their sending in start order
+``bgl_frame_tokens``    queue that merges payload and control tokens
+======================  ======================================================
 
 The input register, the delay line, the reports and the events sit in
-``bgl_frame_sync`` itself. Symbols arrive at least three cycles apart with sequence numbers that
-increase by one, and nothing in the unit stalls.
+``bgl_frame_sync`` itself. Symbols arrive at least three cycles apart with
+sequence numbers that increase by one, and nothing in the unit stalls.
 
 .. list-table:: bgl_frame_sync ports
    :header-rows: 1
@@ -168,7 +172,7 @@ WINDOW
    Lock. The correlator searches the candidate UW ends one window at a time,
    each window the candidate +-2 symbols.
 
-After a valid header the next UW end is known exactly: the UW end plus
+After a valid header the next UW end is known exactly. It is the UW end plus
 160 plus the payload symbols of this header, so there is one window. When the
 burst length is unknown there are three candidates, one for each modulation,
 with P from the open frame. They are searched in time order (8PSK, QPSK,
@@ -231,12 +235,12 @@ expected position of the next UW, and it is reached whether the path is
 blocked there or not, because blocked symbols still arrive and are counted.
 The search there gives the verdict:
 
-- a UW found with zero rotation gives CLEAN (verified), and one found with a
-  rotation gives SLIPPED and counts a slip;
-- a miss with the UW position blocked gives UNVERIFIED when the quality rule
+- A UW found with zero rotation gives CLEAN (verified), and one found with a
+  rotation gives SLIPPED and counts a slip.
+- A miss with the UW position blocked gives UNVERIFIED when the quality rule
   below holds and SLIPPED otherwise, and the MISSING token of the lost burst
-  follows in the same cycle, behind the verdict;
-- a miss with no blocked symbol defers the verdict to the next UW found, in
+  follows in the same cycle, behind the verdict.
+- A miss with no blocked symbol defers the verdict to the next UW found, in
   lock or after a return to hunting, and a rotation there marks the burst
   slipped.
 
@@ -274,9 +278,9 @@ At the end token the magnitude is compared with ``VERDICT[31:24]`` times
 in which carrier recovery presents the symbol that used them, so the phase
 and the count of updates always refer to the same updates. The updates
 counted are those of the symbols about 17 after the payload's own, which is
-the latency from carrier recovery to the payload tap. A field of 0 turns the rule off. The verdict at a blocked UW
-position, and at a restart before the verdict point, is unverified only when
-both rules hold.
+the latency from carrier recovery to the payload tap. A field of 0 turns the
+rule off. The verdict at a blocked UW position, and at a restart before the
+verdict point, is unverified only when both rules hold.
 
 The MISSING tokens of UWs missed while a verdict is deferred are held (up to
 ``miss_limit``, at most 15) and sent one per cycle right after the verdict,
@@ -287,11 +291,11 @@ token.
 A restart re-seeds the carrier, and after it the symbol count can no longer
 place the UW, so no verdict is left pending across a restart:
 
-- a restart after the verdict point finds the verdict already given and
-  changes nothing;
-- a restart before the verdict point gives the verdict at once by the quality
-  rule, UNVERIFIED or SLIPPED, as a blocked UW position would;
-- a restart while the verdict is deferred gives SLIPPED, because the missed
+- A restart after the verdict point finds the verdict already given and
+  changes nothing.
+- A restart before the verdict point gives the verdict at once by the quality
+  rule, UNVERIFIED or SLIPPED, as a blocked UW position would.
+- A restart while the verdict is deferred gives SLIPPED, because the missed
   UW was not blocked and the burst has no other check.
 
 Without a restart, frame sync may hunt for a long time with a deferred
@@ -332,8 +336,7 @@ below it.
   pulls the wrong way and settles 2 pi/M away from the signal, so the burst
   is slipped in truth. Such a burst is followed by one more plain burst,
   because the loop integrator takes over a thousand symbols to return after
-  a slip, and without it the next clean burst carried that tail as a walk of
-  up to 0.42 of 2 pi/M.
+  a slip (see the last point under the table).
 - A burst is slipped in truth when the corrected phase of its last 32
   unblocked payload symbols, against the symbols sent, is nearer a non-zero
   multiple of 2 pi/M than zero. This also counts slips that noise makes.
@@ -351,23 +354,22 @@ measured burst without a blocked-UW verdict it logs frame sync's tokens and
 events around it. ``verdict_table.py`` writes the tables to
 ``build/verdict_threshold/results.md``. For exploration,
 ``BGL_VERDICT_PAIRS`` cuts the burst count, and ``BGL_VERDICT_EXACT=1``
-gives the earlier steps of exactly 2 pi/M in the last symbols.
+steps the carrier by exactly 2 pi/M in the last 4 to 59 symbols instead.
 
 We chose each Es/N0 field as the value that maximizes the share of clean
 bursts passed at the lowest Es/N0 minus the share passed 3 dB below, taking
-the lower value on a tie. The choice was made on a run with
-``BGL_VERDICT_SEED=2`` and the register at 0x20 for every modulation, and
-gave 0x14 (3.8 dB) for BPSK, 0x24 (6.8 dB) for QPSK and 0x41 (12.2 dB) for
-8PSK. Those runs, and the runs on which the walk rule was first measured,
-stepped the carrier by exactly 2 pi/M in the last 4 to 59 symbols, which no
-receiver can tell from a clean burst and which the loop does not follow. A
-slipped burst then passed about as often as a clean one, and a walk check
-on that step saw nothing. The walk field is 0x40 (a quarter of 2 pi/M), between
-the largest walk of a clean burst at the lowest Es/N0 in exploratory runs
-of 20 to 60 bursts (0.09 of 2 pi/M) and the smallest walk of a stepped
-burst there (0.33). In the run below the largest clean walk at the lowest
-Es/N0 was 0.148 (QPSK 8.5 dB) and the smallest stepped walk 0.221 (the same
-point).
+the lower value on a tie. A run with ``BGL_VERDICT_SEED=2`` and the register
+at 0x20 for every modulation gave 0x14 (3.8 dB) for BPSK, 0x24 (6.8 dB) for
+QPSK and 0x41 (12.2 dB) for 8PSK (recorded in commit ``bf91811``). That run
+used the exact steps of ``BGL_VERDICT_EXACT=1``, which no receiver can tell
+from a clean burst and which the loop does not follow. A slipped burst then
+passed about as often as a clean one, and a walk check on that step saw
+nothing. The walk field is 0x40 (a quarter of 2 pi/M), between the largest
+walk of a clean burst at the lowest Es/N0 in exploratory runs of 20 to 60
+bursts (0.09 of 2 pi/M) and the smallest walk of a stepped burst there
+(0.33), recorded in commit ``c618b0c``. In the run below the largest clean
+walk at the lowest Es/N0 was 0.148 (QPSK 8.5 dB) and the smallest stepped
+walk 0.221 (the same point).
 
 .. list-table:: Blocked-UW bursts passed unverified at the reset values, ``make verdict-threshold`` (seed 1, ``f680073``)
    :header-rows: 1
@@ -463,39 +465,30 @@ that noise makes is not measured.
   one clean QPSK burst there.
 - At the lowest Es/N0 the quality rule alone passes 4.5 % (BPSK), 17.5 %
   (QPSK) and 19.5 % (8PSK) of the loop slips, whose short-window Es/N0 was
-  back above the field over the last 64 symbols. The walk rule refuses all of them but one QPSK
-  burst, which the quality rule refuses, so none passes both.
+  back above the field over the last 64 symbols. The walk rule refuses all of
+  them but one QPSK burst, which the quality rule refuses, so none passes
+  both.
 - 3 dB below the lowest Es/N0 the loop pulls slowly, and 36 QPSK and 55
   8PSK slips walk less than the limit. The quality rule refuses them, as it
   refuses nearly every burst at those points.
 - A clean burst that follows a loop slip by less than about a thousand
   symbols still carries the integrator's tail. In an exploratory run of 100
   bursts without the settling burst such bursts walked up to 0.42 of 2 pi/M
-  at BPSK 6 dB and would be slipped if their next UW were blocked.
+  at BPSK 6 dB and would be slipped if their next UW were blocked (recorded
+  in commit ``c618b0c``).
 
 Bursts without a blocked-UW verdict
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On ``c6fd274`` the BPSK 3 dB point gave a blocked-UW verdict to only 105 of
-200 clean and 85 of 200 slipped bursts. We ran that tree again with the
-bench's event log (same seed, exact steps) and got the same counts. In the
-95 bursts without a verdict the log shows the same sequence every time:
-
-- the carrier lock detector fell during the payload of the missing burst
-  after the blocked UW, which carrier recovery runs with M = 8 because its
-  modulation is unknown, and where the detector then worked on 8 times the
-  phase error of a BPSK signal at 3 dB;
-- with lock lost, the controller restarted the path at the return after the
-  next gap, or dropped the loop to its acquisition gear;
-- the header of the next measured burst failed, so that burst was missing
-  and no verdict was pending at its blocked UW.
-
-``b522875`` holds the lock detector over a payload of unknown modulation.
-The same run on ``689dc76``, which has it, gives a verdict to all but 2 clean
-and 2 stepped bursts. Those four are bursts whose own header failed at 3 dB,
-two of them after their UW was found with a rotation, so they were missing.
-The point passes its count check, and nothing is left to fix in frame sync
-for it.
+At BPSK 3 dB, ``make verdict-threshold`` on ``689dc76`` (same seed, exact
+steps) gives a blocked-UW verdict to all but 2 clean and 2 stepped bursts.
+Those four are bursts whose own header failed at 3 dB, two of them after
+their UW was found with a rotation, so they were missing. The point passes
+its count check. Carrier recovery holds its lock detector over a payload of
+unknown modulation because, on ``c6fd274`` without the hold, the detector fell
+in the missing burst after a blocked UW, the controller restarted the path
+or dropped the loop to its acquisition gear, the next header failed, and only
+105 of 200 clean and 85 of 200 slipped bursts got a verdict.
 
 Header
 ------
@@ -529,9 +522,9 @@ errors, so four errors are always detected.
 
 The header is valid when all of these hold:
 
-- every word decodes, the CRC-8 matches and no header symbol is blocked;
-- modulation is not 3, 2 <= p <= 32, p < n, D <= n, m n <= 2040 and b < D;
-- when the frame counter equals the open frame's, n, p, m and D equal the
+- Every word decodes, the CRC-8 matches and no header symbol is blocked.
+- Modulation is not 3, 2 <= p <= 32, p < n, D <= n, m n <= 2040 and b < D.
+- When the frame counter equals the open frame's, n, p, m and D equal the
   open frame's. A new frame counter opens a new frame, whatever its b.
 
 Note that m n <= 2040 cannot fail with 3-bit m and 8-bit n, and the check is
@@ -659,8 +652,9 @@ the starts in order. ``bgl_frame_desc_sva`` asserts that a start holding
 requests back lies at most one longest burst (16,480 symbols) ahead, and that
 only a hunt request replaces one still waiting. The testbench's carrier
 recovery stub runs a configurable number of symbols ahead and flags any
-descriptor that arrives after its start symbol. It passes at 20 symbols, and
-a run at 26 symbols was seen to flag the header descriptors.
+descriptor that arrives after its start symbol. It passes at 20 symbols
+(``long_latency``), and a run at 26 symbols flagged the header descriptors
+(recorded in commit ``51c3e3a``).
 
 Payload and tokens
 ------------------
@@ -677,15 +671,15 @@ START, some bytes and ABORT, or MISSING alone. The verdict of a burst
 at the next UW found, or at a restart (see Verdicts). A SLIPPED token that no
 UW showed (by the quality rule, or a deferred verdict at a restart) has its
 ``erased`` field set, which the diversity selector reads. CLEAN and
-UNVERIFIED carry it clear, and the other control tokens leave it undefined. A burst that ends in
-the restart cycle still gets END and its verdict by the quality rule. A
-restart while a header is being decoded sends nothing for that burst. ``bgl_token_sva`` checks the grammar, the byte count and that END,
-ABORT and the verdict repeat START's descriptor.
+UNVERIFIED carry it clear, and the other control tokens leave it undefined.
+A burst that ends in the restart cycle still gets END and its verdict by the
+quality rule. A restart while a header is being decoded sends nothing for
+that burst. ``bgl_token_sva`` checks the grammar, the byte count and that
+END, ABORT and the verdict repeat START's descriptor.
 
 A report (descriptor, verdict, Es/N0, frequency zero) goes out with every
 verdict. The verdict field is 0 for CLEAN, 1 for UNVERIFIED and 2 for
-SLIPPED. The
-Es/N0 is the last value from the demapper, which reports a payload section
+SLIPPED. The Es/N0 is the last value from the demapper, which reports a payload section
 when it ends. For a burst with a verdict that is its own payload, because the
 section ends at the next UW start and the verdict follows at least 64 symbols
 later. While a verdict is held past a missed UW, new Es/N0 values are not
@@ -695,8 +689,8 @@ of its own.
 The queue in front of the token output holds four tokens and emits one a
 cycle. Payload tokens come at most two per symbol (the last byte and END), and
 control tokens at most two per UW decision. Held MISSING tokens follow a
-verdict one per cycle, while no payload runs, so the queue never fills. At a blocked UW
-position the verdict and the MISSING token are pushed in one cycle, verdict
+verdict one per cycle, while no payload runs, so the queue never fills. At a
+blocked UW position the verdict and the MISSING token are pushed in one cycle, verdict
 first by port order.
 
 .. list-table:: Latency at three cycles per symbol
@@ -734,8 +728,8 @@ Verification
 
 The benches are in ``dv/tests/framing`` (pytest ``test_framing.py``, part of
 ``make test``). They use their own transaction model of the framing
-(``framing_model.py``: UW, Golay, CRC-8, scrambler, Gray maps, bursts, and a
-burst-level model of the lock rules above). A carrier recovery stub applies
+(``framing_model.py``, with the UW, Golay, CRC-8, scrambler, Gray maps,
+bursts, and a burst-level model of the lock rules above). A carrier recovery stub applies
 the design's descriptors (rotation, M, section, confirm), erases symbols while
 unconfirmed, demaps with the applied M and reports Es/N0 as the start of the
 payload section that ended, so the reports can be matched. Tokens, descriptor
@@ -767,8 +761,8 @@ pulses are counted against the symbols driven.
      - modulation 3, p of 1, 30 (= n) and 33, D > n, b >= D, a changed n in
        the open frame, a bad CRC
    * - code_change_lost_first
-     - the last burst of a frame and b = 0 of the next frame with a new n lost;
-       the next frame's later bursts are accepted
+     - the last burst of a frame and b = 0 of the next frame with a new n
+       lost, and the next frame's later bursts accepted
    * - missing_bursts
      - one lost UW bridged, three lost in a row return to hunting
    * - symbol_count_shift
@@ -778,20 +772,21 @@ pulses are counted against the symbols driven.
        rule when END is sent)
    * - slip_before_missed_uw
      - a pi/4 slip in an 8PSK burst whose next UW is missed unblocked (random
-       symbols in its place): SLIPPED from the UW after, then the held
+       symbols in its place) gives SLIPPED from the UW after, then the held
        MISSING token
    * - slip_before_missed_uw_hunt
-     - the same with a miss limit of 1: the verdict comes from the UW found
-       by hunting, with no slip counted
+     - the same with a miss limit of 1, so the verdict comes from the UW
+       found by hunting, with no slip counted
    * - missed_uw_then_restart
      - a restart after a UW missed unblocked gives the burst before it
        SLIPPED, then the held MISSING token
    * - blocked_uw_after_burst
-     - a blockage from the symbol after a burst's last one over the next UW:
-       UNVERIFIED with the burst's bytes unerased, MISSING right after
+     - a blockage from the symbol after a burst's last one over the next UW
+       gives UNVERIFIED with the burst's bytes unerased, and MISSING right
+       after
    * - blocked_uw_inside_burst
-     - a blockage from 100 symbols before a burst's end over the next UW: the
-       quality is taken before the blockage, the blocked bytes are erased
+     - a blockage from 100 symbols before a burst's end over the next UW, with
+       the quality taken before the blockage and the blocked bytes erased
    * - blocked_uw_quality
      - a low quality outside the last 64 symbols (UNVERIFIED), inside them
        (SLIPPED), an invalid estimate (SLIPPED) and a 16-symbol payload
@@ -801,10 +796,10 @@ pulses are counted against the symbols driven.
        one LSB below does not, with a different value in each field
    * - slip_before_blocked_uw
      - an 8PSK slip in the last symbols before a blocked UW with the quality
-       dipping around it: SLIPPED
+       dipping around it gives SLIPPED
    * - blocked_uw_depth_one
-     - D = 1, the UW after a frame's only burst blocked: UNVERIFIED, then
-       the next frame's MISSING token
+     - with D = 1 and the UW after a frame's only burst blocked, UNVERIFIED
+       and then the next frame's MISSING token
    * - restart_after_blocked_verdict, restart_before_verdict,
        restart_before_verdict_low_quality
      - a restart after the verdict point changes nothing, one before it gives
@@ -834,8 +829,8 @@ pulses are counted against the symbols driven.
        of 1.5 times 2 pi/M, against a loop model 17 symbols ahead whose rate
        wraps the phase
 
-Not covered here: detection and false-alarm rates in noise, and the interplay
-with the real carrier recovery and demapper (top-level tests).
+Detection and false-alarm rates in noise are not covered here. The interplay
+with the real carrier recovery and demapper is left to the top-level tests.
 
 Limits
 ------
@@ -844,13 +839,9 @@ Limits
   about as often as a clean one at the same Es/N0 (Verdict threshold). The
   slip then reaches RS as byte errors, and beyond p/2 of them a wrong
   codeword can leave the decoder unflagged.
-- We built and measured a slip check on the carrier loop's phase and did not
-  keep it. It did not see the slips of the verdict bench, because a forced
-  step of 2 pi/M does not move a decision-directed loop. At a threshold of
-  7/16 of 2 pi/M it refused 8 of 200 clean BPSK bursts at 6 dB and 9 of 200
-  slipped ones.
 - A restart before the verdict point takes the quality rule whatever its
   cause, a partly blocked unique word that is missed counts as blocked, and
   ``PATH_SLIPS`` does not count slips given by the quality rule.
 - In the run with the held lock detector, 3 clean and 5 slipped planned
-  bursts at BPSK 3 dB still got no blocked-UW verdict. They were not traced.
+  bursts at BPSK 3 dB still got no blocked-UW verdict (recorded in commit
+  ``772f316``). They were not traced.
