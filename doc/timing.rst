@@ -30,9 +30,9 @@ The envelope depends on the roll-off in use (``rolloff_i``):
   depend on the excess band alone, and the same windows spread by 0.21, 0.18
   and 0.15 samples, and by 0.12 for BPSK at 0.20.
 
-We moved 0.20 to the magnitude after BPSK returns at 6 dB missed the
-reacquisition budget with the squared envelope. After a return with no held
-phase, lock needs consecutive short windows that agree within a quarter
+Roll-off 0.20 takes the magnitude because BPSK returns at 6 dB missed the
+reacquisition budget with the squared envelope (see Limits and open points).
+After a return with no held phase, lock needs consecutive short windows that agree within a quarter
 sample, and one estimate further off than that costs two segments (see Lock
 detector and the acquisition notes, Timeline to lock).
 
@@ -43,7 +43,7 @@ magnitude the approximation moves the line by at most 0.0013 samples and
 widens the spread by at most 0.006 samples for BPSK, QPSK and 8PSK at Es/N0
 6 dB. These figures come from ``test_timing_weights.py``
 (``test_magnitude_envelope``, ``make test``), which also prints the spreads
-of 128- and 256-symbol windows.
+of 128- and 256-symbol windows, and were recorded in commit ``19e2827``.
 
 TIMING.squared (``cfg_i.squared_envelope``) set to 1 takes the squared
 envelope at every roll-off, which is the estimator that the specification
@@ -57,11 +57,12 @@ latched value changed is dropped whole, because its samples would otherwise
 mix the two envelopes. The table gives the lock times of both settings in
 the same runs, ``warm_r005_qpsk`` and ``warm_r010_qpsk`` against
 ``warm_r005_squared`` and ``warm_r010_squared`` (``test_timing.py``,
-``make test``, QPSK 8.5 dB, 600-symbol gap), in symbols:
+``make test``, QPSK 8.5 dB, 600-symbol gap, recorded in commit ``0a39e85``),
+in symbols:
 
 ========  ====  =========================  =========================
-roll-off  L     TIMING.squared 0:          TIMING.squared 1:
-                cold lock, relock          cold lock, relock
+roll-off  L     TIMING.squared 0,          TIMING.squared 1,
+                cold lock and relock       cold lock and relock
 ========  ====  =========================  =========================
 0.05      512   202, 72                    330, 136
 0.10      256   138, 73                    170, 73
@@ -119,8 +120,8 @@ phase instead, which is the extrapolated phase after a gap. While the held
 phase is in use (below), every estimate is unwrapped against the held phase,
 so that a chain of noisy short windows cannot walk a whole cycle away from
 it. The lock detector still compares consecutive estimates with each other.
-The unwrapped phase is Q6.26 and wraps silently at 64 samples, because only differences of
-it are ever used.
+The unwrapped phase is Q6.26 and wraps silently at 64 samples, because only
+differences of it are ever used.
 
 Tracker
 -------
@@ -204,11 +205,11 @@ offset that the specification names, so that a slope is better than starting
 from zero in practically every cold start. The table gives ``s`` at Es/N0
 6 dB and the slope error of the floating-point estimator, predicted by the
 formula and measured by ``test_timing_slope.py`` (``make test``, 60,000
-symbols and three seeds per roll-off). The last column but one is the
+symbols and three seeds per roll-off, recorded in commit ``7b54fa8``). The last column but one is the
 two-point slope that lands at the same time as the mean over 2,048 symbols.
 
 ========  ===  =====  ===================  ===================  ===========  ============
-roll-off  L    s      N = 1,024, ppm:      N = 2,048, ppm:      two points   slope lands
+roll-off  L    s      N = 1,024 (ppm)      N = 2,048 (ppm)      two points   slope lands
                       predicted, RMS,      predicted, RMS,      4,096 apart  at N = 2,048
                       largest              largest              (ppm RMS)    (symbols)
 ========  ===  =====  ===================  ===================  ===========  ============
@@ -264,7 +265,8 @@ loop gain, and the bandwidths hold at any Es/N0. We measure the slope anyway
 
 At roll-off 0.20 and 10 dB one window estimate has a standard deviation of
 about 0.16, 0.10, 0.06 and 0.05 samples for L of 64 to 512 (0.09 to 0.03 at
-roll-off 0.35), from the floating-point model. We suggest L = 128 for roll-off
+roll-off 0.35), from the floating-point model (recorded in commit
+``2b2422a``). We suggest L = 128 for roll-off
 0.35, 256 for 0.20 and 0.10, and 512 for 0.05.
 
 The window estimate describes the window centre, so in the tracking gear the
@@ -591,9 +593,10 @@ roll-off and checks that each restart weight is within a factor of two of
 ``0.25^2 / (0.25^2 + spread^2)``, the weight for an extrapolation good to a
 quarter sample. It takes the envelope of each roll-off. The spreads it finds
 are 0.21, 0.14 and 0.10 samples at roll-off 0.05, 0.19, 0.13 and 0.09 at
-0.10, 0.16, 0.11 and 0.08 at 0.20, and 0.16, 0.11 and 0.08 at 0.35. With the
-squared envelope they were 0.82, 0.61 and 0.40 at 0.05, 0.54, 0.30 and 0.18
-at 0.10, and 0.26, 0.15 and 0.10 at 0.20.
+0.10, 0.16, 0.11 and 0.08 at 0.20, and 0.16, 0.11 and 0.08 at 0.35 (recorded
+in commit ``19e2827``). With the squared envelope it found 0.82, 0.61 and
+0.40 at 0.05, 0.54, 0.30 and 0.18 at 0.10, and 0.26, 0.15 and 0.10 at 0.20
+(recorded in commit ``4c74757``).
 
 The checkers in ``dv/sva`` assert the symbol spacing, the strobe spacing, the
 strobe interval range, ``seq``, the single CORDIC in use, the window fill and
@@ -645,6 +648,12 @@ test                            conditions                                      
 ``rate_cold_6db``               every roll-off, QPSK 6 dB, +50 ppm, 3 seeds each    106 to 266                  rate at the slope 1.1 to 12.1 ppm off (table below)
 ==============================  ==================================================  ==========================  =======================================================
 
+The rows were recorded in commit ``19e2827``, except ``acquire_r035`` and
+``first_estimate_after_reset`` (``8b549b4``), ``rate_measured`` and
+``bandwidth_tracking`` (``7b54fa8``), ``rate_clamped`` (``44f84a5``),
+``bandwidth_acquisition`` (``ce6005e``), ``warm_r020_bpsk_no_prior``
+(``8dbc375``) and the four rows of the squared envelope (``0a39e85``).
+
 The bandwidth targets fit a second-order model from the unwrapped estimate to
 the tracker phase after each update, so they show that the implemented loop
 is the designed one with its rounding. They do not exercise the window. Both
@@ -656,10 +665,7 @@ channel seeds and require every relock within 256 symbols. The two pipeline
 stages of the magnitude in front of the symbol sums cost one symbol of lock
 time at every roll-off. ``warm_r005_bpsk`` relocks on the third estimate,
 because the held phase of that run is more than 1/4 sample off and the
-tolerance follows the spread of the magnitude's estimates. With the squared
-envelope, on the tree before the magnitude, ``warm_r005_shifted`` took 264
-symbols, ``warm_rate_r005`` had a median of 136 and a worst case of 201, and
-``warm_rate_r010`` a median of 72 and a worst case of 168.
+tolerance follows the spread of the magnitude's estimates.
 
 Two top-level tests of ``make test`` run the same roll-offs through the whole
 block with QPSK. ``top::timing_cold_rolloff_005`` and ``_010`` lock cold at
@@ -667,7 +673,8 @@ block with QPSK. ``top::timing_cold_rolloff_005`` and ``_010`` lock cold at
 ``top::timing_warm_rolloff_005`` and ``_010`` relock 100 ms after a
 blockage, with the timing phase kept through the gap, after 182 and 185
 symbols (182 and 183, and 185 and 184 on the two paths of the diversity
-build), against 256. Their commit was not recorded.
+build), against 256. They were recorded in commit ``085102e``, and the commit
+they ran on was not recorded.
 
 ``rate_cold_6db`` starts cold at Es/N0 6 dB, the lowest that the
 specification names, with the recommended block lengths, a span of 2,048
@@ -678,7 +685,7 @@ the last 1,024 symbols. It also reads the mean timing error over the 64
 symbols around 512 symbols after the gear change. Every run must lock within
 the cold budget and take its slope, and the rate after every slope must be
 less than 50 ppm off, so that the slope is never worse than starting from
-zero. It passes.
+zero. It passes. The table was recorded in commit ``19e2827``.
 
 ========  ====  ===========  ==============  ==============  ==============  ==================  ============
 roll-off  L     gear change  rate at gear    rate before     rate after      timing error 512    tracked rate
@@ -702,9 +709,8 @@ gear has learned by then in ten of the twelve runs, by 3 to 27 ppm, and is
 worse by 6.5 and 1.8 ppm in the other two. The rate at the gear change and the
 timing error 512 symbols later do not depend on the slope, which lands
 thousands of symbols after both. The timing error 512 symbols after the gear
-change reached 0.17 samples at roll-off 0.05 and 0.12 at 0.10 (0.42 and 0.26
-with the squared envelope). We
-have not separated the share of the 50 ppm that the tracking gear starts with
+change reached 0.17 samples at roll-off 0.05 and 0.12 at 0.10. We have not
+separated the share of the 50 ppm that the tracking gear starts with
 from that of the estimate noise in these figures.
 
 The tracking gear's own rate noise takes over once the slope is in. At
@@ -712,10 +718,9 @@ roll-off 0.35 (L = 128, so twice the tracking bandwidth of L = 256) the rate
 wanders by 30 to 44 ppm RMS over the last 1,024 symbols, more than the slope
 error it started from.
 
-The reset value of PHASE_GAP took 30 ppm as the worst tracked rate error,
-which gives ``625 / 30`` or 20 ticks. That figure was measured before the
-slope over two spans went in, and the runs above reach 44 ppm at roll-off
-0.35, which would give 14 ticks.
+The reset value of PHASE_GAP takes 30 ppm as the worst tracked rate error,
+which gives ``625 / 30`` or 20 ticks. The 30 ppm predates the cold slope, and
+the runs above reach 44 ppm at roll-off 0.35, which would give 14 ticks.
 
 Limits and open points
 ----------------------
@@ -726,9 +731,10 @@ Limits and open points
   1 Msym/s and QPSK 8.5 dB (``make reacquisition``), against the
   specification's 256. With the magnitude the same runs (seed 1) relocked
   after 170 to 173 symbols at 1 Msym/s, and after 185.75 symbols at
-  100 Msym/s for the returns that were warm. At 0.20 it takes the magnitude
-  because BPSK returns at 6 dB locked after 264 to 302 symbols with the
-  squared envelope (acquisition notes, Timeline to lock). This is a
+  100 Msym/s for the returns that were warm (recorded in commit
+  ``cf411d2``). At 0.20 it takes the magnitude because BPSK returns at 6 dB
+  locked after 264 to 302 symbols with the squared envelope (acquisition
+  notes, Timeline to lock). This is a
   departure from the specification's estimator at those three roll-offs, and
   TIMING.squared selects the specification's estimator instead (see
   Estimator).
@@ -754,7 +760,8 @@ Limits and open points
   GAP resumes in the tracking gear with no restart and trusts the held phase
   fully, although 100 ticks at 100 Msym/s and 30 ppm move it by 1.2 samples.
 - The tracked rate error that sets the gap limit is the loop's own noise at
-  6 dB, 8 to 44 ppm, far above the 0.1 ppm of the architecture's example. A
+  6 dB, 8 to 44 ppm, far above the 0.1 ppm of the example under Restart
+  after a gap. A
   rate averaged over seconds, such as a filtered copy in the offset store,
   would allow a gap limit of milliseconds, and is not built.
 - After a gap that the held rate cannot bridge (a long gap at a high symbol
@@ -767,11 +774,11 @@ Limits and open points
   zero, and the cold slope replaces the rate only two spans after the first
   full window, so a gap soon after a cold start is bridged with a partly
   learned rate. A blockage in that time abandons the slope, and the rate is
-  then learned by the loop alone. At roll-off 0.05 (L = 512) it lags meanwhile: in
-  ``warm_r005_qpsk``, before the cold slope was built, the timing error over
-  the 2,600 symbols from 64 symbols after the cold lock averaged +0.23
-  samples (standard deviation 0.27), and the EVM was 0.76 dB worse than the
-  genie receiver's. The warm tests therefore score
+  then learned by the loop alone. At roll-off 0.05 (L = 512) the phase lags
+  meanwhile. In ``warm_r005_qpsk`` without the cold slope, the timing error
+  over the 2,600 symbols from 64 symbols after the cold lock averaged +0.23
+  samples (standard deviation 0.27) and the EVM was 0.76 dB worse than the
+  genie receiver's (recorded in commit ``31a17d4``), so the warm tests score
   from one block after the cold lock. The held phase carries such a lag
   across a gap, because the restart weights keep it.
 - Samples that never arrive during a gap (thinned valids) do not advance the
