@@ -130,8 +130,8 @@ allows:
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-1      ``psi`` (16-bit subtract), wrap by M, error times the 4-bit mantissas;
-       in parallel ``phi + I - step`` and ``I - step``
+1      ``psi`` (16-bit subtract), wrap by M, error times the 4-bit mantissas,
+       and in parallel ``phi + I - step`` and ``I - step``
 2      shift by the gain shifts, round and saturate (or the seed jump)
 3      ``phi`` update and its 16-bit rounding, integrator update and
        saturation
@@ -159,15 +159,15 @@ larger settings act as 32) are averaged:
   ``D = wrap(A1 - A0) / M`` and the rate is ``d = D / N``.
 - Eight symbols after the last symbol of the second block, the NCO jumps by
   ``A1/M + D/2 + 8.5*d`` and the integrator by ``d`` (with D clamped in the
-  warm form, below). That moves the NCO from
-  the middle of the second block to the next symbol. The block angles are
+  warm form, below). That moves the NCO from the middle of the second block
+  to the next symbol. The block angles are
   ready at most 24 cycles after the last block symbol, and the eight symbols
   take at least 24 cycles, which the checker asserts.
 
 Two 16-symbol blocks of the fourth power give a rate that spreads by about
 1.1e-3 Rs for QPSK at Es/N0 8.5 dB with ideal timing (NumPy, 200,000 trials),
 against prediction errors of 2e-5 Rs or less at the returns of ``make
-reacquisition``, so after a warm start the rate is clamped to the prediction's
+reacquisition`` (both recorded in commit ``bcb883d``), so after a warm start the rate is clamped to the prediction's
 error bound (Cold and warm seed, below). ``warm_seed_rate`` checks both kinds
 of reseed.
 
@@ -216,8 +216,9 @@ angles, so the seed's latency and the apply point are those of the cold form.
 After a warm start the prediction is good to about 1e-5 Rs. The seed's rate
 from two blocks of the eighth power at Es/N0 14 dB is far worse. In the nine
 seeds of ``warm_return_8psk_s<seed>`` that failed with the cold form (the
-known-issues list at 689dc76), it left 3.5e-4 to 4.1e-3 Rs at the failing
-returns, the larger errors where the block change wrapped at +-1/(2*M*N).
+known-issues list at ``689dc76``), it left 3.5e-4 to 4.1e-3 Rs at the failing
+returns, the larger errors where the block change wrapped at +-1/(2*M*N)
+(recorded in commit ``ea9fc18``).
 With a bound far below that spread the clamped rate is nearly always +-B,
 which adds at most B to the prediction's error. We keep the
 seed's rate inside the bound rather than dropping it, because the bound grows
@@ -281,8 +282,8 @@ starts again at every change of lock. ``crec_acq_lock_o`` changes only at the
 end of a window, and a reseed, any seed state other than tracking or
 ``acq_crec_lock_clear_i`` clears the lock, the run and the window sum. The
 acquisition controller raises ``acq_crec_lock_clear_i`` during a warm search
-while the loop lies outside the searched window. We suggest a threshold of 0x2000
-(0.25). A single window at Es/N0 6 dB falls below it for QPSK about one time
+while the loop lies outside the searched window. We suggest a threshold of
+0x2000 (0.25). A single window at Es/N0 6 dB falls below it for QPSK about one time
 in six, which is why the detector leaves lock only after several windows:
 
 =============  ===================
@@ -304,7 +305,8 @@ present, and counts the windows that end from symbol 1,000 on. A window is
 missed when lock drops in it. The 8PSK rows pass RRC 0.20 shaping and the
 matched filter, so the wrong line (the carrier Rs/8 off, as an eighth-power
 search can pick it) carries the filter's loss. The runs of one case use the
-same symbols for every setting.
+same symbols for every setting. The figures were recorded in commit
+``b701fb5``.
 
 Missed lock, locked loop, enter 1:
 
@@ -478,8 +480,7 @@ A section with no symbols or with ``X <= 0`` gives -32768, and one with
 ``a - q <= 0`` gives +32767. ``demap_fs_esn0_valid_o`` pulses 45 cycles after
 the first symbol of the next section enters the demapper, or earlier for the
 two limits, and the next section must not end before that (the checker
-asserts it). The chain is within 0.05
-dB of the floating-point M2M4 on the same magnitudes. The statistical spread
+asserts it). The chain is within 0.05 dB of the floating-point M2M4 on the same magnitudes. The statistical spread
 of M2M4 itself is about 0.2 dB over 2,048 symbols.
 
 Latency and rates
@@ -532,27 +533,27 @@ cordic_accuracy          CORDIC bit exact against its model, limits above,
                          latency and user field, at one vector per cycle
 lock_bpsk, lock_qpsk,    lock within 256 symbols at 10, 14 and 20 dB with
 lock_8psk                offsets of 2.5e-3, -3e-3 and 1.5e-3 cycles per
-                         symbol; decisions up to the M-fold ambiguity within
-                         four times the theoretical symbol errors; integrator
-                         within 2e-4 of the offset; bits and reliability
-                         and quality against the model; latency 18
+                         symbol. Decisions up to the M-fold ambiguity within
+                         four times the theoretical symbol errors, integrator
+                         within 2e-4 of the offset, bits, reliability and
+                         quality against the model, latency 18
 hunt_order               8PSK locks with M = 8 and never with M = 4
 warm_seed                8PSK at 30 dB with offsets of +-1.5e-3 and 2e-4
                          cycles per symbol and bounds of 2e-5, 9.8e-4 and
-                         0 cycles per symbol: the warm integrator after
-                         the seed within the bound, the seed's own rate
+                         0 cycles per symbol. It checks the warm integrator
+                         after the seed within the bound, the seed's own rate
                          inside it and the limit past it, the phase after
                          the jump against the model, and the cold form on
                          the same symbols at the seed's rate whatever the
                          bound
 sections                 M and section per symbol across a sequence wrap
 rotation_exact           a rotation with confirm fixes QPSK and 8PSK exactly
-                         from its start symbol; erasure until then only
+                         from its start symbol, with erasure until then only
 step_compensation        integrator moves by the step within 0.2 %, no phase
-                         transient; without the step a transient is seen
+                         transient, and a transient without the step
 hold_and_blocked         integrator frozen, lock kept, decisions right after
-slip_through_uw          pi/4 slip stays whole through the UW (M = 8); with
-                         M = 2 it would be pulled back
+slip_through_uw          pi/4 slip stays whole through the UW (M = 8), where
+                         M = 2 would pull it back
 esn0_m2m4                6, 10 and 15 dB within 0.6 dB of the channel and
                          0.05 dB of float M2M4, bit exact against the model,
                          blocked symbols left out, empty section
@@ -562,23 +563,23 @@ reset_midstream          nothing of the symbols in flight comes out, relock
 lock_hysteresis          lock follows the window verdicts by the enter and
                          leave counts, for (1, 4), (3, 2), (0, 0), (2, 15)
 lock_unknown_order       no window ends and lock stays over 600 noise
-                         symbols of a MOD_RSVD payload and the UW after it;
-                         windows resume with the header
-weight_restart           a restart mid-stream: neutral weight and no valid
+                         symbols of a MOD_RSVD payload and the UW after it,
+                         and windows resume with the header
+weight_restart           a restart mid-stream, then neutral weight and no valid
                          estimate from the pulse until 64 symbols are
                          summed, refilled quality within 1 dB of the channel
 weight_fill              blocked symbols left out of the fill, valid four
                          symbols after the 64th unblocked one, neutral
                          weight within one code of floating point before it
-weight_code_change       QPSK then 8PSK under one descriptor: the estimate
+weight_code_change       QPSK then 8PSK under one descriptor, where the estimate
                          carries over, within 1 dB on both sides
-weight_fade              a 6 dB fade without a blocked tag: quality 6 dB
+weight_fade              a 6 dB fade without a blocked tag, with quality 6 dB
                          lower within 1.5 dB, reliability 12 to 20 codes
                          lower, back after the fade
 warm_seed_rate           QPSK at 8.5 dB, 1e-5 cycles per symbol off, eight
-                         warm reseeds: the integrator leaves zero by at most
-                         one loop step (2e-4) and lock within 256 symbols;
-                         a cold reseed of the same symbols takes the block
+                         warm reseeds. The integrator leaves zero by at most
+                         one loop step (2e-4), the loop locks within 256
+                         symbols, and a cold reseed of the same symbols takes the block
                          rate (-1.75e-3 there)
 =======================  ===================================================
 
@@ -587,7 +588,7 @@ The noise bandwidths are measured by ``make targets``
 with a 1e-3 offset in one gear, take the variance of the NCO phase against the
 channel phase, and divide by ``2 * variance_e / S^2`` with S and the detector
 variance from a separate Monte-Carlo run of the detector. The target is within
-10 % of the design value.
+10 % of the design value. The figures were recorded in commit ``cd85e3c``.
 
 =============  =========  =========  =======  =======
 Gear           symbols    measured   design   ratio
@@ -626,11 +627,12 @@ Weaknesses
   acquisition gear takes one or two lock windows to pull in an error near
   1e-3 Rs, and a warm return with such an error can miss the 256-symbol
   budget.
-- The stage contents follow the budget of one multiply or two adds. In the
-  first unit runs of ``make synth`` the worst path of ``bgl_carrier_rec`` was
-  loop stage 2 (gain shift, rounding and saturation) with +709 ps of slack
-  before layout, and on ``15898d7`` the unit had +716 ps (implementation
-  notes, Results). Neither unit has been laid out.
+- The stage contents follow the budget of one multiply or two adds. The unit
+  run of ``make synth`` on ``15898d7`` gave ``bgl_carrier_rec`` +716 ps of
+  slack before layout (implementation notes, Results). An earlier unit run
+  put its worst path in loop stage 2 (gain shift, rounding and saturation),
+  with +709 ps (recorded in commit ``3211afb``). Neither unit has been laid
+  out.
 - The floating-point receiver of ``dv/model`` sums the running Es/N0
   estimate over payload symbols only, while the specification and the design
   sum every unblocked symbol, the unique word and header included. Only
@@ -663,7 +665,7 @@ Measured results
      - ``make implementation-loss``
 
 The three figures were measured after the timing rate change and before the
-likelihood weight and the verdict changes. Their commit was not recorded.
+likelihood weight and the verdict rules, and their commit was not recorded.
 The carrier loop bandwidths under Verification and the derotator spur were
 not measured again after those changes either.
 
