@@ -69,22 +69,23 @@ complement), a stage drops ``k = max(0, 2m + 3 - s - 14)`` more LSBs from both
 rails of the square. Every rail is then at most 2^14, so the stages never
 saturate, and the common scale keeps the phase. Only samples whose M-th power
 lies far above the limiter below are scaled, because a scaled square keeps a
-magnitude of at least 2^11. With a fixed shift the squares saturated on about
-2 % of the samples with M = 4 and 42 % with M = 8 in the path bench, so the
-saturation counter ran all the time and a rail clip distorted the phase of the
-next square.
+magnitude of at least 2^11. A fixed shift is not used because the squares
+then saturated on about 2 % of the samples with M = 4 and 42 % with M = 8 in
+the path bench (recorded in commit ``710b022``), and a rail clip distorted the
+phase of the next square.
 
 The M-th power is then multiplied by 4 and clipped on each rail to +-1023. This
 limiter is intended. The M-th power of a pulse-shaped signal at four samples
 per symbol is dominated by a few large samples (pattern noise), and clipping
 well below their size raises the line against the spectrum mean. On a NumPy
-model of the search (16 frames, 20 trials) the median peak-to-mean ratio rose
-from 3.1 to 3.9 for QPSK at Es/N0 6 dB with M = 4, and from 2.0 to 5.2 for
-8PSK at 15 dB with M = 8. The clipping is not a requantization overflow, so it
-is not counted as a saturation. On a NumPy model of this chain (16 trials per
-case, levels spread over the normalizer's octave) the scaling in the squares
-left the median peak-to-mean ratio within 0.02 of fixed shifts for BPSK and
-QPSK at 6 dB with M = 4 and for 8PSK at 10, 15 and 20 dB with M = 8.
+model of the search (16 frames, 20 trials, recorded in commit ``d289718``) the
+median peak-to-mean ratio rose from 3.1 to 3.9 for QPSK at Es/N0 6 dB with
+M = 4, and from 2.0 to 5.2 for 8PSK at 15 dB with M = 8. The clipping is not a
+requantization overflow, so it is not counted as a saturation. On a NumPy
+model of this chain (16 trials per case, levels spread over the normalizer's
+octave, recorded in commit ``710b022``) the scaling in the squares left the
+median peak-to-mean ratio within 0.02 of fixed shifts for BPSK and QPSK at
+6 dB with M = 4 and for 8PSK at 10, 15 and 20 dB with M = 8.
 
 No search point saturates on a normal signal, so a flag from the search means
 an abnormal input, such as a level far above the one the gain was taken from.
@@ -124,10 +125,10 @@ frequency index k.
   both clear. Its outputs come from unknown delay-line contents, so rescaling
   saturations are only counted for real frames.
 
-Accuracy, measured against ``numpy.fft`` on white noise of 1,500 LSB RMS and on
-tones: at most 2.9 LSB and 0.84 LSB RMS per rail. Seven requantizations with
-unit power gain to the output predict 0.87 LSB RMS. The test bound is 4 LSB and
-1 LSB RMS.
+Against ``numpy.fft`` on white noise of 1,500 LSB RMS and on tones, the FFT
+bench measured at most 2.9 LSB and 0.84 LSB RMS per rail (recorded in commit
+``d289718``). Seven requantizations with unit power gain to the output predict
+0.87 LSB RMS. The test bound is 4 LSB and 1 LSB RMS.
 
 Frames and marks
 ~~~~~~~~~~~~~~~~
@@ -178,8 +179,8 @@ M      searched                kept      addresses    widest window
 Here ``W8 = warm_window >> 21`` and ``W4 = warm_window >> 22``. A window of
 +-w FCW units around the prediction is +-w M / 2^24 bins in the M-th power
 domain (Rs/8, 2^27, is +-8M bins), so the reset window of Rs/128 (2^23) is +-4
-bins with M = 8 and +-2 bins with M = 4. The M = 8 words lie at 46..130 and the M = 4 words at 0..42. A
-checker asserts that each accumulation writes only its own words. A window
+bins with M = 8 and +-2 bins with M = 4. The M = 8 words lie at 46..130 and
+the M = 4 words at 0..42. A checker asserts that each accumulation writes only its own words. A window
 wider than the clamp is searched only up to it, and no bin of the window is
 lost below about 0.078 Rs, which is ten times the reset window.
 
@@ -196,8 +197,8 @@ and most of them belong to the line itself, so its own mean would be no noise
 estimate. The mean is summed from the bin powers of every marked frame as they
 pass (one 38-bit sum per accumulation), not from the kept words, so an
 accumulation needs to keep only the bins that can be the peak or its
-neighbours. The sum equals the sum of the final bin totals that the search took
-before the alternation, so cold and single-M warm results are unchanged.
+neighbours. The sum equals the sum of the final bin totals, so cold and
+single-M warm results do not depend on the alternation.
 
 The alternation adds about 520 flops, counted from the declared registers:
 130 for the fourth-power copy and its output, 120 for the second sum, peak and
@@ -229,11 +230,12 @@ and one digit-by-digit square root, so no divide operator is used.
 5. offset = ``(b 2^10 + d) << (14 - log2 M)``, exact in FCW units, with the
    M of the winner, which goes to ``search_acq_m_log2_o``.
 
-A parabola through the three powers would be far off here: for a tone a quarter
-bin from a bin centre it gives 0.02 bin.
+A parabola through the three powers would be far off here. For a tone a
+quarter bin from a bin centre it gives 0.02 bin.
 
 On the NumPy model (150 trials per row, offsets uniform over +-Rs/8, Es/N0
-6 dB, M = 4) the detection and false-alarm rates were:
+6 dB, M = 4, recorded in commit ``d289718``) the detection and false-alarm
+rates were:
 
 ======  =========  ==========  =========  ===========
 frames  threshold  Pd BPSK     Pd QPSK    Pfa (noise)
@@ -269,15 +271,19 @@ mean, ratio, roots, interpolation  181 cycles (found), about 85 (not found),
 total, found, F = 16               4,838 to 5,093 cycles, 4,863 and 4,911 seen
 =================================  =========================================
 
+The two seen totals were recorded in commit ``710b022``.
+
 An alternating search marks ``F4 + F8`` frames, 12 with F = 1 and 32 with
 F = 16. With F = 1 its result comes 3,900 to 4,160 cycles after the start
 (975 to 1,040 symbols at one sample per cycle), against 2,790 to 3,045 cycles
 for a warm search with M = 8 alone, so the alternation costs four frames (256
 symbols). The unit tests saw 4,095 cycles at every start but the first after
-reset, which waits for a second gain block (4,403 cycles).
+reset, which waits for a second gain block (4,403 cycles, recorded in commit
+``762f084``).
 
 A start while marked frames are still inside the FFT waits up to two more
-frames (5,181 cycles were measured for a restart). At lower sample rates the
+frames (5,181 cycles were measured for a restart, recorded in commit
+``d289718``). At lower sample rates the
 sample counts stretch and the 215 cycles of fixed processing do not.
 
 Acquisition controller
@@ -289,11 +295,11 @@ carrier loop (below). Gear outputs are 1 for the tracking gear.
 
 The controller is split in three modules:
 
-- ``bgl_acq_ctrl`` keeps the sequencer: the input qualification, the
+- ``bgl_acq_ctrl`` keeps the sequencer, with the input qualification, the
   transitions, the FCW and every output to the search, the loops, ingest and
   frame sync. It is the unit that is laid out, with the other two inside it.
-- ``bgl_acq_timers`` keeps what counts time or compares against a window:
-  the blockage, trial and retry timers with their limit flags, the seed wait,
+- ``bgl_acq_timers`` keeps what counts time or compares against a window,
+  which is the blockage, trial and retry timers with their limit flags, the seed wait,
   the warm window lock clear and the offset store handshake (entry, confirm,
   track, restart, total frequency and the prediction request).
 - ``bgl_acq_step`` times the FCW step to the carrier loop.
@@ -323,11 +329,11 @@ first cycle with the new FCW: ``STEP_DELAY_SAMPLES`` sample valids at the
 derotator input (``sample_valid_i``), then ``STEP_DELAY_CYCLES`` cycles. It is
 a one-cycle ``acq_crec_step_valid_o`` two cycles later, and ``acq_crec_step_o``
 is the FCW change since the last step sent. ``bgl_demod_path`` sets 35 samples
-and 22 cycles:
+and 22 cycles.
 
-- the symbol centred on sample s is strobed when sample s + 34 enters the
-  derotator (filter centre 32 samples, interpolator 2 samples);
-- it reaches carrier recovery 26 cycles later (derotator 8, matched filter 6,
+- The symbol centred on sample s is strobed when sample s + 34 enters the
+  derotator (filter centre 32 samples, interpolator 2 samples).
+- It reaches carrier recovery 26 cycles later (derotator 8, matched filter 6,
   interpolator 12), so the step arrives two cycles ahead of it.
 
 The samples and the cycles are counted apart, so the step lands on the same
@@ -336,8 +342,8 @@ step then carries both moves, so only one step is out at a time. A move that
 comes with a reseed (a cold line found, a warm start, the M = 8 retry) sends no
 step and drops one that is still waiting, because the reseed clears the
 integrator. So does the reseed of a warm line found with another M (Seed form
-and hunting order). A load that leaves the FCW unchanged sends nothing. A step may
-still arrive after the path has reached ``ACQ_TRACK``.
+and hunting order). A load that leaves the FCW unchanged sends nothing. A step
+may still arrive after the path has reached ``ACQ_TRACK``.
 
 Carrier recovery clears its lock two cycles after a reseed, and its detector
 keeps its state while held. The controller therefore ignores the carrier lock
@@ -345,8 +351,9 @@ after a reseed until it has seen it low, so a lock from before the reseed ends
 neither settling nor a trial.
 
 ``warm_step_tracking`` measured the timing (QPSK at Es/N0 16 dB, a warm result
-of 0.006 Rs applied while the loop runs). The figure is the largest mean of the
-carrier phase error over 16 symbols, from 16 symbols before the step on:
+of 0.006 Rs applied while the loop runs, recorded in commit ``710b022``). The
+figure is the largest mean of the carrier phase error over 16 symbols, from 16
+symbols before the step on.
 
 ==========================  ============================  ===========
 delay, samples and cycles   symbol taking the step        phase error
@@ -371,16 +378,15 @@ ACQ_COLD     search +-Rs/8 around ``base_fcw`` with M_acq and roll-off 0.35,
              timing runs in its acquisition gear, carrier held
 ACQ_WARM     search the stored window around the offset store's prediction
              with the entry's orders while timing and carrier run from a
-             restart and a warm-form re-seed (the
-             carrier held for the seed wait after a gap past
-             ``phase_gap_ticks``); each loop takes its tracking gear on its
-             own lock, and the carrier lock detector is held clear while the
-             loop lies outside the window
+             restart and a warm-form re-seed (the carrier held for the seed
+             wait after a gap past ``phase_gap_ticks``). Each loop takes its
+             tracking gear on its own lock, and the carrier lock detector is
+             held clear while the loop lies outside the window
 ACQ_SETTLE   FCW set, each loop takes its tracking gear when its own lock
              detector asserts
 ACQ_TRACK    both locks, both tracking gears, FCW still
-ACQ_BLOCKED  both loops held, FCW still, gap counted in ticks; after the
-             return or a carrier change, also the wait for the store's
+ACQ_BLOCKED  both loops held, FCW still, gap counted in ticks, and after the
+             return or a carrier change also the wait for the store's
              prediction
 ===========  ===========================================================
 
@@ -388,7 +394,7 @@ Transitions
 ~~~~~~~~~~~
 
 Disable goes to ``ACQ_IDLE`` from any state, and ``restart`` (or enable) starts
-a cold search. Otherwise:
+a cold search. The other transitions are these.
 
 ==================  ============================================  ===================
 from                event                                         to
@@ -425,32 +431,36 @@ BLOCKED             still blocked, trial due                      COLD (trial)
 The age is the number of ticks since the last cycle in which both loops held
 lock in their tracking gears (Gap limits below).
 
-Restart pulses: a cold search start pulses ``acq_search_start_o``,
-``acq_timing_restart_o`` and ``acq_fs_restart_o``; a found cold line pulses
-``acq_crec_reseed_o``; a warm start pulses all four and moves the FCW to the
-prediction, and its reseed clears the integrator. A resume past the phase
-limit pulses ``acq_timing_restart_o`` alone.
+A cold search start pulses ``acq_search_start_o``, ``acq_timing_restart_o``
+and ``acq_fs_restart_o``, and a found cold line pulses ``acq_crec_reseed_o``.
+A warm start pulses all four and moves the FCW to the prediction, and its
+reseed clears the integrator. A resume past the phase limit pulses
+``acq_timing_restart_o`` alone.
 
 Three flags go with each timing restart:
 
 - ``acq_timing_measure_o`` with every cold search start, so the timing
-  tracker measures the rate from its slope;
+  tracker measures the rate from its slope.
 - ``acq_timing_prior_o`` with a warm start whose age was at most
   ``phase_gap_ticks``, so the held timing phase is weighted against the first
   estimates (never with a cold search start or a resume). A warm start
   without it also raises ``acq_crec_hold_o`` for the seed wait (Warm
-  reacquisition);
+  reacquisition).
 - ``acq_timing_rate_load_o`` with every warm start, with the entry's rate on
   ``acq_timing_rate_o``. The stored rate was learned under the trust rule of
   the offset store, while the tracker's own rate may come from a lock that
   was never trusted, such as one on noise before the gap.
 
-Events: ``cold_acq`` when a
-cold search (or trial) finds its line, ``warm_acq`` when a warm search finds
-its line, ``warm_fail`` when a warm search finds nothing or its line gives no
-lock in time (Warm lock wait), ``blockage`` on every
-entry to ``ACQ_BLOCKED`` for a blockage (a carrier change counts none). A
-search that is started and finds nothing is not counted.
+The controller counts four events.
+
+- ``cold_acq`` when a cold search (or trial) finds its line.
+- ``warm_acq`` when a warm search finds its line.
+- ``warm_fail`` when a warm search finds nothing or its line gives no lock in
+  time (Warm lock wait).
+- ``blockage`` on every entry to ``ACQ_BLOCKED`` for a blockage (a carrier
+  change counts none).
+
+A search that is started and finds nothing is not counted.
 
 Ingest tags its first samples after reset as blocked until its detector has
 judged full windows. The controller ignores the blocked tag until it has been
@@ -495,7 +505,7 @@ one of them is always present, and the search picks it about half the time on
 the model. The carrier loop cannot see the resulting Rs/8 error, but frame sync
 finds no UW.
 
-The retry window is timed from the FCW set by the last search or retry: it is
+The retry window is timed from the FCW set by the last search or retry. It is
 cleared when a search starts, when a cold or warm line loads the FCW, when the
 retry loads the other line, and in every cycle with frame lock. It counts ticks
 in ``ACQ_SETTLE`` and ``ACQ_TRACK`` and stops in the other states. Moving
@@ -516,7 +526,7 @@ Configuration
 ~~~~~~~~~~~~~
 
 Fields of ``acq_cfg_t`` used by this unit and the store beyond the search
-registers:
+registers.
 
 ======================  =====  ==============================================
 field                   bits   meaning
@@ -545,7 +555,7 @@ Offset store
 carrier, inside each path. An entry is 120 bits (valid, 20-bit timing rate,
 order set, stamp, drift and FCW), so the store holds 1,920 bits, within the
 4,096 bits that the layout flow accepts in flops. The controller chooses the
-entry: CTRL carrier select is latched at each cold search start (restart,
+entry. CTRL carrier select is latched at each cold search start (restart,
 enable, trial, failed warm search) and at each prediction request of a return
 or a carrier change.
 
@@ -680,8 +690,8 @@ S = 0.974). Its standard deviation follows from the impulse response of the
 loop equations, and its autocorrelation from the same response is 0.32 at
 64 symbols, -0.21 at 256 and within 0.03 of zero from 512 symbols on. One
 tick is one symbol at 1 Msym/s, so an interval of 1,024 ticks gives nearly
-independent measurements at every symbol rate. The errors below are the steady-state
-ones of an alpha-beta filter on white measurement noise, and the prediction
+independent measurements at every symbol rate. The errors below are the
+steady-state ones of an alpha-beta filter on white measurement noise, and the prediction
 error adds the frequency and drift terms linearly.
 
 =====================================  ==============================
@@ -720,9 +730,9 @@ follows the error rather than the longest gap.
 The store bench checks these bounds (``store_error_bound``). At the top level
 the target ``trust_two_tunnels_unwritten`` (two 1.5 s gaps, the second 1,500
 symbols after the first return, before any write) returned warm both times on
-53806bf, with the entry unwritten between them and both locks 200 symbols
-after each return. One run in the single-path build, the diversity variant
-not run.
+``53806bf``, with the entry unwritten between them and both locks 200 symbols
+after each return. It was run once in the single-path build, and the
+diversity variant was not run.
 
 The learning time constant is the slow pole of the filter,
 1 / (1 - 0.984) intervals, so the drift is learned within about 0.2 s of
@@ -805,7 +815,7 @@ The error bound at age a is fe + ((de * a) >> 16), unsigned, with fe and de
 from STORE_ERROR. The stale age is the first age at which it reaches H =
 SEARCH_WINDOW >> 1:
 
-- 0 when fe >= H;
+- 0 when fe >= H.
 - ceil((H - fe) * 2^16 / de) otherwise, saturated at 2^32 - 1 (the stale age
   of de = 0).
 
