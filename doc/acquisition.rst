@@ -877,42 +877,37 @@ result, a lock change or a retry ends the wait with its own hold value. A warm
 start within ``phase_gap_ticks`` keeps the held phase and seeds at once.
 
 After a warm start the seed's rate is clamped to the prediction's error bound,
-so the loop starts at the prediction (carrier notes, Cold and warm seed). We traced
-the 10 ms return of the QPSK runs at 100 Msym/s, the first return of each run
-(``test_reacquisition_trace`` in ``dv/tests/reacq/test_reacq.py``, which logs
-the path's internal signals per cycle from the end of the gap and requires both
-locks within 256 symbols). At roll-off 0.05, 0.20 and 0.35 the seed took the
-rate of its two 16-symbol blocks, 3.6e-3 to 4.2e-3 Rs, into the integrator on
+so the loop starts at the prediction (carrier notes, Cold and warm seed). The
+clamp is there because of the 10 ms return of the QPSK runs at 100 Msym/s,
+traced with ``test_reacquisition_trace`` in ``dv/tests/reacq/test_reacq.py``,
+which logs the path's internal signals per cycle from the end of the gap and
+requires both locks within 256 symbols (recorded in commit ``bcb883d``).
+Without the clamp, at roll-off 0.05, 0.20 and 0.35, the seed took the rate of
+its two 16-symbol blocks, 3.6e-3 to 4.2e-3 Rs, into the integrator on
 predictions within 2.1e-5 Rs, and the acquisition gear needed until 368.75 to
-464.75 symbols after the return to pull the loop back. The roll-offs share the
-channel's noise and data, which is why the same return missed in all of them.
-The counts in ticks and samples were not the cause. The seed wait's early end
-(Not built and known weaknesses) left three symbols of the first block at the
-held timing, which turned that block's angle by 3 degrees against the 20
+464.75 symbols after the return to pull the loop back. The seed wait's early
+end (Not built and known weaknesses) left three symbols of the first block at
+the held timing, which turned that block's angle by 3 degrees against the 20
 degrees between the two blocks. Path 0 of the diversity build at the 100 ms
 return of ``qpsk_r020_100m_s1`` missed in the same way (a block rate of 4.1e-3
-Rs on a prediction 4.8e-5 Rs off, both locks after 277.75 symbols).
-``warm_seed_rate`` in the carrier bench checks that a warm seed leaves the
-integrator within one loop step of zero. A first form of the fix, which dropped
-the seed's rate instead of clamping it (commit ``5893af5``, not merged), locked
-the traced return ``trace_qpsk_r020_100m_s1`` after 208.75 symbols against
-400.75 before, and the diversity one after 213.75 against 277.75. The clamp
-that was merged leaves the rate within the bound, 3.6e-5 Rs for a fresh entry
-at the reset STORE_ERROR, and the four single-path runs were run again on it
-(README, Measured results).
+Rs on a prediction 4.8e-5 Rs off, both locks after 277.75 symbols). The clamp
+leaves the rate within the bound, 3.6e-5 Rs for a fresh entry at the reset
+STORE_ERROR, and the four single-path runs were run again with it (README,
+Measured results). ``warm_seed_rate`` in the carrier bench checks that a warm
+seed leaves the integrator within one loop step of zero.
 
-The wait also cures a slow lock of the diversity build under the stress
-drift. In ``trust_two_long_gaps_stress_staggered`` (2 s gaps, 1 Msym/s) the
+The wait also serves the diversity build under the stress drift. In ``trust_two_long_gaps_stress_staggered`` (2 s gaps, 1 Msym/s) the
 seeds taken without it left FCW plus integrator between -4.6e6 and +8.1e6 FCW
 from the carrier 125 to 175 symbols after the return, and path 1 locked 412.75
 symbols after the second return. With a hold of the same length the two paths
 locked after 183.75 and 182.75 symbols at the first return and 179.75 and
 180.75 at the second, and ``reacq_div-qpsk_r020_1m_s1_stress`` locked within
-179 to 185 symbols at its four returns. Those runs were made on a build whose
+179 to 185 symbols at its four returns (recorded in commit ``f915f7f``).
+Those runs were made on a build whose
 hold ended on a slightly different set of actions (none of which occurred in
 them), not on this tree.
 
-The wait was added for the first burst after a long gap. With the seed taken
+The wait is there for the first burst after a long gap. With the seed taken
 at the held timing, the ISI of a timing error of 0.19 symbol at roll-off 0.20
 brings 8PSK at 14 dB down to about 9 dB of signal to noise and ISI by our
 estimate, where the eighth-power averages of two 16-symbol blocks carry
@@ -925,12 +920,10 @@ return. There the phase walked from the seed on through the whole first burst,
 so the rotation applied at its unique word no longer held in the payload and
 the next unique word slipped the burst, which was then erased whole.
 
-The single-path runs below of ``make reacquisition`` (seed 1) were made with
-the seed wait, on RTL that did not yet have the two-window blockage entry or
-the magnitude timing envelope. Against the last runs before the seed wait, the
-lock moved by -40 to +39 symbols at a return and by 7 to 10 symbols at most
-returns. Later runs with all three changes are given in the README (Measured
-results).
+The table gives single-path runs of ``make reacquisition`` (seed 1) on RTL
+with the seed wait but without the two-window blockage entry and the
+magnitude timing envelope (recorded in commit ``24b68f6``). Runs with all
+three are given in the README (Measured results).
 
 .. list-table:: Symbols from the return to both locks with the seed wait, ``make reacquisition``
    :header-rows: 1
@@ -1008,8 +1001,8 @@ the prediction before the search is done, so each takes its tracking gear on
 its own lock already in ``ACQ_WARM`` (a lock from before the restart or reseed
 does not count). The acquisition gear is meant for acquisition only, because a
 correction left at acquisition strength after lock causes decision errors in
-the traffic that follows the return. A miss (invalid or stale
-entry) starts a cold search at once, and a warm search that finds no line
+the traffic that follows the return. A miss (invalid or stale entry) starts a
+cold search at once, and a warm search that finds no line
 above its threshold in the window, which is the outcome of a return outside
 the stored window, falls back to a cold search with ``warm_fail``.
 
@@ -1021,27 +1014,19 @@ held clear. The search cannot take a line out there, so a lock on it would be
 dropped with the failed search, and the loop keeps its acquisition gear
 meanwhile. The timing lock is not affected.
 
-We added the clear after tracing ``top::return_outside_window`` with the path
-status and the detector's window sums. The carrier came back three windows
-(0.0234 Rs) from the prediction, with the 16-frame search of the reset
-value:
-
-- That offset turns the fourth power by 1.5 cycles per 16-symbol seed block,
-  which is on the edge of the seed's range, so the seed's rate is a matter of
-  noise. It came out at +0.77 window with the seed wait, and at +0.02 window
-  on the same stimulus in a copy of the design built without the wait.
-- With the wait, the acquisition gear had pulled the loop to 0.0035 Rs from
-  the carrier by 1,039 symbols after the return, still slipping. One 32-symbol
-  window then reached 0.32 against the threshold of 0.25, and the carrier took
-  its tracking gear, which stopped the pull-in 0.0031 Rs off. The windows that
-  followed (-0.51, +0.27, +0.20, -0.52, +0.64, -0.33) never gave eight in a row
-  below the threshold, so the false lock held until the search failed 1,239
-  symbols after the return, and through the cold search.
-- Without the wait, the loop was still 1.3 windows off when the search failed,
-  and no lock came before the cold line.
-
-The seed wait therefore only moved the seed onto other symbols. With the clear
-the same run shows no carrier lock until the cold line is found.
+The clear is there because of ``top::return_outside_window``, whose carrier
+comes back three windows (0.0234 Rs) from the prediction, with the 16-frame
+search of the reset value. That offset turns the fourth power by 1.5 cycles
+per 16-symbol seed block, on the edge of the seed's range, so the seed's rate
+is a matter of noise. Without the clear, the acquisition gear had pulled the
+loop to 0.0035 Rs from the carrier by 1,039 symbols after the return, still
+slipping, when one 32-symbol window reached 0.32 against the threshold of
+0.25. The carrier took its tracking gear, which stopped the pull-in 0.0031 Rs
+off, and the windows that followed never gave eight in a row below the
+threshold. The false lock held until the search failed 1,239 symbols after
+the return, and through the cold search (recorded in commit ``6db92a4``).
+With the clear the same run shows no carrier lock until the cold line is
+found.
 
 Warm lock wait
 ~~~~~~~~~~~~~~
@@ -1110,8 +1095,8 @@ line is as uncertain as the one it replaces, and a step of Rs/M would keep
 the loop on the wrong line.
 
 The warm search takes the order set that the entry's trusted headers carried
-(``store_acq_orders_i``). The single stored order (``store_acq_order_i``) is
-no longer used.
+(``store_acq_orders_i``). The single stored order on ``store_acq_order_i`` is
+not used.
 
 - With 8PSK in the set, ``acq_search_alternate_o`` is raised with the start,
   ``acq_search_m_log2_o`` is 3, and the search runs M = 4 and M = 8 on
@@ -1161,13 +1146,12 @@ not known, but the last accepted header is the best guess there is. A QPSK or
 BPSK return after an 8PSK header therefore still misses the cold budget,
 which the set alone could not avoid either when it holds both kinds.
 
-We traced ``top::return_8psk_mod8_line`` on a branch with a two-window
-carrier lock entry. The warm search failed 2,340 symbols after the return,
-the first cold search (M = 4) found nothing at 3,536 and the second (M = 8)
-found the line at 4,776, so both locks came 2,537 symbols after the first
-cold search started. With M = 8 first the same case (RTL of ``42543be``) found
-the line 3,560 symbols after the return and locked at 3,660.5, 1,321 symbols
-after the cold search started.
+In ``top::return_8psk_mod8_line`` on the RTL of ``42543be``, with M = 8
+first, the cold search found the line 3,560 symbols after the return and both
+locks came at 3,660.5 symbols, 1,321 symbols after the cold search started.
+With M = 4 first, a traced run of the same case on another branch locked
+2,537 symbols after the first cold search started (recorded in commit
+``4c4f940``).
 
 Gap limits
 ~~~~~~~~~~
@@ -1229,8 +1213,9 @@ and 1,200 symbols of 8PSK, it makes four 10 ms gaps that leave the noise, each
 followed by about 2,500 symbols of traffic. At the end of each gap software
 writes the entry with the channel's carrier plus an error drawn over +-1e-3 Rs,
 SEARCH holds one frame and a threshold of 2.0, and the bench moves the timing
-phase by a random fraction of a symbol. Seeds 1 to 24 give 96 returns, and we
-ran them on the tree before and after the change:
+phase by a random fraction of a symbol. Seeds 1 to 24 give 96 returns. The
+table compares a one-frame search with the eight-frame rule on them (recorded
+in commit ``ea9fc18``).
 
 =====================================  ===========  ============
 outcome of the 96 returns              one frame    eight frames
@@ -1249,17 +1234,16 @@ compensating step keeps the total frequency, so those returns lost no burst.
 A warm search that found nothing started a cold search with M_acq = 4, and the
 fourth power of 8PSK holds no line. In the traced return the cold search took
 a false line 0.086 Rs off, and the path settled with timing lock only until
-the next gap, so every burst in between was lost. Its one frame had the line
-at 0.22 of the mean and a noise bin at 1.57, below the threshold.
+the next gap, so every burst in between was lost.
 
-The cost of the longer search is time. Its result now comes 753 to 817 symbols
-after the return instead of 282 to 369, so ``ACQ_TRACK`` and the learning of
+The cost of the longer search is time. Its result comes 753 to 817 symbols
+after the return, against 282 to 369 with one frame, so ``ACQ_TRACK`` and the learning of
 the store start about 450 symbols later, and the FCW step of the result falls
 in the first whole burst after the return. The loops do not wait for the
 result, because they lock on the prediction. The reacquisition bench counts
 the acquisitions 1,300 symbols after the return, so that the result of an
-alternating search (below) is in. The returns that still fail with eight frames are those of the
-carrier seed (see Not built and known weaknesses).
+alternating search (below) is in. The returns that still fail with eight
+frames are those of the carrier seed (see Not built and known weaknesses).
 
 Warm search with M = 4
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1325,10 +1309,12 @@ and the largest of its window bins in one frame is a single exponential draw,
 which beat the eight-frame eighth-power line in about one search in eight. We
 therefore give M = 4 at least four frames.
 
-On a NumPy model of the search chain, which is not committed (the design's normalization, squaring
-drops and limiter, the 256-point FFT and the two accumulations; 1,000 trials
-per row, roll-off 0.20, the prediction off by up to 1e-3 Rs, the reset window
-and a threshold of 2.0, eight M = 8 frames) the outcomes were:
+The outcomes below come from a NumPy model of the search chain, which is not
+committed (recorded in commit ``762f084``). It has the design's
+normalization, squaring drops and limiter, the 256-point FFT and the two
+accumulations, and runs 1,000 trials per row at roll-off 0.20, with the
+prediction off by up to 1e-3 Rs, the reset window, a threshold of 2.0 and
+eight M = 8 frames.
 
 =========  =============  ==============  ===============  ===========
 M = 4      8PSK 14 dB     8PSK 14 dB      QPSK 8.5 dB      BPSK 6 dB
@@ -1368,20 +1354,20 @@ test                          case
 ============================  ==================================================
 ``search_alternate_8psk``     8PSK at 14 dB, lines -0.004, +0.001 and +0.0065 Rs
                               from the prediction, reset window, one frame
-                              configured: found with M = 8, within 0.12 bin
+                              configured, found with M = 8, within 0.12 bin
 ``search_alternate_qpsk``     QPSK at 8.5 dB (-0.0055, +0.002 Rs) and BPSK at
-                              6 dB (+0.0035 Rs): found with M = 4, within
+                              6 dB (+0.0035 Rs), found with M = 4, within
                               0.14 bin
 ``search_alternate_outside``  8PSK at -0.06 Rs and QPSK at +0.05 Rs, 16 frames
-                              configured: nothing found
-``search_alternate_wide``     window of Rs/8, clamped: 8PSK at 20 dB at
+                              configured, nothing found
+``search_alternate_wide``     window of Rs/8, clamped, with 8PSK at 20 dB at
                               +0.075 Rs (M = 8 bin 38) and QPSK at -0.07 Rs
                               (M = 4 bin -18) found with their M
 ``search_alternate_sparse``   input at 40 % of the full rate, 8PSK and QPSK
                               found with their M
 ``search_not_alternating``    warm searches with M = 4 (one frame) and M = 8
                               (eight frames) and a cold search with the
-                              alternate input set behave as before and report
+                              alternate input set do not alternate and report
                               the M they were started with
 ============================  ==================================================
 
@@ -1421,29 +1407,28 @@ after a gap), with the timing relock times measured there.
 
 After a gap past ``phase_gap_ticks`` the timing lock usually comes on the
 third estimate, about 206 symbols after the return, which leaves 50 symbols
-for one more segment. We traced the 1 s return of ``reacq-bpsk_r020_1m_s1``
-(a timing step of 0.807 symbol) on the RTL of ``acc051f``. The carrier locked
-after 213.5 symbols and the timing last, after 302. The windows of 64, 96 and
-128 symbols read 0.23, 0.25 and -0.42 samples against a line near 0.1,
-because the three 32-symbol segments of the squared envelope from 110 to
-206 symbols after the return pointed 0.26 to 0.52 symbol away. Two agreeing
-steps then had to wait for the windows of 160, 192 and 224 symbols. The
-squared envelope spreads by 0.32 samples over 64 symbols of BPSK at 6 dB and
-roll-off 0.20, so such a disagreement is common there. The estimator now
-takes the magnitude at 0.20, whose windows spread by 0.12 samples, and the
-same return locks after 213.5 symbols (RTL of ``4ae2d7f``). Path 0 of
-``reacq_div-bpsk_r020_100m_s1`` missed at its 1 s return for the same cause.
-There the carrier locked after 208.5 symbols and the windows read 2.60, 2.16,
-1.85, 1.97 and 1.75 samples against a line near 1.7, so timing locked after
-263.75. With the magnitude both paths locked within 214.75 symbols at every
-return of that run.
+for one more segment. Roll-off 0.20 takes the magnitude envelope because the
+squared envelope missed that margin with BPSK at 6 dB. At the 1 s return of
+``reacq-bpsk_r020_1m_s1`` (a timing step of 0.807 symbol, RTL of ``acc051f``)
+the carrier locked after 213.5 symbols and the timing only after 302, because
+the three 32-symbol segments of the squared envelope from 110 to 206 symbols
+after the return pointed 0.26 to 0.52 symbol away, and two agreeing steps had
+to wait for the windows of 160, 192 and 224 symbols. Path 0 of
+``reacq_div-bpsk_r020_100m_s1`` locked its timing after 263.75 symbols at its
+1 s return for the same cause (recorded in commit ``8dbc375``). The squared
+envelope spreads by 0.32 samples over 64 symbols of BPSK at 6 dB and roll-off
+0.20, and the magnitude by 0.12 samples. With the magnitude the first return
+locks after 213.5 symbols (RTL of ``4ae2d7f``), and both paths of the second
+run locked within 214.75 symbols at every return (recorded in commit
+``a591280``).
 
 Two top-level tests of ``make targets`` measure the time from the return of
 the signal to both lock detectors asserted (PATH_STATE[4] and [5], polled every
 16 cycles) at one sample per cycle, roll-off 0.20, Es/N0 30 dB, after a
 200-symbol dead input that ends in mid-payload, with one 64-symbol warm search
 frame and STORE U = 4, so that the entry is learned before the gap. Each test
-also requires the return to count a warm acquisition.
+also requires the return to count a warm acquisition. The figures were
+recorded in commit ``429a7bf``.
 
 ==============================  ===================================  ==============================
 test                            traffic after the return             both locks after the return
@@ -1464,10 +1449,10 @@ level in both builds. It returns into 8PSK at Es/N0 14 dB after a gap that
 takes 30 dB off the signal and leaves the noise, with PHASE_GAP at 4 ticks and
 the channel's timing phase moved by 0.807 symbol at the return. In the
 single-path build both locks came 795 cycles (199 symbols) after the return
-and every burst after the next UW decoded with no erasure. The same test also
-passes on the tree before the seed wait (759 cycles), so it does not show the
-fault by itself. The fault was seen only in the ``make reacquisition`` runs
-named in Warm reacquisition.
+and every burst after the next UW decoded with no erasure (recorded in commit
+``39c97d5``). The test also passes without the seed wait (759 cycles), so it
+does not show the fault that the wait addresses. That fault was seen only in
+the ``make reacquisition`` runs named in Warm reacquisition.
 
 Saturation flags
 ----------------
@@ -1511,7 +1496,8 @@ Verification
   ``ctrl_trials`` finds a line with the locks still up from before the trial.
   A stand-in of the offset store answers each prediction 35 cycles after the
   request from a table the test sets, with the order set, the error bound
-  and a single order that no set gives, so that a use of the old port shows.
+  and a single order that no set gives, so that a use of
+  ``store_acq_order_i`` shows.
   The stand-ins of timing and carrier recovery drop their locks two cycles
   after a timing restart and a reseed. ``ctrl_warm_order`` checks that the
   warm search and the hunting loop take an entry of one order (8PSK and BPSK
@@ -1589,7 +1575,8 @@ on 8PSK at 13.80 dB with M_acq = 8 and a retry window of 128 ticks from a cold
 start, with the carrier at +0.00781 Rs. The cold search took the line at
 -0.11747 Rs, the path entered ``ACQ_TRACK`` 18 times over the run as the false
 lock came and went, and the retry of the other line brought frame lock at
-matched-filter sample 18,990 (symbol 4,748), within the test's 12,000 symbols.
+matched-filter sample 18,990 (symbol 4,748), within the test's 12,000 symbols
+(recorded in commit ``8e46f86``).
 
 ``dv/tests/store`` runs ``bgl_offset_store`` against the Python reference
 model in ``dv/model/bglmodel/store.py`` (learning, extrapolation, age
@@ -1648,8 +1635,9 @@ the search's at each start and changes only at a start, a reseed or a warm
 result, that the first cold search after a prediction on an entry with 8PSK
 takes M = 8 exactly when the last confirmed header on that entry carried
 8PSK, that a warm line without frame lock leaves ``ACQ_SETTLE`` within three
-cycles of 1,024 sample valids and falls back cold only after that many, and, from a tick count of its own since the last tracking lock, that
-a resume and a timing prior stay within their limits (one tick of slack for
+cycles of 1,024 sample valids and falls back cold only after that many, and,
+from a tick count of its own since the last tracking lock, that a resume and
+a timing prior stay within their limits (one tick of slack for
 the registered compares) and that a resume past the phase limit restarts the
 timing window and settles.
 
@@ -1672,8 +1660,9 @@ short_gap_settling   QPSK, 15 dB, carrier lock threshold 0x7FFF so the   settlin
                      with the noise left, BLOCK_THRESHOLD 0xC0008000     only in the burst under the gap
 ===================  ==================================================  ==============================================
 
-The figures of the first two rows were read before the blockage entry was
-confirmed over two windows, which delays every ingest output by 64 samples.
+The figures of the first two rows were recorded in commits ``710b022`` and
+``38dda81``, before the blockage entry was confirmed over two windows, which
+delays every ingest output by 64 samples.
 Both tests pass on the current design, and their figures were not read
 again.
 
@@ -1681,8 +1670,7 @@ The path bench's cold acquisition at 6 dB (``make acquisition``,
 ``path::acquisition_bpsk_6db`` and ``path::acquisition_qpsk_6db``) gave, in
 symbols to both locks at -0.125, -0.06, 0, 0.07 and 0.125 Rs, 1,523, 1,491,
 1,459, 1,459 and 1,491 for BPSK and 1,555, 1,459, 1,459, 1,523 and 1,459 for
-QPSK, the same as before the scaled squares and the gain block. These figures
-were recorded with the RTL of ``710b022``. ``path::acquisition_8psk_6db``
+QPSK. These figures were recorded with the RTL of ``710b022``. ``path::acquisition_8psk_6db``
 misses the target and is a listed failure, and its lock times are not recorded
 in these notes.
 
@@ -1710,10 +1698,9 @@ offset, Rs  BPSK: error, both locks     QPSK: error, both locks     8PSK: search
 +0.125      -0.14 bin, 1,489 symbols    -0.18 bin, 1,457 symbols    wrong peak, false lock 3,185
 ==========  ==========================  ==========================  ============================
 
-The table was first recorded with ``fb54947``. BPSK and QPSK were run again
-with the RTL of ``710b022`` (the scaled squares, the gain block at each start
-and the delayed FCW step) and gave the same errors and lock times. 8PSK was
-not run again. The whole block and the path bench build their own stimulus, so
+The table was recorded with ``fb54947``. BPSK and QPSK gave the same errors
+and lock times with the RTL of ``710b022``, and 8PSK was not run again on
+it. The whole block and the path bench build their own stimulus, so
 their lock times differ by a few symbols (1,457 to 1,550 here against 1,459 to
 1,555). Neither bench's figures were recorded again after ``710b022``, and the
 two-window blockage entry added since delays every ingest output by 64 samples
