@@ -439,9 +439,9 @@ every symbol is weighted with the estimate after the symbol four before it,
 whatever the spacing. For verification, with the symbol presented at the
 demapper input in cycle k and the restart pulse in cycle t:
 
-- a symbol with k <= t - 7 is summed before the clear, one with k = t - 6 is
-  dropped, and one with k >= t - 5 is summed after it;
-- a symbol with k >= t - 1 reads the neutral weight, quality 0 and
+- A symbol with k <= t - 7 is summed before the clear, one with k = t - 6 is
+  dropped, and one with k >= t - 5 is summed after it.
+- A symbol with k >= t - 1 reads the neutral weight, quality 0 and
   ``quality_valid`` 0, and so does every later one until the results of
   symbols summed after the clear are in.
 
@@ -467,8 +467,8 @@ serially:
 
 1. S2, S4 and ``N * b`` are normalized by a leading-zero count and a shift to
    mantissas a, b and c in [2^14, 2^15] with exponents.
-2. ``X = 2*a^2 - c*2^u`` with u from the exponents; c*2^u is rounded when u is
-   negative and saturates for u above 16.
+2. ``X = 2*a^2 - c*2^u`` with u from the exponents. c*2^u is rounded when u
+   is negative and saturates for u above 16.
 3. A restoring square root, one bit per cycle for 18 cycles, gives
    ``q = sqrt(X)`` rounded to 16 bits.
 4. ``log2(q) - log2(a - q)`` comes from the leading one and a 256-entry table
@@ -512,9 +512,9 @@ Bit    ``bgl_carrier_rec``                     ``bgl_demapper``
 1      gain products                           r^2 / 2^15 above 65535
 2      integrator or NCO rounding              Es/N0 sequence
 3      seed terms and block averages           quality code (below 0 dB or above
-                                               48 dB, filled, not blocked); the
-                                               projections, energy and leaks,
-                                               which cannot saturate
+                                               48 dB, filled, not blocked), and
+                                               the projections, energy and
+                                               leaks, which cannot saturate
 =====  ======================================  ====================================
 
 Verification
