@@ -363,10 +363,10 @@ Lock detector
 
 ``timing_acq_lock_o`` rises on either of two events:
 
-- one estimate, from the window length in the table above on, within the
+- One estimate, from the window length in the table above on, within the
   tolerance of the table of the held phase (only while the held phase is in
-  use);
-- two consecutive estimates that agree within 1/4 sample. In the
+  use).
+- Two consecutive estimates that agree within 1/4 sample. In the
   acquisition gear each is compared with the estimate before it, so three
   estimates in a row are needed, and in the tracking gear with the tracker
   phase. When this locks while the held phase is in use and disagrees, the
@@ -394,11 +394,11 @@ taken modulo four samples into [-2, 2) and clamped to +-1 sample, which is the
 slew limit. The interval to the next strobe is four samples plus the change of
 the whole part of the applied phase:
 
-- the phase wrapping up through four gives an interval of five samples, so one
-  grid slot has no symbol (skip);
-- the phase wrapping down through zero gives an interval of three samples, so
-  one grid slot has two symbols (insert);
-- any larger step, such as an acquisition jump, is spread over as many
+- The phase wrapping up through four gives an interval of five samples, so
+  one grid slot has no symbol (skip).
+- The phase wrapping down through zero gives an interval of three samples, so
+  one grid slot has two symbols (insert).
+- Any larger step, such as an acquisition jump, is spread over as many
   symbols as needed at one sample each.
 
 Each output still belongs to the transmitted symbol nearest to it, so no
@@ -553,12 +553,12 @@ scored from 64 symbols after lock (from one block length after the cold lock
 in the warm tests). Every test checks:
 
 - each output against the floating-point cubic of its own four input samples
-  at the applied ``mu`` (within 3 LSB);
-- the blocked tag against the four-sample span;
-- ``seq`` starting at 0 and stepping by 1;
-- no saturation flag;
+  at the applied ``mu`` (within 3 LSB)
+- the blocked tag against the four-sample span
+- ``seq`` starting at 0 and stepping by 1
+- no saturation flag
 - the transmitted index of every scored symbol, which must step by exactly
-  one, and the hard decisions against the transmitted symbols;
+  one, and the hard decisions against the transmitted symbols
 - the EVM against a genie receiver that interpolates the same samples at the
   transmitted instants (within 0.5 dB), and its error count where it has
   errors. At Es/N0 of 6 to 14 dB the error count may instead reach the
@@ -570,7 +570,7 @@ and warm tests within 256 symbols of the return. In the warm tests the
 estimator is held through a dead gap of 600 symbols after 3,000 symbols and
 restarted on return. The ``shifted`` tests also cut two samples out of the
 gap, so the signal's timing moves by half a symbol against the held phase,
-the worst case for the extrapolation; they have the cold budget.
+the worst case for the extrapolation, and they have the cold budget.
 
 Two tests check the envelope that TIMING.squared selects at roll-off 0.05,
 with L = 64 and QPSK at 6 dB, where the lines of the two envelopes are far
