@@ -191,16 +191,16 @@ windows touch, and the shared position belongs to the 8PSK window.
      - HEADER
    * - UW found (WINDOW)
      - a pending verdict, SLIPPED when the rotation is not zero, else CLEAN,
-       then the held MISSING tokens; a non-zero rotation counts a slip
+       then the held MISSING tokens, and a non-zero rotation counts a slip
      - HEADER
    * - every window of a search empty, the UW position blocked and a
        verdict open
      - UNVERIFIED or SLIPPED by the quality rule, then MISSING for the
-       expected burst; counts a UW miss
+       expected burst, and a UW miss counted
      - as the row below
    * - every window of a search empty
-     - MISSING for the expected burst, held while a verdict is pending; counts
-       a UW miss
+     - MISSING for the expected burst, held while a verdict is pending, and a
+       UW miss counted
      - HUNT after ``miss_limit`` consecutive misses (0 acts as 1), else three
        candidates from the assumed UW end
    * - valid header
