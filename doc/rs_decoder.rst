@@ -226,7 +226,7 @@ Status and TUSER
 Field          Bits   Meaning
 =============  =====  ==========================================================
 corrected      7:0    bytes changed by the decoder among all n bytes, parity
-                      included; 0 when failed
+                      included, and 0 when failed
 erasures       15:8   erasure flags in the codeword (all n bytes)
 failed         16     decoding failed, the bytes are as received
 frame_first    17     codeword is the first of its interleaver frame
