@@ -101,7 +101,7 @@ Reload
 A pulse on ``acq_ingest_reload_i`` loads ``R`` with the present window energy
 (the window ending six samples before the latest input sample), clears the
 blocked state and drops the two comparisons in flight, which used the old
-reference. The tag then clears as the windows judged blocked pass: the first
+reference. The tag then clears as the windows judged blocked pass. The first
 untagged output is the sample that arrived eight samples before the pulse,
 and it leaves when the 69th sample after the pulse arrives. This is the
 exit for a return below the exit ratio, such as a weaker carrier after a
