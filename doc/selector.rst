@@ -211,9 +211,9 @@ least one byte and ended with END. These copies vote:
    * - otherwise (only UNVERIFIED)
      - UNVERIFIED
 
-Frame sync sets the erased flag of a SLIPPED token that no UW showed: one
-given at a blocked UW position or at a restart because the quality rule
-failed, and a deferred one given at a restart. Such a copy may or may not have
+Frame sync sets the erased flag of a SLIPPED token that no UW showed. That is
+one given at a blocked UW position or at a restart because the quality rule
+failed, or a deferred one given at a restart. Such a copy may or may not have
 slipped. Its bytes were weighed by the same short-window Es/N0 that failed the
 rule, so where the quality was low the other copy's bytes won the choice, and
 a verified copy therefore beats it. A slip shown at a UW is certain and
