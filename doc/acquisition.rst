@@ -855,14 +855,14 @@ On a return that does not resume, the controller requests the prediction for
 the newly latched entry and waits in ``ACQ_BLOCKED`` for it. A hit starts the
 warm search:
 
-- the derotator FCW is loaded with the prediction and the carrier loop is
+- The derotator FCW is loaded with the prediction and the carrier loop is
   re-seeded in the warm form, which clears its integrator and bounds the
-  seed's rate by the prediction's error bound;
-- the search examines only the bins of ``SEARCH.warm_window`` around it (the
-  mean is still taken over all +-8M bins);
-- the search, the carrier seed, the hunting loop and its lock detector use the
-  entry's order set until the search result (Seed form and hunting order);
-- timing restarts its window, and frame sync goes back to hunting.
+  seed's rate by the prediction's error bound.
+- The search examines only the bins of ``SEARCH.warm_window`` around it (the
+  mean is still taken over all +-8M bins).
+- The search, the carrier seed, the hunting loop and its lock detector use
+  the entry's order set until the search result (Seed form and hunting order).
+- Timing restarts its window, and frame sync goes back to hunting.
 
 After a gap past ``phase_gap_ticks`` the timing window restarts with no prior,
 so the symbols run at the timing phase held over the gap, which may be up to
@@ -1384,19 +1384,19 @@ prediction                             35 cycles (9 symbols at 100 Msym/s, less
                                        than one at lower rates)
 timing window to its first estimate    64 symbols at every roll-off, after the
                                        symbols still tagged blocked in the matched
-                                       filter; timing lock on it when the
+                                       filter, with timing lock on it when the
                                        extrapolation holds, otherwise on the third
                                        estimate (two agreeing steps), one segment
                                        (``L/8`` symbols) apart each
 carrier seed after the FCW load        24 symbols of pipeline, then two seed blocks
-                                       of ``2^seed_log2`` (at most 32) symbols;
-                                       after a gap past ``phase_gap_ticks`` the
+                                       of ``2^seed_log2`` (at most 32) symbols,
+                                       and after a gap past ``phase_gap_ticks`` the
                                        blocks start after the 80-symbol seed wait
 carrier lock window                    at most 32 symbols, times ``lock_enter``
 warm search, one 64-symbol frame       1,000 to 1,250 cycles (250 to 313 symbols at
                                        one sample per cycle, see Search latency),
                                        and with M = 8 eight frames, 2,790 to 3,045
-                                       cycles (698 to 761 symbols); its result
+                                       cycles (698 to 761 symbols). Its result
                                        steps the FCW and does not re-seed, so the
                                        loops may lock before it
 =====================================  ============================================
@@ -1530,44 +1530,45 @@ Verification
   =========================  ==================================================
   ``ctrl_seed_form``         a warm start re-seeds in the warm form with the
                              entry's bound, held through a warm result that
-                             steps the FCW with no reseed; after a failed warm
+                             steps the FCW with no reseed. After a failed warm
                              search the cold search does not re-seed, and its
                              line re-seeds in the cold form with bound 0 and
                              no step after the reseed
   ``ctrl_seed_form_retry``   the M = 8 retry after a cold line re-seeds in the
                              cold form, also on a path that had warm starts
   ``ctrl_warm_orders``       8PSK in the set raises alternate with M = 8 for
-                             the search and the hunting loop; a line found with
-                             M = 4 re-seeds at M = 4 in the warm form with no
-                             step, one found with M = 8 steps, and one found
-                             with M = 4 under frame lock moves the hunting M
-                             with a step and no reseed; sets without 8PSK take
-                             their highest order and never alternate, an empty
-                             set M_acq
+                             the search and the hunting loop. A line found
+                             with M = 4 re-seeds at M = 4 in the warm form
+                             with no step, one found with M = 8 steps, and
+                             one found with M = 4 under frame lock moves the
+                             hunting M with a step and no reseed. Sets without
+                             8PSK take their highest order and never
+                             alternate, and an empty set takes M_acq
   ``ctrl_cold_alternation``  after an 8PSK entry the cold searches take 4, 8,
                              4, 8 from the fallback on, also after a stale
-                             entry; a cold line found with M = 8 hunts at 8; a
-                             restart and the next return on a set without 8PSK
-                             end the alternation
+                             entry. A cold line found with M = 8 hunts at 8,
+                             and a restart and the next return on a set
+                             without 8PSK end the alternation
   ``ctrl_cold_order``        after an 8PSK header (or the reserved code) the
                              cold searches take 8, 4, 8, 4, after a QPSK
-                             header 4, 8, 4, also on a stale entry; a header
+                             header 4, 8, 4, also on a stale entry. A header
                              confirmed on another entry and a restart leave
                              M_acq first
   ``ctrl_warm_lock_wait``    a warm line without both locks falls back cold
                              with ``warm_fail`` and the base FCW after 1,024 or
-                             1,025 sample valids; locks 924 sample valids after
+                             1,025 sample valids. Locks 924 sample valids after
                              the line, and frame lock, keep the path on it
-  ``ctrl_gap_from_lock``     with GAP 60 and PHASE_GAP 20 ticks: a 3-tick gap
+  ``ctrl_gap_from_lock``     with GAP 60 and PHASE_GAP 20 ticks, a 3-tick gap
                              while settling before any tracking lock takes the
-                             prediction; 10 ticks resume tracking; 40 ticks
-                             resume settling with a timing restart (no prior,
-                             no rate load, timing gear off, carrier gear kept)
-                             and no search, reseed or frame sync restart; a
-                             3-tick blockage before the relock restarts the
-                             timing again; 10 ticks after the relock resume
-                             tracking; a 3-tick blockage 5 ticks into the warm
-                             search after a 70-tick gap gets no timing prior
+                             prediction, and 10 ticks resume tracking. 40
+                             ticks resume settling with a timing restart (no
+                             prior, no rate load, timing gear off, carrier
+                             gear kept) and no search, reseed or frame sync
+                             restart. A 3-tick blockage before the relock
+                             restarts the timing again, and 10 ticks after the
+                             relock resume tracking. A 3-tick blockage 5 ticks
+                             into the warm search after a 70-tick gap gets no
+                             timing prior
   =========================  ==================================================
 
 ``wrong_line_retry_8psk`` (``dv/tests/perf``, ``make targets``) runs the path
@@ -1649,8 +1650,8 @@ Three of its tests cover this unit:
 test                 conditions                                          result
 ===================  ==================================================  ==============================================
 weak_return_trial    QPSK, 16 dB, 1,000 symbols of tunnel, then 9 dB     trial 289 symbols after the return, line
-                     weaker (7 dB); TRIAL_DELAY 80 ticks (1,280          1,231 symbols later, lock and reload 101
-                     symbols), TRIAL_PERIOD 200                          symbols after that, tag clear 17 symbols on;
+                     weaker (7 dB), TRIAL_DELAY 80 ticks (1,280          1,231 symbols later, lock and reload 101
+                     symbols), TRIAL_PERIOD 200                          symbols after that, tag clear 17 symbols on,
                                                                          every burst from the allowance on delivered,
                                                                          27 wrong bits in 960 symbols
 warm_step_tracking   QPSK, 16 dB, 300 symbols of dead input with a       warm step +0.00603 Rs taken by the centred
