@@ -68,8 +68,8 @@ has two costs:
   tagged grows from ``F`` to ``2F`` windows. That is 112 samples at the reset
   ratio with no noise left in the gap, and 81 samples at BPSK 6 dB with the
   reacquisition bench's ratio of 0.684. A shorter gap passes untagged, and
-  its symbols reach the outer code as errors, not erasures. The gaps of the
-  requirements last milliseconds.
+  its symbols reach the outer code as errors, not erasures. The gaps that the
+  block must bridge last milliseconds.
 
 There is no divide. ``ratio * R`` is formed exactly from two 16 x 15
 partial products, and the comparison uses ``floor(ratio * R / 2^15)`` with a
