@@ -360,8 +360,9 @@ We chose each Es/N0 field as the value that maximizes the share of clean
 bursts passed at the lowest Es/N0 minus the share passed 3 dB below, taking
 the lower value on a tie. A run with ``BGL_VERDICT_SEED=2`` and the register
 at 0x20 for every modulation gave 0x14 (3.8 dB) for BPSK, 0x24 (6.8 dB) for
-QPSK and 0x41 (12.2 dB) for 8PSK (recorded in commit ``bf91811``). That run
-used the exact steps of ``BGL_VERDICT_EXACT=1``, which no receiver can tell
+QPSK and 0x41 (12.2 dB) for 8PSK (recorded in commit ``bf91811``). That run,
+and the first runs of the walk rule, used the exact steps of
+``BGL_VERDICT_EXACT=1``, which no receiver can tell
 from a clean burst and which the loop does not follow. A slipped burst then
 passed about as often as a clean one, and a walk check on that step saw
 nothing. The walk field is 0x40 (a quarter of 2 pi/M), between the largest
