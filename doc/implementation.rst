@@ -504,27 +504,23 @@ Layout results
 Each unit was laid out on a clone of its own commit, on a loaded machine, so
 the run times are long:
 
-=====================  ==========================  =============  ========
-Unit                   Clone                       ``NUM_CORES``  Run (s)
-=====================  ==========================  =============  ========
-``bgl_acq_ctrl``       ``acc051f``                 1              1,491
-``bgl_deinterleaver``  ``b8496c1``                 4              7,922
-``bgl_regs``           ``c6fd274``                 3              4,419
-``bgl_derotator``      ``c6fd274``                 not recorded   4,502
-``bgl_interpolator``   ``9cb5a51``                 3              2,326
-``bgl_demapper``       ``9cb5a51``                 3              2,826
-``bgl_timing_est``     ``c4c4e60``                 3              2,229
-``bgl_offset_store``   ``c4c4e60``                 3              4,033
-``bgl_freq_power``     ``acc051f``                 2              3,471
-``bgl_report``         ``acc051f``                 1              2,066
-``bgl_freq_accumulator``  ``acc051f``              2              5,056
-``bgl_rs_decoder``     ``6985a02``                 4              7,978, killed
-                                                                  in detailed
-                                                                  routing
-``bgl_fft256``         ``6985a02``                 3              stopped in
-                                                                  detailed
-                                                                  routing
-=====================  ==========================  =============  ========
+========================  ===========  =============  =================================
+Unit                      Clone        ``NUM_CORES``  Run (s)
+========================  ===========  =============  =================================
+``bgl_acq_ctrl``          ``acc051f``  1              1,491
+``bgl_deinterleaver``     ``b8496c1``  4              7,922
+``bgl_regs``              ``c6fd274``  3              4,419
+``bgl_derotator``         ``c6fd274``  not recorded   4,502
+``bgl_interpolator``      ``9cb5a51``  3              2,326
+``bgl_demapper``          ``9cb5a51``  3              2,826
+``bgl_timing_est``        ``c4c4e60``  3              2,229
+``bgl_offset_store``      ``c4c4e60``  3              4,033
+``bgl_freq_power``        ``acc051f``  2              3,471
+``bgl_report``            ``acc051f``  1              2,066
+``bgl_rs_decoder``        ``6985a02``  4              7,978, killed in detailed routing
+``bgl_fft256``            ``6985a02``  3              stopped in detailed routing
+``bgl_freq_accumulator``  ``acc051f``  2              5,056
+========================  ===========  =============  =================================
 
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
 since their clones. ``bgl_regs`` has changed since by the TIMING.squared
@@ -535,21 +531,21 @@ area in square micrometres. Cells count the standard cells of the routed
 design (with the buffers, tie cells and clock tree that the flow adds)
 without tap and filler cells.
 
-=====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
-=====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-``bgl_acq_ctrl``       5,075   633     48 %   +671.6    +8.6     +1,378.4  +21.7    5,385   0         0    0
-``bgl_deinterleaver``  9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
-``bgl_regs``           9,501   1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765   0         0    0
-``bgl_derotator``      13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
-``bgl_interpolator``   21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
-``bgl_demapper``       22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
-``bgl_timing_est``     20,407  2,669   42 %   +456.4    +62.3    +1,312.5  +28.0    20,412  0         0    0
-``bgl_offset_store``   34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
-``bgl_freq_power``     22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
-``bgl_report``         5,812   866     42 %   +1,426.9  +17.7    +1,828.3  +22.5    5,851   0         0    0
-``bgl_freq_accumulator``  32,082  4,606  42 %  +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
-=====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
+========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
+Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
+========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
+``bgl_acq_ctrl``          5,075   633     48 %   +671.6    +8.6     +1,378.4  +21.7    5,385   0         0    0
+``bgl_deinterleaver``     9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
+``bgl_regs``              9,501   1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765   0         0    0
+``bgl_derotator``         13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
+``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
+``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
+``bgl_timing_est``        20,407  2,669   42 %   +456.4    +62.3    +1,312.5  +28.0    20,412  0         0    0
+``bgl_offset_store``      34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
+``bgl_freq_power``        22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
+``bgl_report``            5,812   866     42 %   +1,426.9  +17.7    +1,828.3  +22.5    5,851   0         0    0
+``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
+========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
 router left no DRC violation, and no setup or hold slack is negative at either
