@@ -8,6 +8,7 @@ rtl/path/bgl_seq_divider.sv
 rtl/path/bgl_seq_sqrt.sv
 rtl/path/bgl_freq_interp.sv
 rtl/path/bgl_freq_accumulator.sv
+rtl/path/bgl_search_ctrl.sv
 rtl/path/bgl_freq_search.sv
 rtl/path/bgl_acq_step.sv
 rtl/path/bgl_acq_timers.sv

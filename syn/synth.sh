@@ -8,7 +8,8 @@ period=2500
 units=(
   bgl_rs_decoder bgl_deinterleaver bgl_frame_sync bgl_timing_est
   bgl_interpolator bgl_carrier_rec bgl_demapper bgl_fir_rail bgl_derotator
-  bgl_ingest bgl_fft256 bgl_freq_power bgl_freq_accumulator bgl_freq_search
+  bgl_ingest bgl_fft256 bgl_freq_power bgl_freq_accumulator bgl_search_ctrl
+  bgl_freq_search
   bgl_acq_ctrl bgl_offset_store bgl_div_select bgl_regs bgl_report bgl_bdm
 )
 

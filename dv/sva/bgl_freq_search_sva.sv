@@ -107,7 +107,7 @@ bind bgl_freq_search bgl_freq_search_sva u_bgl_freq_search_sva (
     .search_acq_found_o    (search_acq_found_o),
     .search_acq_offset_o   (search_acq_offset_o),
     .search_acq_m_log2_o   (search_acq_m_log2_o),
-    .in_flight_q           (in_flight_q),
+    .in_flight_q           (u_control.in_flight_q),
     .acc_read              (u_accumulator.acc_read),
     .acc_read_addr         (u_accumulator.acc_read_addr),
     .acc_write             (u_accumulator.acc_write),

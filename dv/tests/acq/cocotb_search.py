@@ -387,7 +387,7 @@ async def search_warm_second_frame(dut):
     result = cocotb.start_soon(search.run(noise, 2, warm=True))
 
     # switch to the line once the first marked frame has entered the FFT
-    while int(dut.marked_in_q.value) != 1:
+    while int(dut.u_control.marked_in_q.value) != 1:
         await RisingEdge(dut.clk_i)
     switch = search.position + 256
     while search.position < switch:
