@@ -69,8 +69,8 @@ First review
    * - R10
      - The full matched filter is about 60,000 cells, beyond what one layout run can take on the machines.
      - serious
-     - One real FIR rail is laid out alone, at 10-bit samples and coefficients because at full width it is 69,584 cells; the frequency search is laid out as three parts (``bgl_freq_power``, ``bgl_fft256`` and ``bgl_freq_accumulator``).
-     - not yet: the rail and the three search parts have no layout; ``make pnr`` has laid out four other units (``bgl_acq_ctrl``, ``bgl_deinterleaver``, ``bgl_regs`` and ``bgl_derotator``, implementation notes, Layout results); ``make synth`` times the units and the whole block
+     - One real FIR rail is laid out alone, at 10-bit samples and coefficients because at full width it is 69,584 cells; the frequency search is laid out as four parts (``bgl_freq_power``, ``bgl_fft256``, ``bgl_freq_accumulator`` and the search control ``bgl_search_ctrl``).
+     - not yet: the rail, the FFT and the accumulator have no finished layout, and the power stage and the search control have one; ``make pnr`` has laid out four other units (``bgl_acq_ctrl``, ``bgl_deinterleaver``, ``bgl_regs`` and ``bgl_derotator``, implementation notes, Layout results); ``make synth`` times the units and the whole block
    * - R11
      - The carrier loop path needs three register stages, but symbols could come two cycles apart.
      - minor

@@ -110,8 +110,9 @@ selector and the split register file wired at the top. Later commits changed
 several units, and only the three units with a later commit in the table were
 run again. The RTL merged after ``6985a02`` (the warm window lock clear, the
 eight-frame warm search and the store's boundary rule) was synthesized for
-``bgl_acq_ctrl`` and ``bgl_offset_store`` only. Area is in square micrometres
-and includes the macros. Run time is the wall time of Yosys and OpenSTA on a
+``bgl_acq_ctrl`` and ``bgl_offset_store`` only. ``bgl_search_ctrl`` was
+synthesized on ``89e6d89``, the commit that moved the search control out of
+``bgl_freq_search``. Area is in square micrometres and includes the macros. Run time is the wall time of Yosys and OpenSTA on a
 loaded machine.
 
 =====================  =======  ======  ======  ==========  =====================
@@ -131,6 +132,7 @@ Unit                   Cells    Area    Worst   Run         RTL
 ``bgl_ingest``         37,794   5,060   617     1,430       ``15898d7``
 ``bgl_fft256``         44,965   6,647   885     560         ``15898d7``
 ``bgl_freq_search``    93,387   13,061  899     550         ``15898d7``
+``bgl_search_ctrl``    603      79      1,183   4           ``89e6d89``
 ``bgl_regs``           5,288    801     1,078   16          ``15898d7``
 ``bgl_div_select``     42,452   6,278   1,026   50          ``a94a4f0``
 ``bgl_acq_ctrl``       3,377    n/a     735.8   n/a         merged after
@@ -139,7 +141,8 @@ Unit                   Cells    Area    Worst   Run         RTL
                                                             ``6985a02``
 =====================  =======  ======  ======  ==========  =====================
 
-``bgl_freq_search`` contains ``bgl_fft256``, so the two rows overlap. Every
+``bgl_freq_search`` contains ``bgl_fft256`` and ``bgl_search_ctrl``, so
+their rows overlap. Every
 unit meets 2,500 ps at the slow corner with no latch, no memory over 4,096
 bits and no check problem. The selector's skew FIFOs and the offset store's
 16 entries are in flops, with their read multiplexers, which we take to be
@@ -233,6 +236,13 @@ assumed 500 ps input delay.
        ``u_fft.g_stage[1].g_twiddle.u_twiddle.im_re_q[31]``: one twiddle
        multiply
      - same
+   * - ``bgl_search_ctrl``
+     - ``acq_search_warm_i`` to ``ctrl_acc_range_o[3]``, the flop of
+       ``range_q`` (``bgl_search_ctrl.sv``): the M decode of the start, the
+       window shift, its clamps and the add of one bin, about 16 gates. Read
+       on ``89e6d89``.
+     - ``marked_in_q[2]`` to ``marked_in_q[6]``: the 7-bit increment of the
+       marked frames, +1,870.6 ps
    * - ``bgl_acq_ctrl``
      - ``blocked_i`` to ``acq_crec_step_o[30]`` (``bgl_acq_ctrl.sv``): state
        and action decode, FCW select, then the 32-bit subtract
@@ -377,6 +387,7 @@ below.
 ========================  =======  ============================================
 Unit                      Cells    Layout size
 ========================  =======  ============================================
+``bgl_search_ctrl``       603      default parameters
 ``bgl_acq_ctrl``          2,693    default parameters
 ``bgl_deinterleaver``     5,377    default parameters, eight
                                    ``fakeram7_2048x39``
@@ -410,8 +421,9 @@ full-size runs of ``make synth`` are unchanged by them. A reduced unit keeps
 its stages, the pipeline depth of each stage and its control, so that its
 layout still tells us something about the timing of the full unit.
 ``syn/synth.sh`` with no argument also synthesizes the reduced tops, after
-the full-size units. The frequency search is laid out as three parts:
-``bgl_freq_power``, ``bgl_fft256`` and ``bgl_freq_accumulator``.
+the full-size units. The frequency search is laid out as four parts:
+``bgl_freq_power``, ``bgl_fft256``, ``bgl_freq_accumulator`` and the search
+control ``bgl_search_ctrl``.
 
 The runs below were made one at a time with ``syn/synth.sh``, beside other
 jobs at a load of about 20, on the tree of the commits that added the
@@ -515,6 +527,7 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 ``bgl_timing_est``     ``c4c4e60``                 3              2,229
 ``bgl_offset_store``   ``c4c4e60``                 3              4,033
 ``bgl_freq_power``     ``acc051f``                 2              3,471
+``bgl_search_ctrl``    ``89e6d89``                 1              237
 ``bgl_rs_decoder``     ``6985a02``                 4              7,978, killed
                                                                   in detailed
                                                                   routing
@@ -524,7 +537,8 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 =====================  ==========================  =============  ========
 
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
-since their clones. ``bgl_regs`` has changed since by the TIMING.squared
+since their clones. ``bgl_search_ctrl`` was laid out in a working tree at
+``89e6d89`` with no local change, beside two other layouts. ``bgl_regs`` has changed since by the TIMING.squared
 field, so its row is that of the earlier register map.
 
 The results table is the output of ``syn/pnr_report.py``. Slack is in ps and
@@ -544,6 +558,7 @@ Unit                   Cells   Area    Util.  WC setup  WC hold  BC setup  BC ho
 ``bgl_timing_est``     20,407  2,669   42 %   +456.4    +62.3    +1,312.5  +28.0    20,412  0         0    0
 ``bgl_offset_store``   34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
 ``bgl_freq_power``     22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
+``bgl_search_ctrl``    922     105     49 %   +1,069.6  +4.0     +1,305.4  +23.7    1,017   0         0    0
 =====================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
@@ -580,6 +595,14 @@ stale-age divider were added after that synthesis run.
 SDC. Its worst slow-corner setup path runs inside the squarer, from
 ``u_square2.out_o`` into ``u_square4.im_im_q``, and its worst hold path at
 both corners from ``level_done_q`` into ``level_seen_q``.
+
+``bgl_search_ctrl`` passes, and its worst setup path at both corners runs
+from the ``fft_ctrl_frame_next_i`` port through the power select into the
+``ctrl_fft_sample_o[24]`` port, with both 500 ps port delays on it. Its worst
+hold path at both corners runs from the ``acq_search_start_i`` port through
+its input buffer and one gate into ``alternation_end_q[6]``, with +4.0 ps at
+the slow corner, where the clock reaches the flop 93 ps after the edge
+against the 50 ps minimum input delay, and +23.7 ps at the fast corner.
 
 ``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
 slow corner and +22.8 ps of removal slack at the fast corner
@@ -637,10 +660,13 @@ of them has no result.
 
 ``bgl_freq_search`` (93,387 cells) is not laid out whole, because it is far
 past the 45,000 cells that fit in memory beside a second layout on a 24 GB
-machine. Its three parts are laid out instead. What is left of it, the search
-control that marks the frames and tells the accumulator which bins to keep,
-is in no layout, so the paths between the parts and through that control are
-timed only before layout (``make synth``).
+machine. It is laid out as its four parts instead, the power stage, the FFT,
+the accumulator and the search control ``bgl_search_ctrl``, which marks the
+frames and tells the accumulator which bins to keep. The power stage and the
+control have finished layouts, and the FFT and the accumulator have none.
+Each part is timed in layout to its own ports with the port delays of the
+SDC, so the wires between the parts and the paths that cross two of them are
+timed only before layout (``make synth`` of ``bgl_freq_search``).
 
 Gate-level checks
 -----------------

@@ -97,7 +97,7 @@ figure that was recorded without its commit.
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
-| layout at the slow and fast corner | no negative slack or DRC, every net routed | met by eight units (the interpolator, the demapper, the timing estimator and the offset store on this RTL, the deinterleaver and the derotator unchanged since, the controller and the registers of earlier RTL); the split controller stopped in hold repair at its first attempt; the rest not laid out | `make pnr` | per unit (implementation notes) |
+| layout at the slow and fast corner | no negative slack or DRC, every net routed | met by nine units (the interpolator, the demapper, the timing estimator, the offset store and the search control on this RTL, the deinterleaver and the derotator unchanged since, the controller and the registers of earlier RTL); the split controller stopped in hold repair at its first attempt; the rest not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 100 of 100 points | `make ci` | `fad7601` |
 | formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open, and M65 and M66 killed alone; 7 of 7 equivalence proofs | `make formal`, `make mutants`, `make prove` | `fad7601`, `09cc157` |
@@ -146,6 +146,6 @@ Other missed targets and open weaknesses:
 | mutants | M24 rests on a waiver by reading and M58 on a SymbiYosys proof, not on eqy or mcy |
 | formal proofs | the deinterleaver, selector and RS decoder proofs are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
-| layout | six units have a finished layout of their final RTL (interpolator, demapper, timing estimator, offset store, deinterleaver, derotator), two of earlier RTL, and the others none; the RS decoder and the FFT each need about 12 GB in detailed routing and were ended for memory side by side, and the split controller stopped in hold repair at 532 input-fed endpoints (first attempt) |
+| layout | seven units have a finished layout of their final RTL (interpolator, demapper, timing estimator, offset store, search control, deinterleaver, derotator), two of earlier RTL, and the others none; the RS decoder and the FFT each need about 12 GB in detailed routing and were ended for memory side by side, and the split controller stopped in hold repair at 532 input-fed endpoints (first attempt) |
 | gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
 | `make ci` on two cores | its 89.5 CPU-minutes on `fad7601` take at least 45 minutes there |
