@@ -13,8 +13,26 @@ Search signal flow
 ``bgl_freq_power`` -> ``bgl_fft256`` -> bin power -> accumulator
 (``bgl_ram_1r1w``) -> peak and mean -> ``bgl_freq_interp`` -> FCW offset.
 Everything after the FFT is one module, ``bgl_freq_accumulator``, so that it
-can be laid out apart from the FFT. The search control in
-``bgl_freq_search`` marks the frames and tells it which bins to keep.
+can be laid out apart from the FFT. The search control, ``bgl_search_ctrl``
+inside ``bgl_freq_search``, marks the frames and tells it which bins to keep.
+It is a module of its own so that it can be laid out too.
+
+The control was moved out of ``bgl_freq_search`` on ``89e6d89``. The move was
+checked once by hand, and neither check is a make target:
+
+- eqy proved ``bgl_search_ctrl`` equal to the inline control of the commit
+  before, copied unchanged into a module with the same ports, with the
+  registers matched by name.
+- ``dsec`` of ``yosys-abc`` proved the old and new ``bgl_freq_search``
+  sequentially equal with the power stage, the FFT and the accumulator cut
+  out (``expose -evert``). Their outputs become inputs shared by both sides,
+  and their inputs are compared every cycle. The three parts did not change.
+  The same check with the parts inside (17,100 flops a side) did not finish
+  in 20 minutes.
+
+Both checks fail on a copy whose guard is 15 samples, and ``dsec`` also fails
+on a copy with the first-frame and last-frame inputs of the accumulator
+swapped.
 
 The search has the ports below besides the samples and its configuration. A
 start pulse samples ``acq_search_warm_i``, ``acq_search_m_log2_i`` and
