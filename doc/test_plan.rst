@@ -139,7 +139,7 @@ prints it as a known miss. No such file is kept at present, so every miss fails
    * - matched_filter
      - ``bgl_matched_filter``, ``bgl_mf_coeff_table``, ``bgl_fir_rail``
    * - frequency_search
-     - ``bgl_fft256*``, ``bgl_freq_*``, ``bgl_seq_*``
+     - ``bgl_fft256*``, ``bgl_freq_*``, ``bgl_seq_*``, ``bgl_search_ctrl``
    * - acquisition_control
      - ``bgl_acq_*``
    * - offset_store
