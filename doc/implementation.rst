@@ -112,8 +112,8 @@ run again. The RTL merged after ``6985a02`` (the warm window lock clear, the
 eight-frame warm search and the store's boundary rule) was synthesized for
 ``bgl_acq_ctrl`` and ``bgl_offset_store`` only. ``bgl_search_ctrl`` was
 synthesized on ``89e6d89``, the commit that moved the search control out of
-``bgl_freq_search``. Area is in square micrometres and includes the macros. Run time is the wall time of Yosys and OpenSTA on a
-loaded machine.
+``bgl_freq_search``. Area is in square micrometres and includes the macros.
+Run time is the wall time of Yosys and OpenSTA on a loaded machine.
 
 =====================  =======  ======  ======  ==========  =====================
 Unit                   Cells    Area    Worst   Run         RTL
@@ -142,9 +142,8 @@ Unit                   Cells    Area    Worst   Run         RTL
 =====================  =======  ======  ======  ==========  =====================
 
 ``bgl_freq_search`` contains ``bgl_fft256`` and ``bgl_search_ctrl``, so
-their rows overlap. Every
-unit meets 2,500 ps at the slow corner with no latch, no memory over 4,096
-bits and no check problem. The selector's skew FIFOs and the offset store's
+their rows overlap. Every unit meets 2,500 ps at the slow corner with no
+latch, no memory over 4,096 bits and no check problem. The selector's skew FIFOs and the offset store's
 16 entries are in flops, with their read multiplexers, which we take to be
 most of their cells. The cell breakdown was not read.
 
@@ -537,9 +536,10 @@ Unit                   Clone                       ``NUM_CORES``  Run (s)
 =====================  ==========================  =============  ========
 
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
-since their clones. ``bgl_search_ctrl`` was laid out in a working tree at
-``89e6d89`` with no local change, beside two other layouts. ``bgl_regs`` has changed since by the TIMING.squared
-field, so its row is that of the earlier register map.
+since their clones. ``bgl_regs`` has changed since by the TIMING.squared
+field, so its row is that of the earlier register map. ``bgl_search_ctrl``
+was laid out in a working tree at ``89e6d89`` with no local change, beside
+two other layouts.
 
 The results table is the output of ``syn/pnr_report.py``. Slack is in ps and
 area in square micrometres. Cells count the standard cells of the routed
