@@ -515,7 +515,25 @@ Layout results
 Each unit was laid out on a clone of its own commit, on a loaded machine, so
 the run times are long:
 
-========================  ===========  =============  ==========================
+========================  ===========  =============  =================================
+Unit                      Clone        ``NUM_CORES``  Run (s)
+========================  ===========  =============  =================================
+``bgl_acq_ctrl``          ``acc051f``  1              1,491
+``bgl_deinterleaver``     ``b8496c1``  4              7,922
+``bgl_regs``              ``c6fd274``  3              4,419
+``bgl_derotator``         ``c6fd274``  not recorded   4,502
+``bgl_interpolator``      ``9cb5a51``  3              2,326
+``bgl_demapper``          ``9cb5a51``  3              2,826
+``bgl_timing_est``        ``c4c4e60``  3              2,229
+``bgl_offset_store``      ``c4c4e60``  3              4,033
+``bgl_freq_power``        ``acc051f``  2              3,471
+``bgl_report``            ``acc051f``  1              2,066
+``bgl_rs_decoder``        ``6985a02``  4              7,978, killed in detailed routing
+``bgl_fft256``            ``6985a02``  3              stopped in detailed routing
+``bgl_freq_accumulator``  ``acc051f``  2              5,056
+``bgl_search_ctrl``       ``89e6d89``  1              237
+========================  ===========  =============  =================================
+
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
 since their clones. ``bgl_regs`` has changed since by the TIMING.squared
 field, so its row is that of the earlier register map. ``bgl_search_ctrl``
@@ -541,6 +559,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_freq_power``        22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
 ``bgl_report``            5,812   866     42 %   +1,426.9  +17.7    +1,828.3  +22.5    5,851   0         0    0
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
+``bgl_search_ctrl``       922     105     49 %   +1,069.6  +4.0     +1,305.4  +23.7    1,017   0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
