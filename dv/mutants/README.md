@@ -192,10 +192,10 @@ control lines. CPU seconds are per row with its build in its copy, on a loaded
 | M64 | `bgl_frame_lock.sv` 221 | `from_hunt_q` resets to 1 | `test_frame_lock`, `test_frame_sync` | survived, proved equivalent (Row M64) | 88 |
 | M65 | `bgl_offset_store.sv` 474 | a confirm marks every entry but the selected one | `test_store` | killed | 26 |
 | M66 | `bgl_offset_store.sv` 289 | reset branch taken out of reset | `test_store` | killed | 27 |
-| M67 | `bgl_acq_ctrl.sv` 450 | tracking lock whenever not blocked | `test_ctrl` | killed | 25 |
+| M67 | `bgl_acq_ctrl.sv` 484 | tracking lock whenever not blocked | `test_ctrl` | killed | 25 |
 | M68 | `bgl_acq_ctrl.sv` 135 | the timing lock is not marked stale at a restart | `test_ctrl` | killed | 37 |
-| M69 | `bgl_acq_timers.sv` 186 | the window clamp also taken at a window equal to it | `test_ctrl` | survived, proved equivalent with eqy | 60 |
-| M70 | `bgl_acq_ctrl.sv` 362 | the hunting M reseed on every action but a warm result | `test_ctrl` | killed | 54 |
+| M69 | `bgl_acq_timers.sv` 222 | the window clamp also taken at a window equal to it | `test_ctrl` | survived, proved equivalent with eqy | 60 |
+| M70 | `bgl_acq_ctrl.sv` 365 | the hunting M reseed on every action but a warm result | `test_ctrl` | killed | 54 |
 
 M69 clamps the warm window with `>=` instead of `>`, and at a window equal
 to the clamp both forms load the clamp. `prove_equivalent.py M69` proves it
