@@ -494,12 +494,14 @@ def payload_start(schedule, frame_index):
 def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_symbols=1600,
                  after_symbols=1600, esn0_db=None, rate_msym=100, drift_fcw=None, frequency=0.05,
                  return_offset=(200, 264), pre_symbols=128, post_symbols=8, order_choices=None,
-                 noise_blockage=True, paths=1, phase_gap_ticks=PHASE_GAP_TICKS, codewords=1):
+                 noise_blockage=True, paths=1, phase_gap_ticks=PHASE_GAP_TICKS, codewords=1,
+                 after_modulation=None):
     """Warm-up bursts (BPSK and QPSK, for the cold search with M_acq = 4), bursts of the case's
     modulation to confirm and learn, then per gap a burst in which the signal returns mid-payload
     followed by after_symbols of bursts (a list gives one length per gap), and two tail frames.
     The drift is the nominal one of the symbol rate unless drift_fcw gives it, and codewords gives
-    the codewords per burst of the case's bursts."""
+    the codewords per burst of the case's bursts. With after_modulation the bursts that follow
+    each gap's burst take that modulation instead."""
     rng = np.random.default_rng(seed)
     specs = []
     count = 0
@@ -508,8 +510,9 @@ def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_sy
         count += sum(160 + tx.payload_symbol_count(40, m) for m in specs[-1][1])
     first_checked = len(specs)
     choices = order_choices or (modulation,)
+    after_choices = choices if after_modulation is None else (after_modulation,)
 
-    def add_bursts(symbols):
+    def add_bursts(symbols, choices):
         total = 0
         while total < symbols:
             chosen = int(rng.choice(choices))
@@ -517,13 +520,13 @@ def build_stream(seed, modulation, rolloff, gaps, warm_up_symbols=3072, learn_sy
             specs.append((code, [chosen]))
             total += 160 + tx.payload_symbol_count(code.payload_bytes, chosen)
 
-    add_bursts(learn_symbols)
+    add_bursts(learn_symbols, choices)
     following = after_symbols if isinstance(after_symbols, (list, tuple)) else [after_symbols] * len(gaps)
     for gap, symbols in zip(gaps, following):
         gap.frame = len(specs)
         code = burst_code(modulation, len(specs), codewords)
         specs.append((code, [modulation]))
-        add_bursts(symbols)
+        add_bursts(symbols, after_choices)
     tail_index = len(specs)
     specs += [(tx.Code(40, 8, 1, 2), [QPSK, QPSK])] * 2
     schedule = tx.build_schedule(specs, rng)

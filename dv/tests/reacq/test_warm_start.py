@@ -12,8 +12,9 @@ from div_run import run_diversity_top  # noqa: E402
 
 # the shared top builds, so the ids are top::<test> and diversity/top::<test>_staggered
 SHORT = ["cold_after_warm_fail", "cold_after_warm_fail_one_frame", "warm_return_qpsk_on_8psk_entry",
-         "warm_return_8psk_on_mixed_entry", "return_8psk_mod8_line", "blockage_inside_relock",
-         "gap_between_phase_gap_and_gap", "false_lock_inside_window"]
+         "warm_return_8psk_on_mixed_entry", "return_8psk_mod8_line", "qpsk_return_after_8psk_header",
+         "psk8_return_after_8psk_header", "blockage_inside_relock", "gap_between_phase_gap_and_gap",
+         "false_lock_inside_window"]
 # two 1.5 s gaps, 3,000,000 cycles of ticks
 LONG = ["two_long_gaps"]
 

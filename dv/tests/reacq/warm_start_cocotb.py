@@ -111,10 +111,15 @@ class ReturnMonitor:
         self.carrier_only = carrier_only
         self.states = []  # (symbols from the return, state)
         self.searches = []  # (symbols from the return, found, state)
+        self.search_orders = []  # M of each search result, None where the model does not show it
         self.stretches = []  # [first symbol, symbols, largest error in Rs]
         offsets = {name: shift for name, shift, _, _ in bench.status_layout.offsets()}
         self.fcw_shift = offsets["fcw"]
         self.integrator_shift = offsets["integrator"]
+        try:
+            self.m_handle = bench.path(path).search_acq_m_log2
+        except AttributeError:
+            self.m_handle = None
 
     def symbol(self):
         return (self.bench.position - self.back) / 4
@@ -140,6 +145,7 @@ class ReturnMonitor:
                 last_state = state
             if int(bench.done_handles[self.path].value):
                 self.searches.append((self.symbol(), int(bench.found_handles[self.path].value), state))
+                self.search_orders.append(None if self.m_handle is None else 1 << int(self.m_handle.value))
             locked = carrier if self.carrier_only else timing and carrier
             if not (timing and carrier):
                 seen_low = True
@@ -166,8 +172,8 @@ class ReturnMonitor:
         names = ("idle", "cold", "warm", "settle", "track", "blocked")
         states = ", ".join(f"{symbol:.0f} {names[state] if state < len(names) else state}"
                            for symbol, state in self.states[:12])
-        searches = ", ".join(f"{symbol:.0f} {'found' if found else 'none'} in {names[state]}"
-                             for symbol, found, state in self.searches[:8])
+        searches = ", ".join(f"{symbol:.0f} {'found' if found else 'none'} in {names[state]} with M {order or '?'}"
+                             for (symbol, found, state), order in zip(self.searches[:8], self.search_orders))
         dut._log.info("%s, path %d: states (symbols from the return) %s; searches %s; locks off the carrier %s",
                       what, self.path, states or "none", searches or "none",
                       [(round(a), round(b), f"{c:+.2e}") for a, b, c in self.stretches[:6]] or "none")
@@ -361,6 +367,80 @@ async def return_8psk_mod8_line(dut):
     report(dut, errors)
 
 
+# COLD SEARCH ORDER AFTER AN 8PSK HEADER
+HEADER_ESN0_DB = 14.0  # 8PSK traffic before the gap
+
+
+def move_return_to_next_burst(stream, gap):
+    """Return at the same payload offset one burst later, so that the blockage cuts the gap's burst
+    after its header and also takes the unique word and header of the next one."""
+    schedule = stream.schedule
+    offset = gap.return_symbol - payload_start(schedule, gap.frame)
+    post = gap.return_symbol - gap.pause_symbol
+    gap.return_symbol = payload_start(schedule, gap.frame + 1) + offset
+    gap.pause_symbol = gap.return_symbol - post
+
+
+async def cold_order_case(dut, name, seed, stream, gap):
+    """Entry {QPSK, 8PSK} three window half-widths from the carrier, searches of 16 frames: one failed
+    warm search, one cold acquisition, both locks within 2,048 symbols of the start of the first cold
+    search with the loop on the carrier, and the bursts after the relock decoded."""
+    bench, registers = await start(dut, stream, seed, short_search=False)
+    monitors = start_monitors(bench, stream, gap, 1 / 64, symbols=3 * COLD_TARGET_SYMBOLS)
+    errors = await pass_gap(dut, bench, registers, stream, gap, limit_symbols=3 * COLD_TARGET_SYMBOLS,
+                            before_return=predict(stream, gap, 3 * WINDOW_FCW, {QPSK, PSK8}))
+    await stop_monitors(monitors)
+    for path, monitor in monitors.items():
+        monitor.log(dut, name)
+        warm, cold, fails = gap.path_counters[path]
+        if fails != 1 or cold != 1:
+            errors.append(f"path {path}: {fails} failed warm searches and {cold} cold acquisitions after the return, "
+                          "expected one of each")
+        starts = monitor.cold_starts()
+        lock = gap.lock_symbols.get(path)
+        if not starts or lock is None:
+            errors.append(f"path {path}: cold search starts {starts}, both locks after {lock} symbols")
+            continue
+        dut._log.info("path %d: first cold search %.0f symbols after the return, both locks %.0f symbols after its "
+                      "start", path, starts[0], lock - starts[0])
+        if lock - starts[0] > COLD_TARGET_SYMBOLS:
+            errors.append(f"path {path}: both locks {lock - starts[0]:.0f} symbols after the first cold search "
+                          f"started, target {COLD_TARGET_SYMBOLS}")
+    errors += off_carrier_errors(monitors, "both locks")
+    errors += await settle_after_lock(dut, bench, registers, stream, gap, latest_lock(gap))
+    report(dut, errors)
+
+
+@cocotb.test()
+async def qpsk_return_after_8psk_header(dut):
+    """8PSK bursts at Es/N0 14 dB up to a 10 ms blockage at 1 Msym/s that starts after the header of
+    the last one, then QPSK at 8.5 dB from the return on. The blockage also takes the unique word and
+    header of the first QPSK burst, so the last header before it is 8PSK and the cold searches after
+    the failed warm search begin with M = 8. The QPSK line needs M_acq, yet both locks must come
+    within 2,048 symbols of the first cold search's start."""
+    seed = SEED + 79
+    gap = Gap(0.01)
+    stream = build_stream(seed, PSK8, [gap], esn0_db=8.5, learn_symbols=1200, after_symbols=8000, rate_msym=1,
+                          after_modulation=QPSK)
+    move_return_to_next_burst(stream, gap)
+    stream.stretches.append((0, gap.block_symbol + gap.skew,
+                             dict(attenuation_db=0.0, noise_db=8.5 - HEADER_ESN0_DB)))
+    await cold_order_case(dut, "qpsk_return_after_8psk_header", seed, stream, gap)
+
+
+@cocotb.test()
+async def psk8_return_after_8psk_header(dut):
+    """8PSK at Es/N0 14 dB and 1 Msym/s before and after a 10 ms blockage that starts after an 8PSK
+    header. Bursts of eight codewords keep the BPSK unique words and headers out of the cold
+    searches, so only a search with M = 8 finds the line, and the first cold search must be that
+    one."""
+    seed = SEED + 80
+    gap = Gap(0.01)
+    stream = build_stream(seed, PSK8, [gap], esn0_db=14.0, learn_symbols=1200, after_symbols=12_000, rate_msym=1,
+                          codewords=8)
+    await cold_order_case(dut, "psk8_return_after_8psk_header", seed, stream, gap)
+
+
 # SHORT BLOCKAGE INSIDE THE RELOCK
 @cocotb.test()
 async def blockage_inside_relock(dut):
@@ -495,8 +575,9 @@ async def false_lock_inside_window(dut):
 # DIVERSITY BUILD
 # path 1 blocked SKEW_SYMBOLS after path 0, both paths through every gap
 TESTS = ["cold_after_warm_fail", "cold_after_warm_fail_one_frame", "warm_return_qpsk_on_8psk_entry",
-         "warm_return_8psk_on_mixed_entry", "return_8psk_mod8_line", "blockage_inside_relock",
-         "gap_between_phase_gap_and_gap", "two_long_gaps", "false_lock_inside_window"]
+         "warm_return_8psk_on_mixed_entry", "return_8psk_mod8_line", "qpsk_return_after_8psk_header",
+         "psk8_return_after_8psk_header", "blockage_inside_relock", "gap_between_phase_gap_and_gap",
+         "two_long_gaps", "false_lock_inside_window"]
 
 
 for _name in TESTS:
