@@ -1171,6 +1171,12 @@ With M = 4 first, a traced run of the same case on another branch locked
 2,537 symbols after the first cold search started (recorded in commit
 ``4c4f940``).
 
+``top::psk8_return_after_8psk_header`` returns 8PSK at 14 dB and 1 Msym/s after
+an 8PSK header, the carrier three window half-widths from the prediction. On
+the RTL of ``b2342d1`` its first cold search took M = 8 and found the line,
+and both locks came 1,320 symbols after that search started (1,320 and 1,352
+on the two paths of the diversity build).
+
 Gap limits
 ~~~~~~~~~~
 
@@ -1758,9 +1764,17 @@ Not built and known weaknesses
   stay open after these two attempts.
 - A QPSK or BPSK return onto an entry that carried 8PSK, after an 8PSK header
   and a failed warm search, takes a 16-frame cold search with M = 8 before
-  the one with M_acq. By the figures of ``return_8psk_mod8_line`` its lock
-  comes about 2,540 symbols after the first cold search starts, past the cold
-  budget of 2,048 (Seed form and hunting order). No test covers it.
+  the one with M_acq, so it misses the cold budget of 2,048 symbols (Seed
+  form and hunting order). ``qpsk_return_after_8psk_header`` in
+  ``dv/tests/reacq/warm_start_cocotb.py`` is that case and is a listed
+  failure on both builds (RTL of ``b2342d1``). On the single-path build the
+  M = 8 search found nothing and the M = 4 search after it found the line, so
+  both locks came 2,536 symbols after the first cold search started. Path 0
+  of the diversity build did the same. On path 1 the M = 8 search took a line
+  on the QPSK traffic, and both locks came 2,056 symbols after the search
+  started with the loop 6.4e-2 Rs from the carrier, then dropped after 256
+  symbols. Both builds also show the open lock fault of the first item here,
+  a lock held for 256 symbols in the warm search 0.022 Rs from the carrier.
 - A one-frame warm search can take a noise bin inside the window. The warm
   lock wait starts a cold search 256 symbols later unless both locks come,
   but a chance lock inside those 256 symbols takes ``ACQ_TRACK``, and the

@@ -817,6 +817,21 @@ function writes the highest order of the set into STORE_INFO[2:1].
      - the line found by the first or second cold search, both locks within
        2,048 symbols of the start of the last cold search, no lock off the
        carrier by more than Rs/64, bursts after the relock clean
+   * - ``qpsk_return_after_8psk_header``
+     - 1 Msym/s, 10 ms gap, 8PSK bursts at 14 dB up to the gap, which starts
+       after the header of the last one and takes the unique word and header
+       of the first QPSK burst, then QPSK at 8.5 dB, order set {QPSK, 8PSK},
+       the entry three window half-widths from the carrier, searches of 16
+       frames
+     - one failed warm search and one cold acquisition, both locks within
+       2,048 symbols of the start of the first cold search, no lock off the
+       carrier by more than Rs/64, bursts from 256 symbols after the lock on
+       decoded clean and none wrong unflagged before
+   * - ``psk8_return_after_8psk_header``
+     - 8PSK at 14 dB, 1 Msym/s, 10 ms gap after an 8PSK header, bursts of
+       eight codewords, order set {QPSK, 8PSK}, the entry three window
+       half-widths from the carrier, searches of 16 frames
+     - as above
    * - ``blockage_inside_relock``
      - QPSK at 12 dB, 100 Msym/s, a 500 ms gap with the timing phase moved by
        half a symbol, then a 20 us gap 40 symbols after its return, PHASE_GAP
@@ -853,9 +868,13 @@ turns by half a decision region (pi/8) in 64 symbols, two lock windows.
 Every test but ``two_long_gaps`` runs in ``make test``. The 16 runs took 262
 CPU-seconds together with the models built and no coverage (``pytest -m "not
 target" dv/tests/reacq`` on the RTL of ``2cc1b91``), 44.6 s for the longest,
-``diversity/top::blockage_inside_relock_staggered``. ``two_long_gaps`` drives
-3,000,000 cycles of ticks and took 208 s of wall time on the single-path build
-and 391 s on the diversity build.
+``diversity/top::blockage_inside_relock_staggered``. The two cases of the cold
+search order after an 8PSK header came later and are not in that figure.
+``two_long_gaps`` drives 3,000,000 cycles of ticks and took 208 s of wall time
+on the single-path build and 391 s on the diversity build.
+
+The return monitor of these tests logs the M of each search result, read
+from the path's ``search_acq_m_log2`` (public in the model of the block).
 
 Run time
 ~~~~~~~~
