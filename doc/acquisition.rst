@@ -1781,16 +1781,14 @@ Not built and known weaknesses
   path is then left on the noise bin until the retry window runs out (20,000
   ticks at reset).
 - With one-frame searches the cold search after the fallback can take a
-  noise bin as well. In ``diversity/top::cold_after_warm_fail_one_frame_staggered``
-  (RTL of ``42543be``) both paths fell back after the wait, 575 and 591
-  symbols after their returns. Path 1's cold search took a bin 0.0215 Rs
-  from the carrier, and the acquisition gear pulled the loop in over 2,436
-  symbols before both locks came, 2,691 symbols after that cold search
-  started. We logged FCW and integrator every eight symbols to see it. A
-  second wait after a cold line would start another cold search, which the
-  case does not allow (one cold acquisition). A cold search of the reset 16
-  frames takes a noise bin far less often (Detection and interpolation), so
-  we left it.
+  noise bin as well, and the acquisition gear then pulls the loop in over
+  thousands of symbols. Path 1 of
+  ``diversity/top::cold_after_warm_fail_one_frame_staggered`` did so on
+  ``42543be`` (both locks 2,691 symbols after its cold search started). With
+  the two-frame warm search with M = 4 merged beside the warm lock wait the
+  case passes (``b2342d1``), but a one-frame cold search can still take such a
+  bin. A cold search of the reset 16 frames takes one far less often
+  (Detection and interpolation).
 
 - The return waits 35 cycles in ``ACQ_BLOCKED`` for the prediction, which is
   9 symbols of the budget at 100 Msym/s.

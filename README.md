@@ -118,7 +118,6 @@ measured on in that file.
 | `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols) |
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance, and both locks hold until the warm search fails (passed before the clamped warm seed) |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip |
-| `diversity/top::cold_after_warm_fail_one_frame_staggered` | both paths leave the warm search's noise bin after the warm lock wait, but path 1's one-frame cold search takes a bin 0.0215 Rs off and locks 2,691 symbols after it starts (`42543be`) |
 
 Other missed targets and open weaknesses:
 
