@@ -518,7 +518,7 @@ the run times are long:
 ========================  ===========  =============  =================================
 Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
-``bgl_acq_ctrl``          ``acc051f``  1              1,491
+``bgl_acq_ctrl``          ``856a383``  1              1,049
 ``bgl_deinterleaver``     ``b8496c1``  4              7,922
 ``bgl_regs``              ``c6fd274``  3              4,419
 ``bgl_derotator``         ``c6fd274``  not recorded   4,502
@@ -549,7 +549,7 @@ without tap and filler cells.
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-``bgl_acq_ctrl``          5,075   633     48 %   +671.6    +8.6     +1,378.4  +21.7    5,385   0         0    0
+``bgl_acq_ctrl``          5,165   649     48 %   +675.4    +6.8     +1,392.2  +20.2    5,477   0         0    0
 ``bgl_deinterleaver``     9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
 ``bgl_regs``              9,501   1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765   0         0    0
 ``bgl_derotator``         13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
@@ -566,19 +566,21 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
 router left no DRC violation, and no setup or hold slack is negative at either
-corner. The worst setup path at both corners runs from ``cfg_i`` into
-``u_step.step_o``. The worst hold path at both corners runs from the
-``sample_valid_i`` port into ``u_timers.seed_wait_q[0]``, with +8.6 ps at the
-slow corner and +21.7 ps at the fast corner, a port feeding one flop through
-little logic. The first attempt at this controller stopped in clock-tree
-synthesis, because the SDC then gave every input a minimum delay of 0 ps
-against a fast-corner insertion delay of 66 ps, and 532 registered inputs
-failed hold (worst -120.3 ps) until the hold repair reached its buffer limit
-(RSZ-0060). An input comes from a neighbour's flop on the same clock tree,
-so ``syn/pnr.sdc`` now gives a minimum input delay of 50 ps. The second
-attempt inserted 428 hold buffers in clock-tree synthesis and passed. The
-units laid out before the change had the 0 ps minimum, which only makes their
-hold figures harder to meet.
+corner. The worst setup path at both corners runs from the ``timing_lock_i``
+port into ``u_step.credited_fcw_o``. The worst hold path at the slow corner
+runs from the ``search_done_i`` port into ``found_m_change_q`` (+6.8 ps), a
+port feeding one flop through little logic, and at the fast corner from
+``cfg_i`` into ``base_q`` (+20.2 ps). The first attempt at this controller
+stopped in clock-tree synthesis, because the SDC then gave every input a
+minimum delay of 0 ps against a fast-corner insertion delay of 66 ps, and 532
+registered inputs failed hold (worst -120.3 ps) until the hold repair reached
+its buffer limit (RSZ-0060). An input comes from a neighbour's flop on the
+same clock tree, so ``syn/pnr.sdc`` now gives a minimum input delay of 50 ps.
+The second attempt, on the RTL of ``acc051f``, inserted 428 hold buffers in
+clock-tree synthesis and passed (5,075 cells, +8.6 ps of hold at the slow
+corner). The row above is of the final controller, with the warm lock wait and
+the cold order after an 8PSK header. The units laid out before the change had
+the 0 ps minimum, which only makes their hold figures harder to meet.
 
 ``bgl_deinterleaver`` with its eight ``fakeram7_2048x39`` macros passes as
 well. The worst slow-corner setup path runs from a bank state flop to a
