@@ -533,6 +533,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
 ``bgl_search_ctrl``       ``89e6d89``  1              237
 ``bgl_frame_sync``        ``4c53212``  2              2,397
+``bgl_carrier_rec``       ``c14501c``  2              4,039
 ========================  ===========  =============  =================================
 
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
@@ -562,6 +563,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
 ``bgl_search_ctrl``       922     105     49 %   +1,069.6  +4.0     +1,305.4  +23.7    1,017   0         0    0
 ``bgl_frame_sync``        23,699  3,307   42 %   +692.5    +71.6    +1,429.8  +32.3    23,711  0         0    0
+``bgl_carrier_rec``       27,906  3,578   42 %   +600.1    +67.8    +1,471.0  +30.6    27,988  0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
@@ -624,6 +626,11 @@ setup path at both corners runs from the ``acq_fs_restart_i`` port into
 ``u_frame_lock.fallback_q``, and its worst hold path from the ``cfg_i`` port
 into the frame lock's state at the slow corner and its miss count at the fast
 corner.
+
+``bgl_carrier_rec`` passes with the 50 ps minimum input delay. Its worst
+slow-corner setup path runs inside the CORDIC (``u_cordic.vector_q``), and
+its worst hold paths at both corners are the saturation flags registered
+into ``saturate_o``.
 
 ``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
 slow corner and +22.8 ps of removal slack at the fast corner
