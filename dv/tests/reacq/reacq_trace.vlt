@@ -63,6 +63,49 @@ public_flat_rd -module "bgl_carrier_rec" -var "cordic_out_tag"
 public_flat_rd -module "bgl_carrier_rec" -var "cordic_magnitude"
 public_flat_rd -module "bgl_interpolator" -var "applied_q"
 public_flat_rd -module "bgl_ingest" -var "gain_q"
+public_flat_rd -module "bgl_demod_path" -var "acq_search_warm"
+public_flat_rd -module "bgl_demod_path" -var "acq_search_m_log2"
+public_flat_rd -module "bgl_demod_path" -var "acq_search_alternate"
+public_flat_rd -module "bgl_acq_ctrl" -var "blocked"
+public_flat_rd -module "bgl_acq_ctrl" -var "signal_seen_q"
+public_flat_rd -module "bgl_acq_ctrl" -var "predict_pending_q"
+public_flat_rd -module "bgl_acq_ctrl" -var "store_acq_predict_done_i"
+public_flat_rd -module "bgl_acq_ctrl" -var "store_acq_hit_i"
+public_flat_rd -module "bgl_acq_ctrl" -var "store_acq_fcw_i"
+public_flat_rd -module "bgl_acq_ctrl" -var "store_acq_orders_i"
+public_flat_rd -module "bgl_acq_ctrl" -var "found_fcw_q"
+public_flat_rd -module "bgl_acq_ctrl" -var "search_done_q"
+public_flat_rd -module "bgl_acq_ctrl" -var "search_found_q"
+public_flat_rd -module "bgl_search_ctrl" -var "state_q"
+public_flat_rd -module "bgl_search_ctrl" -var "frames_q"
+public_flat_rd -module "bgl_search_ctrl" -var "limit_q"
+public_flat_rd -module "bgl_search_ctrl" -var "range_q"
+public_flat_rd -module "bgl_search_ctrl" -var "span_q"
+public_flat_rd -module "bgl_search_ctrl" -var "base_q"
+public_flat_rd -module "bgl_search_ctrl" -var "bank_m_log2_q"
+public_flat_rd -module "bgl_search_ctrl" -var "guard_count_q"
+public_flat_rd -module "bgl_search_ctrl" -var "marked_in_q"
+public_flat_rd -module "bgl_search_ctrl" -var "marked_out_q"
+public_flat_rd -module "bgl_search_ctrl" -var "in_flight_q"
+public_flat_rd -module "bgl_search_ctrl" -var "frame_in"
+public_flat_rd -module "bgl_search_ctrl" -var "frame_out"
+public_flat_rd -module "bgl_freq_search" -var "power_gain_ready"
+public_flat_rd -module "bgl_freq_search" -var "power_valid"
+public_flat_rd -module "bgl_freq_search" -var "power"
+public_flat_rd -module "bgl_freq_accumulator" -var "peak_q"
+public_flat_rd -module "bgl_freq_accumulator" -var "peak_bin_q"
+public_flat_rd -module "bgl_freq_accumulator" -var "sum_q"
+public_flat_rd -module "bgl_freq_accumulator" -var "count_q"
+public_flat_rd -module "bgl_freq_accumulator" -var "peak_seen_q"
+public_flat_rd -module "bgl_freq_interp" -var "state_q"
+public_flat_rd -module "bgl_freq_interp" -var "bank_mean_q"
+public_flat_rd -module "bgl_freq_interp" -var "ratio_q"
+public_flat_rd -module "bgl_freq_interp" -var "threshold_q"
+public_flat_rd -module "bgl_freq_interp" -var "winner_q"
+public_flat_rd -module "bgl_freq_interp" -var "bank_q"
+public_flat_rd -module "bgl_freq_power" -var "norm_shift_q"
+public_flat_rd -module "bgl_freq_power" -var "level_block_q"
+public_flat_rd -module "bgl_demod_path" -var "mf_sample"
 public_flat_rd -module "bgl_timing_est" -var "segment_valid_s6"
 public_flat_rd -module "bgl_timing_est" -var "segment_re_s6"
 public_flat_rd -module "bgl_timing_est" -var "segment_im_s6"
