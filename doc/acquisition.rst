@@ -1789,6 +1789,20 @@ Not built and known weaknesses
   case passes (``b2342d1``), but a one-frame cold search can still take such a
   bin. A cold search of the reset 16 frames takes one far less often
   (Detection and interpolation).
+- Two frames do not always lift a QPSK line over the threshold. The 100 ms
+  return of ``reacq-qpsk_r010_1m_s1`` missed in ``make reacquisition`` on the
+  RTL of ``856a383``. Traced with ``test_reacquisition_trace`` on ``3ffca64``,
+  the same return gave the same figures, and its warm search ran as
+  specified, with M = 4, two frames marked 113 to 241 symbols after the
+  return, past the blocked tag and the gain block, and the line as the peak
+  at bin 0 of its +-2-bin window, but in QPSK payload at roll-off 0.10 the
+  line read 2.45 and 0.98 times the mean on the two frames (1.80 together)
+  against the threshold of 2.0. The search found nothing, so the cold
+  fallback dropped both locks, taken 193.5 symbols after the return, and they
+  came back after 656.75 symbols. Single frames recomputed from the traced
+  search input over that payload read 0.47 to 13.3 times the mean, a third of
+  them under 2.0, far more often than the NumPy sketch of Warm search with
+  M = 4 gave at roll-off 0.05 and 0.20.
 
 - The return waits 35 cycles in ``ACQ_BLOCKED`` for the prediction, which is
   9 symbols of the budget at 100 Msym/s.
