@@ -84,11 +84,10 @@ figure that was recorded without its commit.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | on the RTL before the whole table: the four single-path QPSK runs at 100 Msym/s within 211 symbols, single-path 8PSK at 100 Msym/s within 241.75, the three diversity QPSK runs at 100 Msym/s within 233.5 (two-frame warm search with M = 4), single-path BPSK within 213.5 at 1 Msym/s and 215.5 at 100 Msym/s and diversity BPSK within 214.75 (magnitude timing envelope at roll-off 0.20), every return warm and every first burst clean; the single-path stress run misses its drift bound (Known issues) | `make reacquisition` | `09cc157`, `23479ef`, `4ae2d7f` |
-| the other runs of the same table | 256 symbols | made on `6985a02` only, with the figures of `dv/known_failures.txt` where they missed | `make reacquisition` | `6985a02` |
-| first whole burst after each return decoded clean | every burst | missed, 107 of 112 returns | `make reacquisition` | `6985a02` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | 53 of the 54 runs met it at every return, worst 242.75 symbols (table below); single-path QPSK at roll-off 0.10, 1 Msym/s, seed 1 missed at the 100 ms return, 656.75 symbols after its warm search failed | `make reacquisition` | `856a383` |
+| first whole burst after each return decoded clean | every burst | 220 of 220 returns | `make reacquisition` | `856a383` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
-| 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` |
+| 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` (s6 and s13 again on `e4433e8`, same figures) |
 | EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -67.3 dB, worst 1,000-symbol block -60.1 dB (-73.7 and -72.2 dB on `acc051f`, before the magnitude timing envelope at roll-off 0.20) | `make evm` | `4ae2d7f` |
 | implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.069 dB and 0.208 dB | `make implementation-loss` | `4ae2d7f` |
 | carrier and timing loop bandwidths | within 10 % | -1.1 % to +0.2 % | `make targets` | not recorded |
@@ -100,8 +99,50 @@ figure that was recorded without its commit.
 | layout at the slow and fast corner | no negative slack or DRC, every net routed | met by nine units (the interpolator, the demapper, the timing estimator, the offset store and the search control on this RTL, the deinterleaver and the derotator unchanged since, the controller and the registers of earlier RTL); the split controller stopped in hold repair at its first attempt; the rest not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 100 of 100 points | `make ci` | `fad7601` |
-| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open, and M65 and M66 killed alone; 7 of 7 equivalence proofs | `make formal`, `make mutants`, `make prove` | `fad7601`, `09cc157` |
+| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open, and M65 and M66 killed alone; 7 of 7 equivalence proofs (1,656 s) | `make formal`, `make mutants`, `make prove` | `fad7601`, `f6dc9e8` |
 | time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 19.9 minutes, 89.5 CPU-minutes (beside two layouts and an equivalence run) | `make ci` (`.ci/run` on a clean clone) | `fad7601` |
+
+### Reacquisition table
+
+`make reacquisition` on `856a383`, 4,604 s on five workers: the worst
+number of symbols from a return to both locks over the four returns (10 ms,
+100 ms, 1 s and 2 s) of each run, on every path of the build. Every return
+was warm and its first whole burst decoded clean, except where noted. The
+search control was moved into a module of its own after this commit and
+proved equal (acquisition notes); the table was not run again on it.
+
+| build | modulation, roll-off, rate | gap | seed 1 | seed 2 |
+|---|---|---|---|---|
+| single | 8PSK 0.20, 100 Msym/s | noise | 241.75 | 240.75 |
+| single | 8PSK 0.20, 1 Msym/s | noise | 195.75 | 196.75 |
+| single | 8PSK 0.20, 1 Msym/s | dead | 225.75 | n/a |
+| single | BPSK 0.20, 100 Msym/s | noise | 215.5 | 212.75 |
+| single | BPSK 0.20, 1 Msym/s | noise | 213.5 | 198.5 |
+| single | QPSK 0.05, 100 Msym/s | noise | 210.75 | 233.25 |
+| single | QPSK 0.05, 1 Msym/s | noise | 198.75 | 198.75 |
+| single | QPSK 0.10, 100 Msym/s | noise | 211 | 211.75 |
+| single | QPSK 0.10, 1 Msym/s | noise | 656.75 (a return cold) | 198.75 |
+| single | QPSK 0.20, 100 Msym/s | noise | 211 | 211.75 |
+| single | QPSK 0.20, 100 Msym/s | dead | 208.75 | n/a |
+| single | QPSK 0.20, 1 Msym/s | noise | 198.75 | 198.75 |
+| single | QPSK 0.20, 1 Msym/s | noise, stress drift | 198.75 | n/a |
+| single | QPSK 0.35, 100 Msym/s | noise | 211 | 211.75 |
+| single | QPSK 0.35, 1 Msym/s | noise | 198.75 | 199.75 |
+| diversity | 8PSK 0.20, 100 Msym/s | noise | 242.75 | 210.75 |
+| diversity | 8PSK 0.20, 1 Msym/s | noise | 196.75 | 196.75 |
+| diversity | 8PSK 0.20, 1 Msym/s | dead | 195.75 | n/a |
+| diversity | BPSK 0.20, 100 Msym/s | noise | 214.75 | 219.75 |
+| diversity | BPSK 0.20, 1 Msym/s | noise | 205.75 | 200.75 |
+| diversity | QPSK 0.05, 100 Msym/s | noise | 213.75 | 235 |
+| diversity | QPSK 0.05, 1 Msym/s | noise | 200.75 | 225 |
+| diversity | QPSK 0.10, 100 Msym/s | noise | 213.75 | 235 |
+| diversity | QPSK 0.10, 1 Msym/s | noise | 200.75 | 199.75 |
+| diversity | QPSK 0.20, 100 Msym/s | noise | 213.75 | 214.75 |
+| diversity | QPSK 0.20, 100 Msym/s | dead | 209.75 | n/a |
+| diversity | QPSK 0.20, 1 Msym/s | noise | 200.75 | 199.75 |
+| diversity | QPSK 0.20, 1 Msym/s | noise, stress drift | 199.75 | n/a |
+| diversity | QPSK 0.35, 100 Msym/s | noise | 213.75 | 214.75 |
+| diversity | QPSK 0.35, 1 Msym/s | noise | 198.75 | 199.75 |
 
 ## Known issues
 
@@ -112,22 +153,20 @@ measured on in that file.
 |---|---|
 | `acq_search::search_8psk_6db` | the eighth-power line of 8PSK at 6 dB is below the detection limit (design review R1) |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
-| `diversity/top::qpsk_r020_100m_s1_dead` | path 1's warm search fails at the 10 ms return, as in the noise-blockage run of the same seed, and path 1 locks after 736.75 symbols cold (`7f59073`, not traced) |
-| `top::8psk_r020_100m_s1` | the first burst after the 2 s return is erased with a slip (`6985a02`) |
-| `top::qpsk_r020_1m_s2`, `qpsk_r035_1m_s2`, `8psk_r020_1m_s2` | first bursts after a return lost, and one lock after 255.5 symbols (an earlier tree) |
-| `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols) |
-| `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance, and both locks hold until the warm search fails (passed before the clamped warm seed) |
-| `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip |
+| `top::qpsk_r010_1m_s1` | at the 100 ms return both loops lock on the prediction within 193.5 symbols, but the two-frame warm search reads the line at 1.80 times the mean against 2.0, so a cold search follows and both locks come after 656.75 symbols (`856a383`) |
+| `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols, `e4433e8`) |
+| `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
+| `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip; listed after the same two attempts |
+| `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
 
 Other missed targets and open weaknesses:
 
 | issue | reason |
 |---|---|
-| reacquisition table | no whole run of `make reacquisition` on the final tree, for lack of machine time; the listed runs carry the figures of the RTL they ran on |
+| reacquisition table | run whole on `856a383`; the search control's move into its own module came after it and was proved equal but not run through the table |
 | carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still slipping or is held off the line, and it cannot reject the wrong eighth-power line |
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
-| cold order after an 8PSK header | a QPSK or BPSK return after an 8PSK header and a failed warm search takes a 16-frame search with M = 8 first and misses the cold budget of 2,048 symbols (not tested) |
 | warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is left to the retry window |
 | offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns) |
 | lock detector over a payload of unknown order | a carrier loss there shows only at the miss limit |
@@ -145,4 +184,3 @@ Other missed targets and open weaknesses:
 | coverage | most cover modules count from the start of the simulation, not from reset |
 | layout | seven units have a finished layout of their final RTL (interpolator, demapper, timing estimator, offset store, search control, deinterleaver, derotator), two of earlier RTL, and the others none; the RS decoder and the FFT each need about 12 GB in detailed routing and were ended for memory side by side, and the split controller stopped in hold repair at 532 input-fed endpoints (first attempt) |
 | gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
-| `make ci` on two cores | its 89.5 CPU-minutes on `fad7601` take at least 45 minutes there |
