@@ -525,7 +525,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
 ``bgl_timing_est``        ``c4c4e60``  3              2,229
-``bgl_offset_store``      ``c4c4e60``  3              4,033
+``bgl_offset_store``      ``b2342d1``  3              4,074
 ``bgl_freq_power``        ``acc051f``  2              3,471
 ``bgl_report``            ``acc051f``  1              2,066
 ``bgl_rs_decoder``        ``6985a02``  4              7,978, killed in detailed routing
@@ -557,7 +557,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
 ``bgl_timing_est``        20,407  2,669   42 %   +456.4    +62.3    +1,312.5  +28.0    20,412  0         0    0
-``bgl_offset_store``      34,023  4,098   44 %   +354.0    +76.9    +1,233.6  +33.3    34,092  0         0    0
+``bgl_offset_store``      31,501  3,927   43 %   +797.7    +47.5    +1,440.3  +27.4    31,575  0         0    0
 ``bgl_freq_power``        22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
 ``bgl_report``            5,812   866     42 %   +1,426.9  +17.7    +1,828.3  +22.5    5,851   0         0    0
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
@@ -591,12 +591,22 @@ write address into a chip enable. The reset has +1,364.1 ps of recovery slack
 at the slow corner and +95.3 ps of removal slack at the fast corner
 (``6_finish.rpt``).
 
-``bgl_interpolator``, ``bgl_demapper``, ``bgl_timing_est`` and
-``bgl_offset_store`` pass as well. They were laid out two at a time beside
-the simulations of the day (``make pnr UNIT=...``), and their sources are
-unchanged since their clones. The offset store is larger than the size table
-gives (19,932 cells before layout), because its error bound, order sets and
-stale-age divider were added after that synthesis run.
+``bgl_interpolator``, ``bgl_demapper`` and ``bgl_timing_est`` pass as
+well. They were laid out two at a time beside the simulations of the day
+(``make pnr UNIT=...``). The sources of the interpolator and the demapper are
+unchanged since their clones. The timing estimator has changed since by the
+magnitude envelope at roll-off 0.20 (one comparison), so its row is that of
+the earlier RTL.
+
+``bgl_offset_store`` passes with the 50 ps minimum input delay, on the RTL
+that holds the drift over the two steps after a re-anchor. Its worst setup
+path at both corners runs from the ``acq_store_carrier_i`` port into
+``predict_age_q``, and its worst hold path from the same port into
+``carrier_q`` at the slow corner and inside the error bound
+(``u_limit.freq_error_o`` into ``predict_freq_error_q``) at the fast corner.
+It is larger than the size table gives (19,932 cells before layout), because
+its error bound, order sets and stale-age divider were added after that
+synthesis run.
 
 ``bgl_freq_power`` passes with the 0 ps minimum input delay of the earlier
 SDC. Its worst slow-corner setup path runs inside the squarer, from
