@@ -480,6 +480,11 @@ form and hunting order) and have not had a review of their own. A warm line
 that gives no lock within 256 symbols now falls back to a cold search, and
 after an 8PSK header the cold searches of an entry that carried 8PSK begin
 with M = 8. On ``42543be`` return_8psk_mod8_line passes on both builds and
-cold_after_warm_fail_one_frame on the single-path build. The diversity case
-of the latter fails on path 1, whose one-frame cold search takes a bin
-0.0215 Rs from the carrier.
+cold_after_warm_fail_one_frame on the single-path build. With the two-frame
+warm search with M = 4 merged as well, the diversity case of the latter
+passes too (``b2342d1``). The cost of the second rule is
+qpsk_return_after_8psk_header, a QPSK return after an 8PSK header whose
+warm search fails, which locks 2,536 symbols after the first cold search
+starts and is listed. cold_after_warm_fail and false_lock_inside_window stay
+listed after two attempts at the lock entry, neither of them merged (a lock
+entry over two windows, and one over settled windows only).
