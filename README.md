@@ -98,9 +98,9 @@ figure that was recorded without its commit.
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
 | layout at the slow and fast corner | no negative slack or DRC, every net routed | met by nine units (the interpolator, the demapper, the timing estimator, the offset store and the search control on this RTL, the deinterleaver and the derotator unchanged since, the controller and the registers of earlier RTL); the split controller stopped in hold repair at its first attempt; the rest not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
-| line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 100 of 100 points | `make ci` | `fad7601` |
-| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open, and M65 and M66 killed alone; 7 of 7 equivalence proofs (1,656 s) | `make formal`, `make mutants`, `make prove` | `fad7601`, `f6dc9e8` |
-| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 19.9 minutes, 89.5 CPU-minutes (beside two layouts and an equivalence run) | `make ci` (`.ci/run` on a clean clone) | `fad7601` |
+| line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 102 of 102 points | `make ci` | `05698db` |
+| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 64 rows in CI with none open; 7 of 7 equivalence proofs (1,656 s) | `make formal`, `make mutants`, `make prove` | `05698db`, `f6dc9e8` |
+| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 16.3 minutes, 101.0 CPU-minutes, 519 tests passed and 7 listed failures (beside two layouts) | `make ci` (`.ci/run` on a clean clone) | `05698db` |
 
 ### Reacquisition table
 
