@@ -252,17 +252,12 @@ def latest_lock(gap):
 
 
 # COLD SEARCH AFTER A FAILED WARM SEARCH
-async def warm_fail_then_cold(dut, short_search):
-    seed = SEED + 71
-    gap = Gap(0.01)
-    stream = build_stream(seed, QPSK, [gap], esn0_db=8.5, learn_symbols=1200, after_symbols=6400, rate_msym=1)
-    bench, registers = await start(dut, stream, seed, short_search=short_search)
-    monitors = start_monitors(bench, stream, gap, 1 / 64)
-    errors = await pass_gap(dut, bench, registers, stream, gap, limit_symbols=3 * COLD_TARGET_SYMBOLS,
-                            before_return=predict(stream, gap, round(0.05 * FCW_PER_RS), {QPSK}))
-    await stop_monitors(monitors)
+def cold_lock_errors(dut, monitors, gap, name, from_first):
+    """One failed warm search and one cold acquisition on every path, and both locks within the cold
+    budget of the start of the first cold search, or of the last one begun before the lock."""
+    errors = []
     for path, monitor in monitors.items():
-        monitor.log(dut, "cold_after_warm_fail")
+        monitor.log(dut, name)
         warm, cold, fails = gap.path_counters[path]
         if fails != 1 or cold != 1:
             errors.append(f"path {path}: {fails} failed warm searches and {cold} cold acquisitions after the return, "
@@ -272,12 +267,28 @@ async def warm_fail_then_cold(dut, short_search):
         if not starts or lock is None:
             errors.append(f"path {path}: cold search starts {starts}, both locks after {lock} symbols")
             continue
-        started = max(symbol for symbol in starts if symbol <= lock) if min(starts) <= lock else starts[0]
-        dut._log.info("path %d: cold search %.0f symbols after the return, both locks %.0f symbols after its start",
-                      path, started, lock - started)
+        if from_first or min(starts) > lock:
+            started, which = starts[0], "first cold search"
+        else:
+            started, which = max(symbol for symbol in starts if symbol <= lock), "cold search"
+        dut._log.info("path %d: %s %.0f symbols after the return, both locks %.0f symbols after its start", path,
+                      which, started, lock - started)
         if lock - started > COLD_TARGET_SYMBOLS:
-            errors.append(f"path {path}: both locks {lock - started:.0f} symbols after the cold search started, "
+            errors.append(f"path {path}: both locks {lock - started:.0f} symbols after the {which} started, "
                           f"target {COLD_TARGET_SYMBOLS}")
+    return errors
+
+
+async def warm_fail_then_cold(dut, short_search):
+    seed = SEED + 71
+    gap = Gap(0.01)
+    stream = build_stream(seed, QPSK, [gap], esn0_db=8.5, learn_symbols=1200, after_symbols=6400, rate_msym=1)
+    bench, registers = await start(dut, stream, seed, short_search=short_search)
+    monitors = start_monitors(bench, stream, gap, 1 / 64)
+    errors = await pass_gap(dut, bench, registers, stream, gap, limit_symbols=3 * COLD_TARGET_SYMBOLS,
+                            before_return=predict(stream, gap, round(0.05 * FCW_PER_RS), {QPSK}))
+    await stop_monitors(monitors)
+    errors += cold_lock_errors(dut, monitors, gap, "cold_after_warm_fail", from_first=False)
     errors += off_carrier_errors(monitors, "both locks")
     errors += await settle_after_lock(dut, bench, registers, stream, gap, latest_lock(gap))
     report(dut, errors)
@@ -390,22 +401,7 @@ async def cold_order_case(dut, name, seed, stream, gap):
     errors = await pass_gap(dut, bench, registers, stream, gap, limit_symbols=3 * COLD_TARGET_SYMBOLS,
                             before_return=predict(stream, gap, 3 * WINDOW_FCW, {QPSK, PSK8}))
     await stop_monitors(monitors)
-    for path, monitor in monitors.items():
-        monitor.log(dut, name)
-        warm, cold, fails = gap.path_counters[path]
-        if fails != 1 or cold != 1:
-            errors.append(f"path {path}: {fails} failed warm searches and {cold} cold acquisitions after the return, "
-                          "expected one of each")
-        starts = monitor.cold_starts()
-        lock = gap.lock_symbols.get(path)
-        if not starts or lock is None:
-            errors.append(f"path {path}: cold search starts {starts}, both locks after {lock} symbols")
-            continue
-        dut._log.info("path %d: first cold search %.0f symbols after the return, both locks %.0f symbols after its "
-                      "start", path, starts[0], lock - starts[0])
-        if lock - starts[0] > COLD_TARGET_SYMBOLS:
-            errors.append(f"path {path}: both locks {lock - starts[0]:.0f} symbols after the first cold search "
-                          f"started, target {COLD_TARGET_SYMBOLS}")
+    errors += cold_lock_errors(dut, monitors, gap, name, from_first=True)
     errors += off_carrier_errors(monitors, "both locks")
     errors += await settle_after_lock(dut, bench, registers, stream, gap, latest_lock(gap))
     report(dut, errors)
