@@ -520,11 +520,11 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
 ``bgl_acq_ctrl``          ``856a383``  1              1,049
 ``bgl_deinterleaver``     ``b8496c1``  4              7,922
-``bgl_regs``              ``c6fd274``  3              4,419
+``bgl_regs``              ``b4efb50``  2              1,324
 ``bgl_derotator``         ``c6fd274``  not recorded   4,502
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
-``bgl_timing_est``        ``c4c4e60``  3              2,229
+``bgl_timing_est``        ``f6dc9e8``  2              2,223
 ``bgl_offset_store``      ``b2342d1``  3              4,074
 ``bgl_freq_power``        ``acc051f``  2              3,471
 ``bgl_report``            ``acc051f``  1              2,066
@@ -537,8 +537,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
 
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
-since their clones. ``bgl_regs`` has changed since by the TIMING.squared
-field, so its row is that of the earlier register map. ``bgl_search_ctrl``
+since their clones. ``bgl_search_ctrl``
 was laid out in a working tree at ``89e6d89`` with no local change, beside
 two other layouts.
 
@@ -552,11 +551,11 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 ``bgl_acq_ctrl``          5,165   649     48 %   +675.4    +6.8     +1,392.2  +20.2    5,477   0         0    0
 ``bgl_deinterleaver``     9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
-``bgl_regs``              9,501   1,141   48 %   +1,186.4  +62.2    +1,439.6  +16.4    9,765   0         0    0
+``bgl_regs``              9,013   1,105   46 %   +1,145.1  +10.1    +1,319.4  +18.7    9,280   0         0    0
 ``bgl_derotator``         13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
-``bgl_timing_est``        20,407  2,669   42 %   +456.4    +62.3    +1,312.5  +28.0    20,412  0         0    0
+``bgl_timing_est``        19,426  2,584   42 %   +539.7    +53.2    +1,349.9  +27.2    19,432  0         0    0
 ``bgl_offset_store``      31,501  3,927   43 %   +797.7    +47.5    +1,440.3  +27.4    31,575  0         0    0
 ``bgl_freq_power``        22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
 ``bgl_report``            5,812   866     42 %   +1,426.9  +17.7    +1,828.3  +22.5    5,851   0         0    0
@@ -591,12 +590,16 @@ write address into a chip enable. The reset has +1,364.1 ps of recovery slack
 at the slow corner and +95.3 ps of removal slack at the fast corner
 (``6_finish.rpt``).
 
-``bgl_interpolator``, ``bgl_demapper`` and ``bgl_timing_est`` pass as
-well. They were laid out two at a time beside the simulations of the day
-(``make pnr UNIT=...``). The sources of the interpolator and the demapper are
-unchanged since their clones. The timing estimator has changed since by the
-magnitude envelope at roll-off 0.20 (one comparison), so its row is that of
-the earlier RTL.
+``bgl_interpolator`` and ``bgl_demapper`` pass as well. They were laid out
+two at a time beside the simulations of the day (``make pnr UNIT=...``), and
+their sources are unchanged since their clones.
+
+``bgl_timing_est`` passes on its final RTL, with the magnitude envelope at
+roll-off 0.20 and the 50 ps minimum input delay. Its worst setup path at
+both corners runs from the ``acq_timing_gear_i`` port into the tracker's
+phase product, and its worst hold path from the ``acq_timing_measure_i``
+port into the tracker at the slow corner and inside the tracker
+(``jump_s5`` into ``jump_s6``) at the fast corner.
 
 ``bgl_offset_store`` passes with the 50 ps minimum input delay, on the RTL
 that holds the drift over the two steps after a re-anchor. Its worst setup
@@ -642,9 +645,11 @@ slow-corner setup path runs inside the CORDIC (``u_cordic.vector_q``), and
 its worst hold paths at both corners are the saturation flags registered
 into ``saturate_o``.
 
-``bgl_regs`` passes too. The reset has +1,345.6 ps of recovery slack at the
-slow corner and +22.8 ps of removal slack at the fast corner
-(``6_finish.rpt``).
+``bgl_regs`` passes on its final RTL with the 50 ps minimum input delay.
+Its worst setup path at both corners runs from ``s_axil_araddr`` to the
+``regs_store_raddr_o`` port, and its worst hold path from the
+``decode_events_i`` port into the first decode counter of ``bgl_stats``,
++10.1 ps at the slow corner and +18.7 ps at the fast corner.
 
 ``bgl_derotator`` passes as well. The reset has +1,814.7 ps of recovery slack
 at the slow corner and +24.5 ps of removal slack at the fast corner.
@@ -687,11 +692,13 @@ their timing.
 Not laid out
 ~~~~~~~~~~~~
 
-Every other unit in the table of sizes has no finished layout, and neither
-has the reduced selector. The layouts of ``bgl_fir_rail`` and ``bgl_demapper`` were
-started after the RS decoder and stopped in synthesis. At the speed of the
-runs above (about 10,000 cells per hour on a loaded machine) the remaining
-260,000 cells did not fit in the machine time.
+``bgl_ingest``, the reduced ``bgl_div_select``, ``bgl_fir_rail``,
+``bgl_fft256`` and ``bgl_rs_decoder`` have no finished layout, about 172,000
+cells before layout. The reduced RS decoder and FFT each need about 12 GB in
+detailed routing, so each must run beside nothing larger than a small layout,
+and neither was started in the machine time left beside the reacquisition
+table.
+
 ``make pnr`` with no ``UNIT`` runs every unit in the order of the table, the
 deinterleaver second and the others about smallest first, and fails while any
 of them has no result.
@@ -898,8 +905,8 @@ Not run
 - ``bgl_matched_filter``, ``bgl_demod_path`` and the other sub-blocks were not
   run as tops of their own. They are inside the whole build.
 - Hold, the fast corner, recovery and removal are checked in layout only, and
-  four units have finished layouts (``bgl_acq_ctrl``, ``bgl_deinterleaver``,
-  ``bgl_regs`` and ``bgl_derotator``, see Layout results).
+  ``bgl_ingest``, ``bgl_div_select``, ``bgl_fir_rail``, ``bgl_fft256`` and
+  ``bgl_rs_decoder`` have no finished layout (see Layout results).
 - The run of ``make gate-sim`` that passed on ``c6fd274`` was made outside
   make (see Gate-level checks).
 - The comparison of ``make gate-sim`` with the RTL has not been run on a

@@ -96,7 +96,7 @@ figure that was recorded without its commit.
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
-| layout at the slow and fast corner | no negative slack or DRC, every net routed | met by nine units (the interpolator, the demapper, the timing estimator, the offset store and the search control on this RTL, the deinterleaver and the derotator unchanged since, the controller and the registers of earlier RTL); the split controller stopped in hold repair at its first attempt; the rest not laid out | `make pnr` | per unit (implementation notes) |
+| layout at the slow and fast corner | no negative slack or DRC, every net routed | met by 14 units on their final RTL (the controller, the offset store, the timing estimator, carrier recovery, frame sync, the registers, the report unit, the search's power stage, accumulator and control, the interpolator, the demapper, the deinterleaver and the derotator); the ingest, selector, filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 102 of 102 points | `make ci` | `05698db` |
 | formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 64 rows in CI with none open; 7 of 7 equivalence proofs (1,656 s) | `make formal`, `make mutants`, `make prove` | `05698db`, `f6dc9e8` |
@@ -182,5 +182,5 @@ Other missed targets and open weaknesses:
 | mutants | M24 rests on a waiver by reading and M58 on a SymbiYosys proof, not on eqy or mcy |
 | formal proofs | the deinterleaver, selector and RS decoder proofs are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
-| layout | seven units have a finished layout of their final RTL (interpolator, demapper, timing estimator, offset store, search control, deinterleaver, derotator), two of earlier RTL, and the others none; the RS decoder and the FFT each need about 12 GB in detailed routing and were ended for memory side by side, and the split controller stopped in hold repair at 532 input-fed endpoints (first attempt) |
+| layout | the ingest, the reduced selector, filter rail, FFT and RS decoder have no finished layout on their final RTL (about 172,000 cells); the reduced FFT and RS decoder each need about 12 GB in detailed routing, and the wires between the search's parts are timed only in `make synth` |
 | gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
