@@ -48,7 +48,8 @@ Ports
    * - ``time_tick_i``
      - in
      - 1
-     - One-cycle pulse per microsecond of the time base.
+     - One-cycle pulse per microsecond of the time base. Each cycle in which
+       it is high is one tick.
    * - ``m_axis_data_tvalid``, ``m_axis_data_tready``
      - out, in
      - 1
@@ -99,8 +100,8 @@ Samples and symbols
 
 The input carries four samples per symbol. A lower symbol rate only spaces the
 sample valids further apart, and the block holds no symbol rate setting. Symbol
-rates from 1 to 100 Msym/s are supported, so at least one sample in four
-cycles is valid and at most one per cycle.
+rates from 1 to 100 Msym/s are supported, so between one sample in 100 cycles
+and one per cycle is valid.
 
 All constellations are subsets of one 8PSK grid. A symbol with label k is sent
 as A exp(j k pi/4), with k counted counter-clockwise. The first bit of a symbol
@@ -349,7 +350,8 @@ Report stream
 
 A report packet of four beats is sent for each burst whose header frame sync
 accepted, once it knows the burst's verdict. A burst that frame sync never saw,
-or whose header failed, gets no report. The Es/N0 field is the M2M4 estimate
+or whose header failed, gets no report. A burst aborted by a restart while its
+payload is read has no verdict and gets no report. The Es/N0 field is the M2M4 estimate
 over the payload symbols of that burst, so its spread is that of the estimator
 over the burst length (about 1 dB for a 128-symbol payload). Reports wait in an eight-packet FIFO. A report that finds the FIFO full
 is dropped and counted in ``REPORTS_DROPPED``. The codeword counts it carried
@@ -568,7 +570,8 @@ read-write register. Bits not listed read as zero and ignore writes.
      - WO
      - 0
      - [0] restart acquisition, [1] clear statistics. Writing 1 starts the
-       action, reads return 0.
+       action, reads return 0. [1] leaves the codeword counts that wait for
+       the next report.
    * - 0x010
      - BLOCK_THRESHOLD
      - RW
@@ -605,7 +608,8 @@ read-write register. Bits not listed read as zero and ignore writes.
      - 0x00000002
      - [1:0] timing block L = 64 x 2^value symbols, [4] squared (0: the
        timing line comes from the envelope that the roll-off selects, 1: from
-       the squared envelope at every roll-off)
+       the squared envelope at every roll-off). L must be 512 at roll-off
+       0.05 and at least 128 at 0.10 with [4] set.
    * - 0x024
      - TIMING_ACQ_GAIN
      - RW
@@ -748,7 +752,8 @@ read-write register. Bits not listed read as zero and ignore writes.
      - IRQ_ENABLE
      - RW
      - 0
-     - one enable per source
+     - one enable per source. Bits of a path that the build does not have
+       read as zero and ignore writes.
    * - 0x088
      - IRQ_RAW
      - RO
@@ -823,8 +828,9 @@ read-write register. Bits not listed read as zero and ignore writes.
    * - 0x20 to 0x3C
      - PATH counters
      - RO
-     - bursts, UW misses, header failures, slips, blockages, cold
-       acquisitions, warm acquisitions, warm search failures
+     - bursts (accepted headers, aborted ones included), UW misses, header
+       failures, slips, blockages, cold acquisitions, warm acquisitions, warm
+       search failures
 
 Saturation sites
 ~~~~~~~~~~~~~~~~
@@ -870,9 +876,11 @@ their unit benches force them.
    * - 3
      - ingest
      - gain rounding, AGC power error, AGC step, gain clamp at 2^-4 or 2^12
-     - yes for the error, step and clamp, on a large overload or a silent
-       input that drives the gain to its limit. The gain rounding cannot
-       saturate.
+     - yes for the error on a single output sample above about 2.24 times
+       the target at the reset target (1.41 to 2.24 times, by target), which
+       the peaks of a nominal signal reach; yes for the step and clamp on a
+       large overload or a silent input that drives the gain to its limit.
+       The gain rounding cannot saturate.
    * - 4, 5
      - derotator
      - mixer output, real and imaginary
@@ -1074,8 +1082,8 @@ answer SLVERR in the single-path build.
        PATH_TIMING_RATE (read-only)
 
 Every word of the window resets to 0. A write to STORE_FCW or STORE_DRIFT
-changes the strobed bytes, sets STORE_STAMP to the present tick count and
-clears stale. A write to STORE_INFO with byte 0 strobed sets valid and the
+changes the strobed bytes, sets STORE_STAMP to the value TICK_COUNT holds in
+the cycle before ``bvalid`` rises and clears stale. A write to STORE_INFO with byte 0 strobed sets valid and the
 order set from bits 3:1, and writing valid as 0 invalidates the entry. The
 timing rate of an entry is written by the path only, with each learning write
 below. An entry that software wrote and the path never learned keeps rate 0.
@@ -1244,7 +1252,9 @@ held both locks has no short gap.
 When a write takes effect
 -------------------------
 
-A write takes effect at the clock edge that raises ``s_axil_bvalid``. The
+A read returns the register as it stands in the cycle of its address
+handshake. A write takes effect at the clock edge that raises
+``s_axil_bvalid``. The
 register holds its new value from the first cycle in which ``bvalid`` is high,
 and ``irq_o`` follows an IRQ_ENABLE or IRQ_STATUS write one cycle later. The
 actions of COMMAND start in that first ``bvalid`` cycle, so the counters read
