@@ -8,14 +8,10 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # Every port but the clock has its own minimum and maximum delay, the reset
 # included. A unit's inputs come from registered outputs of its neighbour and
 # the reset from the synchronizer flop of bgl_reset_sync, so a fifth of the
-# period is left on each side for that flop and the wire.
-#
-# The neighbour's flop hangs on the same clock tree as this unit's flops, so
-# its output cannot change before the tree's insertion delay. The minimum
-# input delay is that delay, taken as 50 ps, below the fast-corner insertion
-# delay of the smallest routed tree (66 ps in bgl_acq_ctrl). With 0 the hold
-# repair pads every registered input by the whole tree.
-set input_min_delay 50
+# period is left on each side for that flop and the wire. The minimum input
+# delay is 0, because the block's own ports are driven by the integrator, who
+# is given no input hold requirement, and hold repair pads the inputs.
+set input_min_delay 0
 set timed_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set_input_delay -clock clk -max [expr {$io_fraction * $clock_period}] $timed_inputs
 set_input_delay -clock clk -min $input_min_delay $timed_inputs
