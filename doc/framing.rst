@@ -49,6 +49,10 @@ sequence numbers that increase by one, and nothing in the unit stalls.
      - in
      - 1
      - restart pulse from the acquisition controller
+   * - ``acq_fs_hold_i``
+     - in
+     - 1
+     - path idle (see Idle hold), a level
    * - ``crec_fs_valid_i``, ``crec_fs_phase_i``, ``crec_fs_integrator_i``
      - in
      - 1, ``phase_t``, 32
@@ -215,7 +219,7 @@ windows touch, and the shared position belongs to the 8PSK window.
    * - failed header in lock, expected b > 0
      - MISSING
      - WINDOW, three candidates from this UW end
-   * - restart
+   * - restart, or the first cycle of an idle hold
      - ABORT if a payload is being read, a verdict if one is pending
        (SLIPPED when deferred, else by the quality rule), then the held
        MISSING tokens
@@ -225,6 +229,32 @@ When all three candidates miss, the flywheel assumes the burst had the last
 known modulation and searches three candidates from there again. The miss
 counter is cleared by any UW found in lock. A header failure does not count as
 a miss.
+
+Idle hold
+~~~~~~~~~
+
+A path whose ``CTRL.enable`` is cleared must accept nothing, yet its held
+loops still pass symbols. ``bgl_demod_path`` therefore raises
+``acq_fs_hold_i`` one cycle after the acquisition controller enters
+``ACQ_IDLE``, from a flop that is set in reset, and frame sync holds every
+submodule in its restart for as long as the level stays high.
+
+- The first cycle of the hold is a restart (the restart row above). A payload
+  being read gets ABORT and no verdict or report, a pending verdict is given
+  by the restart rules, the held MISSING tokens follow, and a header being
+  decoded is dropped with nothing sent.
+- Only that first cycle requests a SEC_HUNT descriptor, so carrier recovery
+  gets one descriptor per hold and not one every 24 symbols.
+- While the hold lasts the correlator is cleared every cycle, so no UW is
+  hunted and no header is started. No burst, UW miss, header failure or slip
+  is counted, and ``fs_acq_locked_o`` reads 0 from the third cycle.
+- Symbols are still counted on ``fs_dil_symbol_o``, as blocked symbols are,
+  so the deinterleaver's backstop keeps running.
+
+The controller leaves ``ACQ_IDLE`` by a cold entry, which sends its restart
+pulse in the cycle the state changes. The hold falls one cycle later, so the
+two overlap, and frame sync then hunts exactly as after a restart, with the
+correlator history filled from the release.
 
 Verdicts
 ~~~~~~~~
@@ -736,7 +766,11 @@ unconfirmed, demaps with the applied M and reports Es/N0 as the start of the
 payload section that ended, so the reports can be matched. Tokens, descriptor
 fields and starts, reports, events, the UW-found count and the carrier
 confirms with their modulation are compared with the model, and the symbol
-pulses are counted against the symbols driven.
+pulses are counted against the symbols driven. The hold tests drive the hold
+as the controller does, with its restart pulse at the release. The bench
+checks that frame lock reads 0 within three cycles of the hold and that no UW,
+burst or report is seen while it lasts, and ``bgl_frame_sync_sva`` asserts
+the same cycle by cycle with the only descriptor sent being SEC_HUNT.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -805,6 +839,14 @@ pulses are counted against the symbols driven.
        restart_before_verdict_low_quality
      - a restart after the verdict point changes nothing, one before it gives
        UNVERIFIED or SLIPPED by the quality rule
+   * - hold_mid_payload, hold_in_header, hold_in_header_late
+     - an idle hold raised in mid-payload (ABORT), before the first header
+       word is decoded (no payload descriptor) and after it, over one or two
+       UWs that are not accepted, then hunting from the release
+   * - hold_before_verdict, hold_after_missed_uw, hold_to_end
+     - a hold before the verdict point (UNVERIFIED), one after a UW missed
+       unblocked (SLIPPED and the held MISSING token), and one kept to the
+       end of the stream
    * - long_latency
      - carrier recovery 20 symbols ahead, symbols 3 to 6 cycles apart
    * - long_hunt

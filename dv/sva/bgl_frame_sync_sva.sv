@@ -11,6 +11,8 @@ module bgl_frame_sync_sva
     input logic                symbol_valid_i,
     input demap_symbol_t       symbol_i,
     input logic                acq_fs_restart_i,
+    input logic                acq_fs_hold_i,
+    input logic                restart,
     input logic                fs_crec_desc_valid_o,
     input section_desc_t       fs_crec_desc_o,
     input seq_t                newest_seq,
@@ -28,6 +30,9 @@ module bgl_frame_sync_sva
     input logic          [2:0] queue_count,
     input logic          [2:0] push_valid,
     input logic                fs_report_valid_o,
+    input logic                fs_acq_locked_o,
+    input logic                fs_acq_uw_found_o,
+    input path_events_t        fs_stat_events_o,
     input logic                fs_tok_valid_o,
     input token_t              fs_tok_o
 );
@@ -111,8 +116,37 @@ module bgl_frame_sync_sva
   assign pushes = 4'(push_valid[0]) + 4'(push_valid[1]) + 4'(push_valid[2]);
 
   assert property (4'(queue_count) + pushes - 4'(queue_count != '0) <= 4'd4);
-  assert property (!(acq_fs_restart_i && payload_start));
+  assert property (!(restart && payload_start));
   assert property (payload_start |-> !payload_busy);
+
+  // HOLD
+  // The hold restarts frame sync in its first cycle. Lock, reports and burst
+  // events are clear from its third cycle, and the last payload tokens
+  // pushed before it leave the queue within eight cycles.
+  logic [3:0] hold_age_q;  // earlier cycles of this hold, saturating
+  logic       hold_settled;
+  logic       hold_drained;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_age_q <= '0;
+    end else if (!acq_fs_hold_i) begin
+      hold_age_q <= '0;
+    end else if (hold_age_q != '1) begin
+      hold_age_q <= hold_age_q + 4'd1;
+    end
+  end
+
+  assign hold_settled = acq_fs_hold_i && (hold_age_q >= 4'd2);
+  assign hold_drained = acq_fs_hold_i && (hold_age_q >= 4'd8);
+
+  assert property (acq_fs_hold_i |-> restart && !accept && !payload_start);
+  assert property (acq_fs_hold_i && (hold_age_q != '0) |-> !payload_busy && !payload_done);
+  assert property (hold_settled |-> !fs_acq_locked_o && !fs_acq_uw_found_o && !fs_report_valid_o);
+  assert property (hold_settled |-> !fs_stat_events_o.burst && !fs_stat_events_o.uw_miss
+                   && !fs_stat_events_o.header_fail && !fs_stat_events_o.slip);
+  assert property (hold_settled && fs_crec_desc_valid_o |-> fs_crec_desc_o.section == SEC_HUNT);
+  assert property (hold_drained && fs_tok_valid_o |-> !(fs_tok_o.kind inside {TOK_START, TOK_BYTE, TOK_END}));
 
   // KNOWN VALUES
   assert property (!$isunknown(fs_crec_desc_valid_o));

@@ -5,6 +5,8 @@ bind bgl_frame_sync bgl_frame_sync_sva u_sva (
     .symbol_valid_i      (symbol_valid_i),
     .symbol_i            (symbol_i),
     .acq_fs_restart_i    (acq_fs_restart_i),
+    .acq_fs_hold_i       (acq_fs_hold_i),
+    .restart             (restart),
     .fs_crec_desc_valid_o(fs_crec_desc_valid_o),
     .fs_crec_desc_o      (fs_crec_desc_o),
     .newest_seq          (newest_seq),
@@ -22,6 +24,9 @@ bind bgl_frame_sync bgl_frame_sync_sva u_sva (
     .queue_count         (queue_count),
     .push_valid          (push_valid),
     .fs_report_valid_o   (fs_report_valid_o),
+    .fs_acq_locked_o     (fs_acq_locked_o),
+    .fs_acq_uw_found_o   (fs_acq_uw_found_o),
+    .fs_stat_events_o    (fs_stat_events_o),
     .fs_tok_valid_o      (fs_tok_valid_o),
     .fs_tok_o            (fs_tok_o)
 );

@@ -108,6 +108,7 @@ module bgl_demod_path
   logic                                    acq_crec_step_valid;
   logic signed     [        FCW_WIDTH-1:0] acq_crec_step;
   logic                                    acq_fs_restart;
+  logic                                    acq_fs_hold_q;
   acq_state_e                              acq_stat_state;
   path_events_t                            acq_stat_events;
 
@@ -270,6 +271,16 @@ module bgl_demod_path
       .saturate_o           (demap_saturate)
   );
 
+  // A disabled path must accept no burst, so frame sync is held while the controller is idle.
+  // The flop keeps the state decode off the restart fan-out in frame sync.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_fs_hold_q <= 1'b1;
+    end else begin
+      acq_fs_hold_q <= acq_stat_state == ACQ_IDLE;
+    end
+  end
+
   bgl_frame_sync u_frame_sync (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -279,6 +290,7 @@ module bgl_demod_path
       .esn0_valid_i        (demap_fs_esn0_valid),
       .esn0_i              (demap_fs_esn0),
       .acq_fs_restart_i    (acq_fs_restart),
+      .acq_fs_hold_i       (acq_fs_hold_q),
       .crec_fs_valid_i     (crec_demap_valid),
       .crec_fs_phase_i     (crec_fs_phase),
       .crec_fs_integrator_i(crec_acq_integrator),

@@ -11,6 +11,7 @@ module bgl_frame_sync
     input  logic                           esn0_valid_i,
     input  logic signed   [ESN0_WIDTH-1:0] esn0_i,
     input  logic                           acq_fs_restart_i,
+    input  logic                           acq_fs_hold_i,         // path idle
     // carrier loop for the walk rule
     input  logic                           crec_fs_valid_i,
     input  phase_t                         crec_fs_phase_i,
@@ -142,6 +143,8 @@ module bgl_frame_sync
   // CONTROL SIGNALS
   // ---------------------------------------------------------------------------
   logic       restart;
+  logic       hold_q;
+  logic       hold_start;
   logic       corr_clear;
   logic       hunt;
   logic       peak_valid;
@@ -152,7 +155,18 @@ module bgl_frame_sync
   seq_t       window_first;
   seq_t       window_last;
 
-  assign restart = acq_fs_restart_i;
+  // Idle holds every unit in its restart, so nothing is hunted or accepted. Only the first
+  // cycle asks for a hunt descriptor, as one restart pulse would.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b1;
+    end else begin
+      hold_q <= acq_fs_hold_i;
+    end
+  end
+
+  assign hold_start = acq_fs_hold_i && !hold_q;
+  assign restart    = acq_fs_restart_i || acq_fs_hold_i;
 
   // ---------------------------------------------------------------------------
   // CORRELATOR
@@ -368,7 +382,7 @@ module bgl_frame_sync
       .rst_ni              (rst_ni),
       .newest_seq_i        (newest_seq),
       .have_symbol_i       (have_symbol_q),
-      .hunt_i              (restart || hunt_again),
+      .hunt_i              (acq_fs_restart_i || hold_start || hunt_again),
       .accept_i            (accept),
       .accept_anchor_i     (peak_seq),
       .accept_rotation_i   (peak_rotation),

@@ -122,7 +122,7 @@ class CarrierStub:
 
 class FrameSyncBench:
     def __init__(self, dut, stream, *, latency=6, spacing=(3, 3), seq0=0, miss_limit=2,
-                 threshold=40, restart_at=None, restart_delay=0, rng=None,
+                 threshold=40, restart_at=None, restart_delay=0, hold=None, rng=None,
                  hunt_modulation=fm.MOD_QPSK, verdict_quality=(0x20, 0x20, 0x20)):
         self.dut = dut
         self.stream = stream
@@ -134,6 +134,7 @@ class FrameSyncBench:
         self.verdict_quality = verdict_quality  # BPSK, QPSK, 8PSK
         self.restart_at = restart_at
         self.restart_delay = restart_delay  # extra cycles between the symbol and the restart
+        self.hold = hold  # newest positions when the idle hold is raised and released
         self.rng = rng
         self.stub = CarrierStub(stream, seq0, hunt_modulation)
         self.newest = -1
@@ -146,6 +147,9 @@ class FrameSyncBench:
         self.symbols_in = 0
         self.symbols_counted = 0
         self.cycles = 0
+        self.hold_age = 0
+        self.hold_lock_latency = []  # cycles from each hold to frame lock reading 0
+        self.hold_errors = []
 
     def position(self, seq):
         """Stream position of a sequence number near the newest symbol."""
@@ -163,6 +167,7 @@ class FrameSyncBench:
         dut.esn0_valid_i.value = 0
         dut.esn0_i.value = 0
         dut.acq_fs_restart_i.value = 0
+        dut.acq_fs_hold_i.value = 0
         dut.crec_fs_valid_i.value = 0
         dut.crec_fs_phase_i.value = 0
         dut.crec_fs_integrator_i.value = 0
@@ -202,6 +207,26 @@ class FrameSyncBench:
             if dut.fs_acq_confirm_o.value:
                 self.confirms.append(int(dut.fs_acq_confirm_mod_o.value))
             self.symbols_counted += int(dut.fs_dil_symbol_o.value)
+            self.watch_hold(events)
+
+    def watch_hold(self, events):
+        """Frame lock falls soon after the hold rises, and nothing is accepted while it lasts."""
+        dut = self.dut
+        if not dut.acq_fs_hold_i.value:
+            self.hold_age = 0
+            return
+        self.hold_age += 1
+        locked = bool(dut.fs_acq_locked_o.value)
+        if not locked and len(self.hold_lock_latency) < self.hold_count():
+            self.hold_lock_latency.append(self.hold_age - 1)
+        if self.hold_age > 3:
+            found = int(dut.fs_acq_uw_found_o.value) + events["burst"] + int(dut.fs_report_valid_o.value)
+            if (locked or found) and not self.hold_errors:
+                self.hold_errors.append(f"held {self.hold_age} cycles: locked {int(locked)}, "
+                                        f"UW found or burst or report {found} (first cycle shown)")
+
+    def hold_count(self):
+        return 0 if self.hold is None else 1
 
     async def run(self):
         dut = self.dut
@@ -230,6 +255,17 @@ class FrameSyncBench:
                     await RisingEdge(dut.clk_i)
                     dut.acq_fs_restart_i.value = 0
                     idle -= 2
+                if self.hold is not None and self.newest in self.hold:
+                    # The controller's cold entry comes with a restart pulse in
+                    # the cycle the hold falls.
+                    await RisingEdge(dut.clk_i)
+                    rise = self.newest == self.hold[0]
+                    dut.acq_fs_hold_i.value = int(rise)
+                    dut.acq_fs_restart_i.value = int(not rise)
+                    self.stub.reseed()
+                    await RisingEdge(dut.clk_i)
+                    dut.acq_fs_restart_i.value = 0
+                    idle -= 2
                 if self.stub.esn0 and idle > 0:
                     await RisingEdge(dut.clk_i)
                     dut.esn0_i.value = self.stub.esn0.popleft()
@@ -254,6 +290,11 @@ class FrameSyncBench:
                           f"expected {expected.tokens[first:first + 4]} "
                           f"({len(got)} tokens, {len(want)} expected)")
         errors += self.check_descriptors(expected)
+        errors += self.hold_errors
+        if len(self.hold_lock_latency) != self.hold_count():
+            errors.append("frame lock did not read 0 while held")
+        elif self.hold is not None:
+            log.info("frame lock read 0 %d cycles after the hold rose", self.hold_lock_latency[0])
         want_reports = [(d, (e + self.seq0) & SEQ_MASK, v, 0) for d, e, v in expected.reports]
         if self.reports != want_reports:
             errors.append(f"reports {self.reports} expected {want_reports}")

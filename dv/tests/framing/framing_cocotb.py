@@ -36,8 +36,11 @@ def sprinkle(rng, stream, bursts, erased=0.03, blocked=0.01):
 
 async def check(dut, stream, **options):
     bench = FrameSyncBench(dut, stream, **options)
-    expected = fm.model_frame_sync(stream, bench.miss_limit, bench.restart_at, bench.restart_delay,
-                                   bench.threshold, bench.verdict_quality)
+    restart_at, release_at = bench.restart_at, None
+    if bench.hold is not None:
+        restart_at, release_at = bench.hold
+    expected = fm.model_frame_sync(stream, bench.miss_limit, restart_at, bench.restart_delay,
+                                   bench.threshold, bench.verdict_quality, release_at)
     await bench.run()
     bench.check(expected, dut._log)
     return bench, expected
@@ -328,6 +331,87 @@ async def missed_uw_then_restart(dut):
     _, expected = await check(dut, stream, latency=6, restart_at=restart, miss_limit=3)
     keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
     assert keys.index((fm.TOK_SLIPPED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))
+
+
+# ---------------------------------------------------------------------------
+# IDLE HOLD
+# ---------------------------------------------------------------------------
+def accepted(expected):
+    return [(t.desc.fc, t.desc.b) for t in expected.tokens if t.kind == fm.TOK_START]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def hold_mid_payload(dut):
+    """A hold in mid-payload aborts the burst, accepts none of the two UWs under it, and hunts after it."""
+    rng = random.Random(40)
+    bursts = make_frame(rng, 63, 6, 100, 20, 2, [fm.MOD_QPSK] * 6)
+    stream = fm.Stream(rng, bursts)
+    hold = (bursts[1].payload_start + 150, bursts[3].start + 200)
+    bench, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng, hold=hold)
+    kinds = [t.kind for t in expected.tokens]
+    assert kinds.count(fm.TOK_ABORT) == 1 and accepted(expected) == [(63, 0), (63, 1), (63, 4), (63, 5)]
+    assert expected.events["burst"] == 4 and bench.events["burst"] == 4
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def hold_in_header(dut):
+    """A hold before the first header word is decoded sends nothing for the burst and no payload descriptor."""
+    rng = random.Random(41)
+    bursts = make_frame(rng, 64, 5, 60, 12, 1, [fm.MOD_8PSK, fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_QPSK,
+                                                 fm.MOD_BPSK])
+    stream = fm.Stream(rng, bursts)
+    stream.rotate_from(0, 2)
+    hold = (bursts[1].uw_end + 20, bursts[2].uw_end + 50)
+    _, expected = await check(dut, stream, latency=6, hold=hold)
+    assert accepted(expected) == [(64, 0), (64, 3), (64, 4)]
+    assert fm.TOK_ABORT not in [t.kind for t in expected.tokens]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def hold_in_header_late(dut):
+    """A hold after the first header word is decoded sends its payload descriptor and still no token."""
+    rng = random.Random(42)
+    bursts = make_frame(rng, 65, 4, 60, 12, 1, [fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_QPSK, fm.MOD_QPSK])
+    stream = fm.Stream(rng, bursts)
+    hold = (bursts[1].uw_end + 60, bursts[1].uw_end + 200)
+    _, expected = await check(dut, stream, latency=8, spacing=(3, 5), rng=rng, hold=hold)
+    assert accepted(expected) == [(65, 0), (65, 2), (65, 3)]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def hold_before_verdict(dut):
+    """A hold between a burst's end and the next UW gives its verdict by the quality rule, as a restart does."""
+    rng = random.Random(43)
+    bursts = make_frame(rng, 66, 4, 100, 20, 2, [fm.MOD_QPSK] * 4)
+    stream = fm.Stream(rng, bursts)
+    hold = (bursts[2].start + 30, bursts[2].start + 400)
+    _, expected = await check(dut, stream, latency=6, hold=hold)
+    assert any(t.kind == fm.TOK_UNVERIFIED and t.desc.b == 1 for t in expected.tokens)
+    assert accepted(expected) == [(66, 0), (66, 1), (66, 3)]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def hold_after_missed_uw(dut):
+    """A hold after a UW missed unblocked gives the burst before it SLIPPED, then the held MISSING token."""
+    rng = random.Random(44)
+    bursts = make_frame(rng, 67, 6, 60, 16, 1, [fm.MOD_QPSK] * 6)
+    bursts[2].uw_hidden = True
+    stream = fm.Stream(rng, bursts)
+    hold = (bursts[2].payload_start + 20, bursts[3].payload_start + 20)
+    _, expected = await check(dut, stream, latency=6, hold=hold, miss_limit=3)
+    keys = [(t.kind, t.desc.b if t.desc else None) for t in expected.tokens]
+    assert keys.index((fm.TOK_SLIPPED, 1)) + 1 == keys.index((fm.TOK_MISSING, 2))
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def hold_to_end(dut):
+    """A hold that lasts past the last burst accepts nothing more, and frame lock stays 0."""
+    rng = random.Random(45)
+    bursts = make_frame(rng, 68, 4, 40, 8, 1, [fm.MOD_BPSK, fm.MOD_QPSK, fm.MOD_8PSK, fm.MOD_QPSK])
+    stream = fm.Stream(rng, bursts)
+    hold = (bursts[1].payload_start + 40, 1 << 20)
+    _, expected = await check(dut, stream, latency=6, hold=hold)
+    assert accepted(expected) == [(68, 0), (68, 1)]
 
 
 # ---------------------------------------------------------------------------

@@ -34,6 +34,8 @@ ROTATE_OFFSET = 32
 PAYLOAD_OFFSET = HEADER_SYMBOLS + 1
 DESC_LEAD = 24
 HEADER_TAP = 10
+FIRST_WORD_SYMBOLS = 24
+FIRST_WORD_DECODED = FIRST_WORD_SYMBOLS + HEADER_TAP + 6  # newest symbol, UW end at 0
 WINDOW_HALF = 2
 QUALITY_SYMBOLS = 64  # unblocked payload symbols an unverified verdict looks back over
 
@@ -365,14 +367,19 @@ def burst_spans(open_header):
 
 
 def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, threshold=40,
-                     verdict_quality=(0x20, 0x20, 0x20)):
+                     verdict_quality=(0x20, 0x20, 0x20), release_at=None):
     """Tokens, descriptors, reports and events that frame sync must produce.
 
     restart_at is the position of the newest symbol when the restart pulse
     is seen, restart_delay the cycles it comes later than the earliest
     (a burst whose last byte needs that newest symbol ends before a restart
     that is one cycle late). The restart clears the correlator, so a UW is
-    found after it when at least threshold of its symbols follow the restart. The model follows the lock rules of the framing notes burst by
+    found after it when at least threshold of its symbols follow the restart.
+    An idle hold acts as a restart at restart_at that lasts until release_at,
+    where the controller's restart pulse comes with the release. A restart
+    while a header is read sends nothing for that burst, and its payload
+    descriptor only when the first Golay word was decoded before the restart.
+    The model follows the lock rules of the framing notes burst by
     burst, with exact UW positions, so every candidate either hits a burst's
     UW end or misses. A verdict is given at the next UW position: clean or
     slipped by the rotation of a UW found there, unverified or slipped by the
@@ -452,6 +459,15 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
         else:
             quality_verdict()
 
+    def restart_search():
+        # hunt descriptors of the restart and of the release, and where hunting resumes
+        exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
+        if release_at is None:
+            return restart_at + threshold
+        if release_at < len(stream.points):
+            exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
+        return release_at + threshold
+
     position_events = []
     # walk UW candidates in time order
     position = 0
@@ -466,8 +482,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
             if not restarted and restart_check(burst.uw_end + 4):
                 restarted = True
                 restart_verdict()
-                exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
-                search_from = restart_at + threshold
+                search_from = restart_search()
                 continue
             from_hunt = True
         else:
@@ -487,9 +502,8 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
             if not restarted and restart_check((found.uw_end if found else last_window) + 4):
                 restarted = True
                 restart_verdict()
-                exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
                 state = "HUNT"
-                search_from = restart_at + threshold
+                search_from = restart_search()
                 continue
             if found is None:
                 exp.events["uw_miss"] += 1
@@ -528,10 +542,21 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
             give_verdict(TOK_SLIPPED if rotation else TOK_CLEAN)
         exp.descriptors.append(("fixed", u + ROTATE_OFFSET, SEC_HEADER, MOD_BPSK, rotation, 0))
         valid, f, word0_ok, word0_mod = header_outcome(burst)
-        exp.descriptors.append(("fixed", u + PAYLOAD_OFFSET, SEC_PAYLOAD,
-                                word0_mod if word0_ok else MOD_RSVD, 0, int(word0_ok)))
+        payload_desc = ("fixed", u + PAYLOAD_OFFSET, SEC_PAYLOAD,
+                        word0_mod if word0_ok else MOD_RSVD, 0, int(word0_ok))
         if restart_at is not None and not restarted and restart_at < u + HEADER_SYMBOLS + HEADER_TAP + 4:
-            raise ValueError("restart inside a header is not modelled")
+            # The first word is decoded about three symbols after its last
+            # symbol reaches the header tap.
+            if restart_at >= u + FIRST_WORD_DECODED:
+                exp.descriptors.append(payload_desc)
+            elif restart_at > u + FIRST_WORD_SYMBOLS + HEADER_TAP - 1:
+                raise ValueError("restart at the first header word's decoding is not modelled")
+            restarted = True
+            restart_verdict()
+            state = "HUNT"
+            search_from = restart_search()
+            continue
+        exp.descriptors.append(payload_desc)
         if valid:
             exp.events["burst"] += 1
             exp.uw_found += 1
@@ -551,9 +576,8 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
                 restarted = True
                 exp.tokens += payload_tokens(stream, burst, applied, restart_at)
                 exp.tokens.append(Token(TOK_ABORT, desc))
-                exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
                 state = "HUNT"
-                search_from = restart_at + threshold
+                search_from = restart_search()
                 continue
             exp.tokens += payload_tokens(stream, burst, applied)
             exp.tokens.append(Token(TOK_END, desc))
@@ -586,7 +610,7 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
     exp.locked_at_end = state == "WINDOW"
     if restart_at is not None and not restarted:
         restart_verdict()
-        exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
+        restart_search()
         exp.locked_at_end = False
     return exp
 

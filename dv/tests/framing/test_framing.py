@@ -17,7 +17,8 @@ FRAME_SYNC_TESTS = ["lock_clean", "odd_ambiguity", "slip", "header_errors",
                     "missed_uw_then_restart", "blocked_uw_after_burst", "blocked_uw_inside_burst",
                     "blocked_uw_quality", "blocked_uw_threshold", "slip_before_blocked_uw",
                     "restart_after_blocked_verdict", "restart_before_verdict_low_quality",
-                    "blocked_uw_depth_one"]
+                    "blocked_uw_depth_one", "hold_mid_payload", "hold_in_header", "hold_in_header_late",
+                    "hold_before_verdict", "hold_after_missed_uw", "hold_to_end"]
 UNIT_TESTS = [("bgl_golay_dec", "golay_cocotb", "golay_words"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_hunt"),
               ("bgl_uw_corr", "uw_corr_cocotb", "uw_windows"),
