@@ -37,7 +37,9 @@ what it added and the sum never drifts.
 
 The reference ``R`` tracks the unblocked level once per window:
 
-- The energy of the first full window (sample 63 after reset) becomes ``R``.
+- The energy of the eighth window (samples 448 to 511 after reset) becomes
+  ``R``. By then the DC loop has passed its first gears (see DC removal), so an
+  offset present from the first sample is not learned into the reference.
 - At every later window end ``j`` (``j mod 64 = 63``) that is judged
   unblocked, ``R += round((E[j] - R) / 2^ref_shift)``, rounded half to even.
 - ``R`` is an integer, so it settles within ``2^(ref_shift-1)`` of a steady
@@ -73,7 +75,7 @@ has two costs:
 
 There is no divide. ``ratio * R`` is formed exactly from two 16 x 15
 partial products, and the comparison uses ``floor(ratio * R / 2^15)`` with a
-flag for the remainder. Decisions start with sample 67 (counting from 0 after
+flag for the remainder. Decisions start with sample 515 (counting from 0 after
 reset), and a new reference applies from the fourth sample after its window
 end.
 
@@ -124,14 +126,35 @@ DC removal
 
 The estimate ``D`` is Q12.20 in ADC LSBs. The aligned sample becomes
 ``y = round((x * 2^20 - D) / 2^17)``, Q12.3 in 16 bits, and ``D`` then steps by
-``y * 2^(17 - dc_shift)`` unless the sample is tagged. No bit of the step is
-lost for any shift. ``dc_shift = 0`` stops the loop and holds ``D``.
+``y * 2^(17 - s)`` unless the sample is tagged. No bit of the step is lost for
+any shift. ``dc_shift = 0`` stops the loop and holds ``D``.
 
-The loop is ``D[n+1] = D[n] + mu * (x[n-1] - D[n-1])`` with
-``mu = 2^-dc_shift``, a delay of two samples. Its characteristic
-``z^2 - z + mu`` is stable for every ``mu < 1``, so for every shift from 1 to
-15. The estimate carries noise of about ``RMS * sqrt(mu / 2)``, so a slow loop
-(a shift of 10 or more) is the normal setting.
+The loop is ``D[n+1] = D[n] + mu * (x[n-1] - D[n-1])`` with ``mu = 2^-s``, a
+delay of two samples. Its characteristic ``z^2 - z + mu`` is stable for every
+``mu < 1``, so for every shift from 1 to 15. The estimate carries noise of about
+``RMS * sqrt(mu / 2)``, so a slow loop (a shift of 10 or more) is the normal
+setting.
+
+A slow loop alone would leave a start-up offset in the samples for tens of
+thousands of samples. The first frequency search takes its frames a few hundred
+samples after the first sample, and an offset in its input turns the cross
+terms of the M-th power into lines (for example ``6 D^2 s^2`` of the fourth
+power, a line at twice the carrier offset for the BPSK unique word and header),
+which can outweigh the carrier's own line. The loop therefore starts in a fast
+gear after reset and steps down to the register's rate:
+
+- The gear ``g`` is 2 after reset. Every step of ``D`` counts, and after
+  ``2^g`` steps in gear ``g`` the gear moves to ``g + 1``, up to 15. Tagged
+  samples take no step, so the gears hold through a blockage.
+- The shift of a step is ``s = min(g, dc_shift)``, with the gear as it stands
+  before that step. A new ``dc_shift`` applies from the second cycle after it
+  is written.
+- The first steps thus form a running mean. A constant offset is gone to
+  within the estimate noise of the present gear after about a hundred steps,
+  and the gear reaches 14 after 16,380 steps. At the first search's frames the
+  residual is a few percent of the RMS.
+
+Only a reset starts the gears again.
 
 AGC
 ~~~
@@ -200,9 +223,10 @@ expected while the loop pulls down a strong return.
 Limits
 ~~~~~~
 
-- A DC offset more than about 2.6 times the signal RMS at start-up is learned
-  into the first reference. Once the DC loop removes it, the energy falls
-  below the entry ratio and the path reports blockage until a reload.
+- An offset that appears or changes after start-up is followed only at the
+  register's rate, with a time constant of ``2^dc_shift`` samples (16,384 at
+  reset). Until the loop has removed it, it costs a search as a start-up offset
+  would without the gears.
 - The detector sees only samples that arrive. A gap with no samples at all is
   invisible to it, so a testbench must drive at least two windows of
   low-level samples for a gap to be tagged.
@@ -352,6 +376,9 @@ range).
    * - ingest_dc
      - offset twice the signal RMS
      - removed by more than 30 dB
+   * - ingest_dc_startup
+     - offset 1.5 times the RMS from the first sample, reset AGC register (shift 14), then 3 times the RMS after a reset
+     - residual DC at most 0.08 of the RMS from output 512 on (0.019, 0.042 and 0.012 over outputs 512 to 1,535, 1,536 to 4,095 and 8,192 to 16,383), bit-exact with the model, no blockage tagged
    * - derot_exact
      - random samples, tags and FCW changes, sparse valids
      - bit-exact, 6,000 samples

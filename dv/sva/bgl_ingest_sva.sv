@@ -14,7 +14,11 @@ module bgl_ingest_sva
     input logic signed [31:0] dc_im,
     input logic signed [31:0] gain_q,
     input logic               gain_tag,
-    input logic               dc_tag
+    input logic               dc_tag,
+    input logic               dc_step,
+    input logic        [ 3:0] dc_gear,
+    input logic        [ 3:0] dc_shift,
+    input logic        [ 3:0] dc_shift_cfg
 );
 
   localparam logic signed [31:0] GAIN_MIN = -(32'sd1 <<< 29);
@@ -56,6 +60,13 @@ module bgl_ingest_sva
   assert property (dc_tag |=> $stable(dc_re) && $stable(dc_im));
   assert property (gain_tag |=> $stable(gain_q));
 
+  // DC LOOP GEARS
+  assert property (dc_gear >= 4'd2 && dc_gear <= 4'd15);
+  assert property (!dc_step |=> $stable(dc_gear));
+  assert property (dc_step |=> (dc_gear == $past(dc_gear)) || (dc_gear == $past(dc_gear) + 4'd1));
+  assert property (dc_shift == dc_gear || dc_shift == $past(dc_shift_cfg));
+  assert property (dc_shift <= dc_gear);
+
   // RANGES
   assert property (gain_q >= GAIN_MIN && gain_q <= GAIN_MAX);
 
@@ -74,5 +85,9 @@ bind bgl_ingest bgl_ingest_sva u_bgl_ingest_sva (
     .dc_im               (dc_q[1]),
     .gain_q              (gain_q),
     .gain_tag            (tag_g[7]),
-    .dc_tag              (tag_a1)
+    .dc_tag              (tag_a1),
+    .dc_step             (dc_step),
+    .dc_gear             (gear_q),
+    .dc_shift            (dc_shift_q),
+    .dc_shift_cfg        (cfg_i.dc_shift)
 );

@@ -31,6 +31,9 @@ module bgl_ingest
   localparam int unsigned DC_FRACTION = 20;
   localparam int unsigned REMOVED_FRACTION = 3;  // DC-free sample, Q12.3 ADC LSBs
   localparam int unsigned DC_STEP_WIDTH = SAMPLE_WIDTH + DC_FRACTION - REMOVED_FRACTION;
+  localparam int unsigned GEAR_FIRST = 2;  // DC loop shift after reset
+  localparam int unsigned GEAR_LAST = 15;
+  localparam int unsigned GEAR_COUNT_WIDTH = GEAR_LAST - 1;  // 2^14 steps in gear 14
 
   localparam int unsigned GAIN_WIDTH = 32;  // log2 gain, Q5.27
   localparam int unsigned GAIN_FRACTION = 27;
@@ -111,21 +114,55 @@ module bgl_ingest
   // DC REMOVAL
   // ---------------------------------------------------------------------------
   // The loop runs on the aligned samples, so it holds for exactly the tagged
-  // ones. It subtracts the full estimate and steps by 2^-dc_shift of the
+  // ones. It subtracts the full estimate and steps by 2^-shift of the
   // DC-free sample, a loop delay of two samples.
-  logic signed [SAMPLE_WIDTH-1:0] removed_a1        [RAILS];
-  logic                           tag_a1;
-  logic        [       RAILS-1:0] removed_saturated;
-  logic        [       RAILS-1:0] dc_saturated;
-  logic                           dc_enable;
+  logic signed [    SAMPLE_WIDTH-1:0] removed_a1                        [RAILS];
+  logic                               tag_a1;
+  logic        [           RAILS-1:0] removed_saturated;
+  logic        [           RAILS-1:0] dc_saturated;
+  logic                               dc_enable;
+  logic                               dc_step;
+  logic        [                 3:0] gear_q;
+  logic        [GEAR_COUNT_WIDTH-1:0] gear_count_q;
+  logic                               gear_done;
+  logic                               gear_live;
+  logic        [                 3:0] gear_next;
+  logic        [                 3:0] dc_shift_q;  // applied loop shift
 
-  assign dc_enable = !tag_a1 && (cfg_i.dc_shift != '0);
+  assign dc_enable = !tag_a1 && (dc_shift_q != '0);
+  assign dc_step   = sample_valid_i && dc_enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_a1 <= 1'b1;
     end else if (sample_valid_i) begin
       tag_a1 <= tag_a0;
+    end
+  end
+
+  // Gear shift from reset. The loop takes 2^g steps at shift g and then
+  // moves to g + 1, so the estimate starts as a running mean and removes a
+  // start-up offset before the first search. The applied shift is the
+  // smaller of the gear and dc_shift.
+  assign gear_live = (gear_q != 4'(GEAR_LAST));
+  assign gear_done = (gear_count_q == GEAR_COUNT_WIDTH'((32'd1 << gear_q) - 1));
+  assign gear_next = (dc_step && gear_live && gear_done) ? gear_q + 1'b1 : gear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_q       <= 4'(GEAR_FIRST);
+      gear_count_q <= '0;
+    end else if (dc_step && gear_live) begin
+      gear_q       <= gear_next;
+      gear_count_q <= gear_done ? '0 : gear_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_shift_q <= 4'(GEAR_FIRST);
+    end else begin
+      dc_shift_q <= (gear_next < cfg_i.dc_shift) ? gear_next : cfg_i.dc_shift;
     end
   end
 
@@ -158,7 +195,7 @@ module bgl_ingest
 
     // the sample has three fraction bits, so no step bit is lost for any shift
     assign step = (DC_STEP_WIDTH'(removed_a1[rail]) <<< (DC_FRACTION - REMOVED_FRACTION))
-                  >>> cfg_i.dc_shift;
+                  >>> dc_shift_q;
     assign sum = (DC_WIDTH + 2)'(dc_q[rail]) + (DC_WIDTH + 2)'(step);
 
     bgl_round_sat #(

@@ -42,6 +42,8 @@ module bgl_ingest_blockage
   localparam int unsigned REFERENCE_STEP_SHIFT = 15;
   localparam int unsigned TAG_SPAN = 2 * WINDOW;  // samples a blocked decision tags
   localparam int unsigned CLEAR_WIDTH = WINDOW_LOG2 + 2;
+  localparam int unsigned FIRST_WINDOWS = 8;  // window end that sets the first reference
+  localparam int unsigned FIRST_COUNT_WIDTH = $clog2(FIRST_WINDOWS);
 
   // ---------------------------------------------------------------------------
   // SAMPLE COUNT
@@ -316,6 +318,21 @@ module bgl_ingest_blockage
       .saturated_o(reference_saturated)
   );
 
+  logic [FIRST_COUNT_WIDTH-1:0] first_count_q;
+  logic                         first_window;
+
+  // The first reference waits for the DC loop's start-up gears, so that a
+  // start-up offset that the loop removes is not learned into it.
+  assign first_window = (first_count_q == FIRST_COUNT_WIDTH'(FIRST_WINDOWS - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_count_q <= '0;
+    end else if (sample_valid_i && window_end_s8 && !reference_valid_q && !first_window) begin
+      first_count_q <= first_count_q + 1'b1;
+    end
+  end
+
   // decision and reference update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,7 +354,7 @@ module bgl_ingest_blockage
         energy_s9           <= energy_s8;
         reference_step_s9   <= reference_step;
         reference_update_s9 <= window_end_s8 && compare_s8 && !decision;
-        reference_load_s9   <= window_end_s8 && !reference_valid_q;
+        reference_load_s9   <= window_end_s8 && !reference_valid_q && first_window;
         below_history_q     <= {below_history_q[WINDOW-2:0], compare_s8 && below_enter};
         if (decision_live) begin
           blocked_q <= decision;

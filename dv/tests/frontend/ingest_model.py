@@ -11,6 +11,9 @@ from fixed_point import round_sat, round_shift, saturate
 
 GAIN_MIN = -(1 << 29)
 GAIN_MAX = (12 << 27) - (1 << 12)
+GEAR_FIRST = 2
+GEAR_LAST = 15
+FIRST_REFERENCE_WINDOWS = 8  # the window that sets the first reference
 
 
 @dataclass
@@ -49,6 +52,7 @@ class IngestModel:
         n = len(samples)
         reloads = set(reloads)
         dc = [0, 0]
+        gear, gear_steps = GEAR_FIRST, 0  # DC loop gear and the steps taken in it
         free = []  # DC-free samples on the aligned side
         power = []  # |x|^2 against the running DC estimate, in whole LSBs
         energy = []
@@ -106,7 +110,8 @@ class IngestModel:
                     tags.append(clear < span)
                 if j % window == window - 1 and j not in cancelled:
                     if not valid_before[edge]:
-                        pending[j + 9] = energy[j]
+                        if j == FIRST_REFERENCE_WINDOWS * window - 1:
+                            pending[j + 9] = energy[j]
                     elif compare and not state:
                         base = reference_before[j + 7]
                         step = round_shift((energy[j] - base) << (15 - cfg.ref_shift), 15)
@@ -118,9 +123,14 @@ class IngestModel:
                 free.append(tuple(round_sat((samples[s][rail] << 20) - dc[rail], 17, 16)[0] for rail in range(2)))
             s = edge - span - 10
             if 0 <= s < len(free) and not tags[s] and cfg.dc_shift:
+                shift = min(gear, cfg.dc_shift)
                 for rail in range(2):
-                    step = (free[s][rail] << 17) >> cfg.dc_shift
+                    step = (free[s][rail] << 17) >> shift
                     dc[rail] = saturate(dc[rail] + step, 32)[0]
+                if gear < GEAR_LAST:
+                    gear_steps += 1
+                    if gear_steps == 1 << gear:
+                        gear, gear_steps = gear + 1, 0
         return free, tags, states
 
     # -------------------------------------------------------------------------

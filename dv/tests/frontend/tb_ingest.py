@@ -292,8 +292,7 @@ async def ingest_agc(dut):
 async def ingest_dc(dut):
     """A DC offset twice the signal RMS is removed to 30 dB below itself. The
     estimate's own noise, RMS * sqrt(2^-dc_shift / 2), is 34 dB below the
-    offset here. An offset above about 2.6 times the RMS at start-up would
-    look like a blockage once removed (see the notes)."""
+    offset here."""
     rng = np.random.default_rng(17)
     await start(dut)
     level, offset = 30, (50, -40)
@@ -307,3 +306,41 @@ async def ingest_dc(dut):
     residual = abs(np.mean(settled)) / gain
     suppression = 20 * np.log10(abs(complex(*offset)) / residual)
     assert suppression > 30, f"DC suppressed by only {suppression:.1f} dB"
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def ingest_dc_startup(dut):
+    """With the reset AGC register (DC loop shift 14) an offset of 1.5 times the signal RMS,
+    present from the first sample, is gone from the output within 512 samples of the first one,
+    where the first frequency search after reset takes its frames, and stays below the 0.1 of
+    the RMS that the search stands while the loop moves up its gears. An offset of three times
+    the RMS is not learned into the first blockage reference."""
+    rng = np.random.default_rng(18)
+    await start(dut)
+    level = 450
+    offset = (int(round(1.5 * level * np.cos(0.7))), int(round(1.5 * level * np.sin(0.7))))
+    samples = with_dc(quantize(psk(rng, 5000, level) + noise(rng, 20000, level / 10), 12), offset)
+    config = IngestConfig(agc_shift=2, dc_shift=14, ref_shift=10)
+    outputs, _, _, saturations = await stream(dut, config, samples, rng, density=0.9)
+
+    # residual DC in the output, against the AC RMS of the same samples
+    values = np.array([complex(*value) for value, _ in outputs])
+    for first, last in ((512, 1536), (1536, 4096), (8192, 16384)):
+        stretch = values[first:last]
+        residual = abs(np.mean(stretch)) / np.sqrt(np.mean(np.abs(stretch - np.mean(stretch)) ** 2))
+        dut._log.info("outputs %d to %d: residual DC %.4f of the RMS", first, last, residual)
+        assert residual < 0.08, f"outputs {first} to {last}: residual DC {residual:.3f} of the RMS"
+    assert not any(tag for _, tag in outputs[LATENCY:]), "the removed offset was taken for a blockage"
+    assert saturations[2] == 0, f"{saturations[2]} output saturations"
+
+    expected = IngestModel(config).run(samples)
+    compare(outputs, expected, "dc start-up")
+
+    # An offset of three times the RMS, once removed, would leave a window energy a tenth of a
+    # reference learned with it, below the entry ratio of 1/8.
+    await reset(dut)
+    level = 200
+    samples = with_dc(quantize(psk(rng, 1500, level) + noise(rng, 6000, level / 10), 12), (420, -424))
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.9)
+    assert not any(tag for _, tag in outputs[LATENCY:]), "the removed offset was taken for a blockage"
+    compare(outputs, IngestModel(config).run(samples), "dc start-up, three times the RMS")
