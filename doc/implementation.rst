@@ -527,11 +527,11 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_timing_est``        ``f6dc9e8``  2              2,223
 ``bgl_offset_store``      ``b2342d1``  3              4,074
 ``bgl_freq_power``        ``acc051f``  2              3,471
-``bgl_report``            ``acc051f``  1              2,066
+``bgl_report``            ``81973ed``  2              1,025
 ``bgl_rs_decoder``        ``6985a02``  4              7,978, killed in detailed routing
 ``bgl_fft256``            ``6985a02``  3              stopped in detailed routing
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
-``bgl_search_ctrl``       ``89e6d89``  1              237
+``bgl_search_ctrl``       ``81973ed``  2              208
 ``bgl_frame_sync``        ``4c53212``  2              2,397
 ``bgl_carrier_rec``       ``c14501c``  2              4,039
 ========================  ===========  =============  =================================
@@ -558,9 +558,9 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_timing_est``        19,426  2,584   42 %   +539.7    +53.2    +1,349.9  +27.2    19,432  0         0    0
 ``bgl_offset_store``      31,501  3,927   43 %   +797.7    +47.5    +1,440.3  +27.4    31,575  0         0    0
 ``bgl_freq_power``        22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
-``bgl_report``            5,812   866     42 %   +1,426.9  +17.7    +1,828.3  +22.5    5,851   0         0    0
+``bgl_report``            6,200   894     44 %   +1,416.4  +60.1    +1,749.9  +17.7    6,239   0         0    0
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
-``bgl_search_ctrl``       922     105     49 %   +1,069.6  +4.0     +1,305.4  +23.7    1,017   0         0    0
+``bgl_search_ctrl``       963     108     50 %   +1,046.5  +9.6     +1,294.3  +0.2     1,058   0         0    0
 ``bgl_frame_sync``        23,699  3,307   42 %   +692.5    +71.6    +1,429.8  +32.3    23,711  0         0    0
 ``bgl_carrier_rec``       27,906  3,578   42 %   +600.1    +67.8    +1,471.0  +30.6    27,988  0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
