@@ -401,7 +401,7 @@ ACQ_WARM     search the stored window around the offset store's prediction
              tracking gear on its own lock, and the carrier lock detector is
              held clear while the loop lies outside the window
 ACQ_SETTLE   FCW set, each loop takes its tracking gear when its own lock
-             detector asserts
+             detector asserts (the carrier loop at its next settled window)
 ACQ_TRACK    both locks, both tracking gears, FCW still
 ACQ_BLOCKED  both loops held, FCW still, gap counted in ticks, and after the
              return or a carrier change also the wait for the store's
@@ -1015,9 +1015,12 @@ therefore sent nothing for either frame. This was not traced further.
 
 A warm line moves the FCW by its offset and sends the compensating step to the
 loop, so the total frequency and the seed stay valid. The loops usually lock on
-the prediction before the search is done, so each takes its tracking gear on
+the prediction before the search is done, so each asks for its tracking gear on
 its own lock already in ``ACQ_WARM`` (a lock from before the restart or reseed
-does not count). The acquisition gear is meant for acquisition only, because a
+does not count). The carrier loop takes the gear asked for only at its next
+settled window (Carrier recovery, Gear change), so a lock entered while the
+acquisition gear still pulls the loop in from a prediction 1e-3 Rs or more
+off does not stop the pull-in. The acquisition gear is meant for acquisition only, because a
 correction left at acquisition strength after lock causes decision errors in
 the traffic that follows the return. A miss (invalid or stale entry) starts a
 cold search at once, and a warm search that finds no line

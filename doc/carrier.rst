@@ -258,6 +258,32 @@ As register values (mantissa in [8:5], shift in [4:0] of each 9-bit gain)
 these are 0x018D01C8 for the acquisition gear and 0x019101CA for the tracking
 gear.
 
+Gear change
+~~~~~~~~~~~
+
+The acquisition controller asks for the tracking gear on ``acq_crec_gear_i``
+once the loop's lock detector asserts. The loop takes it only at the end of a
+settled window, and runs in the acquisition gear until then:
+
+- A settle window is 32 loop symbols (frozen symbols and symbols with the
+  unknown-order flag do not count), counted from the reseed on, so it is not
+  aligned with the lock window.
+- A window is settled when the mean of ``M*e`` over it lies within +-pi/16,
+  that is a sum within +-2^16 in 16-bit phase units.
+- The gear taken is dropped when ``acq_crec_gear_i`` falls or at a reseed, and
+  a new request waits for the next settled window.
+
+We need this because a lock window passes the threshold while the acquisition
+gear is still pulling in. At 2e-3 Rs from the carrier the acquisition gear
+holds ``M*e`` near 50 degrees for QPSK, and ``cos(M*e)`` still averages about
+0.6. The tracking gear has a quarter of the proportional gain, so taking it
+there moves the phase error to the edge of the detector, and the loop slips
+through the following bursts instead of pulling in. The mean error in the
+acquisition gear is the remaining frequency over Kp, so a settled window leaves
+at most Kp/(32 M) cycles per symbol at the change (4.3e-4 Rs for QPSK with the
+design gains). On a loop that is already on the carrier the first window
+settles, so the gear comes at most 32 symbols after the request.
+
 Lock detector
 ~~~~~~~~~~~~~
 

@@ -1,4 +1,4 @@
-// Carrier recovery symbol spacing, descriptor order, step handshake and warm seed checks.
+// Carrier recovery symbol spacing, descriptor order, step handshake, warm seed and gear checks.
 module bgl_carrier_rec_sva
   import bgl_pkg::*;
 (
@@ -13,6 +13,11 @@ module bgl_carrier_rec_sva
     input logic                            acq_crec_reseed_i,
     input logic                            acq_crec_seed_warm_i,
     input logic            [FCW_WIDTH-1:0] acq_crec_rate_bound_i,
+    input logic                            acq_crec_gear_i,
+    input logic                            track_gear_q,
+    input logic                            settle_window_done,
+    input logic                            settled,
+    input logic                            entry_gear,
     input logic                            seed_apply,
     input logic                            stage1_valid_q,
     input logic                            loop_write,
@@ -116,6 +121,13 @@ module bgl_carrier_rec_sva
   assert property (seed_write_q && loop_write && warm_q |->
                    seed_change <= bound_wide && seed_change >= -bound_wide);
 
+  // TRACKING GEAR
+  // taken only on request and at the end of a settled window, and given up with the request or a
+  // reseed
+  assert property (entry_gear |-> acq_crec_gear_i && track_gear_q);
+  assert property (!acq_crec_gear_i || acq_crec_reseed_i |=> !track_gear_q);
+  assert property (!track_gear_q ##1 track_gear_q |-> $past(settle_window_done && settled));
+
   // KNOWN VALUES
   assert property (!$isunknown({crec_demap_valid_o, crec_acq_lock_o, crec_acq_integrator_o}));
   assert property (crec_demap_valid_o |-> !$isunknown(crec_demap_symbol_o));
@@ -134,6 +146,11 @@ bind bgl_carrier_rec bgl_carrier_rec_sva u_bgl_carrier_rec_sva (
     .acq_crec_reseed_i    (acq_crec_reseed_i),
     .acq_crec_seed_warm_i (acq_crec_seed_warm_i),
     .acq_crec_rate_bound_i(acq_crec_rate_bound_i),
+    .acq_crec_gear_i      (acq_crec_gear_i),
+    .track_gear_q         (track_gear_q),
+    .settle_window_done   (settle_window_done),
+    .settled              (settled),
+    .entry_gear           (entry_tag.gear),
     .seed_apply           (seed_apply),
     .stage1_valid_q       (stage1_valid_q),
     .loop_write           (loop_write),

@@ -603,7 +603,9 @@ module bgl_acq_ctrl
       // Each loop takes its tracking gear on its own lock while settling, and
       // already during a warm search, because the loops usually lock on the
       // prediction long before the search result and the acquisition gear
-      // would cost symbol errors in the traffic meanwhile.
+      // would cost symbol errors in the traffic meanwhile. Carrier recovery
+      // holds the acquisition gear until its error has settled, so a lock
+      // taken while it still pulls in does not stop the pull-in.
       if (state_q == ACQ_SETTLE && action == GO_NONE) begin
         acq_timing_gear_o <= timing_locked;
         acq_crec_gear_o   <= carrier_locked;

@@ -96,6 +96,14 @@ module bgl_carrier_rec
     endcase
   endfunction
 
+  function automatic logic [1:0] modulation_log2m(mod_e modulation);
+    unique case (modulation)
+      MOD_BPSK: return 2'd1;
+      MOD_QPSK: return 2'd2;
+      default:  return 2'd3;
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
@@ -121,6 +129,7 @@ module bgl_carrier_rec
   mod_e                                     hunt_modulation;
   tag_t                                     entry_tag;
   logic                                     entry_confirm;
+  logic                                     track_gear_q;  // the tracking gear asked for is taken
 
   logic                                     cordic_in_valid;
   cplx_t                                    cordic_in;
@@ -187,7 +196,7 @@ module bgl_carrier_rec
     entry_tag.seq           = symbol_i.seq;
     entry_tag.blocked       = symbol_i.blocked;
     entry_tag.freeze        = symbol_i.blocked || acq_crec_hold_i;
-    entry_tag.gear          = acq_crec_gear_i;
+    entry_tag.gear          = acq_crec_gear_i && track_gear_q;
     entry_tag.section       = section_q;
     entry_tag.modulation    = (section_q == SEC_HUNT) ? hunt_modulation : modulation_q;
     entry_tag.order_unknown = (section_q != SEC_HUNT) && order_unknown_q;
@@ -402,6 +411,57 @@ module bgl_carrier_rec
       .lock_o              (crec_acq_lock_o),
       .saturate_o          (seed_saturate)
   );
+
+  // ---------------------------------------------------------------------------
+  // TRACKING GEAR
+  // ---------------------------------------------------------------------------
+  // The tracking gear asked for on acq_crec_gear_i is taken only at the end of a 32-symbol window
+  // whose mean M*e lies within +-pi/16. A lock window passes its threshold while the acquisition
+  // gear still pulls in from 1e-3 Rs or more off, and the narrow gear taken there holds a phase
+  // error near pi/M and slips. With the design acquisition Kp the bound leaves at most Kp/(32 M)
+  // cycles per symbol at the change (4.3e-4 Rs for QPSK).
+  localparam int unsigned SETTLE_WINDOW_LOG2 = 5;
+  localparam int unsigned SETTLE_SUM_WIDTH = PHASE_WIDTH + SETTLE_WINDOW_LOG2;
+  localparam logic signed [SETTLE_SUM_WIDTH-1:0] SETTLE_LIMIT =
+      SETTLE_SUM_WIDTH'(1 << (PHASE_WIDTH - 5 + SETTLE_WINDOW_LOG2));
+
+  logic        [SETTLE_WINDOW_LOG2-1:0] settle_count_q;
+  logic signed [  SETTLE_SUM_WIDTH-1:0] settle_sum_q;
+  logic signed [  SETTLE_SUM_WIDTH-1:0] settle_sum_next;
+  logic signed [       PHASE_WIDTH-1:0] settle_error;
+  logic                                 settle_term;
+  logic                                 settle_window_done;
+  logic                                 settled;
+
+  // M*e is psi shifted by log2 M, taken modulo 2*pi
+  assign settle_error = signed'(stage1_q.psi << modulation_log2m(stage1_q.tag.modulation));
+  assign settle_term = stage1_valid_q && loop_run && !stage1_q.tag.order_unknown;
+  assign settle_sum_next = settle_sum_q + SETTLE_SUM_WIDTH'(settle_error);
+  assign settle_window_done = settle_term && (settle_count_q == '1);
+  assign settled = (settle_sum_next <= SETTLE_LIMIT) && (settle_sum_next >= -SETTLE_LIMIT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_count_q <= '0;
+      settle_sum_q   <= '0;
+    end else if (acq_crec_reseed_i) begin
+      settle_count_q <= '0;
+      settle_sum_q   <= '0;
+    end else if (settle_term) begin
+      settle_count_q <= settle_count_q + 1'b1;
+      settle_sum_q   <= settle_window_done ? '0 : settle_sum_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_gear_q <= 1'b0;
+    end else if (acq_crec_reseed_i || !acq_crec_gear_i) begin
+      track_gear_q <= 1'b0;
+    end else if (settle_window_done && settled) begin
+      track_gear_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // LOOP STAGE 2: GAIN SHIFT
