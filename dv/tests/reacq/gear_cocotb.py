@@ -39,8 +39,9 @@ class GearMonitor:
         self.gears = []  # (symbol, requested, taken, total error Rs)
         self.locks = []  # (symbol, timing, carrier, total error Rs)
         self.errors_at = {}  # sample -> total error Rs
-        carrier_rec = bench.path(0).u_carrier_rec
+        # the shared top build makes none of these public
         try:
+            carrier_rec = bench.path(0).u_carrier_rec
             self.lock = carrier_rec.u_seed.u_lock
             self.requested = carrier_rec.acq_crec_gear_i
             self.lock.window_done.value
@@ -48,7 +49,7 @@ class GearMonitor:
         except AttributeError:
             self.lock = self.requested = None
         try:
-            self.taken = carrier_rec.track_gear_q
+            self.taken = None if self.lock is None else carrier_rec.track_gear_q
             self.taken.value
         except AttributeError:
             self.taken = None
