@@ -311,7 +311,7 @@ Acquisition controller
 never moves in ``ACQ_TRACK``, and every move is followed by a step to the
 carrier loop (below). Gear outputs are 1 for the tracking gear.
 
-The controller is split in three modules:
+The controller is split in four modules:
 
 - ``bgl_acq_ctrl`` keeps the sequencer, with the input qualification, the
   transitions, the FCW and every output to the search, the loops, ingest and
@@ -320,6 +320,8 @@ The controller is split in three modules:
   which is the blockage, trial and retry timers with their limit flags, the seed wait,
   the warm window lock clear and the offset store handshake (entry, confirm,
   track, restart, total frequency and the prediction request).
+- ``bgl_acq_line_timer`` counts the line timer in input samples, with its
+  backoff and the UW spacing floor (Line timer and the other M = 8 line).
 - ``bgl_acq_step`` times the FCW step to the carrier loop.
 
 The sequencer decides once per cycle and hands its decision to
@@ -391,7 +393,8 @@ States
 ===========  ===========================================================
 state        behaviour
 ===========  ===========================================================
-ACQ_IDLE     path disabled, both loops held, roll-off follows the register
+ACQ_IDLE     path disabled or waiting for its first sample, both loops held,
+             carrier lock held clear, roll-off follows the register
 ACQ_COLD     search +-Rs/8 around ``base_fcw`` with M_acq and roll-off 0.35,
              timing runs in its acquisition gear, carrier held
 ACQ_WARM     search the stored window around the offset store's prediction
@@ -411,8 +414,11 @@ ACQ_BLOCKED  both loops held, FCW still, gap counted in ticks, and after the
 Transitions
 ~~~~~~~~~~~
 
-Disable goes to ``ACQ_IDLE`` from any state, and ``restart`` (or enable) starts
-a cold search. The other transitions are these.
+Disable goes to ``ACQ_IDLE`` from any state. From ``ACQ_IDLE`` the path's
+next input sample starts a cold search, both after reset and after enable, so
+the search takes SEARCH, SEARCH_WINDOW, M_acq, the roll-off and ``base_fcw`` as
+they stand when that sample arrives. In every other state ``restart`` starts a
+cold search at once. The other transitions are these.
 
 ==================  ============================================  ===================
 from                event                                         to
@@ -426,7 +432,8 @@ WARM                no line (``warm_fail``)                       COLD
 SETTLE              timing and carrier lock                       TRACK
 SETTLE              no lock 1,024 sample valids after a warm      COLD
                     line and no frame lock (``warm_fail``)
-SETTLE, TRACK       retry window over without frame lock          SETTLE (retry) or COLD
+SETTLE, TRACK       line timer or retry window over without       SETTLE (retry) or COLD
+                    frame lock
 TRACK               a lock drops                                  SETTLE
 COLD, SETTLE,       CTRL carrier select differs from the entry    BLOCKED (then the
 TRACK, WARM                                                       prediction)
@@ -483,7 +490,14 @@ A search that is started and finds nothing is not counted.
 Ingest tags its first samples after reset as blocked until its detector has
 judged full windows. The controller ignores the blocked tag until it has been
 clear once, so the start-up neither enters ``ACQ_BLOCKED`` nor counts a
-blockage, and the first cold search starts at reset.
+blockage. The first cold search starts with the first sample, which is tagged.
+
+A disable holds both loops, pulses ``acq_timing_restart_o`` and
+``acq_fs_restart_o``, and holds ``acq_crec_lock_clear_o`` from the next cycle
+until the path leaves ``ACQ_IDLE``. The restart clears the timing lock and the
+hold keeps the estimator from a new one, and the clear keeps the held carrier
+loop from reporting the lock it had. Frame sync is held while the state reads
+``ACQ_IDLE``.
 
 The roll-off is 0.35 during a cold search (design review R22), the register
 value from the moment a cold line is found or a warm search starts, and it does
@@ -515,30 +529,67 @@ a trial run until lock or a failed search. The reset value, 3,000,000 ticks
 because a signal that comes back at full level during a trial is acquired by
 the trial's cold search and not by a warm one.
 
-The other line with M = 8
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Line timer and the other M = 8 line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every line must bring frame lock or be left within the cold budget at every
+symbol rate, so the line timer counts input samples at the derotator input
+(``sample_valid_i``, four per symbol) and not ticks.
+
+- It counts unblocked samples in ``ACQ_SETTLE`` and ``ACQ_TRACK`` and stops
+  in every other state.
+- It is cleared when a search starts, when a cold or warm line loads the FCW,
+  when the retry loads the other line, and in every cycle with frame lock, so
+  it starts from the last of these or from the fall of frame lock. Moving
+  between settling and tracking does not clear it, because a false lock on a
+  wrong line drops and returns every few hundred symbols at moderate Es/N0.
+- The path leaves the line when the count reaches W without frame lock, with
+  or without both loop locks.
+
+W is 2,048 x 2^k samples (512 x 2^k symbols). k counts the line-timer exits
+since the last frame lock, restart or enable, and stops at 6 (32,768
+symbols), so a path on noise searches less often. W is also at least the
+longest spacing seen between two UWs found within one frame lock, plus 512
+samples (128 symbols). The spacing is kept from one restart or enable to the
+next, so a link with long bursts keeps a good line until its next UW. The
+spacing comes from ``frame_uw_found_i``, which pulses once per valid header,
+so a burst whose header fails or whose UW is missed adds its length to the
+spacing of the next one.
+
+With a two-frame search the first line is taken about 450 symbols after the
+first sample, and a wrong one is left about 960 symbols after it, so the other
+line or a new search still locks within the 2,048-symbol cold budget.
+
+The RETRY window (``retry_ticks``) stays as an outer limit. It counts ticks in
+``ACQ_SETTLE`` and ``ACQ_TRACK`` from the same start and is cleared by the
+same events. ``retry_ticks = 0`` disables it, and the line timer cannot be
+disabled.
 
 The M-th power also has lines at ``M df + k Rs``. In the M = 8 window of +-Rs
 one of them is always present, and the search picks it about half the time on
 the model. The carrier loop cannot see the resulting Rs/8 error, but frame sync
-finds no UW.
+finds no UW. When the line timer or the RETRY window runs out, the controller
+therefore tries the other candidate, ``Rs/M`` nearer the window centre, if all
+of these hold:
 
-The retry window is timed from the FCW set by the last search or retry. It is
-cleared when a search starts, when a cold or warm line loads the FCW, when the
-retry loads the other line, and in every cycle with frame lock. It counts ticks
-in ``ACQ_SETTLE`` and ``ACQ_TRACK`` and stops in the other states. Moving
-between settling and tracking does not clear it, because a false lock on the
-wrong line drops and returns every few hundred symbols at moderate Es/N0 and
-would otherwise never let the window run out.
+- the line came from a cold search;
+- the candidate lies within +-Rs/8 (with M = 8 it always does, with M = 4 only
+  at the window edge);
+- the candidate has not been tried;
+- frame sync has not locked since the line was taken.
 
-When the window reaches ``retry_ticks`` without frame lock, in ``ACQ_SETTLE``
-or ``ACQ_TRACK``, the controller tries the other candidate, ``Rs/M`` nearer
-the window centre, if the last line came from a cold search and the candidate
-lies within +-Rs/8 (with M = 8 it always does, with M = 4 only at the window
-edge). The retry re-seeds the carrier loop, sends frame sync back to hunting
-and starts a new window. If that window also runs out, or no candidate exists,
-a cold search follows. In a trial through a blockage the run-out abandons the
-trial. ``retry_ticks = 0`` disables the retry and the settling timeout.
+Otherwise a cold search from ``base_fcw`` follows. A frame lock confirms the
+line, so a confirmed line that loses its UWs is searched again cold. A frame
+lock that has not been seen low since the last ``acq_fs_restart_o`` belongs to
+the line before and confirms nothing. The retry re-seeds the carrier loop,
+sends frame sync back to hunting and starts both counts again. In a trial
+through a blockage the RETRY run-out abandons the trial, and the line timer
+does not count there because the path is blocked.
+
+The counts and the limit are registered. The limit is the larger of the
+backoff and the spacing floor, taken two cycles after either changes, and the
+run-out flag is compared one cycle ahead of the sequencer, as for the other
+timers.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -1052,8 +1103,7 @@ Warm lock wait
 A warm search accepts the largest window bin above its threshold, so with the
 carrier outside the window it can take a noise bin for the line. The
 compensated step then leaves the loop where it was, at the failed
-prediction, and no rule used to end that before the retry window ran out
-(``retry_ticks``, 20,000 ticks at reset).
+prediction, and only the line timer would end that, after 512 symbols.
 
 We traced ``top::cold_after_warm_fail_one_frame`` (QPSK at 8.5 dB, the
 carrier 0.05 Rs from the prediction, one-frame searches). The warm search
@@ -1079,10 +1129,10 @@ In the traced case the wait ran out 575 symbols after the return, before the
 chance lock, and both locks came 356 symbols after the cold search started
 (RTL of ``42543be``). A wait of 512 symbols would have ended 14 symbols after
 that lock. The wait cannot catch a chance lock that comes inside it, and a
-lock once taken in ``ACQ_TRACK`` is left to the retry window as before. Such
+lock once taken in ``ACQ_TRACK`` is left to the line timer. Such
 locks are the open fault of the lock detector's entry (Not built and known
 weaknesses). A gap that resumes also ends the wait, so a path blocked
-briefly while it settles on a noise bin is left to the retry window.
+briefly while it settles on a noise bin is left to the line timer.
 
 Seed form and hunting order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1141,7 +1191,7 @@ loop, so the M changes with no reseed and the result is a step as usual.
 After a return whose entry's set holds 8PSK, successive cold searches take
 M_acq and M = 8 in turn: the fallback after a failed warm search, the search
 of a return whose entry is stale, repeated searches that find no line,
-searches after a retry window runs out, and trials. The alternation is set or
+searches after a line timer or retry window runs out, and trials. The alternation is set or
 cleared at every prediction (a return or a carrier change) from the set of
 that entry, and cleared by a restart, an enable and a disable. Frame lock
 does not end it, because the modulation may change with every burst. The
@@ -1547,6 +1597,21 @@ Verification
   +-(W + 1) and not at +-W, with a window past Rs/8 taken as Rs/8), that such
   a lock takes no tracking gear, and that nothing is cleared outside a warm
   search.
+- The line timer, start-up and disable rules run with a RETRY window far past
+  every line, so that the line timer alone ends it. ``ctrl_line_timer`` checks
+  exits after 2,048, 4,096 and 8,192 samples without lock, a backoff cleared
+  by frame lock with the count from its fall, and an exit from tracking with
+  both locks. ``ctrl_line_timer_m8`` checks the other line after 2,048
+  samples, the cold search 4,096 samples after the retry, and a short RETRY
+  window ending a line first. ``ctrl_line_confirmed`` drives UWs 4,000
+  samples apart in frame lock and checks that the line is left for a cold
+  search, not the other line, 4,512 samples after frame lock falls, that the
+  floor holds for the next line and that a restart clears it.
+  ``ctrl_first_sample`` writes M_acq, ``base_fcw`` and the roll-off before the
+  first sample, and again between a disable and an enable, and checks that
+  the path stays idle until the next sample, which starts the search with
+  them. ``ctrl_disable_locks`` checks the holds, the timing and frame sync
+  restarts and the carrier lock clear while disabled.
 - The warm-start rules have tests of their own:
 
   =========================  ==================================================
@@ -1778,8 +1843,8 @@ Not built and known weaknesses
 - A one-frame warm search can take a noise bin inside the window. The warm
   lock wait starts a cold search 256 symbols later unless both locks come,
   but a chance lock inside those 256 symbols takes ``ACQ_TRACK``, and the
-  path is then left on the noise bin until the retry window runs out (20,000
-  ticks at reset).
+  path is then left on the noise bin until the line timer runs out (512
+  symbols from the warm line with no exit since the last frame lock).
 - With one-frame searches the cold search after the fallback can take a
   noise bin as well, and the acquisition gear then pulls the loop in over
   thousands of symbols. Path 1 of

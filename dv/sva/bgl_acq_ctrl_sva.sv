@@ -12,6 +12,9 @@ module bgl_acq_ctrl_sva
     input logic                                tick_i,
     input logic                                sample_valid_i,
     input logic                                frame_locked_i,
+    input logic                                blocked_i,
+    input logic                                retry_expired_q,
+    input logic        [                  2:0] line_backoff_q,
     input logic        [                  1:0] m_acq_log2_i,
     input logic                                store_acq_orders_psk8_i,
     input mod_e                                acq_store_confirm_mod_o,
@@ -201,8 +204,10 @@ module bgl_acq_ctrl_sva
   assign loop_offset = (FCW_WIDTH + 2)'(carrier_integrator_i);
   assign beyond_window = (loop_offset > window_edge) || (loop_offset < -window_edge);
 
-  assert property (acq_crec_lock_clear_o |-> $past(acq_stat_state_o == ACQ_WARM));
-  assert property (acq_stat_state_o == ACQ_WARM && $stable(
+  assert property (acq_crec_lock_clear_o |-> $past(
+      acq_stat_state_o inside {ACQ_WARM, ACQ_IDLE} || !enable_i
+  ));
+  assert property (acq_stat_state_o == ACQ_WARM && enable_i && $stable(
       warm_window_i
   ) && $past(
       $stable(warm_window_i)
@@ -338,6 +343,54 @@ module bgl_acq_ctrl_sva
   resume_with_timing_restart :
   cover property (resumed && acq_timing_restart_o);
 
+  // IDLE
+  // A disable holds both loops and clears the carrier lock in the next cycle, and restarts timing
+  // and frame sync with it. Only a sample leaves idle.
+  assert property (!enable_i |=> acq_stat_state_o == ACQ_IDLE && acq_timing_hold_o &&
+                   acq_crec_hold_o && acq_crec_lock_clear_o);
+  assert property (enable_i && acq_stat_state_o != ACQ_IDLE ##1 !enable_i |=> acq_timing_restart_o &&
+                   acq_fs_restart_o);
+  assert property (acq_stat_state_o == ACQ_IDLE ##1 acq_stat_state_o != ACQ_IDLE |-> $past(
+      sample_valid_i && enable_i
+  ));
+  first_search_at_sample :
+  cover property (acq_stat_state_o == ACQ_IDLE ##1 acq_stat_state_o == ACQ_COLD);
+
+  // LINE TIMER
+  // Unblocked sample valids in settling and tracking since the last search result or retry, held
+  // at zero under frame lock. A line is left before 512 symbols only by the retry window or the
+  // warm lock wait.
+  localparam int unsigned LINE_BASE_SAMPLES = 2048;
+  logic [19:0] line_samples_q;
+  logic        line_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_samples_q <= '0;
+    end else if (frame_locked_i || acq_search_start_o || acq_crec_reseed_o) begin
+      line_samples_q <= '0;
+    end else if (sample_valid_i && !blocked_i && acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK} &&
+                 line_samples_q != '1) begin
+      line_samples_q <= line_samples_q + 1'b1;
+    end
+  end
+
+  assign line_left = $past(
+      acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK} && enable_i && !restart_i
+  ) && (acq_search_start_o || (acq_crec_reseed_o && !acq_crec_seed_warm_o));
+
+  assert property (line_left && !warm_fail_o && !$past(
+      retry_expired_q
+  ) && !$past(
+      frame_locked_i, 2
+  ) |-> $past(
+      line_samples_q
+  ) >= 20'(LINE_BASE_SAMPLES) - 20'd4);
+  assert property ($past(frame_locked_i, 2) && $past(frame_locked_i) |-> !line_left);
+  assert property (line_backoff_q <= 3'd6);
+  line_left_on_timer :
+  cover property (line_left && !$past(retry_expired_q));
+
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
   assert property (acq_timing_restart_o |=> !acq_timing_restart_o);
@@ -383,6 +436,9 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .tick_i                  (tick_i),
     .sample_valid_i          (sample_valid_i),
     .frame_locked_i          (frame_locked_i),
+    .blocked_i               (blocked),
+    .retry_expired_q         (retry_expired_q),
+    .line_backoff_q          (u_line_timer.backoff_q),
     .m_acq_log2_i            (m_acq_log2_i),
     .store_acq_orders_psk8_i (store_acq_orders_i.psk8),
     .acq_store_confirm_mod_o (acq_store_confirm_mod_o),

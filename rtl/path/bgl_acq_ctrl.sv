@@ -76,7 +76,6 @@ module bgl_acq_ctrl
   // ---------------------------------------------------------------------------
   logic [1:0] m_acq_log2;
   logic [1:0] warm_m_log2;
-  logic       unused_uw_found;
 
   // an unset M_acq field acquires with the default of 4
   assign m_acq_log2 = (m_acq_log2_i == 2'd0) ? 2'd2 : m_acq_log2_i;
@@ -86,9 +85,6 @@ module bgl_acq_ctrl
   // carried. An entry with no order at all takes M_acq.
   assign warm_m_log2 = store_acq_orders_i.psk8 ? M8_LOG2 :
       store_acq_orders_i.qpsk ? 2'd2 : store_acq_orders_i.bpsk ? 2'd1 : m_acq_log2;
-
-  // the retry window is counted in ticks, no symbol strobe reaches this unit
-  assign unused_uw_found = frame_uw_found_i;
 
   // Ingest tags its first samples blocked until its detector has judged full windows. That is
   // no blockage of the carrier, so the tag counts only once it has been clear.
@@ -140,6 +136,23 @@ module bgl_acq_ctrl
 
   assign timing_locked = timing_lock_i && !timing_lock_stale_q;
 
+  // Frame sync drops its lock a few cycles after a restart in the same way, and a
+  // lock from the line before must not confirm the new one.
+  logic frame_lock_stale_q;
+  logic frame_locked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_lock_stale_q <= 1'b0;
+    end else if (acq_fs_restart_o) begin
+      frame_lock_stale_q <= 1'b1;
+    end else if (!frame_locked_i) begin
+      frame_lock_stale_q <= 1'b0;
+    end
+  end
+
+  assign frame_locked = frame_locked_i && !frame_lock_stale_q && !acq_fs_restart_o;
+
   // ---------------------------------------------------------------------------
   // PATH STATE
   // ---------------------------------------------------------------------------
@@ -157,6 +170,7 @@ module bgl_acq_ctrl
   logic trial_due_q;
   logic trial_over_q;  // the present trial has had its period
   logic retry_expired_q;
+  logic line_over_q;  // the line timer has run out
   logic short_gap_q;
   logic phase_gap_q;  // the held timing phase is still worth weighting
   logic warm_lock_over_q;  // a warm line has not given both locks in time
@@ -175,6 +189,7 @@ module bgl_acq_ctrl
   logic        [          1:0] cold_m_log2_q;
   logic                        cold_result_q;  // the last FCW came from a cold search
   logic                        retry_done_q;
+  logic                        line_framed_q;  // frame lock seen on the present line
   logic signed [  FCW_WIDTH:0] line_step;
   logic signed [  FCW_WIDTH:0] other_offset;
   logic signed [FCW_WIDTH-1:0] other_fcw_q;
@@ -196,7 +211,7 @@ module bgl_acq_ctrl
     end
   end
 
-  assign retry_possible = cold_result_q && !retry_done_q && other_inside_q;
+  assign retry_possible = cold_result_q && !retry_done_q && !line_framed_q && other_inside_q;
 
   // ---------------------------------------------------------------------------
   // SEARCH RESULT
@@ -270,11 +285,13 @@ module bgl_acq_ctrl
     action = GO_NONE;
     if (!cfg_i.enable) begin
       action = (state_q == ACQ_IDLE) ? GO_NONE : GO_IDLE;
+    end else if (state_q == ACQ_IDLE) begin
+      // the search waits for the first sample, so it takes the registers written before it
+      action = sample_valid_i ? GO_COLD : GO_NONE;
     end else if (cfg_i.restart) begin
       action = GO_COLD;
     end else begin
       unique case (state_q)
-        ACQ_IDLE: action = GO_COLD;
         ACQ_COLD: begin
           if (blocked && !trial_q) begin
             action = GO_BLOCKED;
@@ -310,7 +327,7 @@ module bgl_acq_ctrl
             action = GO_TRACK;
           end else if (warm_lock_over_q) begin
             action = GO_WARM_FAILED;
-          end else if (retry_expired_q) begin
+          end else if (retry_expired_q || line_over_q) begin
             action = (trial_q && blocked) ? GO_ABANDON : retry_possible ? GO_RETRY : GO_COLD;
           end
         end
@@ -323,7 +340,7 @@ module bgl_acq_ctrl
             action = GO_ABANDON;
           end else if (!locked) begin
             action = GO_LOCK_LOST;
-          end else if (retry_expired_q) begin
+          end else if (retry_expired_q || line_over_q) begin
             action = retry_possible ? GO_RETRY : GO_COLD;
           end
         end
@@ -343,18 +360,24 @@ module bgl_acq_ctrl
             action = GO_TRIAL;
           end
         end
-        default:  action = GO_IDLE;
+        default: action = GO_IDLE;
       endcase
     end
   end
 
   assign enter_blocked = (action == GO_BLOCKED);
-  assign enter_change = (action == GO_CHANGE);
-  assign trial_start = (action == GO_TRIAL);
-  // The retry window runs from the FCW of the last search or retry, and a
-  // false lock that comes and goes does not restart it.
-  assign retry_clear = search_launch || (action == GO_COLD_FOUND) || (action == GO_WARM_FOUND) ||
-      (action == GO_RETRY) || frame_locked_i;
+  assign enter_change  = (action == GO_CHANGE);
+  assign trial_start   = (action == GO_TRIAL);
+  // The retry window and the line timer run from the FCW of the last search or
+  // retry, and a false lock that comes and goes does not restart them.
+  logic line_taken;
+  logic line_exit;
+
+  assign line_taken = search_launch || (action == GO_COLD_FOUND) || (action == GO_WARM_FOUND) ||
+      (action == GO_RETRY);
+  assign retry_clear = line_taken || frame_locked_i;
+  assign line_exit = line_over_q && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
+      (action == GO_RETRY || action == GO_COLD);
   assign cold_entry = (action == GO_COLD) || (action == GO_TRIAL) || (action == GO_WARM_FAILED);
   assign search_launch = cold_entry || (action == GO_WARM);
 
@@ -539,6 +562,35 @@ module bgl_acq_ctrl
   );
 
   // ---------------------------------------------------------------------------
+  // LINE TIMER
+  // ---------------------------------------------------------------------------
+  bgl_acq_line_timer u_line_timer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sample_valid_i  (sample_valid_i),
+      .blocked_i       (blocked),
+      .state_i         (state_q),
+      .frame_locked_i  (frame_locked_i),
+      .frame_uw_found_i(frame_uw_found_i),
+      .line_clear_i    (retry_clear),
+      .backoff_clear_i (frame_locked || cold_anew),
+      .spacing_clear_i (cold_anew),
+      .line_exit_i     (line_exit),
+      .line_over_o     (line_over_q)
+  );
+
+  // a frame lock confirms the line, so its exit is a cold search and not the other line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_framed_q <= 1'b0;
+    end else if (line_taken) begin
+      line_framed_q <= 1'b0;
+    end else if (frame_locked) begin
+      line_framed_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SEQUENCER
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -645,12 +697,16 @@ module bgl_acq_ctrl
       end
 
       unique case (action)
+        // Timing restarts and frame sync restarts so that both locks fall at
+        // once, and the timers hold the carrier lock clear while idle.
         GO_IDLE: begin
-          state_q           <= ACQ_IDLE;
-          trial_q           <= 1'b0;
-          cold_result_q     <= 1'b0;
-          acq_timing_hold_o <= 1'b1;
-          acq_crec_hold_o   <= 1'b1;
+          state_q              <= ACQ_IDLE;
+          trial_q              <= 1'b0;
+          cold_result_q        <= 1'b0;
+          acq_timing_restart_o <= 1'b1;
+          acq_timing_hold_o    <= 1'b1;
+          acq_crec_hold_o      <= 1'b1;
+          acq_fs_restart_o     <= 1'b1;
         end
 
         GO_WARM: begin

@@ -228,7 +228,8 @@ class Bench:
                 store_restart=int(dut.acq_store_restart_o.value),
                 total=dut.acq_store_total_fcw_o.value.to_signed(),
             )
-            if now["lock_clear"] and (previous is None or previous["state"] != WARM):
+            if now["lock_clear"] and previous is not None and previous["state"] not in (WARM, IDLE) and \
+                    self.cfg["enable"]:
                 self.errors.append(f"cycle {self.cycle}: carrier lock cleared outside a warm search")
             if previous is not None:
                 if now["fcw"] != previous["fcw"] and now["state"] == TRACK and previous["state"] == TRACK:
@@ -1470,7 +1471,7 @@ async def ctrl_warm_lock_wait(dut):
     await bench.sample_valids(WARM_LOCK_SAMPLES - 100, result["cycle"])
     await bench.locks()
     tracked = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the late lock")
-    await bench.cycles(2 * WARM_LOCK_SAMPLES)
+    await bench.sample_valids(2 * WARM_LOCK_SAMPLES - 64, result["cycle"])
     assert not bench.pulses("start", tracked["cycle"]) and bench.log[-1]["state"] == TRACK
     assert not [e for e in bench.log if e["cycle"] > result["cycle"] and e["events"] >> EV_WARM_FAIL & 1]
 
@@ -1622,4 +1623,228 @@ async def ctrl_warm_window_lock(dut):
     entry = await bench.until(lambda e: e["state"] == SETTLE, 20, "warm result")
     await bench.cycles(4)
     assert not bench.log[-1]["lock_clear"] and bench.log[-1]["state"] == SETTLE
+    bench.check()
+
+
+# input samples of the line timer: 512 symbols, and 128 symbols above the longest UW spacing
+LINE_SAMPLES = 2048
+SPACING_MARGIN_SAMPLES = 512
+# retry window far past every line in these tests, at 10 cycles per tick
+RETRY_OFF = 0xFFFF
+
+
+def line_samples(bench, since, until):
+    """Sample valids seen in settling or tracking from cycle since up to cycle until."""
+    return sum(e["sample"] for e in bench.log
+               if since <= e["cycle"] < until and e["state"] in (SETTLE, TRACK))
+
+
+async def line_exit(bench, since, samples, what):
+    """The first search start or reseed after cycle since, within twice the samples given."""
+    return await bench.until(lambda e: e["cycle"] > since and (e["start"] or e["reseed"]),
+                             int(2 * samples / SAMPLE_DENSITY) + 200, what)
+
+
+async def cold_line(bench, offset, m_log2=2, timing=0, carrier=0, started=False):
+    """A cold search start, unless started says it has been seen, its line and the locks given;
+    returns the outputs at the reseed."""
+    if not started:
+        start = await bench.until(lambda e: e["start"] and not e["warm"], 100, "cold search start")
+        assert start["m_log2"] == m_log2
+    await bench.search_result(1, offset)
+    found = await bench.until(lambda e: e["reseed"], 20, "cold reseed")
+    assert found["state"] == SETTLE
+    bench.timing_lock = timing
+    bench.carrier_lock = carrier
+    return found
+
+
+@cocotb.test()
+async def ctrl_line_timer(dut):
+    """A line without frame lock is left after 512 symbols of samples, doubling with every exit
+    since the last frame lock, with or without both loop locks."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin()
+
+    # no lock at all, M = 4 with the other line outside the window: 2,048, 4,096, 8,192 samples
+    for exits in range(3):
+        found = await cold_line(bench, RS_8 // 2, started=exits > 0)
+        limit = LINE_SAMPLES << exits
+        cold = await line_exit(bench, found["cycle"], limit, f"line exit {exits}")
+        samples = line_samples(bench, found["cycle"], cold["cycle"])
+        assert limit <= samples <= limit + 3, (exits, samples)
+        assert cold["start"] and cold["state"] == COLD and cold["fcw"] == DEFAULT_CFG["base_fcw"]
+        assert all(e["state"] == SETTLE for e in bench.log if found["cycle"] <= e["cycle"] < cold["cycle"])
+
+    # frame lock clears the backoff, and the count starts when it falls
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1, started=True)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    await bench.sample_valids(3000, found["cycle"])
+    dut.frame_locked_i.value = 1
+    await bench.cycles(50)
+    dut.frame_locked_i.value = 0
+    fell = bench.cycle
+    cold = await line_exit(bench, fell, LINE_SAMPLES, "line exit after frame lock")
+    samples = line_samples(bench, fell, cold["cycle"])
+    assert LINE_SAMPLES - 1 <= samples <= LINE_SAMPLES + 3, samples
+    assert cold["start"] and cold["state"] == COLD
+
+    # both locks held in tracking do not keep a line without frame lock
+    found = await cold_line(bench, -RS_8 // 2, timing=1, carrier=1, started=True)
+    cold = await line_exit(bench, found["cycle"], 2 * LINE_SAMPLES, "line exit from tracking")
+    samples = line_samples(bench, found["cycle"], cold["cycle"])
+    assert 2 * LINE_SAMPLES <= samples <= 2 * LINE_SAMPLES + 3, samples
+    assert cold["start"] and bench.log[-1]["state"] == COLD
+    assert any(e["state"] == TRACK for e in bench.log if found["cycle"] <= e["cycle"] < cold["cycle"])
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_line_timer_m8(dut):
+    """With M = 8 the line timer takes the other line first, counts again from the retry with the
+    backoff, then searches cold; a short RETRY window still ends a line first."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(m_acq_log2=3)
+    offset = (RS_8 * 3) // 4
+    found = await cold_line(bench, offset, m_log2=3, timing=1, carrier=1)
+    retry = await line_exit(bench, found["cycle"], LINE_SAMPLES, "retry of the other line")
+    samples = line_samples(bench, found["cycle"], retry["cycle"])
+    assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
+    assert retry["reseed"] and not retry["start"] and retry["state"] == SETTLE and retry["fs_restart"]
+    assert retry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset - RS_8)
+
+    cold = await line_exit(bench, retry["cycle"], 2 * LINE_SAMPLES, "cold search after the retry")
+    samples = line_samples(bench, retry["cycle"], cold["cycle"])
+    assert 2 * LINE_SAMPLES <= samples <= 2 * LINE_SAMPLES + 3, samples
+    assert cold["start"] and cold["state"] == COLD and cold["fcw"] == DEFAULT_CFG["base_fcw"]
+
+    # the RETRY window stays an outer limit from the same start
+    bench.write_cfg(retry_ticks=40)
+    found = await cold_line(bench, offset, m_log2=3, timing=1, carrier=1, started=True)
+    retry = await line_exit(bench, found["cycle"], LINE_SAMPLES, "retry on the RETRY window")
+    assert abs(retry["cycle"] - found["cycle"] - 40 * TICK_CYCLES) <= 2 * TICK_CYCLES
+    assert retry["reseed"] and not retry["start"]
+    bench.check()
+
+
+async def uw_train(bench, spacing, count):
+    """count UW pulses of frame sync, spacing sample valids apart, the first at once."""
+    dut = bench.dut
+    for index in range(count):
+        if index:
+            await bench.sample_valids(spacing, bench.cycle)
+        dut.frame_uw_found_i.value = 1
+        await RisingEdge(dut.clk_i)
+        dut.frame_uw_found_i.value = 0
+
+
+@cocotb.test()
+async def ctrl_line_confirmed(dut):
+    """A line that had frame lock is left for a cold search, never for the other M = 8 line, and
+    no sooner than the longest UW spacing seen plus 128 symbols; a restart forgets that spacing."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(m_acq_log2=3)
+    offset = (RS_8 * 3) // 4
+    spacing = 4000
+    found = await cold_line(bench, offset, m_log2=3, timing=1, carrier=1)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    dut.frame_locked_i.value = 1
+    await uw_train(bench, spacing // 2, 2)
+    await uw_train(bench, spacing, 2)
+    await bench.cycles(100)
+    dut.frame_locked_i.value = 0
+    fell = bench.cycle
+    cold = await line_exit(bench, fell, spacing + SPACING_MARGIN_SAMPLES, "exit of the confirmed line")
+    samples = line_samples(bench, fell, cold["cycle"])
+    floor = spacing + SPACING_MARGIN_SAMPLES
+    assert floor - 2 <= samples <= floor + 4, samples
+    assert cold["start"] and cold["state"] == COLD, "a confirmed line must be left for a cold search"
+    assert not bench.pulses("reseed", found["cycle"])
+
+    # the floor stays for the next line, above the backoff of one exit
+    found = await cold_line(bench, offset, m_log2=3, started=True)
+    retry = await line_exit(bench, found["cycle"], floor, "exit of the next line")
+    samples = line_samples(bench, found["cycle"], retry["cycle"])
+    assert floor - 2 <= samples <= floor + 4, samples
+    assert retry["reseed"] and not retry["start"], "an unconfirmed M = 8 line retries the other line"
+
+    # a restart clears the floor and the backoff
+    bench.write_cfg(restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    found = await cold_line(bench, -offset, m_log2=3)
+    retry = await line_exit(bench, found["cycle"], LINE_SAMPLES, "exit after the restart")
+    samples = line_samples(bench, found["cycle"], retry["cycle"])
+    assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_first_sample(dut):
+    """From reset, and after enable, the path stays idle until its first sample, and that sample
+    starts the cold search with the registers written before it."""
+    bench = Bench(dut)
+    bench.samples_on = False
+    await bench.begin()
+    await bench.cycles(200)
+    assert all(e["state"] == IDLE and not e["start"] for e in bench.log), "a search started before any sample"
+    assert all(e["timing_hold"] and e["crec_hold"] for e in bench.log[2:])
+
+    base = 0x0345_6789
+    dut.m_acq_log2_i.value = 3
+    bench.write_cfg(base_fcw=base, rolloff=ROLLOFF_005)
+    await bench.cycles(20)
+    assert bench.log[-1]["rolloff"] == ROLLOFF_005, "the roll-off follows the register while idle"
+    bench.samples_on = True
+    start = await bench.until(lambda e: e["start"], 100, "cold search at the first sample")
+    first = next(e for e in bench.log if e["sample"])
+    assert start["cycle"] == first["cycle"] + 1, (first["cycle"], start["cycle"])
+    assert start["state"] == COLD and start["m_log2"] == 3 and start["m_hunt"] == MOD_8PSK
+    assert start["fcw"] == base and start["rolloff"] == ROLLOFF_035
+    await bench.acquire(RS_8 // 4, m_log2=3, started=True)
+
+    # disable, write, enable: still idle until the next sample, which takes the new registers
+    bench.write_cfg(enable=0)
+    await bench.cycles(10)
+    bench.samples_on = False
+    await bench.cycles(5)
+    dut.m_acq_log2_i.value = 2
+    bench.write_cfg(enable=1, base_fcw=-base)
+    mark = bench.cycle
+    await bench.cycles(100)
+    assert all(e["state"] == IDLE for e in bench.log if e["cycle"] > mark)
+    bench.samples_on = True
+    start = await bench.until(lambda e: e["start"], 100, "cold search after enable")
+    first = next(e for e in bench.log if e["cycle"] > mark and e["sample"])
+    assert start["cycle"] == first["cycle"] + 1
+    assert start["m_log2"] == 2 and start["fcw"] == wrap32(-base)
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_disable_locks(dut):
+    """A disable in tracking holds both loops, restarts timing and frame sync and holds the carrier
+    lock clear for as long as the path is disabled."""
+    bench = Bench(dut)
+    await bench.begin()
+    await bench.acquire(RS_8 // 5)
+    dut.frame_locked_i.value = 1
+    await bench.cycles(100)
+    mark = bench.cycle
+    bench.write_cfg(enable=0)
+    await bench.cycles(300)
+    after = [e for e in bench.log if e["cycle"] > mark + 1]
+    assert after[0]["state"] == IDLE and after[0]["timing_hold"] and after[0]["crec_hold"], after[0]
+    assert after[0]["timing_restart"] and after[0]["fs_restart"], "disable must restart timing and frame sync"
+    assert all(e["lock_clear"] for e in after), "the carrier lock must stay clear while disabled"
+    assert all(e["state"] == IDLE and e["timing_hold"] and e["crec_hold"] for e in after)
+    assert sum(e["timing_restart"] for e in after) == 1 and sum(e["fs_restart"] for e in after) == 1
+    assert not any(e["start"] or e["reseed"] for e in after)
+
+    # enable again: a cold search at the next sample, and the lock clear ends
+    bench.write_cfg(enable=1)
+    start = await bench.until(lambda e: e["start"], 100, "cold search after enable")
+    assert start["state"] == COLD
+    await bench.cycles(3)
+    assert not bench.log[-1]["lock_clear"]
     bench.check()

@@ -1,0 +1,124 @@
+// Line timer of the acquisition sequencer, counted in input samples.
+module bgl_acq_line_timer
+  import bgl_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       sample_valid_i,
+    input  logic       blocked_i,         // after the start-up
+    input  acq_state_e state_i,
+    input  logic       frame_locked_i,
+    input  logic       frame_uw_found_i,
+    input  logic       line_clear_i,      // search start or result, retry, frame lock
+    input  logic       backoff_clear_i,   // frame lock, restart or enable
+    input  logic       spacing_clear_i,   // restart or enable
+    input  logic       line_exit_i,       // the sequencer leaves a line on the timer
+    output logic       line_over_o
+);
+
+  localparam int unsigned LINE_WIDTH = 19;
+  localparam int unsigned SPACING_WIDTH = 18;
+  localparam int unsigned BACKOFF_WIDTH = 3;
+  localparam logic [BACKOFF_WIDTH-1:0] BACKOFF_MAX = BACKOFF_WIDTH'(6);
+  localparam logic [LINE_WIDTH-1:0] LINE_BASE_SAMPLES = LINE_WIDTH'(2048);  // 512 symbols
+  localparam logic [LINE_WIDTH-1:0] SPACING_MARGIN_SAMPLES = LINE_WIDTH'(512);  // 128 symbols
+
+  // ---------------------------------------------------------------------------
+  // LINE COUNT
+  // ---------------------------------------------------------------------------
+  logic [LINE_WIDTH-1:0] line_samples_q;
+  logic                  line_running;
+
+  assign line_running = sample_valid_i && !blocked_i &&
+      (state_i == ACQ_SETTLE || state_i == ACQ_TRACK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_samples_q <= '0;
+    end else if (line_clear_i) begin
+      line_samples_q <= '0;
+    end else if (line_running && line_samples_q != '1) begin
+      line_samples_q <= line_samples_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BACKOFF
+  // ---------------------------------------------------------------------------
+  logic [BACKOFF_WIDTH-1:0] backoff_q;  // line exits since the last frame lock
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backoff_q <= '0;
+    end else if (backoff_clear_i) begin
+      backoff_q <= '0;
+    end else if (line_exit_i && backoff_q != BACKOFF_MAX) begin
+      backoff_q <= backoff_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // UW SPACING
+  // ---------------------------------------------------------------------------
+  // Frame lock rises the cycle after the UW found from hunting, so a spacing is
+  // taken only between two UWs of one lock, the first marked by uw_seen_q.
+  logic [SPACING_WIDTH-1:0] uw_gap_q;  // samples since the last UW found
+  logic [SPACING_WIDTH-1:0] spacing_q;  // longest spacing in lock
+  logic                     uw_seen_q;
+  logic                     frame_locked_q;
+  logic                     gap_longer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uw_gap_q       <= '0;
+      spacing_q      <= '0;
+      uw_seen_q      <= 1'b0;
+      frame_locked_q <= 1'b0;
+      gap_longer_q   <= 1'b0;
+    end else begin
+      frame_locked_q <= frame_locked_i;
+      gap_longer_q   <= uw_gap_q > spacing_q;
+
+      if (frame_uw_found_i) begin
+        uw_gap_q <= '0;
+      end else if (sample_valid_i && uw_gap_q != '1) begin
+        uw_gap_q <= uw_gap_q + 1'b1;
+      end
+
+      if (frame_uw_found_i) begin
+        uw_seen_q <= 1'b1;
+      end else if (frame_locked_q && !frame_locked_i) begin
+        uw_seen_q <= 1'b0;
+      end
+
+      if (spacing_clear_i) begin
+        spacing_q <= '0;
+      end else if (frame_uw_found_i && frame_locked_i && uw_seen_q && gap_longer_q) begin
+        spacing_q <= uw_gap_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LIMIT
+  // ---------------------------------------------------------------------------
+  // The limit trails its inputs by three cycles, far less than the shortest line.
+  logic [LINE_WIDTH-1:0] backoff_limit_q;
+  logic [LINE_WIDTH-1:0] spacing_limit_q;
+  logic [LINE_WIDTH-1:0] limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backoff_limit_q <= LINE_BASE_SAMPLES;
+      spacing_limit_q <= SPACING_MARGIN_SAMPLES;
+      limit_q         <= LINE_BASE_SAMPLES;
+      line_over_o     <= 1'b0;
+    end else begin
+      backoff_limit_q <= LINE_BASE_SAMPLES << backoff_q;
+      spacing_limit_q <= LINE_WIDTH'(spacing_q) + SPACING_MARGIN_SAMPLES;
+      limit_q         <= (spacing_limit_q > backoff_limit_q) ? spacing_limit_q : backoff_limit_q;
+      line_over_o     <= !line_clear_i && !frame_locked_i && (line_samples_q >= limit_q);
+    end
+  end
+
+endmodule
