@@ -496,8 +496,7 @@ A disable holds both loops, pulses ``acq_timing_restart_o`` and
 ``acq_fs_restart_o``, and holds ``acq_crec_lock_clear_o`` from the next cycle
 until the path leaves ``ACQ_IDLE``. The restart clears the timing lock and the
 hold keeps the estimator from a new one, and the clear keeps the held carrier
-loop from reporting the lock it had. Frame sync is held while the state reads
-``ACQ_IDLE``.
+loop from reporting the lock it had.
 
 The roll-off is 0.35 during a cold search (design review R22), the register
 value from the moment a cold line is found or a warm search starts, and it does
@@ -557,8 +556,9 @@ so a burst whose header fails or whose UW is missed adds its length to the
 spacing of the next one.
 
 With a two-frame search the first line is taken about 450 symbols after the
-first sample, and a wrong one is left about 960 symbols after it, so the other
-line or a new search still locks within the 2,048-symbol cold budget.
+first sample, so a wrong one is left about 960 symbols after that sample. The
+other line or a new search then has about 1,090 symbols of the 2,048-symbol
+cold budget. This budget split has not been measured on the whole block.
 
 The RETRY window (``retry_ticks``) stays as an outer limit. It counts ticks in
 ``ACQ_SETTLE`` and ``ACQ_TRACK`` from the same start and is cleared by the
