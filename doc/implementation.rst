@@ -520,7 +520,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
 ``bgl_acq_ctrl``          ``856a383``  1              1,049
 ``bgl_deinterleaver``     ``b8496c1``  4              7,922
-``bgl_regs``              ``b4efb50``  2              1,324
+``bgl_regs``              ``81973ed``  2              1,544
 ``bgl_derotator``         ``c6fd274``  not recorded   4,502
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
@@ -551,7 +551,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 ``bgl_acq_ctrl``          5,165   649     48 %   +675.4    +6.8     +1,392.2  +20.2    5,477   0         0    0
 ``bgl_deinterleaver``     9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
-``bgl_regs``              9,013   1,105   46 %   +1,145.1  +10.1    +1,319.4  +18.7    9,280   0         0    0
+``bgl_regs``              9,587   1,147   47 %   +1,084.2  +67.2    +1,316.8  +16.7    9,854   0         0    0
 ``bgl_derotator``         13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
