@@ -585,7 +585,10 @@ read-write register. Bits not listed read as zero and ignore writes.
      - RW
      - 0x0AE22000
      - [15:0] AGC RMS target, [19:16] AGC loop shift, [23:20] DC loop shift,
-       [27:24] reference tracking shift
+       [27:24] reference tracking shift. After reset the DC loop starts at
+       shift 2 and moves up one after 2^g unblocked samples at shift g, so
+       it never runs above the register's shift and reaches it after about
+       2^(shift+1) samples.
    * - 0x018
      - SEARCH
      - RW
@@ -676,8 +679,10 @@ read-write register. Bits not listed read as zero and ignore writes.
      - RETRY
      - RW
      - 0x00004E20
-     - [15:0] ticks after carrier lock without frame lock before the search
-       tries the other candidate line and then a new cold search, 0 disables
+     - [15:0] ticks in settling or tracking without frame lock, counted from
+       the last search result, the other-line retry or the fall of frame lock,
+       before the path leaves its line as at the line timer (see Line timer),
+       0 disables
    * - 0x050
      - TRIAL_DELAY
      - RW
@@ -1282,8 +1287,8 @@ changes behaviour is:
 - STORE applies at the next tracking update;
 - SEARCH_WINDOW and STORE_ERROR apply to the stale age within 101 cycles (see
   the offset store window);
-- CTRL.enable cleared holds the path idle, and setting it starts a cold
-  search;
+- CTRL.enable cleared holds the path idle (see Line timer), and setting it
+  starts a cold search at the path's next sample;
 - COMMAND[0] restarts acquisition of every path from a cold search. The open
   burst is aborted, and the deinterleaver keeps its frames.
 
@@ -1321,5 +1326,5 @@ is released, no channel accepts a transfer. ``s_axis_sample_tready``,
 ``s_axil_rvalid`` and ``irq_o`` are low, and every register returns to its
 reset value. The block has one reset, so a reset clears everything: frames in
 the deinterleaver, codewords in the decoder, queued reports, counters and the
-acquisition state. After reset each path starts a cold search as soon as
-samples arrive.
+acquisition state. After reset each path is idle until its first sample, which
+starts a cold search with the registers as written before it.

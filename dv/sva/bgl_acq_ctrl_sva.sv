@@ -205,7 +205,7 @@ module bgl_acq_ctrl_sva
   assign beyond_window = (loop_offset > window_edge) || (loop_offset < -window_edge);
 
   assert property (acq_crec_lock_clear_o |-> $past(
-      acq_stat_state_o inside {ACQ_WARM, ACQ_IDLE} || !enable_i
+      acq_stat_state_o inside {ACQ_WARM, ACQ_IDLE, ACQ_COLD} || !enable_i
   ));
   assert property (acq_stat_state_o == ACQ_WARM && enable_i && $stable(
       warm_window_i

@@ -206,8 +206,8 @@ module bgl_acq_timers
   // The carrier lock detector is held clear while the loop lies outside the window of a warm
   // search, because the search cannot take that line and a lock there, often one on a loop still
   // slipping, would be dropped with the failed search. The FCW stays at the prediction until the
-  // warm result, so the integrator is the loop's distance from it. A disabled path holds it clear
-  // too, because its held loop would otherwise keep the lock it had.
+  // warm result, so the integrator is the loop's distance from it. A disabled path and a cold
+  // search hold it clear too, because their held loop would otherwise keep the lock it had.
   logic signed [FCW_WIDTH:0] window_high_q;
   logic signed [FCW_WIDTH:0] window_low_q;
   logic signed [FCW_WIDTH:0] integrator_wide;
@@ -233,7 +233,7 @@ module bgl_acq_timers
       acq_crec_lock_clear_o <= 1'b0;
     end else begin
       acq_crec_lock_clear_o <= ((state_i == ACQ_WARM) && outside_window) || !cfg_i.enable ||
-          (state_i == ACQ_IDLE);
+          (state_i == ACQ_IDLE) || (state_i == ACQ_COLD);
     end
   end
 

@@ -228,9 +228,9 @@ class Bench:
                 store_restart=int(dut.acq_store_restart_o.value),
                 total=dut.acq_store_total_fcw_o.value.to_signed(),
             )
-            if now["lock_clear"] and previous is not None and previous["state"] not in (WARM, IDLE) and \
+            if now["lock_clear"] and previous is not None and previous["state"] not in (WARM, IDLE, COLD) and \
                     self.cfg["enable"]:
-                self.errors.append(f"cycle {self.cycle}: carrier lock cleared outside a warm search")
+                self.errors.append(f"cycle {self.cycle}: carrier lock cleared outside a search or idle")
             if previous is not None:
                 if now["fcw"] != previous["fcw"] and now["state"] == TRACK and previous["state"] == TRACK:
                     self.errors.append(f"cycle {self.cycle}: FCW moved while tracking")
@@ -1560,7 +1560,7 @@ async def ctrl_gap_from_lock(dut):
 async def ctrl_warm_window_lock(dut):
     """During a warm search the carrier lock detector is held clear while the loop integrator lies
     past SEARCH_WINDOW (at most Rs/8) from the prediction, so such a lock takes no tracking gear;
-    the window edge itself is inside, and nothing is cleared outside a warm search."""
+    the window edge itself is inside."""
     bench = Bench(dut)
     await bench.begin()
     fcw = await bench.acquire(RS_8 // 5)
@@ -1601,15 +1601,16 @@ async def ctrl_warm_window_lock(dut):
     entry = bench.log[-1]
     assert entry["state"] == WARM and not entry["lock_clear"] and entry["crec_gear"], entry
 
-    # the failed search goes cold and the clear ends with the warm search
+    # the failed search goes cold, whose held loop keeps the lock clear until its line is found
     await offset(3 * WARM_WINDOW)
     await bench.search_result(0, 0)
     entry = await bench.until(lambda e: e["start"], 60, "cold search after the warm failure")
     assert entry["state"] == COLD and entry["events"] == 1 << EV_WARM_FAIL
-    await bench.cycles(4)
-    assert not bench.log[-1]["lock_clear"]
     await offset(0)
+    await bench.cycles(4)
+    assert bench.log[-1]["lock_clear"] and bench.log[-1]["state"] == COLD
     fcw = await bench.acquire(RS_8 // 7, started=True)
+    assert not bench.log[-1]["lock_clear"]
 
     # a window past Rs/8 is searched to Rs/8 only; a warm result ends the clear
     dut.warm_window_i.value = 0xFFFF_FFFF
@@ -1841,10 +1842,11 @@ async def ctrl_disable_locks(dut):
     assert sum(e["timing_restart"] for e in after) == 1 and sum(e["fs_restart"] for e in after) == 1
     assert not any(e["start"] or e["reseed"] for e in after)
 
-    # enable again: a cold search at the next sample, and the lock clear ends
+    # enable again: a cold search at the next sample, whose held loop keeps the lock clear until
+    # its line is found
     bench.write_cfg(enable=1)
     start = await bench.until(lambda e: e["start"], 100, "cold search after enable")
     assert start["state"] == COLD
     await bench.cycles(3)
-    assert not bench.log[-1]["lock_clear"]
+    assert bench.log[-1]["lock_clear"]
     bench.check()
