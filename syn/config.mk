@@ -43,6 +43,10 @@ export TNS_END_PERCENT = 100
 # per-corner slack and unrouted nets, written after the final report
 export POST_FINAL_REPORT_TCL = $(BGL_ROOT)/syn/pnr_corners.tcl
 
+# hold buffer limit of the timing repairs
+export PRE_CTS_TCL = $(BGL_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BGL_ROOT)/syn/pnr_hold.tcl
+
 # UNITS
 # Units with macros get a lower utilization, so the rows beside a macro are
 # either cut by the halo or wide enough to hold tap cells.
