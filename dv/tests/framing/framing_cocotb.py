@@ -192,6 +192,23 @@ async def missing_bursts(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def flywheel_behind(dut):
+    """Two lost UWs in a row, of a QPSK burst and then an 8PSK one, with 200-byte payloads. The next
+    UW ends at the 8PSK candidate of the second flywheel search, 108 symbols before the BPSK window
+    of the first search ends, and is found there."""
+    rng = random.Random(41)
+    bursts = make_frame(rng, 41, 8, 200, 32, 1, [fm.MOD_QPSK, fm.MOD_QPSK, fm.MOD_QPSK, fm.MOD_8PSK,
+                                                  fm.MOD_QPSK, fm.MOD_QPSK, fm.MOD_QPSK])
+    for index in (2, 3):
+        bursts[index].uw_blocked = True
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng, miss_limit=3)
+    # two lost UWs, and the search after the last burst of the stream
+    assert expected.events["uw_miss"] == 3
+    assert [t.desc.b for t in expected.tokens if t.kind == fm.TOK_START] == [0, 1, 4, 5, 6]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def restart_mid_burst(dut):
     """A restart in mid-payload aborts the burst, and frame sync hunts and relocks."""
     rng = random.Random(9)
