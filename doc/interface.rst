@@ -1254,6 +1254,28 @@ held both locks has no short gap.
   timing phase only with an age of at most PHASE_GAP, so a short blockage
   before the relock of a long gap gets no prior.
 
+Line timer
+~~~~~~~~~~
+
+A path that holds a line without frame lock leaves it after W symbols,
+whether or not its loops are locked. The count is in input samples as they
+reach the path, four per symbol, so it does not depend on the symbol rate. It
+runs while PATH_STATE shows settling or tracking and the path is not blocked,
+and it starts again at every search result, at the other-line retry and when
+frame lock falls. It is held at zero while frame lock is set.
+
+W is 2,048 x 2^k samples (512 x 2^k symbols), where k counts the line-timer
+exits since the last frame lock, ``COMMAND[0]`` or enable, at most 6. W is
+never less than the longest spacing between two valid headers within one
+frame lock since the last ``COMMAND[0]`` or enable, plus 512 samples, so a link
+with long bursts keeps a good line until its next UW.
+
+At the end of W the path tries the other M = 8 candidate, Rs/M nearer the
+centre of the cold search, if the line came from a cold search, the candidate
+lies within +-Rs/8, it has not been tried and frame sync has not locked on the
+line. Otherwise a cold search starts. The RETRY window ends a line in the same
+way.
+
 When a write takes effect
 -------------------------
 
@@ -1287,8 +1309,10 @@ changes behaviour is:
 - STORE applies at the next tracking update;
 - SEARCH_WINDOW and STORE_ERROR apply to the stale age within 101 cycles (see
   the offset store window);
-- CTRL.enable cleared holds the path idle (see Line timer), and setting it
-  starts a cold search at the path's next sample;
+- CTRL.enable cleared holds the path idle, with both loops held, PATH_STATE
+  [4] to [6] at 0 and frame sync held so that no UW is hunted and no header
+  accepted (a burst whose payload is read is aborted), and setting it starts
+  a cold search at the path's next sample;
 - COMMAND[0] restarts acquisition of every path from a cold search. The open
   burst is aborted, and the deinterleaver keeps its frames.
 
