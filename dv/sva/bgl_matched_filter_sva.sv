@@ -17,22 +17,30 @@ module bgl_matched_filter_sva
   localparam int unsigned TAPS = 65;
 
   // Checks start with the first reset, because the simulator may see a clock
-  // edge on its random initial state before the testbench drives rst_ni.
+  // edge on its random initial state before the testbench drives rst_ni. A
+  // reset held from time zero has no falling edge, so it is taken at a clock
+  // edge as well.
   logic reset_seen;
 
   initial reset_seen = 1'b0;
 
-  always @(negedge rst_ni) begin
-    reset_seen <= 1'b1;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
   end
 
-  // $past over the latency needs that many sampled cycles behind it
+  // Cycles since the last reset, for $past over the latency. Each reset clears
+  // the count, because a short reset flushes the pipeline while $past still
+  // holds the samples from before it.
   logic [3:0] history;
 
   initial history = '0;
 
-  always @(posedge clk_i) begin
-    if (reset_seen && history != '1) begin
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history <= '0;
+    end else if (reset_seen && history != '1) begin
       history <= history + 1'b1;
     end
   end

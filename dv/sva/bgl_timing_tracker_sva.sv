@@ -33,6 +33,17 @@ module bgl_timing_tracker_sva (
     end
   end
 
+  // cycles since the last reset, to keep $past from reaching across one
+  logic [1:0] history;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history <= '0;
+    end else if (history != '1) begin
+      history <= history + 1'b1;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni || !armed);
@@ -51,7 +62,7 @@ module bgl_timing_tracker_sva (
   // cold slope, and a loaded rate is the stored one
   assert property (rate_set |-> (restart_i && rate_load_i) || (!restart_i && slope_valid_q));
   assert property (restart_i && rate_load_i |=> rate_q == {{12{$past(rate_i[19])}}, $past(rate_i)});
-  assert property (slope_valid_q |-> $past(measure_q, 3));
+  assert property (slope_valid_q |-> history == '1 && $past(measure_q, 3));
 
   // a measured or loaded rate is the tracker rate in the next cycle, in
   // either gear
