@@ -14,10 +14,14 @@ from model.bglmodel import transaction as tx
 
 # REGISTERS (interface specification, Registers)
 CTRL = 0x008
+IRQ_STATUS = 0x080
+IRQ_RAW = 0x088
 PATH_STATE = 0x100
 PATH_FCW = 0x104
 PATH_INTEGRATOR = 0x108
 PATH_BURSTS = 0x120
+PATH_UW_MISSES = 0x124
+PATH_HEADER_FAILS = 0x128
 PATH_COLD_ACQS = 0x134
 PATH_STRIDE = 0x40
 
@@ -27,6 +31,7 @@ STATE_COLD = 1
 LOCK_BITS = 0x70  # timing, carrier and frame lock
 TIMING_CARRIER = 0x30
 FRAME_LOCK = 0x40
+IRQ_FRAME_LOCK = 4  # path p gained frame lock, bit 4 + 4p
 
 FCW_PER_RS = 2.0**32 / 4
 COLD_SYMBOLS = 2048
@@ -269,6 +274,8 @@ async def disabled_path(dut, seed, frequency):
     await bench.wait_cycles(EFFECT_CYCLES)
     states = await read_paths(registers, PATH_STATE, paths)
     counts = await read_paths(registers, PATH_BURSTS, paths)
+    framing = [await read_paths(registers, address, paths) for address in (PATH_UW_MISSES, PATH_HEADER_FAILS)]
+    assert await registers.write(IRQ_STATUS, 0xFFFFFFFF) == 0, "IRQ_STATUS write refused"
     for path, state in enumerate(states):
         if state & 7 != STATE_IDLE or state & LOCK_BITS:
             errors.append(f"path {path}: PATH_STATE {state:#06x} {EFFECT_CYCLES} cycles after CTRL.enable was "
@@ -280,7 +287,7 @@ async def disabled_path(dut, seed, frequency):
     enable_sample = int(channel.sample_of_symbol(enable_symbol))
     first_row = len(poll.rows)
     await bench.run_until(lambda: bench.position >= enable_sample, 4 * DISABLED_SYMBOLS * 4, "enable point")
-    held = [row for row in poll.rows[first_row:]]
+    held = [row for row in poll.rows[first_row:] if row[0] > disabled_at]
     for row in held:
         if row[2] & 7 != STATE_IDLE or row[2] & LOCK_BITS:
             errors.append(f"path {row[1]}: PATH_STATE {row[2]:#06x} at symbol {row[0] / 4:.0f} while disabled")
@@ -289,6 +296,15 @@ async def disabled_path(dut, seed, frequency):
     for path, (first, last) in enumerate(zip(counts, after)):
         if first != last:
             errors.append(f"path {path}: PATH bursts went from {first} to {last} while disabled")
+    for name, address, before_disable in zip(("UW misses", "header failures"), (PATH_UW_MISSES, PATH_HEADER_FAILS),
+                                             framing):
+        for path, (first, last) in enumerate(zip(before_disable, await read_paths(registers, address, paths))):
+            if first != last:
+                errors.append(f"path {path}: PATH {name} went from {first} to {last} while disabled")
+    raw, _ = await registers.read(IRQ_RAW)
+    for path in range(paths):
+        if raw >> (IRQ_FRAME_LOCK + 4 * path) & 1:
+            errors.append(f"path {path}: IRQ_RAW {raw:#x}, frame lock gained while disabled")
 
     # enable again
     cold_before = await read_paths(registers, PATH_COLD_ACQS, paths)
