@@ -182,8 +182,9 @@ async def dc_startup(dut, seed, dc_rms, frequency):
     poll = PathPoll(bench, registers, 1)
     poller = cocotb.start_soon(poll.run())
     bench.load(stimulus.words)
-    # The reported Es/N0 is not checked. The DC loop (time constant 16,384 samples at the reset AGC) is
-    # still removing the offset during these frames, and the M2M4 estimate counts the residual as noise.
+    # The reported Es/N0 is not checked, because the model has no DC loop. The block's M2M4 estimate also
+    # counts the offset that its DC loop has not yet removed, which at 1.5 times the RMS still cost 1.5 to
+    # 3 dB against the model on the samples without the offset, 4,000 to 6,700 symbols after the start.
     scoreboard, _, errors = await finish(dut, bench, registers, stimulus, checks, tail_index - 1,
                                          esn0_checked=False)
     poller.cancel()
