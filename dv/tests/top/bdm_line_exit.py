@@ -1,0 +1,575 @@
+from dataclasses import dataclass
+
+import cocotb
+import numpy as np
+
+from bdm_bench import (Bench, RegisterAccess, build_paths, check_reports, decode_report, decoder_counter_errors,
+                       log_status, log_summary, make_stimulus)
+from model.bglmodel import channel as chm
+from model.bglmodel import scoreboard as sb
+from model.bglmodel import transaction as tx
+
+QPSK, PSK8 = tx.MOD_QPSK, tx.MOD_8PSK
+
+# REGISTERS
+CTRL = 0x008
+COMMAND = 0x00C
+SEARCH = 0x018
+PATH_BASE = 0x100
+PATH_STRIDE = 0x40
+PATH_FCW = 0x04
+PATH_INTEGRATOR = 0x08
+PATH_BURSTS = 0x20
+
+CTRL_M8 = 0x3201  # enable, roll-off 0.20, M_acq = 8
+SEARCH_ONE_FRAME = 0x0200_0001
+SEARCH_TWO_FRAMES = 0x0200_0002
+SEARCH_RESET = 0x0200_0010
+COMMAND_RESTART = 0x1
+
+TICK_CYCLES = 40
+SAMPLES_PER_SYMBOL = 4
+FCW_PER_RS = 2.0**30
+ON_CARRIER_RS = 1e-3
+COLD_BUDGET = 2048
+
+# Rule of the line timer: W = 512 x 2^k symbols, k at most 6, and at least the longest UW spacing seen
+# in frame lock plus 128.
+LINE_BASE = 512
+LINE_EXITS_MAX = 6
+LINE_SPACING_MARGIN = 128
+# polls are up to about 30 symbols late on each side
+POLL_MARGIN = 64
+
+# RS(60,48), m = 1, D = 2
+CODE_60 = tx.Code(60, 12, 1, 2)
+
+CHANNEL = dict(rolloff=0.20, clock_ppm=0.0, level=400.0)
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+@dataclass
+class Poll:
+    sample: int
+    state: int
+    fcw: int
+    integrator: int
+    bursts: int
+
+    @property
+    def acquisition(self):
+        return self.state & 7
+
+    @property
+    def locked(self):
+        return self.state >> 4 & 3 == 3
+
+    @property
+    def frame_lock(self):
+        return self.state >> 6 & 1
+
+    @property
+    def total_rs(self):
+        return (self.fcw + self.integrator) / FCW_PER_RS
+
+    def describe(self):
+        return (f"symbol {self.sample / SAMPLES_PER_SYMBOL:.0f}: PATH_STATE {self.state:#06x}, PATH_FCW "
+                f"{self.fcw / FCW_PER_RS:+.4f} Rs, total {self.total_rs:+.5f} Rs")
+
+
+class PathWatch:
+    """PATH_STATE, PATH_FCW, PATH_INTEGRATOR and the bursts counter of every path, polled with the sample count."""
+
+    def __init__(self, bench, registers, period=64):
+        self.bench = bench
+        self.registers = registers
+        self.period = period
+        self.polls = {path: [] for path in range(bench.paths)}
+        self.restarts = []  # samples of COMMAND[0] writes
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    async def _run(self):
+        read = self.registers.read
+        while True:
+            for path, polls in self.polls.items():
+                base = PATH_BASE + PATH_STRIDE * path
+                state, _ = await read(base)
+                fcw, _ = await read(base + PATH_FCW)
+                integrator, _ = await read(base + PATH_INTEGRATOR)
+                bursts, _ = await read(base + PATH_BURSTS)
+                poll = Poll(self.bench.position, state, signed32(fcw), signed32(integrator), bursts)
+                if not polls or polls[-1].state & 0x7F != state & 0x7F or polls[-1].fcw != poll.fcw:
+                    self.bench.dut._log.info("path %d %s", path, poll.describe())
+                polls.append(poll)
+            await self.bench.wait_cycles(self.period)
+
+    async def restart(self):
+        self.restarts.append(self.bench.position)
+        assert await self.registers.write(COMMAND, COMMAND_RESTART) == 0, "COMMAND write refused"
+
+
+# CHECKS
+def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
+    """Rule of the line timer: no line is held in settling or tracking without frame lock past W.
+
+    The count starts at a line taken (search result or other-line retry) or a frame lock fall. k counts
+    the lines left without frame lock since the last frame lock or COMMAND[0] restart. A change of PATH_FCW
+    in settling or tracking is the retry onto the other line. Each hold past W is reported once, with its end.
+    """
+    errors = []
+    start = None
+    late = None  # (start poll, W, k) of a hold past W
+    exits = 0
+    spacing = 0
+    previous = None
+    restarts = sorted(restarts)
+
+    def close(end):
+        first, limit, k = late
+        held = symbols(end.sample - first.sample)
+        errors.append(f"{label}line held without frame lock for {held:.0f} symbols against W = {limit} (k = {k}), "
+                      f"from {first.describe()} to {end.describe()}")
+
+    for poll in polls:
+        if previous is not None and any(previous.sample < r <= poll.sample for r in restarts):
+            exits = 0
+        on_line = poll.acquisition in (3, 4)
+        was_on_line = previous is not None and previous.acquisition in (3, 4)
+        retried = on_line and was_on_line and poll.fcw != previous.fcw
+        ended = poll.frame_lock or not on_line or retried
+        if late is not None and ended:
+            close(poll)
+            late = None
+        if poll.frame_lock:
+            exits = 0
+            spacing = longest_spacing
+            start = None
+        elif on_line:
+            if retried and not previous.frame_lock:
+                exits += 1
+            if start is None or not was_on_line or retried:
+                start = poll
+            limit = max(LINE_BASE << min(exits, LINE_EXITS_MAX), spacing + LINE_SPACING_MARGIN)
+            if late is None and symbols(poll.sample - start.sample) > limit + POLL_MARGIN:
+                late = (start, limit, exits)
+        else:
+            if was_on_line and not previous.frame_lock and poll.acquisition == 1:
+                exits += 1
+            start = None
+        previous = poll
+    if late is not None:
+        close(polls[-1])
+    return errors
+
+
+def first_on_carrier(polls, carrier, after_sample=0):
+    """First poll from after_sample on with both loops locked and the total frequency on the carrier."""
+    return next((poll for poll in polls if poll.sample >= after_sample and poll.locked
+                 and abs(poll.total_rs - carrier) <= ON_CARRIER_RS), None)
+
+
+def first_header(polls, after_sample=0):
+    """First poll from after_sample on at which the bursts counter has moved."""
+    before = None
+    for poll in polls:
+        if poll.sample < after_sample:
+            before = poll.bursts
+            continue
+        if before is None:
+            before = poll.bursts
+        elif poll.bursts != before:
+            return poll
+    return None
+
+
+def longest_spacing(schedule):
+    starts = schedule.burst_start
+    return max(b - a for a, b in zip(starts, starts[1:]))
+
+
+def frame_start(schedule, index):
+    position = next(i for i, (f, _) in enumerate(schedule.bursts) if f == index)
+    return schedule.burst_start[position]
+
+
+def strict_from(schedule, symbol, last):
+    """Frames that start from the symbol on and up to last are checked; the others are not required."""
+    checks = {}
+    for index in range(len(schedule.frames)):
+        if frame_start(schedule, index) < symbol or index > last:
+            checks[index] = sb.FrameCheck(strict=False)
+    return checks
+
+
+def verdict_errors(packets, strict):
+    """Every report of a checked frame must be verified (not slipped, not unverified)."""
+    errors = []
+    for packet in packets:
+        report = decode_report(packet)
+        if report["kind"] != 0:
+            continue
+        frame = report["frame_count"]
+        if frame in strict and report["verdict"] != 0:
+            errors.append(f"path {report['path']} burst {report['b']} of frame {frame}: verdict {report['verdict']}, "
+                          f"expected verified")
+    return errors
+
+
+def second_path(stimulus, channel_args, seed, edit_channel=None):
+    """Samples of the same bursts through a channel with its own noise, for path 1."""
+    channel = chm.Channel(seed=seed, **channel_args)
+    if edit_channel is not None:
+        edit_channel(stimulus.schedule, channel)
+    x = channel.run(tx.k_to_complex(stimulus.schedule.symbols_k()))
+    re, im, _ = chm.quantize(x)
+    return chm.pack_samples(re, im)
+
+
+def stream(code, modulation, symbols):
+    """Frames of one code and modulation that cover the given number of symbols."""
+    burst = tx.UW_LENGTH + tx.HEADER_SYMBOLS + tx.payload_symbol_count(code.payload_bytes, modulation)
+    count = -(-symbols // (burst * code.depth))
+    return [(code, [modulation] * code.depth) for _ in range(count)]
+
+
+def channel_for(seed, **fields):
+    rng = np.random.default_rng(seed + 7919)
+    return dict(CHANNEL, phase=float(rng.uniform(0, 2 * np.pi)), timing=float(rng.uniform(0, 1)), **fields)
+
+
+async def open_bench(dut, seed, setup=()):
+    """Reset, the register writes in order before the first sample, then the watch."""
+    bench = Bench(dut, seed=seed, data_pause=0.0, report_pause=0.0, tick_cycles=TICK_CYCLES)
+    await bench.start()
+    registers = RegisterAccess(bench.axil)
+    for address, value in setup:
+        assert await registers.write(address, value) == 0, f"write of {address:#05x} refused"
+    return bench, registers
+
+
+async def finish(dut, bench, registers, stimulus, checks, last, esn0=True):
+    """Drain, then the scoreboard, the reports of the checked frames and the decoder counters."""
+    await bench.drain(3000, int(len(stimulus.words) * 1.2) + 20000)
+    codewords = bench.codewords()
+    scoreboard = sb.Scoreboard(stimulus.schedule, checks)
+    scoreboard.compare(codewords, last)
+    strict = {i for i in range(len(stimulus.schedule.frames)) if scoreboard.check_for(i).strict}
+    packets = bench.reports()
+    errors = list(scoreboard.errors)
+    for text in check_reports(packets, stimulus, strict, codewords=codewords):
+        if esn0 or "Es/N0" not in text:
+            errors.append(text)
+        else:
+            dut._log.info("not checked here: %s", text)
+    frame_counts = {stimulus.schedule.frames[i].frame_count for i in strict}
+    errors += verdict_errors(packets, frame_counts)
+    errors += await decoder_counter_errors(registers, codewords)
+    errors += bench.reset_errors
+    log_summary(dut, scoreboard, stimulus, bench)
+    await log_status(dut, registers)
+    if not strict:
+        errors.append("no frame was left to check after the lock")
+    return errors
+
+
+def report(dut, errors):
+    for text in errors[:30]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+def symbols(sample):
+    return sample / SAMPLES_PER_SYMBOL
+
+
+# WRONG EIGHTH-POWER LINE
+# 8PSK at 22 dB with M_acq = 8 and two-frame searches, so the first line is taken about 450 symbols
+# after the first sample. A line Rs/8 off must be left within W, and the other line or a new search
+# must bring both locks on the carrier within the cold budget.
+WRONG_LINE_CASES = {
+    "wrong_line_p0086_s1": (0.0086, 1),
+    "wrong_line_p0086_s3": (0.0086, 3),
+    "wrong_line_m0884": (-0.0884, 7),
+    "wrong_line_p0393": (0.0393, 8),
+    "wrong_line_p0880": (0.0880, 9),
+}
+
+
+async def wrong_line(dut, carrier, seed):
+    paths = build_paths()
+    channel = channel_for(seed, esn0_db=22.0, frequency=carrier)
+    specs = stream(CODE_60, PSK8, COLD_BUDGET + 4000)
+    stimulus = make_stimulus(specs, seed, channel, tail_frames=[(CODE_60, [PSK8, PSK8])])
+    schedule = stimulus.schedule
+    other = second_path(stimulus, channel, seed + 1000) if paths == 2 else None
+
+    bench, registers = await open_bench(dut, seed, [(CTRL, CTRL_M8), (SEARCH, SEARCH_TWO_FRAMES)])
+    watch = PathWatch(bench, registers)
+    await watch.restart()
+    watch.start()
+    bench.load(stimulus.words, words_other=other)
+    dut._log.info("8PSK 22 dB, carrier %+.4f Rs, seed %d, %d paths, COMMAND[0] before the first sample",
+                  carrier, seed, paths)
+
+    # frames that start after the later lock must all be decoded; the run ends at the last one
+    last = len(schedule.frames) - 2
+    await bench.run_until(lambda: bench.position >= len(stimulus.words), 2 * len(stimulus.words), "end of samples")
+    errors = []
+    lock_symbol = 0
+    for path in range(paths):
+        polls = watch.polls[path]
+        label = f"path {path}: " if paths == 2 else ""
+        lock = first_on_carrier(polls, carrier)
+        if lock is None or symbols(lock.sample) > COLD_BUDGET:
+            seen = "never" if lock is None else f"only at symbol {symbols(lock.sample):.0f}"
+            errors.append(f"{label}both locks on the carrier (within {ON_CARRIER_RS} Rs) {seen}, expected by symbol "
+                          f"{COLD_BUDGET} after COMMAND[0]; last {polls[-1].describe()}")
+        else:
+            dut._log.info("%sboth locks on the carrier at symbol %.0f", label, symbols(lock.sample))
+            lock_symbol = max(lock_symbol, symbols(lock.sample))
+        errors += line_hold_errors(polls, longest_spacing(schedule), watch.restarts, label)
+    watch.stop()
+    checks = strict_from(schedule, (lock_symbol or COLD_BUDGET) + 64, last)
+    errors += await finish(dut, bench, registers, stimulus, checks, last)
+    report(dut, errors)
+
+
+# NOISE LINE AT START-UP
+# Noise alone before a QPSK signal at 20 dB: the first search ends on a noise bin, which must be left
+# within W. The lock on the carrier and the first header are logged in symbols after the signal starts,
+# and must come within RECOVERY symbols of it.
+NOISE_RECOVERY = 4096
+NOISE_CASES = {
+    # SEARCH written before the first sample
+    "noise_two_frames_s12": (-0.0344, 540, SEARCH_TWO_FRAMES, False, 12),
+    "noise_two_frames_s14": (-0.0480, 1020, SEARCH_TWO_FRAMES, False, 14),
+    "noise_two_frames_s16": (-0.0200, 1500, SEARCH_TWO_FRAMES, False, 16),
+    # SEARCH and COMMAND[0] written before the first sample
+    "noise_two_frames_restart_s12": (-0.0344, 540, SEARCH_TWO_FRAMES, True, 12),
+    "noise_two_frames_restart_s14": (-0.0480, 1020, SEARCH_TWO_FRAMES, True, 14),
+    "noise_two_frames_restart_s15": (0.0451, 1260, SEARCH_TWO_FRAMES, True, 15),
+    "noise_two_frames_restart_s16": (-0.0200, 1500, SEARCH_TWO_FRAMES, True, 16),
+    # reset SEARCH, 16 frames
+    "noise_reset_frames_s11": (-0.0548, 1500, SEARCH_RESET, False, 11),
+    "noise_reset_frames_s26": (0.0342, 1500, SEARCH_RESET, False, 26),
+}
+
+
+async def noise_line(dut, carrier, noise_symbols, search, restart, seed):
+    channel = channel_for(seed, esn0_db=20.0, frequency=carrier)
+    code = CODE_60
+    specs = stream(code, QPSK, noise_symbols + NOISE_RECOVERY + 3000)
+
+    def noise_first(schedule, ch):
+        ch.add_blockage(0, noise_symbols * SAMPLES_PER_SYMBOL)
+
+    stimulus = make_stimulus(specs, seed, channel, tail_frames=[(code, [QPSK, QPSK])], edit_channel=noise_first)
+    schedule = stimulus.schedule
+    signal_sample = noise_symbols * SAMPLES_PER_SYMBOL
+
+    setup = [] if search == SEARCH_RESET else [(SEARCH, search)]
+    bench, registers = await open_bench(dut, seed, setup)
+    watch = PathWatch(bench, registers)
+    if restart:
+        await watch.restart()
+    watch.start()
+    bench.load(stimulus.words)
+    dut._log.info("noise alone for %d symbols, then QPSK 20 dB, carrier %+.4f Rs, SEARCH %#010x%s, seed %d",
+                  noise_symbols, carrier, search, " and COMMAND[0]" if restart else "", seed)
+
+    last = len(schedule.frames) - 2
+    await bench.run_until(lambda: bench.position >= len(stimulus.words), 2 * len(stimulus.words), "end of samples")
+    polls = watch.polls[0]
+    watch.stop()
+    errors = line_hold_errors(polls, longest_spacing(schedule), watch.restarts)
+    lock = first_on_carrier(polls, carrier, signal_sample)
+    header = first_header(polls, signal_sample)
+    for what, poll in (("both locks on the carrier", lock), ("the first accepted header", header)):
+        if poll is None or poll.sample - signal_sample > NOISE_RECOVERY * SAMPLES_PER_SYMBOL:
+            seen = "never" if poll is None else f"only {symbols(poll.sample - signal_sample):.0f} symbols after it"
+            errors.append(f"{what} {seen}, expected within {NOISE_RECOVERY} symbols of the signal start; last "
+                          f"{polls[-1].describe()}")
+        else:
+            dut._log.info("%s %.0f symbols after the signal starts", what, symbols(poll.sample - signal_sample))
+    start = symbols(lock.sample) + 64 if lock is not None else noise_symbols + NOISE_RECOVERY
+    checks = strict_from(schedule, start, last)
+    errors += await finish(dut, bench, registers, stimulus, checks, last)
+    report(dut, errors)
+
+
+# LONG FADE WITHOUT A BLOCKAGE TAG
+# Tracking with frame lock, then 3,000 symbols of the signal 26 dB down with the noise 17 dB up, so the
+# energy stays high and nothing is tagged, then the signal back. No line may be held past W without
+# frame lock, and frame lock and clean bursts must come back within FADE_RECOVERY of the return.
+FADE_SYMBOLS = 3000
+FADE_START = 4000
+FADE_RECOVERY = 4096
+
+
+def fade_carrier(seed):
+    return float(np.random.default_rng(seed).uniform(-0.06, 0.06))
+
+
+# seeds 33, 40 and 71 came out of the fade with both locks 4e-3 to 6e-3 Rs off the carrier on the
+# tree without a line timer, seed 31 on it
+FADE_CASES = {f"long_fade_s{seed}": (fade_carrier(seed), seed) for seed in (31, 33, 40, 71)}
+
+
+async def long_fade(dut, carrier, seed):
+    channel = channel_for(seed, esn0_db=20.0, frequency=carrier)
+    code = CODE_60
+    specs = stream(code, QPSK, FADE_START + FADE_SYMBOLS + FADE_RECOVERY + 2000)
+    return_sample = (FADE_START + FADE_SYMBOLS) * SAMPLES_PER_SYMBOL
+
+    def fade(schedule, ch):
+        ch.add_blockage(FADE_START * SAMPLES_PER_SYMBOL, FADE_SYMBOLS * SAMPLES_PER_SYMBOL, attenuation_db=26.0,
+                        noise_db=17.0)
+
+    stimulus = make_stimulus(specs, seed, channel, tail_frames=[(code, [QPSK, QPSK])], edit_channel=fade)
+    schedule = stimulus.schedule
+
+    bench, registers = await open_bench(dut, seed)
+    watch = PathWatch(bench, registers)
+    watch.start()
+    bench.load(stimulus.words)
+    dut._log.info("QPSK 20 dB, carrier %+.4f Rs, seed %d, fade from symbol %d to %d", carrier, seed, FADE_START,
+                  FADE_START + FADE_SYMBOLS)
+
+    last = len(schedule.frames) - 2
+    await bench.run_until(lambda: bench.position >= len(stimulus.words), 2 * len(stimulus.words), "end of samples")
+    polls = watch.polls[0]
+    watch.stop()
+    errors = line_hold_errors(polls, longest_spacing(schedule))
+    before = [poll for poll in polls if poll.sample < FADE_START * SAMPLES_PER_SYMBOL]
+    if not any(poll.frame_lock for poll in before):
+        errors.append("stimulus: no frame lock before the fade")
+    back = next((poll for poll in polls if poll.sample >= return_sample and poll.frame_lock
+                 and abs(poll.total_rs - carrier) <= ON_CARRIER_RS), None)
+    if back is None or back.sample - return_sample > FADE_RECOVERY * SAMPLES_PER_SYMBOL:
+        seen = "never" if back is None else f"only {symbols(back.sample - return_sample):.0f} symbols after it"
+        errors.append(f"frame lock on the carrier after the return {seen}, expected within {FADE_RECOVERY} "
+                      f"symbols; last {polls[-1].describe()}")
+        start = symbols(return_sample) + FADE_RECOVERY
+    else:
+        dut._log.info("frame lock on the carrier %.0f symbols after the return", symbols(back.sample - return_sample))
+        start = symbols(back.sample) + 64
+    checks = strict_from(schedule, start, last)
+    errors += await finish(dut, bench, registers, stimulus, checks, last, esn0=False)
+    report(dut, errors)
+
+
+# FIRST SEARCH AT THE FIRST SAMPLE
+# The configuration written after reset and before the first sample must govern the first search.
+# The first search is compared with one started by COMMAND[0] later in the same run.
+IDLE_CYCLES = 2000
+SEARCH_TOLERANCE = 128
+
+
+def search_end(polls, after_sample):
+    """First poll from after_sample on that shows settling or tracking after a cold search."""
+    searching = False
+    for poll in polls:
+        if poll.sample < after_sample:
+            continue
+        if poll.acquisition == 1:
+            searching = True
+        elif searching and poll.acquisition in (3, 4):
+            return poll
+    return None
+
+
+async def first_search(dut, modulation, esn0_db, carrier, setup, seed, check_m8):
+    channel = channel_for(seed, esn0_db=esn0_db, frequency=carrier)
+    code = CODE_60
+    specs = stream(code, modulation, 9000)
+    stimulus = make_stimulus(specs, seed, channel, tail_frames=[(code, [modulation] * 2)])
+    schedule = stimulus.schedule
+
+    bench, registers = await open_bench(dut, seed, setup)
+    errors = []
+    for _ in range(4):
+        value, _ = await registers.read(PATH_BASE)
+        if value != 0x0080:
+            errors.append(f"PATH_STATE {value:#06x} at cycle {bench.cycle} before the first sample, expected 0x0080")
+        await bench.wait_cycles(IDLE_CYCLES // 4)
+    watch = PathWatch(bench, registers, period=16)
+    watch.start()
+    bench.load(stimulus.words)
+    restart_sample = 4500 * SAMPLES_PER_SYMBOL
+    await bench.run_until(lambda: bench.position >= restart_sample, 2 * restart_sample, "restart point")
+    await watch.restart()
+    await bench.run_until(lambda: bench.position >= len(stimulus.words), 2 * len(stimulus.words), "end of samples")
+    polls = watch.polls[0]
+    watch.stop()
+
+    first = search_end(polls, 0)
+    again = search_end(polls, watch.restarts[0])
+    if first is None or again is None:
+        errors.append(f"a cold search never ended (first {first}, after COMMAND[0] {again})")
+    else:
+        first_symbols = symbols(first.sample)
+        again_symbols = symbols(again.sample - watch.restarts[0])
+        dut._log.info("first search ended %.0f symbols after the first sample, the one after COMMAND[0] %.0f symbols "
+                      "after it", first_symbols, again_symbols)
+        if first_symbols > again_symbols + SEARCH_TOLERANCE:
+            errors.append(f"the first search ended {first_symbols:.0f} symbols after the first sample, the same "
+                          f"search after COMMAND[0] {again_symbols:.0f} symbols after it")
+        if check_m8:
+            # the fourth power of 8PSK holds no line, so a line found is one of the eighth power, and it lies
+            # a multiple of Rs/8 from the carrier, within a bin (Rs/512)
+            found = first.fcw / FCW_PER_RS
+            steps = round((found - carrier) * 8)
+            if abs(found - carrier - steps / 8) > 1 / 512 or abs(steps) > 1:
+                errors.append(f"first line at PATH_FCW {found:+.4f} Rs, no eighth-power line of the carrier "
+                              f"{carrier:+.4f} Rs")
+    checks = strict_from(schedule, symbols(watch.restarts[0]) + COLD_BUDGET + 1000, len(schedule.frames) - 2)
+    errors += await finish(dut, bench, registers, stimulus, checks, len(schedule.frames) - 2)
+    report(dut, errors)
+
+
+@cocotb.test()
+async def first_search_takes_search(dut):
+    """SEARCH = 0x02000001 written before the first sample: the first search is one frame long."""
+    await first_search(dut, QPSK, 20.0, 0.03, [(SEARCH, SEARCH_ONE_FRAME)], 21, check_m8=False)
+
+
+@cocotb.test()
+async def first_search_takes_m_acq(dut):
+    """M_acq = 8 and two-frame searches written before the first sample, 8PSK at 22 dB: the first search
+    runs with M = 8 and finds an eighth-power line in one search's time."""
+    await first_search(dut, PSK8, 22.0, 0.0086, [(CTRL, CTRL_M8), (SEARCH, SEARCH_TWO_FRAMES)], 22, check_m8=True)
+
+
+# CASE REGISTRATION
+def _register(name, body, args, doc):
+    async def test(dut):
+        await body(dut, *args)
+    test.__name__ = test.__qualname__ = name
+    test.__doc__ = doc
+    globals()[name] = cocotb.test()(test)
+
+
+for _name, (_carrier, _seed) in WRONG_LINE_CASES.items():
+    _register(_name, wrong_line, (_carrier, _seed),
+              f"8PSK 22 dB, M_acq = 8, carrier {_carrier:+.4f} Rs, seed {_seed}: both locks on the carrier within "
+              f"the cold budget, then clean bursts.")
+for _name, (_carrier, _noise, _search, _restart, _seed) in NOISE_CASES.items():
+    _register(_name, noise_line, (_carrier, _noise, _search, _restart, _seed),
+              f"{_noise} symbols of noise, then QPSK 20 dB at {_carrier:+.4f} Rs, SEARCH {_search:#010x}, "
+              f"seed {_seed}: a noise line is left within W.")
+for _name, (_carrier, _seed) in FADE_CASES.items():
+    _register(_name, long_fade, (_carrier, _seed),
+              f"QPSK 20 dB at {_carrier:+.4f} Rs, seed {_seed}: a 3,000-symbol fade with no tag, then frame lock "
+              f"again.")
