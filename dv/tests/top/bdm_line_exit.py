@@ -66,7 +66,8 @@ class Poll:
 
     @property
     def locked(self):
-        return self.state >> 4 & 3 == 3
+        """Both locks in settling or tracking; the lock bits can stay set into a new search."""
+        return self.acquisition in (3, 4) and self.state >> 4 & 3 == 3
 
     @property
     def frame_lock(self):
@@ -455,7 +456,7 @@ async def long_fade(dut, carrier, seed):
     before = [poll for poll in polls if poll.sample < FADE_START * SAMPLES_PER_SYMBOL]
     if not any(poll.frame_lock for poll in before):
         errors.append("stimulus: no frame lock before the fade")
-    back = next((poll for poll in polls if poll.sample >= return_sample and poll.frame_lock
+    back = next((poll for poll in polls if poll.sample >= return_sample and poll.locked and poll.frame_lock
                  and abs(poll.total_rs - carrier) <= ON_CARRIER_RS), None)
     if back is None or back.sample - return_sample > FADE_RECOVERY * SAMPLES_PER_SYMBOL:
         seen = "never" if back is None else f"only {symbols(back.sample - return_sample):.0f} symbols after it"
