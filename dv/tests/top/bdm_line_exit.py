@@ -175,6 +175,27 @@ def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
     return errors
 
 
+def other_line_errors(polls, label=""):
+    """The first cold line, left without frame lock, must be left for the other M = 8 line, Rs/8 nearer the
+    window centre (BASE_FCW 0), and not for a new search."""
+    first = next((i for i in range(1, len(polls)) if polls[i].acquisition in (3, 4)
+                  and polls[i - 1].acquisition == 1), None)
+    if first is None:
+        return []
+    line = polls[first]
+    for poll in polls[first + 1:]:
+        if poll.frame_lock:
+            return []
+        if poll.acquisition in (3, 4) and poll.fcw == line.fcw:
+            continue
+        expected = line.fcw / FCW_PER_RS - np.sign(line.fcw) / 8
+        if poll.acquisition not in (3, 4) or abs(poll.fcw / FCW_PER_RS - expected) > 1 / 256:
+            return [f"{label}the first line ({line.describe()}) was left without frame lock for {poll.describe()}, "
+                    f"expected the other line at {expected:+.4f} Rs"]
+        return []
+    return []
+
+
 def first_on_carrier(polls, carrier, after_sample=0):
     """First poll from after_sample on with both loops locked and the total frequency on the carrier."""
     return next((poll for poll in polls if poll.sample >= after_sample and poll.locked
@@ -341,6 +362,7 @@ async def wrong_line(dut, carrier, seed):
             dut._log.info("%sboth locks on the carrier at symbol %.0f", label, symbols(lock.sample))
             lock_symbol = max(lock_symbol, symbols(lock.sample))
         errors += line_hold_errors(polls, longest_spacing(schedule), watch.restarts, label)
+        errors += other_line_errors(polls, label)
     watch.stop()
     checks = strict_from(schedule, (lock_symbol or COLD_BUDGET) + 64, last)
     errors += await finish(dut, bench, registers, stimulus, checks, last)
