@@ -497,7 +497,7 @@ async def long_fade(dut, carrier, seed):
 # The configuration written after reset and before the first sample must govern the first search.
 # The first search is compared with one started by COMMAND[0] later in the same run.
 IDLE_CYCLES = 2000
-SEARCH_TOLERANCE = 128
+SEARCH_TOLERANCE = 256  # ingest and timing start from reset at the first sample, not from a restart
 
 
 def search_end(polls, after_sample):
