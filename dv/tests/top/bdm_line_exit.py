@@ -445,8 +445,8 @@ def fade_carrier(seed):
     return float(np.random.default_rng(seed).uniform(-0.06, 0.06))
 
 
-# seeds 33, 40 and 71 came out of the fade with both locks 4e-3 to 6e-3 Rs off the carrier on the
-# tree without a line timer, seed 31 on it
+# A path that holds its line through the fade comes out of it with both locks 4e-3 to 6e-3 Rs off the
+# carrier at seeds 33, 40 and 71, and on it at seed 31.
 FADE_CASES = {f"long_fade_s{seed}": (fade_carrier(seed), seed) for seed in (31, 33, 40, 71)}
 
 
