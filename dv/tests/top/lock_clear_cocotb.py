@@ -277,8 +277,8 @@ async def lock_clear(dut, paths, seed, sparse_cycles=1):
         for index, name in enumerate(("timing", "carrier")):
             value = start.clear[index]
             if value is None or value > SEARCH_CLEAR_CYCLES:
-                errors.append(f"path {start.path}: {name} lock read 0 after {value} cycles from the {start.cause} search "
-                              f"start at cycle {start.cycle}, bound {SEARCH_CLEAR_CYCLES}")
+                errors.append(f"path {start.path}: {name} lock read 0 after {value} cycles from the {start.cause} "
+                              f"search start at cycle {start.cycle}, bound {SEARCH_CLEAR_CYCLES}")
             else:
                 key = (start.cause, name)
                 largest[key] = max(largest.get(key, 0), value)
