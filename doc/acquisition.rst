@@ -546,8 +546,10 @@ symbol rate, so the line timer counts input samples at the derotator input
   or without both loop locks.
 
 W is 2,048 x 2^k samples (512 x 2^k symbols). k counts the line-timer exits
-since the last frame lock, restart or enable, and stops at 6 (32,768
-symbols), so a path on noise searches less often. W is also at least the
+to a cold search since the last frame lock, restart or enable, and stops at
+6 (32,768 symbols), so a path on noise searches less often. The other M = 8
+line gets the same W as the line before it, so a wrong line and its wrong
+alias are both left within the cold budget. W is also at least the
 longest spacing seen between two UWs found within one frame lock, plus 512
 samples (128 symbols). The spacing is kept from one restart or enable to the
 next, so a link with long bursts keeps a good line until its next UW. The

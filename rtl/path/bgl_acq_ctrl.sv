@@ -376,8 +376,10 @@ module bgl_acq_ctrl
   assign line_taken = search_launch || (action == GO_COLD_FOUND) || (action == GO_WARM_FOUND) ||
       (action == GO_RETRY);
   assign retry_clear = line_taken || frame_locked_i;
+  // Only an exit to a cold search backs the timer off. The other M = 8 line gets the first line's
+  // time, so a wrong line and its wrong alias are both left within the cold budget.
   assign line_exit = line_over_q && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
-      (action == GO_RETRY || action == GO_COLD);
+      (action == GO_COLD);
   assign cold_entry = (action == GO_COLD) || (action == GO_TRIAL) || (action == GO_WARM_FAILED);
   assign search_launch = cold_entry || (action == GO_WARM);
 

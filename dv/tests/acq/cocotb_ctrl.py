@@ -1703,7 +1703,8 @@ async def ctrl_line_timer(dut):
 @cocotb.test()
 async def ctrl_line_timer_m8(dut):
     """With M = 8 the line timer takes the other line first, counts again from the retry with the
-    backoff, then searches cold; a short RETRY window still ends a line first."""
+    first line's time (a retry is no backoff), then searches cold; a short RETRY window still ends a
+    line first."""
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin(m_acq_log2=3)
     offset = (RS_8 * 3) // 4
@@ -1714,9 +1715,9 @@ async def ctrl_line_timer_m8(dut):
     assert retry["reseed"] and not retry["start"] and retry["state"] == SETTLE and retry["fs_restart"]
     assert retry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset - RS_8)
 
-    cold = await line_exit(bench, retry["cycle"], 2 * LINE_SAMPLES, "cold search after the retry")
+    cold = await line_exit(bench, retry["cycle"], LINE_SAMPLES, "cold search after the retry")
     samples = line_samples(bench, retry["cycle"], cold["cycle"])
-    assert 2 * LINE_SAMPLES <= samples <= 2 * LINE_SAMPLES + 3, samples
+    assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
     assert cold["start"] and cold["state"] == COLD and cold["fcw"] == DEFAULT_CFG["base_fcw"]
 
     # the RETRY window stays an outer limit from the same start
