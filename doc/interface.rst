@@ -801,7 +801,10 @@ read-write register. Bits not listed read as zero and ignore writes.
      - [2:0] acquisition state (0 idle, 1 cold search, 2 warm search,
        3 settling, 4 tracking, 5 blocked), [4] timing lock, [5] carrier lock,
        [6] frame lock, [7] blocked, [10:8] last UW rotation in pi/4 steps,
-       [15] deinterleaver busy
+       [15] deinterleaver busy. [4] and [5] keep their values through a
+       blockage and fall within 2 cycles after a warm or cold search starts.
+       From reset to its first sample a path reads idle with [7] set
+       (0x0080).
    * - 0x04
      - PATH_FCW
      - RO
