@@ -217,8 +217,12 @@ Flag bit   Saturation counted
 3          gain rounding (cannot occur), AGC error, AGC step, gain clamp
 =========  =====================================================
 
-Bit 3 also counts the AGC error clipping at -4 in a large overload, which is
-expected while the loop pulls down a strong return.
+Bit 3 counts the normalised power error (Q3.14 in 17 bits) saturating on a
+single output sample above about 2.24 times the target at the reset target
+(1.41 to 2.24 times, by target), which the peaks of a nominal signal reach. It
+also counts the step and the clamp on a large overload or a silent input that
+drives the gain to its limit, and the AGC error clipping at -4 while the loop
+pulls down a strong return. The gain rounding cannot saturate.
 
 Limits
 ~~~~~~

@@ -1314,7 +1314,8 @@ changes behaviour is:
 - SEARCH_WINDOW and STORE_ERROR apply to the stale age within 101 cycles (see
   the offset store window);
 - CTRL.enable cleared holds the path idle, with both loops held, PATH_STATE
-  [4] to [6] at 0 and frame sync held so that no UW is hunted and no header
+  [4] to [6] at 0 at most 4 cycles after the first ``bvalid`` cycle, and frame
+  sync held so that no UW is hunted and no header
   accepted (a burst whose payload is read is aborted), and setting it starts
   a cold search at the path's next sample;
 - COMMAND[0] restarts acquisition of every path from a cold search. The open
