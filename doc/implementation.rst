@@ -532,7 +532,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_fft256``            ``6985a02``  3              stopped in detailed routing
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
 ``bgl_search_ctrl``       ``81973ed``  2              208
-``bgl_frame_sync``        ``4c53212``  2              2,397
+``bgl_frame_sync``        ``d2a77ec``  2              3,405
 ``bgl_carrier_rec``       ``c14501c``  2              4,039
 ========================  ===========  =============  =================================
 
@@ -561,7 +561,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_report``            6,200   894     44 %   +1,416.4  +60.1    +1,749.9  +17.7    6,239   0         0    0
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
 ``bgl_search_ctrl``       963     108     50 %   +1,046.5  +9.6     +1,294.3  +0.2     1,058   0         0    0
-``bgl_frame_sync``        23,699  3,307   42 %   +692.5    +71.6    +1,429.8  +32.3    23,711  0         0    0
+``bgl_frame_sync``        24,330  3,355   42 %   +550.1    +75.1    +1,351.9  +33.2    24,340  0         0    0
 ``bgl_carrier_rec``       27,906  3,578   42 %   +600.1    +67.8    +1,471.0  +30.6    27,988  0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
