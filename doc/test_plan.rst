@@ -1158,6 +1158,51 @@ The bench has these limits:
   that path's gap while the other path is in traffic. The unblocked path then
   learns under ticks a few cycles apart, which a terminal never sees.
 
+Acquisition exits, start-up and idle
+------------------------------------
+
+These whole-block tests are written from the interface specification (Line
+timer, PATH_STATE, When a write takes effect, Reset). The register watch of
+the line-timer tests polls PATH_STATE, PATH_FCW, PATH_INTEGRATOR and the
+bursts counter about every 16 symbols, so their limits carry a 64-symbol
+margin.
+
+==============================  ==============================================
+Test file (``dv/tests/top/``)   What it checks
+==============================  ==============================================
+``test_line_exit.py``           the wrong eighth-power line, noise lines at
+                                start-up, a long fade without a blockage tag
+                                (each line without frame lock left within W,
+                                locks on the carrier within 2,048 symbols),
+                                and the first search taking the registers
+                                written before the first sample
+``test_acquisition.py``         a DC offset of 0.5 to 1.5 times the RMS from
+                                the first sample, and a disabled path (no
+                                burst, report or counter move, lock bits at
+                                0, a cold search after the enable)
+``test_warm_quality.py``        warm returns with drift and a noise gap at
+                                20 dB and after a dead gap at 8.5 dB: locks
+                                within 256 symbols, the loop within 2e-4 Rs
+                                at the first UW and the first burst verified
+``test_lock_clear.py``          lock bits at 0 within 2 cycles of each search
+                                start (checked against 10), unchanged through
+                                a blockage, and at 0 within 4 cycles of a
+                                disable (checked against 10)
+``test_reset_pulse.py``         ``rst_ni`` low for 1 to 3 cycles at 1, 1,250
+                                and 2,499 ps after a rising edge in traffic,
+                                a register read in the first cycle after each
+                                reset and a clean reacquisition, with every
+                                checker armed from the first reset
+==============================  ==============================================
+
+The acquisition, framing, front-end and carrier unit benches check the same
+rules at their ports (``ctrl_line_timer``, ``ctrl_line_timer_m8``,
+``ctrl_line_confirmed``, ``ctrl_first_sample``, ``ctrl_disable_locks``, the
+``hold_*`` framing cases, ``ingest_dc_startup``), and
+``dv/tests/reacq/test_gear.py`` checks the carrier's tracking gear after warm
+returns. ``dv/tests/path/test_path_dc.py`` runs the DC start-up on the path
+bench.
+
 CI and regression runs
 ----------------------
 
