@@ -262,16 +262,22 @@ Gear change
 ~~~~~~~~~~~
 
 The acquisition controller asks for the tracking gear on ``acq_crec_gear_i``
-once the loop's lock detector asserts. The loop takes it only at the end of a
-settled window, and runs in the acquisition gear until then:
+once the loop's lock detector asserts. The loop takes it only while the latest
+settle window was settled, and runs in the acquisition gear until then:
 
 - A settle window is 32 loop symbols (frozen symbols and symbols with the
-  unknown-order flag do not count), counted from the reseed on, so it is not
-  aligned with the lock window.
+  unknown-order flag do not count), counted from the reseed on. It covers
+  the same symbols as the lock window and ends three cycles before it, except
+  after ``acq_crec_lock_clear_i``, which restarts the lock window only.
 - A window is settled when the mean of ``M*e`` over it lies within +-pi/16,
   that is a sum within +-2^16 in 16-bit phase units.
-- The gear taken is dropped when ``acq_crec_gear_i`` falls or at a reseed, and
-  a new request waits for the next settled window.
+- The verdict of a window holds until the next window ends, and a reseed
+  clears it. A request that rises after a settled window takes the gear at
+  once, otherwise the gear waits for the next settled window.
+- The gear taken is dropped when ``acq_crec_gear_i`` falls or at a reseed.
+- The gains are chosen as a symbol leaves the CORDIC for the loop, so with
+  the request up the symbol after the settled window is the first in the
+  tracking gear.
 
 We need this because a lock window passes the threshold while the acquisition
 gear is still pulling in. At 2e-3 Rs from the carrier the acquisition gear
@@ -281,8 +287,16 @@ there moves the phase error to the edge of the detector, and the loop slips
 through the following bursts instead of pulling in. The mean error in the
 acquisition gear is the remaining frequency over Kp, so a settled window leaves
 at most Kp/(32 M) cycles per symbol at the change (4.3e-4 Rs for QPSK with the
-design gains). On a loop that is already on the carrier the first window
-settles, so the gear comes at most 32 symbols after the request.
+design gains).
+
+The verdict is kept because the request follows the lock window by a few
+cycles, and that lock window is usually the settled one. Waiting for a
+further window would leave the loop 32 more symbols in the acquisition gear,
+whose own noise moves the integrator by several 1e-4 Rs at Es/N0 8.5 dB, and
+the tracking gear then needs most of the following burst to pull that back.
+For the same reason the gear is not stamped as the symbol enters the CORDIC.
+At 8.5 dB a single symbol in the acquisition gear can move the integrator by
+1e-4 Rs, and a few symbols are in the CORDIC at any time.
 
 Lock detector
 ~~~~~~~~~~~~~

@@ -17,7 +17,7 @@ module bgl_carrier_rec_sva
     input logic                            track_gear_q,
     input logic                            settle_window_done,
     input logic                            settled,
-    input logic                            entry_gear,
+    input logic                            settled_q,
     input logic                            seed_apply,
     input logic                            stage1_valid_q,
     input logic                            loop_write,
@@ -122,11 +122,14 @@ module bgl_carrier_rec_sva
                    seed_change <= bound_wide && seed_change >= -bound_wide);
 
   // TRACKING GEAR
-  // taken only on request and at the end of a settled window, and given up with the request or a
-  // reseed
-  assert property (entry_gear |-> acq_crec_gear_i && track_gear_q);
+  // taken only on request and when the latest window was settled, and given up with the request or
+  // a reseed
   assert property (!acq_crec_gear_i || acq_crec_reseed_i |=> !track_gear_q);
-  assert property (!track_gear_q ##1 track_gear_q |-> $past(settle_window_done && settled));
+  assert property (!track_gear_q ##1 track_gear_q |-> $past(
+      settle_window_done ? settled : settled_q
+  ));
+  assert property (acq_crec_reseed_i |=> !settled_q);
+  assert property (settle_window_done && !acq_crec_reseed_i |=> settled_q == $past(settled));
 
   // KNOWN VALUES
   assert property (!$isunknown({crec_demap_valid_o, crec_acq_lock_o, crec_acq_integrator_o}));
@@ -150,7 +153,7 @@ bind bgl_carrier_rec bgl_carrier_rec_sva u_bgl_carrier_rec_sva (
     .track_gear_q         (track_gear_q),
     .settle_window_done   (settle_window_done),
     .settled              (settled),
-    .entry_gear           (entry_tag.gear),
+    .settled_q            (settled_q),
     .seed_apply           (seed_apply),
     .stage1_valid_q       (stage1_valid_q),
     .loop_write           (loop_write),

@@ -130,6 +130,7 @@ module bgl_carrier_rec
   tag_t                                     entry_tag;
   logic                                     entry_confirm;
   logic                                     track_gear_q;  // the tracking gear asked for is taken
+  logic                                     loop_gear;
 
   logic                                     cordic_in_valid;
   cplx_t                                    cordic_in;
@@ -196,7 +197,6 @@ module bgl_carrier_rec
     entry_tag.seq           = symbol_i.seq;
     entry_tag.blocked       = symbol_i.blocked;
     entry_tag.freeze        = symbol_i.blocked || acq_crec_hold_i;
-    entry_tag.gear          = acq_crec_gear_i && track_gear_q;
     entry_tag.section       = section_q;
     entry_tag.modulation    = (section_q == SEC_HUNT) ? hunt_modulation : modulation_q;
     entry_tag.order_unknown = (section_q != SEC_HUNT) && order_unknown_q;
@@ -336,14 +336,19 @@ module bgl_carrier_rec
 
   assign loop_symbol = cordic_out_valid && !cordic_out_tag.seed_op;
 
+  // The gear is read as the symbol enters the loop, not at entry, so the symbols still in the
+  // CORDIC when the gear is taken do not move the integrator at acquisition gain.
+  assign loop_gear   = acq_crec_gear_i && track_gear_q;
+
   always_comb begin
     nco_rounded_rotated = nco_rounded_q + {cordic_out_tag.rotation, {(PHASE_WIDTH - 3) {1'b0}}};
     nco_rotated = nco_q + {cordic_out_tag.rotation, {(NCO_WIDTH - 3) {1'b0}}};
     loop_step = cordic_out_tag.step ? step_value_q : '0;
-    mantissa_p = cordic_out_tag.gear ? cfg_i.track_kp.mantissa : cfg_i.acq_kp.mantissa;
-    mantissa_i = cordic_out_tag.gear ? cfg_i.track_ki.mantissa : cfg_i.acq_ki.mantissa;
+    mantissa_p = loop_gear ? cfg_i.track_kp.mantissa : cfg_i.acq_kp.mantissa;
+    mantissa_i = loop_gear ? cfg_i.track_ki.mantissa : cfg_i.acq_ki.mantissa;
 
     stage1.tag = cordic_out_tag;
+    stage1.tag.gear = loop_gear;
     stage1.magnitude = cordic_magnitude;
     stage1.psi = cordic_phase - nco_rounded_rotated;
     loop_error = wrap_error(stage1.psi[PHASE_WIDTH-2:0], cordic_out_tag.modulation);
@@ -415,11 +420,14 @@ module bgl_carrier_rec
   // ---------------------------------------------------------------------------
   // TRACKING GEAR
   // ---------------------------------------------------------------------------
-  // The tracking gear asked for on acq_crec_gear_i is taken only at the end of a 32-symbol window
-  // whose mean M*e lies within +-pi/16. A lock window passes its threshold while the acquisition
-  // gear still pulls in from 1e-3 Rs or more off, and the narrow gear taken there holds a phase
-  // error near pi/M and slips. With the design acquisition Kp the bound leaves at most Kp/(32 M)
-  // cycles per symbol at the change (4.3e-4 Rs for QPSK).
+  // The tracking gear asked for on acq_crec_gear_i is taken only when the latest 32-symbol window
+  // had a mean M*e within +-pi/16. A lock window passes its threshold while the acquisition gear
+  // still pulls in from 1e-3 Rs or more off, and the narrow gear taken there holds a phase error
+  // near pi/M and slips. With the design acquisition Kp the bound leaves at most Kp/(32 M) cycles
+  // per symbol at the change (4.3e-4 Rs for QPSK).
+  // The verdict is kept until the next window ends, because the request follows the lock window
+  // that covers the same symbols by a few cycles. Waiting for the next window instead leaves the
+  // loop 32 more symbols in the wide gear, where it wanders by several 1e-4 Rs at low Es/N0.
   localparam int unsigned SETTLE_WINDOW_LOG2 = 5;
   localparam int unsigned SETTLE_SUM_WIDTH = PHASE_WIDTH + SETTLE_WINDOW_LOG2;
   localparam logic signed [SETTLE_SUM_WIDTH-1:0] SETTLE_LIMIT =
@@ -432,6 +440,8 @@ module bgl_carrier_rec
   logic                                 settle_term;
   logic                                 settle_window_done;
   logic                                 settled;
+  logic                                 settled_q;  // verdict of the latest window
+  logic                                 gear_take;
 
   // M*e is psi shifted by log2 M, taken modulo 2*pi
   assign settle_error = signed'(stage1_q.psi << modulation_log2m(stage1_q.tag.modulation));
@@ -455,10 +465,22 @@ module bgl_carrier_rec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else if (acq_crec_reseed_i) begin
+      settled_q <= 1'b0;
+    end else if (settle_window_done) begin
+      settled_q <= settled;
+    end
+  end
+
+  assign gear_take = settle_window_done ? settled : settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       track_gear_q <= 1'b0;
     end else if (acq_crec_reseed_i || !acq_crec_gear_i) begin
       track_gear_q <= 1'b0;
-    end else if (settle_window_done && settled) begin
+    end else if (gear_take) begin
       track_gear_q <= 1'b1;
     end
   end
