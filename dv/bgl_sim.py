@@ -243,10 +243,15 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
         # the runner exits on a failed test under pytest; the results file says which
         pass
     record_time("run", time.monotonic() - start, build=name, cpu=child_cpu_seconds() - cpu)
+    known = f"{name}::{testcase}" in known_failures()
     if not results.exists():
+        # a checker that stops the simulation leaves no results file
+        if coverage:
+            coverage.unlink(missing_ok=True)
+        if known:
+            pytest.xfail(f"listed known failure {name}::{testcase}: the simulation stopped with no results")
         pytest.fail(f"{name}::{testcase}: the simulation left no results")
     total, failed = get_results(results)
-    known = f"{name}::{testcase}" in known_failures()
     if coverage and (failed or total == 0):
         # a failed run counts for no coverage, listed known failures included
         coverage.unlink(missing_ok=True)
