@@ -502,6 +502,12 @@ write the points as cover properties and keep covergroups out of the checkers.
      - the first cold search after a return takes M = 8 after an 8PSK header,
        with M_acq = 4
      - ``acq_ctrl::ctrl_cold_order``
+   * - ``u_bgl_acq_ctrl_sva.first_search_at_sample``
+     - an idle path starts its cold search at its first sample
+     - ``acq_ctrl::ctrl_first_sample``
+   * - ``u_bgl_acq_ctrl_sva.line_left_on_timer``
+     - the line timer, not the RETRY window, ends a line without frame lock
+     - ``acq_ctrl::ctrl_line_timer``
 
 .. list-table:: Reset
    :header-rows: 1
