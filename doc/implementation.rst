@@ -518,7 +518,7 @@ the run times are long:
 ========================  ===========  =============  =================================
 Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
-``bgl_acq_ctrl``          ``856a383``  1              1,049
+``bgl_acq_ctrl``          ``79f36f8``  1              1,317
 ``bgl_deinterleaver``     ``b8496c1``  4              7,922
 ``bgl_regs``              ``81973ed``  2              1,544
 ``bgl_derotator``         ``c6fd274``  not recorded   4,502
@@ -549,7 +549,7 @@ without tap and filler cells.
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-``bgl_acq_ctrl``          5,165   649     48 %   +675.4    +6.8     +1,392.2  +20.2    5,477   0         0    0
+``bgl_acq_ctrl``          6,644   794     52 %   +531.2    +19.7    +1,334.1  +8.1     6,948   0         0    0
 ``bgl_deinterleaver``     9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
 ``bgl_regs``              9,587   1,147   47 %   +1,084.2  +67.2    +1,316.8  +16.7    9,854   0         0    0
 ``bgl_derotator``         13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
