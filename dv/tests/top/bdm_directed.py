@@ -244,7 +244,10 @@ async def collect_responses(bench, writes=0, reads=0):
 
 # BLOCKAGE EVENTS FOR THE REGISTER RACES
 # signal, dead input, signal, dead input: two entries into blockage from a cold search
-RACE_SEGMENTS = ((False, 448), (True, 352), (False, 448), (True, 352))
+# The detector takes its first reference from samples 448 to 511 and decides from sample 515, so the
+# first gap must start well after both. A gap over the reference window sets the reference to the dead
+# level and is never entered.
+RACE_SEGMENTS = ((False, 896), (True, 352), (False, 448), (True, 352))
 RACE_SAMPLE_START = 48  # cycle after reset at which the samples start
 
 
