@@ -566,6 +566,14 @@ module bgl_acq_ctrl
   // ---------------------------------------------------------------------------
   // LINE TIMER
   // ---------------------------------------------------------------------------
+  // Frame sync can lock on the held loop during a cold search, on a line about to be replaced.
+  // Only a frame lock on a line the path holds clears the backoff, or a link with bursts longer
+  // than the first W would be left at that W again and again.
+  logic line_confirm;
+
+  assign line_confirm = frame_locked &&
+      (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK);
+
   bgl_acq_line_timer u_line_timer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -575,7 +583,7 @@ module bgl_acq_ctrl
       .frame_locked_i  (frame_locked_i),
       .frame_uw_found_i(frame_uw_found_i),
       .line_clear_i    (retry_clear),
-      .backoff_clear_i (frame_locked || cold_anew),
+      .backoff_clear_i (line_confirm || cold_anew),
       .spacing_clear_i (cold_anew),
       .line_exit_i     (line_exit),
       .line_over_o     (line_over_q)
