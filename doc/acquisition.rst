@@ -546,8 +546,12 @@ symbol rate, so the line timer counts input samples at the derotator input
   or without both loop locks.
 
 W is 2,048 x 2^k samples (512 x 2^k symbols). k counts the line-timer exits
-to a cold search since the last frame lock, restart or enable, and stops at
-6 (32,768 symbols), so a path on noise searches less often. The other M = 8
+to a cold search since the last frame lock in ``ACQ_WARM``, ``ACQ_SETTLE`` or
+``ACQ_TRACK``, restart or enable, and stops at 6 (32,768 symbols), so a path
+on noise searches less often. Frame sync can lock on the held loop during a
+cold search, on a line about to be replaced, and that lock does not clear k,
+or a link with bursts longer than the first W would be left at 512 symbols
+again and again. The other M = 8
 line gets the same W as the line before it, so a wrong line and its wrong
 alias are both left within the cold budget. W is also at least the
 longest spacing seen between two UWs found within one frame lock, plus 512

@@ -1268,8 +1268,9 @@ and it starts again at every search result, at the other-line retry and when
 frame lock falls. It is held at zero while frame lock is set.
 
 W is 2,048 x 2^k samples (512 x 2^k symbols), where k counts the line-timer
-exits to a cold search since the last frame lock, ``COMMAND[0]`` or enable, at
-most 6. W is
+exits to a cold search since the last frame lock in warm search, settling or
+tracking, ``COMMAND[0]`` or enable, at most 6. A frame lock during a cold
+search, on the held loop, does not count. W is
 never less than the longest spacing between two valid headers within one
 frame lock since the last ``COMMAND[0]`` or enable, plus 512 samples, so a link
 with long bursts keeps a good line until its next UW.
