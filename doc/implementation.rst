@@ -533,7 +533,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
 ``bgl_search_ctrl``       ``81973ed``  2              208
 ``bgl_frame_sync``        ``d2a77ec``  2              3,405
-``bgl_carrier_rec``       ``c14501c``  2              4,039
+``bgl_carrier_rec``       ``79f36f8``  3              1,974
 ========================  ===========  =============  =================================
 
 The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
@@ -562,7 +562,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
 ``bgl_search_ctrl``       963     108     50 %   +1,046.5  +9.6     +1,294.3  +0.2     1,058   0         0    0
 ``bgl_frame_sync``        24,330  3,355   42 %   +550.1    +75.1    +1,351.9  +33.2    24,340  0         0    0
-``bgl_carrier_rec``       27,906  3,578   42 %   +600.1    +67.8    +1,471.0  +30.6    27,988  0         0    0
+``bgl_carrier_rec``       28,768  3,649   42 %   +569.8    +70.1    +1,359.6  +31.5    28,850  0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
