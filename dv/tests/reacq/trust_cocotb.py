@@ -110,8 +110,10 @@ def report(dut, errors):
 # WRONG LINE
 WRONG_LINE_RS = -1 / 8  # loop offset from the carrier on the neighbouring line of the eighth power
 WRONG_LINE_TOLERANCE_RS = 1 / 64
-WRONG_LINE_SYMBOLS = 2000  # unbroken hold on the wrong line that the case needs, 125 update intervals
+WRONG_LINE_INTERVALS = 16  # store update intervals that the hold on the wrong line must span
 WRONG_LINE_WATCH_SYMBOLS = 4000  # from the later return
+LINE_TIMER_MARGIN = 64  # samples from the end of W to the first cycle that shows the path off its line
+ACQ_SETTLING = 3
 PSK8_ORDER_INFO = 1 | 1 << (1 + PSK8)  # valid, order set 8PSK only
 
 
@@ -133,55 +135,106 @@ def wrong_line_entry(stream, gap, written):
     return write
 
 
+def line_timer_samples(stream, gap, path):
+    """W of the first line after the return in samples, with no line-timer exit since the frame lock
+    before the gap: 2,048 samples, or more when the longest header spacing of the bursts up to the
+    gap's, plus 512 samples, is longer."""
+    schedule = stream.schedule
+    starts = [stream.sample(symbol, path) for symbol in schedule.burst_start[:burst_position(schedule, gap.frame) + 1]]
+    spacing = max(later - earlier for earlier, later in zip(starts, starts[1:]))
+    return max(2048, spacing + 512)
+
+
 @dataclass
-class Hold:
-    start: float | None = None  # symbols from the return at which the present hold began
-    longest: float = 0.0  # symbols of the longest hold
-    longest_start: float | None = None
-    cycles: int = 0  # cycles on the wrong line
-    breaks: list = field(default_factory=list)  # (symbol, state, timing lock, carrier lock, offset) ending a hold
-    frame_lock: int = 0  # cycles with a frame lock gained after the return
-    frame_lock_carried: float | None = None  # symbols from the return to the fall of the frame lock from before
+class Line:
+    found: int | None = None  # sample of the warm line found after the return
+    carried_fall: int | None = None  # sample at which the frame lock from before the gap fell
+    entered: bool = False  # settling or tracking seen since found
+    leave: int | None = None  # first sample out of settling and tracking once entered
+    leave_state: int | None = None
+    hold_start: tuple | None = None  # present hold on the wrong line: (sample, ticks)
+    longest: tuple = (0, 0, None)  # longest hold: (samples, ticks, first sample)
+    wrong_frame_lock: int = 0  # cycles with frame lock and the loop on the wrong line, once the carried one fell
     offset: float | None = None  # loop offset from the carrier in the last cycle, Rs
+    events: list = field(default_factory=list)  # (sample, text) of the path's changes from the return on
+    last: tuple | None = None
+
+    def timer_start(self):
+        return max(self.found, self.carried_fall if self.carried_fall is not None else self.found)
 
 
-async def watch_wrong_line(bench, stream, returns, holds, end):
-    """Per cycle from each path's return up to sample end, the stretches over which the path holds
-    the lock on the wrong line: tracking, both locks set and the loop's total frequency (FCW plus
-    integrator) within the tolerance of the line Rs/8 below the carrier. A frame lock counts once
-    it has been seen low after the return, because the one from before the gap may still show in
-    the first symbols."""
+async def watch_wrong_line(bench, stream, returns, lines, end):
+    """Per cycle from each path's return up to sample end: the first line after the return and the
+    longest hold on it in tracking with both locks and the loop's total frequency (FCW plus
+    integrator) within the tolerance of the line Rs/8 below the carrier, the sample at which the path
+    leaves it, and frame lock with the loop on the wrong line at any time. The frame lock from before
+    the gap may still show in the first symbols and counts only once it has fallen."""
     shifts = {name: shift for name, shift, _, _ in bench.status_layout.offsets()}
     carriers = {path: stream.channel_fcw(back, path) for path, back in returns.items()}
-    tolerance = WRONG_LINE_TOLERANCE_RS * FCW_PER_RS
     while bench.position < end:
         await RisingEdge(bench.dut.clk_i)
         await ReadOnly()
         for path, back in returns.items():
             if bench.position < back:
                 continue
-            hold = holds[path]
-            symbol = (bench.position - back) / 4
+            line = lines[path]
+            sample = bench.position
             word = int(bench.status_handles[path].value)
             state, timing, carrier = bench.status_fields(path)
             total = signed32(word >> shifts["fcw"]) + signed32(word >> shifts["integrator"])
             frame_lock = word >> shifts["frame_lock"] & 1
-            if hold.frame_lock_carried is None and not frame_lock:
-                hold.frame_lock_carried = symbol
-            hold.frame_lock += frame_lock and hold.frame_lock_carried is not None
-            hold.offset = signed32(round(total - carriers[path])) / FCW_PER_RS
-            on_line = (state == ACQ_TRACK and timing and carrier
-                       and abs(hold.offset - WRONG_LINE_RS) * FCW_PER_RS <= tolerance)
-            if not on_line:
-                if hold.start is not None:
-                    hold.breaks.append((symbol, state, timing, carrier, hold.offset))
-                hold.start = None
+            line.offset = signed32(round(total - carriers[path])) / FCW_PER_RS
+            on_wrong_line = abs(line.offset - WRONG_LINE_RS) <= WRONG_LINE_TOLERANCE_RS
+
+            # trace of the path
+            found = int(bench.done_handles[path].value) and int(bench.found_handles[path].value)
+            now = (state, timing, carrier, frame_lock)
+            if now != line.last or found:
+                line.events.append((sample, f"state {state} timing lock {timing} carrier lock {carrier} frame lock "
+                                    f"{frame_lock}{', line found' if found else ''}, loop {line.offset:+.5f} Rs"))
+            line.last = now
+
+            if line.carried_fall is None and not frame_lock:
+                line.carried_fall = sample
+            if frame_lock and on_wrong_line and line.carried_fall is not None:
+                line.wrong_frame_lock += 1
+
+            # first line after the return
+            if line.found is None:
+                if found:
+                    line.found = sample
                 continue
-            if hold.start is None:
-                hold.start = symbol
-            if symbol - hold.start > hold.longest:
-                hold.longest, hold.longest_start = symbol - hold.start, hold.start
-            hold.cycles += 1
+            if line.leave is not None:
+                continue
+            settled = state in (ACQ_SETTLING, ACQ_TRACK)
+            line.entered = line.entered or settled
+            if line.entered and not settled:
+                line.leave, line.leave_state = sample, state
+                line.hold_start = None
+                continue
+            if state == ACQ_TRACK and timing and carrier and on_wrong_line:
+                if line.hold_start is None:
+                    line.hold_start = (sample, bench.ticks)
+                held = (sample - line.hold_start[0], bench.ticks - line.hold_start[1], line.hold_start[0])
+                if held[0] > line.longest[0]:
+                    line.longest = held
+            else:
+                line.hold_start = None
+
+
+async def poll_entries(bench, registers, end, changes):
+    """Each path's entry read over and over up to sample end, each new value kept with the sample at
+    which its read ended. The four words are read one by one, so a write can land between them. A
+    value counts once two reads in a row agree."""
+    last = {}
+    while bench.position < end:
+        for path in paths():
+            words, previous = await read_entry(registers, path), None
+            while words != previous:
+                words, previous = await read_entry(registers, path), words
+            if words != last.get(path):
+                changes[path].append((bench.position, words))
+                last[path] = words
 
 
 @cocotb.test()
@@ -189,46 +242,83 @@ async def trust_wrong_line(dut):
     """8PSK at 20 dB. At the end of a 10 ms blockage software writes each path's entry Rs/8 below its
     carrier, with the channel's drift and order set 8PSK, so the warm search with M = 8 finds the
     neighbouring line of the eighth power at the prediction and the loops lock Rs/8 off the
-    carrier, where no UW is ever accepted. Each path must hold that lock in tracking without a
-    break for 2,000 symbols within 4,000 symbols of the return, and from the write on no update
-    changes its entry."""
+    carrier, where no UW is ever accepted.
+
+    The path may hold such a line without frame lock for W only (Line timer), so the case no longer
+    asks for a long hold. It asks that the path track the wrong line with both locks over at least
+    16 store update intervals (an update every 16 ticks, one tick a symbol) and that no update
+    writes the entry before the path leaves the line, which it must do W after the warm line found
+    or the fall of the frame lock from before the gap, give or take a 64-sample margin. W is
+    2,048 samples or the longest header spacing before the gap plus 512 samples. After that the
+    path may find the carrier and learn, and every value then written must lie on the carrier.
+    What the case can no longer show is that trust stays shut over a wrong-line lock of thousands
+    of symbols, nor over the alpha-beta steps that such a lock would give with the reset STORE."""
     seed = SEED + 61
     gap = Gap(0.01)
     stream = make_stream(seed, PSK8, [gap], esn0_db=20.0, learn_symbols=1200, after_symbols=4400,
                          noise_blockage=False, phase_gap_ticks=None)
     bench, registers = await start(dut, stream, seed, store=FAST_STORE)
     written = {}
-    holds = {path: Hold() for path in paths()}
+    lines = {path: Line() for path in paths()}
+    changes = {path: [] for path in paths()}
     returns = {path: stream.sample(gap.block_symbols(path)[1], path) for path in paths()}
     end = max(returns.values()) + 4 * WRONG_LINE_WATCH_SYMBOLS
-    watcher = cocotb.start_soon(watch_wrong_line(bench, stream, returns, holds, end))
-    errors = await pass_gap(dut, bench, registers, stream, gap, before_return=wrong_line_entry(stream, gap, written))
+    watcher = cocotb.start_soon(watch_wrong_line(bench, stream, returns, lines, end))
+
+    async def write_and_poll(registers):
+        await wrong_line_entry(stream, gap, written)(registers)
+        cocotb.start_soon(poll_entries(bench, registers, end, changes))
+
+    errors = await pass_gap(dut, bench, registers, stream, gap, before_return=write_and_poll)
     await watcher
+    interval = 1 << FAST_STORE[0]
     for path in paths():
+        line = lines[path]
+        back = returns[path]
+        carrier = stream.channel_fcw(back, path)
         after = await read_entry(registers, path)
-        hold = holds[path]
-        watched = (end - returns[path]) / 4
+        window = line_timer_samples(stream, gap, path)
+        held, ticks, held_from = line.longest
         dut._log.info("path %d: entry written %s, at the end %s; prediction %+.6f Rs from the carrier", path,
                       entry_text(written[path]), entry_text(after), gap.prediction_error.get(path, float("nan")))
-        dut._log.info("path %d: on the wrong line in %d cycles of the %.0f symbols watched, longest hold %.2f symbols "
-                      "from %s symbols after the return, loop %+.5f Rs from the carrier at the end; frame lock from "
-                      "before the gap until %s symbols after the return, gained after it in %d cycles", path,
-                      hold.cycles, watched, hold.longest, hold.longest_start, hold.offset, hold.frame_lock_carried,
-                      hold.frame_lock)
-        for symbol, state, timing, carrier, offset in hold.breaks[:10]:
-            dut._log.info("path %d: off the wrong line %.2f symbols after the return, state %d, timing lock %d, "
-                          "carrier lock %d, loop %+.5f Rs from the carrier", path, symbol, state, timing, carrier,
-                          offset)
-        if hold.longest < WRONG_LINE_SYMBOLS:
-            errors.append(f"path {path}: no lock on the wrong line to test, longest hold {hold.longest:.2f} symbols "
-                          f"against {WRONG_LINE_SYMBOLS} ({hold.cycles} cycles on the line in {watched:.0f} symbols, "
-                          f"loop {hold.offset:+.5f} Rs from the carrier at the end, {WRONG_LINE_RS:+.3f} expected)")
-        for index, name in enumerate(("STORE_FCW", "STORE_DRIFT", "STORE_STAMP", "STORE_INFO")):
-            if written[path][index] != after[index]:
-                errors.append(f"lock on the wrong line: path {path} {name} changed, written "
-                              f"{entry_text(written[path])}, after {entry_text(after)}")
-        if hold.frame_lock:
-            errors.append(f"path {path}: frame lock gained in {hold.frame_lock} cycles after a return Rs/8 off the "
+        for sample, text in line.events[:40]:
+            dut._log.info("path %d: %.2f symbols after the return: %s", path, (sample - back) / 4, text)
+        for sample, words in changes[path][:8]:
+            dut._log.info("path %d: entry read %.2f symbols after the return: %s", path, (sample - back) / 4,
+                          entry_text(words))
+        if line.found is None:
+            errors.append(f"path {path}: no line found after the return")
+            continue
+        start_count = line.timer_start()
+        dut._log.info("path %d: line found %.2f symbols after the return, frame lock from before the gap fell at "
+                      "%s, line left at %s in state %s, W %d samples; longest hold on the wrong line %.2f symbols "
+                      "from %s, %d ticks (%d update intervals); loop %+.5f Rs from the carrier at the end", path,
+                      (line.found - back) / 4, line.carried_fall and (line.carried_fall - back) / 4,
+                      line.leave and (line.leave - back) / 4, line.leave_state, window, held / 4,
+                      held_from and (held_from - back) / 4, ticks, ticks // interval, line.offset)
+        if ticks < WRONG_LINE_INTERVALS * interval:
+            errors.append(f"path {path}: no lock on the wrong line to test, longest hold {held / 4:.2f} symbols and "
+                          f"{ticks} ticks against {WRONG_LINE_INTERVALS} update intervals of {interval} ticks")
+        if line.leave is None:
+            errors.append(f"path {path}: still on the line found {(line.found - back) / 4:.2f} symbols after the "
+                          f"return at the end of the watch, W {window} samples")
+        elif abs(line.leave - start_count - window) > LINE_TIMER_MARGIN:
+            errors.append(f"path {path}: line left {line.leave - start_count} samples after the count started, W "
+                          f"{window} samples and margin {LINE_TIMER_MARGIN}")
+        left = line.leave if line.leave is not None else end
+        for sample, words in changes[path][1:]:
+            if sample < left:
+                errors.append(f"lock on the wrong line: path {path} entry written {(sample - back) / 4:.2f} symbols "
+                              f"after the return, before the line was left, as {entry_text(words)}, written "
+                              f"{entry_text(written[path])}")
+            offset = signed32(round(signed32(words[0]) - carrier)) / FCW_PER_RS
+            if abs(offset) > WRONG_LINE_TOLERANCE_RS:
+                errors.append(f"path {path}: entry written {(sample - back) / 4:.2f} symbols after the return "
+                              f"{offset:+.5f} Rs from the carrier, {entry_text(words)}")
+        if not changes[path] or changes[path][0][1] != written[path]:
+            errors.append(f"path {path}: first entry read after the write is not the written one")
+        if line.wrong_frame_lock:
+            errors.append(f"path {path}: frame lock in {line.wrong_frame_lock} cycles with the loop Rs/8 off the "
                           "carrier")
     report(dut, errors)
 
