@@ -524,7 +524,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_derotator``         ``c6fd274``  not recorded   4,502
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
-``bgl_timing_est``        ``f6dc9e8``  2              2,223
+``bgl_timing_est``        ``e7920f5``  2              1,770
 ``bgl_offset_store``      ``b2342d1``  3              4,074
 ``bgl_freq_power``        ``acc051f``  2              3,471
 ``bgl_report``            ``81973ed``  2              1,025
@@ -555,7 +555,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_derotator``         13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
-``bgl_timing_est``        19,426  2,584   42 %   +539.7    +53.2    +1,349.9  +27.2    19,432  0         0    0
+``bgl_timing_est``        19,887  2,618   42 %   +415.6    +60.9    +1,296.3  +22.4    19,893  0         0    0
 ``bgl_offset_store``      31,501  3,927   43 %   +797.7    +47.5    +1,440.3  +27.4    31,575  0         0    0
 ``bgl_freq_power``        22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
 ``bgl_report``            6,200   894     44 %   +1,416.4  +60.1    +1,749.9  +17.7    6,239   0         0    0
