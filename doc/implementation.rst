@@ -513,7 +513,12 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Each unit was laid out on a clone of its own commit, on a loaded machine, so
-the run times are long:
+the run times are long. Every row was run with the minimum input delay of 0
+that ``syn/pnr.sdc`` gives. The clones of ``81973ed`` had that SDC as
+``7d20d26`` gives it and no other change. The rows of the deinterleaver,
+derotator, interpolator, demapper, power stage and accumulator were run
+before ``syn/pnr_hold.tcl`` raised the hold buffer limit, which they did not
+reach.
 
 ========================  ===========  =============  =================================
 Unit                      Clone        ``NUM_CORES``  Run (s)
@@ -565,23 +570,19 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_carrier_rec``       28,768  3,649   42 %   +569.8    +70.1    +1,359.6  +31.5    28,850  0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
-``bgl_acq_ctrl`` (with ``bgl_acq_timers``) passes: every net is routed, the
-router left no DRC violation, and no setup or hold slack is negative at either
-corner. The worst setup path at both corners runs from the ``timing_lock_i``
-port into ``u_step.credited_fcw_o``. The worst hold path at the slow corner
-runs from the ``search_done_i`` port into ``found_m_change_q`` (+6.8 ps), a
-port feeding one flop through little logic, and at the fast corner from
-``cfg_i`` into ``base_q`` (+20.2 ps). The first attempt at this controller
-stopped in clock-tree synthesis, because the SDC then gave every input a
-minimum delay of 0 ps against a fast-corner insertion delay of 66 ps, and 532
-registered inputs failed hold (worst -120.3 ps) until the hold repair reached
-its buffer limit (RSZ-0060). An input comes from a neighbour's flop on the
-same clock tree, so ``syn/pnr.sdc`` now gives a minimum input delay of 50 ps.
-The second attempt, on the RTL of ``acc051f``, inserted 428 hold buffers in
-clock-tree synthesis and passed (5,075 cells, +8.6 ps of hold at the slow
-corner). The row above is of the final controller, with the warm lock wait and
-the cold order after an 8PSK header. The units laid out before the change had
-the 0 ps minimum, which only makes their hold figures harder to meet.
+``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
+passes: every net is routed, the router left no DRC violation, and no setup
+or hold slack is negative at either corner. Its worst setup path at both
+corners runs from ``cfg_i`` into ``u_step.step_o``. Its worst hold path at
+the slow corner is the release of ``rst_ni`` into a line-timer flop, and at
+the fast corner the ``search_offset_i`` port into ``search_offset_q``. With a
+minimum input delay of 0 against a fast-corner insertion delay of about
+66 ps, every registered input needs a hold buffer, and the controller has
+over 500 of them. Hold repair inserted 1,388 buffers in clock-tree synthesis,
+more than its default limit of 20 % of the cells (RSZ-0060, the end of the
+first attempts at 0 ps), so ``syn/pnr_hold.tcl`` raises the limit to 60 % for
+the repairs after clock-tree synthesis and global routing. That hook applies
+to every unit.
 
 ``bgl_deinterleaver`` with its eight ``fakeram7_2048x39`` macros passes as
 well. The worst slow-corner setup path runs from a bank state flop to a
@@ -594,12 +595,11 @@ at the slow corner and +95.3 ps of removal slack at the fast corner
 two at a time beside the simulations of the day (``make pnr UNIT=...``), and
 their sources are unchanged since their clones.
 
-``bgl_timing_est`` passes on its final RTL, with the magnitude envelope at
-roll-off 0.20 and the 50 ps minimum input delay. Its worst setup path at
-both corners runs from the ``acq_timing_gear_i`` port into the tracker's
-phase product, and its worst hold path from the ``acq_timing_measure_i``
-port into the tracker at the slow corner and inside the tracker
-(``jump_s5`` into ``jump_s6``) at the fast corner.
+``bgl_timing_est`` passes on its final RTL. Its worst setup path at both
+corners runs from the ``acq_timing_gear_i`` port into the tracker's phase
+product, and its worst hold path inside the tracker (``jump_s5`` into
+``jump_s6``) at the slow corner and from the ``rolloff_i`` port into
+``magnitude_s3`` at the fast corner.
 
 ``bgl_offset_store`` passes with the 50 ps minimum input delay, on the RTL
 that holds the drift over the two steps after a re-anchor. Its worst setup
@@ -611,45 +611,39 @@ It is larger than the size table gives (19,932 cells before layout), because
 its error bound, order sets and stale-age divider were added after that
 synthesis run.
 
-``bgl_freq_power`` passes with the 0 ps minimum input delay of the earlier
-SDC. Its worst slow-corner setup path runs inside the squarer, from
+``bgl_freq_power`` passes. Its worst slow-corner setup path runs inside the squarer, from
 ``u_square2.out_o`` into ``u_square4.im_im_q``, and its worst hold path at
 both corners from ``level_done_q`` into ``level_seen_q``.
 
-``bgl_report`` passes with the 50 ps minimum input delay. Its worst
-slow-corner setup path runs from the FIFO's read pointer into
-``report_data_o``, and its worst hold path at both corners from the
-``decode_events_i`` port into ``cw_ok_q``.
+``bgl_report`` passes. Its worst paths were not recorded before its run
+folder was removed, only the slack figures of the table.
 
-``bgl_freq_accumulator`` passes with the 0 ps minimum input delay. Its
+``bgl_freq_accumulator`` passes. Its
 worst setup path at both corners runs from the ``bin_i`` port into the
 squared magnitude (``re_re_q``), and its worst hold path inside the
 interpolator (``u_interp.offset_o``).
 
-``bgl_search_ctrl`` passes, and its worst setup path at both corners runs
-from the ``fft_ctrl_frame_next_i`` port through the power select into the
-``ctrl_fft_sample_o[24]`` port, with both 500 ps port delays on it. Its worst
-hold path at both corners runs from the ``acq_search_start_i`` port through
-its input buffer and one gate into ``alternation_end_q[6]``, with +4.0 ps at
-the slow corner, where the clock reaches the flop 93 ps after the edge
-against the 50 ps minimum input delay, and +23.7 ps at the fast corner.
+``bgl_search_ctrl`` passes, with its worst setup path at both corners from
+the ``fft_ctrl_frame_next_i`` port to the ``ctrl_fft_sample_o[24]`` port and
+its worst hold path from the ``power_ctrl_valid_i`` port into
+``guard_count_q[0]`` (+0.2 ps at the fast corner).
 
-``bgl_frame_sync`` passes with the 50 ps minimum input delay. Its worst
-setup path at both corners runs from the ``acq_fs_restart_i`` port into
-``u_frame_lock.fallback_q``, and its worst hold path from the ``cfg_i`` port
-into the frame lock's state at the slow corner and its miss count at the fast
-corner.
+``bgl_frame_sync`` passes with its idle hold. Its worst setup path at both
+corners runs from the ``acq_fs_hold_i`` port into
+``u_frame_lock.fallback_q``, and its worst hold path at both corners from
+the frame lock's ``locked_o`` flop into the ``fs_acq_locked_o`` register.
 
-``bgl_carrier_rec`` passes with the 50 ps minimum input delay. Its worst
-slow-corner setup path runs inside the CORDIC (``u_cordic.vector_q``), and
-its worst hold paths at both corners are the saturation flags registered
-into ``saturate_o``.
+``bgl_carrier_rec`` passes with the settled-window gear. Its worst setup
+path at both corners runs from the ``acq_crec_gear_i`` port into
+``stage1_q``, and its worst hold path at both corners from
+``stage1_kill_q`` into ``stage2_kill_q``.
 
-``bgl_regs`` passes on its final RTL with the 50 ps minimum input delay.
-Its worst setup path at both corners runs from ``s_axil_araddr`` to the
-``regs_store_raddr_o`` port, and its worst hold path from the
-``decode_events_i`` port into the first decode counter of ``bgl_stats``,
-+10.1 ps at the slow corner and +18.7 ps at the fast corner.
+``bgl_regs`` passes on its final RTL. Its worst setup path at both corners
+runs from ``s_axil_araddr``, into the read data at the slow corner and to the
+``regs_store_raddr_o`` port at the fast corner, and its worst hold path from
+a ``path_status_i`` port into the read data at the slow corner and from the
+``path_events_i`` port into a path counter of ``bgl_stats`` at the fast
+corner (+16.7 ps).
 
 ``bgl_derotator`` passes as well. The reset has +1,814.7 ps of recovery slack
 at the slow corner and +24.5 ps of removal slack at the fast corner.

@@ -38,15 +38,17 @@ plan and the implementation notes are in `doc/` as well.
 
 ## Features
 
-- Ingest with DC removal, AGC and a blockage detector that tags blocked samples.
+- Ingest with DC removal that starts in fast gears after reset, AGC and a blockage detector that tags blocked samples.
 - 32-bit NCO derotator and RRC matched filter with four run-time roll-offs.
 - Cold frequency search with a 256-point FFT on the M-th power.
 - 16-carrier offset store, learned from a trusted lock, with the set of modulation orders each carrier carried and an error bound with every prediction.
 - Warm search around the prediction, alternating M = 4 and M = 8 on an entry that carried 8PSK, and a carrier seed whose rate is clamped to the prediction's error bound.
 - A cold fallback when a warm line gives no lock within 256 symbols, and cold searches after an 8PSK header that begin with M = 8.
+- A line timer, counted in symbols, that leaves any line without frame lock after 512 symbols, longer after each fruitless cold search and never shorter than the longest burst seen.
+- A first cold search at the first sample, with the registers written before it, and a disabled path that holds frame sync and accepts no burst.
 - Gap limits counted from the last lock in the tracking gears, and a stale limit where the prediction's error bound reaches half the warm window.
 - Oerder-Meyr blind timing with a two-gear tracker and a cubic Farrow interpolator.
-- Carrier recovery with an M-th power seed, a two-gear decision-directed loop and a lock detector.
+- Carrier recovery with an M-th power seed, a two-gear decision-directed loop whose tracking gear waits for a settled window, and a lock detector.
 - Demapper with a log-likelihood reliability, erasures and an M2M4 Es/N0 per burst.
 - Frame sync, Golay header and a verdict for every burst at the next unique word, with a check of the carrier loop's phase walk when that word is blocked.
 - Deinterleaver over 1 to 16 bursts and an RS errors-and-erasures decoder at one byte per cycle.
@@ -78,7 +80,12 @@ builds to ASAP7, `make pnr` lays out the units, and `make gate-sim` and
 ## Measured results
 
 The unit notes give the conditions of each figure. "Not recorded" marks a
-figure that was recorded without its commit.
+figure that was recorded without its commit. The line timer, the first search
+at the first sample, the carrier's settled-window gear, the idle hold of frame
+sync and the DC start-up gears were merged after every commit named below
+except those of the layout row and of the wrong-line and DC offset rows. The target measurements (`make targets`, `make reacquisition`,
+`make evm`, `make implementation-loss`, `make diversity-gain`, `make
+verdict-threshold`) and `make synth` were not run again on them.
 
 | figure | target | result | make target | commit |
 |---|---|---|---|---|
@@ -86,6 +93,8 @@ figure that was recorded without its commit.
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
 | reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | 53 of the 54 runs met it at every return, worst 242.75 symbols (table below); single-path QPSK at roll-off 0.10, 1 Msym/s, seed 1 missed at the 100 ms return, 656.75 symbols after its warm search failed | `make reacquisition` | `856a383` |
 | first whole burst after each return decoded clean | every burst | 220 of 220 returns | `make reacquisition` | `856a383` |
+| wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five (the wrong line left about 506 symbols after it was taken, locks at 1,109 where it was taken) | `make test` (`top::wrong_line_*`) | `9639261` |
+| DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases and 36 of 36 scan cases | `make test` (`top::dc*`) | `3ea8a12`, `1263208` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
 | 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` (s6 and s13 again on `e4433e8`, same figures) |
 | EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -67.3 dB, worst 1,000-symbol block -60.1 dB (-73.7 and -72.2 dB on `acc051f`, before the magnitude timing envelope at roll-off 0.20) | `make evm` | `4ae2d7f` |
