@@ -523,7 +523,7 @@ reach.
 ========================  ===========  =============  =================================
 Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
-``bgl_acq_ctrl``          ``79f36f8``  1              1,317
+``bgl_acq_ctrl``          ``c54fbef``  1              1,322
 ``bgl_deinterleaver``     ``b8496c1``  4              7,922
 ``bgl_regs``              ``81973ed``  2              1,544
 ``bgl_derotator``         ``c6fd274``  not recorded   4,502
@@ -554,7 +554,7 @@ without tap and filler cells.
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-``bgl_acq_ctrl``          6,644   794     52 %   +531.2    +19.7    +1,334.1  +8.1     6,948   0         0    0
+``bgl_acq_ctrl``          6,697   802     52 %   +665.4    +17.5    +1,363.9  +6.9     7,001   0         0    0
 ``bgl_deinterleaver``     9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
 ``bgl_regs``              9,587   1,147   47 %   +1,084.2  +67.2    +1,316.8  +16.7    9,854   0         0    0
 ``bgl_derotator``         13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
@@ -573,12 +573,12 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
 passes: every net is routed, the router left no DRC violation, and no setup
 or hold slack is negative at either corner. Its worst setup path at both
-corners runs from ``cfg_i`` into ``u_step.step_o``. Its worst hold path at
-the slow corner is the release of ``rst_ni`` into a line-timer flop, and at
-the fast corner the ``search_offset_i`` port into ``search_offset_q``. With a
+corners runs from ``cfg_i`` into ``u_step.credited_fcw_o``. Its worst hold
+path at the slow corner is the release of ``rst_ni`` into ``found_m_log2_q``,
+and at the fast corner the ``store_acq_fcw_i`` port into ``acq_derot_fcw_o``. With a
 minimum input delay of 0 against a fast-corner insertion delay of about
 66 ps, every registered input needs a hold buffer, and the controller has
-over 500 of them. Hold repair inserted 1,388 buffers in clock-tree synthesis,
+over 500 of them. Hold repair inserted 1,343 buffers in clock-tree synthesis,
 more than its default limit of 20 % of the cells (RSZ-0060, the end of the
 first attempts at 0 ps), so ``syn/pnr_hold.tcl`` raises the limit to 60 % for
 the repairs after clock-tree synthesis and global routing. That hook applies
