@@ -564,7 +564,11 @@ spacing of the next one.
 With a two-frame search the first line is taken about 450 symbols after the
 first sample, so a wrong one is left about 960 symbols after that sample. The
 other line or a new search then has about 1,090 symbols of the 2,048-symbol
-cold budget. This budget split has not been measured on the whole block.
+cold budget. On the whole block (``top::wrong_line_*``, 8PSK at 22 dB with
+M_acq = 8) the wrong line was left about 506 symbols after it was taken and
+both locks came on the carrier 1,109 symbols after the start. With the reset
+16-frame search the first line comes about 1,340 symbols after the first
+sample, so a wrong one is left after the cold budget.
 
 The RETRY window (``retry_ticks``) stays as an outer limit. It counts ticks in
 ``ACQ_SETTLE`` and ``ACQ_TRACK`` from the same start and is cleared by the

@@ -105,7 +105,7 @@ verdict-threshold`) and `make synth` were not run again on them.
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
-| layout at the slow and fast corner | no negative slack or DRC, every net routed | met by 14 units on their final RTL (the controller, the offset store, the timing estimator, carrier recovery, frame sync, the registers, the report unit, the search's power stage, accumulator and control, the interpolator, the demapper, the deinterleaver and the derotator); the ingest, selector, filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
+| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 14 units on their final RTL (the controller, carrier recovery, frame sync, the timing estimator, the registers, the report unit and the search control laid out again at 0 ps, the offset store OFFSTORE, and the search's power stage and accumulator, the interpolator, the demapper, the deinterleaver and the derotator from earlier runs at 0 ps); the ingest, selector, filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 102 of 102 points | `make ci` | `05698db` |
 | formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 64 rows in CI with none open; 7 of 7 equivalence proofs (1,656 s) | `make formal`, `make mutants`, `make prove` | `05698db`, `f6dc9e8` |
@@ -166,6 +166,9 @@ measured on in that file.
 | `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols, `e4433e8`) |
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip; listed after the same two attempts |
+| `framing/frame_sync::flywheel_behind` | after missed UWs the three-candidate search is decided at the end of its BPSK window but the next set is built from the last modulation's candidate, so with QPSK then 8PSK bursts over about 122 payload bytes the next 8PSK window is behind the newest symbol when loaded, a real UW there is never searched and two bursts are lost (a checker fires first); traced, not mended |
+| `top::first_burst_weight_erasure`, `diversity/top::first_burst_weight_selection`, `top::timing_warm_rolloff_010` and its diversity case, `top::return_outside_window`, `diversity/top::gap_between_phase_gap_and_gap_staggered` | the line timer leaves a right line before its first UW when bursts are longer than W (512 symbols after reset, or the longest spacing seen in lock plus 128 symbols), as the interface specification now says; the stimuli of these tests were not changed (traced on all but the last) |
+| `top::noise_two_frames_restart_s15` | after a start-up on noise the reports of later bursts give an Es/N0 1.0 to 1.8 dB below the test's reference, because the DC estimate, still in its start-up gears, picks up 0.04 to 0.06 of the RMS from a QPSK band that covers DC, and the reference has no DC loop |
 | `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
 
 Other missed targets and open weaknesses:
@@ -176,7 +179,12 @@ Other missed targets and open weaknesses:
 | carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still slipping or is held off the line, and it cannot reject the wrong eighth-power line |
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
-| warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is left to the retry window |
+| warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is left to the line timer (512 symbols or more) |
+| line timer with long bursts | a right line is kept only for W, 512 symbols until a UW spacing has been seen in frame lock, so a link whose bursts are longer loses one or more cold searches and its first bursts after reset, `COMMAND[0]` or enable; a frame lock gained on the held loop during a cold search is dropped by that search's result; missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test |
+| cold budget with the line timer | with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left after the budget of 2,048 symbols; the budget is met with two-frame searches |
+| DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 1 dB of Es/N0 at 20 dB |
+| blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded |
+| warm return at 8.5 dB | the carrier loop, held in its acquisition gear until a settled window, was 1.95e-4 Rs off at the first UW in the worst of 20 dead-gap seeds against the tests' 2e-4 |
 | offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns) |
 | lock detector over a payload of unknown order | a carrier loss there shows only at the miss limit |
 | unverified verdicts | a slip of exactly 2 pi/M that the loop does not follow is seen by neither the Es/N0 nor the phase-walk rule, and past p/2 such errors a wrong codeword leaves unflagged |
@@ -191,5 +199,6 @@ Other missed targets and open weaknesses:
 | mutants | M24 rests on a waiver by reading and M58 on a SymbiYosys proof, not on eqy or mcy |
 | formal proofs | the deinterleaver, selector and RS decoder proofs are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
-| layout | the ingest, the reduced selector, filter rail, FFT and RS decoder have no finished layout on their final RTL (about 172,000 cells); the reduced FFT and RS decoder each need about 12 GB in detailed routing, and the wires between the search's parts are timed only in `make synth` |
+| layout | the ingest, the reduced selector, filter rail, FFT and RS decoder have no finished layout on their final RTL (about 172,000 cells); a layout of the ingest with its start-up gears was stopped by us in detailed routing at 14 GB to make room for carrier recovery (not an attempt); the reduced FFT and RS decoder each need about 12 GB in detailed routing, and the wires between the search's parts are timed only in `make synth`; hold at a minimum input delay of 0 ps rests on up to 1,343 hold buffers per unit, with the repair's buffer limit raised to 60 % (`syn/pnr_hold.tcl`) |
+| mutant proof M69 | proved again on the final controller (`make prove` for M69 alone); the other six proofs were not run again |
 | gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
