@@ -242,6 +242,10 @@ def run(name, toplevel, sources, test_module, testcase, parameters=None,
     except SystemExit:
         # the runner exits on a failed test under pytest; the results file says which
         pass
+    except RuntimeError:
+        # the simulator itself exited with an error, e.g. a checker's $stop; the missing results
+        # file below fails the test unless it is a listed known failure
+        pass
     record_time("run", time.monotonic() - start, build=name, cpu=child_cpu_seconds() - cpu)
     known = f"{name}::{testcase}" in known_failures()
     if not results.exists():
