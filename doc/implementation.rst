@@ -530,7 +530,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
 ``bgl_timing_est``        ``e7920f5``  2              1,770
-``bgl_offset_store``      ``b2342d1``  3              4,074
+``bgl_offset_store``      ``c54fbef``  3              3,130
 ``bgl_freq_power``        ``acc051f``  2              3,471
 ``bgl_report``            ``81973ed``  2              1,025
 ``bgl_rs_decoder``        ``6985a02``  4              7,978, killed in detailed routing
@@ -561,7 +561,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
 ``bgl_timing_est``        19,887  2,618   42 %   +415.6    +60.9    +1,296.3  +22.4    19,893  0         0    0
-``bgl_offset_store``      31,501  3,927   43 %   +797.7    +47.5    +1,440.3  +27.4    31,575  0         0    0
+``bgl_offset_store``      32,641  4,010   44 %   +659.6    +73.3    +1,363.6  +27.1    32,715  0         0    0
 ``bgl_freq_power``        22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
 ``bgl_report``            6,200   894     44 %   +1,416.4  +60.1    +1,749.9  +17.7    6,239   0         0    0
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
@@ -601,12 +601,11 @@ product, and its worst hold path inside the tracker (``jump_s5`` into
 ``jump_s6``) at the slow corner and from the ``rolloff_i`` port into
 ``magnitude_s3`` at the fast corner.
 
-``bgl_offset_store`` passes with the 50 ps minimum input delay, on the RTL
-that holds the drift over the two steps after a re-anchor. Its worst setup
-path at both corners runs from the ``acq_store_carrier_i`` port into
-``predict_age_q``, and its worst hold path from the same port into
-``carrier_q`` at the slow corner and inside the error bound
-(``u_limit.freq_error_o`` into ``predict_freq_error_q``) at the fast corner.
+``bgl_offset_store`` passes. Its worst setup path at both corners runs from
+the ``acq_store_carrier_i`` port into ``update_measured_q``, and its worst
+hold path inside the error bound (``u_limit.freq_error_o`` into
+``predict_freq_error_q``) at the slow corner and from the
+``acq_store_track_i`` port into ``trust_q`` at the fast corner.
 It is larger than the size table gives (19,932 cells before layout), because
 its error bound, order sets and stale-age divider were added after that
 synthesis run.

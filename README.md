@@ -105,7 +105,7 @@ verdict-threshold`) and `make synth` were not run again on them.
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
-| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 14 units on their final RTL (the controller, carrier recovery, frame sync, the timing estimator, the registers, the report unit and the search control laid out again at 0 ps, the offset store OFFSTORE, and the search's power stage and accumulator, the interpolator, the demapper, the deinterleaver and the derotator from earlier runs at 0 ps); the ingest, selector, filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
+| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 14 units on their final RTL (the controller, carrier recovery, frame sync, the timing estimator, the registers, the report unit and the offset store and the search control laid out again at 0 ps, and the search's power stage and accumulator, the interpolator, the demapper, the deinterleaver and the derotator from earlier runs at 0 ps); the ingest, selector, filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.3 % and 99.0 %, every unit above 90 %, 102 of 102 points | `make ci` | `05698db` |
 | formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 64 rows in CI with none open; 7 of 7 equivalence proofs (1,656 s) | `make formal`, `make mutants`, `make prove` | `05698db`, `f6dc9e8` |
