@@ -107,9 +107,9 @@ verdict-threshold`) and `make synth` were not run again on them.
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
 | layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 14 units on their final RTL (the controller, carrier recovery, frame sync, the timing estimator, the registers, the report unit and the offset store and the search control laid out again at 0 ps, and the search's power stage and accumulator, the interpolator, the demapper, the deinterleaver and the derotator from earlier runs at 0 ps); the ingest, selector, filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
-| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 99.0 %, every unit above 90 %, 104 of 104 points | `make ci` | `8c99cd3` |
-| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 64 rows in CI with none open on `8c99cd3` once the listed `flywheel_behind` no longer stopped the unmutated run of M64 (mended in `f3b4595`); 7 of 7 equivalence proofs (1,656 s), M69 proved again on `79f36f8` | `make formal`, `make mutants`, `make prove` | `8c99cd3`, `f6dc9e8` |
-| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 19.1 minutes, 114.5 CPU-minutes, 577 tests passed, 14 listed failures and one listed failure that stopped its simulation (beside a layout and other jobs) | `make ci` (`.ci/run` on a clean clone) | `8c99cd3` |
+| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 99.0 %, every unit above 90 %, 104 of 104 points | `make ci` | `614028a` |
+| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 64 rows in CI with none open; 7 of 7 equivalence proofs (1,656 s), M69 proved again on `79f36f8` | `make formal`, `make mutants`, `make prove` | `614028a`, `f6dc9e8` |
+| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 15.6 minutes, 120.4 CPU-minutes, 577 tests passed and 15 listed failures | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `614028a` |
 
 ### Reacquisition table
 
