@@ -182,7 +182,7 @@ Other missed targets and open weaknesses:
 | warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is left to the line timer (512 symbols or more) |
 | line timer with long bursts | a right line is kept only for W, 512 symbols until a UW spacing has been seen in frame lock, so a link whose bursts are longer loses one or more cold searches and its first bursts after reset, `COMMAND[0]` or enable; a frame lock gained on the held loop during a cold search is dropped by that search's result; missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test |
 | cold budget with the line timer | with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left after the budget of 2,048 symbols; the budget is met with two-frame searches |
-| DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 1 dB of Es/N0 at 20 dB |
+| DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded |
 | warm return at 8.5 dB | the carrier loop, held in its acquisition gear until a settled window, was 1.95e-4 Rs off at the first UW in the worst of 20 dead-gap seeds against the tests' 2e-4 |
 | offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns) |
