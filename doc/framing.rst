@@ -207,6 +207,10 @@ windows touch, and the shared position belongs to the 8PSK window.
        UW miss counted
      - HUNT after ``miss_limit`` consecutive misses (0 acts as 1), else three
        candidates from the assumed UW end
+   * - UW found in a window of the next set (see Flywheel)
+     - MISSING for the expected burst and a UW miss counted, then as UW
+       found (WINDOW)
+     - HEADER
    * - valid header
      - START, then the payload tokens
      - WINDOW, one window
@@ -229,6 +233,49 @@ When all three candidates miss, the flywheel assumes the burst had the last
 known modulation and searches three candidates from there again. The miss
 counter is cleared by any UW found in lock. A header failure does not count as
 a miss.
+
+Flywheel
+~~~~~~~~
+
+The next set of candidates does not wait for the BPSK window of the set
+before it. With spans S8 < SQ < SB (160 plus the payload symbols of each
+modulation) and L the last known modulation, a set from assumed UW end A has
+its candidates at A + S8, A + SQ and A + SB, and the next set at A + SL + S8,
+A + SL + SQ and A + SL + SB. The next set's 8PSK candidate comes before this
+set's BPSK one when L is 8PSK and P > 60, and its QPSK candidate when L is
+8PSK and P > 120. With L QPSK the next 8PSK candidate comes first when P > 120.
+At P = 2040 and L 8PSK the next set's 8PSK window lies 5,280 symbols before
+this set's BPSK window. A set two ahead starts at least 320 symbols after this
+set's BPSK window, so at most two sets are open.
+
+Lock control therefore merges two lists in time order and loads the earlier
+head each time a window is reported:
+
+- the 8PSK and QPSK candidates of this set and then of the next set, which are
+  always in order (the next 8PSK candidate is at least 160 symbols after this
+  QPSK one);
+- the BPSK candidate of the oldest open set.
+
+A window is in place three cycles after the correlator takes the last
+position of the window before, one cycle for the report, one for the decision
+and one to set up the bounds. Symbols are at least three cycles apart, so no
+position is lost between two windows. ``bgl_frame_sync_sva`` asserts that no
+window is loaded after the correlator has taken its first position.
+
+- A peak in this set's windows is accepted as usual.
+- A peak in a window of the next set means that this set's burst was missed.
+  Its MISSING token and UW miss are given, the UW is accepted, and the
+  remaining windows of this set are dropped.
+- An empty BPSK window ends the set as a miss, and the next set becomes the
+  oldest.
+- The next set's candidates are searched only when a miss of this set would
+  not reach ``miss_limit``. The limit is taken when a set starts (at the valid
+  header, the failed header or the miss that opens it).
+
+Two candidates within four symbols share window positions. A shared position
+belongs to the earlier candidate of one set (the 8PSK window for P = 3) and to
+the older set across two sets. A candidate of the next set that coincides with
+this set's BPSK one (P = 60 or 120) is searched in that window.
 
 Idle hold
 ~~~~~~~~~
@@ -596,7 +643,7 @@ hunting and hold every request and every UW back for the next 32,768.
      - next UW start, or 24 symbols ahead if later
      - SEC_UW, the payload's modulation
      - 0, 0
-   * - failed header in lock (b > 0), or a search that missed
+   * - failed header in lock (b > 0), or a missed window after a valid header
      - 24 symbols ahead
      - SEC_PAYLOAD, MOD_RSVD
      - 0, 0
@@ -800,6 +847,19 @@ the same cycle by cycle with the only descriptor sent being SEC_HUNT.
        lost, and the next frame's later bursts accepted
    * - missing_bursts
      - one lost UW bridged, three lost in a row return to hunting
+   * - flywheel_behind, flywheel_longest
+     - two lost UWs whose next UW lies in a window of the second flywheel set
+       before the BPSK window of the first (QPSK then 8PSK at P = 200, 8PSK
+       then QPSK at P = 2040)
+   * - flywheel_shortest
+     - two lost UWs at P = 3 after a QPSK, an 8PSK and a BPSK header (QPSK then
+       8PSK, 8PSK then BPSK, BPSK then 8PSK), across frame boundaries
+   * - flywheel_coincide
+     - the next set's candidate at, 2 before and 4 before the first set's BPSK
+       candidate (P = 120 after QPSK, and 60, 61 and 62 after 8PSK)
+   * - flywheel_limit
+     - a miss limit of 4 at P = 200 in 8PSK: three lost UWs bridged by the
+       third set, four return to hunting with the fourth set's UW unsearched
    * - symbol_count_shift
      - UWs one symbol late, two early and two late, inside the window
    * - restart_mid_burst, restart_at_last_byte, restart_at_end

@@ -1296,6 +1296,8 @@ changes behaviour is:
 
 - thresholds (blockage, UW, erasure, lock, warm-search peak) apply to the next
   comparison;
+- the UW miss limit applies from the next UW search that starts in lock (after
+  a valid header, a failed header or a missed set of candidates);
 - loop gains apply to the next loop update, so a change during acquisition
   acts on the running loop;
 - the roll-off applies when the acquisition controller next loads the matched

@@ -6,6 +6,11 @@ module bgl_frame_lock_sva (
     input logic       verdict_pending_q,
     input logic [3:0] held_count_q,
     input logic       missing_token,
+    input logic       accept,
+    input logic       set_missed,
+    input logic       next_set,
+    input logic       early_step,
+    input logic [1:0] early_set_q,
     input logic       hold,
     input logic       verdict_valid_o,
     input logic       missing_valid_o
@@ -29,6 +34,17 @@ module bgl_frame_lock_sva (
   // blocked UW both leave in one cycle, the verdict first by its queue port.
   assert property (missing_valid_o |-> !verdict_pending_q || verdict_valid_o);
 
+  // A UW of the next candidate set ends the open set with a miss. No verdict
+  // is open then, because every flywheel search follows a miss or a failed
+  // header, so its missing token is held behind a deferred verdict or sent.
+  assert property (set_missed |-> accept && (!verdict_pending_q || (held_count_q != '0)));
+
+  // At most two candidate sets are open, so the early list runs at most one
+  // set ahead of the oldest one, or two while it waits.
+  assert property (next_set |-> early_set_q != 2'd0);
+  assert property (early_step |-> early_set_q != 2'd2);
+  assert property (early_set_q != 2'd3);
+
   // the held count never wraps
   assert property (missing_token && hold |-> held_count_q != 4'hF);
 
@@ -44,6 +60,11 @@ bind bgl_frame_lock bgl_frame_lock_sva u_sva (
     .verdict_pending_q(verdict_pending_q),
     .held_count_q     (held_count_q),
     .missing_token    (missing_token),
+    .accept           (accept),
+    .set_missed       (set_missed),
+    .next_set         (next_set),
+    .early_step       (early_step),
+    .early_set_q      (early_set_q),
     .hold             (hold),
     .verdict_valid_o  (verdict_valid_o),
     .missing_valid_o  (missing_valid_o)

@@ -26,6 +26,8 @@ module bgl_frame_sync_sva
     input seq_t                anchor_q,
     input logic                window_valid,
     input seq_t                window_first,
+    input logic                corr_valid,
+    input seq_t                corr_seq,
     input logic                in_window,
     input logic          [2:0] queue_count,
     input logic          [2:0] push_valid,
@@ -103,7 +105,30 @@ module bgl_frame_sync_sva
   assert property (payload_start |-> seq_reached(
       anchor_q + seq_t'(PAYLOAD_OFFSET - 1), newest_seq - seq_t'(PAYLOAD_TAP)
   ));
-  assert property ($rose(window_valid) |-> seq_reached(window_first, newest_seq));
+
+  // WINDOWS
+  // Every window is in place before the correlator's peak pick has taken its
+  // first position, so it is searched in full.
+  logic corr_seen_q;
+  seq_t corr_last_q;
+  logic window_loaded;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_seen_q <= 1'b0;
+    end else if (corr_valid) begin
+      corr_seen_q <= 1'b1;
+      corr_last_q <= corr_seq;
+    end
+  end
+
+  assign window_loaded = window_valid && (!$past(
+      window_valid
+  ) || (window_first != $past(
+      window_first
+  )));
+
+  assert property (window_loaded |-> !corr_seen_q || !seq_reached(corr_last_q, window_first));
 
   // VERDICTS
   // A UW decision finds the previous payload ended.

@@ -20,6 +20,8 @@ bind bgl_frame_sync bgl_frame_sync_sva u_sva (
     .anchor_q            (anchor_q),
     .window_valid        (window_valid),
     .window_first        (window_first),
+    .corr_valid          (u_uw_corr.s7_valid_q),
+    .corr_seq            (u_uw_corr.s7_seq_q),
     .in_window           (in_window),
     .queue_count         (queue_count),
     .push_valid          (push_valid),

@@ -81,15 +81,30 @@ module bgl_frame_lock
   burst_desc_t        held_desc_q;  // first of them
   seq_t               anchor_q;
 
-  // candidate UW ends: one when the burst length is known, otherwise one per
-  // modulation in the order they arrive
-  logic        [ 1:0] window_count_q;
-  logic        [ 1:0] window_index_q;
+  // Candidate UW ends. One window when the burst length is known. Otherwise
+  // each missed set of three assumes the last modulation for the next set, and
+  // two lists are merged in time order: the 8PSK and QPSK ends of successive
+  // sets (early), and the BPSK end of the oldest set still open (late).
+  logic               single_q;  // one window, burst length known
+  logic               continue_q;  // a miss of this set leaves the flywheel running
+  seq_t               early_base_q;  // assumed UW end before the early candidate
+  seq_t               early_end_q;
+  logic               early_qpsk_q;  // early candidate is the QPSK one
+  logic        [ 1:0] early_set_q;  // sets the early list runs ahead of the late one
+  seq_t               late_end_q;  // BPSK candidate, or the single window
   logic               window_setup_q;
-  seq_t        [ 2:0] window_centre_q;
-  seq_t               fallback_q;  // anchor assumed when every candidate misses
-  seq_t        [ 2:0] bound_first_q;
-  seq_t        [ 2:0] bound_last_q;
+  logic               window_reload_q;  // setup after a window of the same search
+  logic               window_late_q;  // loaded window is the late candidate
+  logic               window_both_q;  // and also the early one
+  seq_t               window_first_q;
+  seq_t               window_last_q;
+  seq_t        [ 2:0] span;  // burst length in symbols per modulation
+  logic               continue_next;
+  logic               early_live;
+  logic               early_chosen;
+  seq_t               window_centre;
+  seq_t               early_first;
+  seq_t               early_last;
 
   assign hunt_o         = state_q == CTRL_HUNT;
   assign header_wait_o  = state_q == CTRL_HEADER;
@@ -116,6 +131,9 @@ module bgl_frame_lock
   logic               missing_token;
   logic               three_windows;
   seq_t               three_base;
+  logic               next_set;  // late candidate missed, the next set takes over
+  logic               early_step;  // early candidate missed
+  logic               set_missed;  // UW of the next set found, so this set missed
   burst_desc_t        missing_desc;
   logic        [11:0] next_fc;
   logic        [ 3:0] next_b;
@@ -146,6 +164,9 @@ module bgl_frame_lock
     missing_token   = 1'b0;
     three_windows   = 1'b0;
     three_base      = anchor_q;
+    next_set        = 1'b0;
+    early_step      = 1'b0;
+    set_missed      = 1'b0;
     if (!restart_i) begin
       unique case (state_q)
         CTRL_HUNT: begin
@@ -168,17 +189,23 @@ module bgl_frame_lock
         end
         default: begin
           if (peak_valid_i && peak_found_i) begin
-            accept       = 1'b1;
-            slip         = peak_rotation_i != 3'd0;
-            give_verdict = verdict_pending_q;
-            verdict_slip = slip;
-          end else if (peak_valid_i && (window_index_q + 2'd1 >= window_count_q)) begin
+            accept        = 1'b1;
+            slip          = peak_rotation_i != 3'd0;
+            give_verdict  = verdict_pending_q;
+            verdict_slip  = slip;
+            set_missed    = !window_late_q && (early_set_q == 2'd1);
+            miss          = set_missed;
+            missing_token = set_missed;
+          end else if (peak_valid_i && window_late_q) begin
             miss            = 1'b1;
             missing_token   = 1'b1;
             blocked_verdict = verdict_open && uw_blocked_q;
-            hunt_again      = miss_count_q + 4'd1 >= miss_limit_i;
-            three_windows   = !hunt_again;
-            three_base      = fallback_q;
+            hunt_again      = !continue_q;
+            three_windows   = continue_q && single_q;
+            next_set        = continue_q && !single_q;
+            three_base      = late_end_q;
+          end else if (peak_valid_i) begin
+            early_step = 1'b1;
           end
         end
       endcase
@@ -222,9 +249,9 @@ module bgl_frame_lock
       confirm_ready_q   <= 1'b0;
       miss_count_q      <= '0;
       verdict_pending_q <= 1'b0;
-      window_count_q    <= '0;
-      window_index_q    <= '0;
+      single_q          <= 1'b1;
       window_setup_q    <= 1'b0;
+      window_reload_q   <= 1'b0;
     end else begin
       window_setup_q <= 1'b0;
       if (restart_i) begin
@@ -248,22 +275,24 @@ module bgl_frame_lock
           end
         end
         if (header_good) begin
-          state_q        <= CTRL_WINDOW;
-          locked_q       <= 1'b1;
-          window_count_q <= 2'd1;
-          window_index_q <= '0;
-          window_setup_q <= 1'b1;
+          state_q         <= CTRL_WINDOW;
+          locked_q        <= 1'b1;
+          single_q        <= 1'b1;
+          window_setup_q  <= 1'b1;
+          window_reload_q <= 1'b0;
         end
-        if (miss) begin
+        if (miss && !accept) begin
           miss_count_q <= miss_count_q + 4'd1;
-        end else if (peak_valid_i && (state_q == CTRL_WINDOW) && !peak_found_i) begin
-          window_index_q <= window_index_q + 2'd1;
         end
         if (three_windows) begin
-          state_q        <= CTRL_WINDOW;
-          window_count_q <= 2'd3;
-          window_index_q <= '0;
-          window_setup_q <= 1'b1;
+          state_q         <= CTRL_WINDOW;
+          single_q        <= 1'b0;
+          window_setup_q  <= 1'b1;
+          window_reload_q <= 1'b0;
+        end
+        if (next_set || early_step) begin
+          window_setup_q  <= 1'b1;
+          window_reload_q <= 1'b1;
         end
         if (hunt_again) begin
           state_q      <= CTRL_HUNT;
@@ -313,7 +342,7 @@ module bgl_frame_lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       uw_blocked_q <= 1'b0;
-    end else if (window_setup_q || (state_q != CTRL_WINDOW)) begin
+    end else if ((window_setup_q && !window_reload_q) || (state_q != CTRL_WINDOW)) begin
       uw_blocked_q <= 1'b0;
     end else if (symbol_valid_i && symbol_blocked_i && seq_reached(symbol_seq_i, uw_first_q)) begin
       uw_blocked_q <= 1'b1;
@@ -321,54 +350,110 @@ module bgl_frame_lock
   end
 
   always_ff @(posedge clk_i) begin
-    if (window_setup_q) begin
-      uw_first_q <= window_centre_q[0] - seq_t'(WINDOW_HALF + UW_LENGTH - 1);
+    if (window_setup_q && !window_reload_q) begin
+      uw_first_q <= window_centre - seq_t'(WINDOW_HALF + UW_LENGTH - 1);
     end
   end
 
   // ---------------------------------------------------------------------------
   // WINDOWS
   // ---------------------------------------------------------------------------
+  assign span = {
+    seq_t'(open_span_i[MOD_8PSK]), seq_t'(open_span_i[MOD_QPSK]), seq_t'(open_span_i[MOD_BPSK])
+  };
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       anchor_q <= peak_seq_i;
     end
     if (header_good) begin
-      window_centre_q <= {3{anchor_q + seq_t'(open_span_i[result_header_i.modulation])}};
-      fallback_q      <= anchor_q + seq_t'(open_span_i[result_header_i.modulation]);
+      late_end_q <= anchor_q + span[result_header_i.modulation];
     end
     if (three_windows) begin
-      anchor_q <= three_base;
-      window_centre_q <= {
-        three_base + seq_t'(open_span_i[MOD_BPSK]),
-        three_base + seq_t'(open_span_i[MOD_QPSK]),
-        three_base + seq_t'(open_span_i[MOD_8PSK])
-      };
-      fallback_q <= three_base + seq_t'(open_span_i[last_modulation_q]);
+      early_base_q <= three_base;
+      early_end_q  <= three_base + span[MOD_8PSK];
+      late_end_q   <= three_base + span[MOD_BPSK];
     end
-  end
-
-  // Window bounds are the centre +- 2, and a later window starts after the
-  // previous one ends (the 8PSK and QPSK windows touch only for P = 3).
-  always_ff @(posedge clk_i) begin
-    if (window_setup_q) begin
-      for (int k = 0; k < 3; k++) begin
-        bound_last_q[k] <= window_centre_q[k] + seq_t'(WINDOW_HALF);
-        if ((k > 0) && seq_reached(
-                window_centre_q[k-1] + seq_t'(WINDOW_HALF), window_centre_q[k] - seq_t'(WINDOW_HALF)
-            )) begin
-          bound_first_q[k] <= window_centre_q[k-1] + seq_t'(WINDOW_HALF + 1);
-        end else begin
-          bound_first_q[k] <= window_centre_q[k] - seq_t'(WINDOW_HALF);
-        end
+    if (next_set) begin
+      late_end_q <= late_end_q + span[last_modulation_q];
+    end
+    if (early_step || (next_set && window_both_q)) begin
+      if (early_qpsk_q) begin
+        early_base_q <= early_base_q + span[last_modulation_q];
+        early_end_q  <= early_base_q + span[last_modulation_q] + span[MOD_8PSK];
+      end else begin
+        early_end_q <= early_base_q + span[MOD_QPSK];
       end
     end
   end
 
-  always_comb begin
-    window_first_o = bound_first_q[window_index_q];
-    window_last_o  = bound_last_q[window_index_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_qpsk_q <= 1'b0;
+      early_set_q  <= '0;
+    end else if (three_windows) begin
+      early_qpsk_q <= 1'b0;
+      early_set_q  <= '0;
+    end else if (early_step || next_set) begin
+      if (early_step || window_both_q) begin
+        early_qpsk_q <= !early_qpsk_q;
+      end
+      early_set_q <= early_set_q + 2'(early_qpsk_q && (early_step || window_both_q)) - 2'(next_set);
+    end
   end
+
+  // Every window is loaded in a setup cycle right after the report of the one
+  // before, so it is in place before the correlator takes its first position.
+  // An early candidate of the next set is searched only when a miss of the
+  // oldest set would not end the flywheel, with the miss limit taken when a
+  // set starts. Positions shared by two windows belong to the earlier
+  // candidate of one set and to the older set across two sets, so a
+  // coinciding early candidate is searched in the late window.
+  assign continue_next = 5'(miss_count_q) + 5'(miss && !accept) + 5'd2 <= 5'(miss_limit_i);
+  assign early_live = !single_q && ((early_set_q == 2'd0) || ((early_set_q == 2'd1) && continue_q));
+  assign early_chosen = early_live && !seq_reached(early_end_q, late_end_q);
+  assign window_centre = early_chosen ? early_end_q : late_end_q;
+
+  // Only an early window is trimmed at its start. The window before a late one
+  // ends at least eight symbols before it or was stopped short of it.
+  always_comb begin
+    early_first = early_end_q - seq_t'(WINDOW_HALF);
+    early_last  = early_end_q + seq_t'(WINDOW_HALF);
+    if (window_reload_q && seq_reached(window_last_q, early_first)) begin
+      early_first = window_last_q + seq_t'(1);
+    end
+    if (seq_reached(early_end_q + seq_t'(2 * WINDOW_HALF), late_end_q)) begin
+      early_last = late_end_q - seq_t'(WINDOW_HALF + 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      continue_q <= 1'b0;
+    end else if (header_good || three_windows || next_set) begin
+      continue_q <= continue_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_late_q <= 1'b0;
+      window_both_q <= 1'b0;
+    end else if (window_setup_q) begin
+      window_late_q <= !early_chosen;
+      window_both_q <= !early_chosen && early_live && (early_end_q == late_end_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_setup_q) begin
+      window_first_q <= early_chosen ? early_first : late_end_q - seq_t'(WINDOW_HALF);
+      window_last_q  <= early_chosen ? early_last : late_end_q + seq_t'(WINDOW_HALF);
+    end
+  end
+
+  assign window_first_o = window_first_q;
+  assign window_last_o  = window_last_q;
 
   // ---------------------------------------------------------------------------
   // CONTROL TOKENS

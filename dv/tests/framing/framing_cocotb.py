@@ -209,6 +209,76 @@ async def flywheel_behind(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def flywheel_longest(dut):
+    """Payloads of 2,040 bytes after an 8PSK header: a lost 8PSK UW and a lost QPSK one. The next UW
+    ends at the QPSK candidate of the second flywheel search, 2,560 symbols before the BPSK window of
+    the first search ends."""
+    rng = random.Random(42)
+    bursts = make_frame(rng, 42, 8, 255, 32, 8, [fm.MOD_8PSK, fm.MOD_8PSK, fm.MOD_8PSK, fm.MOD_QPSK,
+                                                  fm.MOD_8PSK, fm.MOD_8PSK])
+    for index in (2, 3):
+        bursts[index].uw_hidden = True
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 3), rng=rng, miss_limit=3)
+    assert [t.desc.b for t in expected.tokens if t.kind == fm.TOK_START] == [0, 1, 4, 5]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def flywheel_shortest(dut):
+    """Payloads of 3 bytes, so the 8PSK and QPSK windows touch: two lost UWs after a QPSK header
+    (QPSK then 8PSK), after an 8PSK header (8PSK then BPSK) and after a BPSK header (BPSK then
+    8PSK), each across a frame boundary."""
+    rng = random.Random(43)
+    bursts = (make_frame(rng, 40, 3, 3, 2, 1, [fm.MOD_QPSK, fm.MOD_QPSK, fm.MOD_QPSK])
+              + make_frame(rng, 41, 3, 3, 2, 1, [fm.MOD_8PSK, fm.MOD_QPSK, fm.MOD_8PSK])
+              + make_frame(rng, 42, 3, 3, 2, 1, [fm.MOD_8PSK, fm.MOD_BPSK, fm.MOD_BPSK])
+              + make_frame(rng, 43, 3, 3, 2, 1, [fm.MOD_BPSK, fm.MOD_8PSK, fm.MOD_QPSK])
+              + make_frame(rng, 44, 3, 3, 2, 1, [fm.MOD_QPSK]))
+    for index in (2, 3, 6, 7, 9, 10):
+        bursts[index].uw_hidden = True
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 5), rng=rng, miss_limit=3)
+    assert expected.events["burst"] == 7 and expected.events["uw_miss"] == 7
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def flywheel_coincide(dut):
+    """Two lost UWs where the next set's candidate meets the BPSK candidate of the first set: the
+    same position after a QPSK header with 120-byte payloads and after an 8PSK header with 60, two
+    symbols apart with 61 (both windows hold the UW, the first set's takes it) and four apart with
+    62 (the next set's window holds it)."""
+    rng = random.Random(44)
+    bursts = []
+    for fc, n, modulation in ((50, 120, fm.MOD_QPSK), (51, 60, fm.MOD_8PSK), (52, 61, fm.MOD_8PSK),
+                              (53, 62, fm.MOD_8PSK)):
+        tail = fm.MOD_8PSK if modulation == fm.MOD_QPSK else modulation
+        bursts += make_frame(rng, fc, 6, n, 16, 1, [modulation, modulation, modulation, tail,
+                                                     modulation, modulation])
+    for frame in range(4):
+        bursts[6 * frame + 2].uw_hidden = True
+        bursts[6 * frame + 3].uw_blocked = True
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng, miss_limit=3)
+    missing = [(t.desc.fc, t.desc.b) for t in expected.tokens if t.kind == fm.TOK_MISSING]
+    assert missing == [(50, 2), (51, 2), (52, 2), (53, 2), (53, 3)]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def flywheel_limit(dut):
+    """200-byte 8PSK payloads with a miss limit of 4: three lost UWs are bridged with the next UW at
+    the third flywheel search, whose window comes before the BPSK window of the second, and four
+    lost UWs return to hunting without searching the fourth set, whose 8PSK candidate holds a UW."""
+    rng = random.Random(45)
+    bursts = make_frame(rng, 45, 16, 200, 32, 1, [fm.MOD_8PSK] * 14)
+    for index in (2, 3, 4, 8, 9, 10):
+        bursts[index].uw_hidden = True
+    bursts[7].uw_blocked = True
+    stream = fm.Stream(rng, bursts)
+    _, expected = await check(dut, stream, latency=6, spacing=(3, 4), rng=rng, miss_limit=4)
+    assert [t.desc.b for t in expected.tokens if t.kind == fm.TOK_START] == [0, 1, 5, 6, 12, 13]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def restart_mid_burst(dut):
     """A restart in mid-payload aborts the burst, and frame sync hunts and relocks."""
     rng = random.Random(9)

@@ -523,10 +523,12 @@ def model_frame_sync(stream, miss_limit, restart_at=None, restart_delay=0, thres
                     exp.descriptors.append(("hunt", SEC_HUNT, MOD_BPSK, 0, 0))
                     search_from = last_window + 1
                 else:
+                    # carrier recovery runs M = 8 from the first miss up to the next UW found
+                    if len(windows) == 1:
+                        exp.descriptors.append(("eight", SEC_PAYLOAD, MOD_RSVD, 0, 0))
                     spans = burst_spans(open_frame)
                     windows = sorted(fallback + spans[mod] for mod in spans)
                     fallback = fallback + spans[last_mod]
-                    exp.descriptors.append(("eight", SEC_PAYLOAD, MOD_RSVD, 0, 0))
                 continue
             burst = found
             from_hunt = False

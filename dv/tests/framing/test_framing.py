@@ -11,7 +11,8 @@ SOURCES = file_list("common.f") + file_list("framing.f") + file_list("dv/sva/fra
 
 FRAME_SYNC_TESTS = ["lock_clean", "odd_ambiguity", "slip", "header_errors",
                     "modulation_change_header_fail", "lost_header_high_seq_bpsk", "lost_header_high_seq_8psk", "invalid_fields", "code_change_lost_first",
-                    "missing_bursts", "flywheel_behind", "restart_mid_burst", "restart_before_verdict", "long_latency",
+                    "missing_bursts", "flywheel_behind", "flywheel_longest", "flywheel_shortest",
+                    "flywheel_coincide", "flywheel_limit", "restart_mid_burst", "restart_before_verdict", "long_latency",
                     "symbol_count_shift", "restart_at_last_byte", "restart_at_end", "long_hunt",
                     "crc_fail_after_hunt", "slip_before_missed_uw", "slip_before_missed_uw_hunt",
                     "missed_uw_then_restart", "blocked_uw_after_burst", "blocked_uw_inside_burst",
