@@ -54,7 +54,7 @@ A mutant is applied at the row's line only. When the lines of a file move,
 for example after a merge, the rows are moved with
 
 ```
-.venv/bin/python dv/mutants/run_mutants.py --relocate M47,M48
+.venv/bin/python dv/mutants/run_mutants.py --relocate M48,M50
 ```
 
 which gives each named row the one line within 60 lines of its old line
@@ -206,7 +206,10 @@ with eqy (sby strategy, smtbmc and bitwuzla at depth 4) in 39 s.
 M05, M12, M13 and M21 left the table because their lines are gone from
 `bgl_frame_sync`: that logic moved to `bgl_frame_lock` when the frame sync was
 split. Their replacements M47 to M50 were drawn from `bgl_frame_lock` and
-`bgl_frame_sync` with the frame sync tests as catching tests.
+`bgl_frame_sync` with the frame sync tests as catching tests. M47 (the window
+index step) and M63 (the fallback UW end) left the table when their lines went
+from `bgl_frame_lock`, which now merges the flywheel's candidates of two sets
+in time order.
 
 The catching tests of eight rows were changed after they survived, because
 the tests named at the draw cannot see their faults. M55, M56 and M59 are
