@@ -1,13 +1,12 @@
 import cocotb
 import numpy as np
-from cocotb.utils import get_time_from_sim_steps
 
 from bdm_acquisition import CODE, PathPoll, bursts_with_start, log_changes, report
-from bdm_bench import (CLOCK_NS, Bench, RegisterAccess, build_paths, decode_report, decoder_counter_errors, log_status,
+from bdm_bench import (Bench, RegisterAccess, build_paths, decode_report, decoder_counter_errors, log_status,
                        log_summary, make_stimulus)
 from bdm_cases import CODE_SHORT, QPSK, configure
+from bdm_frames import TimedScoreboard, frames_from_reports, log_output_times
 from model.bglmodel import scoreboard as sb
-from model.bglmodel import transaction as tx
 from warm_gear_cases import DEAD_GAP, SEEDS
 
 # REGISTERS (interface specification, Registers)
@@ -24,9 +23,6 @@ SLIPPED = 2
 # The interface specification gives no bound on the reported total frequency. The top-level benches
 # hold reports to 2e-4 cycles per sample (8e-4 Rs) of the carrier, and so does this one.
 REPORT_RS = 8e-4
-# symbols from a frame's backstop to its first codeword at the output
-OUTPUT_MARGIN = 512
-
 
 def stimulus_for(seed, fields):
     rng = np.random.default_rng([seed, 43])
@@ -43,62 +39,6 @@ def stimulus_for(seed, fields):
     specs = [(CODE, [QPSK] * CODE.depth)] * fields["frames"]
     stimulus = make_stimulus(specs, seed, channel, tail_frames=[(CODE_SHORT, [QPSK, QPSK])], edit_channel=dead_gap)
     return stimulus, state["gap"]
-
-
-def frames_from_reports(schedule, packets, frames):
-    """Scoreboard checks of the given frames from the path reports: a frame with a reported burst must be
-    delivered whole, decoded as the model gives it with every burst lost that no path reported or that
-    was reported slipped by any path; a frame with no reported burst may be missing."""
-    kept, slipped, reported = set(), set(), set()
-    for packet in packets:
-        fields = decode_report(packet)
-        if fields["kind"] != 0 or fields["beats"] != 4:
-            continue
-        key = (fields["frame_count"], fields["b"])
-        (slipped if fields["verdict"] == SLIPPED else kept).add(key)
-        reported.add(fields["frame_count"])
-    # in the diversity build a copy that found a rotation erases the burst
-    kept -= slipped
-    checks = {}
-    for index in frames:
-        frame = schedule.frames[index]
-        if frame.frame_count not in reported:
-            checks[index] = sb.FrameCheck(strict=False)
-            continue
-        missing = [b for b in range(frame.code.depth) if (frame.frame_count, b) not in kept]
-        checks[index] = sb.FrameCheck(strict=True, results=tx.expected_frame(frame, missing_bursts=missing))
-    return checks
-
-
-def output_symbol(codeword):
-    """Symbol count at which a codeword left, with samples running one per cycle from reset."""
-    return get_time_from_sim_steps(codeword.time, "ns") / CLOCK_NS / 4
-
-
-class TimedScoreboard(sb.Scoreboard):
-    """Scoreboard that places an output frame only on a sent frame that ended before it left, and that
-    left no later than the deinterleaver's backstop (the frame's length in BPSK from its first symbol)
-    plus a margin for the verdict and the decoder. A frame of failed codewords matches any frame of its
-    code, and the time tells the frame it belongs to."""
-
-    def compatible(self, index, group):
-        spans = [(start, start + burst.symbol_count()) for (f, burst), start in zip(self.schedule.bursts,
-                                                                                   self.schedule.burst_start)
-                 if f == index]
-        code = self.schedule.frames[index].code
-        backstop = code.depth * (tx.UW_LENGTH + tx.HEADER_SYMBOLS + tx.payload_symbol_count(code.payload_bytes,
-                                                                                           tx.MOD_BPSK))
-        left = output_symbol(group[0])
-        if not max(end for _, end in spans) <= left <= min(start for start, _ in spans) + backstop + OUTPUT_MARGIN:
-            return None
-        return super().compatible(index, group)
-
-
-def log_output_times(dut, scoreboard):
-    for index, group in scoreboard.matched:
-        dut._log.info("frame %d out at about symbol %.0f, %d of %d codewords failed, erasures %s", index,
-                      output_symbol(group[0]), sum(1 for cw in group if cw.failed), len(group),
-                      [cw.erasures for cw in group])
 
 
 async def warm_dead_gap(dut, seed, fields=DEAD_GAP):
