@@ -12,7 +12,7 @@ from model.bglmodel import receiver as rx
 from model.bglmodel import scoreboard as sb
 from model.bglmodel import transaction as tx
 
-QPSK, BPSK = tx.MOD_QPSK, tx.MOD_BPSK
+QPSK = tx.MOD_QPSK
 
 # REGISTERS (interface specification, Registers)
 SEARCH = 0x018
