@@ -231,6 +231,12 @@ the first burst start of a frame opened by a missing burst changes the
 parameters, the frame is never closed earlier than five cycles after that
 start is presented.
 
+A token of a new frame (a burst start, or a missing-burst token with a new
+counter) that is presented in the cycle after that pulse is decided in the
+cycle of the close. The frame is then closed once, with the verdicts it has,
+and the new frame opens, exactly as when the token comes a cycle earlier or
+later.
+
 Overflow
 ~~~~~~~~
 
@@ -332,10 +338,12 @@ above, a stream generator and a scoreboard. The model answers "either" for a
 bank race inside the window given under Overflow, and the bench then reads the
 outcome from the overflow pulse. The random streams give every fifth clean
 burst (by frame counter plus burst index) an unverified verdict instead. The
-driver holds tokens back from the 8-cycle window around a backstop instant, so the model never has to guess it. The
-scoreboard checks every beat against the model, fails a beat of a frame the
-model does not yet hold readable, and checks each event pulse against the
-token that caused it.
+driver holds tokens back from the 8-cycle window around a backstop instant, so
+the model never has to guess it. The two ``backstop_meets`` tests lift the
+hold, because a new frame's token closes the frame on either side of the
+instant. The scoreboard checks every beat against the model, fails a beat of a
+frame the model does not yet hold readable, and checks each event pulse
+against the token that caused it.
 
 .. list-table::
    :header-rows: 1
@@ -409,6 +417,14 @@ token that caused it.
      - 10
      - a frame opened by a missing burst 0 whose first start changes the code
        closes on the limit of the new code, counted from the missing token
+   * - ``backstop_meets_next_start``
+     - 10
+     - RS(60,44) with D = 3, bursts 0 and 2 received and burst 1 without a
+       token, and the next frame's first start presented in each cycle from
+       three before to three after the backstop instant, so both frames leave
+   * - ``backstop_meets_next_missing``
+     - 10
+     - the same with the next frame opened by a missing burst 0
    * - ``reset_mid_traffic``
      - 1
      - reset while frames fill and drain, and a burst start in the first cycle

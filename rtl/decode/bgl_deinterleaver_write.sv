@@ -165,7 +165,8 @@ module bgl_deinterleaver_write
                       (frame_state_q == DIL_FRAME_PENDING) ||
                       (frame_state_q == DIL_FRAME_DROPPED);
 
-  // the backstop acts before the token of the same cycle
+  // The backstop acts before the token of the same cycle. A new frame's token
+  // closes the live frame even in the cycle in which its backstop expires.
   assign backstop_close = frame_live && backstop_expired_q;
   assign live_seen = frame_live && !backstop_close;
   assign state_seen = backstop_close ? DIL_FRAME_CLOSED : frame_state_q;
@@ -246,7 +247,7 @@ module bgl_deinterleaver_write
               start_burst = 1'b1;
             end
           end else begin
-            close_old        = live_seen;
+            close_old        = frame_live;
             frame_count_d    = code_tok_q.frame_count;
             frame_last_b_d   = code_tok_q.b;
             frame_verdict_d  = '0;
@@ -265,7 +266,7 @@ module bgl_deinterleaver_write
               frame_last_b_d = code_tok_q.b;
             end
           end else if (!known_closed) begin
-            close_old        = live_seen;
+            close_old        = frame_live;
             frame_state_d    = DIL_FRAME_PENDING;
             frame_count_d    = code_tok_q.frame_count;
             frame_last_b_d   = code_tok_q.b;

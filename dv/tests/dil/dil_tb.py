@@ -73,6 +73,7 @@ class Bench:
         self.idle_left = 0
         self.wait_until = None
         self.watchdog = None
+        self.hold_backstop = True  # no token in the window around a backstop instant
 
     # ------------------------------------------------------------------
     async def start(self, watchdog):
@@ -143,7 +144,7 @@ class Bench:
             self.position += 1
             self.idle_left = item - 1
             return None
-        if self.model.backstop_window(cycle):
+        if self.hold_backstop and self.model.backstop_window(cycle):
             return None
         self.position += 1
         if self.model.process(item, cycle) == "either":

@@ -1,6 +1,6 @@
 import cocotb
 
-from dil_model import BACKSTOP_MARGIN, BURST_OVERHEAD, TOK_ABORT, TOK_CLEAN, TOK_MISSING, TOK_SLIPPED
+from dil_model import BACKSTOP_MARGIN, BURST_OVERHEAD, TOK_ABORT, TOK_CLEAN, TOK_MISSING, TOK_SLIPPED, TOK_START
 from dil_stim import Backpressure, Code, RandomStream, burst, desc, whole_frame
 from dil_tb import PERIOD_1MSYM, PERIOD_10MSYM, PERIOD_100MSYM, always, new_bench
 
@@ -255,6 +255,59 @@ async def backstop_opened_by_missing(dut):
     """10 Msym/s, a frame opened by a missing burst 0 whose first start changes the code: the limit
     comes from the new code, counted from the missing token."""
     await silent_frame(dut, PERIOD_10MSYM, seed=18, opened_by_missing=True)
+
+
+async def next_frame_at_backstop(dut, seed, opening_kind):
+    """RS(60,44), m = 1, D = 3 at 10 Msym/s: bursts 0 and 2 of a frame with their verdicts and no token
+    of burst 1, then the next frame's first token (a start of burst 0, or a missing burst 0 and its
+    bursts 1 and 2) presented in each cycle from three before to three after the backstop instant.
+    Both frames leave every time, and the scoreboard reads burst 1 of the first as erased."""
+    bench = await new_bench(dut, seed=seed, watchdog=800_000, symbol_period=PERIOD_10MSYM)
+    rng = bench.rng
+    code = Code(60, 16, 1, 3)
+    # a token of the next frame closes the old one whether it comes before or after the backstop, so
+    # the model's outcome holds in every cycle of the window
+    bench.hold_backstop = False
+    offsets = range(-3, 4)
+    for trial, offset in enumerate(offsets):
+        fc = 300 + 2 * trial
+        items = burst(rng, fc, 0, code) + [desc(TOK_CLEAN, fc, 0, code)]
+        items += burst(rng, fc, 2, code) + [desc(TOK_CLEAN, fc, 2, code)]
+        bench.load(items)
+        await bench.run(always(1), drain=False)
+        low, high = bench.model.deadline_low, bench.model.deadline
+        target = high + offset
+        assert low == high, "a symbol pulse in the opening cycle leaves the backstop instant open"
+        await bench.idle(target - 200 - bench.cycle)
+        await bench.run(always(1), cycles=target - 1 - bench.cycle)
+        if opening_kind == TOK_MISSING:
+            items = [desc(TOK_MISSING, fc + 1, 0, code)]
+            for b in range(1, code.d):
+                items += burst(rng, fc + 1, b, code) + [desc(TOK_CLEAN, fc + 1, b, code)]
+        else:
+            items = whole_frame(rng, fc + 1, code)
+        bench.load(items)
+        await bench.run(always(1))
+        assert bench.beats and bench.beats[-1][0] > target
+        first = [cycle for cycle, beat in bench.beats if beat.frame_first and beat.cw_first]
+        dut._log.info("next frame's token in cycle %d (%+d from the backstop instant), frames out from %s",
+                      target, offset, first[-2:])
+        bench.check_events()
+        bench.check_drained()
+        assert len(bench.frame_spans()) == 2 * (trial + 1), "a frame was not delivered"
+    assert not bench.dropped_seen and not bench.overflow_seen
+
+
+@cocotb.test()
+async def backstop_meets_next_start(dut):
+    """The next frame opens with the start of its burst 0."""
+    await next_frame_at_backstop(dut, seed=20, opening_kind=TOK_START)
+
+
+@cocotb.test()
+async def backstop_meets_next_missing(dut):
+    """The next frame opens with a missing burst 0."""
+    await next_frame_at_backstop(dut, seed=21, opening_kind=TOK_MISSING)
 
 
 @cocotb.test()

@@ -21,6 +21,8 @@ DIRECTED = [
     "backstop_silent_frame_100msym",
     "backstop_burst_without_verdict",
     "backstop_opened_by_missing",
+    "backstop_meets_next_start",
+    "backstop_meets_next_missing",
     "reset_mid_traffic",
 ]
 
