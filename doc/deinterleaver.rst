@@ -327,8 +327,10 @@ Three bound checkers run in every simulation of the unit.
   that a later burst carries the code of its frame, that at most one frame
   closes per cycle, that the backstop count moves only with a symbol pulse,
   that its limit is D · (160 + 8P) of the frame, that the backstop never
-  closes a frame below that count, and that a frame closed early carries no
-  present burst without a verdict.
+  closes a frame below that count, that an expired backstop closes the frame
+  and its bank whatever token is decided in the same cycle, that the write
+  side holds at most one bank and only for the open frame, and that a frame
+  closed early carries no present burst without a verdict.
 
 Testbench
 ---------

@@ -20,10 +20,14 @@ module bgl_deinterleaver_write_sva
     input dil_frame_t        frame_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [ 4:0] frame_depth_q,
+    input logic              frame_bank_q,
     input logic              load_params,
     input logic              burst_active_q,
     input logic       [10:0] burst_remaining_q,
+    input logic              write_bank_open_valid_o,
+    input logic              write_bank_open_bank_o,
     input logic              write_bank_close_valid_o,
+    input logic              write_bank_close_bank_o,
     // only the present mask of a closing frame is checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input dil_frame_t        write_bank_close_frame_o,
@@ -115,6 +119,46 @@ module bgl_deinterleaver_write_sva
   a_backstop_close :
   assert property (backstop_close |-> backstop_symbols_q >= backstop_expected)
   else $error("backstop closed a frame before its all-BPSK length");
+
+  // an expired backstop closes the live frame and its bank, whatever token comes in that cycle
+  a_backstop_closes :
+  assert property (backstop_close |-> close_old && ((frame_state_q != DIL_FRAME_OPEN) ||
+      (write_bank_close_valid_o && (write_bank_close_bank_o == frame_bank_q))))
+  else $error("frame left open after its backstop expired");
+
+  // BANK OWNER
+  // The write side holds at most one bank, and only for the open frame, so no
+  // bank is left filling for a frame that the tracker has left.
+  logic held_q;
+  logic held_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q      <= 1'b0;
+      held_bank_q <= 1'b0;
+    end else if (write_bank_open_valid_o) begin
+      held_q      <= 1'b1;
+      held_bank_q <= write_bank_open_bank_o;
+    end else if (write_bank_close_valid_o) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  a_open_one_bank :
+  assert property (write_bank_open_valid_o |-> !held_q || write_bank_close_valid_o)
+  else $error("bank taken while the last frame's bank is still filling");
+
+  a_close_held :
+  assert property (write_bank_close_valid_o |-> held_q && (write_bank_close_bank_o == held_bank_q))
+  else $error("bank closed that the write side does not hold");
+
+  a_held_open :
+  assert property (held_q == (frame_state_q == DIL_FRAME_OPEN))
+  else $error("bank held by no open frame, or open frame without a bank");
+
+  a_held_bank :
+  assert property (held_q |-> frame_bank_q == held_bank_q)
+  else $error("open frame writes a bank it does not hold");
 
   a_burst_length :
   assert property (burst_active_q |-> burst_remaining_q <= frame_q.payload_bytes)
