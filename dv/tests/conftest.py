@@ -21,6 +21,13 @@ REGRESS = {
     "dv/tests/model/test_model.py::test_rs_encode_matches_galois[255-32]":
         "dv/tests/model/test_model.py::test_rs_encode_matches_galois[33-32]",
 }
+# bursts of 2,040-byte payloads on the diversity build; the same cases run in make ci on the single-path build
+REGRESS.update({
+    f"dv/tests/top/test_line_hold.py::test_line_hold_diversity[{case}]":
+        f"dv/tests/top/test_line_hold.py::test_line_hold[{case}]"
+    for case in ("long_bpsk_reset_s1", "long_bpsk_restart_s2", "long_bpsk_enable_s3", "long_bpsk_blockage_s4",
+                 "long_mixed_s5")
+})
 
 COLLECTED = set()
 

@@ -390,6 +390,46 @@ def warm_return_3360(seed):
 WARM_CASES = {f"warm_return_3360_s{seed}": (warm_return_3360, seed) for seed in (1, 2)}
 
 
+# LONGEST BURSTS
+# BPSK RS(255,239) with m = 8 and D = 1, 2,040-byte payloads and 16,480 symbols between UWs, at 20 dB
+# with the reset SEARCH. The path is entered 300 symbols after a UW, so the next one comes about 16,000
+# symbols after the lock: after reset, or after a COMMAND[0] restart, a disable and enable, or a tagged
+# blockage 300 symbols into the first long burst, which follows about 3,000 symbols of short QPSK bursts
+# that bring frame lock (and the offset store's entry, at STORE U = 4) first.
+LONG_INTO = 300
+PREFACE_SYMBOLS = 3000
+
+
+def long_bpsk(event, seed):
+    carrier, ppm = draw(seed)
+    long_frames = [(CODE_255_8, [BPSK])] * 2
+    if event == "reset":
+        return Link(specs=long_frames, esn0_db=20.0, carrier=carrier, clock_ppm=ppm, entry_symbol=LONG_INTO)
+    preface = frames_of(CODE_40_3, [QPSK], PREFACE_SYMBOLS)
+    start = sum(burst_symbols(code, mods[0]) * code.depth for code, mods in preface)
+    return Link(specs=preface + long_frames, esn0_db=20.0, carrier=carrier, clock_ppm=ppm,
+                setup=[(STORE, STORE_FAST)], events=[Event(event, start + LONG_INTO)])
+
+
+# Mixed order at 22 dB with M_acq = 8 and two-frame searches: BPSK bursts 480 symbols apart, then the
+# longest QPSK burst (8,320 symbols), the longest 8PSK burst (5,600) and QPSK again, with a COMMAND[0]
+# 300 symbols into the first QPSK and into the 8PSK burst.
+def long_mixed(seed):
+    carrier, ppm = draw(seed)
+    preface = frames_of(CODE_40_3, [BPSK], PREFACE_SYMBOLS)
+    start = sum(burst_symbols(code, mods[0]) * code.depth for code, mods in preface)
+    specs = preface + [(CODE_255_8, [QPSK]), (CODE_255_8, [PSK8]), (CODE_255_8, [QPSK])]
+    long_qpsk = burst_symbols(CODE_255_8, QPSK)
+    return Link(specs=specs, esn0_db=22.0, carrier=carrier, clock_ppm=ppm,
+                setup=[(CTRL, CTRL_M8), (SEARCH, SEARCH_TWO_FRAMES)],
+                events=[Event("restart", start + LONG_INTO), Event("restart", start + long_qpsk + LONG_INTO)])
+
+
+LONG_CASES = {f"long_bpsk_{event}_s{seed}": ((lambda event: lambda seed: long_bpsk(event, seed))(event), seed)
+              for event, seed in (("reset", 1), ("restart", 2), ("enable", 3), ("blockage", 4))}
+LONG_CASES["long_mixed_s5"] = (long_mixed, 5)
+
+
 # CASE REGISTRATION
 def _register(name, make, seed, doc):
     async def test(dut):
@@ -408,3 +448,6 @@ for _name, (_make, _seed) in HEADER_CASES.items():
 for _name, (_make, _seed) in WARM_CASES.items():
     _register(_name, _make, _seed, "A warm return into BPSK bursts 3,360 symbols apart: the first whole burst "
               "after the return delivered.")
+for _name, (_make, _seed) in LONG_CASES.items():
+    _register(_name, _make, _seed, "Bursts of 2,040-byte payloads, entered mid-burst: both locks on the carrier, "
+              "the line kept to the next UW, and that burst delivered.")
