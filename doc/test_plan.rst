@@ -1182,6 +1182,14 @@ Test file (``dv/tests/top/``)   What it checks
                                 locks on the carrier within 2,048 symbols),
                                 and the first search taking the registers
                                 written before the first sample
+``test_line_hold.py``           a line with both locks on the carrier kept
+                                through the next UW and its header, with
+                                1,088 to 16,480 symbols between UWs and in a
+                                mixed order of modulations, after the first
+                                sample, ``COMMAND[0]``, an enable and warm and
+                                cold returns, and that burst and every later
+                                one decoded (the requirements: locked when the
+                                next UW arrives, payloads up to 2,040 bytes)
 ``test_acquisition.py``         a DC offset of 0.5 to 1.5 times the RMS from
                                 the first sample, and a disabled path (no
                                 burst, report or counter move, lock bits at

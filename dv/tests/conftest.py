@@ -26,7 +26,7 @@ REGRESS.update({
     f"dv/tests/top/test_line_hold.py::test_line_hold_diversity[{case}]":
         f"dv/tests/top/test_line_hold.py::test_line_hold[{case}]"
     for case in ("long_bpsk_reset_s1", "long_bpsk_restart_s2", "long_bpsk_enable_s3", "long_bpsk_blockage_s4",
-                 "long_mixed_s5")
+                 "long_bpsk_cold_return_s6", "long_mixed_s5")
 })
 
 COLLECTED = set()

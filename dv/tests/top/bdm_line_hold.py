@@ -13,6 +13,7 @@ from model.bglmodel import transaction as tx
 BPSK, QPSK, PSK8 = tx.MOD_BPSK, tx.MOD_QPSK, tx.MOD_8PSK
 
 # REGISTERS
+SEARCH_WINDOW = 0x01C
 STORE = 0x058
 
 CTRL_M8 = 0x3201  # enable, roll-off 0.20, M_acq = 8
@@ -83,6 +84,7 @@ class Link:
     events: list = field(default_factory=list)
     tail: list = field(default_factory=lambda: [(CODE_TAIL, [QPSK, QPSK])])
     rolloff: float = 0.20
+    return_budget: int = WARM_BUDGET  # symbols from a return to both locks
 
 
 # TIMELINE
@@ -253,7 +255,7 @@ async def run_link(dut, link, seed, name):
     starts = [("the first sample", 0, COLD_BUDGET)]
     for event in link.events:
         what = {"restart": "COMMAND[0]", "enable": "the enable", "blockage": "the return"}[event.kind]
-        starts.append((what, event.sample, WARM_BUDGET if event.kind == "blockage" else COLD_BUDGET))
+        starts.append((what, event.sample, link.return_budget if event.kind == "blockage" else COLD_BUDGET))
     errors = []
     checked = []  # first whole bursts to be reported
     strict_symbol = None
@@ -395,7 +397,8 @@ WARM_CASES = {f"warm_return_3360_s{seed}": (warm_return_3360, seed) for seed in 
 # with the reset SEARCH. The path is entered 300 symbols after a UW, so the next one comes about 16,000
 # symbols after the lock: after reset, or after a COMMAND[0] restart, a disable and enable, or a tagged
 # blockage 300 symbols into the first long burst, which follows about 3,000 symbols of short QPSK bursts
-# that bring frame lock (and the offset store's entry, at STORE U = 4) first.
+# that bring frame lock (and the offset store's entry, at STORE U = 4) first. The blockage returns warm,
+# or cold with a stale entry.
 LONG_INTO = 300
 PREFACE_SYMBOLS = 3000
 
@@ -407,8 +410,15 @@ def long_bpsk(event, seed):
         return Link(specs=long_frames, esn0_db=20.0, carrier=carrier, clock_ppm=ppm, entry_symbol=LONG_INTO)
     preface = frames_of(CODE_40_3, [QPSK], PREFACE_SYMBOLS)
     start = sum(burst_symbols(code, mods[0]) * code.depth for code, mods in preface)
-    return Link(specs=preface + long_frames, esn0_db=20.0, carrier=carrier, clock_ppm=ppm,
+    link = Link(specs=preface + long_frames, esn0_db=20.0, carrier=carrier, clock_ppm=ppm,
                 setup=[(STORE, STORE_FAST)], events=[Event(event, start + LONG_INTO)])
+    if event == "cold_return":
+        # A window of +-2^16 FCW units makes the stale age 0 at the reset STORE_ERROR (fe = 0x9600 reaches
+        # half of it), so the return after the blockage starts a cold search.
+        link.setup.append((SEARCH_WINDOW, 0x0001_0000))
+        link.events[0].kind = "blockage"
+        link.return_budget = COLD_BUDGET
+    return link
 
 
 # Mixed order at 22 dB with M_acq = 8 and two-frame searches: BPSK bursts 480 symbols apart, then the
@@ -426,7 +436,7 @@ def long_mixed(seed):
 
 
 LONG_CASES = {f"long_bpsk_{event}_s{seed}": ((lambda event: lambda seed: long_bpsk(event, seed))(event), seed)
-              for event, seed in (("reset", 1), ("restart", 2), ("enable", 3), ("blockage", 4))}
+              for event, seed in (("reset", 1), ("restart", 2), ("enable", 3), ("blockage", 4), ("cold_return", 6))}
 LONG_CASES["long_mixed_s5"] = (long_mixed, 5)
 
 

@@ -16,7 +16,8 @@ START_UP = ["start_up_1180"] + [f"start_up_{kind}_s{seed}" for kind, seeds in (
     ("mixed_1120", (10, 11))) for seed in seeds]
 HEADER = ["uw_in_header_876", "uw_in_header_846"]
 WARM = ["warm_return_3360_s1", "warm_return_3360_s2"]
-LONG = ["long_bpsk_reset_s1", "long_bpsk_restart_s2", "long_bpsk_enable_s3", "long_bpsk_blockage_s4", "long_mixed_s5"]
+LONG = ["long_bpsk_reset_s1", "long_bpsk_restart_s2", "long_bpsk_enable_s3", "long_bpsk_blockage_s4",
+        "long_bpsk_cold_return_s6", "long_mixed_s5"]
 
 
 @pytest.mark.parametrize("testcase", START_UP + HEADER + WARM + LONG)
