@@ -173,11 +173,11 @@ def hold_errors(polls, channel, schedule, start_sample, end_sample, budget, what
     return errors, following[0], lock_symbol
 
 
-def first_burst_errors(packets, schedule, burst, label):
-    """The first whole burst after the lock must be reported verified."""
+def first_burst_errors(packets, schedule, burst, path, label):
+    """The first whole burst after the lock must be reported verified by the path."""
     frame, b, uw, _ = burst
-    key = (schedule.frames[frame].frame_count, b)
-    found = [r for r in map(decode_report, packets) if r["kind"] == 0 and (r["frame_count"], r["b"]) == key]
+    key = (schedule.frames[frame].frame_count, b, path)
+    found = [r for r in map(decode_report, packets) if r["kind"] == 0 and (r["frame_count"], r["b"], r["path"]) == key]
     if not found:
         return [f"{label}no report for the first whole burst after the lock (b={b} of frame {frame}, UW at symbol "
                 f"{uw}): not delivered"]
@@ -267,8 +267,9 @@ async def run_link(dut, link, seed, name):
             end = link.events[index].begin if index < len(link.events) else None
             found, burst, lock_symbol = hold_errors(polls, channel, schedule, sample, end, budget, what, label)
             errors += found
-            if burst is not None and (end is None or sample_of(channel, burst[2] + HEADER_READ) < end):
-                checked.append((label, burst))
+            # its report comes at the next UW, so it is required only when that UW comes before the event
+            if burst is not None and (end is None or sample_of(channel, burst[3] + HEADER_READ) < end):
+                checked.append((path, label, burst))
             if index == 0 and lock_symbol is not None:
                 strict_symbol = max(strict_symbol or 0, lock_symbol)
     # frames from the first lock on are checked, except those cut by an event
@@ -281,13 +282,13 @@ async def run_link(dut, link, seed, name):
             if stop > cut_from and start < resume:
                 checks[f] = sb.FrameCheck(strict=False)
         # frames after the event up to its first whole burst are not required
-        after = next((burst for label, burst in checked if burst[2] >= resume), None)
+        after = next((burst for _, _, burst in checked if burst[2] >= resume), None)
         for f, _, start, _ in bursts(schedule):
             if resume <= start and (after is None or start < after[2]):
                 checks[f] = sb.FrameCheck(strict=False)
     errors += await finish(dut, bench, registers, stimulus, checks, last, esn0=False)
-    for label, burst in checked:
-        errors += first_burst_errors(bench.report_log, schedule, burst, label)
+    for path, label, burst in checked:
+        errors += first_burst_errors(bench.report_log, schedule, burst, path, label)
     report(dut, errors)
 
 
@@ -422,17 +423,18 @@ def long_bpsk(event, seed):
 
 
 # Mixed order at 22 dB with M_acq = 8 and two-frame searches: BPSK bursts 480 symbols apart, then the
-# longest QPSK burst (8,320 symbols), the longest 8PSK burst (5,600) and QPSK again, with a COMMAND[0]
-# 300 symbols into the first QPSK and into the 8PSK burst.
+# longest QPSK burst (8,320 symbols), two of the longest 8PSK bursts (5,600) and QPSK again, with a
+# COMMAND[0] 300 symbols into the first QPSK and into the second 8PSK burst.
 def long_mixed(seed):
     carrier, ppm = draw(seed)
     preface = frames_of(CODE_40_3, [BPSK], PREFACE_SYMBOLS)
     start = sum(burst_symbols(code, mods[0]) * code.depth for code, mods in preface)
-    specs = preface + [(CODE_255_8, [QPSK]), (CODE_255_8, [PSK8]), (CODE_255_8, [QPSK])]
-    long_qpsk = burst_symbols(CODE_255_8, QPSK)
+    modulations = [QPSK, PSK8, PSK8, QPSK]
+    specs = preface + [(CODE_255_8, [modulation]) for modulation in modulations]
+    second = start + sum(burst_symbols(CODE_255_8, modulation) for modulation in modulations[:2])
     return Link(specs=specs, esn0_db=22.0, carrier=carrier, clock_ppm=ppm,
                 setup=[(CTRL, CTRL_M8), (SEARCH, SEARCH_TWO_FRAMES)],
-                events=[Event("restart", start + LONG_INTO), Event("restart", start + long_qpsk + LONG_INTO)])
+                events=[Event("restart", start + LONG_INTO), Event("restart", second + LONG_INTO)])
 
 
 LONG_CASES = {f"long_bpsk_{event}_s{seed}": ((lambda event: lambda seed: long_bpsk(event, seed))(event), seed)
