@@ -154,18 +154,22 @@ def hold_errors(polls, channel, schedule, start_sample, end_sample, budget, what
     frame, b, uw, _ = following[0]
     header_end = uw + HEADER_READ
     end_symbol = symbol_of(channel, end_sample) if end_sample is not None else None
+    # a warm search that locked may still run after the lock, and only a new one is a search
+    warm_over = lock.acquisition != STATE_WARM
     for poll in polls:
         if poll.sample <= lock.sample or (end_sample is not None and poll.sample >= end_sample):
             continue
         symbol = symbol_of(channel, poll.sample)
+        searching = poll.acquisition == STATE_COLD or (poll.acquisition == STATE_WARM and warm_over)
+        warm_over = warm_over or poll.acquisition != STATE_WARM
         if symbol <= header_end:
-            held = poll.acquisition in (STATE_WARM, STATE_SETTLE, STATE_TRACK)
-            if not held or abs(poll.fcw - lock.fcw) > LINE_MOVE:
+            if searching or poll.acquisition not in (STATE_WARM, STATE_SETTLE, STATE_TRACK) or \
+                    abs(poll.fcw - lock.fcw) > LINE_MOVE:
                 errors.append(f"{label}line left {symbol - lock_symbol:.0f} symbols after both locks on the carrier "
                               f"({describe(lock, channel)}), before the UW of burst b={b} of frame {frame} at "
                               f"symbol {uw} and its header: {describe(poll, channel)}")
                 break
-        elif poll.acquisition in (STATE_COLD, STATE_WARM):
+        elif searching:
             errors.append(f"{label}search after both locks on the carrier ({describe(lock, channel)}), with no "
                           f"blockage or restart, at {describe(poll, channel)}"
                           + ("" if end_symbol is None else f" (checked up to symbol {end_symbol:.0f})"))
