@@ -132,9 +132,10 @@ def describe(poll, channel):
 
 # CHECKS
 def hold_errors(polls, channel, schedule, start_sample, end_sample, budget, what, label):
-    """Both locks on the carrier within budget symbols of start_sample, then the line kept (settling or
-    tracking, PATH_FCW unchanged, no search) up to the header of the next UW, and no search after that
-    up to end_sample. Returns (errors, the first whole burst after the lock or None, lock symbol)."""
+    """Both locks on the carrier within budget symbols of start_sample, then the line kept (the locked
+    warm search, settling or tracking, PATH_FCW within LINE_MOVE of the lock's) up to the header of the
+    next UW, and no search after that up to end_sample. Returns (errors, the first whole burst after the
+    lock or None, lock symbol)."""
     errors = []
     start_symbol = symbol_of(channel, start_sample)
     lock = first_locked_on_carrier(polls, channel, start_sample)
