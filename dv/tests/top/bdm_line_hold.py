@@ -85,6 +85,7 @@ class Link:
     tail: list = field(default_factory=lambda: [(CODE_TAIL, [QPSK, QPSK])])
     rolloff: float = 0.20
     return_budget: int = WARM_BUDGET  # symbols from a return to both locks
+    dead_blockage: bool = False  # the noise stops too, so the energy falls far enough to be tagged at low Es/N0
 
 
 # TIMELINE
@@ -213,7 +214,8 @@ async def run_link(dut, link, seed, name):
         for event in link.events:
             if event.kind == "blockage":
                 first = sample_of(channel, event.symbol)
-                channel.add_blockage(first, BLOCKAGE_SAMPLES, attenuation_db=BLOCKAGE_ATTENUATION_DB)
+                channel.add_blockage(first, BLOCKAGE_SAMPLES, attenuation_db=BLOCKAGE_ATTENUATION_DB,
+                                     zero_noise=link.dead_blockage)
                 state[id(event)] = first
 
     stimulus = make_stimulus(link.specs, seed, channel_args, tail_frames=link.tail, edit_channel=blockages)

@@ -1,0 +1,18 @@
+from pathlib import Path
+
+import pytest
+
+from top_run import run_top
+
+CASES = Path(__file__).with_name("bdm_line_hold_low.py")
+
+# the first seed of each kind; the others run in make regress (dv/tests/conftest.py)
+LOW = [f"{kind}_{label}_s{seed}" for kind, seed in (("cold", 1), ("warm", 5))
+       for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db")]
+LOW_REGRESS = [f"{kind}_{label}_s{seed}" for kind, seeds in (("cold", (2, 3, 4)), ("warm", (6, 7, 8)))
+               for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db") for seed in seeds]
+
+
+@pytest.mark.parametrize("testcase", LOW + LOW_REGRESS)
+def test_line_hold_low(testcase):
+    run_top(CASES, testcase)
