@@ -28,11 +28,11 @@ REGRESS.update({
     for case in ("long_bpsk_reset_s1", "long_bpsk_restart_s2", "long_bpsk_enable_s3", "long_bpsk_blockage_s4",
                  "long_bpsk_cold_return_s6", "long_mixed_s5")
 })
-# held lines at the lowest Es/N0 of each modulation, more seeds; the first seed runs in make ci
+# held lines at the lowest Es/N0 of each modulation, more seeds; seeds 1, 2, 5 and 7 run in make ci
 REGRESS.update({
     f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{seed}]":
         f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{first}]"
-    for kind, first, seeds in (("cold", 1, (2, 3, 4)), ("warm", 5, (6, 7, 8)))
+    for kind, first, seeds in (("cold", 1, (3, 4)), ("warm", 5, (6, 8)))
     for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db") for seed in seeds
 })
 

@@ -66,8 +66,8 @@ def warm_low(modulation, seed):
 
 
 NAMES = {BPSK: "bpsk_6db", QPSK: "qpsk_8db5", PSK8: "8psk_14db"}
-# the first seed of each runs in make ci, the others in make regress
-LOW_SEEDS = {"cold": (1, 2, 3, 4), "warm": (5, 6, 7, 8)}
+# the first two seeds of each run in make ci, the others in make regress
+LOW_SEEDS = {"cold": (1, 2, 3, 4), "warm": (5, 7, 6, 8)}
 LOW_CASES = {}
 for _kind, _seeds in LOW_SEEDS.items():
     for _modulation, _label in NAMES.items():
