@@ -35,6 +35,11 @@ REGRESS.update({
     for kind, first, seeds in (("cold", 1, (3, 4)), ("warm", 5, (6, 8)))
     for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db") for seed in seeds
 })
+REGRESS.update({
+    f"dv/tests/top/test_line_hold_low.py::test_line_hold_low_diversity[{kind}_{label}_s{seed}]":
+        f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{seed}]"
+    for kind, seed in (("cold", 1), ("warm", 5)) for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db")
+})
 
 COLLECTED = set()
 

@@ -82,8 +82,8 @@ async def dc_short(dut, seed, modulation, code, carrier, esn0_db, clock_ppm):
     for index in checked:
         checks[index] = sb.FrameCheck(strict=True, results=results[index])
     dut._log.info("seed %d: %s RS(%d,%d) m=%d D=%d, %d payload symbols, %d symbols between UWs, Es/N0 %.0f dB at "
-                  "%+.2e Rs, %+.1f ppm; frames %d to %d checked; the model fed the same samples makes %d payload symbol "
-                  "errors and fails %d codewords there", seed, tx.MOD_NAMES[modulation], code.n, code.k, code.m,
+                  "%+.2e Rs, %+.1f ppm; frames %d to %d checked; the model fed the same samples makes %d payload "
+                  "symbol errors and fails %d codewords there", seed, tx.MOD_NAMES[modulation], code.n, code.k, code.m,
                   code.depth, burst_symbols - tx.UW_LENGTH - tx.HEADER_SYMBOLS, burst_symbols, esn0_db, carrier,
                   clock_ppm, checked[0], checked[-1], model_symbol_errors, model_failed)
 
