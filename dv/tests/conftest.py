@@ -37,6 +37,18 @@ REGRESS.update({
                  "qpsk_alias")
     for esn0 in (6, 22)
 })
+# held lines at the lowest Es/N0 of each modulation, more seeds; seeds 1, 2, 5 and 7 run in make ci
+REGRESS.update({
+    f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{seed}]":
+        f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{first}]"
+    for kind, first, seeds in (("cold", 1, (3, 4)), ("warm", 5, (6, 8)))
+    for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db") for seed in seeds
+})
+REGRESS.update({
+    f"dv/tests/top/test_line_hold_low.py::test_line_hold_low_diversity[{kind}_{label}_s{seed}]":
+        f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{seed}]"
+    for kind, seed in (("cold", 1), ("warm", 5)) for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db")
+})
 
 COLLECTED = set()
 
