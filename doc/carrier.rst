@@ -336,6 +336,26 @@ QPSK, 10 dB    0.66
 no carrier     0
 =============  ===================
 
+The detector also keeps the verdicts of its last 8 windows, cleared with the
+lock. ``crec_acq_steady_o`` is asserted while lock is asserted and at least 6
+of those 8 windows were above threshold. The acquisition controller holds a
+line only on a steady lock (see the line timer in the acquisition notes). On
+noise a window passes about one time in 45, so six of eight is out of reach,
+while on a QPSK carrier at 6 dB about four windows in five pass. Steady lock does not tell a wrong
+line of an eighth-power search from the carrier, which is the job of the line
+check. The carrier testbench test ``lock_steady`` checks the rule at every
+window and measured, from symbol 1,000 on with the setup of the rate runs
+below:
+
+=======================  ===  ================  ==================  =======================
+Case                     M    seeds x symbols   windows steady      first steady, symbols
+=======================  ===  ================  ==================  =======================
+QPSK, 6 dB               4    4 x 4,000         89 % of 376         268 to 396
+noise only               4    4 x 6,000         none of 628         never
+noise only               8    4 x 6,000         none of 628         never
+8PSK, 14 dB, Rs/8 off    8    2 x 6,000         39 % of 314         300 and 492
+=======================  ===  ================  ==================  =======================
+
 Missed-lock and false-lock rates were measured in the carrier testbench
 (``dv/tests/carrier``) by the targets ``lock_missed_default``,
 ``lock_missed_leave8`` and ``lock_false_rates`` (``make targets``), with the

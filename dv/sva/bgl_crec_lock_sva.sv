@@ -7,7 +7,9 @@ module bgl_crec_lock_sva (
     input logic       clear_i,
     input logic       window_done,
     input logic       above,
-    input logic       lock_q
+    input logic       lock_q,
+    input logic [7:0] history_q,
+    input logic       steady_o
 );
 
   // Checks start at the first reset, because two-state simulation begins with random values.
@@ -53,8 +55,15 @@ module bgl_crec_lock_sva (
   assert property ($fell(lock_q) && !$past(clear_i) |-> below_run_q >= leave_windows);
   assert property (clear_i |=> !lock_q);
 
+  // STEADY LOCK
+  assert property (steady_o |-> lock_q && ($countones(history_q) >= 6));
+  assert property (lock_q && ($countones(history_q) >= 6) |-> steady_o);
+  assert property (clear_i |=> history_q == '0 && !steady_o);
+  assert property (window_done && !clear_i |=> history_q == {$past(history_q[6:0]), $past(above)});
+
   // KNOWN VALUES
   assert property (!$isunknown(lock_q));
+  assert property (!$isunknown(steady_o));
 
 endmodule
 
@@ -66,5 +75,7 @@ bind bgl_crec_lock bgl_crec_lock_sva u_bgl_crec_lock_sva (
     .clear_i    (clear_i),
     .window_done(window_done),
     .above      (above),
-    .lock_q     (lock_q)
+    .lock_q     (lock_q),
+    .history_q  (history_q),
+    .steady_o   (steady_o)
 );

@@ -19,6 +19,9 @@ module bgl_acq_ctrl
     input  logic signed  [        FCW_WIDTH-1:0] search_offset_i,
     input  logic                                 timing_lock_i,
     input  logic                                 carrier_lock_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                 carrier_steady_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed  [        FCW_WIDTH-1:0] carrier_integrator_i,
     input  logic                                 frame_locked_i,
     input  logic                                 frame_uw_found_i,

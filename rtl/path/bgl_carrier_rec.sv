@@ -24,6 +24,7 @@ module bgl_carrier_rec
     output logic                            crec_demap_valid_o,
     output carrier_symbol_t                 crec_demap_symbol_o,
     output logic                            crec_acq_lock_o,
+    output logic                            crec_acq_steady_o,
     output logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o,
     output phase_t                          crec_fs_phase_o,
     output logic            [          3:0] saturate_o
@@ -414,6 +415,7 @@ module bgl_carrier_rec
       .result_generation_i (cordic_out_tag.seed_generation),
       .result_phase_i      (cordic_phase),
       .lock_o              (crec_acq_lock_o),
+      .lock_steady_o       (crec_acq_steady_o),
       .saturate_o          (seed_saturate)
   );
 

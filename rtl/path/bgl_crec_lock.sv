@@ -13,7 +13,8 @@ module bgl_crec_lock
     input  logic                         clear_i,
     input  logic                         term_valid_i,
     input  logic signed [TERM_WIDTH-1:0] term_i,
-    output logic                         lock_o
+    output logic                         lock_o,
+    output logic                         steady_o
 );
 
   // ---------------------------------------------------------------------------
@@ -21,20 +22,25 @@ module bgl_crec_lock
   // ---------------------------------------------------------------------------
   localparam int unsigned SUM_WIDTH = TERM_WIDTH + WINDOW_LOG2;
   localparam int unsigned RUN_WIDTH = 4;
+  localparam int unsigned HISTORY_WINDOWS = 8;
+  localparam int unsigned STEADY_WINDOWS = 6;
+  localparam int unsigned HISTORY_COUNT_WIDTH = $clog2(HISTORY_WINDOWS + 1);
 
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic        [WINDOW_LOG2-1:0] term_count_q;
-  logic signed [  SUM_WIDTH-1:0] sum_q;
-  logic signed [  SUM_WIDTH-1:0] sum_next;
-  logic signed [  SUM_WIDTH-1:0] limit;
-  logic                          window_done;
-  logic                          above;
-  logic        [  RUN_WIDTH-1:0] enter_windows;
-  logic        [  RUN_WIDTH-1:0] leave_windows;
-  logic        [  RUN_WIDTH-1:0] run_q;
-  logic                          lock_q;
+  logic        [        WINDOW_LOG2-1:0] term_count_q;
+  logic signed [          SUM_WIDTH-1:0] sum_q;
+  logic signed [          SUM_WIDTH-1:0] sum_next;
+  logic signed [          SUM_WIDTH-1:0] limit;
+  logic                                  window_done;
+  logic                                  above;
+  logic        [          RUN_WIDTH-1:0] enter_windows;
+  logic        [          RUN_WIDTH-1:0] leave_windows;
+  logic        [          RUN_WIDTH-1:0] run_q;
+  logic                                  lock_q;
+  logic        [    HISTORY_WINDOWS-1:0] history_q;  // window verdicts, newest in bit 0
+  logic        [HISTORY_COUNT_WIDTH-1:0] history_count;
 
   // ---------------------------------------------------------------------------
   // WINDOW SUM
@@ -85,8 +91,29 @@ module bgl_crec_lock
   end
 
   // ---------------------------------------------------------------------------
+  // STEADY LOCK
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else if (clear_i) begin
+      history_q <= '0;
+    end else if (window_done) begin
+      history_q <= {history_q[HISTORY_WINDOWS-2:0], above};
+    end
+  end
+
+  always_comb begin
+    history_count = '0;
+    for (int unsigned index = 0; index < HISTORY_WINDOWS; index++) begin
+      history_count = history_count + HISTORY_COUNT_WIDTH'(history_q[index]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  assign lock_o = lock_q;
+  assign lock_o   = lock_q;
+  assign steady_o = lock_q && (history_count >= HISTORY_COUNT_WIDTH'(STEADY_WINDOWS));
 
 endmodule

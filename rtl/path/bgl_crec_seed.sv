@@ -38,6 +38,7 @@ module bgl_crec_seed
     input  logic        [GENERATION_WIDTH-1:0] result_generation_i,
     input  logic        [     PHASE_WIDTH-1:0] result_phase_i,
     output logic                               lock_o,
+    output logic                               lock_steady_o,
     output logic                               saturate_o
 );
 
@@ -601,7 +602,8 @@ module bgl_crec_seed
       .clear_i     ((seed_state_q != SEED_TRACK) || lock_clear_i),
       .term_valid_i(term_valid_q[2] && term_trig_q.lock),
       .term_i      (term_trig_q.cosine),
-      .lock_o      (lock_o)
+      .lock_o      (lock_o),
+      .steady_o    (lock_steady_o)
   );
 
 

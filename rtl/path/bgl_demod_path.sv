@@ -62,6 +62,7 @@ module bgl_demod_path
   logic                                    crec_demap_valid;
   carrier_symbol_t                         crec_demap_symbol;
   logic                                    crec_acq_lock;
+  logic                                    crec_acq_steady;
   logic signed     [        FCW_WIDTH-1:0] crec_acq_integrator;
   phase_t                                  crec_fs_phase;
   logic            [                  3:0] crec_saturate;
@@ -252,6 +253,7 @@ module bgl_demod_path
       .crec_demap_valid_o   (crec_demap_valid),
       .crec_demap_symbol_o  (crec_demap_symbol),
       .crec_acq_lock_o      (crec_acq_lock),
+      .crec_acq_steady_o    (crec_acq_steady),
       .crec_acq_integrator_o(crec_acq_integrator),
       .crec_fs_phase_o      (crec_fs_phase),
       .saturate_o           (crec_saturate)
@@ -335,6 +337,7 @@ module bgl_demod_path
       .search_offset_i         (search_acq_offset),
       .timing_lock_i           (timing_acq_lock),
       .carrier_lock_i          (crec_acq_lock),
+      .carrier_steady_i        (crec_acq_steady),
       .carrier_integrator_i    (crec_acq_integrator),
       .frame_locked_i          (fs_acq_locked),
       .frame_uw_found_i        (fs_acq_uw_found),

@@ -21,6 +21,7 @@ module bgl_carrier_tb
     output logic                               crec_valid_o,
     output logic [$bits(carrier_symbol_t)-1:0] crec_symbol_o,
     output logic                               lock_o,
+    output logic                               lock_steady_o,
     output logic [              FCW_WIDTH-1:0] integrator_o,
     output logic                               demap_valid_o,
     output logic [  $bits(demap_symbol_t)-1:0] demap_symbol_o,
@@ -52,6 +53,7 @@ module bgl_carrier_tb
       .crec_demap_valid_o   (crec_valid_o),
       .crec_demap_symbol_o  (crec_symbol),
       .crec_acq_lock_o      (lock_o),
+      .crec_acq_steady_o    (lock_steady_o),
       .crec_acq_integrator_o(integrator_o),
       .saturate_o           (saturate_o[3:0])
   );

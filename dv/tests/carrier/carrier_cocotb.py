@@ -93,7 +93,7 @@ class Bench:
         self.cycle = 0
         self.seq = 0
         self.record = Record()
-        self.windows = None  # (cycle, above, lock before) per lock window when watched
+        self.windows = None  # (cycle, above, lock before, steady before) per lock window when watched
         self.lock_trace = None  # (cycle, lock) at every change when watched
 
     async def start(self, gains=None, seed_log2=5, erase_threshold=0, lock_threshold=LOCK_THRESHOLD,
@@ -142,7 +142,7 @@ class Bench:
             detector = dut.u_carrier_rec.u_seed.u_lock
             lock = int(detector.lock_q.value)
             if int(detector.window_done.value):
-                self.windows.append((self.cycle, int(detector.above.value), lock))
+                self.windows.append((self.cycle, int(detector.above.value), lock, int(dut.lock_steady_o.value)))
             if not self.lock_trace or self.lock_trace[-1][1] != lock:
                 self.lock_trace.append((self.cycle, lock))
         if int(dut.crec_valid_o.value):
@@ -1173,8 +1173,8 @@ async def lock_hysteresis(dut):
         stream.at(0, "m_hunt", cm.MOD_QPSK)
         stream.at(0, "reseed")
         await bench.run(stream)
-        above = [verdict for _cycle, verdict, _lock in bench.windows]
-        before = [lock for _cycle, _verdict, lock in bench.windows]
+        above = [window[1] for window in bench.windows]
+        before = [window[2] for window in bench.windows]
         expected = hysteresis(above, enter, leave)
         # the lock register after window i is the lock seen before window i + 1
         assert before[1:] == expected[:-1], f"enter {enter}, leave {leave}: lock does not follow the rule"
@@ -1213,7 +1213,7 @@ async def lock_unknown_order(dut):
         return bench.record.input_cycle[(first_seq + index) & 0xFFFF]
 
     held_from, held_to = cycle_of(604), cycle_of(1464)
-    assert any(lock for cycle, _above, lock in bench.windows if cycle < held_from), "no lock before"
+    assert any(window[2] for window in bench.windows if window[0] < held_from), "no lock before"
     held = [window for window in bench.windows if held_from <= window[0] < held_to]
     drops = [cycle for cycle, lock in bench.lock_trace if held_from <= cycle < held_to and lock == 0]
     resumed = [window for window in bench.windows if window[0] >= held_to]
@@ -1222,6 +1222,59 @@ async def lock_unknown_order(dut):
     assert not held, f"{len(held)} lock windows ended while the order was unknown"
     assert not drops, "lock dropped while the order was unknown"
     assert resumed, "lock windows did not resume after the header"
+
+
+STEADY_HISTORY = 8  # window verdicts kept for the steady output
+STEADY_ABOVE = 6  # of them above threshold
+
+
+def steady_rule(above, lock_after):
+    """Steady lock after each window: lock and at least 6 of the last 8 verdicts above threshold."""
+    return [int(lock and sum(above[max(0, index - STEADY_HISTORY + 1):index + 1]) >= STEADY_ABOVE)
+            for index, lock in enumerate(lock_after)]
+
+
+@cocotb.test()
+async def lock_steady(dut):
+    """Steady lock follows the last eight window verdicts while locked. At QPSK 6 dB on the carrier
+    it holds in most windows after lock and first rises within 512 symbols of the reseed. On noise
+    at M = 4 and M = 8 it never rises. The wrong line of an eighth-power search (8PSK at 14 dB
+    through the matched filter, Rs/8 off, M = 8) is measured and reported."""
+    cases = [("right", cm.MOD_QPSK, 6.0, 4, 4000), ("noise", cm.MOD_QPSK, None, 4, 6000),
+             ("noise", cm.MOD_8PSK, None, 4, 6000), ("wrong", cm.MOD_8PSK, 14.0, 2, 6000)]
+    for kind, modulation, esn0_db, seeds, count in cases:
+        windows, steady_windows, first_steady = 0, 0, []
+        for seed in range(seeds):
+            bench = Bench(dut, seed=seed)
+            await bench.start(seed_log2=4)
+            bench.watch_lock()
+            stream = rate_stream("missed" if kind == "right" else "false", modulation, esn0_db, count, seed)
+            if kind == "right":
+                stream.at(600, "gear", 1)
+            first = await bench.run(stream)
+            above = [window[1] for window in bench.windows]
+            lock_before = [window[2] for window in bench.windows]
+            steady_before = [window[3] for window in bench.windows]
+            expected = steady_rule(above, lock_before[1:] + [int(dut.lock_o.value)])
+            assert steady_before[1:] == expected[:-1], f"{kind} seed {seed}: steady does not follow the rule"
+            assert int(dut.lock_steady_o.value) == expected[-1], f"{kind} seed {seed}: last steady value"
+            reseed_cycle = bench.record.input_cycle[first]
+            measure_cycle = bench.record.input_cycle[(first + 1000) & 0xFFFF]
+            measured = [flag for window, flag in zip(bench.windows[1:], steady_before[1:])
+                        if window[0] >= measure_cycle]
+            windows += len(measured)
+            steady_windows += sum(measured)
+            rises = [window[0] for window, flag in zip(bench.windows, steady_before) if flag]
+            if rises:
+                first_steady.append(round((rises[0] - reseed_cycle) / MIN_SPACING))
+        share = steady_windows / max(windows, 1)
+        dut._log.info(f"{kind}, M = {2 << modulation}, {esn0_db} dB: steady in {steady_windows} of {windows} "
+                      f"windows ({share:.1%}), first steady at about {first_steady} symbols")
+        if kind == "right":
+            assert share > 0.6, f"steady in only {share:.1%} of the windows on the carrier"
+            assert len(first_steady) == seeds and max(first_steady) < 512, "steady lock came late"
+        elif kind == "noise":
+            assert steady_windows == 0 and not first_steady, "steady lock on noise"
 
 
 async def window_run(dut, stream, seed, gear_at, measure_from, enter=LOCK_ENTER, leave=LOCK_LEAVE):
@@ -1233,7 +1286,7 @@ async def window_run(dut, stream, seed, gear_at, measure_from, enter=LOCK_ENTER,
         stream.at(gear_at, "gear", 1)
     await bench.run(stream)
     start_cycle = bench.record.input_cycle[(bench.seq - len(stream.re) + measure_from) & 0xFFFF]
-    windows = [(cycle, above, lock) for cycle, above, lock in bench.windows if cycle >= start_cycle]
+    windows = [window[:3] for window in bench.windows if window[0] >= start_cycle]
     trace = [(cycle, lock) for cycle, lock in bench.lock_trace if cycle >= start_cycle]
     drops = sum(1 for cycle, lock in trace if lock == 0)
     entries = sum(1 for cycle, lock in trace if lock == 1)
