@@ -53,3 +53,24 @@ CTRL_PARAMETERS = {"STEP_DELAY_SAMPLES": 6, "STEP_DELAY_CYCLES": 3}
 @pytest.mark.parametrize("testcase", CTRL_TESTS)
 def test_ctrl(testcase):
     run("acq_ctrl", "bgl_acq_ctrl", sources(), HERE / "cocotb_ctrl.py", testcase, parameters=CTRL_PARAMETERS)
+
+
+LINE_CHECK_TESTS = ["line_check_carrier", "line_check_alias", "line_check_threshold", "line_check_levels",
+                    "line_check_gaps", "line_check_clear"]
+# verdict rates over a few blocks in CI and over 300 blocks in make regress
+LINE_CHECK_RATES = [f"rate_{name}_{esn0}db" for name in ("bpsk_carrier", "qpsk_carrier", "8psk_carrier", "8psk_alias",
+                                                        "qpsk_alias") for esn0 in (6, 22)]
+LINE_CHECK_CI_RATES = ["rate_qpsk_carrier_6db", "rate_8psk_alias_22db"]
+LINE_CHECK_REGRESS_BLOCKS = 300
+
+
+@pytest.mark.parametrize("testcase", LINE_CHECK_TESTS + LINE_CHECK_CI_RATES)
+def test_line_check(testcase):
+    run("acq_line_check", "bgl_acq_line_check", sources(), HERE / "cocotb_line_check.py", testcase)
+
+
+@pytest.mark.regress
+@pytest.mark.parametrize("testcase", LINE_CHECK_RATES)
+def test_line_check_rate(testcase):
+    run("acq_line_check", "bgl_acq_line_check", sources(), HERE / "cocotb_line_check.py", testcase,
+        extra_env={"LINE_CHECK_BLOCKS": str(LINE_CHECK_REGRESS_BLOCKS)})

@@ -1,0 +1,317 @@
+"""bgl_acq_line_check against the block reference in line_check_model.py."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
+
+import line_check_model as model
+from acq_bench import start
+from line_check_model import BLOCK_SAMPLES, SKIP_SAMPLES, Step
+
+INPUTS = ("sample_valid_i", "sample_i", "run_i", "clear_i", "m_log2_i", "carrier_integrator_i")
+
+LEVEL = 4000.0  # RMS of the matched-filter output
+# The CORDIC works on sums rounded to 17 bits after a common shift and turns
+# through 16 table angles, which leaves well under one phase unit of error.
+THETA_TOLERANCE = 1.0  # phase units, 2*pi = 2**16
+# a verdict follows the last counted sample of its block within this many cycles
+VERDICT_LATENCY = (3, 66)
+ANGLE_TURN = 1 << 20  # z_q, 2*pi = 2**20
+BLOCKED_BIT = 32
+
+
+def pack_sample(re, im, blocked=False):
+    """sample_t: blocked [32], im [31:16], re [15:0]."""
+    return (int(blocked) << BLOCKED_BIT) | ((int(im) & 0xFFFF) << 16) | (int(re) & 0xFFFF)
+
+
+def stream(re, im, run=True):
+    return [Step(True, int(r), int(i), False, run) for r, i in zip(re, im)]
+
+
+class Bench:
+    """Drives one Step per cycle and records every verdict the unit takes."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.verdicts = []  # (cycle, theta in phase units, off, valid)
+
+    async def start(self):
+        await start(self.dut, 50_000_000, INPUTS)
+        self.dut.run_i.value = 1
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.verdict_strobe.value):
+                cycle = self.cycle
+                theta = (int(dut.z_q.value) % ANGLE_TURN) / 16.0
+                await RisingEdge(dut.clk_i)
+                await ReadOnly()
+                self.verdicts.append((cycle, theta, int(dut.off_o.value), int(dut.verdict_valid_o.value)))
+
+    async def drive(self, steps, integrator=None, m_log2=None):
+        """Drive one step per cycle and return the cycle of the first; None keeps an input as it is."""
+        dut = self.dut
+        if integrator is not None:
+            dut.carrier_integrator_i.value = integrator & 0xFFFFFFFF
+        if m_log2 is not None:
+            dut.m_log2_i.value = m_log2
+        first = self.cycle
+        run = None
+        clear = None
+        for step in steps:
+            dut.sample_valid_i.value = int(step.valid)
+            if step.valid:
+                dut.sample_i.value = pack_sample(step.re, step.im, step.blocked)
+            if step.run != run:
+                run = step.run
+                dut.run_i.value = int(run)
+            if step.clear != clear:
+                clear = step.clear
+                dut.clear_i.value = int(clear)
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+        dut.sample_valid_i.value = 0
+        dut.clear_i.value = 0
+        return first
+
+    async def idle(self, cycles):
+        await self.drive([Step(False)] * cycles)
+
+
+def expected_blocks(steps, first_cycle):
+    return [model.Block(block.cycle + first_cycle, block.sum, block.theta) for block in model.blocks(steps)]
+
+
+def check_blocks(bench, blocks, integrator, m_log2, verdicts=None, theta_log=None):
+    """Each block has exactly one verdict at the right time, with theta and the verdict of the reference."""
+    verdicts = bench.verdicts if verdicts is None else verdicts
+    assert len(verdicts) == len(blocks), f"{len(verdicts)} verdicts for {len(blocks)} blocks"
+    errors = []
+    for block, (cycle, theta, off, valid) in zip(blocks, verdicts):
+        delay = cycle - block.cycle
+        assert VERDICT_LATENCY[0] <= delay <= VERDICT_LATENCY[1], f"verdict {delay} cycles after its block"
+        assert valid == 1
+        error = model.wrap_phase(theta - block.theta)
+        errors.append(abs(error))
+        assert abs(error) <= THETA_TOLERANCE, f"theta {theta:.2f} against {block.theta:.2f}"
+        distance = abs(model.distance(block.theta, integrator))
+        # a reference verdict within the tolerance of the threshold may go either way
+        if abs(distance - model.threshold(m_log2)) > THETA_TOLERANCE:
+            assert off == model.verdict(block.theta, integrator, m_log2), (
+                f"off {off} at theta {block.theta:.1f}, integrator {integrator}, M {1 << m_log2}")
+        if theta_log is not None:
+            theta_log.append(block.theta)
+    return max(errors) if errors else 0.0
+
+
+async def run_case(bench, steps, integrator, m_log2):
+    bench.verdicts.clear()
+    first = await bench.drive(steps, integrator, m_log2)
+    await bench.idle(VERDICT_LATENCY[1] + 2)
+    blocks = expected_blocks(steps, first)
+    return blocks, check_blocks(bench, blocks, integrator, m_log2)
+
+
+def signal_steps(rng, blocks, bits, esn0_db, offset_rs, rolloff=0.20, level=LEVEL):
+    symbols = (blocks * BLOCK_SAMPLES + SKIP_SAMPLES) // 4 + 2
+    re, im = model.mf_samples(rng, symbols, bits, esn0_db, offset_rs, rolloff, level)
+    return stream(re, im)
+
+
+def clear_step():
+    return Step(False, clear=True)
+
+
+@cocotb.test()
+async def line_check_carrier(dut):
+    """On the carrier with small residuals and matching integrators: theta and verdict as the reference."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(3)
+    worst = 0.0
+    for bits, offset_rs, m_log2, rolloff in ((2, 0.0, 2, 0.20), (1, 0.004, 2, 0.35), (3, -0.01, 3, 0.05),
+                                            (2, 0.03, 1, 0.10)):
+        integrator = model.fcw_of(offset_rs)
+        steps = [clear_step()] + signal_steps(rng, 2, bits, 22.0, offset_rs, rolloff)
+        blocks, error = await run_case(bench, steps, integrator, m_log2)
+        worst = max(worst, error)
+        assert len(blocks) == 2
+        assert not any(off for _, _, off, _ in bench.verdicts), f"off on the carrier at {offset_rs} Rs"
+    dut._log.info(f"largest theta error {worst:.3f} phase units")
+
+
+@cocotb.test()
+async def line_check_alias(dut):
+    """Aliases k Rs/M off with the integrator near zero are off; the sign of k does not matter."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(5)
+    for bits, k, m_log2 in ((3, 1, 3), (3, -1, 3), (2, 1, 2), (1, -1, 1)):
+        offset_rs = k / (1 << m_log2)
+        integrator = int(rng.integers(-20_000, 20_000))
+        steps = [clear_step()] + signal_steps(rng, 2, bits, 22.0, offset_rs)
+        await run_case(bench, steps, integrator, m_log2)
+        assert all(off for _, _, off, _ in bench.verdicts), f"alias at {offset_rs} Rs not off"
+
+
+@cocotb.test()
+async def line_check_threshold(dut):
+    """Tones just inside and just outside Rs/(2M) from the integrator, for every M and both signs."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(7)
+    for m_log2 in (0, 1, 2, 3):
+        for sign in (1, -1):
+            for margin in (-6, 6):
+                integrator = int(rng.integers(-(1 << 26), 1 << 26))
+                angle = integrator / model.FCW_PER_PHASE + sign * (model.threshold(m_log2) + margin)
+                re, im = model.tone(SKIP_SAMPLES + BLOCK_SAMPLES, angle, 20_000)
+                await run_case(bench, [clear_step()] + stream(re, im), integrator, m_log2)
+                assert bench.verdicts[0][2] == (margin > 0)
+
+
+@cocotb.test()
+async def line_check_levels(dut):
+    """Normalization over the whole range: full-scale tones, a weak signal and an all-zero block."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(9)
+    for level, angle in ((32_000, 3000.0), (32_767 * 1.41, -1200.0), (3, 700.0), (40, -15_000.0)):
+        re, im = model.tone(SKIP_SAMPLES + BLOCK_SAMPLES, angle, level)
+        re = np.clip(re, -32768, 32767)
+        im = np.clip(im, -32768, 32767)
+        await run_case(bench, [clear_step()] + stream(re, im), 0, 2)
+    # a constant at the negative rail limit, the largest products
+    re = np.full(SKIP_SAMPLES + BLOCK_SAMPLES, -32768)
+    await run_case(bench, [clear_step()] + stream(re, re), 0, 3)
+    # an all-zero block reads 0, so it is off only against an integrator away from 0
+    zeros = np.zeros(SKIP_SAMPLES + BLOCK_SAMPLES, int)
+    await run_case(bench, [clear_step()] + stream(zeros, zeros), model.fcw_of(0.1), 3)
+    assert bench.verdicts[0][1] == 0.0 and bench.verdicts[0][2] == 1
+    await run_case(bench, [clear_step()] + signal_steps(rng, 1, 2, 22.0, 0.02, level=30.0), model.fcw_of(0.02), 2)
+
+
+@cocotb.test()
+async def line_check_gaps(dut):
+    """Blocked stretches, run gaps and thinned sample valids inside blocks; blocked samples carry garbage."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(11)
+    offset_rs = 0.125
+    steps = [clear_step()] + signal_steps(rng, 4, 3, 22.0, offset_rs)
+    # blocked stretches of 1 to 300 samples with full-scale noise in them
+    for _ in range(12):
+        first = int(rng.integers(1, len(steps) - 400))
+        for index in range(first, first + int(rng.integers(1, 300))):
+            step = steps[index]
+            if step.valid:
+                step.blocked = True
+                step.re, step.im = (int(v) for v in rng.integers(-32768, 32768, 2))
+    # run gaps, one across a block boundary
+    for first, length in ((700, 40), (BLOCK_SAMPLES + SKIP_SAMPLES - 20, 60), (9000, 1)):
+        for step in steps[first:first + length]:
+            step.run = False
+    # idle cycles between samples, as at a lower symbol rate
+    thinned = []
+    for step in steps:
+        thinned.append(step)
+        if rng.random() < 0.3:
+            thinned.extend([Step(False, run=step.run)] * int(rng.integers(1, 4)))
+    blocks, _ = await run_case(bench, thinned, 0, 3)
+    assert len(blocks) == 3
+    assert all(off for _, _, off, _ in bench.verdicts)
+
+
+@cocotb.test()
+async def line_check_clear(dut):
+    """A clear mid-block drops the partial block, and one during a verdict drops that verdict."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(13)
+    steps = signal_steps(rng, 3, 2, 22.0, 0.25)
+    # a clear 1,000 samples into the second block, so the count and skip start again
+    second = SKIP_SAMPLES + BLOCK_SAMPLES + 1000
+    steps = [clear_step()] + steps[:second] + [clear_step()] + steps[second:]
+    blocks, _ = await run_case(bench, steps, 0, 2)
+    assert len(blocks) == 2
+    assert all(off for _, _, off, _ in bench.verdicts)
+    assert int(dut.verdict_valid_o.value) == 1
+
+    # a clear 20 cycles after a block end, while its verdict is computed
+    bench.verdicts.clear()
+    steps = [clear_step()] + signal_steps(rng, 1, 2, 22.0, 0.25)
+    steps = steps[:1 + SKIP_SAMPLES + BLOCK_SAMPLES] + [Step(False)] * 20 + [clear_step()]
+    await bench.drive(steps, 0, 2)
+    await bench.idle(100)
+    assert not bench.verdicts, "a verdict survived the clear"
+    assert int(dut.verdict_valid_o.value) == 0 and int(dut.off_o.value) == 0
+
+    # a clear in the cycle of a block's last sample drops that sample and the block
+    steps = [clear_step()] + signal_steps(rng, 1, 2, 22.0, 0.25)
+    last = steps[SKIP_SAMPLES + BLOCK_SAMPLES]
+    steps[SKIP_SAMPLES + BLOCK_SAMPLES] = Step(last.valid, last.re, last.im, clear=True)
+    await bench.drive(steps, 0, 2)
+    await bench.idle(100)
+    assert not bench.verdicts, "a block completed on a cleared sample"
+
+
+async def rate_case(dut, bits, esn0_db, offset_rs, integrator, m_log2, blocks, seed, rolloff=0.20):
+    """Verdict rate over blocks back to back, each block's theta checked against the reference."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(seed)
+    steps = [clear_step()] + signal_steps(rng, blocks, bits, esn0_db, offset_rs, rolloff)
+    thetas = []
+    bench.verdicts.clear()
+    first = await bench.drive(steps, integrator, m_log2)
+    await bench.idle(VERDICT_LATENCY[1] + 2)
+    reference = expected_blocks(steps, first)
+    error = check_blocks(bench, reference, integrator, m_log2, theta_log=thetas)
+    offs = sum(off for _, _, off, _ in bench.verdicts)
+    degrees = np.array(thetas) * 360.0 / model.PHASE_TURN
+    dut._log.info(f"RATE {1 << bits}PSK {esn0_db} dB offset {offset_rs} Rs M {1 << m_log2}: off in {offs} of "
+                  f"{len(reference)} blocks, theta mean {degrees.mean():.2f} deg, std {degrees.std():.2f} deg, "
+                  f"largest theta error {error:.3f} units")
+    return offs, len(reference)
+
+
+def rate_blocks():
+    return int(os.environ.get("LINE_CHECK_BLOCKS", "8"))
+
+
+RATE_CASES = {
+    "bpsk_carrier": (1, 0.004, 2, False),
+    "qpsk_carrier": (2, -0.004, 2, False),
+    "8psk_carrier": (3, 0.002, 3, False),
+    "8psk_alias": (3, 0.125, 3, True),
+    "qpsk_alias": (2, 0.25, 2, True),
+}
+
+
+def rate_test(name, bits, offset_rs, m_log2, alias, esn0_db, seed):
+    async def case(dut):
+        integrator = 0 if alias else model.fcw_of(offset_rs)
+        offs, total = await rate_case(dut, bits, esn0_db, offset_rs, integrator, m_log2, rate_blocks(), seed)
+        if alias and esn0_db >= 22.0:
+            assert offs == total, f"alias read on the carrier in {total - offs} of {total} blocks"
+        if not alias and bits < 3:
+            assert offs == 0, f"carrier read off in {offs} of {total} blocks"
+
+    case.__name__ = f"rate_{name}_{int(esn0_db)}db"
+    case.__qualname__ = case.__name__
+    case.__doc__ = f"Verdict rate of {name} at {esn0_db} dB."
+    return cocotb.test()(case)
+
+
+for _seed, (_name, (_bits, _offset, _m_log2, _alias)) in enumerate(RATE_CASES.items()):
+    for _esn0 in (6.0, 22.0):
+        _test = rate_test(_name, _bits, _offset, _m_log2, _alias, _esn0, 100 + 2 * _seed + int(_esn0 > 10))
+        globals()[f"rate_{_name}_{int(_esn0)}db"] = _test

@@ -1,0 +1,124 @@
+"""Reference of the line check: the angle of the lag-one autocorrelation of each block against the loop integrator."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from acq_bench import SAMPLES_PER_SYMBOL
+from model.bglmodel.channel import rrc_taps
+
+BLOCK_SAMPLES = 4096
+SKIP_SAMPLES = 128
+PHASE_TURN = 1 << 16  # 2*pi in phase units
+FCW_PER_PHASE = 1 << 17  # integrator units per phase unit
+SAMPLE_MAX = (1 << 15) - 1
+
+
+@dataclass
+class Step:
+    """What the unit sees in one cycle."""
+
+    valid: bool = False
+    re: int = 0
+    im: int = 0
+    blocked: bool = False
+    run: bool = True
+    clear: bool = False
+
+
+@dataclass
+class Block:
+    cycle: int  # cycle of the block's last counted sample
+    sum: complex  # exact integer sum of y[n] conj(y[n-1])
+    theta: float  # angle in phase units, 2*pi = 2**16
+
+
+def blocks(steps):
+    """Every whole block from a cycle list, with the blocks cut short by a clear dropped.
+
+    A sample counts while run is high, it is not blocked and the first 128
+    samples with run high after a clear (or reset) have passed. A product needs
+    the sample before it to have counted as well.
+    """
+    found = []
+    skip = 0
+    count = 0
+    total = 0
+    previous = None  # the last valid sample, if it counted
+    for cycle, step in enumerate(steps):
+        if step.clear:
+            skip, count, total, previous = 0, 0, 0, None
+            continue
+        if not step.valid:
+            continue
+        counted = step.run and not step.blocked and skip == SKIP_SAMPLES
+        if step.run and skip < SKIP_SAMPLES:
+            skip += 1
+        sample = complex(step.re, step.im)
+        if counted and previous is not None:
+            product = sample * previous.conjugate()
+            total += int(product.real) + 1j * int(product.imag)
+        previous = sample if counted else None
+        if counted:
+            count += 1
+            if count == BLOCK_SAMPLES:
+                found.append(Block(cycle, total, phase_of(total)))
+                count, total = 0, 0
+    return found
+
+
+def phase_of(value):
+    return float(np.angle(value)) * PHASE_TURN / (2 * np.pi)
+
+
+def wrap_phase(value):
+    return (value + PHASE_TURN / 2) % PHASE_TURN - PHASE_TURN / 2
+
+
+def threshold(m_log2):
+    """Rs/(2M) in phase units; an M of 0 acts as M = 2."""
+    return 4096 >> max(m_log2, 1)
+
+
+def distance(theta, integrator):
+    """Angle less the integrator's expected angle, in phase units."""
+    return wrap_phase(theta - integrator / FCW_PER_PHASE)
+
+
+def verdict(theta, integrator, m_log2):
+    return abs(distance(theta, integrator)) > threshold(m_log2)
+
+
+def fcw_of(offset_rs):
+    """Offset in FCW units, cycles per sample times 2**32."""
+    return int(round(offset_rs / SAMPLES_PER_SYMBOL * 2.0 ** 32))
+
+
+def mf_samples(rng, symbols, bits_per_symbol, esn0_db, offset_rs, rolloff, level):
+    """Matched-filter output at four samples per symbol with the same roll-off at both ends.
+
+    The offset is the residual left after derotation, applied before the
+    receive filter. The output has an RMS of level and is rounded and clipped
+    to the 16-bit rail.
+    """
+    order = 1 << bits_per_symbol
+    points = np.exp(2j * np.pi * rng.integers(0, order, symbols) / order)
+    upsampled = np.zeros(symbols * SAMPLES_PER_SYMBOL, complex)
+    upsampled[::SAMPLES_PER_SYMBOL] = points
+    taps = rrc_taps(rolloff)
+    shaped = np.convolve(upsampled, taps, "same")
+    n = np.arange(len(shaped))
+    shaped *= np.exp(2j * np.pi * (offset_rs / SAMPLES_PER_SYMBOL * n + rng.random()))
+    n0 = 10.0 ** (-esn0_db / 10.0)
+    noise = np.sqrt(n0 / 2) * (rng.standard_normal(len(shaped)) + 1j * rng.standard_normal(len(shaped)))
+    received = np.convolve(shaped + noise, taps, "same")
+    received *= level / np.sqrt(np.mean(np.abs(received) ** 2))
+    re = np.clip(np.round(received.real), -SAMPLE_MAX - 1, SAMPLE_MAX).astype(int)
+    im = np.clip(np.round(received.imag), -SAMPLE_MAX - 1, SAMPLE_MAX).astype(int)
+    return re, im
+
+
+def tone(samples, angle, level):
+    """A complex tone advancing by angle phase units per sample, rounded to integers."""
+    phase = 2 * np.pi * angle / PHASE_TURN * np.arange(samples)
+    return (np.round(level * np.cos(phase)).astype(int), np.round(level * np.sin(phase)).astype(int))
