@@ -14,6 +14,12 @@ module bgl_acq_ctrl_sva
     input logic                                frame_locked_i,
     input logic                                blocked_i,
     input logic                                retry_expired_q,
+    input logic                                line_over_q,
+    input logic                                line_held,
+    input logic                                line_judging,
+    input logic                                check_exit,
+    input logic                                frame_header_busy_i,
+    input rolloff_e                            rolloff_i,
     input logic        [                  2:0] line_backoff_q,
     input logic        [                  1:0] m_acq_log2_i,
     input logic                                store_acq_orders_psk8_i,
@@ -69,6 +75,13 @@ module bgl_acq_ctrl_sva
   // the simulator settles random initial values at time 0, before any reset
   default disable iff (!rst_ni || !armed);
 
+  // a cold search left for settling or tracking without a reseed goes back to the line it left
+  logic line_back;
+
+  assign line_back = $past(
+      acq_stat_state_o
+  ) == ACQ_COLD && acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK} && !acq_crec_reseed_o;
+
   // FCW AND STEP
   // Steps trail the FCW by a delay, so the checker keeps the FCW that the sent
   // steps add up to. A reseed clears the integrator and restarts the sum.
@@ -122,7 +135,7 @@ module bgl_acq_ctrl_sva
       acq_crec_m_hunt_o
   ) |-> acq_search_start_o || acq_crec_reseed_o || ($past(
       acq_stat_state_o
-  ) == ACQ_WARM && acq_stat_state_o == ACQ_SETTLE));
+  ) == ACQ_WARM && acq_stat_state_o == ACQ_SETTLE) || line_back);
   assert property (acq_crec_m_hunt_o != MOD_RSVD);
 
   // SEED FORM
@@ -358,8 +371,8 @@ module bgl_acq_ctrl_sva
 
   // LINE TIMER
   // Unblocked sample valids in settling and tracking since the last search result or retry, held
-  // at zero under frame lock. A line is left before 512 symbols only by the retry window or the
-  // warm lock wait.
+  // at zero under frame lock. A line is left before 512 symbols only by the retry window, the
+  // warm lock wait or a line check verdict off the carrier.
   localparam int unsigned LINE_BASE_SAMPLES = 2048;
   logic [19:0] line_samples_q;
   logic        line_left;
@@ -382,6 +395,8 @@ module bgl_acq_ctrl_sva
   assert property (line_left && !warm_fail_o && !$past(
       retry_expired_q
   ) && !$past(
+      check_exit
+  ) && !$past(
       frame_locked_i, 2
   ) |-> $past(
       line_samples_q
@@ -390,6 +405,47 @@ module bgl_acq_ctrl_sva
   assert property (line_backoff_q <= 3'd6);
   line_left_on_timer :
   cover property (line_left && !$past(retry_expired_q));
+
+  // HELD LINE
+  // No timer exit while a header is read or a qualified line awaits its verdict. A held line is
+  // left on the timer only after the hold, counted from the cycle it became held.
+  localparam int unsigned HOLD_SAMPLES = 4 * (UW_LENGTH + HEADER_SYMBOLS + 8 * MAX_PAYLOAD_BYTES +
+      UW_LENGTH + HEADER_SYMBOLS + 128);
+  logic [19:0] held_samples_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_samples_q <= '0;
+    end else if (!line_held || frame_locked_i) begin
+      held_samples_q <= '0;
+    end else if (sample_valid_i && !blocked_i && acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK} &&
+                 held_samples_q != '1) begin
+      held_samples_q <= held_samples_q + 1'b1;
+    end
+  end
+
+  assert property (line_over_q |-> !$past(frame_header_busy_i) && !$past(line_judging));
+  assert property (line_over_q && $past(
+      line_held
+  ) |-> $past(
+      held_samples_q, 2
+  ) >= 20'(HOLD_SAMPLES) - 20'd4);
+  assert property (check_exit |-> !frame_header_busy_i && !frame_locked_i);
+  held_line_left :
+  cover property (line_over_q && $past(line_held));
+  check_exit_taken :
+  cover property (check_exit && acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK});
+
+  // LINE BACK
+  // Leaving a cold search for settling or tracking without a reseed is the way back to the line
+  // the search left: frame sync keeps its lock, the carrier runs and the register roll-off returns.
+  assert property (line_back |-> $past(
+      frame_locked_i
+  ) && !acq_fs_restart_o && !acq_crec_hold_o && acq_mf_rolloff_o == $past(
+      rolloff_i
+  ) && !acq_ingest_trial_o);
+  line_back_taken :
+  cover property (line_back);
 
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
@@ -438,6 +494,12 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .frame_locked_i          (frame_locked_i),
     .blocked_i               (blocked),
     .retry_expired_q         (retry_expired_q),
+    .line_over_q             (line_over_q),
+    .line_held               (line_held),
+    .line_judging            (line_judging),
+    .check_exit              (check_exit && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK)),
+    .frame_header_busy_i     (frame_header_busy_i),
+    .rolloff_i               (cfg_i.rolloff),
     .line_backoff_q          (u_line_timer.backoff_q),
     .m_acq_log2_i            (m_acq_log2_i),
     .store_acq_orders_psk8_i (store_acq_orders_i.psk8),

@@ -19,12 +19,13 @@ module bgl_acq_ctrl
     input  logic signed  [        FCW_WIDTH-1:0] search_offset_i,
     input  logic                                 timing_lock_i,
     input  logic                                 carrier_lock_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                 carrier_steady_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed  [        FCW_WIDTH-1:0] carrier_integrator_i,
     input  logic                                 frame_locked_i,
     input  logic                                 frame_uw_found_i,
+    input  logic                                 frame_header_busy_i,
+    input  logic                                 check_valid_i,
+    input  logic                                 check_off_i,
     input  logic                                 frame_confirm_i,
     input  mod_e                                 frame_confirm_mod_i,
     input  logic                                 store_acq_predict_done_i,
@@ -66,6 +67,7 @@ module bgl_acq_ctrl
     output logic                                 acq_crec_step_valid_o,
     output logic signed  [        FCW_WIDTH-1:0] acq_crec_step_o,
     output logic                                 acq_fs_restart_o,
+    output logic                                 acq_check_clear_o,
     output acq_state_e                           acq_stat_state_o,
     output path_events_t                         acq_stat_events_o
 );
@@ -122,6 +124,10 @@ module bgl_acq_ctrl
   end
 
   assign carrier_locked = carrier_lock_i && !carrier_lock_stale_q;
+
+  logic carrier_steady;
+
+  assign carrier_steady = carrier_steady_i && carrier_locked;
 
   // Timing clears its lock two cycles after a restart in the same way.
   logic timing_lock_stale_q;
@@ -255,9 +261,30 @@ module bgl_acq_ctrl
   end
 
   // ---------------------------------------------------------------------------
+  // LINE CHECK
+  // ---------------------------------------------------------------------------
+  // The check clears its verdict a cycle after the line moves. A verdict not yet seen low since
+  // then belongs to the line before.
+  logic check_clear;
+  logic check_stale_q;
+  logic check_verdict;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_stale_q <= 1'b0;
+    end else if (check_clear) begin
+      check_stale_q <= 1'b1;
+    end else if (!check_valid_i) begin
+      check_stale_q <= 1'b0;
+    end
+  end
+
+  assign check_verdict = check_valid_i && !check_stale_q;
+
+  // ---------------------------------------------------------------------------
   // TRANSITIONS
   // ---------------------------------------------------------------------------
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     GO_NONE,
     GO_IDLE,
     GO_COLD,
@@ -273,16 +300,31 @@ module bgl_acq_ctrl
     GO_RETRY,
     GO_TRACK,
     GO_LOCK_LOST,
-    GO_CHANGE        // carrier select moved, hold and take the return path
+    GO_CHANGE,       // carrier select moved, hold and take the return path
+    GO_LINE_BACK     // frame lock on the held loop during a cold search, back to its line
   } action_e;
 
   action_e action;
+  logic    line_back;  // the cold search may go back to the line it left
+  logic    check_exit;  // the line check puts a locked line off the carrier
   logic    cold_entry;
   logic    locked;
   logic    predict_pending_q;
   logic    same_carrier;
 
   assign locked = timing_locked && carrier_locked;
+
+  // Frame lock during a cold search from a line proves that line, since the held loop still
+  // demodulates it. A trial holds no line.
+  logic                        line_saved_q;
+  logic signed [FCW_WIDTH-1:0] line_fcw_q;
+  mod_e                        line_m_hunt_q;
+
+  assign line_back = line_saved_q && !trial_q && frame_locked;
+
+  // A line that frame sync holds or is about to judge is not left on the check.
+  assign check_exit = check_verdict && check_off_i && carrier_locked && !frame_locked_i &&
+      !frame_header_busy_i;
 
   always_comb begin
     action = GO_NONE;
@@ -302,6 +344,8 @@ module bgl_acq_ctrl
             action = GO_CHANGE;
           end else if (trial_expired) begin
             action = GO_ABANDON;
+          end else if (line_back) begin
+            action = GO_LINE_BACK;
           end else if (search_done_q) begin
             if (search_found_q) begin
               action = GO_COLD_FOUND;
@@ -326,6 +370,8 @@ module bgl_acq_ctrl
             action = GO_CHANGE;
           end else if (trial_expired) begin
             action = GO_ABANDON;
+          end else if (check_exit) begin
+            action = (trial_q && blocked) ? GO_ABANDON : retry_possible ? GO_RETRY : GO_COLD;
           end else if (locked) begin
             action = GO_TRACK;
           end else if (warm_lock_over_q) begin
@@ -343,6 +389,8 @@ module bgl_acq_ctrl
             action = GO_ABANDON;
           end else if (!locked) begin
             action = GO_LOCK_LOST;
+          end else if (check_exit) begin
+            action = retry_possible ? GO_RETRY : GO_COLD;
           end else if (retry_expired_q || line_over_q) begin
             action = retry_possible ? GO_RETRY : GO_COLD;
           end
@@ -381,7 +429,7 @@ module bgl_acq_ctrl
   assign retry_clear = line_taken || frame_locked_i;
   // Only an exit to a cold search backs the timer off. The other M = 8 line gets the first line's
   // time, so a wrong line and its wrong alias are both left within the cold budget.
-  assign line_exit = line_over_q && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
+  assign line_exit = (line_over_q || check_exit) && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK) &&
       (action == GO_COLD);
   assign cold_entry = (action == GO_COLD) || (action == GO_TRIAL) || (action == GO_WARM_FAILED);
   assign search_launch = cold_entry || (action == GO_WARM);
@@ -469,6 +517,7 @@ module bgl_acq_ctrl
       GO_WARM:                           next_fcw = store_acq_fcw_i;
       GO_COLD_FOUND, GO_WARM_FOUND:      next_fcw = found_fcw_q;
       GO_RETRY:                          next_fcw = other_fcw_q;
+      GO_LINE_BACK:                      next_fcw = line_fcw_q;
       default:                           fcw_write = 1'b0;
     endcase
   end
@@ -577,20 +626,63 @@ module bgl_acq_ctrl
   assign line_confirm = frame_locked &&
       (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK);
 
+  // A line qualifies with both locks and a steady carrier lock, and stays qualified until a lock
+  // falls or the line moves. It is held while qualified with the check's latest verdict on the
+  // carrier, and judged while qualified with no verdict yet.
+  logic line_qualified_q;
+  logic line_held;
+  logic line_judging;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_qualified_q <= 1'b0;
+    end else if (line_taken || !locked || (action == GO_IDLE) ||
+                 !(state_q == ACQ_SETTLE || state_q == ACQ_TRACK || state_q == ACQ_BLOCKED)) begin
+      line_qualified_q <= 1'b0;
+    end else if ((state_q == ACQ_SETTLE || state_q == ACQ_TRACK) && carrier_steady) begin
+      line_qualified_q <= 1'b1;
+    end
+  end
+
+  assign line_held    = line_qualified_q && check_verdict && !check_off_i;
+  assign line_judging = line_qualified_q && !check_verdict;
+
   bgl_acq_line_timer u_line_timer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .sample_valid_i  (sample_valid_i),
-      .blocked_i       (blocked),
-      .state_i         (state_q),
-      .frame_locked_i  (frame_locked_i),
-      .frame_uw_found_i(frame_uw_found_i),
-      .line_clear_i    (retry_clear),
-      .backoff_clear_i (line_confirm || cold_anew),
-      .spacing_clear_i (cold_anew),
-      .line_exit_i     (line_exit),
-      .line_over_o     (line_over_q)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .sample_valid_i     (sample_valid_i),
+      .blocked_i          (blocked),
+      .state_i            (state_q),
+      .frame_locked_i     (frame_locked_i),
+      .frame_uw_found_i   (frame_uw_found_i),
+      .frame_header_busy_i(frame_header_busy_i),
+      .line_held_i        (line_held),
+      .line_judging_i     (line_judging),
+      .line_clear_i       (retry_clear),
+      .backoff_clear_i    (line_confirm || cold_anew),
+      .spacing_clear_i    (cold_anew),
+      .line_exit_i        (line_exit),
+      .line_over_o        (line_over_q)
   );
+
+  assign check_clear = line_taken;
+
+  // The line left by a cold search from warm search, settling or tracking, kept through that
+  // search and the ones after it that find nothing. A trial or a restart holds no line.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_saved_q  <= 1'b0;
+      line_fcw_q    <= '0;
+      line_m_hunt_q <= MOD_QPSK;
+    end else if (cold_entry && (state_q == ACQ_WARM || state_q == ACQ_SETTLE ||
+                                state_q == ACQ_TRACK)) begin
+      line_saved_q  <= !cold_anew && !trial_start;
+      line_fcw_q    <= acq_derot_fcw_o;
+      line_m_hunt_q <= acq_crec_m_hunt_o;
+    end else if ((action != GO_NONE) && !(cold_entry && (state_q == ACQ_COLD) && !cold_anew)) begin
+      line_saved_q <= 1'b0;
+    end
+  end
 
   // a frame lock confirms the line, so its exit is a cold search and not the other line
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -639,6 +731,7 @@ module bgl_acq_ctrl
       acq_crec_seed_warm_o   <= 1'b0;
       acq_crec_rate_bound_o  <= '0;
       acq_fs_restart_o       <= 1'b0;
+      acq_check_clear_o      <= 1'b0;
       acq_stat_events_o      <= '0;
     end else begin
       // pulses
@@ -650,6 +743,7 @@ module bgl_acq_ctrl
       acq_timing_rate_load_o <= 1'b0;
       acq_crec_reseed_o      <= 1'b0;
       acq_fs_restart_o       <= 1'b0;
+      acq_check_clear_o      <= check_clear;
       acq_stat_events_o      <= '0;
 
       if (fcw_write) begin
@@ -842,6 +936,19 @@ module bgl_acq_ctrl
           state_q           <= ACQ_SETTLE;
           acq_timing_gear_o <= timing_lock_i;
           acq_crec_gear_o   <= carrier_locked;
+        end
+
+        // The loops carry on from where the search held them. The FCW move back is stepped as any
+        // other, and frame sync keeps its lock and burst.
+        GO_LINE_BACK: begin
+          state_q           <= locked ? ACQ_TRACK : ACQ_SETTLE;
+          acq_mf_rolloff_o  <= cfg_i.rolloff;
+          acq_crec_m_hunt_o <= line_m_hunt_q;
+          acq_crec_hold_o   <= 1'b0;
+          if (locked) begin
+            acq_timing_gear_o <= 1'b1;
+            acq_crec_gear_o   <= 1'b1;
+          end
         end
 
         default: ;

@@ -5,14 +5,17 @@ module bgl_acq_line_timer
     input  logic       clk_i,
     input  logic       rst_ni,
     input  logic       sample_valid_i,
-    input  logic       blocked_i,         // after the start-up
+    input  logic       blocked_i,            // after the start-up
     input  acq_state_e state_i,
     input  logic       frame_locked_i,
     input  logic       frame_uw_found_i,
-    input  logic       line_clear_i,      // search start or result, retry, frame lock
-    input  logic       backoff_clear_i,   // frame lock, restart or enable
-    input  logic       spacing_clear_i,   // restart or enable
-    input  logic       line_exit_i,       // the sequencer leaves a line on the timer
+    input  logic       frame_header_busy_i,
+    input  logic       line_held_i,          // both locks, steady, the line check on the carrier
+    input  logic       line_judging_i,       // both locks, steady, no line check verdict yet
+    input  logic       line_clear_i,         // search start or result, retry, frame lock
+    input  logic       backoff_clear_i,      // frame lock, restart or enable
+    input  logic       spacing_clear_i,      // restart or enable
+    input  logic       line_exit_i,          // the sequencer leaves a line on the timer
     output logic       line_over_o
 );
 
@@ -23,19 +26,38 @@ module bgl_acq_line_timer
   localparam logic [LINE_WIDTH-1:0] LINE_BASE_SAMPLES = LINE_WIDTH'(2048);  // 512 symbols
   localparam logic [LINE_WIDTH-1:0] SPACING_MARGIN_SAMPLES = LINE_WIDTH'(512);  // 128 symbols
 
+  // A held line waits for the longest legal UW spacing (UW, header and a whole BPSK payload of
+  // the largest size), then the next UW and header, plus 128 symbols.
+  localparam int unsigned LONGEST_BURST_SYMBOLS = UW_LENGTH + HEADER_SYMBOLS + 8 * MAX_PAYLOAD_BYTES;
+  localparam int unsigned HOLD_SYMBOLS = LONGEST_BURST_SYMBOLS + UW_LENGTH + HEADER_SYMBOLS + 128;
+  localparam logic [LINE_WIDTH-1:0] HOLD_SAMPLES = LINE_WIDTH'(4 * HOLD_SYMBOLS);
+
   // ---------------------------------------------------------------------------
   // LINE COUNT
   // ---------------------------------------------------------------------------
+  // The count starts again when a line becomes held and when it stops being held, so a held line
+  // gets its whole hold and a line that loses a lock gets W from that moment.
   logic [LINE_WIDTH-1:0] line_samples_q;
   logic                  line_running;
+  logic                  line_held_q;
+  logic                  held_change;
 
   assign line_running = sample_valid_i && !blocked_i &&
       (state_i == ACQ_SETTLE || state_i == ACQ_TRACK);
+  assign held_change = line_held_i != line_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_held_q <= 1'b0;
+    end else begin
+      line_held_q <= line_held_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_samples_q <= '0;
-    end else if (line_clear_i) begin
+    end else if (line_clear_i || held_change) begin
       line_samples_q <= '0;
     end else if (line_running && line_samples_q != '1) begin
       line_samples_q <= line_samples_q + 1'b1;
@@ -102,10 +124,15 @@ module bgl_acq_line_timer
   // ---------------------------------------------------------------------------
   // LIMIT
   // ---------------------------------------------------------------------------
-  // The limit trails its inputs by three cycles, far less than the shortest line.
+  // The limit trails its inputs by three cycles, far less than the shortest line. A change of
+  // the held state restarts the count in the same cycle, so the lag never ends a line early.
   logic [LINE_WIDTH-1:0] backoff_limit_q;
   logic [LINE_WIDTH-1:0] spacing_limit_q;
   logic [LINE_WIDTH-1:0] limit_q;
+  logic                  line_kept;  // no exit whatever the count
+
+  assign line_kept = line_clear_i || held_change || frame_locked_i || frame_header_busy_i ||
+      line_judging_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,8 +143,12 @@ module bgl_acq_line_timer
     end else begin
       backoff_limit_q <= LINE_BASE_SAMPLES << backoff_q;
       spacing_limit_q <= LINE_WIDTH'(spacing_q) + SPACING_MARGIN_SAMPLES;
-      limit_q         <= (spacing_limit_q > backoff_limit_q) ? spacing_limit_q : backoff_limit_q;
-      line_over_o     <= !line_clear_i && !frame_locked_i && (line_samples_q >= limit_q);
+      if (line_held_q) begin
+        limit_q <= HOLD_SAMPLES;
+      end else begin
+        limit_q <= (spacing_limit_q > backoff_limit_q) ? spacing_limit_q : backoff_limit_q;
+      end
+      line_over_o <= !line_kept && (line_samples_q >= limit_q);
     end
   end
 

@@ -79,6 +79,7 @@ module bgl_demod_path
   burst_report_t                           fs_report;
   logic                                    fs_acq_locked;
   logic                                    fs_acq_uw_found;
+  logic                                    fs_acq_header_busy;
   logic                                    fs_acq_confirm;
   mod_e                                    fs_acq_confirm_mod;
   logic            [                  2:0] fs_stat_rotation;
@@ -109,6 +110,9 @@ module bgl_demod_path
   logic                                    acq_crec_step_valid;
   logic signed     [        FCW_WIDTH-1:0] acq_crec_step;
   logic                                    acq_fs_restart;
+  logic                                    acq_check_clear;
+  logic                                    check_acq_valid;
+  logic                                    check_acq_off;
   logic                                    acq_fs_hold_q;
   acq_state_e                              acq_stat_state;
   path_events_t                            acq_stat_events;
@@ -304,12 +308,29 @@ module bgl_demod_path
       .fs_report_o         (fs_report),
       .fs_acq_locked_o     (fs_acq_locked),
       .fs_acq_uw_found_o   (fs_acq_uw_found),
+      .fs_acq_header_busy_o(fs_acq_header_busy),
       .fs_acq_confirm_o    (fs_acq_confirm),
       .fs_acq_confirm_mod_o(fs_acq_confirm_mod),
       .fs_dil_symbol_o     (path_dil_symbol_o),
       .fs_stat_rotation_o  (fs_stat_rotation),
       .fs_stat_events_o    (fs_stat_events),
       .saturate_o          (fs_saturate)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LINE CHECK
+  // ---------------------------------------------------------------------------
+  bgl_acq_line_check u_line_check (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .sample_valid_i      (mf_valid),
+      .sample_i            (mf_sample),
+      .run_i               (acq_stat_state == ACQ_SETTLE || acq_stat_state == ACQ_TRACK),
+      .clear_i             (acq_check_clear),
+      .m_log2_i            (2'(acq_crec_m_hunt) + 2'd1),
+      .carrier_integrator_i(crec_acq_integrator),
+      .verdict_valid_o     (check_acq_valid),
+      .off_o               (check_acq_off)
   );
 
   // ---------------------------------------------------------------------------
@@ -341,6 +362,9 @@ module bgl_demod_path
       .carrier_integrator_i    (crec_acq_integrator),
       .frame_locked_i          (fs_acq_locked),
       .frame_uw_found_i        (fs_acq_uw_found),
+      .frame_header_busy_i     (fs_acq_header_busy),
+      .check_valid_i           (check_acq_valid),
+      .check_off_i             (check_acq_off),
       .frame_confirm_i         (fs_acq_confirm),
       .frame_confirm_mod_i     (fs_acq_confirm_mod),
       .store_acq_predict_done_i(store_acq_predict_done),
@@ -382,6 +406,7 @@ module bgl_demod_path
       .acq_crec_step_valid_o   (acq_crec_step_valid),
       .acq_crec_step_o         (acq_crec_step),
       .acq_fs_restart_o        (acq_fs_restart),
+      .acq_check_clear_o       (acq_check_clear),
       .acq_stat_state_o        (acq_stat_state),
       .acq_stat_events_o       (acq_stat_events)
   );

@@ -27,6 +27,7 @@ module bgl_frame_sync
     // acquisition and status
     output logic                           fs_acq_locked_o,
     output logic                           fs_acq_uw_found_o,
+    output logic                           fs_acq_header_busy_o,
     output logic                           fs_acq_confirm_o,
     output mod_e                           fs_acq_confirm_mod_o,
     output logic                           fs_dil_symbol_o,
@@ -478,6 +479,15 @@ module bgl_frame_sync
     end
   end
 
+  // a UW found and its header not decided yet, in step with the lock output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fs_acq_header_busy_o <= 1'b0;
+    end else begin
+      fs_acq_header_busy_o <= header_busy;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fs_acq_confirm_mod_o <= MOD_BPSK;
@@ -503,6 +513,6 @@ module bgl_frame_sync
   logic unused_signals;
   assign unused_signals = ^{result_header.crc, result_header.reserved, in_symbol_q.magnitude,
                             in_symbol_q.section, in_symbol_q.modulation, in_symbol_q.phase[11:0],
-                            header_busy, payload_busy, open_valid};
+                            payload_busy, open_valid};
 
 endmodule

@@ -8,8 +8,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from acq_bench import start
 
 INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "search_done_i",
-          "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_integrator_i",
-          "frame_locked_i", "frame_uw_found_i", "frame_confirm_i", "frame_confirm_mod_i",
+          "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_steady_i",
+          "carrier_integrator_i", "frame_locked_i", "frame_uw_found_i", "frame_header_busy_i", "check_valid_i",
+          "check_off_i", "frame_confirm_i", "frame_confirm_mod_i",
           "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i",
           "store_acq_rate_i", "store_acq_orders_i", "store_acq_bound_i", "search_m_log2_i", "warm_window_i")
 
@@ -90,6 +91,8 @@ class Bench:
         self.rng = random.Random(7)
         self.samples_on = True
         self.carrier_lock = 0  # lock that the stand-in of carrier recovery reports when not reseeding
+        self.carrier_steady = 0  # steady lock reported with that lock
+        self.line_verdict = None  # latest verdict of the line check stand-in: None, "on" or "off"
         self.timing_lock = 0   # lock that the stand-in of timing reports when not restarting
         self.store = {}        # carrier -> (fcw, order[, rate]) or Entry of a valid, fresh entry; others miss
         self.predictions = []  # (cycle, carrier) of each request
@@ -97,13 +100,14 @@ class Bench:
     def out(self, name):
         return self.dut._id(name, extended=False).value
 
-    async def begin(self, m_acq_log2=0):
-        await start(self.dut, 200_000, INPUTS)
+    async def begin(self, m_acq_log2=0, watchdog=200_000):
+        await start(self.dut, watchdog, INPUTS)
         self.dut.m_acq_log2_i.value = m_acq_log2
         self.dut.warm_window_i.value = WARM_WINDOW
         cocotb.start_soon(self.ticks())
         cocotb.start_soon(self.samples())
         cocotb.start_soon(self.carrier())
+        cocotb.start_soon(self.line_check())
         cocotb.start_soon(self.timing())
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.offset_store())
@@ -139,6 +143,17 @@ class Bench:
             clear = [clear[1], int(self.dut.acq_crec_lock_clear_o.value)]
             cleared = (down.pop(0) if down else False) or clear[0]
             self.dut.carrier_lock_i.value = 0 if cleared else self.carrier_lock
+            self.dut.carrier_steady_i.value = 0 if cleared else self.carrier_lock and self.carrier_steady
+
+    async def line_check(self):
+        """Verdicts of the line check as the test sets them; a clear drops the verdict in the next
+        cycle, and the test gives the verdict on the new line again."""
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            if int(self.dut.acq_check_clear_o.value):
+                self.line_verdict = None
+            self.dut.check_valid_i.value = int(self.line_verdict is not None)
+            self.dut.check_off_i.value = int(self.line_verdict == "off")
 
     async def timing(self):
         """Timing lock as the timing tracker gives it: a restart clears it from its third cycle on."""
@@ -217,6 +232,7 @@ class Bench:
                 seed_warm=int(dut.acq_crec_seed_warm_o.value),
                 bound=int(dut.acq_crec_rate_bound_o.value),
                 fs_restart=int(dut.acq_fs_restart_o.value),
+                check_clear=int(dut.acq_check_clear_o.value),
                 reload=int(dut.acq_ingest_reload_o.value),
                 trial=int(dut.acq_ingest_trial_o.value),
                 events=int(dut.acq_stat_events_o.value),
@@ -1778,6 +1794,194 @@ async def ctrl_line_confirmed(dut):
     retry = await line_exit(bench, found["cycle"], LINE_SAMPLES, "exit after the restart")
     samples = line_samples(bench, found["cycle"], retry["cycle"])
     assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
+    bench.check()
+
+
+# input samples of a held line: the longest UW spacing (UW, header, 2,040 bytes of BPSK), the next UW
+# and header, and 128 symbols
+HOLD_SAMPLES = 4 * (64 + 96 + 8 * 2040 + 64 + 96 + 128)
+
+
+def verdict(bench, value):
+    """A line check verdict on the present line, seen by the controller from the next cycle on;
+    returns the present cycle."""
+    bench.line_verdict = value
+    return bench.cycle
+
+
+@cocotb.test()
+async def ctrl_line_held(dut):
+    """A line with both locks and a steady carrier lock is not left on the timer while its first
+    check verdict is awaited. Once the verdict puts it on the carrier it is held: the count starts
+    again and the line is left only after HOLD samples without frame lock. Without a steady lock
+    the line keeps W."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(watchdog=400_000)
+
+    # both locks without a steady lock: W
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
+    cold = await line_exit(bench, found["cycle"], LINE_SAMPLES, "exit without a steady lock")
+    samples = line_samples(bench, found["cycle"], cold["cycle"])
+    assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
+
+    # steady, no verdict: kept far past W
+    bench.carrier_steady = 1
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1, started=True)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    await bench.sample_valids(8 * LINE_SAMPLES, found["cycle"])
+    assert not bench.pulses("start", found["cycle"]), "a line awaiting its verdict was left"
+
+    # the verdict on the carrier holds the line for HOLD samples from that verdict
+    held = verdict(bench, "on")
+    cold = await line_exit(bench, held, HOLD_SAMPLES, "exit of the held line")
+    samples = line_samples(bench, held, cold["cycle"])
+    assert HOLD_SAMPLES - 2 <= samples <= HOLD_SAMPLES + 4, samples
+    assert cold["start"] and cold["state"] == COLD
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_line_held_lock_loss(dut):
+    """A held line that loses a lock is no longer held: its count starts again and it gets W from
+    there; regaining both locks holds it again on the verdict it had."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(watchdog=300_000)
+    bench.carrier_steady = 1
+    await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    mark = verdict(bench, "on")
+    await bench.sample_valids(3 * LINE_SAMPLES, mark)
+
+    entry = await bench.locks(timing=0, carrier=1)
+    lost = entry["cycle"] - 2
+    assert entry["state"] == SETTLE
+    await bench.sample_valids(LINE_SAMPLES // 2, lost)
+    assert not bench.pulses("start", mark), "the line was left at once when a lock fell"
+    await bench.locks()
+    again = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking again")
+    await bench.sample_valids(3 * LINE_SAMPLES, again["cycle"])
+    assert not bench.pulses("start", mark), "the line was left although held again"
+
+    # a lock lost for good: W from the loss
+    entry = await bench.locks(timing=0, carrier=1)
+    lost = entry["cycle"] - 2
+    cold = await line_exit(bench, lost, LINE_SAMPLES, "exit after the lock loss")
+    samples = line_samples(bench, lost, cold["cycle"])
+    assert LINE_SAMPLES - 4 <= samples <= LINE_SAMPLES + 4, samples
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_line_check_off(dut):
+    """A verdict off the carrier while the carrier lock holds leaves the line at once: the other
+    M = 8 line when it may be tried, else a cold search, which backs the timer off. Without carrier
+    lock, or with frame lock or a header being read, the verdict leaves nothing."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(m_acq_log2=3)
+    bench.carrier_steady = 1
+    offset = (RS_8 * 3) // 4
+    await cold_line(bench, offset, m_log2=3, timing=1, carrier=1)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    mark = verdict(bench, "off")
+    retry = await bench.until(lambda e: e["reseed"] or e["start"], 10, "retry on the verdict")
+    assert retry["cycle"] - mark <= 4, "the verdict did not leave the line at once"
+    assert retry["reseed"] and not retry["start"] and retry["fs_restart"]
+    assert retry["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + offset - RS_8)
+
+    # the other line: the verdict left without carrier lock, with a header read and with frame lock
+    await bench.until(lambda e: e["cycle"] > retry["cycle"] + 20 and e["state"] == TRACK, 60, "tracking")
+    await bench.locks(timing=1, carrier=0)
+    mark = verdict(bench, "off")
+    await bench.cycles(100)
+    assert not bench.pulses("start", mark) and not bench.pulses("reseed", mark)
+    dut.frame_header_busy_i.value = 1
+    await bench.locks()
+    await bench.cycles(100)
+    assert not bench.pulses("start", mark), "a line whose header is read was left on the check"
+    dut.frame_locked_i.value = 1
+    dut.frame_header_busy_i.value = 0
+    await bench.cycles(100)
+    assert not bench.pulses("start", mark), "a line with frame lock was left on the check"
+    dut.frame_locked_i.value = 0
+    cold = await bench.until(lambda e: e["start"], 10, "cold search on the verdict")
+    assert cold["state"] == COLD and cold["fcw"] == DEFAULT_CFG["base_fcw"]
+
+    # the exit counted for the backoff: a line without lock now gets 2 W
+    found = await cold_line(bench, -offset, m_log2=3, started=True)
+    exit_entry = await line_exit(bench, found["cycle"], 2 * LINE_SAMPLES, "exit after the backoff")
+    samples = line_samples(bench, found["cycle"], exit_entry["cycle"])
+    assert 2 * LINE_SAMPLES <= samples <= 2 * LINE_SAMPLES + 3, samples
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_header_busy(dut):
+    """The line timer leaves no line while frame sync reads the header of a UW it found."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin()
+    found = await cold_line(bench, RS_8 // 2)
+    await bench.sample_valids(LINE_SAMPLES - 100, found["cycle"])
+    dut.frame_header_busy_i.value = 1
+    await bench.sample_valids(LINE_SAMPLES + 400, found["cycle"])
+    assert not bench.pulses("start", found["cycle"]), "the line was left while its header was read"
+    dut.frame_header_busy_i.value = 0
+    released = bench.cycle
+    cold = await bench.until(lambda e: e["start"], 10, "exit once the header is decided")
+    assert cold["cycle"] - released <= 4
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_line_back(dut):
+    """Frame lock on the held loop during a cold search from a line goes back to that line: its FCW
+    with a step, the register roll-off, the hunting M, the carrier released, no reseed and no frame
+    sync restart; the search result that follows is dropped and the backoff is cleared. After a
+    restart or in a trial there is no line to go back to."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin()
+    offset = RS_8 // 2
+    for exits in range(2):
+        found = await cold_line(bench, offset, timing=1, carrier=1, started=exits > 0)
+        cold = await line_exit(bench, found["cycle"], LINE_SAMPLES << exits, f"line exit {exits}")
+        assert cold["start"]
+    line = found
+    assert cold["fcw"] == DEFAULT_CFG["base_fcw"] and cold["rolloff"] == ROLLOFF_035
+    await bench.cycles(60)
+    dut.frame_locked_i.value = 1
+    back = await bench.until(lambda e: e["state"] != COLD, 10, "return to the line")
+    assert back["state"] == SETTLE, "the carrier lock was cleared in the search"
+    assert back["fcw"] == line["fcw"] and back["rolloff"] == DEFAULT_CFG["rolloff"]
+    assert not back["reseed"] and not back["fs_restart"] and not back["crec_hold"]
+    assert back["m_hunt"] == line["m_hunt"]
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking on the line")
+    await bench.search_result(1, -offset)
+    await bench.cycles(20)
+    assert not bench.pulses("reseed", back["cycle"] - 1) and not bench.pulses("start", back["cycle"] - 1)
+    assert bench.log[-1]["fcw"] == line["fcw"], "the result of the abandoned search was taken"
+
+    # the backoff is cleared and the confirmed line is left for a cold search
+    dut.frame_locked_i.value = 0
+    fell = bench.cycle
+    cold = await line_exit(bench, fell, LINE_SAMPLES, "exit of the line taken back")
+    samples = line_samples(bench, fell, cold["cycle"])
+    assert LINE_SAMPLES - 1 <= samples <= LINE_SAMPLES + 3, samples
+    assert cold["start"]
+
+    # after a restart the frame lock on the held loop proves no line
+    found = await cold_line(bench, offset, timing=1, carrier=1, started=True)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    bench.write_cfg(restart=1)
+    await RisingEdge(dut.clk_i)
+    bench.write_cfg(restart=0)
+    start = await bench.until(lambda e: e["start"], 10, "cold search on the restart")
+    await bench.cycles(60)
+    dut.frame_locked_i.value = 1
+    await bench.cycles(60)
+    assert bench.log[-1]["state"] == COLD, "a restart went back to the line it left"
+    await bench.search_result(1, -offset)
+    found = await bench.until(lambda e: e["reseed"], 20, "the restart's line")
+    assert found["fs_restart"] and found["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] - offset)
+    dut.frame_locked_i.value = 0
     bench.check()
 
 

@@ -34,10 +34,15 @@ ON_CARRIER_RS = 1e-3
 COLD_BUDGET = 2048
 
 # Rule of the line timer: W = 512 x 2^k symbols, k at most 6, and at least the longest UW spacing seen
-# in frame lock plus 128.
+# in frame lock plus 128. A line with both locks and a steady carrier lock waits for the first verdict
+# of the line check (a block of 1,024 symbols) and, once the verdict puts it on the carrier, is held
+# for HOLD symbols: the longest UW spacing (UW, header, 2,040 bytes of BPSK), the next UW and header
+# and 128 symbols.
 LINE_BASE = 512
 LINE_EXITS_MAX = 6
 LINE_SPACING_MARGIN = 128
+CHECK_SYMBOLS = 1024
+HOLD = tx.UW_LENGTH + tx.HEADER_SYMBOLS + 8 * 2040 + tx.UW_LENGTH + tx.HEADER_SYMBOLS + 128
 # polls are up to about 30 symbols late on each side
 POLL_MARGIN = 64
 
@@ -123,15 +128,21 @@ class PathWatch:
 
 # CHECKS
 def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
-    """Rule of the line timer: no line is held in settling or tracking without frame lock past W.
+    """Rule of the line timer as seen in the registers: no line is kept in settling or tracking without
+    frame lock and without both locks past W, and none with both locks past the hold.
 
     The count starts at a line taken (search result or other-line retry) or a frame lock fall. k counts
     the lines left without frame lock since the last frame lock or COMMAND[0] restart. A change of PATH_FCW
-    in settling or tracking is the retry onto the other line. Each hold past W is reported once, with its end.
+    in settling or tracking is the retry onto the other line. The steady lock and the check verdict are not
+    seen in the registers, so a line with both locks may take the later of W and the first check block
+    before its hold starts, and the hold and W both count from the start of the latest run of both locks
+    or its end. Each hold past its limit is reported once, with its end.
     """
     errors = []
     start = None
-    late = None  # (start poll, W, k) of a hold past W
+    lock_start = None  # first poll of the present run of both locks on this line
+    lock_end = None  # first poll after the latest run of both locks on this line
+    late = None  # (start poll, limit, k) of a hold past its limit
     exits = 0
     spacing = 0
     previous = None
@@ -140,7 +151,7 @@ def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
     def close(end):
         first, limit, k = late
         held = symbols(end.sample - first.sample)
-        errors.append(f"{label}line held without frame lock for {held:.0f} symbols against W = {limit} (k = {k}), "
+        errors.append(f"{label}line kept without frame lock for {held:.0f} symbols against {limit} (k = {k}), "
                       f"from {first.describe()} to {end.describe()}")
 
     for poll in polls:
@@ -156,19 +167,30 @@ def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
         if poll.frame_lock:
             exits = 0
             spacing = longest_spacing
-            start = None
+            start = lock_start = lock_end = None
         elif on_line:
             if retried and not previous.frame_lock:
                 exits += 1
             if start is None or not was_on_line or retried:
                 start = poll
+                lock_start = lock_end = None
+            if poll.locked and lock_start is None:
+                lock_start = poll
+            elif not poll.locked and lock_start is not None:
+                lock_start, lock_end = None, poll
             limit = max(LINE_BASE << min(exits, LINE_EXITS_MAX), spacing + LINE_SPACING_MARGIN)
-            if late is None and symbols(poll.sample - start.sample) > limit + POLL_MARGIN:
-                late = (start, limit, exits)
+            anchor = start
+            if lock_start is not None:
+                limit = max(limit, CHECK_SYMBOLS + POLL_MARGIN) + HOLD
+                anchor = max(start, lock_start, key=lambda p: p.sample)
+            elif lock_end is not None:
+                anchor = max(start, lock_end, key=lambda p: p.sample)
+            if late is None and symbols(poll.sample - anchor.sample) > limit + POLL_MARGIN:
+                late = (anchor, limit, exits)
         else:
             if was_on_line and not previous.frame_lock and poll.acquisition == 1:
                 exits += 1
-            start = None
+            start = lock_start = lock_end = None
         previous = poll
     if late is not None:
         close(polls[-1])
