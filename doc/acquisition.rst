@@ -321,7 +321,8 @@ The controller is split in four modules:
   the warm window lock clear and the offset store handshake (entry, confirm,
   track, restart, total frequency and the prediction request).
 - ``bgl_acq_line_timer`` counts the line timer in input samples, with its
-  backoff and the UW spacing floor (Line timer and the other M = 8 line).
+  backoff, the UW spacing floor and the hold of a held line (Line timer and
+  the other M = 8 line).
 - ``bgl_acq_step`` times the FCW step to the carrier loop.
 
 The sequencer decides once per cycle and hands its decision to
@@ -426,6 +427,9 @@ from                event                                         to
 COLD                line found: FCW += offset, cold re-seed,      SETTLE
                     roll-off
 COLD                no line                                       COLD (new search)
+COLD                frame lock on the held loop, the search left  SETTLE or TRACK
+                    a line (not a trial)                          (line back, no
+                                                                  reseed)
 WARM                line found: FCW += offset and a step, or a    SETTLE
                     warm re-seed when the found M differs
 WARM                no line (``warm_fail``)                       COLD
@@ -433,7 +437,8 @@ SETTLE              timing and carrier lock                       TRACK
 SETTLE              no lock 1,024 sample valids after a warm      COLD
                     line and no frame lock (``warm_fail``)
 SETTLE, TRACK       line timer or retry window over without       SETTLE (retry) or COLD
-                    frame lock
+                    frame lock, or a line check verdict off the
+                    carrier with carrier lock
 TRACK               a lock drops                                  SETTLE
 COLD, SETTLE,       CTRL carrier select differs from the entry    BLOCKED (then the
 TRACK, WARM                                                       prediction)
@@ -531,54 +536,84 @@ the trial's cold search and not by a warm one.
 Line timer and the other M = 8 line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every line must bring frame lock or be left within the cold budget at every
-symbol rate, so the line timer counts input samples at the derotator input
-(``sample_valid_i``, four per symbol) and not ticks.
+Bursts are contiguous and a payload can be 2,040 bytes of BPSK, so two UWs
+can be 16,480 symbols apart, far past the cold budget of 2,048 symbols. A
+missing UW therefore cannot tell a wrong line from a right one in time. We
+keep a line that both loops hold on the carrier until its next UW and header,
+and leave early only a line that gives no steady lock or that the line check
+puts off the carrier.
+
+The line timer counts input samples at the derotator input
+(``sample_valid_i``, four per symbol) and not ticks, so every rule holds at
+every symbol rate.
 
 - It counts unblocked samples in ``ACQ_SETTLE`` and ``ACQ_TRACK`` and stops
   in every other state.
 - It is cleared when a search starts, when a cold or warm line loads the FCW,
-  when the retry loads the other line, and in every cycle with frame lock, so
-  it starts from the last of these or from the fall of frame lock. Moving
-  between settling and tracking does not clear it, because a false lock on a
-  wrong line drops and returns every few hundred symbols at moderate Es/N0.
-- The path leaves the line when the count reaches W without frame lock, with
-  or without both loop locks.
+  when the retry loads the other line, in every cycle with frame lock, and
+  when the line becomes held or stops being held. Moving between settling
+  and tracking does not clear it, because a false lock on a wrong line drops
+  and returns every few hundred symbols at moderate Es/N0.
+- No exit is taken while frame sync has a UW whose header is not yet
+  decided (``frame_header_busy_i``), so a burst found late on a line is read
+  to its header.
 
-W is 2,048 x 2^k samples (512 x 2^k symbols). k counts the line-timer exits
-to a cold search since the last frame lock in ``ACQ_WARM``, ``ACQ_SETTLE`` or
-``ACQ_TRACK``, restart or enable, and stops at 6 (32,768 symbols), so a path
-on noise searches less often. Frame sync can lock on the held loop during a
-cold search, on a line about to be replaced, and that lock does not clear k,
-or a link with bursts longer than the first W would be left at 512 symbols
-again and again. The other M = 8
-line gets the same W as the line before it, so a wrong line and its wrong
-alias are both left within the cold budget. W is also at least the
-longest spacing seen between two UWs found within one frame lock, plus 512
-samples (128 symbols). The spacing is kept from one restart or enable to the
-next, so a link with long bursts keeps a good line until its next UW. The
-spacing comes from ``frame_uw_found_i``, which pulses once per valid header,
-so a burst whose header fails or whose UW is missed adds its length to the
-spacing of the next one.
+A line qualifies when both loops lock and the carrier lock is steady
+(``carrier_steady_i``, at least 6 of the detector's last 8 windows above the
+threshold). It stays qualified until a lock falls or the line changes. On
+noise a window passes about one time in 45, so a chance lock on a noise bin
+never qualifies, while a QPSK line at 6 dB qualifies within about 400
+symbols of its reseed (Lock detector, in the carrier recovery notes).
 
-With a two-frame search the first line is taken about 450 symbols after the
-first sample, so a wrong one is left about 960 symbols after that sample. The
-other line or a new search then has about 1,090 symbols of the 2,048-symbol
-cold budget. On the whole block (``top::wrong_line_*``, 8PSK at 22 dB with
-M_acq = 8) the wrong line was left about 506 symbols after it was taken and
-both locks came on the carrier 1,109 symbols after the start. With the reset
-16-frame search the first line comes about 1,340 symbols after the first
-sample, so a wrong one is left after the cold budget.
+The line check (``bgl_acq_line_check``, beside the controller in
+``bgl_demod_path``) sums the lag-one product y[n] conj(y[n-1]) of the
+matched-filter output over blocks of 4,096 unblocked samples in settling and
+tracking, after 128 samples following each clear. Its angle gives the
+spectral centre of the derotated signal, which it compares with the carrier
+loop's integrator. A decision-directed loop locks at the alias lines k Rs/M,
+and the verdict is off the carrier when the two differ by more than Rs/(2M).
+The controller pulses ``acq_check_clear_o`` with every line change, and
+ignores a verdict not yet seen low since then, as it does for the locks.
 
-The RETRY window (``retry_ticks``) stays as an outer limit. It counts ticks in
-``ACQ_SETTLE`` and ``ACQ_TRACK`` from the same start and is cleared by the
-same events. ``retry_ticks = 0`` disables it, and the line timer cannot be
-disabled.
+- A qualified line whose latest verdict is on the carrier is held. Its count
+  starts again, and it is left after HOLD = 67,072 samples (16,768 symbols)
+  without frame lock. HOLD is the longest UW spacing (UW, header and 2,040
+  bytes of BPSK, 16,480 symbols), the next UW and header, and 128 symbols,
+  derived from the framing constants of ``bgl_pkg``.
+- A qualified line waiting for its first verdict is not left by the timer.
+  The verdict comes 4,224 samples after the line change at the latest, when
+  no sample is blocked.
+- A verdict off the carrier while the carrier lock holds leaves the line at
+  once, unless frame lock is set or a header is being read. This exit counts
+  in the backoff as a timer exit does.
+- Any other line is left after W samples, with or without the loop locks.
+
+A held line that loses a lock is no longer held. Its count starts again, so
+it gets W to lock again, and with both locks and a steady lock back it is
+held again on the verdict it had.
+
+W is 2,048 x 2^k samples (512 x 2^k symbols). k counts the exits to a cold
+search on the timer or on a verdict since the last frame lock in
+``ACQ_WARM``, ``ACQ_SETTLE`` or ``ACQ_TRACK``, restart or enable, and stops at
+6 (32,768 symbols), so a path on noise searches less often. The other M = 8
+line gets the same W as the line before it. W is also at least the longest
+spacing seen between two UWs found within one frame lock, plus 512 samples
+(128 symbols). The spacing is kept from one restart or enable to the next. It
+comes from ``frame_uw_found_i``, which pulses once per valid header, so a
+burst whose header fails or whose UW is missed adds its length to the spacing
+of the next one.
+
+The RETRY window (``retry_ticks``) stays as an outer limit, for held lines
+too. It counts ticks in ``ACQ_SETTLE`` and ``ACQ_TRACK`` from the same start
+and is cleared by the same events except the held changes. Its reset value
+of 20,000 ticks (20 ms) covers HOLD at 1 Msym/s, the lowest rate.
+``retry_ticks = 0`` disables it, and the line timer cannot be disabled.
 
 The M-th power also has lines at ``M df + k Rs``. In the M = 8 window of +-Rs
 one of them is always present, and the search picks it about half the time on
-the model. The carrier loop cannot see the resulting Rs/8 error, but frame sync
-finds no UW. When the line timer or the RETRY window runs out, the controller
+the model. The carrier loop cannot see the resulting Rs/8 error, but the line
+check can, and frame sync finds no UW. When the line timer or the RETRY window
+runs out, or a verdict puts a locked line off the carrier, the controller
 therefore tries the other candidate, ``Rs/M`` nearer the window centre, if all
 of these hold:
 
@@ -596,10 +631,63 @@ sends frame sync back to hunting and starts both counts again. In a trial
 through a blockage the RETRY run-out abandons the trial, and the line timer
 does not count there because the path is blocked.
 
+We worked the budgets out for two-frame searches, where the first line is
+taken about 490 symbols after the first sample:
+
+- A wrong eighth-power line (``top::wrong_line_*``, 8PSK at 22 dB, M_acq = 8)
+  locks about 95 symbols after it is taken. Steady or not, it is left for
+  the other line by the first verdict, about 1,070 symbols after it was
+  taken, or by W, 512 symbols after it was taken, when the lock is not yet
+  steady then. The other line locks about 95 symbols after the retry. In
+  ``wrong_line_p0880`` the wrong line was taken at symbol 490 and locked at
+  584, the verdict retried at 1,559, and both locks were on the carrier at
+  1,653, within the budget of 2,048 with about 400 symbols to spare.
+- A right QPSK line at 6 dB has carrier lock within 256 symbols of its
+  reseed (the limit of the carrier testbench), so both locks, which is what
+  the cold budget asks for, come by about 750 symbols. Its carrier lock was
+  steady 268 to 396 symbols after the reseed in the carrier testbench, so it
+  qualifies before W ends 512 symbols after the line was taken, and it is
+  held from the first verdict, about 1,070 symbols after that. A lock that is
+  not steady by W sends the path to the next search with k = 1.
+
+With the reset 16-frame search the first line comes about 1,340 symbols after
+the first sample, so a wrong line that is steady is left only at its first
+verdict, after the cold budget.
+
+Frame lock during a cold search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cold search holds the carrier loop, and the FCW move to ``base_fcw`` is
+credited to the integrator, so the held loop keeps demodulating the line it
+left and frame sync, restarted with the search, can lock on it. Such a lock
+proves the line. When a cold search is entered from ``ACQ_WARM``,
+``ACQ_SETTLE`` or ``ACQ_TRACK`` (not on restart or enable, and not as a
+trial), the controller keeps that line's FCW and hunting M, and keeps them
+through the cold searches after it that find nothing. Frame lock during any
+of them takes the path back (``GO_LINE_BACK``):
+
+- the FCW returns to the line's, with its step credited to the integrator as
+  for any FCW move without a reseed, so the total frequency stays;
+- the register roll-off and the line's hunting M return, and the carrier hold
+  is released, with no reseed;
+- frame sync is not restarted, so it keeps its lock and the burst it reads;
+- the path goes to ``ACQ_TRACK`` if both loops lock and to ``ACQ_SETTLE``
+  otherwise. The carrier lock is held clear during the search, so in
+  practice it settles and then tracks at the next lock window.
+
+The line is then confirmed by the frame lock and k is cleared. A blockage,
+a carrier change or a trial run-out in the same cycle takes precedence, as in
+the rest of ``ACQ_COLD``. The search keeps running in the search unit, and
+its result comes in ``ACQ_SETTLE`` or ``ACQ_TRACK``, where it is ignored. The
+next search start restarts the unit, and a result that meets it is dropped as
+before. A trial holds no line, and frame lock in one ends nothing, because a
+trial's line is taken only with its own search result.
+
 The counts and the limit are registered. The limit is the larger of the
-backoff and the spacing floor, taken two cycles after either changes, and the
-run-out flag is compared one cycle ahead of the sequencer, as for the other
-timers.
+backoff and the spacing floor, or HOLD for a held line, taken two cycles after
+any of them changes, and the run-out flag is compared one cycle ahead of the
+sequencer, as for the other timers. A change of the held state clears the
+count in the same cycle, so the late limit never ends a line early.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -1614,12 +1702,26 @@ Verification
   every line, so that the line timer alone ends it. ``ctrl_line_timer`` checks
   exits after 2,048, 4,096 and 8,192 samples without lock, a backoff cleared
   by frame lock with the count from its fall, and an exit from tracking with
-  both locks. ``ctrl_line_timer_m8`` checks the other line after 2,048
-  samples, the cold search 4,096 samples after the retry, and a short RETRY
-  window ending a line first. ``ctrl_line_confirmed`` drives UWs 4,000
+  both locks but no steady carrier lock. ``ctrl_line_timer_m8`` checks the
+  other line after 2,048 samples, the cold search 4,096 samples after the
+  retry, and a short RETRY window ending a line first. ``ctrl_line_confirmed`` drives UWs 4,000
   samples apart in frame lock and checks that the line is left for a cold
   search, not the other line, 4,512 samples after frame lock falls, that the
   floor holds for the next line and that a restart clears it.
+  ``ctrl_line_held`` checks that a line with both locks and a steady lock
+  is kept past eight times W while its verdict is awaited and is left
+  67,072 samples after a verdict on the carrier, and
+  ``ctrl_line_held_lock_loss`` that a held line losing a lock gets W from
+  the loss and is held again when the lock returns. ``ctrl_line_check_off``
+  checks that a verdict off the carrier retries the other M = 8 line at once,
+  that it leaves nothing without carrier lock, during a header or under frame
+  lock, that it starts a cold search once those end, and that this exit
+  counts in the backoff. ``ctrl_header_busy`` checks that no line is left on
+  the timer while a header is read. ``ctrl_line_back`` checks the way back to
+  the line on frame lock during a cold search (FCW and step, roll-off,
+  hunting M, no reseed or frame sync restart, the later result dropped, the
+  backoff cleared) and that a search after a restart has no line to go back
+  to.
   ``ctrl_first_sample`` writes M_acq, ``base_fcw`` and the roll-off before the
   first sample, and again between a disable and an enable, and checks that
   the path stays idle until the next sample, which starts the search with

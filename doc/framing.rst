@@ -78,6 +78,11 @@ sequence numbers that increase by one, and nothing in the unit stalls.
      - out
      - 1
      - pulse per valid header, in lock or from hunting
+   * - ``fs_acq_header_busy_o``
+     - out
+     - 1
+     - a UW has been accepted and its header is not yet decided, in step
+       with ``fs_acq_locked_o`` (the line timer leaves no line meanwhile)
    * - ``fs_acq_confirm_o``
      - out
      - 1

@@ -642,7 +642,8 @@ read-write register. Bits not listed read as zero and ignore writes.
        above the threshold to enter lock, [15:12] windows below the threshold
        to leave lock (0 acts as 1 in both), [31:16] lock detector threshold.
        The detector holds while the modulation is unknown (see Burst
-       verdicts)
+       verdicts). The threshold also decides the steady lock of the line
+       timer (see Line timer)
    * - 0x038
      - DEMAP
      - RW
@@ -682,7 +683,9 @@ read-write register. Bits not listed read as zero and ignore writes.
      - [15:0] ticks in settling or tracking without frame lock, counted from
        the last search result, the other-line retry or the fall of frame lock,
        before the path leaves its line as at the line timer (see Line timer),
-       0 disables
+       0 disables. It also ends a held line. The reset value (20 ms) is longer
+       than the hold of a held line (16,768 symbols) at every symbol rate
+       from 1 Msym/s
    * - 0x050
      - TRIAL_DELAY
      - RW
@@ -1260,26 +1263,65 @@ held both locks has no short gap.
 Line timer
 ~~~~~~~~~~
 
-A path that holds a line without frame lock leaves it after W symbols,
-whether or not its loops are locked. The count is in input samples as they
-reach the path, four per symbol, so it does not depend on the symbol rate. It
-runs while PATH_STATE shows settling or tracking and the path is not blocked,
-and it starts again at every search result, at the other-line retry and when
-frame lock falls. It is held at zero while frame lock is set.
+A path leaves a line that brings no frame lock after a time that depends on
+its loops. The count is in input samples as they reach the path, four per
+symbol, so it does not depend on the symbol rate. It runs while PATH_STATE
+shows settling or tracking and the path is not blocked. It starts again at
+every search result, at the other-line retry, when frame lock falls and when
+the line becomes held or stops being held (below), and it is held at zero
+while frame lock is set.
 
-W is 2,048 x 2^k samples (512 x 2^k symbols), where k counts the line-timer
-exits to a cold search since the last frame lock in warm search, settling or
-tracking, ``COMMAND[0]`` or enable, at most 6. A frame lock during a cold
-search, on the held loop, does not count. W is
-never less than the longest spacing between two valid headers within one
-frame lock since the last ``COMMAND[0]`` or enable, plus 512 samples, so a link
-with long bursts keeps a good line until its next UW.
+A line qualifies when both lock bits (PATH_STATE[4] and [5]) are set and the
+carrier lock is steady, which means that at least 6 of the lock detector's
+last 8 windows were above the threshold. It stays qualified until either lock
+bit falls or the line changes (search start, search result, other-line
+retry). The line check measures the line in blocks of 4,096 unblocked input
+samples counted in settling and tracking, the first 128 after a line change
+left out, and gives a verdict at the end of each block. The verdict is off
+the carrier when the spectral centre of the matched-filter output lies more
+than Rs/(2M) from the carrier loop's frequency, M being the order the loop
+hunts with. A line change drops the verdicts. The rule is:
 
-At the end of W the path tries the other M = 8 candidate, Rs/M nearer the
-centre of the cold search, if the line came from a cold search, the candidate
-lies within +-Rs/8, it has not been tried and frame sync has not locked on the
-line. Otherwise a cold search starts. The RETRY window ends a line in the same
-way.
+- A qualified line whose latest verdict is on the carrier is held. It is
+  left after 67,072 samples (16,768 symbols) without frame lock. This is the
+  longest UW spacing of the framing (UW, header and a payload of 2,040 bytes
+  of BPSK, 16,480 symbols), then the next UW and header, and 128 symbols.
+- A qualified line with no verdict yet is not left by the timer.
+- A verdict off the carrier while carrier lock is set leaves the line at
+  once, unless frame lock is set or a header is being read.
+- Any other line is left after W samples.
+
+No line is left by the timer while frame sync has found a UW and has not yet
+decided its header.
+
+W is 2,048 x 2^k samples (512 x 2^k symbols), where k counts the exits to a
+cold search on the timer or on a verdict off the carrier since the last frame
+lock in warm search, settling or tracking, ``COMMAND[0]`` or enable, at most
+6. W is never less than the longest spacing between two valid headers within
+one frame lock since the last ``COMMAND[0]`` or enable, plus 512 samples.
+
+A line left on the timer or on a verdict goes to the other M = 8 candidate,
+Rs/M nearer the centre of the cold search, if the line came from a cold
+search, the candidate lies within +-Rs/8, it has not been tried and frame
+sync has not locked on the line. Otherwise a cold search starts. The RETRY
+window ends a line in the same way, held or not.
+
+A cold search that leaves a line (from warm search, settling or tracking,
+but not on ``COMMAND[0]`` or enable) holds the carrier loop on that line, so
+frame sync can still lock on it. The searches after it that find nothing
+hold the same line. When frame sync locks during such a search, except in a
+trial, the search is abandoned and the path goes back to the line:
+
+- PATH_FCW returns to its value before the search, and PATH_INTEGRATOR moves
+  by the opposite step, so that their sum is kept;
+- the roll-off returns to the register value and the carrier loop runs again
+  on its own state, with no re-seed;
+- frame sync keeps its lock and the burst it is reading;
+- PATH_STATE shows tracking when both lock bits are set and settling
+  otherwise;
+- the line counts as confirmed by frame lock, and k is cleared.
+
+A result of the abandoned search is dropped.
 
 When a write takes effect
 -------------------------

@@ -508,6 +508,16 @@ write the points as cover properties and keep covergroups out of the checkers.
    * - ``u_bgl_acq_ctrl_sva.line_left_on_timer``
      - the line timer, not the RETRY window, ends a line without frame lock
      - ``acq_ctrl::ctrl_line_timer``
+   * - ``u_bgl_acq_ctrl_sva.held_line_left``
+     - a held line is left on the line timer after its hold
+     - ``acq_ctrl::ctrl_line_held``
+   * - ``u_bgl_acq_ctrl_sva.check_exit_taken``
+     - a line check verdict off the carrier leaves a locked line
+     - ``acq_ctrl::ctrl_line_check_off``
+   * - ``u_bgl_acq_ctrl_sva.line_back_taken``
+     - frame lock during a cold search takes the path back to the line the
+       search left
+     - ``acq_ctrl::ctrl_line_back``
 
 .. list-table:: Reset
    :header-rows: 1

@@ -1678,8 +1678,8 @@ async def cold_line(bench, offset, m_log2=2, timing=0, carrier=0, started=False)
 
 @cocotb.test()
 async def ctrl_line_timer(dut):
-    """A line without frame lock is left after 512 symbols of samples, doubling with every exit
-    since the last frame lock, with or without both loop locks."""
+    """A line without frame lock and without a steady carrier lock is left after 512 symbols of
+    samples, doubling with every exit since the last frame lock, with or without both loop locks."""
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin()
 
@@ -1706,7 +1706,7 @@ async def ctrl_line_timer(dut):
     assert LINE_SAMPLES - 1 <= samples <= LINE_SAMPLES + 3, samples
     assert cold["start"] and cold["state"] == COLD
 
-    # both locks held in tracking do not keep a line without frame lock
+    # both locks held in tracking without a steady carrier lock do not keep a line
     found = await cold_line(bench, -RS_8 // 2, timing=1, carrier=1, started=True)
     cold = await line_exit(bench, found["cycle"], 2 * LINE_SAMPLES, "line exit from tracking")
     samples = line_samples(bench, found["cycle"], cold["cycle"])

@@ -113,6 +113,9 @@ WRONG_LINE_TOLERANCE_RS = 1 / 64
 WRONG_LINE_INTERVALS = 16  # store update intervals that the hold on the wrong line must span
 WRONG_LINE_WATCH_SYMBOLS = 4000  # from the later return
 LINE_TIMER_MARGIN = 64  # samples from the end of W to the first cycle that shows the path off its line
+# samples from a line found to the end of its first line check block (128 left out, 4,096 summed)
+CHECK_SAMPLES = 128 + 4096
+CHECK_LATENCY = 128  # samples from the end of a check block to the first cycle off the line, at most
 ACQ_SETTLING = 3
 PSK8_ORDER_INFO = 1 | 1 << (1 + PSK8)  # valid, order set 8PSK only
 
@@ -244,12 +247,15 @@ async def trust_wrong_line(dut):
     neighbouring line of the eighth power at the prediction and the loops lock Rs/8 off the
     carrier, where no UW is ever accepted.
 
-    The path may hold such a line without frame lock for W only (Line timer), so the case no longer
-    asks for a long hold. It asks that the path track the wrong line with both locks over at least
-    16 store update intervals (an update every 16 ticks, one tick a symbol) and that no update
-    writes the entry before the path leaves the line, which it must do W after the warm line found
-    or the fall of the frame lock from before the gap, give or take a 64-sample margin. W is
-    2,048 samples or the longest header spacing before the gap plus 512 samples. After that the
+    The path may hold such a line without frame lock only until the line check judges it (Line
+    timer), so the case no longer asks for a long hold. It asks that the path track the wrong line
+    with both locks over at least 16 store update intervals (an update every 16 ticks, one tick a
+    symbol) and that no update writes the entry before the path leaves the line. The path must leave
+    it W after the warm line found or the fall of the frame lock from before the gap, give or take a
+    64-sample margin, when its carrier lock is not yet steady then, and otherwise at the first line
+    check verdict, 4,224 samples after the line found. The steady lock is not seen from outside, so
+    either is taken while W ends first, and the verdict alone once it ends later. W is 2,048 samples
+    or the longest header spacing before the gap plus 512 samples. After that the
     path may find the carrier and learn, and every value then written must lie on the carrier.
     What the case can no longer show is that trust stays shut over a wrong-line lock of thousands
     of symbols, nor over the alpha-beta steps that such a lock would give with the reset STORE."""
@@ -302,9 +308,14 @@ async def trust_wrong_line(dut):
         if line.leave is None:
             errors.append(f"path {path}: still on the line found {(line.found - back) / 4:.2f} symbols after the "
                           f"return at the end of the watch, W {window} samples")
-        elif abs(line.leave - start_count - window) > LINE_TIMER_MARGIN:
-            errors.append(f"path {path}: line left {line.leave - start_count} samples after the count started, W "
-                          f"{window} samples and margin {LINE_TIMER_MARGIN}")
+        else:
+            at_window = abs(line.leave - start_count - window) <= LINE_TIMER_MARGIN
+            at_verdict = -LINE_TIMER_MARGIN <= line.leave - line.found - CHECK_SAMPLES <= CHECK_LATENCY
+            if not (at_verdict or (at_window and start_count + window < line.found + CHECK_SAMPLES)):
+                errors.append(f"path {path}: line left {line.leave - start_count} samples after the count started "
+                              f"and {line.leave - line.found} after the line found, W {window} samples, the first "
+                              f"check verdict {CHECK_SAMPLES} samples after the line found, margin "
+                              f"{LINE_TIMER_MARGIN}")
         left = line.leave if line.leave is not None else end
         for sample, words in changes[path][1:]:
             if sample < left:
