@@ -631,24 +631,30 @@ sends frame sync back to hunting and starts both counts again. In a trial
 through a blockage the RETRY run-out abandons the trial, and the line timer
 does not count there because the path is blocked.
 
-We worked the budgets out for two-frame searches, where the first line is
-taken about 490 symbols after the first sample:
+The budgets of a wrong line and of a right one at the lowest Es/N0 are
+these:
 
-- A wrong eighth-power line (``top::wrong_line_*``, 8PSK at 22 dB, M_acq = 8)
-  locks about 95 symbols after it is taken. Steady or not, it is left for
-  the other line by the first verdict, about 1,070 symbols after it was
-  taken, or by W, 512 symbols after it was taken, when the lock is not yet
-  steady then. The other line locks about 95 symbols after the retry. In
+- A wrong eighth-power line (``top::wrong_line_*``, 8PSK at 22 dB, M_acq = 8,
+  two-frame searches, the first line taken about 490 symbols after the first
+  sample) locks about 95 symbols after it is taken. It is left for the
+  other line by W, 512 symbols after it was taken, when its lock is not yet
+  steady then, and otherwise by the first verdict, about 1,070 symbols after
+  it was taken. The other line locks about 95 symbols after the retry. In
   ``wrong_line_p0880`` the wrong line was taken at symbol 490 and locked at
   584, the verdict retried at 1,559, and both locks were on the carrier at
   1,653, within the budget of 2,048 with about 400 symbols to spare.
-- A right QPSK line at 6 dB has carrier lock within 256 symbols of its
-  reseed (the limit of the carrier testbench), so both locks, which is what
-  the cold budget asks for, come by about 750 symbols. Its carrier lock was
-  steady 268 to 396 symbols after the reseed in the carrier testbench, so it
-  qualifies before W ends 512 symbols after the line was taken, and it is
-  held from the first verdict, about 1,070 symbols after that. A lock that is
-  not steady by W sends the path to the next search with k = 1.
+- A right QPSK line at 6 dB was measured on the path testbench with the
+  reset 16-frame search, at the five offsets and seeds of
+  ``acquisition_qpsk_6db``, with an uncommitted probe of the controller's
+  signals (RTL of ``641c8b0``). The line was taken at symbol 1,375 and both
+  locks came 99 to 227 symbols after the reseed (1,475 to 1,603 symbols
+  after the first sample, within the cold budget). The
+  carrier lock was first steady 323 to 835 symbols after the reseed, and the
+  first verdict held the line 1,064 symbols after it was taken. In two of the
+  five runs the lock became steady only after W ended (512 symbols after the
+  line was taken), and the line was kept only because frame sync locked on
+  the first UW and header 451 symbols after it was taken. Without such a UW a right line at 6 dB can be
+  left at W, and the next line gets 2 W.
 
 With the reset 16-frame search the first line comes about 1,340 symbols after
 the first sample, so a wrong line that is steady is left only at its first
