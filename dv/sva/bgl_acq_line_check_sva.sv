@@ -1,4 +1,4 @@
-// Line check: block count, verdict timing, clear and the normalized vector.
+// Line check: block count, verdict timing, clear and rounding without saturation.
 module bgl_acq_line_check_sva
   import bgl_pkg::*;
 (
@@ -10,8 +10,10 @@ module bgl_acq_line_check_sva
     input logic           clear_i,
     input logic    [11:0] block_count_q,
     input logic           block_end,
-    input logic           block_end_s2,
+    input logic           block_end_s3,
     input logic           verdict_strobe,
+    input logic           operand_re_saturated,
+    input logic           operand_im_saturated,
     input logic           vector_re_saturated,
     input logic           vector_im_saturated,
     input logic    [ 2:0] state_q,
@@ -21,8 +23,8 @@ module bgl_acq_line_check_sva
 
   localparam int unsigned BLOCK_SAMPLES = 4096;
   localparam int unsigned SKIP_SAMPLES = 128;
-  // two product stages, the snapshot, 44 shift cycles, 16 rotations, compare and decide
-  localparam int unsigned VERDICT_LATENCY = 66;
+  // three product stages, the snapshot, 34 shift cycles, 16 rotations and the compare
+  localparam int unsigned VERDICT_LATENCY = 55;
 
   // Checks start at the first reset, because two-state simulation begins with random values.
   logic armed;
@@ -94,7 +96,7 @@ module bgl_acq_line_check_sva
   assert property (verdict_strobe |-> pending_q);
   assert property (pending_q |-> waited_q <= 7'(VERDICT_LATENCY));
   assert property (own_end |-> !pending_q);
-  assert property (block_end_s2 |-> state_q == 3'd0);
+  assert property (block_end_s3 |-> state_q == 3'd0);
 
   // OUTPUTS MOVE ONLY ON A VERDICT OR A CLEAR
   assert property ($changed({verdict_valid_o, off_o}) |-> $past(verdict_strobe || clear_i));
@@ -102,8 +104,9 @@ module bgl_acq_line_check_sva
   assert property (verdict_strobe && !clear_i |=> verdict_valid_o);
   assert property (off_o |-> verdict_valid_o);
 
-  // ROUNDED VECTOR
-  // 45-bit sums less 29 bits always fit the 17-bit vector
+  // ROUNDING NEVER SATURATES
+  // 16-bit samples less 6 bits fit 11 bits, and 35-bit sums less 19 bits fit 17
+  assert property (!operand_re_saturated && !operand_im_saturated);
   assert property (!vector_re_saturated && !vector_im_saturated);
 
   // KNOWN VALUES
@@ -112,19 +115,21 @@ module bgl_acq_line_check_sva
 endmodule
 
 bind bgl_acq_line_check bgl_acq_line_check_sva u_bgl_acq_line_check_sva (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .sample_valid_i     (sample_valid_i),
-    .sample_i           (sample_i),
-    .run_i              (run_i),
-    .clear_i            (clear_i),
-    .block_count_q      (block_count_q),
-    .block_end          (block_end),
-    .block_end_s2       (block_end_s2),
-    .verdict_strobe     (verdict_strobe),
-    .vector_re_saturated(vector_re_saturated),
-    .vector_im_saturated(vector_im_saturated),
-    .state_q            (state_q),
-    .verdict_valid_o    (verdict_valid_o),
-    .off_o              (off_o)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .sample_valid_i      (sample_valid_i),
+    .sample_i            (sample_i),
+    .run_i               (run_i),
+    .clear_i             (clear_i),
+    .block_count_q       (block_count_q),
+    .block_end           (block_end),
+    .block_end_s3        (block_end_s3),
+    .verdict_strobe      (verdict_strobe),
+    .operand_re_saturated(operand_re_saturated),
+    .operand_im_saturated(operand_im_saturated),
+    .vector_re_saturated (vector_re_saturated),
+    .vector_im_saturated (vector_im_saturated),
+    .state_q             (state_q),
+    .verdict_valid_o     (verdict_valid_o),
+    .off_o               (off_o)
 );

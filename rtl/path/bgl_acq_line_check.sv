@@ -21,7 +21,9 @@ module bgl_acq_line_check
   localparam int unsigned BLOCK_WIDTH = $clog2(BLOCK_SAMPLES);
   localparam int unsigned SKIP_SAMPLES = 128;  // matched-filter coefficient switch
   localparam int unsigned SKIP_WIDTH = $clog2(SKIP_SAMPLES + 1);
-  localparam int unsigned PRODUCT_WIDTH = 2 * SAMPLE_WIDTH;
+  localparam int unsigned OPERAND_SHIFT = 6;
+  localparam int unsigned OPERAND_WIDTH = SAMPLE_WIDTH - OPERAND_SHIFT + 1;  // magnitude at most 512
+  localparam int unsigned PRODUCT_WIDTH = 2 * OPERAND_WIDTH;
   localparam int unsigned PAIR_WIDTH = PRODUCT_WIDTH + 1;
   localparam int unsigned SUM_WIDTH = PAIR_WIDTH + BLOCK_WIDTH;
   localparam int unsigned SHIFT_WIDTH = $clog2(SUM_WIDTH);
@@ -69,6 +71,11 @@ module bgl_acq_line_check
   } check_state_e;
 
   typedef struct packed {
+    logic signed [OPERAND_WIDTH-1:0] re;
+    logic signed [OPERAND_WIDTH-1:0] im;
+  } operand_t;
+
+  typedef struct packed {
     logic signed [PRODUCT_WIDTH-1:0] re_re;
     logic signed [PRODUCT_WIDTH-1:0] im_im;
     logic signed [PRODUCT_WIDTH-1:0] im_re;
@@ -90,14 +97,15 @@ module bgl_acq_line_check
   // ---------------------------------------------------------------------------
   // A sample is counted while run_i is high, unblocked and past the skip, and a
   // product is formed only when the sample before it was counted too.
-  logic  [ SKIP_WIDTH-1:0] skip_count_q;
-  logic  [BLOCK_WIDTH-1:0] block_count_q;
-  logic                    skip_done;
-  logic                    sample_counted;
-  logic                    block_end;
-  cplx_t                   previous_q;
-  logic                    previous_counted_q;
-  logic                    pair_start;
+  logic     [ SKIP_WIDTH-1:0] skip_count_q;
+  logic     [BLOCK_WIDTH-1:0] block_count_q;
+  logic                       skip_done;
+  logic                       sample_counted;
+  logic                       block_end;
+  operand_t                   operand;
+  operand_t                   previous_q;
+  logic                       previous_counted_q;
+  logic                       pair_start;
 
   assign skip_done = (skip_count_q == SKIP_WIDTH'(SKIP_SAMPLES));
   assign sample_counted = sample_valid_i && run_i && !sample_i.blocked && skip_done && !clear_i;
@@ -124,22 +132,57 @@ module bgl_acq_line_check
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // OPERANDS
+  // ---------------------------------------------------------------------------
+  // The products take the samples rounded to 11 bits. The matched-filter output
+  // lies near the AGC target (8,192), so the rounding noise is some 50 dB below
+  // it, and the multipliers shrink to less than half.
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  logic operand_re_saturated;
+  logic operand_im_saturated;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bgl_round_sat #(
+      .IN_WIDTH (SAMPLE_WIDTH),
+      .OUT_WIDTH(OPERAND_WIDTH),
+      .SHIFT    (OPERAND_SHIFT)
+  ) u_round_operand_re (
+      .value_i    (sample_i.iq.re),
+      .value_o    (operand.re),
+      .saturated_o(operand_re_saturated)
+  );
+
+  bgl_round_sat #(
+      .IN_WIDTH (SAMPLE_WIDTH),
+      .OUT_WIDTH(OPERAND_WIDTH),
+      .SHIFT    (OPERAND_SHIFT)
+  ) u_round_operand_im (
+      .value_i    (sample_i.iq.im),
+      .value_o    (operand.im),
+      .saturated_o(operand_im_saturated)
+  );
+
   always_ff @(posedge clk_i) begin
     if (sample_valid_i) begin
-      previous_q <= sample_i.iq;
+      previous_q <= operand;
     end
   end
 
   // ---------------------------------------------------------------------------
   // LAG-ONE PRODUCT
   // ---------------------------------------------------------------------------
-  // y[n] conj(y[n-1]), four products in the first stage and their sums in the second
+  // y[n] conj(y[n-1]): operands, four products, then their sums
   logic      pair_valid_s1;
   logic      block_end_s1;
-  products_t products_s1;
+  operand_t  current_s1;
+  operand_t  previous_s1;
   logic      pair_valid_s2;
   logic      block_end_s2;
-  pair_t     pair_s2;
+  products_t products_s2;
+  logic      pair_valid_s3;
+  logic      block_end_s3;
+  pair_t     pair_s3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,32 +190,45 @@ module bgl_acq_line_check
       block_end_s1  <= 1'b0;
       pair_valid_s2 <= 1'b0;
       block_end_s2  <= 1'b0;
+      pair_valid_s3 <= 1'b0;
+      block_end_s3  <= 1'b0;
     end else if (clear_i) begin
       pair_valid_s1 <= 1'b0;
       block_end_s1  <= 1'b0;
       pair_valid_s2 <= 1'b0;
       block_end_s2  <= 1'b0;
+      pair_valid_s3 <= 1'b0;
+      block_end_s3  <= 1'b0;
     end else begin
       pair_valid_s1 <= pair_start;
       block_end_s1  <= block_end;
       pair_valid_s2 <= pair_valid_s1;
       block_end_s2  <= block_end_s1;
+      pair_valid_s3 <= pair_valid_s2;
+      block_end_s3  <= block_end_s2;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pair_start) begin
-      products_s1.re_re <= PRODUCT_WIDTH'(sample_i.iq.re * previous_q.re);
-      products_s1.im_im <= PRODUCT_WIDTH'(sample_i.iq.im * previous_q.im);
-      products_s1.im_re <= PRODUCT_WIDTH'(sample_i.iq.im * previous_q.re);
-      products_s1.re_im <= PRODUCT_WIDTH'(sample_i.iq.re * previous_q.im);
+      current_s1  <= operand;
+      previous_s1 <= previous_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pair_valid_s1) begin
-      pair_s2.re <= PAIR_WIDTH'(products_s1.re_re) + PAIR_WIDTH'(products_s1.im_im);
-      pair_s2.im <= PAIR_WIDTH'(products_s1.im_re) - PAIR_WIDTH'(products_s1.re_im);
+      products_s2.re_re <= PRODUCT_WIDTH'(current_s1.re * previous_s1.re);
+      products_s2.im_im <= PRODUCT_WIDTH'(current_s1.im * previous_s1.im);
+      products_s2.im_re <= PRODUCT_WIDTH'(current_s1.im * previous_s1.re);
+      products_s2.re_im <= PRODUCT_WIDTH'(current_s1.re * previous_s1.im);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_valid_s2) begin
+      pair_s3.re <= PAIR_WIDTH'(products_s2.re_re) + PAIR_WIDTH'(products_s2.im_im);
+      pair_s3.im <= PAIR_WIDTH'(products_s2.im_re) - PAIR_WIDTH'(products_s2.re_im);
     end
   end
 
@@ -184,18 +240,18 @@ module bgl_acq_line_check
 
   always_comb begin
     sum_next = sum_q;
-    if (pair_valid_s2) begin
-      sum_next.re = sum_q.re + SUM_WIDTH'(pair_s2.re);
-      sum_next.im = sum_q.im + SUM_WIDTH'(pair_s2.im);
+    if (pair_valid_s3) begin
+      sum_next.re = sum_q.re + SUM_WIDTH'(pair_s3.re);
+      sum_next.im = sum_q.im + SUM_WIDTH'(pair_s3.im);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q <= '0;
-    end else if (clear_i || block_end_s2) begin
+    end else if (clear_i || block_end_s3) begin
       sum_q <= '0;
-    end else if (pair_valid_s2) begin
+    end else if (pair_valid_s3) begin
       sum_q <= sum_next;
     end
   end
@@ -233,7 +289,7 @@ module bgl_acq_line_check
       (block_q.im[SUM_WIDTH-1] != block_q.im[SUM_WIDTH-2]) ||
       (shift_q == SHIFT_WIDTH'(SHIFT_MAX));
 
-  // The normalized sums lie within 2**44, so the rounded vector lies within
+  // The normalized sums lie within 2**34, so the rounded vector lies within
   // 2**15 and never saturates.
   bgl_round_sat #(
       .IN_WIDTH (SUM_WIDTH),
@@ -275,7 +331,7 @@ module bgl_acq_line_check
     end else begin
       unique case (state_q)
         CHECK_IDLE: begin
-          if (block_end_s2) begin
+          if (block_end_s3) begin
             state_q <= CHECK_NORMALIZE;
             shift_q <= '0;
           end
@@ -306,7 +362,7 @@ module bgl_acq_line_check
 
   // block snapshot and normalization
   always_ff @(posedge clk_i) begin
-    if (state_q == CHECK_IDLE && block_end_s2) begin
+    if (state_q == CHECK_IDLE && block_end_s3) begin
       block_q      <= sum_next;
       integrator_q <= carrier_integrator_i;
       m_log2_q     <= m_log2_i;

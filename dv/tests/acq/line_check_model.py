@@ -12,6 +12,7 @@ SKIP_SAMPLES = 128
 PHASE_TURN = 1 << 16  # 2*pi in phase units
 FCW_PER_PHASE = 1 << 17  # integrator units per phase unit
 SAMPLE_MAX = (1 << 15) - 1
+OPERAND_SHIFT = 6  # the products take the samples rounded to 11 bits
 
 
 @dataclass
@@ -38,7 +39,8 @@ def blocks(steps):
 
     A sample counts while run is high, it is not blocked and the first 128
     samples with run high after a clear (or reset) have passed. A product needs
-    the sample before it to have counted as well.
+    the sample before it to have counted as well. Both factors are the samples
+    over 64, rounded half to even.
     """
     found = []
     skip = 0
@@ -54,7 +56,7 @@ def blocks(steps):
         counted = step.run and not step.blocked and skip == SKIP_SAMPLES
         if step.run and skip < SKIP_SAMPLES:
             skip += 1
-        sample = complex(step.re, step.im)
+        sample = complex(operand(step.re), operand(step.im))
         if counted and previous is not None:
             product = sample * previous.conjugate()
             total += int(product.real) + 1j * int(product.imag)
@@ -65,6 +67,11 @@ def blocks(steps):
                 found.append(Block(cycle, total, phase_of(total)))
                 count, total = 0, 0
     return found
+
+
+def operand(value):
+    """value / 2**6 rounded half to even, as Python's round does."""
+    return round(value / (1 << OPERAND_SHIFT))
 
 
 def phase_of(value):

@@ -59,8 +59,9 @@ def test_ctrl(testcase):
 LINE_CHECK_TESTS = ["line_check_carrier", "line_check_alias", "line_check_threshold", "line_check_levels",
                     "line_check_gaps", "line_check_clear"]
 # verdict rates over a few blocks in CI and over 300 blocks in make regress
-LINE_CHECK_RATES = [f"rate_{name}_{esn0}db" for name in ("bpsk_carrier", "qpsk_carrier", "8psk_carrier", "8psk_alias",
-                                                        "qpsk_alias") for esn0 in (6, 22)]
+LINE_CHECK_RATES = [f"rate_{name}_{esn0}db" for name in ("bpsk_carrier", "qpsk_carrier", "qpsk_carrier_m8",
+                                                        "8psk_carrier", "8psk_alias", "qpsk_alias_m8", "qpsk_alias")
+                    for esn0 in (6, 22)]
 LINE_CHECK_CI_RATES = ["rate_qpsk_carrier_6db", "rate_8psk_alias_22db"]
 LINE_CHECK_REGRESS_BLOCKS = 300
 
