@@ -695,6 +695,134 @@ any of them changes, and the run-out flag is compared one cycle ahead of the
 sequencer, as for the other timers. A change of the held state clears the
 count in the same cycle, so the late limit never ends a line early.
 
+Line check
+~~~~~~~~~~
+
+``bgl_acq_line_check`` tells a line on the carrier from a line that the M-th
+power puts ``k Rs/M`` away from it, with any modulation. A decision-directed
+M-PSK loop derotated ``k Rs/M`` off the carrier sees the rotation of
+``2 pi k/M`` per symbol as data and locks as well as on the carrier, so
+neither lock detector can tell the two lines apart. The spectrum of the
+matched-filter output can.
+
+After derotation the signal keeps a residual df. The matched-filter output
+then has the spectrum ``|P(f)|^2 |P(f - df)|^2``, which is symmetric about
+df/2 because both ends use the same roll-off, while the noise after the
+filter is symmetric about 0. The lag-one autocorrelation at four samples per
+symbol, ``A = sum y[n] conj(y[n-1])``, therefore has the angle
+``2 pi (df/2) / (4 Rs)``, which is ``FCW(df) / 2^17`` in phase units
+(2 pi = 2^16). The carrier loop integrator holds the residual that the loop
+tracks, so on the carrier the angle of A equals the integrator over 2^17. On
+a line ``k Rs/M`` off it is ``8,192 k/M`` units away from it, because
+``k Rs/M`` is ``2^30 k/M`` in FCW units.
+
+The unit works as follows.
+
+- A sample counts when it is valid, ``run_i`` is high, it is not blocked and
+  the first 128 valid samples with ``run_i`` high after a clear or reset have
+  passed. The skip covers the coefficient switch of the matched filter and
+  the FCW move of a new line.
+- A block is 4,096 counted samples (1,024 symbols), and blocks follow one
+  another from the clear. ``run_i`` low pauses the count and keeps the
+  partial block.
+- A product ``y[n] conj(y[n-1])`` is added only when both samples counted,
+  so no product spans a blocked sample, a gap in ``run_i`` or the skip. A
+  product belongs to the block of its later sample.
+- Both factors are the samples rounded to 11 bits (a right shift of 6,
+  half to even). The matched-filter output lies near the AGC target, so
+  the rounding noise is about 50 dB below the signal, and the four
+  multipliers are less than half the size of 16 x 16 ones.
+- At the end of a block both sums (35 bits) are shifted left together until
+  one of them has no redundant sign bit, rounded to 17 bits and handed to a
+  sequential vectoring CORDIC of 16 iterations, one per cycle. A block whose
+  sums are both zero reads an angle of 0.
+- The angle is compared with the integrator taken three cycles after the
+  last counted sample of the block. The comparison is made modulo 2 pi at
+  the resolution of the integrator (the angle times 2^17 against the
+  integrator) and needs no rounding.
+- ``off_o`` is set when the two differ by more than ``Rs/(2M)``, which is
+  ``4,096 >> log2 M`` phase units. ``m_log2_i`` is taken at the same time
+  as the integrator, and 0 acts as M = 2.
+- ``verdict_valid_o`` and ``off_o`` change only at a verdict or a clear. A
+  verdict reaches them 23 to 56 cycles after the last counted sample of its
+  block, depending on the normalizing shift. A clear drops the partial
+  block, a verdict still being computed and both outputs.
+
+=========================  =====  ===========================================
+port                       width  meaning
+=========================  =====  ===========================================
+``sample_valid_i``         1      matched-filter output valid
+``sample_i``               33     matched-filter output with its blocked tag
+``run_i``                  1      count samples (``ACQ_SETTLE``, ``ACQ_TRACK``)
+``clear_i``                1      new line: drop the partial block and the
+                                  verdict
+``m_log2_i``               2      log2 M of the hunting carrier loop
+``carrier_integrator_i``   32     carrier loop integrator, FCW units
+``verdict_valid_o``        1      a verdict of a whole block on this line
+                                  exists
+``off_o``                  1      the latest verdict: the angle is more than
+                                  ``Rs/(2M)`` from the integrator
+=========================  =====  ===========================================
+
+The threshold lies halfway between the carrier and the nearest alias.
+
+=====  =====================  ====================  =====================
+M      threshold              alias ``Rs/M`` reads   threshold in degrees
+=====  =====================  ====================  =====================
+2      2,048 units (Rs/4)     4,096 units           11.25
+4      1,024 units (Rs/8)     2,048 units           5.63
+8      512 units (Rs/16)      1,024 units           2.81
+=====  =====================  ====================  =====================
+
+No rounding in the unit can saturate. A 16-bit sample over 64 fits 11 bits,
+and a 35-bit sum over 2^19 fits 17 bits. The unit therefore has no
+saturation output, and its checker asserts that the rounding flags stay low.
+
+Noise in the block pulls the angle towards 0 by its share of the filtered
+power, so an alias reads less than its full offset at low Es/N0, and so does
+a residual that the integrator holds (about 22 % less at 6 dB). The spread
+of the angle comes mostly from the data. On a NumPy model (roll-off 0.05 to
+0.35, 200 blocks per case) the standard deviation over a block was 0.7 to 0.9
+degrees for QPSK and 8PSK at 6 and 22 dB, 0.43 to 0.52 degrees for BPSK at
+6 dB and under 0.1 degrees for BPSK at 22 dB. An alias Rs/8 off read 5.6
+degrees at 22 dB and 4.2 to 4.5 degrees at 6 dB.
+
+The unit bench (``dv/tests/acq/cocotb_line_check.py``) compares the angle of
+every block with a Python reference of the statistic within one phase unit
+(at most 0.58 units were seen) and the verdict wherever the reference lies
+more than that from the threshold. The rates below come from its runs of 300
+blocks (``test_line_check_rate``, regress marker) with RRC shaping at
+roll-off 0.20 on both ends and the integrator equal to the residual on the
+carrier or 0 on an alias.
+
+=============  =====  ================  ==============  =============  ===========
+signal         M      offset            Es/N0           off            angle, std
+=============  =====  ================  ==============  =============  ===========
+BPSK           4      +0.004 Rs         6 dB            0 of 300       0.46 deg
+BPSK           4      +0.004 Rs         22 dB           0 of 300       0.09 deg
+QPSK           4      -0.004 Rs         6 dB            0 of 300       0.78 deg
+QPSK           4      -0.004 Rs         22 dB           0 of 300       0.79 deg
+QPSK           8      +0.004 Rs         6 dB            0 of 300       0.76 deg
+QPSK           8      +0.004 Rs         22 dB           0 of 300       0.75 deg
+8PSK           8      +0.002 Rs         6 dB            0 of 300       0.76 deg
+8PSK           8      +0.002 Rs         22 dB           0 of 300       0.75 deg
+8PSK alias     8      +Rs/8             6 dB            299 of 300     0.71 deg
+8PSK alias     8      +Rs/8             22 dB           300 of 300     0.74 deg
+QPSK alias     8      -Rs/8             6 dB            295 of 300     0.77 deg
+QPSK alias     8      -Rs/8             22 dB           300 of 300     0.74 deg
+QPSK alias     4      +Rs/4             6 dB            300 of 300     0.65 deg
+QPSK alias     4      +Rs/4             22 dB           300 of 300     0.62 deg
+=============  =====  ================  ==============  =============  ===========
+
+At M = 8 the threshold is 3.3 to 4 standard deviations of the angle of QPSK
+and 8PSK, so runs of 300 blocks cannot show the rare wrong verdicts. On the
+NumPy model with 4,000 blocks per case, a QPSK or 8PSK line on the carrier
+read beyond 2.81 degrees in 2 to 7 blocks at roll-off 0.05, in 0 to 4 at
+0.20 and in none at 0.35, at 6 and 22 dB. An alias Rs/8 off read within it in
+38 to 89 blocks at 6 dB and in at most one at 22 dB. A caller that leaves a
+line on one verdict at M = 8 therefore leaves a right line about once in
+1,000 blocks at roll-off 0.05.
+
 Configuration
 ~~~~~~~~~~~~~
 

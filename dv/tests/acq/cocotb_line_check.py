@@ -16,8 +16,8 @@ LEVEL = 4000.0  # RMS of the matched-filter output
 # The CORDIC works on sums rounded to 17 bits after a common shift and turns
 # through 16 table angles, which leaves well under one phase unit of error.
 THETA_TOLERANCE = 1.0  # phase units, 2*pi = 2**16
-# a verdict follows the last counted sample of its block within this many cycles
-VERDICT_LATENCY = (4, 55)
+# the verdict of a block is taken this many cycles after its last counted sample
+VERDICT_LATENCY = (22, 55)
 ANGLE_TURN = 1 << 20  # z_q, 2*pi = 2**20
 BLOCKED_BIT = 32
 
@@ -215,8 +215,8 @@ async def line_check_gaps(dut):
             if step.valid:
                 step.blocked = True
                 step.re, step.im = (int(v) for v in rng.integers(-32768, 32768, 2))
-    # run gaps, one across a block boundary
-    for first, length in ((700, 40), (BLOCK_SAMPLES + SKIP_SAMPLES - 20, 60), (9000, 1)):
+    # run gaps, one inside the skip and one across a block boundary
+    for first, length in ((50, 30), (700, 40), (BLOCK_SAMPLES + SKIP_SAMPLES - 20, 60), (9000, 1)):
         for step in steps[first:first + length]:
             step.run = False
     # idle cycles between samples, as at a lower symbol rate
