@@ -1246,6 +1246,11 @@ those tests ``regress``.
      - ``model::test_rs_encode_matches_galois[33-32]``, the same p = 32
        encoder against galois on a shorter codeword (``[255-2]`` checks a
        codeword of full length)
+   * - ``acq::test_line_check_rate``, the line check verdict rates over
+       300 blocks for 14 cases of signal, M and Es/N0
+     - ``acq::test_line_check[rate_qpsk_carrier_6db]`` for the carrier cases
+       and ``acq::test_line_check[rate_8psk_alias_22db]`` for the aliases,
+       the same cases over eight blocks
 
 The test order comes from ``dv/tests/durations.json``, which holds the CPU
 seconds of each build and test. ``make test`` writes the times of its run to

@@ -21,6 +21,15 @@ REGRESS = {
     "dv/tests/model/test_model.py::test_rs_encode_matches_galois[255-32]":
         "dv/tests/model/test_model.py::test_rs_encode_matches_galois[33-32]",
 }
+# line check verdict rates over 300 blocks, against eight blocks of a carrier and an alias case
+REGRESS.update({
+    f"dv/tests/acq/test_acq.py::test_line_check_rate[rate_{case}_{esn0}db]":
+        "dv/tests/acq/test_acq.py::test_line_check[rate_" + ("8psk_alias_22db]" if "alias" in case
+                                                            else "qpsk_carrier_6db]")
+    for case in ("bpsk_carrier", "qpsk_carrier", "qpsk_carrier_m8", "8psk_carrier", "8psk_alias", "qpsk_alias_m8",
+                 "qpsk_alias")
+    for esn0 in (6, 22)
+})
 
 COLLECTED = set()
 

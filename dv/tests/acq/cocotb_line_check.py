@@ -184,7 +184,9 @@ async def line_check_levels(dut):
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(9)
-    for level, angle in ((32_000, 3000.0), (32_767 * 1.41, -1200.0), (3, 700.0), (40, -15_000.0)):
+    # angles past a quarter turn take the CORDIC's half-turn start
+    for level, angle in ((32_000, 3000.0), (32_767 * 1.41, -1200.0), (3, 700.0), (40, -15_000.0),
+                         (20_000, 25_000.0), (20_000, -30_000.0), (5_000, 32_760.0)):
         re, im = model.tone(SKIP_SAMPLES + BLOCK_SAMPLES, angle, level)
         re = np.clip(re, -32768, 32767)
         im = np.clip(im, -32768, 32767)

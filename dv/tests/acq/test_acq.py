@@ -71,7 +71,7 @@ def test_line_check(testcase):
     run("acq_line_check", "bgl_acq_line_check", sources(), HERE / "cocotb_line_check.py", testcase)
 
 
-@pytest.mark.regress
+# in make regress only (dv/tests/conftest.py)
 @pytest.mark.parametrize("testcase", LINE_CHECK_RATES)
 def test_line_check_rate(testcase):
     run("acq_line_check", "bgl_acq_line_check", sources(), HERE / "cocotb_line_check.py", testcase,
