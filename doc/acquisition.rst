@@ -787,6 +787,12 @@ degrees for QPSK and 8PSK at 6 and 22 dB, 0.43 to 0.52 degrees for BPSK at
 6 dB and under 0.1 degrees for BPSK at 22 dB. An alias Rs/8 off read 5.6
 degrees at 22 dB and 4.2 to 4.5 degrees at 6 dB.
 
+The sign holds through the path. In a run of ``bgl_demod_path`` with QPSK
+bursts at 20 dB and the carrier drifting by 0.04 Rs over 36,000 symbols, the
+integrator over 2^17 rose from 14 to 321 units over 34 blocks taken in
+``ACQ_TRACK``, and the block angle less it had a mean of -18 units and a
+standard deviation of 82.
+
 The unit bench (``dv/tests/acq/cocotb_line_check.py``) compares the angle of
 every block with a Python reference of the statistic within one phase unit
 (at most 0.58 units were seen) and the verdict wherever the reference lies
