@@ -797,7 +797,7 @@ The unit bench (``dv/tests/acq/cocotb_line_check.py``) compares the angle of
 every block with a Python reference of the statistic within one phase unit
 (at most 0.58 units were seen) and the verdict wherever the reference lies
 more than that from the threshold. The rates below come from its runs of 300
-blocks (``test_line_check_rate``, regress marker) with RRC shaping at
+blocks (``test_line_check_rate``, in ``make regress``) with RRC shaping at
 roll-off 0.20 on both ends and the integrator equal to the residual on the
 carrier or 0 on an alias.
 
