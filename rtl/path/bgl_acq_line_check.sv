@@ -284,7 +284,7 @@ module bgl_acq_line_check
   logic signed  [DIFFERENCE_WIDTH-1:0] threshold;
   logic                                verdict_strobe;
 
-  // both sums keep a redundant sign bit
+  // done once either sum has lost its redundant sign bit
   assign normalized = (block_q.re[SUM_WIDTH-1] != block_q.re[SUM_WIDTH-2]) ||
       (block_q.im[SUM_WIDTH-1] != block_q.im[SUM_WIDTH-2]) ||
       (shift_q == SHIFT_WIDTH'(SHIFT_MAX));
