@@ -566,14 +566,14 @@ never qualifies, while a QPSK line at 6 dB qualifies within about 400
 symbols of its reseed (Lock detector, in the carrier recovery notes).
 
 The line check (``bgl_acq_line_check``, beside the controller in
-``bgl_demod_path``) sums the lag-one product y[n] conj(y[n-1]) of the
-matched-filter output over blocks of 4,096 unblocked samples in settling and
-tracking, after 128 samples following each clear. Its angle gives the
-spectral centre of the derotated signal, which it compares with the carrier
-loop's integrator. A decision-directed loop locks at the alias lines k Rs/M,
-and the verdict is off the carrier when the two differ by more than Rs/(2M).
-The controller pulses ``acq_check_clear_o`` with every line change, and
-ignores a verdict not yet seen low since then, as it does for the locks.
+``bgl_demod_path``, see Line check below) gives a verdict at the end of each
+block of 4,096 counted samples in settling and tracking. The verdict is off
+the carrier when the spectral centre of the matched-filter output lies more
+than Rs/(2M) from the carrier loop's frequency, M being the hunting order. A
+decision-directed loop locks at the alias lines k Rs/M as well as on the
+carrier, and the check tells them apart. The controller pulses
+``acq_check_clear_o`` with every line change, and ignores a verdict not yet
+seen low since then, as it does for the locks.
 
 - A qualified line whose latest verdict is on the carrier is held. Its count
   starts again, and it is left after HOLD = 67,072 samples (16,768 symbols)
@@ -581,8 +581,8 @@ ignores a verdict not yet seen low since then, as it does for the locks.
   bytes of BPSK, 16,480 symbols), the next UW and header, and 128 symbols,
   derived from the framing constants of ``bgl_pkg``.
 - A qualified line waiting for its first verdict is not left by the timer.
-  The verdict comes 4,224 samples after the line change at the latest, when
-  no sample is blocked.
+  The first verdict comes 4,224 counted samples (128 skipped and one block)
+  and at most 56 cycles after the line change.
 - A verdict off the carrier while the carrier lock holds leaves the line at
   once, unless frame lock is set or a header is being read. This exit counts
   in the backoff as a timer exit does.
