@@ -8,7 +8,7 @@ units=(
   bgl_acq_ctrl bgl_deinterleaver bgl_search_ctrl bgl_regs bgl_report
   bgl_derotator bgl_demapper bgl_timing_est bgl_freq_power bgl_offset_store
   bgl_interpolator bgl_frame_sync bgl_carrier_rec bgl_freq_accumulator
-  bgl_ingest bgl_div_select bgl_fft256 bgl_fir_rail bgl_rs_decoder
+  bgl_ingest bgl_div_select bgl_fft256 bgl_fir_rail bgl_rs_decoder bgl_acq_line_check
 )
 if [[ $# -gt 0 ]]; then
   units=("$@")

@@ -10,7 +10,7 @@ units=(
   bgl_interpolator bgl_carrier_rec bgl_demapper bgl_fir_rail bgl_derotator
   bgl_ingest bgl_fft256 bgl_freq_power bgl_freq_accumulator bgl_search_ctrl
   bgl_freq_search
-  bgl_acq_ctrl bgl_offset_store bgl_div_select bgl_regs bgl_report bgl_bdm
+  bgl_acq_ctrl bgl_acq_line_check bgl_offset_store bgl_div_select bgl_regs bgl_report bgl_bdm
 )
 
 # REDUCED TOPS
