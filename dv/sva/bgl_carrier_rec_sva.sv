@@ -18,6 +18,7 @@ module bgl_carrier_rec_sva
     input logic                            settle_window_done,
     input logic                            settled,
     input logic                            settled_q,
+    input logic                            gear_give_back,
     input logic                            seed_apply,
     input logic                            stage1_valid_q,
     input logic                            loop_write,
@@ -122,12 +123,16 @@ module bgl_carrier_rec_sva
                    seed_change <= bound_wide && seed_change >= -bound_wide);
 
   // TRACKING GEAR
-  // taken only on request and when the latest window was settled, and given up with the request or
-  // a reseed
-  assert property (!acq_crec_gear_i || acq_crec_reseed_i |=> !track_gear_q);
+  // taken only on request and when the latest window was settled, and given up with the request, a
+  // reseed or a second far window, never otherwise
+  assert property (!acq_crec_gear_i || acq_crec_reseed_i || gear_give_back |=> !track_gear_q);
   assert property (!track_gear_q ##1 track_gear_q |-> $past(
       settle_window_done ? settled : settled_q
   ));
+  assert property (track_gear_q ##1 !track_gear_q |-> $past(
+      !acq_crec_gear_i || acq_crec_reseed_i || gear_give_back
+  ));
+  assert property (gear_give_back |-> settle_window_done && !settled);
   assert property (acq_crec_reseed_i |=> !settled_q);
   assert property (settle_window_done && !acq_crec_reseed_i |=> settled_q == $past(settled));
 
@@ -154,6 +159,7 @@ bind bgl_carrier_rec bgl_carrier_rec_sva u_bgl_carrier_rec_sva (
     .settle_window_done   (settle_window_done),
     .settled              (settled),
     .settled_q            (settled_q),
+    .gear_give_back       (gear_give_back),
     .seed_apply           (seed_apply),
     .stage1_valid_q       (stage1_valid_q),
     .loop_write           (loop_write),

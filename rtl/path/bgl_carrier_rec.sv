@@ -420,65 +420,100 @@ module bgl_carrier_rec
   // ---------------------------------------------------------------------------
   // TRACKING GEAR
   // ---------------------------------------------------------------------------
-  // The tracking gear asked for on acq_crec_gear_i is taken only when the latest 32-symbol window
-  // had a mean M*e within +-pi/16. A lock window passes its threshold while the acquisition gear
-  // still pulls in from 1e-3 Rs or more off, and the narrow gear taken there holds a phase error
-  // near pi/M and slips. With the design acquisition Kp the bound leaves at most Kp/(32 M) cycles
-  // per symbol at the change (4.3e-4 Rs for QPSK).
-  // The verdict is kept until the next window ends, because the request follows the lock window
-  // that covers the same symbols by a few cycles. Waiting for the next window instead leaves the
-  // loop 32 more symbols in the wide gear, where it wanders by several 1e-4 Rs at low Es/N0.
+  // The gear asked for on acq_crec_gear_i is taken once three 32-symbol windows in a row each
+  // had a mean M*e within +-pi/8 and their sum of M*e lies within +-2*pi, and it is given back
+  // after two windows in a row with a mean beyond +-pi/4. The sum over a window is the
+  // integrator's move over it divided by Ki, so one window at low Es/N0 cannot tell a loop that
+  // still pulls in from a settled one.
+  // A verdict is kept until the next window ends, because the request follows the lock window
+  // that covers the same symbols by a few cycles.
   localparam int unsigned SETTLE_WINDOW_LOG2 = 5;
   localparam int unsigned SETTLE_SUM_WIDTH = PHASE_WIDTH + SETTLE_WINDOW_LOG2;
-  localparam logic signed [SETTLE_SUM_WIDTH-1:0] SETTLE_LIMIT =
-      SETTLE_SUM_WIDTH'(1 << (PHASE_WIDTH - 5 + SETTLE_WINDOW_LOG2));
+  localparam int unsigned SPAN_SUM_WIDTH = SETTLE_SUM_WIDTH + 2;  // three windows
+  localparam logic signed [SPAN_SUM_WIDTH-1:0] SPAN_LIMIT = SPAN_SUM_WIDTH'(1 << PHASE_WIDTH);
+  localparam logic signed [SETTLE_SUM_WIDTH-1:0] NEAR_LIMIT =
+      SETTLE_SUM_WIDTH'(1 << (PHASE_WIDTH + 1));
+  localparam logic signed [SETTLE_SUM_WIDTH-1:0] FAR_LIMIT =
+      SETTLE_SUM_WIDTH'(1 << (PHASE_WIDTH + 2));
 
   logic        [SETTLE_WINDOW_LOG2-1:0] settle_count_q;
   logic signed [  SETTLE_SUM_WIDTH-1:0] settle_sum_q;
   logic signed [  SETTLE_SUM_WIDTH-1:0] settle_sum_next;
+  logic signed [  SETTLE_SUM_WIDTH-1:0] settle_last_q;  // sum of the window before
+  logic signed [    SPAN_SUM_WIDTH-1:0] span_sum_q;  // this window and the two before
+  logic signed [    SPAN_SUM_WIDTH-1:0] span_sum_next;
   logic signed [       PHASE_WIDTH-1:0] settle_error;
   logic                                 settle_term;
   logic                                 settle_window_done;
+  logic                                 window_near;
+  logic                                 window_far;
+  logic        [                   1:0] near_q;  // the two windows before were near
+  logic                                 far_q;  // the window before was far
   logic                                 settled;
   logic                                 settled_q;  // verdict of the latest window
   logic                                 gear_take;
+  logic                                 gear_give_back;
 
   // M*e is psi shifted by log2 M, taken modulo 2*pi
   assign settle_error = signed'(stage1_q.psi << modulation_log2m(stage1_q.tag.modulation));
   assign settle_term = stage1_valid_q && loop_run && !stage1_q.tag.order_unknown;
   assign settle_sum_next = settle_sum_q + SETTLE_SUM_WIDTH'(settle_error);
+  assign span_sum_next = span_sum_q + SPAN_SUM_WIDTH'(settle_error);
   assign settle_window_done = settle_term && (settle_count_q == '1);
-  assign settled = (settle_sum_next <= SETTLE_LIMIT) && (settle_sum_next >= -SETTLE_LIMIT);
 
+  assign window_near = (settle_sum_next <= NEAR_LIMIT) && (settle_sum_next >= -NEAR_LIMIT);
+  assign window_far = (settle_sum_next > FAR_LIMIT) || (settle_sum_next < -FAR_LIMIT);
+  assign settled = window_near && (near_q == 2'b11) && (span_sum_next <= SPAN_LIMIT) &&
+      (span_sum_next >= -SPAN_LIMIT);
+
+  // the span restarts each window from the sums of this window and the one before
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_count_q <= '0;
       settle_sum_q   <= '0;
+      settle_last_q  <= '0;
+      span_sum_q     <= '0;
     end else if (acq_crec_reseed_i) begin
       settle_count_q <= '0;
       settle_sum_q   <= '0;
+      settle_last_q  <= '0;
+      span_sum_q     <= '0;
     end else if (settle_term) begin
       settle_count_q <= settle_count_q + 1'b1;
-      settle_sum_q   <= settle_window_done ? '0 : settle_sum_next;
+      if (settle_window_done) begin
+        settle_sum_q  <= '0;
+        settle_last_q <= settle_sum_next;
+        span_sum_q    <= SPAN_SUM_WIDTH'(settle_sum_next) + SPAN_SUM_WIDTH'(settle_last_q);
+      end else begin
+        settle_sum_q <= settle_sum_next;
+        span_sum_q   <= span_sum_next;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settled_q <= 1'b0;
+      near_q    <= '0;
+      far_q     <= 1'b0;
     end else if (acq_crec_reseed_i) begin
       settled_q <= 1'b0;
+      near_q    <= '0;
+      far_q     <= 1'b0;
     end else if (settle_window_done) begin
       settled_q <= settled;
+      near_q    <= {near_q[0], window_near};
+      far_q     <= window_far;
     end
   end
 
   assign gear_take = settle_window_done ? settled : settled_q;
+  assign gear_give_back = settle_window_done && window_far && far_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_gear_q <= 1'b0;
-    end else if (acq_crec_reseed_i || !acq_crec_gear_i) begin
+    end else if (acq_crec_reseed_i || !acq_crec_gear_i || gear_give_back) begin
       track_gear_q <= 1'b0;
     end else if (gear_take) begin
       track_gear_q <= 1'b1;
