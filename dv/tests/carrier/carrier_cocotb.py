@@ -1344,3 +1344,162 @@ async def lock_false_rates(dut):
     """
     for enter in (1, 2):
         await rate_cases(dut, FALSE_CASES, enter, LOCK_LEAVE)
+
+
+# ---------------------------------------------------------------------------
+# TRACKING GEAR
+# ---------------------------------------------------------------------------
+SETTLE_WINDOWS = 3  # windows in a row that decide a take
+NEAR_LIMIT = 1 << 17  # window sum of M*e for a mean of pi/8, 16-bit phase units
+SPAN_LIMIT = 1 << 16  # sum of M*e over the three windows, 2*pi
+FAR_LIMIT = 1 << 18  # window sum of M*e for a mean of pi/4
+# Largest frequency error at a take, M times it in cycles per symbol. The tracking gear pulls in
+# from there without a slip at the lowest Es/N0 of each modulation.
+TAKE_ERROR_M = 2e-3
+
+
+class GearBench(Bench):
+    """Bench that also logs every settle window (cycle, sum of M*e, gear before it) and every change
+    of the gear taken (cycle, gear, integrator in cycles per symbol)."""
+
+    def __init__(self, dut, seed=1):
+        super().__init__(dut, seed)
+        self.settle = []
+        self.gear_changes = []
+
+    def sample(self):
+        super().sample()
+        carrier_rec = self.dut.u_carrier_rec
+        gear = int(carrier_rec.track_gear_q.value)
+        if int(carrier_rec.settle_window_done.value):
+            self.settle.append((self.cycle, signed(int(carrier_rec.settle_sum_next.value), 21), gear))
+        if not self.gear_changes or self.gear_changes[-1][1] != gear:
+            integrator = signed(int(self.dut.integrator_o.value), 32) / cm.FCW_PER_CYCLE_PER_SYMBOL
+            self.gear_changes.append((self.cycle, gear, integrator))
+
+
+def gear_rule(windows, request_cycle):
+    """Gear before each window from the window sums, with the gear asked for from request_cycle on:
+    taken after SETTLE_WINDOWS windows each within NEAR_LIMIT whose total is within SPAN_LIMIT (at
+    once when the request finds the latest window settled), given back after two windows in a row
+    beyond FAR_LIMIT."""
+    gear, settled, out, sums = 0, False, [], []
+    for cycle, value in windows:
+        if cycle > request_cycle and settled:
+            gear = 1
+        out.append(gear)
+        sums.append(value)
+        last = sums[-SETTLE_WINDOWS:]
+        settled = (len(last) == SETTLE_WINDOWS and all(abs(v) <= NEAR_LIMIT for v in last)
+                   and abs(sum(last)) <= SPAN_LIMIT)
+        if len(sums) > 1 and abs(sums[-1]) > FAR_LIMIT and abs(sums[-2]) > FAR_LIMIT:
+            gear = 0
+    return out
+
+
+def check_gear_rule(bench, request_cycle):
+    """The gear seen at each window end follows the rule from the window sums before it."""
+    seen = [gear for _cycle, _value, gear in bench.settle]
+    expected = gear_rule([(cycle, value) for cycle, value, _gear in bench.settle], request_cycle)
+    assert seen == expected, "the gear does not follow the settle rule"
+
+
+async def gear_stream(dut, modulation, esn0_db, frequency, count, seed, reseed="reseed", gear_at=0):
+    rng = np.random.default_rng(300 + seed)
+    bench = GearBench(dut, seed=seed)
+    await bench.start(seed_log2=4)
+    tx = cm.random_points(modulation, count, rng)
+    re, im, _ = cm.channel(tx, esn0_db, AMPLITUDE, frequency, rng.random(), rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", modulation)
+    stream.at(0, reseed)
+    stream.at(gear_at, "gear", 1)
+    first = await bench.run(stream)
+    bench.request_cycle = bench.record.input_cycle[(first + gear_at) & 0xFFFF]
+    return bench
+
+
+@cocotb.test()
+async def gear_take_settled(dut):
+    """A loop that pulls in through the acquisition gear with the gear asked for from the first
+    symbol, after a warm reseed at the fresh bound (the loop starts at the prediction): QPSK at Es/N0
+    8.5 dB 1.9e-3 cycles per symbol off over 8 seeds and 8PSK at 14 dB 1e-3 off over 24 seeds. The
+    gear follows the settle rule and is taken with the integrator within TAKE_ERROR_M / M of the
+    carrier. A single window within pi/16 took it while the loop was still pulling in."""
+    errors, benches = [], []
+    for modulation, esn0_db, frequency, seeds, count in ((cm.MOD_QPSK, 8.5, 1.9e-3, 8, 900),
+                                                         (cm.MOD_8PSK, 14.0, 1.0e-3, 24, 1200)):
+        limit = TAKE_ERROR_M / cm.ORDER[modulation]
+        for seed in range(seeds):
+            bench = await gear_stream(dut, modulation, esn0_db, frequency, count, seed, reseed="warm_reseed")
+            benches.append(bench)
+            taken = next(((cycle, integrator) for cycle, gear, integrator in bench.gear_changes if gear), None)
+            name = f"M = {cm.ORDER[modulation]}, seed {seed}"
+            if taken is None:
+                errors.append(f"{name}: no tracking gear in {count} symbols")
+                continue
+            error = taken[1] - frequency
+            dut._log.info(f"{name}: gear taken {(taken[0] - bench.gear_changes[0][0]) / MIN_SPACING:.0f} symbols "
+                          f"after the start, {error:+.2e} cycles per symbol off; windows "
+                          f"{[value for _cycle, value, _gear in bench.settle[:8]]}")
+            if abs(error) > limit:
+                errors.append(f"{name}: gear taken {error:+.2e} cycles per symbol off, limit {limit:.1e}")
+    assert not errors, "; ".join(errors)
+    for bench in benches:
+        check_gear_rule(bench, bench.request_cycle)
+
+
+@cocotb.test()
+async def gear_give_back(dut):
+    """A loop in its tracking gear whose carrier then moves by 1.5e-3 cycles per symbol, QPSK at
+    Es/N0 8.5 dB: the gear is held over the 1,000 symbols before the move, given back within 160
+    symbols of it, and taken again settled, with the integrator within TAKE_ERROR_M / M of the new
+    carrier. Without the give-back the narrow gear pulls in while slipping."""
+    rng = np.random.default_rng(320)
+    bench = GearBench(dut, seed=21)
+    await bench.start(seed_log2=4)
+    count, move, before, after = 3000, 1400, 1.0e-3, 2.5e-3
+    increments = np.where(np.arange(count) < move, before, after)
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, _ = cm.channel(tx, 8.5, AMPLITUDE, increments, 0.3, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(0, "reseed")
+    stream.at(400, "gear", 1)
+    first = await bench.run(stream)
+    cycle_of = bench.record.input_cycle
+    move_cycle = cycle_of[(first + move) & 0xFFFF]
+    changes = [(cycle, gear, integrator) for cycle, gear, integrator in bench.gear_changes[1:]]
+    dut._log.info("gear changes (symbols, gear, integrator): "
+                  f"{[(round((c - cycle_of[first]) / MIN_SPACING), g, f'{i:+.2e}') for c, g, i in changes]}")
+    limit = TAKE_ERROR_M / cm.ORDER[cm.MOD_QPSK]
+    assert changes and changes[0][1] == 1 and changes[0][0] < cycle_of[(first + 800) & 0xFFFF], \
+        "no tracking gear before symbol 800"
+    assert abs(changes[0][2] - before) <= limit, "the first take is off the carrier"
+    assert all(cycle >= move_cycle for cycle, gear, _ in changes[1:]), "the gear was given back on the carrier"
+    given = [cycle for cycle, gear, _ in changes if cycle >= move_cycle and not gear]
+    assert given and given[0] - move_cycle <= 160 * MIN_SPACING, "the gear was not given back after the move"
+    taken = [(cycle, integrator) for cycle, gear, integrator in changes if cycle > given[0] and gear]
+    assert taken, "the gear was not taken again"
+    assert abs(taken[0][1] - after) <= limit, f"the gear was taken again {taken[0][1] - after:+.2e} off"
+    assert len(changes) == 3, "the gear changed more than three times"
+    check_gear_rule(bench, cycle_of[(first + 400) & 0xFFFF])
+
+
+@cocotb.test()
+async def gear_hold_lowest(dut):
+    """A loop on the carrier at the lowest Es/N0 of each modulation (BPSK 6 dB, QPSK 8.5 dB, 8PSK
+    14 dB), 1e-3 cycles per symbol off the seed's start and the gear asked for at symbol 400: the
+    gear is taken within 400 symbols of the request and never given back over 5,000 symbols."""
+    for modulation, esn0_db in ((cm.MOD_BPSK, 6.0), (cm.MOD_QPSK, 8.5), (cm.MOD_8PSK, 14.0)):
+        bench = await gear_stream(dut, modulation, esn0_db, 1.0e-3, 5000, 40 + modulation, gear_at=400)
+        changes = bench.gear_changes[1:]
+        cycle_of = bench.record.input_cycle
+        first = min(cycle_of.values())
+        dut._log.info(f"M = {cm.ORDER[modulation]}, {esn0_db} dB: gear changes at symbols "
+                      f"{[round((c - first) / MIN_SPACING) for c, _g, _i in changes]}")
+        assert changes and changes[0][1] == 1, "no tracking gear"
+        assert changes[0][0] - first <= 800 * MIN_SPACING, "the gear came late"
+        assert len(changes) == 1, "the gear was given back on the carrier"
+        check_gear_rule(bench, bench.request_cycle)
+

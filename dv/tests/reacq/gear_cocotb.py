@@ -18,6 +18,10 @@ UW_ERROR_RS = 2.5e-4
 # phase error of a quarter of 2*pi/M from about 2.3e-3 Rs on, and the cases that lost bursts took it
 # 7.5e-4 Rs off or more.
 GEAR_ERROR_RS = 5e-4
+# The error at a gear change is read once the FCW has held this many cycles. A warm result moves the
+# FCW up to 93 cycles before the loop takes the compensating step, and the sum read in between is off
+# by the step.
+FCW_SETTLE_CYCLES = 100
 
 
 # LOOP MONITOR
@@ -36,7 +40,8 @@ class GearMonitor:
         self.fcw_shift = offsets["fcw"]
         self.integrator_shift = offsets["integrator"]
         self.windows = []  # (symbol, window mean of cos(M e), lock after it, total error Rs, gear)
-        self.gears = []  # (symbol, requested, taken, total error Rs)
+        self.settle_windows = []  # (symbol, window sum of M e in 16-bit phase units, total error Rs, gear)
+        self.gears = []  # [symbol, requested, taken, total error Rs once the FCW has held FCW_SETTLE_CYCLES]
         self.locks = []  # (symbol, timing, carrier, total error Rs)
         self.errors_at = {}  # sample -> total error Rs
         # the shared top build makes none of these public
@@ -53,6 +58,12 @@ class GearMonitor:
             self.taken.value
         except AttributeError:
             self.taken = None
+        try:
+            self.settle_done = None if self.lock is None else carrier_rec.settle_window_done
+            self.settle_sum = None if self.lock is None else carrier_rec.settle_sum_next
+            self.settle_done.value
+        except AttributeError:
+            self.settle_done = self.settle_sum = None
 
     def total_error(self, word):
         fcw = (word >> self.fcw_shift) & 0xFFFFFFFF
@@ -76,6 +87,8 @@ class GearMonitor:
             await bench.wait_cycles(8)
         last_locks = None
         last_gear = None
+        last_fcw = None
+        fcw_held = 0
         while bench.position < self.end:
             await RisingEdge(bench.dut.clk_i)
             await ReadOnly()
@@ -88,16 +101,26 @@ class GearMonitor:
             if (timing, carrier) != last_locks:
                 self.locks.append((symbol, timing, carrier, error))
                 last_locks = (timing, carrier)
+            fcw = (word >> self.fcw_shift) & 0xFFFFFFFF
+            fcw_held = fcw_held + 1 if fcw == last_fcw else 0
+            last_fcw = fcw
             gear = self.gear()
             if gear is not None and gear != last_gear:
-                self.gears.append((symbol, *gear, error))
+                self.gears.append([symbol, *gear, None])
                 last_gear = gear
+            if self.gears and self.gears[-1][3] is None and fcw_held >= FCW_SETTLE_CYCLES:
+                self.gears[-1][3] = error
             if self.lock is not None and int(self.lock.window_done.value):
                 value = int(self.lock.sum_next.value)
                 width = len(self.lock.sum_next)
                 value -= (1 << width) if value >> (width - 1) else 0
                 self.windows.append((symbol, value / 32 / 32768, int(self.lock.lock_q.value), error,
                                      None if gear is None else gear[1]))
+            if self.settle_done is not None and int(self.settle_done.value):
+                value = int(self.settle_sum.value)
+                width = len(self.settle_sum)
+                value -= (1 << width) if value >> (width - 1) else 0
+                self.settle_windows.append((symbol, value, error, None if gear is None else gear[1]))
 
     def carrier_gear_error(self):
         """The first (symbol, asked, taken, total error) with the tracking gear taken after the carrier
@@ -105,7 +128,7 @@ class GearMonitor:
         dropped = next((symbol for symbol, _, carrier, _ in self.locks if not carrier), None)
         if dropped is None:
             return None
-        taken = [g for g in self.gears if g[2] and g[0] >= dropped]
+        taken = [g for g in self.gears if g[2] and g[0] >= dropped and g[3] is not None]
         return taken[0] if taken else None
 
     def log(self, dut, windows=12):
@@ -113,11 +136,14 @@ class GearMonitor:
             dut._log.info("  %7.2f symbols: timing lock %d, carrier lock %d, total less the carrier %+.2e Rs", symbol,
                           timing, carrier, error)
         for symbol, requested, taken, error in self.gears:
-            dut._log.info("  %7.2f symbols: carrier gear asked %d, taken %d, total less the carrier %+.2e Rs", symbol,
-                          requested, taken, error)
+            dut._log.info("  %7.2f symbols: carrier gear asked %d, taken %d, total less the carrier %s Rs", symbol,
+                          requested, taken, "unread" if error is None else f"{error:+.2e}")
         for symbol, mean, lock, error, gear in self.windows[:windows]:
             dut._log.info("  %7.2f symbols: lock window mean %.3f, lock %d, gear %s, total less the carrier %+.2e Rs",
                           symbol, mean, lock, gear, error)
+        for symbol, value, error, gear in self.settle_windows[:windows]:
+            dut._log.info("  %7.2f symbols: settle window sum of M e %+d, gear %s, total less the carrier %+.2e Rs",
+                          symbol, value, gear, error)
 
 
 # RUN
@@ -222,9 +248,9 @@ async def warm_return_dead_gap_qpsk(dut):
     await gear_return(dut, stream, gap, seed, DRIFT_STORE, search=0x0200_0008)
 
 
-async def prediction_off(dut, seed, error_rs):
+async def prediction_off(dut, seed, error_rs, esn0_db=20.0):
     gap = Gap(0.01, expect_warm=True)
-    stream = reacq_bench.build_stream(seed, QPSK, 0.20, [gap], esn0_db=20.0, rate_msym=5, drift_fcw=0.0,
+    stream = reacq_bench.build_stream(seed, QPSK, 0.20, [gap], esn0_db=esn0_db, rate_msym=5, drift_fcw=0.0,
                                       frequency=-0.03, learn_symbols=1200, after_symbols=1600, noise_blockage=False,
                                       phase_gap_ticks=None)
     await gear_return(dut, stream, gap, seed, CORNER_STORE,
@@ -243,3 +269,18 @@ async def warm_return_prediction_high(dut):
 async def warm_return_prediction_low(dut):
     """As warm_return_prediction_high with the prediction 1.6e-3 Rs below the carrier."""
     await prediction_off(dut, SEED + 304, -1.6e-3)
+
+
+# PULL-IN
+def pull_in_case(seed):
+    async def test(dut):
+        await prediction_off(dut, SEED + 400 + seed, 1.9e-3, esn0_db=8.5)
+    test.__name__ = test.__qualname__ = f"warm_return_pull_in_s{seed}"
+    test.__doc__ = ("QPSK at Es/N0 8.5 dB with the prediction written 1.9e-3 Rs above the carrier: the loop starts "
+                    "there and pulls in through the acquisition gear, and the tracking gear waits until it has "
+                    "settled, so the loop is on the carrier at the next UW with no slip.")
+    return cocotb.test()(test)
+
+
+for _seed in range(12):
+    globals()[f"warm_return_pull_in_s{_seed}"] = pull_in_case(_seed)

@@ -8,7 +8,8 @@ HERE = Path(__file__).resolve().parent
 
 # the shared top build, so the ids are top::<test>
 TESTS = ["warm_return_drifting_qpsk", "warm_return_dead_gap_qpsk", "warm_return_prediction_high",
-         "warm_return_prediction_low"]
+         "warm_return_prediction_low"] + [f"warm_return_pull_in_s{seed}" for seed in range(4)]
+PULL_IN_SEEDS = 12
 
 
 @pytest.mark.parametrize("testcase", TESTS)
@@ -21,7 +22,7 @@ def test_gear(testcase):
 # the frequency left when the tracking gear is taken. Public signals keep Verilator from optimizing
 # them, so the build is kept apart from the shared one.
 @pytest.mark.target
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", TESTS[:4] + [f"warm_return_pull_in_s{seed}" for seed in range(PULL_IN_SEEDS)])
 def test_gear_trace(testcase):
     run("top_gear_trace", "bgl_bdm", file_list("bdm.f") + file_list("dv/sva/all.f"), HERE / "gear_cocotb.py",
         testcase, parameters={"NUM_PATHS": 1}, extra_args=[str(HERE / "gear_trace.vlt")])
