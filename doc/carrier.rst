@@ -262,41 +262,107 @@ Gear change
 ~~~~~~~~~~~
 
 The acquisition controller asks for the tracking gear on ``acq_crec_gear_i``
-once the loop's lock detector asserts. The loop takes it only while the latest
-settle window was settled, and runs in the acquisition gear until then:
+once the loop's lock detector asserts. The loop takes it only once its settle
+windows show that it has settled, runs in the acquisition gear until then, and
+gives it back when the windows show that it is not tracking:
 
 - A settle window is 32 loop symbols (frozen symbols and symbols with the
   unknown-order flag do not count), counted from the reseed on. It covers
   the same symbols as the lock window and ends three cycles before it, except
   after ``acq_crec_lock_clear_i``, which restarts the lock window only.
-- A window is settled when the mean of ``M*e`` over it lies within +-pi/16,
-  that is a sum within +-2^16 in 16-bit phase units.
+- A window is near when its sum of ``M*e`` lies within +-2^17 in 16-bit phase
+  units (a mean within +-pi/8), and far when the sum lies beyond +-2^18 (a
+  mean beyond +-pi/4).
+- A window is settled when it and the two windows before it since the reseed
+  are near and the sum of ``M*e`` over the three lies within +-2^16, that is
+  +-2*pi (a mean within +-pi/48 over 96 symbols).
 - The verdict of a window holds until the next window ends, and a reseed
-  clears it. A request that rises after a settled window takes the gear at
-  once, otherwise the gear waits for the next settled window.
-- The gear taken is dropped when ``acq_crec_gear_i`` falls or at a reseed.
-- The gains are chosen as a symbol leaves the CORDIC for the loop, so with
-  the request up the symbol after the settled window is the first in the
-  tracking gear.
+  clears it with the window history. A request that rises after a settled
+  window takes the gear at once, otherwise the gear waits for the next
+  settled window.
+- The gear taken is given back at the end of a far window that follows a far
+  window, and dropped when ``acq_crec_gear_i`` falls or at a reseed. The
+  request stays up, so the gear is taken again at the next settled window.
+- The gains are chosen as a symbol leaves the CORDIC for the loop, so the
+  symbol after the deciding window is the first in the new gear.
 
 We need this because a lock window passes the threshold while the acquisition
 gear is still pulling in. At 2e-3 Rs from the carrier the acquisition gear
 holds ``M*e`` near 50 degrees for QPSK, and ``cos(M*e)`` still averages about
 0.6. The tracking gear has a quarter of the proportional gain, so taking it
 there moves the phase error to the edge of the detector, and the loop slips
-through the following bursts instead of pulling in. The mean error in the
-acquisition gear is the remaining frequency over Kp, so a settled window leaves
-at most Kp/(32 M) cycles per symbol at the change (4.3e-4 Rs for QPSK with the
-design gains).
+through the following bursts instead of pulling in.
 
-The verdict is kept because the request follows the lock window by a few
-cycles, and that lock window is usually the settled one. Waiting for a
-further window would leave the loop 32 more symbols in the acquisition gear,
-whose own noise moves the integrator by several 1e-4 Rs at Es/N0 8.5 dB, and
-the tracking gear then needs most of the following burst to pull that back.
-For the same reason the gear is not stamped as the symbol enters the CORDIC.
-At 8.5 dB a single symbol in the acquisition gear can move the integrator by
-1e-4 Rs, and a few symbols are in the CORDIC at any time.
+The statistic is the integrator's own motion. From the loop equations the
+sum of ``e`` over a window is the integrator's change over it divided by Ki,
+and while the acquisition gear pulls in from a remaining frequency f (cycles
+per symbol) the mean of ``M*e`` is 2*pi*M*f/Kp. The limits in frequency terms
+are these:
+
+- A mean of pi/16 is f = Kp/(32 M), 4.3e-4 Rs for QPSK with the design gains.
+- The span limit of 2*pi over 96 symbols is an integrator move of Ki/M cycles
+  per symbol over the three windows (3.7e-4 Rs for QPSK).
+- The near limit rejects a span whose mean is small only because the loop
+  slips through it. A slipping loop's ``M*e`` wraps and averages near zero
+  over a span, but it swings past pi/8 within single windows.
+
+At the lowest Es/N0 of each modulation the detector noise makes one window a
+poor witness. A per-symbol ``M*e`` there has a standard deviation near 1 rad,
+so a 32-symbol mean spreads by about pi/16 on a loop that sits on the carrier.
+A floating-point model of the loop equations with the design gains and ideal
+timing gave these figures for the acquisition gear on the carrier (20,000
+loops, 52 windows each). They and the figures below are recorded in commit
+``7597457``.
+
+==============  ====================  ===============  ==================  ================
+Point           std of a window mean  window within    std of the 96-      settled verdict
+                                      pi/16            symbol sum
+==============  ====================  ===============  ==================  ================
+BPSK, 6 dB      0.109 rad             93 %             3.6 rad             92 %
+QPSK, 8.5 dB    0.159 rad             78 %             5.4 rad             74 %
+8PSK, 14 dB     0.166 rad             76 %             5.6 rad             71 %
+==============  ====================  ===============  ==================  ================
+
+The model also ran the whole take, with the loop started f0 off the carrier
+and a phase error of 0.1 rad rms, lock entered on one window above 0.25, and
+the gear asked for at lock (10,000 loops per row, 448 symbols each). Taken
+with the acquisition gear's mean error, the tracking gear pulled in without a
+slip from M*f of 3e-3 at all three points (BPSK up to 4e-3), while from 4e-3
+some QPSK and 8PSK loops slipped (QPSK 1e-3 Rs 0.5 %, 8PSK 5e-4 Rs 1.3 %) and
+from 6e-3 nearly all of them, so a take with M*f beyond 4e-3 counts as false. The table gives the share of loops
+taken with M*f beyond 2e-3 and 4e-3, and the share that slipped, for a single
+window within pi/16 against the rule above:
+
+==============  =========  ========================  ========================  =======================
+Point           M*f0       one window                three windows             median take window
+                           (> 2e-3, > 4e-3, slips)   (> 2e-3, > 4e-3, slips)   (one, three)
+==============  =========  ========================  ========================  =======================
+BPSK, 6 dB      0          1e-4, 0, 0                0, 0, 0                   1st, 3rd
+BPSK, 6 dB      4e-3       0.42, 0.015, 0            0, 0, 0                   2nd, 5th
+BPSK, 6 dB      8e-3       0.013, 0.010, 4e-4        0, 0, 0                   3rd, 5th
+QPSK, 8.5 dB    0          0.022, 1e-4, 0            3e-4, 0, 0                1st, 3rd
+QPSK, 8.5 dB    4e-3       0.49, 0.11, 0.008         0.0045, 0, 0              2nd, 5th
+QPSK, 8.5 dB    8e-3       0.15, 0.12, 0.083         0.003, 0, 1e-4            3rd, 6th
+8PSK, 14 dB     0          0.13, 0.009, 0.002        0.002, 0, 4e-4            2nd, 3rd
+8PSK, 14 dB     4e-3       0.43, 0.15, 0.022         0.007, 0, 7e-4            2nd, 5th
+8PSK, 14 dB     8e-3       0.26, 0.22, 0.18          0.004, 3e-4, 0.003        3rd, 6th
+==============  =========  ========================  ========================  =======================
+
+The three 8PSK takes beyond 4e-3 in the last row were loops that had slipped
+in the acquisition gear before the take. The rule costs at least two windows
+against the single window. After a reseed the lock detector can enter lock on
+the first window after the seed jump, and the gear then comes at the end of
+the third window at the earliest, 64 symbols after the lock. The lock itself
+does not depend on the gear.
+
+The give-back needs two far windows in a row, because one can come from
+noise or a phase step. In the tracking gear on the carrier the model saw no
+pair of far windows in 2,000,000 windows at any of the three points. A
+noise-free loop in the tracking gear with M*f = 4e-3 reads window means of
+1.3, 4.0, 5.5 and 6.0 times pi/16 and gives the gear back at the fourth
+window, while at M*f = 2e-3 the means peak at 3.0 times pi/16 and the
+tracking gear pulls the error in itself. A noise-free phase step of 0.05 cycle
+reads 4.5 and then 3.2 times pi/16 for QPSK and keeps the gear.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -621,6 +687,19 @@ warm_seed_rate           QPSK at 8.5 dB, 1e-5 cycles per symbol off, eight
                          one loop step (2e-4), the loop locks within 256
                          symbols, and a cold reseed of the same symbols takes the block
                          rate (-1.75e-3 there)
+gear_take_settled        a warm reseed that leaves the loop to pull in with
+                         the gear asked for from the start, QPSK at 8.5 dB
+                         1.9e-3 off (8 seeds) and 8PSK at 14 dB 1e-3 off
+                         (24 seeds). The gear follows the settle rule and is
+                         taken with M times the integrator's error within
+                         2e-3
+gear_give_back           QPSK at 8.5 dB in the tracking gear, whose carrier
+                         then moves by 1.5e-3. The gear is held before the
+                         move, given back within 160 symbols of it, and
+                         taken again with M times the error within 2e-3
+gear_hold_lowest         BPSK at 6 dB, QPSK at 8.5 dB and 8PSK at 14 dB on
+                         the carrier. The gear is taken within 400 symbols
+                         of the request and kept over 5,000 symbols
 =======================  ===================================================
 
 The noise bandwidths are measured by ``make targets``
@@ -652,6 +731,9 @@ Weaknesses
   cuts the false lock on noise to 0.5 % of the windows or less, but it takes a
   second 32-symbol lock window, which the reacquisition timeline does not
   budget.
+- The acquisition controller sees the gear it asks for, not the gear taken,
+  so the offset store can learn from the integrator while the loop still
+  runs in the acquisition gear, before a take or after a give-back.
 - The detector cannot reject the wrong line of an eighth-power search. With
   M = 8 a carrier Rs/8 off turns every symbol by exactly 2*pi/8, which the
   detector does not see, and only the matched filter's loss lowers the
