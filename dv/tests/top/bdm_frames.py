@@ -9,10 +9,10 @@ SLIPPED = 2
 OUTPUT_MARGIN = 512
 
 
-def frames_from_reports(schedule, packets, frames):
-    """Scoreboard checks of the given frames from the path reports: a frame with a reported burst must be
-    delivered whole, decoded as the model gives it with every burst lost that no path reported or that
-    was reported slipped by any path; a frame with no reported burst may be missing."""
+def reported_bursts(packets):
+    """(frame_count, b) of the bursts that reached the deinterleaver from the path reports, and the frame
+    counts with any reported burst. A burst that no path reported, or that any path reported slipped,
+    is lost."""
     kept, slipped, reported = set(), set(), set()
     for packet in packets:
         fields = decode_report(packet)
@@ -22,7 +22,14 @@ def frames_from_reports(schedule, packets, frames):
         (slipped if fields["verdict"] == SLIPPED else kept).add(key)
         reported.add(fields["frame_count"])
     # in the diversity build a copy that found a rotation erases the burst
-    kept -= slipped
+    return kept - slipped, reported
+
+
+def frames_from_reports(schedule, packets, frames):
+    """Scoreboard checks of the given frames from the path reports: a frame with a reported burst must be
+    delivered whole, decoded as the model gives it with every burst lost that no path reported or that
+    was reported slipped by any path; a frame with no reported burst may be missing."""
+    kept, reported = reported_bursts(packets)
     checks = {}
     for index in frames:
         frame = schedule.frames[index]
@@ -45,7 +52,7 @@ class TimedScoreboard(sb.Scoreboard):
     plus a margin for the verdict and the decoder. The time alone places a frame of failed codewords,
     whose data match no frame."""
 
-    def compatible(self, index, group):
+    def in_time(self, index, group):
         spans = [(start, start + burst.symbol_count()) for (f, burst), start in zip(self.schedule.bursts,
                                                                                    self.schedule.burst_start)
                  if f == index]
@@ -53,7 +60,10 @@ class TimedScoreboard(sb.Scoreboard):
         backstop = code.depth * (tx.UW_LENGTH + tx.HEADER_SYMBOLS + tx.payload_symbol_count(code.payload_bytes,
                                                                                            tx.MOD_BPSK))
         left = output_symbol(group[0])
-        if not max(end for _, end in spans) <= left <= min(start for start, _ in spans) + backstop + OUTPUT_MARGIN:
+        return max(end for _, end in spans) <= left <= min(start for start, _ in spans) + backstop + OUTPUT_MARGIN
+
+    def compatible(self, index, group):
+        if not self.in_time(index, group):
             return None
         hits = super().compatible(index, group)
         # a frame of failed codewords is placed by its time, and the frame check then says what failed
