@@ -18,6 +18,7 @@ module bgl_acq_line_check_sva
     input logic           vector_im_saturated,
     input logic    [ 2:0] state_q,
     input logic           verdict_valid_o,
+    input logic           verdict_strobe_o,
     input logic           off_o
 );
 
@@ -103,6 +104,8 @@ module bgl_acq_line_check_sva
   assert property (clear_i |=> !verdict_valid_o && !off_o);
   assert property (verdict_strobe && !clear_i |=> verdict_valid_o);
   assert property (off_o |-> verdict_valid_o);
+  assert property (verdict_strobe_o == $past(verdict_strobe && !clear_i));
+  assert property (verdict_strobe_o |-> verdict_valid_o);
 
   // ROUNDING NEVER SATURATES
   // 16-bit samples less 6 bits fit 11 bits, and 35-bit sums less 19 bits fit 17
@@ -110,7 +113,7 @@ module bgl_acq_line_check_sva
   assert property (!vector_re_saturated && !vector_im_saturated);
 
   // KNOWN VALUES
-  assert property (!$isunknown({verdict_valid_o, off_o}));
+  assert property (!$isunknown({verdict_valid_o, verdict_strobe_o, off_o}));
 
 endmodule
 
@@ -131,5 +134,6 @@ bind bgl_acq_line_check bgl_acq_line_check_sva u_bgl_acq_line_check_sva (
     .vector_im_saturated (vector_im_saturated),
     .state_q             (state_q),
     .verdict_valid_o     (verdict_valid_o),
+    .verdict_strobe_o    (verdict_strobe_o),
     .off_o               (off_o)
 );

@@ -26,6 +26,7 @@ module bgl_acq_ctrl
     input  logic                                 frame_header_busy_i,
     input  logic                                 check_valid_i,
     input  logic                                 check_off_i,
+    input  logic                                 check_strobe_i,
     input  logic                                 frame_confirm_i,
     input  mod_e                                 frame_confirm_mod_i,
     input  logic                                 store_acq_predict_done_i,
@@ -281,6 +282,33 @@ module bgl_acq_ctrl
 
   assign check_verdict = check_valid_i && !check_stale_q;
 
+  // The first verdict of a line decides alone. A line that has had a verdict on the carrier is
+  // left only on two off verdicts in a row, because a right line reads off about once in 1,000
+  // blocks at M = 8 and a held line is judged every block.
+  logic       check_on_seen_q;
+  logic [1:0] check_off_run_q;  // off verdicts in a row, up to two
+  logic       check_off_decided;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_on_seen_q <= 1'b0;
+      check_off_run_q <= '0;
+    end else if (check_clear) begin
+      check_on_seen_q <= 1'b0;
+      check_off_run_q <= '0;
+    end else if (check_strobe_i && !check_stale_q) begin
+      if (!check_off_i) begin
+        check_on_seen_q <= 1'b1;
+        check_off_run_q <= '0;
+      end else if (check_off_run_q != 2'd2) begin
+        check_off_run_q <= check_off_run_q + 1'b1;
+      end
+    end
+  end
+
+  assign check_off_decided = check_verdict && check_off_i &&
+      (!check_on_seen_q || check_off_run_q == 2'd2);
+
   // ---------------------------------------------------------------------------
   // TRANSITIONS
   // ---------------------------------------------------------------------------
@@ -323,8 +351,7 @@ module bgl_acq_ctrl
   assign line_back = line_saved_q && !trial_q && frame_locked;
 
   // A line that frame sync holds or is about to judge is not left on the check.
-  assign check_exit = check_verdict && check_off_i && carrier_locked && !frame_locked_i &&
-      !frame_header_busy_i;
+  assign check_exit = check_off_decided && carrier_locked && !frame_locked_i && !frame_header_busy_i;
 
   always_comb begin
     action = GO_NONE;
@@ -627,11 +654,15 @@ module bgl_acq_ctrl
       (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK);
 
   // A line qualifies with both locks and a steady carrier lock, and stays qualified until a lock
-  // falls or the line moves. It is held while qualified with the check's latest verdict on the
-  // carrier, and judged while qualified with no verdict yet.
+  // falls or the line moves. It is held while qualified once a verdict has put it on the carrier.
+  // A line with both locks is judged until its first verdict, steady or not, so a right line at
+  // the lowest Es/N0 is not left before its lock settles. A verdict that ends the judging of a
+  // locked line starts its count again.
   logic line_qualified_q;
   logic line_held;
   logic line_judging;
+  logic line_judging_q;
+  logic line_judged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -644,8 +675,17 @@ module bgl_acq_ctrl
     end
   end
 
-  assign line_held    = line_qualified_q && check_verdict && !check_off_i;
-  assign line_judging = line_qualified_q && !check_verdict;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_judging_q <= 1'b0;
+    end else begin
+      line_judging_q <= line_judging;
+    end
+  end
+
+  assign line_held    = line_qualified_q && check_on_seen_q;
+  assign line_judging = locked && !check_verdict;
+  assign line_judged  = line_judging_q && locked && check_verdict;
 
   bgl_acq_line_timer u_line_timer (
       .clk_i              (clk_i),
@@ -658,6 +698,7 @@ module bgl_acq_ctrl
       .frame_header_busy_i(frame_header_busy_i),
       .line_held_i        (line_held),
       .line_judging_i     (line_judging),
+      .line_judged_i      (line_judged),
       .line_clear_i       (retry_clear),
       .backoff_clear_i    (line_confirm || cold_anew),
       .spacing_clear_i    (cold_anew),

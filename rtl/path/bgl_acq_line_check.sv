@@ -11,6 +11,7 @@ module bgl_acq_line_check
     input  logic        [          1:0] m_log2_i,
     input  logic signed [FCW_WIDTH-1:0] carrier_integrator_i,
     output logic                        verdict_valid_o,
+    output logic                        verdict_strobe_o,      // first cycle of each verdict
     output logic                        off_o
 );
 
@@ -418,6 +419,14 @@ module bgl_acq_line_check
     end else if (verdict_strobe) begin
       verdict_valid_o <= 1'b1;
       off_o           <= (difference_q > threshold) || (difference_q < -threshold);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_strobe_o <= 1'b0;
+    end else begin
+      verdict_strobe_o <= verdict_strobe && !clear_i;
     end
   end
 

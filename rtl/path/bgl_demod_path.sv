@@ -113,6 +113,7 @@ module bgl_demod_path
   logic                                    acq_check_clear;
   logic                                    check_acq_valid;
   logic                                    check_acq_off;
+  logic                                    check_acq_strobe;
   logic                                    acq_fs_hold_q;
   acq_state_e                              acq_stat_state;
   path_events_t                            acq_stat_events;
@@ -330,6 +331,7 @@ module bgl_demod_path
       .m_log2_i            (2'(acq_crec_m_hunt) + 2'd1),
       .carrier_integrator_i(crec_acq_integrator),
       .verdict_valid_o     (check_acq_valid),
+      .verdict_strobe_o    (check_acq_strobe),
       .off_o               (check_acq_off)
   );
 
@@ -365,6 +367,7 @@ module bgl_demod_path
       .frame_header_busy_i     (fs_acq_header_busy),
       .check_valid_i           (check_acq_valid),
       .check_off_i             (check_acq_off),
+      .check_strobe_i          (check_acq_strobe),
       .frame_confirm_i         (fs_acq_confirm),
       .frame_confirm_mod_i     (fs_acq_confirm_mod),
       .store_acq_predict_done_i(store_acq_predict_done),
