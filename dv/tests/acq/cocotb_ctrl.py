@@ -10,7 +10,7 @@ from acq_bench import start
 INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "search_done_i",
           "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_steady_i",
           "carrier_integrator_i", "frame_locked_i", "frame_uw_found_i", "frame_header_busy_i", "check_valid_i",
-          "check_off_i", "frame_confirm_i", "frame_confirm_mod_i",
+          "check_off_i", "check_strobe_i", "frame_confirm_i", "frame_confirm_mod_i",
           "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i",
           "store_acq_rate_i", "store_acq_orders_i", "store_acq_bound_i", "search_m_log2_i", "warm_window_i")
 
@@ -93,6 +93,7 @@ class Bench:
         self.carrier_lock = 0  # lock that the stand-in of carrier recovery reports when not reseeding
         self.carrier_steady = 0  # steady lock reported with that lock
         self.line_verdict = None  # latest verdict of the line check stand-in: None, "on" or "off"
+        self.verdict_new = False  # a verdict given since the last cycle, strobed with it
         self.timing_lock = 0   # lock that the stand-in of timing reports when not restarting
         self.store = {}        # carrier -> (fcw, order[, rate]) or Entry of a valid, fresh entry; others miss
         self.predictions = []  # (cycle, carrier) of each request
@@ -146,14 +147,18 @@ class Bench:
             self.dut.carrier_steady_i.value = 0 if cleared else self.carrier_lock and self.carrier_steady
 
     async def line_check(self):
-        """Verdicts of the line check as the test sets them; a clear drops the verdict in the next
-        cycle, and the test gives the verdict on the new line again."""
+        """Verdicts of the line check as the test sets them, each strobed in its first cycle; a
+        clear drops the verdict in the next cycle, and the test gives the verdict on the new line
+        again."""
         while True:
             await RisingEdge(self.dut.clk_i)
             if int(self.dut.acq_check_clear_o.value):
                 self.line_verdict = None
+                self.verdict_new = False
             self.dut.check_valid_i.value = int(self.line_verdict is not None)
             self.dut.check_off_i.value = int(self.line_verdict == "off")
+            self.dut.check_strobe_i.value = int(self.verdict_new)
+            self.verdict_new = False
 
     async def timing(self):
         """Timing lock as the timing tracker gives it: a restart clears it from its third cycle on."""
@@ -1678,8 +1683,9 @@ async def cold_line(bench, offset, m_log2=2, timing=0, carrier=0, started=False)
 
 @cocotb.test()
 async def ctrl_line_timer(dut):
-    """A line without frame lock and without a steady carrier lock is left after 512 symbols of
-    samples, doubling with every exit since the last frame lock, with or without both loop locks."""
+    """A line without frame lock that is neither held nor awaiting its first verdict with both
+    locks is left after 512 symbols of samples, doubling with every exit since the last frame
+    lock."""
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin()
 
@@ -1696,6 +1702,7 @@ async def ctrl_line_timer(dut):
     # frame lock clears the backoff, and the count starts when it falls
     found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1, started=True)
     await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    verdict(bench, "on")
     await bench.sample_valids(3000, found["cycle"])
     dut.frame_locked_i.value = 1
     await bench.cycles(50)
@@ -1706,13 +1713,12 @@ async def ctrl_line_timer(dut):
     assert LINE_SAMPLES - 1 <= samples <= LINE_SAMPLES + 3, samples
     assert cold["start"] and cold["state"] == COLD
 
-    # both locks held in tracking without a steady carrier lock do not keep a line
-    found = await cold_line(bench, -RS_8 // 2, timing=1, carrier=1, started=True)
-    cold = await line_exit(bench, found["cycle"], 2 * LINE_SAMPLES, "line exit from tracking")
+    # the timing lock alone keeps no line
+    found = await cold_line(bench, -RS_8 // 2, timing=1, started=True)
+    cold = await line_exit(bench, found["cycle"], 2 * LINE_SAMPLES, "line exit with a timing lock")
     samples = line_samples(bench, found["cycle"], cold["cycle"])
     assert 2 * LINE_SAMPLES <= samples <= 2 * LINE_SAMPLES + 3, samples
     assert cold["start"] and bench.log[-1]["state"] == COLD
-    assert any(e["state"] == TRACK for e in bench.log if found["cycle"] <= e["cycle"] < cold["cycle"])
     bench.check()
 
 
@@ -1724,7 +1730,7 @@ async def ctrl_line_timer_m8(dut):
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin(m_acq_log2=3)
     offset = (RS_8 * 3) // 4
-    found = await cold_line(bench, offset, m_log2=3, timing=1, carrier=1)
+    found = await cold_line(bench, offset, m_log2=3, timing=1)
     retry = await line_exit(bench, found["cycle"], LINE_SAMPLES, "retry of the other line")
     samples = line_samples(bench, found["cycle"], retry["cycle"])
     assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
@@ -1736,7 +1742,8 @@ async def ctrl_line_timer_m8(dut):
     assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
     assert cold["start"] and cold["state"] == COLD and cold["fcw"] == DEFAULT_CFG["base_fcw"]
 
-    # the RETRY window stays an outer limit from the same start
+    # the RETRY window stays an outer limit from the same start, also for a line with both locks
+    # that awaits its first verdict
     bench.write_cfg(retry_ticks=40)
     found = await cold_line(bench, offset, m_log2=3, timing=1, carrier=1, started=True)
     retry = await line_exit(bench, found["cycle"], LINE_SAMPLES, "retry on the RETRY window")
@@ -1766,6 +1773,7 @@ async def ctrl_line_confirmed(dut):
     spacing = 4000
     found = await cold_line(bench, offset, m_log2=3, timing=1, carrier=1)
     await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    verdict(bench, "on")
     dut.frame_locked_i.value = 1
     await uw_train(bench, spacing // 2, 2)
     await uw_train(bench, spacing, 2)
@@ -1806,6 +1814,7 @@ def verdict(bench, value):
     """A line check verdict on the present line, seen by the controller from the next cycle on;
     returns the present cycle."""
     bench.line_verdict = value
+    bench.verdict_new = True
     return bench.cycle
 
 
@@ -1813,20 +1822,13 @@ def verdict(bench, value):
 async def ctrl_line_held(dut):
     """A line with both locks and a steady carrier lock is not left on the timer while its first
     check verdict is awaited. Once the verdict puts it on the carrier it is held: the count starts
-    again and the line is left only after HOLD samples without frame lock. Without a steady lock
-    the line keeps W."""
+    again and the line is left only after HOLD samples without frame lock."""
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin(watchdog=400_000)
 
-    # both locks without a steady lock: W
-    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
-    cold = await line_exit(bench, found["cycle"], LINE_SAMPLES, "exit without a steady lock")
-    samples = line_samples(bench, found["cycle"], cold["cycle"])
-    assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
-
     # steady, no verdict: kept far past W
     bench.carrier_steady = 1
-    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1, started=True)
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
     await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
     await bench.sample_valids(8 * LINE_SAMPLES, found["cycle"])
     assert not bench.pulses("start", found["cycle"]), "a line awaiting its verdict was left"
@@ -1868,6 +1870,77 @@ async def ctrl_line_held_lock_loss(dut):
     cold = await line_exit(bench, lost, LINE_SAMPLES, "exit after the lock loss")
     samples = line_samples(bench, lost, cold["cycle"])
     assert LINE_SAMPLES - 4 <= samples <= LINE_SAMPLES + 4, samples
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_line_judged(dut):
+    """A line with both locks is not left on the timer before its first verdict, steady or not.
+    A verdict on the carrier starts the count again, and a line that is still not steady is left
+    W after it unless it becomes steady and so held. Before the verdict, a lock that falls past W
+    leaves the line at once."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(watchdog=400_000)
+
+    # both locks without a steady lock: kept far past W, then W from the verdict
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    await bench.sample_valids(4 * LINE_SAMPLES, found["cycle"])
+    assert not bench.pulses("start", found["cycle"]), "a locked line awaiting its verdict was left"
+    mark = verdict(bench, "on")
+    cold = await line_exit(bench, mark, LINE_SAMPLES, "exit W after the verdict")
+    samples = line_samples(bench, mark, cold["cycle"])
+    assert LINE_SAMPLES - 2 <= samples <= LINE_SAMPLES + 4, samples
+    assert cold["start"] and cold["state"] == COLD
+
+    # no verdict yet: a lock that falls past W (now 2 W) ends the line at once
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1, started=True)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    await bench.sample_valids(3 * LINE_SAMPLES, found["cycle"])
+    assert not bench.pulses("start", found["cycle"])
+    mark = bench.cycle
+    await bench.locks(timing=1, carrier=0)
+    await bench.cycles(10)
+    exits = bench.pulses("start", mark)
+    assert exits and exits[0]["cycle"] - mark <= 6 and exits[0]["state"] == COLD, "no exit when the lock fell"
+
+    # a verdict on, then steady within W (now 4 W): held, not left at W
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1, started=True)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    mark = verdict(bench, "on")
+    await bench.sample_valids(2 * LINE_SAMPLES, mark)
+    bench.carrier_steady = 1
+    await bench.sample_valids(8 * LINE_SAMPLES, mark)
+    assert not bench.pulses("start", found["cycle"]), "a line that became steady after its verdict was left"
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_line_off_twice(dut):
+    """A line that has had a verdict on the carrier is left on the check only on two off verdicts
+    in a row: one off verdict leaves a held line held, an on verdict between two off ones keeps
+    it, and the second off in a row leaves it at once. The first verdict of a line decides alone
+    (ctrl_line_check_off)."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(watchdog=400_000)
+    bench.carrier_steady = 1
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    verdict(bench, "on")
+    await bench.sample_valids(1000, found["cycle"])
+
+    mark = verdict(bench, "off")
+    await bench.sample_valids(3 * LINE_SAMPLES, mark)
+    assert not bench.pulses("start", found["cycle"]) and not bench.pulses("reseed", found["cycle"]), \
+        "a held line was left on one off verdict"
+    verdict(bench, "on")
+    await bench.cycles(20)
+    verdict(bench, "off")
+    await bench.sample_valids(500, bench.cycle)
+    assert not bench.pulses("start", found["cycle"]), "an off verdict after an on one left the line"
+    mark = verdict(bench, "off")
+    cold = await bench.until(lambda e: e["start"] or e["reseed"], 20, "exit on the second off verdict")
+    assert cold["cycle"] - mark <= 5 and cold["start"] and cold["state"] == COLD
     bench.check()
 
 
@@ -1941,12 +2014,13 @@ async def ctrl_line_back(dut):
     await bench.begin()
     offset = RS_8 // 2
     for exits in range(2):
-        found = await cold_line(bench, offset, timing=1, carrier=1, started=exits > 0)
+        found = await cold_line(bench, offset, timing=1, started=exits > 0)
         cold = await line_exit(bench, found["cycle"], LINE_SAMPLES << exits, f"line exit {exits}")
         assert cold["start"]
     line = found
     assert cold["fcw"] == DEFAULT_CFG["base_fcw"] and cold["rolloff"] == ROLLOFF_035
     await bench.cycles(60)
+    bench.carrier_lock = 1
     dut.frame_locked_i.value = 1
     back = await bench.until(lambda e: e["state"] != COLD, 10, "return to the line")
     assert back["state"] == SETTLE, "the carrier lock was cleared in the search"
@@ -1960,6 +2034,8 @@ async def ctrl_line_back(dut):
     assert bench.log[-1]["fcw"] == line["fcw"], "the result of the abandoned search was taken"
 
     # the backoff is cleared and the confirmed line is left for a cold search
+    verdict(bench, "on")
+    await bench.cycles(4)
     dut.frame_locked_i.value = 0
     fell = bench.cycle
     cold = await line_exit(bench, fell, LINE_SAMPLES, "exit of the line taken back")
