@@ -540,8 +540,8 @@ Bursts are contiguous and a payload can be 2,040 bytes of BPSK, so two UWs
 can be 16,480 symbols apart, far past the cold budget of 2,048 symbols. A
 missing UW therefore cannot tell a wrong line from a right one in time. We
 keep a line that both loops hold on the carrier until its next UW and header,
-and leave early only a line that gives no steady lock or that the line check
-puts off the carrier.
+and leave early only a line that gives no lock, that loses its lock before it
+is steady or that the line check puts off the carrier.
 
 The line timer counts input samples at the derotator input
 (``sample_valid_i``, four per symbol) and not ticks, so every rule holds at
@@ -550,10 +550,11 @@ every symbol rate.
 - It counts unblocked samples in ``ACQ_SETTLE`` and ``ACQ_TRACK`` and stops
   in every other state.
 - It is cleared when a search starts, when a cold or warm line loads the FCW,
-  when the retry loads the other line, in every cycle with frame lock, and
-  when the line becomes held or stops being held. Moving between settling
-  and tracking does not clear it, because a false lock on a wrong line drops
-  and returns every few hundred symbols at moderate Es/N0.
+  when the retry loads the other line, in every cycle with frame lock, when
+  the line becomes held or stops being held, and when the first verdict of
+  the line comes with both loops locked (``line_judged``). Moving between
+  settling and tracking does not clear it, because a false lock on a wrong
+  line drops and returns every few hundred symbols at moderate Es/N0.
 - No exit is taken while frame sync has a UW whose header is not yet
   decided (``frame_header_busy_i``), so a burst found late on a line is read
   to its header.
@@ -562,8 +563,12 @@ A line qualifies when both loops lock and the carrier lock is steady
 (``carrier_steady_i``, at least 6 of the detector's last 8 windows above the
 threshold). It stays qualified until a lock falls or the line changes. On
 noise a window passes about one time in 45, so a chance lock on a noise bin
-never qualifies, while a QPSK line at 6 dB qualifies within about 400
-symbols of its reseed (Lock detector, in the carrier recovery notes).
+never qualifies. At the lowest Es/N0 of BPSK and QPSK a window of a right
+line passes only 75 to 85 % of the time, so such a line may take longer than
+W to become steady. Steadiness is therefore needed only to hold a line, and
+a line with both locks is kept while it waits for its first verdict. The
+locks are taken as the controller filters them, so a lock not yet seen low
+since the last reseed or restart counts as none.
 
 The line check (``bgl_acq_line_check``, beside the controller in
 ``bgl_demod_path``, see Line check below) gives a verdict at the end of each
@@ -572,25 +577,37 @@ the carrier when the spectral centre of the matched-filter output lies more
 than Rs/(2M) from the carrier loop's frequency, M being the hunting order. A
 decision-directed loop locks at the alias lines k Rs/M as well as on the
 carrier, and the check tells them apart. The controller pulses
-``acq_check_clear_o`` with every line change, and ignores a verdict not yet
-seen low since then, as it does for the locks.
+``acq_check_clear_o`` with every line change, and ignores a verdict or strobe
+not yet seen low since then, as it does for the locks.
 
-- A qualified line whose latest verdict is on the carrier is held. Its count
+- A line with both locks and no verdict yet is judged and not left by the
+  timer, steady or not. The first verdict comes 4,224 counted samples (128
+  skipped and one block) and at most 56 cycles after the line change. If
+  both locks hold then, the count starts again.
+- A qualified line that has had a verdict on the carrier is held. Its count
   starts again, and it is left after HOLD = 67,072 samples (16,768 symbols)
   without frame lock. HOLD is the longest UW spacing (UW, header and 2,040
   bytes of BPSK, 16,480 symbols), the next UW and header, and 128 symbols,
   derived from the framing constants of ``bgl_pkg``.
-- A qualified line waiting for its first verdict is not left by the timer.
-  The first verdict comes 4,224 counted samples (128 skipped and one block)
-  and at most 56 cycles after the line change.
-- A verdict off the carrier while the carrier lock holds leaves the line at
-  once, unless frame lock is set or a header is being read. This exit counts
-  in the backoff as a timer exit does.
-- Any other line is left after W samples, with or without the loop locks.
+- The first verdict of a line decides alone. Off the carrier, it leaves the
+  line at once. A line that has had a verdict on the carrier is left only on
+  two verdicts off the carrier in a row, counted on ``check_strobe_i``. Both
+  exits wait while the carrier lock is clear, frame lock is set or a header
+  is being read, and count in the backoff as a timer exit does.
+- Any other line is left after W samples. A line with both locks and a
+  verdict on the carrier that is not yet steady therefore gets W from its
+  first verdict to become steady.
+
+A chance lock on a noise line is judged while it lasts. When it falls before
+the first verdict, the count has run on from the search result, so the line
+is left at once if it is past W, and the lock costs no more than its own life
+(at least 8 windows below the threshold at the reset CARRIER_LOCK).
 
 A held line that loses a lock is no longer held. Its count starts again, so
 it gets W to lock again, and with both locks and a steady lock back it is
-held again on the verdict it had.
+held again on the verdicts it had. A held line whose lock is no longer steady
+stays held while both locks hold. One verdict off the carrier changes nothing
+for a line that has had one on it.
 
 W is 2,048 x 2^k samples (512 x 2^k symbols). k counts the exits to a cold
 search on the timer or on a verdict since the last frame lock in
@@ -603,11 +620,13 @@ comes from ``frame_uw_found_i``, which pulses once per valid header, so a
 burst whose header fails or whose UW is missed adds its length to the spacing
 of the next one.
 
-The RETRY window (``retry_ticks``) stays as an outer limit, for held lines
-too. It counts ticks in ``ACQ_SETTLE`` and ``ACQ_TRACK`` from the same start
-and is cleared by the same events except the held changes. Its reset value
-of 20,000 ticks (20 ms) covers HOLD at 1 Msym/s, the lowest rate.
-``retry_ticks = 0`` disables it, and the line timer cannot be disabled.
+The RETRY window (``retry_ticks``) stays as an outer limit, for held and
+judged lines too. It counts ticks in ``ACQ_SETTLE`` and ``ACQ_TRACK`` from the
+same start and is cleared by the same events except the held changes and the
+first verdict. At 1 Msym/s, the lowest rate, its reset value of 20,000 ticks
+(20 ms) covers HOLD for a line held within 3,232 symbols of its start, which
+includes one held at its first verdict. ``retry_ticks = 0`` disables it, and
+the line timer cannot be disabled.
 
 The M-th power also has lines at ``M df + k Rs``. In the M = 8 window of +-Rs
 one of them is always present, and the search picks it about half the time on
@@ -636,13 +655,15 @@ these:
 
 - A wrong eighth-power line (``top::wrong_line_*``, 8PSK at 22 dB, M_acq = 8,
   two-frame searches, the first line taken about 490 symbols after the first
-  sample) locks about 95 symbols after it is taken. It is left for the
-  other line by W, 512 symbols after it was taken, when its lock is not yet
-  steady then, and otherwise by the first verdict, about 1,070 symbols after
-  it was taken. The other line locks about 95 symbols after the retry. In
+  sample) locks about 95 symbols after it is taken. With both locks it is
+  judged, and its first verdict, about 1,070 symbols after it was taken,
+  retries the other line, which locks about 95 symbols later. In
   ``wrong_line_p0880`` the wrong line was taken at symbol 490 and locked at
   584, the verdict retried at 1,559, and both locks were on the carrier at
-  1,653, within the budget of 2,048 with about 400 symbols to spare.
+  1,653, within the budget of 2,048 with about 400 symbols to spare. A wrong
+  line that reads on the carrier at its first verdict (at most one block in
+  4,000 at 22 dB, 38 to 89 at 6 dB) needs two verdicts off in a row after it,
+  which is past the cold budget.
 - A right QPSK line at 6 dB was measured on the path testbench with the
   reset 16-frame search, at the five offsets and seeds of
   ``acquisition_qpsk_6db``, with an uncommitted probe of the controller's
@@ -653,11 +674,11 @@ these:
   first verdict held the line 1,064 symbols after it was taken. In two of the
   five runs the lock became steady only after W ended (512 symbols after the
   line was taken), and the line was kept only because frame sync locked on
-  the first UW and header 451 symbols after it was taken. Without such a UW a right line at 6 dB can be
-  left at W, and the next line gets 2 W.
+  the first UW and header 451 symbols after it was taken. Such a line is now judged until its
+  first verdict and then gets W from there to become steady.
 
 With the reset 16-frame search the first line comes about 1,340 symbols after
-the first sample, so a wrong line that is steady is left only at its first
+the first sample, so a wrong line with both locks is left only at its first
 verdict, after the cold budget.
 
 Frame lock during a cold search
@@ -692,8 +713,9 @@ trial's line is taken only with its own search result.
 The counts and the limit are registered. The limit is the larger of the
 backoff and the spacing floor, or HOLD for a held line, taken two cycles after
 any of them changes, and the run-out flag is compared one cycle ahead of the
-sequencer, as for the other timers. A change of the held state clears the
-count in the same cycle, so the late limit never ends a line early.
+sequencer, as for the other timers. A change of the held state and a first
+verdict clear the count in the same cycle, so the late limit never ends a
+line early.
 
 Line check
 ~~~~~~~~~~
@@ -745,8 +767,10 @@ The unit works as follows.
   as the integrator, and 0 acts as M = 2.
 - ``verdict_valid_o`` and ``off_o`` change only at a verdict or a clear. A
   verdict reaches them 23 to 56 cycles after the last counted sample of its
-  block, depending on the normalizing shift. A clear drops the partial
-  block, a verdict still being computed and both outputs.
+  block, depending on the normalizing shift, and ``verdict_strobe_o`` is high
+  in that first cycle, so that two equal verdicts in a row can be counted. A
+  clear drops the partial block, a verdict still being computed and the
+  outputs.
 
 =========================  =====  ===========================================
 port                       width  meaning
@@ -760,6 +784,7 @@ port                       width  meaning
 ``carrier_integrator_i``   32     carrier loop integrator, FCW units
 ``verdict_valid_o``        1      a verdict of a whole block on this line
                                   exists
+``verdict_strobe_o``       1      first cycle of each verdict
 ``off_o``                  1      the latest verdict: the angle is more than
                                   ``Rs/(2M)`` from the integrator
 =========================  =====  ===========================================
@@ -827,141 +852,8 @@ read beyond 2.81 degrees in 2 to 7 blocks at roll-off 0.05, in 0 to 4 at
 0.20 and in none at 0.35, at 6 and 22 dB. An alias Rs/8 off read within it in
 38 to 89 blocks at 6 dB and in at most one at 22 dB. A caller that leaves a
 line on one verdict at M = 8 therefore leaves a right line about once in
-1,000 blocks at roll-off 0.05.
-
-Line check
-~~~~~~~~~~
-
-``bgl_acq_line_check`` tells a line on the carrier from a line that the M-th
-power puts ``k Rs/M`` away from it, with any modulation. A decision-directed
-M-PSK loop derotated ``k Rs/M`` off the carrier sees the rotation of
-``2 pi k/M`` per symbol as data and locks as well as on the carrier, so
-neither lock detector can tell the two lines apart. The spectrum of the
-matched-filter output can.
-
-After derotation the signal keeps a residual df. The matched-filter output
-then has the spectrum ``|P(f)|^2 |P(f - df)|^2``, which is symmetric about
-df/2 because both ends use the same roll-off, while the noise after the
-filter is symmetric about 0. The lag-one autocorrelation at four samples per
-symbol, ``A = sum y[n] conj(y[n-1])``, therefore has the angle
-``2 pi (df/2) / (4 Rs)``, which is ``FCW(df) / 2^17`` in phase units
-(2 pi = 2^16). The carrier loop integrator holds the residual that the loop
-tracks, so on the carrier the angle of A equals the integrator over 2^17. On
-a line ``k Rs/M`` off it is ``8,192 k/M`` units away from it, because
-``k Rs/M`` is ``2^30 k/M`` in FCW units.
-
-The unit works as follows.
-
-- A sample counts when it is valid, ``run_i`` is high, it is not blocked and
-  the first 128 valid samples with ``run_i`` high after a clear or reset have
-  passed. The skip covers the coefficient switch of the matched filter and
-  the FCW move of a new line.
-- A block is 4,096 counted samples (1,024 symbols), and blocks follow one
-  another from the clear. ``run_i`` low pauses the count and keeps the
-  partial block.
-- A product ``y[n] conj(y[n-1])`` is added only when both samples counted,
-  so no product spans a blocked sample, a gap in ``run_i`` or the skip. A
-  product belongs to the block of its later sample.
-- Both factors are the samples rounded to 11 bits (a right shift of 6,
-  half to even). The matched-filter output lies near the AGC target, so
-  the rounding noise is about 50 dB below the signal, and the four
-  multipliers are less than half the size of 16 x 16 ones.
-- At the end of a block both sums (35 bits) are shifted left together until
-  one of them has no redundant sign bit, rounded to 17 bits and handed to a
-  sequential vectoring CORDIC of 16 iterations, one per cycle. A block whose
-  sums are both zero reads an angle of 0.
-- The angle is compared with the integrator taken three cycles after the
-  last counted sample of the block. The comparison is made modulo 2 pi at
-  the resolution of the integrator (the angle times 2^17 against the
-  integrator) and needs no rounding.
-- ``off_o`` is set when the two differ by more than ``Rs/(2M)``, which is
-  ``4,096 >> log2 M`` phase units. ``m_log2_i`` is taken at the same time
-  as the integrator, and 0 acts as M = 2.
-- ``verdict_valid_o`` and ``off_o`` change only at a verdict or a clear. A
-  verdict reaches them 23 to 56 cycles after the last counted sample of its
-  block, depending on the normalizing shift. A clear drops the partial
-  block, a verdict still being computed and both outputs.
-
-=========================  =====  ===========================================
-port                       width  meaning
-=========================  =====  ===========================================
-``sample_valid_i``         1      matched-filter output valid
-``sample_i``               33     matched-filter output with its blocked tag
-``run_i``                  1      count samples (``ACQ_SETTLE``, ``ACQ_TRACK``)
-``clear_i``                1      new line: drop the partial block and the
-                                  verdict
-``m_log2_i``               2      log2 M of the hunting carrier loop
-``carrier_integrator_i``   32     carrier loop integrator, FCW units
-``verdict_valid_o``        1      a verdict of a whole block on this line
-                                  exists
-``off_o``                  1      the latest verdict: the angle is more than
-                                  ``Rs/(2M)`` from the integrator
-=========================  =====  ===========================================
-
-The threshold lies halfway between the carrier and the nearest alias.
-
-=====  =====================  ====================  =====================
-M      threshold              alias ``Rs/M`` reads   threshold in degrees
-=====  =====================  ====================  =====================
-2      2,048 units (Rs/4)     4,096 units           11.25
-4      1,024 units (Rs/8)     2,048 units           5.63
-8      512 units (Rs/16)      1,024 units           2.81
-=====  =====================  ====================  =====================
-
-No rounding in the unit can saturate. A 16-bit sample over 64 fits 11 bits,
-and a 35-bit sum over 2^19 fits 17 bits. The unit therefore has no
-saturation output, and its checker asserts that the rounding flags stay low.
-
-Noise in the block pulls the angle towards 0 by its share of the filtered
-power, so an alias reads less than its full offset at low Es/N0, and so does
-a residual that the integrator holds (about 22 % less at 6 dB). The spread
-of the angle comes mostly from the data. On a NumPy model (roll-off 0.05 to
-0.35, 200 blocks per case) the standard deviation over a block was 0.7 to 0.9
-degrees for QPSK and 8PSK at 6 and 22 dB, 0.43 to 0.52 degrees for BPSK at
-6 dB and under 0.1 degrees for BPSK at 22 dB. An alias Rs/8 off read 5.6
-degrees at 22 dB and 4.2 to 4.5 degrees at 6 dB.
-
-The sign holds through the path. In a run of ``bgl_demod_path`` with QPSK
-bursts at 20 dB and the carrier drifting by 0.04 Rs over 36,000 symbols, the
-integrator over 2^17 rose from 14 to 321 units over 34 blocks taken in
-``ACQ_TRACK``, and the block angle less it had a mean of -18 units and a
-standard deviation of 82.
-
-The unit bench (``dv/tests/acq/cocotb_line_check.py``) compares the angle of
-every block with a Python reference of the statistic within one phase unit
-(at most 0.58 units were seen) and the verdict wherever the reference lies
-more than that from the threshold. The rates below come from its runs of 300
-blocks (``test_line_check_rate``, in ``make regress``) with RRC shaping at
-roll-off 0.20 on both ends and the integrator equal to the residual on the
-carrier or 0 on an alias.
-
-=============  =====  ================  ==============  =============  ===========
-signal         M      offset            Es/N0           off            angle, std
-=============  =====  ================  ==============  =============  ===========
-BPSK           4      +0.004 Rs         6 dB            0 of 300       0.46 deg
-BPSK           4      +0.004 Rs         22 dB           0 of 300       0.09 deg
-QPSK           4      -0.004 Rs         6 dB            0 of 300       0.78 deg
-QPSK           4      -0.004 Rs         22 dB           0 of 300       0.79 deg
-QPSK           8      +0.004 Rs         6 dB            0 of 300       0.76 deg
-QPSK           8      +0.004 Rs         22 dB           0 of 300       0.75 deg
-8PSK           8      +0.002 Rs         6 dB            0 of 300       0.76 deg
-8PSK           8      +0.002 Rs         22 dB           0 of 300       0.75 deg
-8PSK alias     8      +Rs/8             6 dB            299 of 300     0.71 deg
-8PSK alias     8      +Rs/8             22 dB           300 of 300     0.74 deg
-QPSK alias     8      -Rs/8             6 dB            295 of 300     0.77 deg
-QPSK alias     8      -Rs/8             22 dB           300 of 300     0.74 deg
-QPSK alias     4      +Rs/4             6 dB            300 of 300     0.65 deg
-QPSK alias     4      +Rs/4             22 dB           300 of 300     0.62 deg
-=============  =====  ================  ==============  =============  ===========
-
-At M = 8 the threshold is 3.3 to 4 standard deviations of the angle of QPSK
-and 8PSK, so runs of 300 blocks cannot show the rare wrong verdicts. On the
-NumPy model with 4,000 blocks per case, a QPSK or 8PSK line on the carrier
-read beyond 2.81 degrees in 2 to 7 blocks at roll-off 0.05, in 0 to 4 at
-0.20 and in none at 0.35, at 6 and 22 dB. An alias Rs/8 off read within it in
-38 to 89 blocks at 6 dB and in at most one at 22 dB. A caller that leaves a
-line on one verdict at M = 8 therefore leaves a right line about once in
-1,000 blocks at roll-off 0.05.
+1,000 blocks at roll-off 0.05. The controller leaves a line that has had a
+verdict on the carrier only on two off verdicts in a row.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -1975,8 +1867,8 @@ Verification
 - The line timer, start-up and disable rules run with a RETRY window far past
   every line, so that the line timer alone ends it. ``ctrl_line_timer`` checks
   exits after 2,048, 4,096 and 8,192 samples without lock, a backoff cleared
-  by frame lock with the count from its fall, and an exit from tracking with
-  both locks but no steady carrier lock. ``ctrl_line_timer_m8`` checks the
+  by frame lock with the count from its fall, and an exit with the timing
+  lock alone. ``ctrl_line_timer_m8`` checks the
   other line after 2,048 samples, the cold search 4,096 samples after the
   retry, and a short RETRY window ending a line first. ``ctrl_line_confirmed`` drives UWs 4,000
   samples apart in frame lock and checks that the line is left for a cold
@@ -1986,7 +1878,14 @@ Verification
   is kept past eight times W while its verdict is awaited and is left
   67,072 samples after a verdict on the carrier, and
   ``ctrl_line_held_lock_loss`` that a held line losing a lock gets W from
-  the loss and is held again when the lock returns. ``ctrl_line_check_off``
+  the loss and is held again when the lock returns. ``ctrl_line_judged``
+  checks that a line with both locks and no steady lock is kept past four
+  times W until its verdict and left W after a verdict on the carrier, that
+  a lock falling past W before the verdict ends the line at once, and that a
+  line becoming steady after its verdict is held. ``ctrl_line_off_twice``
+  checks that a held line stays on one off verdict, also when an on verdict
+  parts two off ones, and is left at once on the second off verdict in a
+  row. ``ctrl_line_check_off``
   checks that a verdict off the carrier retries the other M = 8 line at once,
   that it leaves nothing without carrier lock, during a header or under frame
   lock, that it starts a cold search once those end, and that this exit

@@ -683,9 +683,9 @@ read-write register. Bits not listed read as zero and ignore writes.
      - [15:0] ticks in settling or tracking without frame lock, counted from
        the last search result, the other-line retry or the fall of frame lock,
        before the path leaves its line as at the line timer (see Line timer),
-       0 disables. It also ends a held line. The reset value (20 ms) is longer
-       than the hold of a held line (16,768 symbols) at every symbol rate
-       from 1 Msym/s
+       0 disables. It ends every line, held or not. At the reset value (20 ms)
+       it ends no hold that starts at the line's first verdict, at every
+       symbol rate from 1 Msym/s (see Line timer)
    * - 0x050
      - TRIAL_DELAY
      - RW
@@ -1264,47 +1264,90 @@ Line timer
 ~~~~~~~~~~
 
 A path leaves a line that brings no frame lock after a time that depends on
-its loops. The count is in input samples as they reach the path, four per
-symbol, so it does not depend on the symbol rate. It runs while PATH_STATE
-shows settling or tracking and the path is not blocked. It starts again at
-every search result, at the other-line retry, when frame lock falls and when
-the line becomes held or stops being held (below), and it is held at zero
-while frame lock is set.
+its loops and on the line check below. The count is in input samples as they
+reach the path, four per symbol, so it does not depend on the symbol rate. It
+runs while PATH_STATE shows settling or tracking and the path is not blocked,
+and it is held at zero while frame lock is set. It starts again:
 
-A line qualifies when both lock bits (PATH_STATE[4] and [5]) are set and the
-carrier lock is steady, which means that at least 6 of the lock detector's
-last 8 windows were above the threshold. It stays qualified until either lock
-bit falls or the line changes (search start, search result, other-line
-retry). The line check measures the line in blocks of 4,096 unblocked input
-samples counted in settling and tracking, the first 128 after a line change
-left out, and gives a verdict at the end of each block. The verdict is off
-the carrier when the spectral centre of the matched-filter output lies more
-than Rs/(2M) from the carrier loop's frequency, M being the order the loop
-hunts with. A line change drops the verdicts. The rule is:
+- at every search result and at the other-line retry;
+- when frame lock falls;
+- when the line becomes held and when it stops being held (below);
+- at the first verdict of the line check, if both lock bits are set then.
 
-- A qualified line whose latest verdict is on the carrier is held. It is
-  left after 67,072 samples (16,768 symbols) without frame lock. This is the
-  longest UW spacing of the framing (UW, header and a payload of 2,040 bytes
-  of BPSK, 16,480 symbols), then the next UW and header, and 128 symbols.
-- A qualified line with no verdict yet is not left by the timer.
-- A verdict off the carrier while carrier lock is set leaves the line at
-  once, unless frame lock is set or a header is being read.
-- Any other line is left after W samples.
+The line check measures the line in blocks of 4,096 input samples, counted
+while PATH_STATE shows settling or tracking and the path is not blocked. The
+first 128 such samples after the line was taken are skipped, so the first
+verdict comes 4,224 counted samples (about 1,056 symbols) and at most 56
+cycles after the line was taken, and one more follows every 4,096 counted
+samples. A verdict is off the carrier when the centre of the matched-filter
+output's spectrum lies more than Rs/(2M) from the carrier loop's frequency
+(PATH_FCW plus PATH_INTEGRATOR), M being the order that the loop hunts with.
+This is halfway to the nearest alias line of the M-th power, Rs/M from the
+carrier. A search start, a search result and the other-line retry drop the
+verdicts of the line.
 
-No line is left by the timer while frame sync has found a UW and has not yet
-decided its header.
+The carrier lock is steady when at least 6 of the lock detector's last 8
+windows were above the CARRIER_LOCK threshold. It has no register field. A
+line qualifies when both lock bits (PATH_STATE[4] and [5]) are set and the
+carrier lock is steady. It stays qualified until either lock bit falls or the
+line changes, steady or not. A qualified line that has had a verdict on the
+carrier is held. The rule is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Line
+     - Left on the timer
+   * - both lock bits set, no verdict yet
+     - never
+   * - held
+     - after 67,072 samples (16,768 symbols)
+   * - both lock bits set, a verdict on the carrier, not qualified
+     - after W, counted from the first verdict if both lock bits were set at
+       it
+   * - any other line
+     - after W
+
+The hold is the longest UW spacing of the framing (UW, header and a payload
+of 2,040 bytes of BPSK, 16,480 symbols), then the next UW and header, and
+128 symbols. Its count starts when the line becomes held, which is at the
+first verdict on the carrier or later when the lock becomes steady, and starts
+again when frame lock falls. A held line that loses a lock bit is no longer
+held. Its count starts again, so it gets W from that moment, and with both
+lock bits and a steady lock back it is held again on the verdicts it had. A
+held line whose lock is no longer steady stays held while both lock bits stay
+set.
+
+The line check leaves a line at once, whatever the count:
+
+- on its first verdict, if that is off the carrier;
+- on two verdicts in a row off the carrier, once the line has had a verdict
+  on the carrier. A single verdict off the carrier changes nothing for such a
+  line, held or not.
+
+Such an exit waits while the carrier lock bit is clear, frame lock is set or
+a header is being read. No line is left by the timer while frame sync has
+found a UW and has not yet decided its header.
 
 W is 2,048 x 2^k samples (512 x 2^k symbols), where k counts the exits to a
-cold search on the timer or on a verdict off the carrier since the last frame
-lock in warm search, settling or tracking, ``COMMAND[0]`` or enable, at most
-6. W is never less than the longest spacing between two valid headers within
-one frame lock since the last ``COMMAND[0]`` or enable, plus 512 samples.
+cold search on the timer or on the line check since the last frame lock in
+warm search, settling or tracking, ``COMMAND[0]`` or enable, at most 6. W is
+never less than the longest spacing between two valid headers within one
+frame lock since the last ``COMMAND[0]`` or enable, plus 512 samples.
 
-A line left on the timer or on a verdict goes to the other M = 8 candidate,
-Rs/M nearer the centre of the cold search, if the line came from a cold
-search, the candidate lies within +-Rs/8, it has not been tried and frame
-sync has not locked on the line. Otherwise a cold search starts. The RETRY
-window ends a line in the same way, held or not.
+A line left on the timer or on the line check goes to the other M = 8
+candidate, Rs/M nearer the centre of the cold search, if the line came from a
+cold search, the candidate lies within +-Rs/8, it has not been tried and
+frame sync has not locked on the line. Otherwise a cold search starts.
+
+The RETRY window ends every line in the same way, held, awaiting its first
+verdict or neither. It counts ticks from the search result, the other-line
+retry or the fall of frame lock, and not from the start of the hold. At
+1 Msym/s (one symbol per tick) its reset value of 20,000 ticks therefore
+covers the whole hold of a line held within 3,232 symbols of being taken,
+which includes a line held at its first verdict, and at higher rates it covers
+more.
 
 A cold search that leaves a line (from warm search, settling or tracking,
 but not on ``COMMAND[0]`` or enable) holds the carrier loop on that line, so
@@ -1317,8 +1360,13 @@ trial, the search is abandoned and the path goes back to the line:
 - the roll-off returns to the register value and the carrier loop runs again
   on its own state, with no re-seed;
 - frame sync keeps its lock and the burst it is reading;
-- PATH_STATE shows tracking when both lock bits are set and settling
-  otherwise;
+- PATH_STATE[2:0] goes from cold search to tracking when both lock bits are
+  set and to settling otherwise, with [6] set. The carrier lock bit is held
+  low during a cold search and the timing window restarts at its start, so
+  the path usually shows settling until both locks are back;
+- the return itself moves no counter. The cold acquisitions counter skips
+  the abandoned search, because it counts only a cold search that ends with
+  a line, while the UW and header that gave the frame lock count as usual;
 - the line counts as confirmed by frame lock, and k is cleared.
 
 A result of the abandoned search is dropped.
