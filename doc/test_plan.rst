@@ -511,6 +511,13 @@ write the points as cover properties and keep covergroups out of the checkers.
    * - ``u_bgl_acq_ctrl_sva.held_line_left``
      - a held line is left on the line timer after its hold
      - ``acq_ctrl::ctrl_line_held``
+   * - ``u_bgl_acq_ctrl_sva.judged_past_base``
+     - a line with both locks and no steady lock is kept past 512 symbols
+       while it awaits its first verdict
+     - ``acq_ctrl::ctrl_line_judged``
+   * - ``u_bgl_acq_ctrl_sva.held_after_off``
+     - a held line stays held on one verdict off the carrier
+     - ``acq_ctrl::ctrl_line_off_twice``
    * - ``u_bgl_acq_ctrl_sva.check_exit_taken``
      - a line check verdict off the carrier leaves a locked line
      - ``acq_ctrl::ctrl_line_check_off``

@@ -18,6 +18,8 @@ module bgl_acq_ctrl_sva
     input logic                                line_held,
     input logic                                line_judging,
     input logic                                check_exit,
+    input logic                                carrier_steady,
+    input logic                                check_held_off,
     input logic                                frame_header_busy_i,
     input rolloff_e                            rolloff_i,
     input logic        [                  2:0] line_backoff_q,
@@ -433,6 +435,11 @@ module bgl_acq_ctrl_sva
   assert property (check_exit |-> !frame_header_busy_i && !frame_locked_i);
   held_line_left :
   cover property (line_over_q && $past(line_held));
+  judged_past_base :
+  cover property (line_judging && !carrier_steady && line_samples_q >= 20'(LINE_BASE_SAMPLES) &&
+                  acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK});
+  held_after_off :
+  cover property (line_held && check_held_off && acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK});
   check_exit_taken :
   cover property (check_exit && acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK});
 
@@ -498,6 +505,8 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .line_held               (line_held),
     .line_judging            (line_judging),
     .check_exit              (check_exit && (state_q == ACQ_SETTLE || state_q == ACQ_TRACK)),
+    .carrier_steady          (carrier_steady),
+    .check_held_off          (check_verdict && check_off_i),
     .frame_header_busy_i     (frame_header_busy_i),
     .rolloff_i               (cfg_i.rolloff),
     .line_backoff_q          (u_line_timer.backoff_q),
