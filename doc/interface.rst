@@ -1276,10 +1276,10 @@ and it is held at zero while frame lock is set. It starts again:
 
 The line check measures the line in blocks of 4,096 input samples, counted
 while PATH_STATE shows settling or tracking and the path is not blocked. The
-first 128 such samples after the line was taken are skipped, so the first
-verdict comes 4,224 counted samples (about 1,056 symbols) and at most 56
-cycles after the line was taken, and one more follows every 4,096 counted
-samples. A verdict is off the carrier when the centre of the matched-filter
+first 128 samples in settling or tracking after the line was taken are
+skipped, so without a blockage the first verdict comes 4,224 samples (about
+1,056 symbols) and at most 56 cycles after the line was taken, and one more
+follows every 4,096 counted samples. A verdict is off the carrier when the centre of the matched-filter
 output's spectrum lies more than Rs/(2M) from the carrier loop's frequency
 (PATH_FCW plus PATH_INTEGRATOR), M being the order that the loop hunts with.
 This is halfway to the nearest alias line of the M-th power, Rs/M from the
