@@ -437,8 +437,9 @@ SETTLE              timing and carrier lock                       TRACK
 SETTLE              no lock 1,024 sample valids after a warm      COLD
                     line and no frame lock (``warm_fail``)
 SETTLE, TRACK       line timer or retry window over without       SETTLE (retry) or COLD
-                    frame lock, or a line check verdict off the
-                    carrier with carrier lock
+                    frame lock, or the line check off the
+                    carrier with carrier lock (first verdict, or
+                    two in a row after one on the carrier)
 TRACK               a lock drops                                  SETTLE
 COLD, SETTLE,       CTRL carrier select differs from the entry    BLOCKED (then the
 TRACK, WARM                                                       prediction)
