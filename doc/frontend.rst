@@ -156,6 +156,44 @@ gear after reset and steps down to the register's rate:
 
 Only a reset starts the gears again.
 
+Hold over the unique word and header
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unique word and the header repeat nearly unchanged in every burst. With
+the carrier at or near DC (well below one cycle per burst) and a steady phase
+they give the input a mean, which no first-order loop can tell from an offset
+of the analogue front end. The loop would learn it and subtract it from every
+sample, payload included. For QPSK bursts of RS(48,32) the mean is 0.072 of
+the signal RMS (the UW symbols sum to -2, a header's to 14 to 38, over 352
+symbols), which is the estimate a free-running loop reaches.
+
+Once frame sync has a valid header it knows where the next UW and header lie,
+and it holds the loop while they pass ingest:
+
+- After each valid header frame sync takes the first symbol ``U`` of the next
+  UW (the UW end plus 160 plus the payload symbols). It raises
+  ``fs_ingest_dc_hold_o`` while its newest symbol lies in ``U - 32`` to
+  ``U + 159``, 192 symbols.
+- Ingest handles a symbol 9.5 to 21.5 symbols before it reaches frame sync,
+  because part of the pipeline between them is counted in cycles and shrinks
+  in symbols as the rate falls (21.2 symbols measured at one sample per
+  cycle, 9.6 to 10.6 at one sample in 31 cycles). The hold therefore covers
+  at ingest at least ``U - 10`` to ``U + 169``, which leaves at least nine
+  symbols on each side of the 160 repeated symbols for the pulse tails.
+- ``fs_ingest_dc_hold_i`` is read with each valid sample at the DC step.
+  A held sample takes no step and is not counted by the gears, as a tagged
+  sample is not, so the gears hold with it.
+- Nothing is held before frame lock, after a restart of frame sync, or over
+  the burst after a failed header. There the loop runs as before.
+- With a payload shorter than about 43 symbols the hold start has passed when
+  the header is decoded, so the hold starts then and the first symbols of the
+  next UW can still reach the loop.
+
+In lock the loop thus learns from the payload alone, which is scrambled and
+has no mean, and a real offset is still removed at the register's rate. The
+learning duty is the payload's share of the burst less the margins, 46 % for
+the bursts above.
+
 AGC
 ~~~
 
@@ -229,8 +267,20 @@ Limits
 
 - An offset that appears or changes after start-up is followed only at the
   register's rate, with a time constant of ``2^dc_shift`` samples (16,384 at
-  reset). Until the loop has removed it, it costs a search as a start-up offset
+  reset), and in frame lock ``2^dc_shift`` learned samples, about twice as
+  long. Until the loop has removed it, it costs a search as a start-up offset
   would without the gears.
+- The mean of the UW and header that the loop learned before frame lock
+  decays only at the rate of the learning in lock. The random payload data
+  also have a spectrum at DC, which the loop takes in as estimate noise, and
+  with the hold this noise is that of the payload alone, undiluted by the
+  repeated symbols. With the carrier at -3e-5 Rs (the ``carrier_at_dc`` case)
+  the estimate from symbol 8,192 on has an RMS of 0.025 of the signal RMS and
+  peaks at 0.035, against 0.07 to 0.09 without the hold. At a reliability
+  threshold half a doubling under the nominal code (``DEMAP`` = 185 at 20 dB)
+  that is still enough to push single codewords of RS(48,32) past 16
+  erasures. Only a decision-directed estimate would remove the data's own
+  part.
 - The detector sees only samples that arrive. A gap with no samples at all is
   invisible to it, so a testbench must drive at least two windows of
   low-level samples for a gap to be tagged.
@@ -380,6 +430,9 @@ range).
    * - ingest_dc
      - offset twice the signal RMS
      - removed by more than 30 dB
+   * - ingest_dc_hold
+     - bursts whose first 640 samples carry a mean of 0.3 of the RMS over a real offset, hold raised over them
+     - bit-exact with the model, mean after them 0.020 of the RMS (limit 0.03)
    * - ingest_dc_startup
      - offset 1.5 times the RMS from the first sample, reset AGC register (shift 14), then 3 times the RMS after a reset
      - residual DC at most 0.08 of the RMS from output 512 on (0.019, 0.042 and 0.012 over outputs 512 to 1,535, 1,536 to 4,095 and 8,192 to 16,383), bit-exact with the model, no blockage tagged
@@ -406,11 +459,17 @@ range).
      - symbol instants 0.00 to +0.02 dB, noise -6.06 dB, no saturation
 
 The results were recorded in commit ``89e3157``, except those of
-``ingest_trial`` (``710b022``) and of ``ingest_alignment`` (``03822cf``).
+``ingest_trial`` (``710b022``), of ``ingest_alignment`` (``03822cf``) and of
+``ingest_dc_hold`` (the commit that adds it).
 
 The spur level is measured on the output after subtracting the exact carrier
 (least-squares amplitude on the ideal phase), so the window's own leakage,
 about -92 dB at seven bins, does not limit it. The target is -80 dBc.
+
+``dv/tests/path/test_path_dc.py`` runs the DC loop on the path bench, from
+frame sync's hold to the estimate. Its ``carrier_at_dc`` case sends QPSK at
+20 dB with the carrier at -3e-5 Rs and requires the estimate's RMS from symbol
+8,192 on to stay below 0.04 of the signal RMS.
 
 A reload is checked against the model only in an idle cycle. Its effect in a
 cycle with a valid sample is covered by the checkers alone.

@@ -7,6 +7,7 @@ module bgl_ingest_sva
     input logic               sample_valid_i,
     input logic               acq_ingest_reload_i,
     input logic               acq_ingest_trial_i,
+    input logic               fs_ingest_dc_hold_i,
     input logic               ingest_derot_valid_o,
     input logic               sample_blocked,
     input logic               ingest_acq_blocked_o,
@@ -60,6 +61,9 @@ module bgl_ingest_sva
   assert property (dc_tag |=> $stable(dc_re) && $stable(dc_im));
   assert property (gain_tag |=> $stable(gain_q));
 
+  // HOLD OVER A UNIQUE WORD AND HEADER
+  assert property (fs_ingest_dc_hold_i |=> $stable(dc_re) && $stable(dc_im) && $stable(dc_gear));
+
   // DC LOOP GEARS
   assert property (dc_gear >= 4'd2 && dc_gear <= 4'd15);
   assert property (!dc_step |=> $stable(dc_gear));
@@ -78,6 +82,7 @@ bind bgl_ingest bgl_ingest_sva u_bgl_ingest_sva (
     .sample_valid_i      (sample_valid_i),
     .acq_ingest_reload_i (acq_ingest_reload_i),
     .acq_ingest_trial_i  (acq_ingest_trial_i),
+    .fs_ingest_dc_hold_i (fs_ingest_dc_hold_i),
     .ingest_derot_valid_o(ingest_derot_valid_o),
     .sample_blocked      (ingest_derot_sample_o.blocked),
     .ingest_acq_blocked_o(ingest_acq_blocked_o),

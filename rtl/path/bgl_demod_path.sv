@@ -80,6 +80,7 @@ module bgl_demod_path
   logic                                    fs_acq_uw_found;
   logic                                    fs_acq_confirm;
   mod_e                                    fs_acq_confirm_mod;
+  logic                                    fs_ingest_dc_hold;
   logic            [                  2:0] fs_stat_rotation;
   path_events_t                            fs_stat_events;
   logic            [                  3:0] fs_saturate;
@@ -145,6 +146,7 @@ module bgl_demod_path
       .sample_i             (sample_i),
       .acq_ingest_reload_i  (acq_ingest_reload),
       .acq_ingest_trial_i   (acq_ingest_trial),
+      .fs_ingest_dc_hold_i  (fs_ingest_dc_hold),
       .ingest_derot_valid_o (ingest_derot_valid),
       .ingest_derot_sample_o(ingest_derot_sample),
       .ingest_acq_blocked_o (ingest_acq_blocked),
@@ -305,6 +307,7 @@ module bgl_demod_path
       .fs_acq_confirm_o    (fs_acq_confirm),
       .fs_acq_confirm_mod_o(fs_acq_confirm_mod),
       .fs_dil_symbol_o     (path_dil_symbol_o),
+      .fs_ingest_dc_hold_o (fs_ingest_dc_hold),
       .fs_stat_rotation_o  (fs_stat_rotation),
       .fs_stat_events_o    (fs_stat_events),
       .saturate_o          (fs_saturate)

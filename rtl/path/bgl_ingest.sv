@@ -11,6 +11,7 @@ module bgl_ingest
     input  adc_sample_t       sample_i,
     input  logic              acq_ingest_reload_i,
     input  logic              acq_ingest_trial_i,
+    input  logic              fs_ingest_dc_hold_i,
     output logic              ingest_derot_valid_o,
     output sample_t           ingest_derot_sample_o,
     output logic              ingest_acq_blocked_o,
@@ -129,7 +130,7 @@ module bgl_ingest
   logic        [                 3:0] gear_next;
   logic        [                 3:0] dc_shift_q;  // applied loop shift
 
-  assign dc_enable = !tag_a1 && (dc_shift_q != '0);
+  assign dc_enable = !tag_a1 && !fs_ingest_dc_hold_i && (dc_shift_q != '0);
   assign dc_step   = sample_valid_i && dc_enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -20,16 +20,19 @@ from ingest_model import IngestConfig, IngestModel
 
 WINDOW = 64
 LATENCY = 2 * WINDOW + 12  # samples from input to output register
+DC_STAGE = 2 * WINDOW + 10  # samples from input to the DC step
 
 
-async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range(0), sample_tags=None):
+async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range(0), sample_tags=None,
+                 dc_hold=range(0)):
     """Drive samples and collect outputs with the detector's tag; a reload is pulsed in an idle
     cycle just before the input sample with the given index. The trial input is high from the
-    cycle of the first sample in trial to that of the last, and sample_tags gets the tag that
-    travels with each output sample."""
+    cycle of the first sample in trial to that of the last, and so is the DC hold input for
+    dc_hold. sample_tags gets the tag that travels with each output sample."""
     dut.cfg_i.value = config.packed()
     dut.acq_ingest_reload_i.value = 0
     dut.acq_ingest_trial_i.value = 0
+    dut.fs_ingest_dc_hold_i.value = 0
     reloads = sorted(reloads)
     outputs = []
     input_cycles = []
@@ -61,6 +64,7 @@ async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range
             dut.sample_i.value = pack_adc(*samples[index])
             dut.sample_valid_i.value = 1
             dut.acq_ingest_trial_i.value = int(index in trial)
+            dut.fs_ingest_dc_hold_i.value = int(index in dc_hold)
             input_cycles.append(cycle)
             index += 1
         if index == len(samples):
@@ -344,3 +348,31 @@ async def ingest_dc_startup(dut):
     outputs, *_ = await stream(dut, config, samples, rng, density=0.9)
     assert not any(tag for _, tag in outputs[LATENCY:]), "the removed offset was taken for a blockage"
     compare(outputs, IngestModel(config).run(samples), "dc start-up, three times the RMS")
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def ingest_dc_hold(dut):
+    """Bursts whose first 640 samples carry a mean of 0.3 of the RMS on top of a real offset. With the
+    hold input high while those samples take their DC step, the loop learns the real offset alone, so
+    the rest of each burst leaves with no mean. The hold pattern is bit-exact with the model."""
+    rng = np.random.default_rng(23)
+    await start(dut)
+    level, bursts, length, repeated = 400, 12, 1408, 640
+    offset = (60, -35)
+    segments = []
+    for _ in range(bursts):
+        segments.append(psk(rng, repeated // 4, level) + 0.3 * level * np.exp(0.4j))
+        segments.append(psk(rng, (length - repeated) // 4, level))
+    samples = with_dc(quantize(np.concatenate(segments) + noise(rng, bursts * length, level / 10), 12), offset)
+    config = IngestConfig(agc_shift=2, dc_shift=10, ref_shift=10)
+    # the hold is high while a sample of the repeated part takes its step, DC_STAGE samples on
+    hold = {burst * length + index + DC_STAGE for burst in range(bursts) for index in range(repeated)}
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=hold)
+    compare(outputs, IngestModel(config).run(samples, holds=hold), "dc hold")
+
+    # mean of the samples after the repeated part, over the last six bursts, against the RMS
+    values = np.array([complex(*value) for value, _ in outputs])
+    rest = np.concatenate([values[burst * length + repeated:(burst + 1) * length] for burst in range(6, bursts - 1)])
+    residual = abs(np.mean(rest)) / np.sqrt(np.mean(np.abs(rest) ** 2))
+    dut._log.info("residual DC after the repeated parts: %.4f of the RMS", residual)
+    assert residual < 0.03, f"residual DC {residual:.3f} of the RMS after the repeated parts"

@@ -1,9 +1,11 @@
-"""Path tests: cold acquisition with a DC offset at the sample input from the first sample on."""
+"""Path tests: cold acquisition with a DC offset at the sample input from the first sample on, and the DC loop
+with the carrier at DC."""
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ReadOnly, RisingEdge
 
-from path_bench import PathBench, Stimulus, frames_covering
+from path_bench import TOK_BYTE, TOK_START, PathBench, Stimulus, frames_covering, make_stimulus
 from path_cocotb import FCW_PER_RS, QPSK, Case, config, report_errors, token_errors
 from model.bglmodel import channel as chm
 from model.bglmodel import transaction as tx
@@ -61,3 +63,71 @@ async def dc_offset_1x(dut):
 async def dc_offset_1p5x(dut):
     """QPSK at 20 dB, carrier -0.0555 Rs, DC offset of 1.5 times the signal RMS, reset AGC register."""
     await check_dc_case(dut, Case("dc_offset_1p5x", QPSK, -0.0555, 0.0, esn0_db=20.0, seed=68), 1.5)
+
+
+# carrier at DC: the unique word and header repeat in every burst and give the input a mean
+CARRIER_AT_DC_CODE = tx.Code(48, 16, 1, 2)
+CARRIER_AT_DC_FRAMES = 24
+SETTLED_SYMBOL = 8192  # the loop runs at the reset shift of 14 from about here on
+BIAS_LIMIT = 0.04  # of the signal RMS, against a UW and header mean of about 0.07
+
+
+@cocotb.test()
+async def carrier_at_dc(dut):
+    """QPSK at 20 dB, carrier -3e-5 Rs, 20 ppm, bursts of RS(48,32) with D = 2, DEMAP = 185, reset AGC
+    register. The DC estimate must not learn the mean of the unique words and headers: from symbol
+    8,192 on its RMS stays below 0.04 of the signal RMS, where the mean of the repeated parts is
+    about 0.07."""
+    seed = 1
+    specs = [(CARRIER_AT_DC_CODE, [QPSK] * CARRIER_AT_DC_CODE.depth)] * CARRIER_AT_DC_FRAMES
+    channel = dict(rolloff=0.20, esn0_db=20.0, frequency=-3e-5, clock_ppm=20.0, phase=0.3 + seed, timing=0.37,
+                   level=LEVEL)
+    stimulus = make_stimulus(specs, seed, channel)
+    case = Case("carrier_at_dc", QPSK, -3e-5, 20.0, esn0_db=20.0, seed=seed)
+    bench = PathBench(dut, stimulus, config(case, SEARCH=SEARCH_TWO_FRAMES, DEMAP=185), seed=seed)
+    await bench.start()
+
+    # the estimate of both rails, once every 256 cycles
+    estimates = []
+
+    async def probe():
+        ingest = dut.u_ingest
+        while True:
+            for _ in range(256):
+                await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            estimate = complex(ingest.dc_q[0].value.to_signed(), ingest.dc_q[1].value.to_signed()) / 2**20
+            estimates.append((bench.position, estimate))
+
+    cocotb.start_soon(probe())
+    await bench.run(int(len(stimulus.re) * 1.3) + 20000)
+
+    # mean of the sent symbols, which the loop would learn with the carrier at DC
+    symbols = tx.k_to_complex(stimulus.schedule.symbols_k())
+    dut._log.info("mean of the sent symbols %.4f, of the unique words and headers alone %.4f",
+                  abs(np.mean(symbols)), abs(np.sum(symbols[np.concatenate(
+                      [np.arange(start, start + 160) for start in stimulus.schedule.burst_start])]) / len(symbols)))
+    settled_sample = stimulus.channel.sample_of_symbol(SETTLED_SYMBOL)
+    settled = np.array([value for sample, value in estimates if sample >= settled_sample])
+    bias = np.sqrt(np.mean(np.abs(settled) ** 2)) / LEVEL
+    dut._log.info("DC estimate from symbol %d on: RMS %.4f of the signal RMS, largest %.4f", SETTLED_SYMBOL, bias,
+                  np.max(np.abs(settled)) / LEVEL)
+
+    # codewords of the frames from the settled symbol on: frame byte j = b * n + i is in codeword j % C
+    erasures = {}
+    burst = index = None
+    for _, token in bench.observed.tokens:
+        if token["kind"] == TOK_START:
+            burst, index = token["desc"], 0
+        elif token["kind"] == TOK_BYTE and burst is not None:
+            byte = burst["b"] * CARRIER_AT_DC_CODE.n + index
+            key = (burst["frame_count"], byte % CARRIER_AT_DC_CODE.codewords)
+            erasures[key] = erasures.get(key, 0) + token["erased"]
+            index += 1
+    first_frame = next(frame.frame_count for frame_index, frame in enumerate(stimulus.schedule.frames)
+                       if stimulus.schedule.burst_start[frame_index * CARRIER_AT_DC_CODE.depth] >= SETTLED_SYMBOL)
+    late = [count for (frame, _), count in sorted(erasures.items()) if frame >= first_frame]
+    dut._log.info("erasures per codeword from frame %d on (p = %d): %s", first_frame, CARRIER_AT_DC_CODE.p,
+                  " ".join(str(count) for count in late))
+    assert settled.size, "no estimate after the settled symbol"
+    assert bias < BIAS_LIMIT, f"DC estimate RMS {bias:.4f} of the signal RMS from symbol {SETTLED_SYMBOL} on"

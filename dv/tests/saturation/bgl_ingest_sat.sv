@@ -25,6 +25,7 @@ module bgl_ingest_sat
       .sample_i             (sample_i),
       .acq_ingest_reload_i  (acq_ingest_reload_i),
       .acq_ingest_trial_i   (acq_ingest_trial_i),
+      .fs_ingest_dc_hold_i  (1'b0),
       .ingest_derot_valid_o (ingest_derot_valid_o),
       .ingest_derot_sample_o(ingest_derot_sample_o),
       .ingest_acq_blocked_o (ingest_acq_blocked_o),
