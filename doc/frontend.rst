@@ -168,7 +168,7 @@ the signal RMS (the UW symbols sum to -2, a header's to 14 to 38, over 352
 symbols), which is the estimate a free-running loop reaches.
 
 Once frame sync has a valid header it knows where the next UW and header lie,
-and it holds the loop while they pass ingest:
+and it holds the loop while they pass ingest, if the carrier lies near DC:
 
 - After each valid header frame sync takes the first symbol ``U`` of the next
   UW (the UW end plus 160 plus the payload symbols). It raises
@@ -180,19 +180,28 @@ and it holds the loop while they pass ingest:
   cycle, 9.6 to 10.6 at one sample in 31 cycles). The hold therefore covers
   at ingest at least ``U - 10`` to ``U + 169``, which leaves at least nine
   symbols on each side of the 160 repeated symbols for the pulse tails.
-- ``fs_ingest_dc_hold_i`` is read with each valid sample at the DC step.
-  A held sample takes no step and is not counted by the gears, as a tagged
-  sample is not, so the gears hold with it.
+- Ingest takes the hold only while the carrier (``acq_ingest_fcw_i`` plus
+  ``crec_ingest_integrator_i``, the derotator FCW and the carrier loop
+  integrator) lies in ``[-2^(34-s), 2^(34-s))`` FCW units, with ``s`` the
+  applied shift. That is ``4 x 2^-s`` cycles per sample (9.8e-4 Rs at the
+  reset shift of 14), about 25 times the loop's corner. Further out the loop
+  passes at most ``1 / (8 pi) = 0.04`` of the line that the repeated symbols
+  form, and they are learned as before, because learning them dilutes the
+  estimate noise of the payload data (below). The sum and the band test take
+  one register each.
+- The hold is read with each valid sample at the DC step. A held sample takes
+  no step and is not counted by the gears, as a tagged sample is not, so the
+  gears hold with it.
 - Nothing is held before frame lock, after a restart of frame sync, or over
   the burst after a failed header. There the loop runs as before.
 - With a payload shorter than about 43 symbols the hold start has passed when
   the header is decoded, so the hold starts then and the first symbols of the
   next UW can still reach the loop.
 
-In lock the loop thus learns from the payload alone, which is scrambled and
-has no mean, and a real offset is still removed at the register's rate. The
-learning duty is the payload's share of the burst less the margins, 46 % for
-the bursts above.
+With the carrier near DC the loop thus learns in lock from the payload alone,
+which is scrambled and has no mean, and a real offset is still removed at the
+register's rate. The learning duty is the payload's share of the burst less
+the margins, 46 % for the bursts above.
 
 AGC
 ~~~
@@ -267,14 +276,15 @@ Limits
 
 - An offset that appears or changes after start-up is followed only at the
   register's rate, with a time constant of ``2^dc_shift`` samples (16,384 at
-  reset), and in frame lock ``2^dc_shift`` learned samples, about twice as
-  long. Until the loop has removed it, it costs a search as a start-up offset
+  reset), and in frame lock with the carrier near DC ``2^dc_shift`` learned
+  samples, about twice as long. Until the loop has removed it, it costs a search as a start-up offset
   would without the gears.
-- The mean of the UW and header that the loop learned before frame lock
-  decays only at the rate of the learning in lock. The random payload data
-  also have a spectrum at DC, which the loop takes in as estimate noise, and
-  with the hold this noise is that of the payload alone, undiluted by the
-  repeated symbols. With the carrier at -3e-5 Rs (the ``carrier_at_dc`` case)
+- With the carrier near DC, the mean of the UW and header that the loop
+  learned before frame lock decays only at the rate of the learning in lock.
+  The random payload data also have a spectrum at DC, which the loop takes in
+  as estimate noise, and with the hold this noise is that of the payload
+  alone, undiluted by the repeated symbols (about 1.35 times larger for the
+  bursts above). With the carrier at -3e-5 Rs (the ``carrier_at_dc`` case)
   the estimate from symbol 8,192 on has an RMS of 0.025 of the signal RMS and
   peaks at 0.035, against 0.07 to 0.09 without the hold. At a reliability
   threshold half a doubling under the nominal code (``DEMAP`` = 185 at 20 dB)

@@ -8,6 +8,7 @@ module bgl_ingest_sva
     input logic               acq_ingest_reload_i,
     input logic               acq_ingest_trial_i,
     input logic               fs_ingest_dc_hold_i,
+    input logic               dc_hold,
     input logic               ingest_derot_valid_o,
     input logic               sample_blocked,
     input logic               ingest_acq_blocked_o,
@@ -62,7 +63,8 @@ module bgl_ingest_sva
   assert property (gain_tag |=> $stable(gain_q));
 
   // HOLD OVER A UNIQUE WORD AND HEADER
-  assert property (fs_ingest_dc_hold_i |=> $stable(dc_re) && $stable(dc_im) && $stable(dc_gear));
+  assert property (dc_hold |=> $stable(dc_re) && $stable(dc_im) && $stable(dc_gear));
+  assert property (dc_hold |-> fs_ingest_dc_hold_i);
 
   // DC LOOP GEARS
   assert property (dc_gear >= 4'd2 && dc_gear <= 4'd15);
@@ -83,6 +85,7 @@ bind bgl_ingest bgl_ingest_sva u_bgl_ingest_sva (
     .acq_ingest_reload_i (acq_ingest_reload_i),
     .acq_ingest_trial_i  (acq_ingest_trial_i),
     .fs_ingest_dc_hold_i (fs_ingest_dc_hold_i),
+    .dc_hold             (dc_hold),
     .ingest_derot_valid_o(ingest_derot_valid_o),
     .sample_blocked      (ingest_derot_sample_o.blocked),
     .ingest_acq_blocked_o(ingest_acq_blocked_o),

@@ -139,18 +139,20 @@ module bgl_demod_path
   // SAMPLE RATE
   // ---------------------------------------------------------------------------
   bgl_ingest u_ingest (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cfg_i                (cfg_i.ingest),
-      .sample_valid_i       (sample_valid_i),
-      .sample_i             (sample_i),
-      .acq_ingest_reload_i  (acq_ingest_reload),
-      .acq_ingest_trial_i   (acq_ingest_trial),
-      .fs_ingest_dc_hold_i  (fs_ingest_dc_hold),
-      .ingest_derot_valid_o (ingest_derot_valid),
-      .ingest_derot_sample_o(ingest_derot_sample),
-      .ingest_acq_blocked_o (ingest_acq_blocked),
-      .saturate_o           (ingest_saturate)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .cfg_i                   (cfg_i.ingest),
+      .sample_valid_i          (sample_valid_i),
+      .sample_i                (sample_i),
+      .acq_ingest_reload_i     (acq_ingest_reload),
+      .acq_ingest_trial_i      (acq_ingest_trial),
+      .fs_ingest_dc_hold_i     (fs_ingest_dc_hold),
+      .acq_ingest_fcw_i        (acq_derot_fcw),
+      .crec_ingest_integrator_i(crec_acq_integrator),
+      .ingest_derot_valid_o    (ingest_derot_valid),
+      .ingest_derot_sample_o   (ingest_derot_sample),
+      .ingest_acq_blocked_o    (ingest_acq_blocked),
+      .saturate_o              (ingest_saturate)
   );
 
   bgl_derotator u_derotator (

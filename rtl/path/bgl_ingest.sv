@@ -4,18 +4,20 @@ module bgl_ingest
 #(
     parameter int unsigned WINDOW_LOG2 = 6
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  ingest_cfg_t       cfg_i,
-    input  logic              sample_valid_i,
-    input  adc_sample_t       sample_i,
-    input  logic              acq_ingest_reload_i,
-    input  logic              acq_ingest_trial_i,
-    input  logic              fs_ingest_dc_hold_i,
-    output logic              ingest_derot_valid_o,
-    output sample_t           ingest_derot_sample_o,
-    output logic              ingest_acq_blocked_o,
-    output logic        [3:0] saturate_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  ingest_cfg_t                 cfg_i,
+    input  logic                        sample_valid_i,
+    input  adc_sample_t                 sample_i,
+    input  logic                        acq_ingest_reload_i,
+    input  logic                        acq_ingest_trial_i,
+    input  logic                        fs_ingest_dc_hold_i,
+    input  logic signed [FCW_WIDTH-1:0] acq_ingest_fcw_i,
+    input  logic signed [FCW_WIDTH-1:0] crec_ingest_integrator_i,
+    output logic                        ingest_derot_valid_o,
+    output sample_t                     ingest_derot_sample_o,
+    output logic                        ingest_acq_blocked_o,
+    output logic        [          3:0] saturate_o
 );
 
   // Every register of the sample path advances on sample_valid_i, so all
@@ -35,6 +37,8 @@ module bgl_ingest
   localparam int unsigned GEAR_FIRST = 2;  // DC loop shift after reset
   localparam int unsigned GEAR_LAST = 15;
   localparam int unsigned GEAR_COUNT_WIDTH = GEAR_LAST - 1;  // 2^14 steps in gear 14
+  localparam int unsigned CARRIER_WIDTH = FCW_WIDTH + 1;
+  localparam int unsigned NEAR_DC_LOG2 = 34;  // hold band 2^(34 - shift) FCW units
 
   localparam int unsigned GAIN_WIDTH = 32;  // log2 gain, Q5.27
   localparam int unsigned GAIN_FRACTION = 27;
@@ -129,8 +133,32 @@ module bgl_ingest
   logic                               gear_live;
   logic        [                 3:0] gear_next;
   logic        [                 3:0] dc_shift_q;  // applied loop shift
+  logic signed [   CARRIER_WIDTH-1:0] carrier_q;
+  logic        [   CARRIER_WIDTH-1:0] near_mask;
+  logic        [   CARRIER_WIDTH-1:0] carrier_high;
+  logic                               near_dc_q;
+  logic                               dc_hold;
 
-  assign dc_enable = !tag_a1 && !fs_ingest_dc_hold_i && (dc_shift_q != '0);
+  // Carrier near DC. The hold over a unique word and header is taken only
+  // with the carrier within 2^(34 - shift) FCW units of DC, about 25 times
+  // the loop corner. Further out the loop rejects the line of the repeated
+  // symbols, and learning them keeps the estimate noise of the payload data
+  // diluted.
+  assign near_mask    = {CARRIER_WIDTH{1'b1}} << (NEAR_DC_LOG2 - 32'(dc_shift_q));
+  assign carrier_high = carrier_q & near_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_q <= '0;
+      near_dc_q <= 1'b1;
+    end else begin
+      carrier_q <= CARRIER_WIDTH'(acq_ingest_fcw_i) + CARRIER_WIDTH'(crec_ingest_integrator_i);
+      near_dc_q <= (carrier_high == '0) || (carrier_high == near_mask);
+    end
+  end
+
+  assign dc_hold   = fs_ingest_dc_hold_i && near_dc_q;
+  assign dc_enable = !tag_a1 && !dc_hold && (dc_shift_q != '0);
   assign dc_step   = sample_valid_i && dc_enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

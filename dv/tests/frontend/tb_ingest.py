@@ -24,15 +24,18 @@ DC_STAGE = 2 * WINDOW + 10  # samples from input to the DC step
 
 
 async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range(0), sample_tags=None,
-                 dc_hold=range(0)):
+                 dc_hold=range(0), carrier=(0, 0)):
     """Drive samples and collect outputs with the detector's tag; a reload is pulsed in an idle
     cycle just before the input sample with the given index. The trial input is high from the
     cycle of the first sample in trial to that of the last, and so is the DC hold input for
-    dc_hold. sample_tags gets the tag that travels with each output sample."""
+    dc_hold. carrier is the derotator FCW and the loop integrator, held over the run.
+    sample_tags gets the tag that travels with each output sample."""
     dut.cfg_i.value = config.packed()
     dut.acq_ingest_reload_i.value = 0
     dut.acq_ingest_trial_i.value = 0
     dut.fs_ingest_dc_hold_i.value = 0
+    dut.acq_ingest_fcw_i.value = carrier[0]
+    dut.crec_ingest_integrator_i.value = carrier[1]
     reloads = sorted(reloads)
     outputs = []
     input_cycles = []
@@ -350,11 +353,12 @@ async def ingest_dc_startup(dut):
     compare(outputs, IngestModel(config).run(samples), "dc start-up, three times the RMS")
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=4000, timeout_unit="us")
 async def ingest_dc_hold(dut):
     """Bursts whose first 640 samples carry a mean of 0.3 of the RMS on top of a real offset. With the
-    hold input high while those samples take their DC step, the loop learns the real offset alone, so
-    the rest of each burst leaves with no mean. The hold pattern is bit-exact with the model."""
+    carrier near DC and the hold input high while those samples take their DC step, the loop learns
+    the real offset alone, so the rest of each burst leaves with no mean. With the carrier just
+    outside the hold band the hold input is ignored. Both are bit-exact with the model."""
     rng = np.random.default_rng(23)
     await start(dut)
     level, bursts, length, repeated = 400, 12, 1408, 640
@@ -367,7 +371,8 @@ async def ingest_dc_hold(dut):
     config = IngestConfig(agc_shift=2, dc_shift=10, ref_shift=10)
     # the hold is high while a sample of the repeated part takes its step, DC_STAGE samples on
     hold = {burst * length + index + DC_STAGE for burst in range(bursts) for index in range(repeated)}
-    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=hold)
+    # the hold band is 2^(34 - 10) FCW units at this shift; -2^24 is its edge, inside
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=hold, carrier=(-(1 << 24) + 700, -700))
     compare(outputs, IngestModel(config).run(samples, holds=hold), "dc hold")
 
     # mean of the samples after the repeated part, over the last six bursts, against the RMS
@@ -376,3 +381,10 @@ async def ingest_dc_hold(dut):
     residual = abs(np.mean(rest)) / np.sqrt(np.mean(np.abs(rest) ** 2))
     dut._log.info("residual DC after the repeated parts: %.4f of the RMS", residual)
     assert residual < 0.03, f"residual DC {residual:.3f} of the RMS after the repeated parts"
+
+    # One FCW unit further out the hold input has no effect. The band is wider in the gears below
+    # 10, so the hold is raised from the second burst on, when the gears have passed them.
+    await reset(dut)
+    late = {edge for edge in hold if edge >= length + DC_STAGE}
+    far, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=late, carrier=(-(1 << 24) - 1, 0))
+    compare(far, IngestModel(config).run(samples), "carrier outside the hold band")
