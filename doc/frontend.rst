@@ -182,13 +182,15 @@ and it holds the loop while they pass ingest, if the carrier lies near DC:
   symbols on each side of the 160 repeated symbols for the pulse tails.
 - Ingest takes the hold only while the carrier (``acq_ingest_fcw_i`` plus
   ``crec_ingest_integrator_i``, the derotator FCW and the carrier loop
-  integrator) lies in ``[-2^(34-s), 2^(34-s))`` FCW units, with ``s`` the
-  applied shift. That is ``4 x 2^-s`` cycles per sample (9.8e-4 Rs at the
-  reset shift of 14), about 25 times the loop's corner. Further out the loop
-  passes at most ``1 / (8 pi) = 0.04`` of the line that the repeated symbols
-  form, and they are learned as before, because learning them dilutes the
-  estimate noise of the payload data (below). The sum and the band test take
-  one register each.
+  integrator) lies in ``[-2^(32-s), 2^(32-s))`` FCW units, with ``s`` the
+  register's ``dc_shift``. That is ``2^-s`` cycles per sample (2.4e-4 Rs at
+  the reset shift of 14), 2 pi times the corner of the loop at that shift.
+  Further out the loop passes at most ``1 / (2 pi) = 0.16`` of the line that
+  the repeated symbols form (0.011 of the RMS for the bursts above, falling
+  as ``1/f``), and they are learned as before, because learning them dilutes
+  the estimate noise of the payload data (below). The band does not widen in
+  the lower gears, where the noise is larger anyway. The sum and the band
+  test take one register each.
 - The hold is read with each valid sample at the DC step. A held sample takes
   no step and is not counted by the gears, as a tagged sample is not, so the
   gears hold with it.
@@ -441,8 +443,8 @@ range).
      - offset twice the signal RMS
      - removed by more than 30 dB
    * - ingest_dc_hold
-     - bursts whose first 640 samples carry a mean of 0.3 of the RMS over a real offset, hold raised over them
-     - bit-exact with the model, mean after them 0.020 of the RMS (limit 0.03)
+     - bursts whose first 640 samples carry a mean of 0.3 of the RMS over a real offset, hold raised over them, carrier at the edge of the band and one FCW unit outside it
+     - bit-exact with the model (the hold ignored outside the band), mean after them 0.020 of the RMS (limit 0.03)
    * - ingest_dc_startup
      - offset 1.5 times the RMS from the first sample, reset AGC register (shift 14), then 3 times the RMS after a reset
      - residual DC at most 0.08 of the RMS from output 512 on (0.019, 0.042 and 0.012 over outputs 512 to 1,535, 1,536 to 4,095 and 8,192 to 16,383), bit-exact with the model, no blockage tagged

@@ -589,7 +589,7 @@ read-write register. Bits not listed read as zero and ignore writes.
        shift 2 and moves up one after 2^g unblocked samples at shift g, so
        it never runs above the register's shift and reaches it after about
        2^(shift+1) samples. In frame lock, with the carrier within
-       2^(34-shift) FCW units of DC, the DC loop holds while the next unique
+       2^(32-shift) FCW units of DC, the DC loop holds while the next unique
        word and header pass (see the front-end notes, DC removal).
    * - 0x018
      - SEARCH

@@ -38,7 +38,7 @@ module bgl_ingest
   localparam int unsigned GEAR_LAST = 15;
   localparam int unsigned GEAR_COUNT_WIDTH = GEAR_LAST - 1;  // 2^14 steps in gear 14
   localparam int unsigned CARRIER_WIDTH = FCW_WIDTH + 1;
-  localparam int unsigned NEAR_DC_LOG2 = 34;  // hold band 2^(34 - shift) FCW units
+  localparam int unsigned NEAR_DC_LOG2 = 32;  // hold band 2^(32 - shift) FCW units
 
   localparam int unsigned GAIN_WIDTH = 32;  // log2 gain, Q5.27
   localparam int unsigned GAIN_FRACTION = 27;
@@ -140,11 +140,13 @@ module bgl_ingest
   logic                               dc_hold;
 
   // Carrier near DC. The hold over a unique word and header is taken only
-  // with the carrier within 2^(34 - shift) FCW units of DC, about 25 times
-  // the loop corner. Further out the loop rejects the line of the repeated
-  // symbols, and learning them keeps the estimate noise of the payload data
-  // diluted.
-  assign near_mask    = {CARRIER_WIDTH{1'b1}} << (NEAR_DC_LOG2 - 32'(dc_shift_q));
+  // with the carrier within 2^(32 - dc_shift) FCW units of DC, 2 pi times
+  // the corner of the loop at the register's shift. Further out the loop
+  // rejects the line of the repeated symbols, and learning them keeps the
+  // estimate noise of the payload data diluted. The band does not follow the
+  // gears, because a wider band in the lower gears would hold a carrier that
+  // the loop at the register's shift rejects.
+  assign near_mask    = {CARRIER_WIDTH{1'b1}} << (NEAR_DC_LOG2 - 32'(cfg_i.dc_shift));
   assign carrier_high = carrier_q & near_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -371,8 +371,8 @@ async def ingest_dc_hold(dut):
     config = IngestConfig(agc_shift=2, dc_shift=10, ref_shift=10)
     # the hold is high while a sample of the repeated part takes its step, DC_STAGE samples on
     hold = {burst * length + index + DC_STAGE for burst in range(bursts) for index in range(repeated)}
-    # the hold band is 2^(34 - 10) FCW units at this shift; -2^24 is its edge, inside
-    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=hold, carrier=(-(1 << 24) + 700, -700))
+    # the hold band is 2^(32 - 10) FCW units at the register's shift; -2^22 is its edge, inside
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=hold, carrier=(-(1 << 22) + 700, -700))
     compare(outputs, IngestModel(config).run(samples, holds=hold), "dc hold")
 
     # mean of the samples after the repeated part, over the last six bursts, against the RMS
@@ -382,9 +382,7 @@ async def ingest_dc_hold(dut):
     dut._log.info("residual DC after the repeated parts: %.4f of the RMS", residual)
     assert residual < 0.03, f"residual DC {residual:.3f} of the RMS after the repeated parts"
 
-    # One FCW unit further out the hold input has no effect. The band is wider in the gears below
-    # 10, so the hold is raised from the second burst on, when the gears have passed them.
+    # one FCW unit further out the hold input has no effect
     await reset(dut)
-    late = {edge for edge in hold if edge >= length + DC_STAGE}
-    far, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=late, carrier=(-(1 << 24) - 1, 0))
+    far, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=hold, carrier=(-(1 << 22) - 1, 0))
     compare(far, IngestModel(config).run(samples), "carrier outside the hold band")
