@@ -409,7 +409,9 @@ while blocked, the effect of a reload and the ranges of the gain and
 reference. ``bgl_ingest_blockage_sva`` is bound to the detector (reference
 hold, reload, reference range, blocked decision to tag) and
 ``bgl_ingest_sva`` to the rest of ingest (output tag, DC and gain holds, gain
-range).
+range). ``bgl_frame_dc_hold_sva`` is bound to frame sync and checks that the
+DC hold is armed only by a valid header, is dropped by a restart and lasts at
+most 192 symbols.
 
 .. list-table:: Front-end benches
    :header-rows: 1
