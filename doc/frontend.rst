@@ -279,8 +279,8 @@ Limits
 - An offset that appears or changes after start-up is followed only at the
   register's rate, with a time constant of ``2^dc_shift`` samples (16,384 at
   reset), and in frame lock with the carrier near DC ``2^dc_shift`` learned
-  samples, about twice as long. Until the loop has removed it, it costs a search as a start-up offset
-  would without the gears.
+  samples, about twice as long. Until the loop has removed it, it costs a
+  search as a start-up offset would without the gears.
 - With the carrier near DC, the mean of the UW and header that the loop
   learned before frame lock decays only at the rate of the learning in lock.
   The random payload data also have a spectrum at DC, which the loop takes in
