@@ -508,6 +508,16 @@ write the points as cover properties and keep covergroups out of the checkers.
    * - ``u_bgl_acq_ctrl_sva.line_left_on_timer``
      - the line timer, not the RETRY window, ends a line without frame lock
      - ``acq_ctrl::ctrl_line_timer``
+   * - ``u_bgl_acq_ctrl_sva.held_line_left``
+     - a held line is left on the line timer after its hold
+     - ``acq_ctrl::ctrl_line_held``
+   * - ``u_bgl_acq_ctrl_sva.check_exit_taken``
+     - a line check verdict off the carrier leaves a locked line
+     - ``acq_ctrl::ctrl_line_check_off``
+   * - ``u_bgl_acq_ctrl_sva.line_back_taken``
+     - frame lock during a cold search takes the path back to the line the
+       search left
+     - ``acq_ctrl::ctrl_line_back``
 
 .. list-table:: Reset
    :header-rows: 1
@@ -1182,6 +1192,14 @@ Test file (``dv/tests/top/``)   What it checks
                                 locks on the carrier within 2,048 symbols),
                                 and the first search taking the registers
                                 written before the first sample
+``test_line_hold.py``           a line with both locks on the carrier kept
+                                through the next UW and its header, with
+                                1,088 to 16,480 symbols between UWs and in a
+                                mixed order of modulations, after the first
+                                sample, ``COMMAND[0]``, an enable and warm and
+                                cold returns, and that burst and every later
+                                one decoded (the requirements: locked when the
+                                next UW arrives, payloads up to 2,040 bytes)
 ``test_acquisition.py``         a DC offset of 0.5 to 1.5 times the RMS from
                                 the first sample, and a disabled path (no
                                 burst, report or counter move, lock bits at
@@ -1236,6 +1254,11 @@ those tests ``regress``.
      - ``model::test_rs_encode_matches_galois[33-32]``, the same p = 32
        encoder against galois on a shorter codeword (``[255-2]`` checks a
        codeword of full length)
+   * - ``acq::test_line_check_rate``, the line check verdict rates over
+       300 blocks for 14 cases of signal, M and Es/N0
+     - ``acq::test_line_check[rate_qpsk_carrier_6db]`` for the carrier cases
+       and ``acq::test_line_check[rate_8psk_alias_22db]`` for the aliases,
+       the same cases over eight blocks
 
 The test order comes from ``dv/tests/durations.json``, which holds the CPU
 seconds of each build and test. ``make test`` writes the times of its run to

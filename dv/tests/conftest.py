@@ -21,6 +21,34 @@ REGRESS = {
     "dv/tests/model/test_model.py::test_rs_encode_matches_galois[255-32]":
         "dv/tests/model/test_model.py::test_rs_encode_matches_galois[33-32]",
 }
+# bursts of 2,040-byte payloads on the diversity build; the same cases run in make ci on the single-path build
+REGRESS.update({
+    f"dv/tests/top/test_line_hold.py::test_line_hold_diversity[{case}]":
+        f"dv/tests/top/test_line_hold.py::test_line_hold[{case}]"
+    for case in ("long_bpsk_reset_s1", "long_bpsk_restart_s2", "long_bpsk_enable_s3", "long_bpsk_blockage_s4",
+                 "long_bpsk_cold_return_s6", "long_mixed_s5")
+})
+# line check verdict rates over 300 blocks, against eight blocks of a carrier and an alias case
+REGRESS.update({
+    f"dv/tests/acq/test_acq.py::test_line_check_rate[rate_{case}_{esn0}db]":
+        "dv/tests/acq/test_acq.py::test_line_check[rate_" + ("8psk_alias_22db]" if "alias" in case
+                                                            else "qpsk_carrier_6db]")
+    for case in ("bpsk_carrier", "qpsk_carrier", "qpsk_carrier_m8", "8psk_carrier", "8psk_alias", "qpsk_alias_m8",
+                 "qpsk_alias")
+    for esn0 in (6, 22)
+})
+# held lines at the lowest Es/N0 of each modulation, more seeds; seeds 1, 2, 5 and 7 run in make ci
+REGRESS.update({
+    f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{seed}]":
+        f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{first}]"
+    for kind, first, seeds in (("cold", 1, (3, 4)), ("warm", 5, (6, 8)))
+    for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db") for seed in seeds
+})
+REGRESS.update({
+    f"dv/tests/top/test_line_hold_low.py::test_line_hold_low_diversity[{kind}_{label}_s{seed}]":
+        f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{seed}]"
+    for kind, seed in (("cold", 1), ("warm", 5)) for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db")
+})
 
 COLLECTED = set()
 

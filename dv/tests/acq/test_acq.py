@@ -45,7 +45,8 @@ CTRL_TESTS = ["ctrl_cold", "ctrl_blockage", "ctrl_trials", "ctrl_retry_m8", "ctr
               "ctrl_warm_window_lock", "ctrl_seed_form", "ctrl_seed_form_retry", "ctrl_warm_orders",
               "ctrl_cold_alternation", "ctrl_cold_order", "ctrl_warm_lock_wait",
               "ctrl_gap_from_lock", "ctrl_line_timer", "ctrl_line_timer_m8", "ctrl_line_confirmed",
-              "ctrl_first_sample", "ctrl_disable_locks"]
+              "ctrl_first_sample", "ctrl_disable_locks", "ctrl_line_held", "ctrl_line_held_lock_loss",
+              "ctrl_line_check_off", "ctrl_header_busy", "ctrl_line_back"]
 # cocotb_ctrl.py states the same delays
 CTRL_PARAMETERS = {"STEP_DELAY_SAMPLES": 6, "STEP_DELAY_CYCLES": 3}
 
@@ -53,3 +54,25 @@ CTRL_PARAMETERS = {"STEP_DELAY_SAMPLES": 6, "STEP_DELAY_CYCLES": 3}
 @pytest.mark.parametrize("testcase", CTRL_TESTS)
 def test_ctrl(testcase):
     run("acq_ctrl", "bgl_acq_ctrl", sources(), HERE / "cocotb_ctrl.py", testcase, parameters=CTRL_PARAMETERS)
+
+
+LINE_CHECK_TESTS = ["line_check_carrier", "line_check_alias", "line_check_threshold", "line_check_levels",
+                    "line_check_gaps", "line_check_clear"]
+# verdict rates over a few blocks in CI and over 300 blocks in make regress
+LINE_CHECK_RATES = [f"rate_{name}_{esn0}db" for name in ("bpsk_carrier", "qpsk_carrier", "qpsk_carrier_m8",
+                                                        "8psk_carrier", "8psk_alias", "qpsk_alias_m8", "qpsk_alias")
+                    for esn0 in (6, 22)]
+LINE_CHECK_CI_RATES = ["rate_qpsk_carrier_6db", "rate_8psk_alias_22db"]
+LINE_CHECK_REGRESS_BLOCKS = 300
+
+
+@pytest.mark.parametrize("testcase", LINE_CHECK_TESTS + LINE_CHECK_CI_RATES)
+def test_line_check(testcase):
+    run("acq_line_check", "bgl_acq_line_check", sources(), HERE / "cocotb_line_check.py", testcase)
+
+
+# in make regress only (dv/tests/conftest.py)
+@pytest.mark.parametrize("testcase", LINE_CHECK_RATES)
+def test_line_check_rate(testcase):
+    run("acq_line_check", "bgl_acq_line_check", sources(), HERE / "cocotb_line_check.py", testcase,
+        extra_env={"LINE_CHECK_BLOCKS": str(LINE_CHECK_REGRESS_BLOCKS)})
