@@ -1,5 +1,4 @@
 rtl/common/bgl_cordic.sv
-rtl/path/bgl_cos_rom.sv
 rtl/path/bgl_crec_lock.sv
 rtl/path/bgl_crec_seed.sv
 rtl/path/bgl_carrier_rec.sv

@@ -5,3 +5,4 @@ rtl/common/bgl_reset_sync.sv
 rtl/common/bgl_fifo.sv
 rtl/common/bgl_ram_sp.sv
 rtl/common/bgl_ram_1r1w.sv
+rtl/common/bgl_cos_rom.sv

@@ -1,4 +1,5 @@
 rtl/path/bgl_ingest_blockage.sv
+rtl/path/bgl_ingest_inverse_rom.sv
 rtl/path/bgl_ingest.sv
 rtl/path/bgl_derot_table.sv
 rtl/path/bgl_derotator.sv

@@ -7,8 +7,12 @@ module bgl_ingest_sva
     input logic               sample_valid_i,
     input logic               acq_ingest_reload_i,
     input logic               acq_ingest_trial_i,
-    input logic               fs_ingest_dc_hold_i,
-    input logic               dc_hold,
+    input logic               crec_ingest_lock_i,
+    input logic               crec_ingest_decision_valid_i,
+    input logic               derot_ingest_slow_i,
+    input logic               decision_enable,
+    input logic               decision_apply,
+    input logic               gear_back,
     input logic               ingest_derot_valid_o,
     input logic               sample_blocked,
     input logic               ingest_acq_blocked_o,
@@ -59,17 +63,46 @@ module bgl_ingest_sva
   assert property (sample_blocked == (ingest_acq_blocked_o && !trial_at_sample_q));
 
   // HOLD WHILE BLOCKED
-  assert property (dc_tag |=> $stable(dc_re) && $stable(dc_im));
+  // a tagged sample takes no step, though a decided symbol may still step the estimate
+  assert property (dc_tag && !decision_apply |=> $stable(dc_re) && $stable(dc_im));
+  assert property (!dc_step && !decision_apply |=> $stable(dc_re) && $stable(dc_im));
   assert property (gain_tag |=> $stable(gain_q));
 
-  // HOLD OVER A UNIQUE WORD AND HEADER
-  assert property (dc_hold |=> $stable(dc_re) && $stable(dc_im) && $stable(dc_gear));
-  assert property (dc_hold |-> fs_ingest_dc_hold_i);
+  // DECISION STEPS
+  // Decided symbols step the estimate only with the carrier locked, the derotator slow, no
+  // trial and the loop on, and each takes exactly five cycles from the port.
+  logic [4:0] decision_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_pipe_q <= '0;
+    end else begin
+      decision_pipe_q <= {decision_pipe_q[3:0], crec_ingest_decision_valid_i};
+    end
+  end
+
+  assert property (decision_enable == (crec_ingest_lock_i && derot_ingest_slow_i &&
+                                       !acq_ingest_trial_i && dc_shift != 4'd0));
+  assert property (decision_apply |-> decision_enable && decision_pipe_q[4]);
+  assert property (decision_apply |-> $past(decision_enable, 5));
+  assert property (!decision_enable |-> !decision_apply);
+  decision_step_taken :
+  cover property (decision_apply);
 
   // DC LOOP GEARS
+  // a sample step moves the gear up by at most one, and the start of the decision steps drops
+  // it back to 10
   assert property (dc_gear >= 4'd2 && dc_gear <= 4'd15);
-  assert property (!dc_step |=> $stable(dc_gear));
-  assert property (dc_step |=> (dc_gear == $past(dc_gear)) || (dc_gear == $past(dc_gear) + 4'd1));
+  assert property (!dc_step && !gear_back |=> $stable(dc_gear));
+  assert property (dc_step && !gear_back |=> (dc_gear == $past(
+      dc_gear
+  )) || (dc_gear == $past(
+      dc_gear
+  ) + 4'd1));
+  assert property (gear_back |-> decision_enable && $past(!decision_enable) && dc_gear > 4'd10);
+  assert property (gear_back |=> dc_gear == 4'd10);
+  gear_back_taken :
+  cover property (gear_back);
   assert property (dc_shift == dc_gear || dc_shift == $past(dc_shift_cfg));
   assert property (dc_shift <= dc_gear);
 
@@ -79,23 +112,27 @@ module bgl_ingest_sva
 endmodule
 
 bind bgl_ingest bgl_ingest_sva u_bgl_ingest_sva (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .sample_valid_i      (sample_valid_i),
-    .acq_ingest_reload_i (acq_ingest_reload_i),
-    .acq_ingest_trial_i  (acq_ingest_trial_i),
-    .fs_ingest_dc_hold_i (fs_ingest_dc_hold_i),
-    .dc_hold             (dc_hold),
-    .ingest_derot_valid_o(ingest_derot_valid_o),
-    .sample_blocked      (ingest_derot_sample_o.blocked),
-    .ingest_acq_blocked_o(ingest_acq_blocked_o),
-    .dc_re               (dc_q[0]),
-    .dc_im               (dc_q[1]),
-    .gain_q              (gain_q),
-    .gain_tag            (tag_g[7]),
-    .dc_tag              (tag_a1),
-    .dc_step             (dc_step),
-    .dc_gear             (gear_q),
-    .dc_shift            (dc_shift_q),
-    .dc_shift_cfg        (cfg_i.dc_shift)
+    .clk_i                       (clk_i),
+    .rst_ni                      (rst_ni),
+    .sample_valid_i              (sample_valid_i),
+    .acq_ingest_reload_i         (acq_ingest_reload_i),
+    .acq_ingest_trial_i          (acq_ingest_trial_i),
+    .crec_ingest_lock_i          (crec_ingest_lock_i),
+    .crec_ingest_decision_valid_i(crec_ingest_decision_valid_i),
+    .derot_ingest_slow_i         (derot_ingest_slow_i),
+    .decision_enable             (decision_enable),
+    .decision_apply              (decision_apply),
+    .gear_back                   (gear_back),
+    .ingest_derot_valid_o        (ingest_derot_valid_o),
+    .sample_blocked              (ingest_derot_sample_o.blocked),
+    .ingest_acq_blocked_o        (ingest_acq_blocked_o),
+    .dc_re                       (dc_q[0]),
+    .dc_im                       (dc_q[1]),
+    .gain_q                      (gain_q),
+    .gain_tag                    (tag_g[7]),
+    .dc_tag                      (tag_a1),
+    .dc_step                     (dc_step),
+    .dc_gear                     (gear_q),
+    .dc_shift                    (dc_shift_q),
+    .dc_shift_cfg                (cfg_i.dc_shift)
 );

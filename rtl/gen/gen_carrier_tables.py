@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Write the quarter-wave cosine ROM and the log2 and log-sine ROMs used by carrier recovery and the demapper."""
+"""Write the quarter-wave cosine ROM, the log2 and log-sine ROMs of the demapper and the gain mantissa
+inverse ROM of ingest."""
 
 import math
 import shutil
@@ -7,12 +8,15 @@ import subprocess
 from pathlib import Path
 
 RTL = Path(__file__).resolve().parents[1] / "path"
+COMMON = Path(__file__).resolve().parents[1] / "common"
 SCRIPT = "rtl/gen/gen_carrier_tables.py"
 
 COS_ENTRIES = 256
 COS_SCALE = 32767
 LOG2_ENTRIES = 256
 LOG2_FRACTION = 11
+INVERSE_ENTRIES = 64
+INVERSE_SCALE = 1 << 16
 
 
 def cos_table():
@@ -31,6 +35,11 @@ def log_sine_table():
     scale = 1 << LOG2_FRACTION
     step = (math.pi / 2) / COS_ENTRIES
     return [round(-scale * math.log2(math.sin((k + 0.5) * step))) for k in range(COS_ENTRIES)]
+
+
+def inverse_table():
+    # 1 / (1 + f) at the midpoints of the steps of the gain mantissa's fraction f
+    return [round(INVERSE_SCALE / (1 + (k + 0.5) / INVERSE_ENTRIES)) for k in range(INVERSE_ENTRIES)]
 
 
 def rom(name, sentence, addr_width, data_width, signed, data_name, values):
@@ -59,7 +68,8 @@ def rom(name, sentence, addr_width, data_width, signed, data_name, values):
 
 
 def main():
-    files = [RTL / "bgl_cos_rom.sv", RTL / "bgl_demap_log2_rom.sv", RTL / "bgl_demap_logsin_rom.sv"]
+    files = [COMMON / "bgl_cos_rom.sv", RTL / "bgl_demap_log2_rom.sv", RTL / "bgl_demap_logsin_rom.sv",
+             RTL / "bgl_ingest_inverse_rom.sv"]
     files[0].write_text(
         rom("bgl_cos_rom", "Quarter-wave cosine at midpoints, Q1.15.", 8, 16, True, "cos",
             cos_table()))
@@ -69,6 +79,9 @@ def main():
     files[2].write_text(
         rom("bgl_demap_logsin_rom", "-log2(sin((k + 0.5) * pi / 512)), Q4.11.", 8, 15, False,
             "log_sine", log_sine_table()))
+    files[3].write_text(
+        rom("bgl_ingest_inverse_rom", "1 / (1 + (k + 0.5) / 64), Q0.16.", 6, 16, False, "inverse",
+            inverse_table()))
     formatter = shutil.which("verible-verilog-format")
     if formatter is None:
         raise SystemExit("verible-verilog-format not found; the tables must be formatted")

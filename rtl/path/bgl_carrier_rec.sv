@@ -27,6 +27,8 @@ module bgl_carrier_rec
     output logic                            crec_acq_steady_o,
     output logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o,
     output phase_t                          crec_fs_phase_o,
+    output logic                            crec_ingest_decision_valid_o,
+    output phase_t                          crec_ingest_decision_phase_o,
     output logic            [          3:0] saturate_o
 );
 
@@ -606,6 +608,27 @@ module bgl_carrier_rec
 
   assign crec_acq_integrator_o = integrator_q;
   assign crec_fs_phase_o = nco_rounded_q;
+
+  // ---------------------------------------------------------------------------
+  // DECISIONS FOR THE DC LOOP
+  // ---------------------------------------------------------------------------
+  // The decided point lies at the measured phase less the error, before the
+  // loop's NCO and rotation are taken off, so it does not depend on the M-fold
+  // ambiguity. Blocked and held symbols are left out, and nothing is sent
+  // without carrier lock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crec_ingest_decision_valid_o <= 1'b0;
+    end else begin
+      crec_ingest_decision_valid_o <= loop_symbol && !cordic_out_tag.freeze && crec_acq_lock_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (loop_symbol) begin
+      crec_ingest_decision_phase_o <= cordic_phase - PHASE_WIDTH'(loop_error);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // OUTPUT

@@ -40,6 +40,8 @@ module bgl_demod_path
 
   logic                                    derot_mf_valid;
   sample_t                                 derot_mf_sample;
+  phase_t                                  derot_ingest_phase;
+  logic                                    derot_ingest_slow;
   logic            [                  3:0] derot_saturate;
 
   logic                                    mf_valid;
@@ -65,6 +67,8 @@ module bgl_demod_path
   logic                                    crec_acq_steady;
   logic signed     [        FCW_WIDTH-1:0] crec_acq_integrator;
   phase_t                                  crec_fs_phase;
+  logic                                    crec_ingest_decision_valid;
+  phase_t                                  crec_ingest_decision_phase;
   logic            [                  3:0] crec_saturate;
 
   logic                                    demap_fs_valid;
@@ -82,7 +86,6 @@ module bgl_demod_path
   logic                                    fs_acq_header_busy;
   logic                                    fs_acq_confirm;
   mod_e                                    fs_acq_confirm_mod;
-  logic                                    fs_ingest_dc_hold;
   logic            [                  2:0] fs_stat_rotation;
   path_events_t                            fs_stat_events;
   logic            [                  3:0] fs_saturate;
@@ -144,31 +147,35 @@ module bgl_demod_path
   // SAMPLE RATE
   // ---------------------------------------------------------------------------
   bgl_ingest u_ingest (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .cfg_i                   (cfg_i.ingest),
-      .sample_valid_i          (sample_valid_i),
-      .sample_i                (sample_i),
-      .acq_ingest_reload_i     (acq_ingest_reload),
-      .acq_ingest_trial_i      (acq_ingest_trial),
-      .fs_ingest_dc_hold_i     (fs_ingest_dc_hold),
-      .acq_ingest_fcw_i        (acq_derot_fcw),
-      .crec_ingest_integrator_i(crec_acq_integrator),
-      .ingest_derot_valid_o    (ingest_derot_valid),
-      .ingest_derot_sample_o   (ingest_derot_sample),
-      .ingest_acq_blocked_o    (ingest_acq_blocked),
-      .saturate_o              (ingest_saturate)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .cfg_i                       (cfg_i.ingest),
+      .sample_valid_i              (sample_valid_i),
+      .sample_i                    (sample_i),
+      .acq_ingest_reload_i         (acq_ingest_reload),
+      .acq_ingest_trial_i          (acq_ingest_trial),
+      .crec_ingest_lock_i          (crec_acq_lock),
+      .crec_ingest_decision_valid_i(crec_ingest_decision_valid),
+      .crec_ingest_decision_phase_i(crec_ingest_decision_phase),
+      .derot_ingest_phase_i        (derot_ingest_phase),
+      .derot_ingest_slow_i         (derot_ingest_slow),
+      .ingest_derot_valid_o        (ingest_derot_valid),
+      .ingest_derot_sample_o       (ingest_derot_sample),
+      .ingest_acq_blocked_o        (ingest_acq_blocked),
+      .saturate_o                  (ingest_saturate)
   );
 
   bgl_derotator u_derotator (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .fcw_i            (acq_derot_fcw),
-      .sample_valid_i   (ingest_derot_valid),
-      .sample_i         (ingest_derot_sample),
-      .derot_mf_valid_o (derot_mf_valid),
-      .derot_mf_sample_o(derot_mf_sample),
-      .saturate_o       (derot_saturate)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .fcw_i               (acq_derot_fcw),
+      .sample_valid_i      (ingest_derot_valid),
+      .sample_i            (ingest_derot_sample),
+      .derot_mf_valid_o    (derot_mf_valid),
+      .derot_mf_sample_o   (derot_mf_sample),
+      .derot_ingest_phase_o(derot_ingest_phase),
+      .derot_ingest_slow_o (derot_ingest_slow),
+      .saturate_o          (derot_saturate)
   );
 
   bgl_matched_filter u_matched_filter (
@@ -242,29 +249,31 @@ module bgl_demod_path
   bgl_carrier_rec #(
       .SEED_DELAY_SYMBOLS(24)
   ) u_carrier_rec (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cfg_i                (cfg_i.carrier),
-      .symbol_valid_i       (interp_crec_valid),
-      .symbol_i             (interp_crec_symbol),
-      .fs_crec_desc_valid_i (fs_crec_desc_valid),
-      .fs_crec_desc_i       (fs_crec_desc),
-      .acq_crec_reseed_i    (acq_crec_reseed),
-      .acq_crec_gear_i      (acq_crec_gear),
-      .acq_crec_hold_i      (acq_crec_hold),
-      .acq_crec_lock_clear_i(acq_crec_lock_clear),
-      .acq_crec_m_hunt_i    (acq_crec_m_hunt),
-      .acq_crec_seed_warm_i (acq_crec_seed_warm),
-      .acq_crec_rate_bound_i(acq_crec_rate_bound),
-      .acq_crec_step_valid_i(acq_crec_step_valid),
-      .acq_crec_step_i      (acq_crec_step),
-      .crec_demap_valid_o   (crec_demap_valid),
-      .crec_demap_symbol_o  (crec_demap_symbol),
-      .crec_acq_lock_o      (crec_acq_lock),
-      .crec_acq_steady_o    (crec_acq_steady),
-      .crec_acq_integrator_o(crec_acq_integrator),
-      .crec_fs_phase_o      (crec_fs_phase),
-      .saturate_o           (crec_saturate)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .cfg_i                       (cfg_i.carrier),
+      .symbol_valid_i              (interp_crec_valid),
+      .symbol_i                    (interp_crec_symbol),
+      .fs_crec_desc_valid_i        (fs_crec_desc_valid),
+      .fs_crec_desc_i              (fs_crec_desc),
+      .acq_crec_reseed_i           (acq_crec_reseed),
+      .acq_crec_gear_i             (acq_crec_gear),
+      .acq_crec_hold_i             (acq_crec_hold),
+      .acq_crec_lock_clear_i       (acq_crec_lock_clear),
+      .acq_crec_m_hunt_i           (acq_crec_m_hunt),
+      .acq_crec_seed_warm_i        (acq_crec_seed_warm),
+      .acq_crec_rate_bound_i       (acq_crec_rate_bound),
+      .acq_crec_step_valid_i       (acq_crec_step_valid),
+      .acq_crec_step_i             (acq_crec_step),
+      .crec_demap_valid_o          (crec_demap_valid),
+      .crec_demap_symbol_o         (crec_demap_symbol),
+      .crec_acq_lock_o             (crec_acq_lock),
+      .crec_acq_steady_o           (crec_acq_steady),
+      .crec_acq_integrator_o       (crec_acq_integrator),
+      .crec_fs_phase_o             (crec_fs_phase),
+      .crec_ingest_decision_valid_o(crec_ingest_decision_valid),
+      .crec_ingest_decision_phase_o(crec_ingest_decision_phase),
+      .saturate_o                  (crec_saturate)
   );
 
   bgl_demapper u_demapper (
@@ -316,7 +325,6 @@ module bgl_demod_path
       .fs_acq_confirm_o    (fs_acq_confirm),
       .fs_acq_confirm_mod_o(fs_acq_confirm_mod),
       .fs_dil_symbol_o     (path_dil_symbol_o),
-      .fs_ingest_dc_hold_o (fs_ingest_dc_hold),
       .fs_stat_rotation_o  (fs_stat_rotation),
       .fs_stat_events_o    (fs_stat_events),
       .saturate_o          (fs_saturate)

@@ -9,6 +9,8 @@ module bgl_derotator
     input  sample_t                     sample_i,
     output logic                        derot_mf_valid_o,
     output sample_t                     derot_mf_sample_o,
+    output phase_t                      derot_ingest_phase_o,
+    output logic                        derot_ingest_slow_o,
     output logic        [          3:0] saturate_o
 );
 
@@ -26,6 +28,7 @@ module bgl_derotator
   localparam int unsigned MIX_SHIFT = TRIG_WIDTH - 1;
   localparam int unsigned SINE = 0;
   localparam int unsigned COSINE = 1;
+  localparam int unsigned SLOW_LOG2 = 20;  // |FCW| below 2^20, 9.8e-4 Rs
 
   // ---------------------------------------------------------------------------
   // VALID PIPELINE
@@ -56,6 +59,19 @@ module bgl_derotator
       phase_q <= '0;
     end else if (sample_valid_i) begin
       phase_q <= phase_q + fcw_i;
+    end
+  end
+
+  // Phase for the DC loop of ingest, which adds it to a decided symbol's
+  // direction. The phase has moved on by the samples in flight since that
+  // symbol, so a slow FCW is flagged with it.
+  assign derot_ingest_phase_o = phase_q[FCW_WIDTH-1-:PHASE_WIDTH];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      derot_ingest_slow_o <= 1'b1;
+    end else begin
+      derot_ingest_slow_o <= (fcw_i[FCW_WIDTH-1:SLOW_LOG2] == '0) || (fcw_i[FCW_WIDTH-1:SLOW_LOG2] == '1);
     end
   end
 

@@ -31,7 +31,6 @@ module bgl_frame_sync
     output logic                           fs_acq_confirm_o,
     output mod_e                           fs_acq_confirm_mod_o,
     output logic                           fs_dil_symbol_o,
-    output logic                           fs_ingest_dc_hold_o,
     output logic          [           2:0] fs_stat_rotation_o,
     output path_events_t                   fs_stat_events_o,
     output logic          [           3:0] saturate_o
@@ -48,8 +47,6 @@ module bgl_frame_sync
   localparam int unsigned PAYLOAD_OFFSET = HEADER_SYMBOLS + 1;  // first payload symbol after the UW end
   localparam int unsigned UW_START_OFFSET = UW_LENGTH - 1;
   localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned DC_HOLD_LEAD = 32;  // DC hold start before the UW start
-  localparam int unsigned DC_HOLD_LENGTH = 192;
 
   // ---------------------------------------------------------------------------
   // INPUT
@@ -402,47 +399,6 @@ module bgl_frame_sync
       .fs_crec_desc_valid_o(fs_crec_desc_valid_o),
       .fs_crec_desc_o      (fs_crec_desc_o)
   );
-
-  // ---------------------------------------------------------------------------
-  // DC LOOP HOLD
-  // ---------------------------------------------------------------------------
-  // Ingest handles a symbol 9.5 to 21.5 symbols before it arrives here, by
-  // sample rate, so the hold for the next UW and header is raised 32 symbols
-  // ahead of the UW start and lasts 192 symbols. That leaves at least nine
-  // symbols on each side at ingest for the pulse tails.
-  seq_t dc_hold_first_q;
-  logic dc_hold_armed_q;
-  logic dc_hold_started;
-  logic dc_hold_ended;
-
-  assign dc_hold_started = seq_reached(newest_seq, dc_hold_first_q);
-  assign dc_hold_ended   = seq_reached(newest_seq, dc_hold_first_q + seq_t'(DC_HOLD_LENGTH));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dc_hold_armed_q <= 1'b0;
-    end else if (restart) begin
-      dc_hold_armed_q <= 1'b0;
-    end else if (header_good) begin
-      dc_hold_armed_q <= 1'b1;
-    end else if (dc_hold_ended) begin
-      dc_hold_armed_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (header_good) begin
-      dc_hold_first_q <= next_uw_start - seq_t'(DC_HOLD_LEAD);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fs_ingest_dc_hold_o <= 1'b0;
-    end else begin
-      fs_ingest_dc_hold_o <= dc_hold_armed_q && dc_hold_started && !dc_hold_ended;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // TOKEN QUEUE

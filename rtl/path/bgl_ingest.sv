@@ -4,20 +4,22 @@ module bgl_ingest
 #(
     parameter int unsigned WINDOW_LOG2 = 6
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  ingest_cfg_t                 cfg_i,
-    input  logic                        sample_valid_i,
-    input  adc_sample_t                 sample_i,
-    input  logic                        acq_ingest_reload_i,
-    input  logic                        acq_ingest_trial_i,
-    input  logic                        fs_ingest_dc_hold_i,
-    input  logic signed [FCW_WIDTH-1:0] acq_ingest_fcw_i,
-    input  logic signed [FCW_WIDTH-1:0] crec_ingest_integrator_i,
-    output logic                        ingest_derot_valid_o,
-    output sample_t                     ingest_derot_sample_o,
-    output logic                        ingest_acq_blocked_o,
-    output logic        [          3:0] saturate_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  ingest_cfg_t       cfg_i,
+    input  logic              sample_valid_i,
+    input  adc_sample_t       sample_i,
+    input  logic              acq_ingest_reload_i,
+    input  logic              acq_ingest_trial_i,
+    input  logic              crec_ingest_lock_i,
+    input  logic              crec_ingest_decision_valid_i,
+    input  phase_t            crec_ingest_decision_phase_i,
+    input  phase_t            derot_ingest_phase_i,
+    input  logic              derot_ingest_slow_i,
+    output logic              ingest_derot_valid_o,
+    output sample_t           ingest_derot_sample_o,
+    output logic              ingest_acq_blocked_o,
+    output logic        [3:0] saturate_o
 );
 
   // Every register of the sample path advances on sample_valid_i, so all
@@ -37,8 +39,7 @@ module bgl_ingest
   localparam int unsigned GEAR_FIRST = 2;  // DC loop shift after reset
   localparam int unsigned GEAR_LAST = 15;
   localparam int unsigned GEAR_COUNT_WIDTH = GEAR_LAST - 1;  // 2^14 steps in gear 14
-  localparam int unsigned CARRIER_WIDTH = FCW_WIDTH + 1;
-  localparam int unsigned NEAR_DC_LOG2 = 32;  // hold band 2^(32 - shift) FCW units
+  localparam int unsigned DECISION_GEAR = 10;  // gear ceiling when the decision steps start
 
   localparam int unsigned GAIN_WIDTH = 32;  // log2 gain, Q5.27
   localparam int unsigned GAIN_FRACTION = 27;
@@ -120,48 +121,28 @@ module bgl_ingest
   // ---------------------------------------------------------------------------
   // The loop runs on the aligned samples, so it holds for exactly the tagged
   // ones. It subtracts the full estimate and steps by 2^-shift of the
-  // DC-free sample, a loop delay of two samples.
+  // DC-free sample, a loop delay of two samples. A decided symbol steps it
+  // back by its own share of the input mean (DECISION STEP below).
   logic signed [    SAMPLE_WIDTH-1:0] removed_a1                        [RAILS];
   logic                               tag_a1;
   logic        [           RAILS-1:0] removed_saturated;
   logic        [           RAILS-1:0] dc_saturated;
   logic                               dc_enable;
   logic                               dc_step;
+  logic                               dc_update;
   logic        [                 3:0] gear_q;
   logic        [GEAR_COUNT_WIDTH-1:0] gear_count_q;
   logic                               gear_done;
   logic                               gear_live;
+  logic                               gear_back;
   logic        [                 3:0] gear_next;
   logic        [                 3:0] dc_shift_q;  // applied loop shift
-  logic signed [   CARRIER_WIDTH-1:0] carrier_q;
-  logic        [   CARRIER_WIDTH-1:0] near_mask;
-  logic        [   CARRIER_WIDTH-1:0] carrier_high;
-  logic                               near_dc_q;
-  logic                               dc_hold;
+  logic                               decision_apply;
+  logic signed [        DC_WIDTH-1:0] decision_step                     [RAILS];
 
-  // Carrier near DC. The hold over a unique word and header is taken only
-  // with the carrier within 2^(32 - dc_shift) FCW units of DC, 2 pi times
-  // the corner of the loop at the register's shift. Further out the loop
-  // rejects the line of the repeated symbols, and learning them keeps the
-  // estimate noise of the payload data diluted. The band does not follow the
-  // gears, because a wider band in the lower gears would hold a carrier that
-  // the loop at the register's shift rejects.
-  assign near_mask    = {CARRIER_WIDTH{1'b1}} << (NEAR_DC_LOG2 - 32'(cfg_i.dc_shift));
-  assign carrier_high = carrier_q & near_mask;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carrier_q <= '0;
-      near_dc_q <= 1'b1;
-    end else begin
-      carrier_q <= CARRIER_WIDTH'(acq_ingest_fcw_i) + CARRIER_WIDTH'(crec_ingest_integrator_i);
-      near_dc_q <= (carrier_high == '0) || (carrier_high == near_mask);
-    end
-  end
-
-  assign dc_hold   = fs_ingest_dc_hold_i && near_dc_q;
-  assign dc_enable = !tag_a1 && !dc_hold && (dc_shift_q != '0);
+  assign dc_enable = !tag_a1 && (dc_shift_q != '0);
   assign dc_step   = sample_valid_i && dc_enable;
+  assign dc_update = dc_step || decision_apply;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,14 +155,27 @@ module bgl_ingest
   // Gear shift from reset. The loop takes 2^g steps at shift g and then
   // moves to g + 1, so the estimate starts as a running mean and removes a
   // start-up offset before the first search. The applied shift is the
-  // smaller of the gear and dc_shift.
+  // smaller of the gear and dc_shift. When the decision steps start, the
+  // gear drops back to 10, so that the signal mean learned before carrier
+  // lock leaves within a few thousand samples.
   assign gear_live = (gear_q != 4'(GEAR_LAST));
   assign gear_done = (gear_count_q == GEAR_COUNT_WIDTH'((32'd1 << gear_q) - 1));
-  assign gear_next = (dc_step && gear_live && gear_done) ? gear_q + 1'b1 : gear_q;
+
+  always_comb begin
+    gear_next = gear_q;
+    if (gear_back) begin
+      gear_next = 4'(DECISION_GEAR);
+    end else if (dc_step && gear_live && gear_done) begin
+      gear_next = gear_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gear_q       <= 4'(GEAR_FIRST);
+      gear_count_q <= '0;
+    end else if (gear_back) begin
+      gear_q       <= gear_next;
       gear_count_q <= '0;
     end else if (dc_step && gear_live) begin
       gear_q       <= gear_next;
@@ -201,7 +195,7 @@ module bgl_ingest
     logic signed [DC_WIDTH:0] difference;
     logic signed [SAMPLE_WIDTH-1:0] removed;
     logic signed [DC_STEP_WIDTH-1:0] step;
-    logic signed [DC_WIDTH+1:0] sum;
+    logic signed [DC_WIDTH+2:0] sum;
     logic signed [DC_WIDTH-1:0] dc_next;
 
     assign difference = (DC_WIDTH + 1)'($signed(
@@ -227,10 +221,11 @@ module bgl_ingest
     // the sample has three fraction bits, so no step bit is lost for any shift
     assign step = (DC_STEP_WIDTH'(removed_a1[rail]) <<< (DC_FRACTION - REMOVED_FRACTION))
                   >>> dc_shift_q;
-    assign sum = (DC_WIDTH + 2)'(dc_q[rail]) + (DC_WIDTH + 2)'(step);
+    assign sum = (DC_WIDTH + 3)'(dc_q[rail]) + (dc_step ? (DC_WIDTH + 3)'(step) : '0) -
+        (decision_apply ? (DC_WIDTH + 3)'(decision_step[rail]) : '0);
 
     bgl_round_sat #(
-        .IN_WIDTH (DC_WIDTH + 2),
+        .IN_WIDTH (DC_WIDTH + 3),
         .OUT_WIDTH(DC_WIDTH),
         .SHIFT    (0)
     ) u_dc_sat (
@@ -242,7 +237,7 @@ module bgl_ingest
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dc_q[rail] <= '0;
-      end else if (sample_valid_i && dc_enable) begin
+      end else if (dc_update) begin
         dc_q[rail] <= dc_next;
       end
     end
@@ -416,6 +411,193 @@ module bgl_ingest
   end
 
   // ---------------------------------------------------------------------------
+  // DECISION STEP
+  // ---------------------------------------------------------------------------
+  // A symbol a adds A a to the mean of its four samples (A the signal
+  // amplitude), which the sample steps learn. Each decided symbol therefore
+  // steps the estimate back by 4 A e^(j beta) 2^-shift, beta being its
+  // direction here. A is the input RMS, agc_target / (8 g) with the gain
+  // g = (1 + f) 2^int(L), so the step in Q12.20 is
+  // amplitude * cos(beta) * 2^(4 - int(L) - shift) with
+  // amplitude = agc_target / (1 + f).
+  localparam int unsigned INVERSE_ADDR_WIDTH = 6;
+  localparam int unsigned INVERSE_WIDTH = 16;  // 1 / (1 + f), Q0.16
+  localparam int unsigned AMPLITUDE_WIDTH = 16;
+  localparam int unsigned AMPLITUDE_PRODUCT_WIDTH = TARGET_WIDTH + INVERSE_WIDTH + 2;
+  localparam int unsigned TRIG_WIDTH = 16;  // Q1.15
+  localparam int unsigned ROM_ADDR_WIDTH = 8;
+  localparam int unsigned DECISION_STAGES = 6;
+  localparam int unsigned DECISION_PRODUCT_WIDTH = AMPLITUDE_WIDTH + TRIG_WIDTH;
+  localparam int unsigned DECISION_LEFT_BASE = 30;  // left shift 30 - shift - (int(L) + 4)
+  localparam int unsigned DECISION_LEFT_MAX = 29;
+  localparam int unsigned DECISION_SHIFT = 22;
+  localparam int unsigned DECISION_WIDE_WIDTH = DECISION_PRODUCT_WIDTH + DECISION_LEFT_MAX;
+
+  logic        [          INVERSE_WIDTH-1:0] inverse;
+  logic        [          INVERSE_WIDTH-1:0] inverse_q;
+  logic        [                        3:0] inverse_exponent_q;
+  logic signed [AMPLITUDE_PRODUCT_WIDTH-1:0] amplitude_product;
+  logic signed [        AMPLITUDE_WIDTH-1:0] amplitude;
+  logic                                      amplitude_saturated;
+  logic signed [        AMPLITUDE_WIDTH-1:0] amplitude_q;
+  logic        [                        3:0] amplitude_exponent_q;
+  logic                                      decision_enable;
+  logic                                      decision_enable_q;
+  logic        [        DECISION_STAGES-1:1] decision_valid_q;
+  logic        [         ROM_ADDR_WIDTH+1:0] direction_d1;  // quadrant and table step
+  logic signed [             TRIG_WIDTH-1:0] rom_direct;
+  logic signed [             TRIG_WIDTH-1:0] rom_mirror;
+  logic signed [             TRIG_WIDTH-1:0] direct_d2;
+  logic signed [             TRIG_WIDTH-1:0] mirror_d2;
+  logic        [                        1:0] quadrant_d2;
+  logic signed [             TRIG_WIDTH-1:0] trig_d3                                  [RAILS];
+  logic signed [ DECISION_PRODUCT_WIDTH-1:0] product_d4                               [RAILS];
+  logic        [                        4:0] left_d4;
+  logic        [                  RAILS-1:0] decision_saturated;
+
+  // amplitude from the AGC gain and target
+  bgl_ingest_inverse_rom u_inverse_rom (
+      .addr_i   (gain_round_g1[MANTISSA_FRACTION-1-:INVERSE_ADDR_WIDTH]),
+      .inverse_o(inverse)
+  );
+
+  assign amplitude_product = $signed({2'b00, target_q}) * $signed({1'b0, inverse_q});
+
+  bgl_round_sat #(
+      .IN_WIDTH (AMPLITUDE_PRODUCT_WIDTH),
+      .OUT_WIDTH(AMPLITUDE_WIDTH),
+      .SHIFT    (INVERSE_WIDTH)
+  ) u_amplitude_round (
+      .value_i    (amplitude_product),
+      .value_o    (amplitude),
+      .saturated_o(amplitude_saturated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inverse_q            <= '0;
+      inverse_exponent_q   <= 4'(EXPONENT_BIAS);
+      amplitude_q          <= '0;
+      amplitude_exponent_q <= 4'(EXPONENT_BIAS);
+    end else begin
+      inverse_q <= inverse;
+      inverse_exponent_q   <= 4'(gain_round_g1[GAIN_ROUND_WIDTH-1:MANTISSA_FRACTION] + 5'(EXPONENT_BIAS));
+      amplitude_q <= amplitude;
+      amplitude_exponent_q <= inverse_exponent_q;
+    end
+  end
+
+  // Decisions step the loop only while the carrier is locked and the
+  // derotator phase moves slowly, because the direction uses the derotator
+  // phase at the decision, some 40 to 100 samples after the symbol passed.
+  // None is taken during a trial, whose samples take no DC step.
+  assign decision_enable = crec_ingest_lock_i && derot_ingest_slow_i && !acq_ingest_trial_i &&
+      (dc_shift_q != '0);
+  assign gear_back = decision_enable && !decision_enable_q && (gear_q > 4'(DECISION_GEAR));
+  assign decision_apply = decision_valid_q[DECISION_STAGES-1] && decision_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_enable_q <= 1'b0;
+      decision_valid_q  <= '0;
+    end else begin
+      decision_enable_q <= decision_enable;
+      decision_valid_q <= {
+        decision_valid_q[DECISION_STAGES-2:1], crec_ingest_decision_valid_i && decision_enable
+      };
+    end
+  end
+
+  // Direction in the ingest domain. The table is read at the midpoints of its
+  // steps, so the phase is truncated to the quadrant and step.
+  // the low bits only carry into the table step
+  /* verilator lint_off UNUSEDSIGNAL */
+  phase_t direction;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign direction = crec_ingest_decision_phase_i + derot_ingest_phase_i;
+
+  always_ff @(posedge clk_i) begin
+    if (crec_ingest_decision_valid_i) begin
+      direction_d1 <= direction[PHASE_WIDTH-1-:ROM_ADDR_WIDTH+2];
+    end
+  end
+
+  // quarter-wave read
+  bgl_cos_rom u_cos_rom_direct (
+      .addr_i(direction_d1[ROM_ADDR_WIDTH-1:0]),
+      .cos_o (rom_direct)
+  );
+
+  bgl_cos_rom u_cos_rom_mirror (
+      .addr_i(~direction_d1[ROM_ADDR_WIDTH-1:0]),
+      .cos_o (rom_mirror)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (decision_valid_q[1]) begin
+      direct_d2   <= rom_direct;
+      mirror_d2   <= rom_mirror;
+      quadrant_d2 <= direction_d1[ROM_ADDR_WIDTH+:2];
+    end
+  end
+
+  // quadrant
+  always_ff @(posedge clk_i) begin
+    if (decision_valid_q[2]) begin
+      unique case (quadrant_d2)
+        2'd0: begin
+          trig_d3[0] <= direct_d2;
+          trig_d3[1] <= mirror_d2;
+        end
+        2'd1: begin
+          trig_d3[0] <= -mirror_d2;
+          trig_d3[1] <= direct_d2;
+        end
+        2'd2: begin
+          trig_d3[0] <= -direct_d2;
+          trig_d3[1] <= -mirror_d2;
+        end
+        default: begin
+          trig_d3[0] <= mirror_d2;
+          trig_d3[1] <= -direct_d2;
+        end
+      endcase
+    end
+  end
+
+  // amplitude weighting and the shift of the step
+  always_ff @(posedge clk_i) begin
+    if (decision_valid_q[3]) begin
+      product_d4[0] <= amplitude_q * trig_d3[0];
+      product_d4[1] <= amplitude_q * trig_d3[1];
+      left_d4       <= 5'(DECISION_LEFT_BASE - 32'(dc_shift_q) - 32'(amplitude_exponent_q));
+    end
+  end
+
+  for (genvar rail = 0; rail < RAILS; rail++) begin : g_decision
+    logic signed [DC_WIDTH-1:0] rounded;
+    logic                       rounded_saturated;
+
+    bgl_round_sat #(
+        .IN_WIDTH (DECISION_WIDE_WIDTH),
+        .OUT_WIDTH(DC_WIDTH),
+        .SHIFT    (DECISION_SHIFT)
+    ) u_step_round (
+        .value_i    (DECISION_WIDE_WIDTH'(product_d4[rail]) <<< left_d4),
+        .value_o    (rounded),
+        .saturated_o(rounded_saturated)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (decision_valid_q[4]) begin
+        decision_step[rail]      <= rounded;
+        decision_saturated[rail] <= rounded_saturated;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
   // During an acquisition trial the samples go on untagged, so that timing,
@@ -446,8 +628,10 @@ module bgl_ingest
       saturate_o <= '0;
     end else begin
       saturate_o <= '0;
+      saturate_o[0] <= (sample_valid_i && output_live && ((|removed_saturated) ||
+          (dc_enable && (|dc_saturated)))) || (decision_apply && ((|dc_saturated) ||
+          (|decision_saturated) || amplitude_saturated));
       if (sample_valid_i) begin
-        saturate_o[0] <= output_live && ((|removed_saturated) || (dc_enable && (|dc_saturated)));
         saturate_o[1] <= blockage_saturated;
         saturate_o[2] <= output_live && (|scaled_saturated);
         saturate_o[3] <= gain_round_saturated || (!tag_g[5] && normal_saturated)

@@ -44,15 +44,13 @@ class IngestModel:
     # -------------------------------------------------------------------------
     # Window energy, blockage decisions and DC removal
     # -------------------------------------------------------------------------
-    def detect(self, samples, reloads=(), holds=()):
+    def detect(self, samples, reloads=()):
         """Returns (dc_free, tags, states): the DC-free Q12.3 samples and tags
-        that reach the AGC, and the detector state after each decision. holds
-        are the edges at which the DC hold input is high."""
+        that reach the AGC, and the detector state after each decision."""
         cfg, window = self.cfg, self.window
         span = 2 * window  # samples tagged by a blocked decision
         n = len(samples)
         reloads = set(reloads)
-        holds = set(holds)
         dc = [0, 0]
         gear, gear_steps = GEAR_FIRST, 0  # DC loop gear and the steps taken in it
         free = []  # DC-free samples on the aligned side
@@ -124,7 +122,7 @@ class IngestModel:
             if 0 <= s < n and s < len(tags):
                 free.append(tuple(round_sat((samples[s][rail] << 20) - dc[rail], 17, 16)[0] for rail in range(2)))
             s = edge - span - 10
-            if 0 <= s < len(free) and not tags[s] and edge not in holds and cfg.dc_shift:
+            if 0 <= s < len(free) and not tags[s] and cfg.dc_shift:
                 shift = min(gear, cfg.dc_shift)
                 for rail in range(2):
                     step = (free[s][rail] << 17) >> shift
@@ -159,7 +157,7 @@ class IngestModel:
             outputs.append((out, tags[s]))
         return outputs
 
-    def run(self, samples, reloads=(), holds=()):
+    def run(self, samples, reloads=()):
         """[((re, im), blocked)] for every sample whose output is known."""
-        free, tags, _ = self.detect(samples, reloads, holds)
+        free, tags, _ = self.detect(samples, reloads)
         return self.agc(free, tags)

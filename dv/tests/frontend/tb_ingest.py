@@ -2,7 +2,7 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from frontend_bench import (
     constant_envelope,
@@ -17,6 +17,7 @@ from frontend_bench import (
     valid_pattern,
 )
 from ingest_model import IngestConfig, IngestModel
+from mf_model import rrc_taps
 
 WINDOW = 64
 LATENCY = 2 * WINDOW + 12  # samples from input to output register
@@ -24,18 +25,22 @@ DC_STAGE = 2 * WINDOW + 10  # samples from input to the DC step
 
 
 async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range(0), sample_tags=None,
-                 dc_hold=range(0), carrier=(0, 0)):
+                 decisions=None, lock_from=None, slow=True, derotator_phase=0):
     """Drive samples and collect outputs with the detector's tag; a reload is pulsed in an idle
     cycle just before the input sample with the given index. The trial input is high from the
-    cycle of the first sample in trial to that of the last, and so is the DC hold input for
-    dc_hold. carrier is the derotator FCW and the loop integrator, held over the run.
-    sample_tags gets the tag that travels with each output sample."""
+    cycle of the first sample in trial to that of the last. decisions maps an input sample index
+    to the decided phase (2 pi = 2^16) sent in that sample's cycle; the carrier lock input is high
+    from the cycle of input sample lock_from on, and the derotator phase and slow flag are held
+    over the run. sample_tags gets the tag that travels with each output sample."""
     dut.cfg_i.value = config.packed()
     dut.acq_ingest_reload_i.value = 0
     dut.acq_ingest_trial_i.value = 0
-    dut.fs_ingest_dc_hold_i.value = 0
-    dut.acq_ingest_fcw_i.value = carrier[0]
-    dut.crec_ingest_integrator_i.value = carrier[1]
+    dut.crec_ingest_lock_i.value = 0
+    dut.crec_ingest_decision_valid_i.value = 0
+    dut.crec_ingest_decision_phase_i.value = 0
+    dut.derot_ingest_phase_i.value = derotator_phase
+    dut.derot_ingest_slow_i.value = int(slow)
+    decisions = decisions or {}
     reloads = sorted(reloads)
     outputs = []
     input_cycles = []
@@ -60,6 +65,7 @@ async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range
         saturations += [(flags >> bit) & 1 for bit in range(4)]
         dut.acq_ingest_reload_i.value = 0
         dut.sample_valid_i.value = 0
+        dut.crec_ingest_decision_valid_i.value = 0
         if reloads and reloads[0] == index:
             dut.acq_ingest_reload_i.value = 1
             reloads.pop(0)
@@ -67,7 +73,11 @@ async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range
             dut.sample_i.value = pack_adc(*samples[index])
             dut.sample_valid_i.value = 1
             dut.acq_ingest_trial_i.value = int(index in trial)
-            dut.fs_ingest_dc_hold_i.value = int(index in dc_hold)
+            if lock_from is not None and index >= lock_from:
+                dut.crec_ingest_lock_i.value = 1
+            if index in decisions:
+                dut.crec_ingest_decision_valid_i.value = 1
+                dut.crec_ingest_decision_phase_i.value = decisions[index] & 0xFFFF
             input_cycles.append(cycle)
             index += 1
         if index == len(samples):
@@ -353,36 +363,83 @@ async def ingest_dc_startup(dut):
     compare(outputs, IngestModel(config).run(samples), "dc start-up, three times the RMS")
 
 
+def repeated_bursts(rng, level, bursts, symbols, repeated, lead):
+    """QPSK bursts whose first repeated symbols are the same in every burst, the first lead of them
+    on one point, so the stream has a mean. Returns the samples, pulse-shaped at four per symbol
+    with the given RMS, and the symbols."""
+    fixed = rng.integers(0, 4, repeated)
+    fixed[:lead] = 0
+    points = np.concatenate([np.concatenate([fixed, rng.integers(0, 4, symbols - repeated)])
+                             for _ in range(bursts)])
+    values = np.exp(1j * (np.pi / 4 + np.pi / 2 * points))
+    upsampled = np.zeros(len(values) * 4, dtype=complex)
+    upsampled[::4] = values
+    taps = rrc_taps(0.35)
+    shaped = np.convolve(upsampled, taps, mode="same")
+    return shaped * (level / np.sqrt(np.mean(np.abs(shaped) ** 2))), values
+
+
 @cocotb.test(timeout_time=4000, timeout_unit="us")
-async def ingest_dc_hold(dut):
-    """Bursts whose first 640 samples carry a mean of 0.3 of the RMS on top of a real offset. With the
-    carrier near DC and the hold input high while those samples take their DC step, the loop learns
-    the real offset alone, so the rest of each burst leaves with no mean. With the carrier just
-    outside the hold band the hold input is ignored. Both are bit-exact with the model."""
+async def ingest_dc_decisions(dut):
+    """Bursts of 352 QPSK symbols whose first 160 repeat in every burst, with a mean of 0.31 of the
+    RMS over them, on top of a real offset. With the carrier locked and every symbol's decided
+    direction sent 80 samples after its samples took their DC step, the loop learns the real offset
+    alone. The gear drops back to 10 when the lock comes. Without the slow flag of the derotator the
+    decisions are ignored, bit-exact with the model of the loop without them."""
     rng = np.random.default_rng(23)
     await start(dut)
-    level, bursts, length, repeated = 400, 12, 1408, 640
+    level, bursts, symbols, repeated, lead = 400, 20, 352, 160, 48
     offset = (60, -35)
-    segments = []
-    for _ in range(bursts):
-        segments.append(psk(rng, repeated // 4, level) + 0.3 * level * np.exp(0.4j))
-        segments.append(psk(rng, (length - repeated) // 4, level))
-    samples = with_dc(quantize(np.concatenate(segments) + noise(rng, bursts * length, level / 10), 12), offset)
-    config = IngestConfig(agc_shift=2, dc_shift=10, ref_shift=10)
-    # the hold is high while a sample of the repeated part takes its step, DC_STAGE samples on
-    hold = {burst * length + index + DC_STAGE for burst in range(bursts) for index in range(repeated)}
-    # the hold band is 2^(32 - 10) FCW units at the register's shift; -2^22 is its edge, inside
-    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=hold, carrier=(-(1 << 22) + 700, -700))
-    compare(outputs, IngestModel(config).run(samples, holds=hold), "dc hold")
+    shaped, values = repeated_bursts(rng, level, bursts, symbols, repeated, lead)
+    samples = with_dc(quantize(shaped + noise(rng, len(shaped), level / 10), 12), offset)
+    mean = abs(np.mean(values[:repeated]))
+    config = IngestConfig(agc_shift=2, dc_shift=12, ref_shift=10)
+    # The derotator phase is added to the decided phase, and symbol k is centred on sample 4 k.
+    derotator_phase = 0x3000
+    decided = np.round(np.angle(values) / (2 * np.pi) * 65536).astype(int) - derotator_phase
+    lock_from = 12000
+    decisions = {4 * k + DC_STAGE + 80: int(decided[k]) for k in range(len(values))
+                 if 4 * k + DC_STAGE + 80 >= lock_from}
 
-    # mean of the samples after the repeated part, over the last six bursts, against the RMS
-    values = np.array([complex(*value) for value, _ in outputs])
-    rest = np.concatenate([values[burst * length + repeated:(burst + 1) * length] for burst in range(6, bursts - 1)])
-    residual = abs(np.mean(rest)) / np.sqrt(np.mean(np.abs(rest) ** 2))
-    dut._log.info("residual DC after the repeated parts: %.4f of the RMS", residual)
-    assert residual < 0.03, f"residual DC {residual:.3f} of the RMS after the repeated parts"
+    # estimate and gear of the loop at every input sample
+    estimates = []
+    gears = []
 
-    # one FCW unit further out the hold input has no effect
+    async def probe():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if dut.sample_valid_i.value:
+                estimates.append(complex(dut.dc_q[0].value.to_signed(), dut.dc_q[1].value.to_signed()) / 2**20)
+                gears.append(int(dut.gear_q.value))
+
+    watcher = cocotb.start_soon(probe())
+    outputs, *_ = await stream(dut, config, samples, rng, density=0.8, decisions=decisions, lock_from=lock_from,
+                               derotator_phase=derotator_phase)
+    watcher.cancel()
+    assert len(outputs) > 0
+
+    # the gear is 13 when the lock comes and drops back to 10
+    assert gears[lock_from - 1] == 13, f"gear {gears[lock_from - 1]} before the lock"
+    assert min(gears[lock_from:lock_from + 4]) == 10, f"gears after the lock {gears[lock_from:lock_from + 8]}"
+
+    # The estimate against the real offset, before the lock and over the last four bursts. The
+    # decision of a symbol comes 80 samples after its step, so a run of equal symbols moves the
+    # estimate by up to 80 / 2^12 of the amplitude (0.02) until their decisions arrive.
+    truth = complex(*offset)
+    before = abs(np.mean(estimates[lock_from - 2000:lock_from]) - truth) / level
+    after = np.array(estimates[-4 * symbols * 4:]) - truth
+    bias = abs(np.mean(after)) / level
+    spread = np.sqrt(np.mean(np.abs(after) ** 2)) / level
+    dut._log.info("repeated-symbol mean %.3f of the RMS, %.3f over the stream; estimate error before the lock "
+                  "%.4f, over the last four bursts mean %.4f, RMS %.4f, largest %.4f of the RMS", mean,
+                  abs(np.mean(values)), before, bias, spread, np.max(np.abs(after)) / level)
+    assert before > 0.08, f"estimate error {before:.4f} of the RMS before the lock, the stream mean is learned"
+    assert bias < 0.005, f"estimate error {bias:.4f} of the RMS on average with the decisions"
+    assert spread < 0.015, f"estimate error RMS {spread:.4f} of the RMS with the decisions"
+
+    # the same decisions without the derotator's slow flag take no step
     await reset(dut)
-    far, *_ = await stream(dut, config, samples, rng, density=0.8, dc_hold=hold, carrier=(-(1 << 22) - 1, 0))
-    compare(far, IngestModel(config).run(samples), "carrier outside the hold band")
+    unlocked, *_ = await stream(dut, config, samples, rng, density=0.8, decisions=decisions, lock_from=lock_from,
+                                slow=False, derotator_phase=derotator_phase)
+    compare(unlocked, IngestModel(config).run(samples), "decisions without the slow flag")

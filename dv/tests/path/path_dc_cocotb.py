@@ -1,12 +1,12 @@
 """Path tests: cold acquisition with a DC offset at the sample input from the first sample on, and the DC loop
-with the carrier at DC."""
+with the carrier at DC, the shortest payloads included."""
 
 import cocotb
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from path_bench import TOK_BYTE, TOK_START, PathBench, Stimulus, frames_covering, make_stimulus
-from path_cocotb import FCW_PER_RS, QPSK, Case, config, report_errors, token_errors
+from path_cocotb import FCW_PER_RS, PSK8, QPSK, Case, config, report_errors, token_errors
 from model.bglmodel import channel as chm
 from model.bglmodel import transaction as tx
 
@@ -131,3 +131,61 @@ async def carrier_at_dc(dut):
                   " ".join(str(count) for count in late))
     assert settled.size, "no estimate after the settled symbol"
     assert bias < BIAS_LIMIT, f"DC estimate RMS {bias:.4f} of the signal RMS from symbol {SETTLED_SYMBOL} on"
+
+
+# the shortest payloads at DC: the unique word and header are 160 of every 168 symbols
+SHORT_CODE = tx.Code(3, 2, 1, 1)
+SHORT_SYMBOLS = 16000
+SHORT_DC_RMS = 0.5
+SHORT_ERROR_RMS = 0.01  # of the signal RMS, against a mean of the repeated parts of about 0.15
+SHORT_ERROR_LARGEST = 0.02
+
+
+@cocotb.test()
+async def carrier_at_dc_short(dut):
+    """8PSK bursts of RS(3,1) (8 payload symbols) at 25 dB with the carrier at DC, 10 ppm, and a real DC
+    offset of half the signal RMS, reset AGC register. The DC estimate must follow the real offset alone:
+    from symbol 8,192 on its error has an RMS below 0.01 of the signal RMS and stays below 0.02."""
+    seed = 5
+    rng = np.random.default_rng(seed)
+    specs = frames_covering(SHORT_CODE, PSK8, SHORT_SYMBOLS, rng)
+    schedule = tx.build_schedule(list(specs), np.random.default_rng(seed), 0)
+    channel = chm.Channel(seed=seed, rolloff=0.20, esn0_db=25.0, frequency=0.0, clock_ppm=10.0, phase=1.1,
+                          timing=0.37, level=LEVEL)
+    x = channel.run(tx.k_to_complex(schedule.symbols_k()))
+    offset = SHORT_DC_RMS * LEVEL * np.exp(1j * DC_PHASE)
+    re, im, clipped = chm.quantize(x + offset)
+    assert clipped == 0, f"{clipped} samples reached a rail"
+    stimulus = Stimulus(schedule, channel, re, im, clipped)
+    case = Case("carrier_at_dc_short", PSK8, 0.0, 10.0, esn0_db=25.0, seed=seed, m_acq_log2=3)
+    bench = PathBench(dut, stimulus, config(case, SEARCH=SEARCH_TWO_FRAMES), seed=seed)
+    await bench.start()
+
+    estimates = []
+
+    async def probe():
+        ingest = dut.u_ingest
+        while True:
+            for _ in range(256):
+                await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            estimate = complex(ingest.dc_q[0].value.to_signed(), ingest.dc_q[1].value.to_signed()) / 2**20
+            estimates.append((bench.position, estimate))
+
+    cocotb.start_soon(probe())
+    await bench.run(int(len(stimulus.re) * 1.3) + 20000)
+
+    starts = np.array(schedule.burst_start)
+    repeated = np.concatenate([np.arange(start, start + 160) for start in starts])
+    symbols = tx.k_to_complex(schedule.symbols_k())
+    dut._log.info("mean of the unique words and headers over the stream %.4f, first lock at sample %s",
+                  abs(np.sum(symbols[repeated])) / len(symbols), bench.observed.first_lock)
+    settled_sample = channel.sample_of_symbol(SETTLED_SYMBOL)
+    errors = np.array([value - offset for sample, value in estimates if sample >= settled_sample]) / LEVEL
+    assert errors.size, "no estimate after the settled symbol"
+    spread = np.sqrt(np.mean(np.abs(errors) ** 2))
+    largest = np.max(np.abs(errors))
+    dut._log.info("DC estimate error from symbol %d on: RMS %.4f of the signal RMS, largest %.4f, mean %.4f",
+                  SETTLED_SYMBOL, spread, largest, abs(np.mean(errors)))
+    assert spread < SHORT_ERROR_RMS, f"DC estimate error RMS {spread:.4f} of the signal RMS"
+    assert largest < SHORT_ERROR_LARGEST, f"DC estimate error up to {largest:.4f} of the signal RMS"

@@ -18,20 +18,22 @@ module bgl_ingest_sat
 );
 
   bgl_ingest u_dut (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .cfg_i                   (cfg_i),
-      .sample_valid_i          (sample_valid_i),
-      .sample_i                (sample_i),
-      .acq_ingest_reload_i     (acq_ingest_reload_i),
-      .acq_ingest_trial_i      (acq_ingest_trial_i),
-      .fs_ingest_dc_hold_i     (1'b0),
-      .acq_ingest_fcw_i        ('0),
-      .crec_ingest_integrator_i('0),
-      .ingest_derot_valid_o    (ingest_derot_valid_o),
-      .ingest_derot_sample_o   (ingest_derot_sample_o),
-      .ingest_acq_blocked_o    (ingest_acq_blocked_o),
-      .saturate_o              (saturate_o)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .cfg_i                       (cfg_i),
+      .sample_valid_i              (sample_valid_i),
+      .sample_i                    (sample_i),
+      .acq_ingest_reload_i         (acq_ingest_reload_i),
+      .acq_ingest_trial_i          (acq_ingest_trial_i),
+      .crec_ingest_lock_i          (1'b0),
+      .crec_ingest_decision_valid_i(1'b0),
+      .crec_ingest_decision_phase_i('0),
+      .derot_ingest_phase_i        ('0),
+      .derot_ingest_slow_i         (1'b1),
+      .ingest_derot_valid_o        (ingest_derot_valid_o),
+      .ingest_derot_sample_o       (ingest_derot_sample_o),
+      .ingest_acq_blocked_o        (ingest_acq_blocked_o),
+      .saturate_o                  (saturate_o)
   );
 
   // FORCED SITES
