@@ -398,6 +398,25 @@ and ``lock_missed_default`` passes at enter 1 and leave 8 for all three cases
 of the missed-lock table. The false-lock figures have no target and are
 reported only.
 
+Decisions for the DC loop
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DC loop of ingest needs each decided symbol's direction (front-end notes,
+DC removal). For every symbol that enters the loop, is not frozen (blocked or
+held) and finds ``crec_acq_lock_o`` high, ``crec_ingest_decision_valid_o``
+pulses one cycle after stage 1 with
+
+.. code-block:: text
+
+   crec_ingest_decision_phase_o = theta - e
+
+the CORDIC phase less the loop error. That is ``round16(phi)`` plus the UW
+rotation plus the decided point ``psi - e``, so the value lies on the 8PSK grid
+of the loop's NCO and does not depend on which of the M points the loop has
+taken as zero. A point of the current slicer is a point of every constellation,
+because the constellations are nested. Nothing marks the demapper's
+reliability erasures, and those symbols are sent as well.
+
 Demapper
 --------
 

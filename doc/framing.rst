@@ -97,11 +97,6 @@ sequence numbers that increase by one, and nothing in the unit stalls.
      - 1
      - pulse per symbol received, blocked or not, one cycle after
        ``symbol_valid_i`` (symbol count for the deinterleaver backstop)
-   * - ``fs_ingest_dc_hold_o``
-     - out
-     - 1
-     - hold of the ingest DC loop over the next UW and header, in lock
-       (front-end notes, DC removal)
    * - ``fs_stat_rotation_o``
      - out
      - 3

@@ -143,7 +143,7 @@ power, a line at twice the carrier offset for the BPSK unique word and header),
 which can outweigh the carrier's own line. The loop therefore starts in a fast
 gear after reset and steps down to the register's rate:
 
-- The gear ``g`` is 2 after reset. Every step of ``D`` counts, and after
+- The gear ``g`` is 2 after reset. Every sample step of ``D`` counts, and after
   ``2^g`` steps in gear ``g`` the gear moves to ``g + 1``, up to 15. Tagged
   samples take no step, so the gears hold through a blockage.
 - The shift of a step is ``s = min(g, dc_shift)``, with the gear as it stands
@@ -154,56 +154,77 @@ gear after reset and steps down to the register's rate:
   and the gear reaches 14 after 16,380 steps. At the first search's frames the
   residual is a few percent of the RMS.
 
-Only a reset starts the gears again.
+Only a reset starts the gears again from 2. The start of the decision steps
+takes a gear above 10 back to 10 (below).
 
-Hold over the unique word and header
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Decision-directed steps
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The unique word and the header repeat nearly unchanged in every burst. With
-the carrier at or near DC (well below one cycle per burst) and a steady phase
-they give the input a mean, which no first-order loop can tell from an offset
-of the analogue front end. The loop would learn it and subtract it from every
-sample, payload included. For QPSK bursts of RS(48,32) the mean is 0.072 of
-the signal RMS (the UW symbols sum to -2, a header's to 14 to 38, over 352
-symbols), which is the estimate a free-running loop reaches.
+With the carrier at or near DC the signal has a mean of its own. The unique
+word and the header repeat nearly unchanged in every burst (for QPSK bursts of
+RS(48,32) their symbols sum to 0.072 of the symbol count), and the random
+payload adds a mean that wanders from burst to burst. A first-order loop
+cannot tell either from an offset of the analogue front end. It learns
+``D + mean(s)`` and subtracts it from every sample, payload included.
 
-Once frame sync has a valid header it knows where the next UW and header lie,
-and it holds the loop while they pass ingest, if the carrier lies near DC:
+Carrier recovery therefore tells the loop what the signal contributed. A
+symbol ``a`` adds ``A a`` to the mean of its four samples (``A`` the signal
+amplitude, the pulse summing to one per sample), so each decided symbol steps
+the estimate back by
 
-- After each valid header frame sync takes the first symbol ``U`` of the next
-  UW (the UW end plus 160 plus the payload symbols). It raises
-  ``fs_ingest_dc_hold_o`` while its newest symbol lies in ``U - 32`` to
-  ``U + 159``, 192 symbols.
-- Ingest handles a symbol 9.5 to 21.5 symbols before it reaches frame sync,
-  because part of the pipeline between them is counted in cycles and shrinks
-  in symbols as the rate falls (21.2 symbols measured at one sample per
-  cycle, 9.6 to 10.6 at one sample in 31 cycles). The hold therefore covers
-  at ingest at least ``U - 10`` to ``U + 169``, which leaves at least nine
-  symbols on each side of the 160 repeated symbols for the pulse tails.
-- Ingest takes the hold only while the carrier (``acq_ingest_fcw_i`` plus
-  ``crec_ingest_integrator_i``, the derotator FCW and the carrier loop
-  integrator) lies in ``[-2^(32-s), 2^(32-s))`` FCW units, with ``s`` the
-  register's ``dc_shift``. That is ``2^-s`` cycles per sample (2.4e-4 Rs at
-  the reset shift of 14), 2 pi times the corner of the loop at that shift.
-  Further out the loop passes at most ``1 / (2 pi) = 0.16`` of the line that
-  the repeated symbols form (0.011 of the RMS for the bursts above, falling
-  as ``1/f``), and they are learned as before, because learning them dilutes
-  the estimate noise of the payload data (below). The band does not widen in
-  the lower gears, where the noise is larger anyway. The sum and the band
-  test take one register each.
-- The hold is read with each valid sample at the DC step. A held sample takes
-  no step and is not counted by the gears, as a tagged sample is not, so the
-  gears hold with it.
-- Nothing is held before frame lock, after a restart of frame sync, or over
-  the burst after a failed header. There the loop runs as before.
-- With a payload shorter than about 43 symbols the hold start has passed when
-  the header is decoded, so the hold starts then and the first symbols of the
-  next UW can still reach the loop.
+.. code-block:: text
 
-With the carrier near DC the loop thus learns in lock from the payload alone,
-which is scrambled and has no mean, and a real offset is still removed at the
-register's rate. The learning duty is the payload's share of the burst less
-the margins, 46 % for the bursts above.
+   D -= 4 A e^(j beta) 2^-s
+
+with ``s`` the shift that the sample steps take at that moment and ``beta``
+the symbol's direction at the ingest input. The loop then converges to ``D``
+alone, and in lock its input is the noise and the error of ``D``.
+
+- Carrier recovery sends the direction of the decided point
+  (``crec_ingest_decision_phase_o``), which is the measured phase less the
+  loop error, taken before the loop's NCO and the UW rotation come off. It
+  does not depend on the M-fold ambiguity, so unconfirmed symbols step too.
+  Symbols that are blocked or frozen by a hold send nothing, and nothing is
+  sent while the lock detector is low (carrier notes, Decisions for the DC
+  loop).
+- Ingest adds the derotator's present phase (``derot_ingest_phase_i``, the
+  top 16 bits of its accumulator). The decision reaches ingest about 37
+  samples and 45 cycles after the symbol's samples took their DC step (82
+  samples at one sample per cycle, from the pipeline depths), so that phase
+  is newer than the symbol's by FCW times the delay. The steps are taken only
+  while the derotator flags ``|FCW| < 2^20`` (9.8e-4 Rs,
+  ``derot_ingest_slow_i``), where the phase error stays below 0.13 rad and
+  leaves at most that share of the signal mean. At 0.03 Rs a phase error of
+  several radians made the estimate twice as noisy as the blind loop's in the
+  NumPy model, and there the signal's line is far outside the loop anyway.
+- ``A`` is the input RMS, ``agc_target / (8 g)`` with the AGC gain
+  ``g = (1 + f) 2^int(L)``. A 64-entry table of ``1 / (1 + f)`` at the
+  midpoints of the top six fraction bits (``bgl_ingest_inverse_rom``,
+  generated by ``rtl/gen/gen_carrier_tables.py``) gives
+  ``amplitude = round(agc_target / (1 + f))`` within 0.8 %, and the step is
+  ``amplitude * cos(beta) * 2^(4 - int(L) - s)`` in Q12.20, rounded once.
+  The RMS includes the noise, so ``A`` is ``sqrt(1 + 4 / (Es/N0))`` times the
+  amplitude, 2 % high at 20 dB and 41 % high at 6 dB. That share of the
+  signal mean is removed twice, which only matters where the bias is far
+  below the noise.
+- cos and sin come from the quarter-wave table ``bgl_cos_rom`` at the
+  midpoints of 256 steps, addressed by the top ten bits of ``beta``.
+- The step is formed in six registers (sum and truncation, table read,
+  quadrant, amplitude product and shift amount, rounding, update) and added
+  to ``D`` in the same stage as the sample step, in a cycle with or without a
+  sample. Decisions are at least three cycles apart.
+- Nothing is taken during an acquisition trial, whose samples take no DC
+  step, or with ``dc_shift = 0``. A decision still in the pipeline when the
+  lock or the slow flag falls is dropped.
+- When the steps start (the lock, the slow flag and the other conditions
+  rising together), a gear above 10 drops back to 10 and the gears climb from
+  there. The mean learned before carrier lock, at gear 11 or 12, then decays
+  within a few thousand samples instead of tens of thousands.
+
+Symbols that the demapper erases for a low reliability still step, because
+their samples stepped the loop, and leaving them out would leave their share
+of the mean. A wrong decision only scales the removed mean by the symbol error
+rate.
 
 AGC
 ~~~
@@ -278,21 +299,15 @@ Limits
 
 - An offset that appears or changes after start-up is followed only at the
   register's rate, with a time constant of ``2^dc_shift`` samples (16,384 at
-  reset), and in frame lock with the carrier near DC ``2^dc_shift`` learned
-  samples, about twice as long. Until the loop has removed it, it costs a
-  search as a start-up offset would without the gears.
-- With the carrier near DC, the mean of the UW and header that the loop
-  learned before frame lock decays only at the rate of the learning in lock.
-  The random payload data also have a spectrum at DC, which the loop takes in
-  as estimate noise, and with the hold this noise is that of the payload
-  alone, undiluted by the repeated symbols (about 1.35 times larger for the
-  bursts above). With the carrier at -3e-5 Rs (the ``carrier_at_dc`` case)
-  the estimate from symbol 8,192 on has an RMS of 0.025 of the signal RMS and
-  peaks at 0.035, against 0.07 to 0.09 without the hold. At a reliability
-  threshold half a doubling under the nominal code (``DEMAP`` = 185 at 20 dB)
-  that is still enough to push single codewords of RS(48,32) past 16
-  erasures. Only a decision-directed estimate would remove the data's own
-  part.
+  reset) once the gears have climbed. Until the loop has removed it, it costs
+  a search as a start-up offset would without the gears.
+- A decision reaches ingest up to 82 samples after its symbol's samples took
+  their step, so a run of equal symbols moves the estimate by up to
+  ``82 x 2^-s`` of the amplitude until its decisions arrive (0.5 % at the reset
+  shift, 8 % at gear 10 just after lock).
+- The slow flag looks at the derotator FCW alone. With the carrier near DC
+  and the FCW more than 9.8e-4 Rs from it (the loop integrator holding the
+  difference) the loop runs blind and learns the signal mean as before.
 - The detector sees only samples that arrive. A gap with no samples at all is
   invisible to it, so a testbench must drive at least two windows of
   low-level samples for a gap to be tagged.
@@ -409,9 +424,8 @@ while blocked, the effect of a reload and the ranges of the gain and
 reference. ``bgl_ingest_blockage_sva`` is bound to the detector (reference
 hold, reload, reference range, blocked decision to tag) and
 ``bgl_ingest_sva`` to the rest of ingest (output tag, DC and gain holds, gain
-range). ``bgl_frame_dc_hold_sva`` is bound to frame sync and checks that the
-DC hold is armed only by a valid header, is dropped by a restart and lasts at
-most 192 symbols.
+range, the decision steps and their gate, and the gear drop when they
+start).
 
 .. list-table:: Front-end benches
    :header-rows: 1
@@ -444,9 +458,9 @@ most 192 symbols.
    * - ingest_dc
      - offset twice the signal RMS
      - removed by more than 30 dB
-   * - ingest_dc_hold
-     - bursts whose first 640 samples carry a mean of 0.3 of the RMS over a real offset, hold raised over them, carrier at the edge of the band and one FCW unit outside it
-     - bit-exact with the model (the hold ignored outside the band), mean after them 0.020 of the RMS (limit 0.03)
+   * - ingest_dc_decisions
+     - bursts of 352 QPSK symbols whose first 160 repeat (mean 0.338 of the RMS over them, 0.151 over the stream) over a real offset, every symbol's direction sent 80 samples after its DC step from sample 12,000 on, then the same without the slow flag
+     - estimate error 0.149 of the RMS before the lock, over the last four bursts mean 0.0029, RMS 0.0083 and largest 0.024 (limits 0.005 and 0.015 on the first two), gear 13 to 10 at the lock, bit-exact with the model without the slow flag
    * - ingest_dc_startup
      - offset 1.5 times the RMS from the first sample, reset AGC register (shift 14), then 3 times the RMS after a reset
      - residual DC at most 0.08 of the RMS from output 512 on (0.019, 0.042 and 0.012 over outputs 512 to 1,535, 1,536 to 4,095 and 8,192 to 16,383), bit-exact with the model, no blockage tagged
@@ -474,7 +488,7 @@ most 192 symbols.
 
 The results were recorded in commit ``89e3157``, except those of
 ``ingest_trial`` (``710b022``), of ``ingest_alignment`` (``03822cf``) and of
-``ingest_dc_hold`` (the commit that adds it).
+``ingest_dc_decisions`` (the commit that adds it).
 
 The spur level is measured on the output after subtracting the exact carrier
 (least-squares amplitude on the ideal phase), so the window's own leakage,
