@@ -28,11 +28,7 @@ module bgl_carrier_rec_sva
     input logic                            crec_demap_valid_o,
     input carrier_symbol_t                 crec_demap_symbol_o,
     input logic                            crec_acq_lock_o,
-    input logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o,
-    input logic                            symbol_freeze,
-    input phase_t                          nco_rounded_rotated,
-    input logic                            crec_ingest_decision_valid_o,
-    input phase_t                          crec_ingest_decision_phase_o
+    input logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o
 );
 
   // Checks start at the first reset, because two-state simulation begins with random values.
@@ -135,60 +131,38 @@ module bgl_carrier_rec_sva
   assert property (acq_crec_reseed_i |=> !settled_q);
   assert property (settle_window_done && !acq_crec_reseed_i |=> settled_q == $past(settled));
 
-  // DECISIONS FOR THE DC LOOP
-  // One per unfrozen symbol in lock, on the 8PSK grid of the loop's NCO, so a point of every
-  // constellation.
-  assert property (crec_ingest_decision_valid_o |-> $past(
-      loop_symbol && !symbol_freeze && crec_acq_lock_o
-  ));
-  assert property (loop_symbol && !symbol_freeze && crec_acq_lock_o |=> crec_ingest_decision_valid_o);
-  assert property (crec_ingest_decision_valid_o |-> ((crec_ingest_decision_phase_o - $past(
-      nco_rounded_rotated
-  )) & 16'h1FFF) == 16'h0000);
-  assert property (crec_ingest_decision_valid_o |=> !crec_ingest_decision_valid_o ##1
-                   !crec_ingest_decision_valid_o);
-  decision_sent :
-  cover property (crec_ingest_decision_valid_o);
-
   // KNOWN VALUES
-  assert property (!$isunknown(
-      {crec_demap_valid_o, crec_acq_lock_o, crec_acq_integrator_o, crec_ingest_decision_valid_o}
-  ));
-  assert property (crec_ingest_decision_valid_o |-> !$isunknown(crec_ingest_decision_phase_o));
+  assert property (!$isunknown({crec_demap_valid_o, crec_acq_lock_o, crec_acq_integrator_o}));
   assert property (crec_demap_valid_o |-> !$isunknown(crec_demap_symbol_o));
 
 endmodule
 
 bind bgl_carrier_rec bgl_carrier_rec_sva u_bgl_carrier_rec_sva (
-    .clk_i                       (clk_i),
-    .rst_ni                      (rst_ni),
-    .symbol_valid_i              (symbol_valid_i),
-    .symbol_seq                  (symbol_i.seq),
-    .fs_crec_desc_valid_i        (fs_crec_desc_valid_i),
-    .desc_start_seq              (fs_crec_desc_i.start_seq),
-    .desc_fifo_ready             (desc_fifo_ready),
-    .acq_crec_step_valid_i       (acq_crec_step_valid_i),
-    .acq_crec_reseed_i           (acq_crec_reseed_i),
-    .acq_crec_seed_warm_i        (acq_crec_seed_warm_i),
-    .acq_crec_rate_bound_i       (acq_crec_rate_bound_i),
-    .acq_crec_gear_i             (acq_crec_gear_i),
-    .track_gear_q                (track_gear_q),
-    .settle_window_done          (settle_window_done),
-    .settled                     (settled),
-    .settled_q                   (settled_q),
-    .seed_apply                  (seed_apply),
-    .stage1_valid_q              (stage1_valid_q),
-    .loop_write                  (loop_write),
-    .integrator_stepped          (stage2_q.integrator_stepped),
-    .integrator_next             (integrator_next),
-    .loop_symbol                 (loop_symbol),
-    .loop_symbol_step            (cordic_out_tag.step),
-    .crec_demap_valid_o          (crec_demap_valid_o),
-    .crec_demap_symbol_o         (crec_demap_symbol_o),
-    .crec_acq_lock_o             (crec_acq_lock_o),
-    .crec_acq_integrator_o       (crec_acq_integrator_o),
-    .symbol_freeze               (cordic_out_tag.freeze),
-    .nco_rounded_rotated         (nco_rounded_rotated),
-    .crec_ingest_decision_valid_o(crec_ingest_decision_valid_o),
-    .crec_ingest_decision_phase_o(crec_ingest_decision_phase_o)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .symbol_valid_i       (symbol_valid_i),
+    .symbol_seq           (symbol_i.seq),
+    .fs_crec_desc_valid_i (fs_crec_desc_valid_i),
+    .desc_start_seq       (fs_crec_desc_i.start_seq),
+    .desc_fifo_ready      (desc_fifo_ready),
+    .acq_crec_step_valid_i(acq_crec_step_valid_i),
+    .acq_crec_reseed_i    (acq_crec_reseed_i),
+    .acq_crec_seed_warm_i (acq_crec_seed_warm_i),
+    .acq_crec_rate_bound_i(acq_crec_rate_bound_i),
+    .acq_crec_gear_i      (acq_crec_gear_i),
+    .track_gear_q         (track_gear_q),
+    .settle_window_done   (settle_window_done),
+    .settled              (settled),
+    .settled_q            (settled_q),
+    .seed_apply           (seed_apply),
+    .stage1_valid_q       (stage1_valid_q),
+    .loop_write           (loop_write),
+    .integrator_stepped   (stage2_q.integrator_stepped),
+    .integrator_next      (integrator_next),
+    .loop_symbol          (loop_symbol),
+    .loop_symbol_step     (cordic_out_tag.step),
+    .crec_demap_valid_o   (crec_demap_valid_o),
+    .crec_demap_symbol_o  (crec_demap_symbol_o),
+    .crec_acq_lock_o      (crec_acq_lock_o),
+    .crec_acq_integrator_o(crec_acq_integrator_o)
 );
