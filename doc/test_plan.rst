@@ -1225,7 +1225,9 @@ rules at their ports (``ctrl_line_timer``, ``ctrl_line_timer_m8``,
 ``hold_*`` framing cases, ``ingest_dc_startup``), and
 ``dv/tests/reacq/test_gear.py`` checks the carrier's tracking gear after warm
 returns. ``dv/tests/path/test_path_dc.py`` runs the DC start-up on the path
-bench.
+bench, and the DC estimate with the carrier at DC (bursts of RS(48,32), and
+8PSK bursts of RS(3,1) with a real offset of half the RMS), which must follow
+the real offset alone.
 
 CI and regression runs
 ----------------------

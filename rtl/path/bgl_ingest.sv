@@ -489,8 +489,8 @@ module bgl_ingest
 
   // Decisions step the loop only while the carrier is locked and the
   // derotator phase moves slowly, because the direction uses the derotator
-  // phase at the decision, some 40 to 100 samples after the symbol passed.
-  // None is taken during a trial, whose samples take no DC step.
+  // phase at the decision, about 37 samples and 45 cycles after the symbol's
+  // own. None is taken during a trial, whose samples take no DC step.
   assign decision_enable = crec_ingest_lock_i && derot_ingest_slow_i && !acq_ingest_trial_i &&
       (dc_shift_q != '0);
   assign gear_back = decision_enable && !decision_enable_q && (gear_q > 4'(DECISION_GEAR));
@@ -509,8 +509,8 @@ module bgl_ingest
   end
 
   // Direction in the ingest domain. The table is read at the midpoints of its
-  // steps, so the phase is truncated to the quadrant and step.
-  // the low bits only carry into the table step
+  // steps, so the phase is truncated to the quadrant and step, and its low
+  // bits only carry into them.
   /* verilator lint_off UNUSEDSIGNAL */
   phase_t direction;
   /* verilator lint_on UNUSEDSIGNAL */
