@@ -70,21 +70,21 @@ module bgl_ingest_sva
 
   // DECISION STEPS
   // Decided symbols step the estimate only with the carrier locked, the derotator slow, no
-  // trial and the loop on, and each takes exactly five cycles from the port.
-  logic [4:0] decision_pipe_q;
+  // trial and the loop on, and each takes exactly six cycles from the port.
+  logic [5:0] decision_pipe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decision_pipe_q <= '0;
     end else begin
-      decision_pipe_q <= {decision_pipe_q[3:0], crec_ingest_decision_valid_i};
+      decision_pipe_q <= {decision_pipe_q[4:0], crec_ingest_decision_valid_i};
     end
   end
 
   assert property (decision_enable == (crec_ingest_lock_i && derot_ingest_slow_i &&
                                        !acq_ingest_trial_i && dc_shift != 4'd0));
-  assert property (decision_apply |-> decision_enable && decision_pipe_q[4]);
-  assert property (decision_apply |-> $past(decision_enable, 5));
+  assert property (decision_apply |-> decision_enable && decision_pipe_q[5]);
+  assert property (decision_apply |-> $past(decision_enable, 6));
   assert property (!decision_enable |-> !decision_apply);
   decision_step_taken :
   cover property (decision_apply);

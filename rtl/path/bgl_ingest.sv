@@ -423,69 +423,43 @@ module bgl_ingest
   localparam int unsigned INVERSE_ADDR_WIDTH = 6;
   localparam int unsigned INVERSE_WIDTH = 16;  // 1 / (1 + f), Q0.16
   localparam int unsigned AMPLITUDE_WIDTH = 16;
-  localparam int unsigned AMPLITUDE_PRODUCT_WIDTH = TARGET_WIDTH + INVERSE_WIDTH + 2;
   localparam int unsigned TRIG_WIDTH = 16;  // Q1.15
   localparam int unsigned ROM_ADDR_WIDTH = 8;
-  localparam int unsigned DECISION_STAGES = 6;
-  localparam int unsigned DECISION_PRODUCT_WIDTH = AMPLITUDE_WIDTH + TRIG_WIDTH;
+  localparam int unsigned DECISION_STAGES = 7;
+  localparam int unsigned FACTOR_WIDTH = INVERSE_WIDTH + 1;  // signed multiplier operands
+  localparam int unsigned PRODUCT_WIDTH_DD = 2 * FACTOR_WIDTH;
   localparam int unsigned DECISION_LEFT_BASE = 30;  // left shift 30 - shift - (int(L) + 4)
   localparam int unsigned DECISION_LEFT_MAX = 29;
   localparam int unsigned DECISION_SHIFT = 22;
-  localparam int unsigned DECISION_WIDE_WIDTH = DECISION_PRODUCT_WIDTH + DECISION_LEFT_MAX;
+  localparam int unsigned DECISION_WIDE_WIDTH = PRODUCT_WIDTH_DD + DECISION_LEFT_MAX;
 
-  logic        [          INVERSE_WIDTH-1:0] inverse;
-  logic        [          INVERSE_WIDTH-1:0] inverse_q;
-  logic        [                        3:0] inverse_exponent_q;
-  logic signed [AMPLITUDE_PRODUCT_WIDTH-1:0] amplitude_product;
-  logic signed [        AMPLITUDE_WIDTH-1:0] amplitude;
-  logic                                      amplitude_saturated;
-  logic signed [        AMPLITUDE_WIDTH-1:0] amplitude_q;
-  logic        [                        3:0] amplitude_exponent_q;
-  logic                                      decision_enable;
-  logic                                      decision_enable_q;
-  logic        [        DECISION_STAGES-1:1] decision_valid_q;
-  logic        [         ROM_ADDR_WIDTH+1:0] direction_d1;  // quadrant and table step
-  logic signed [             TRIG_WIDTH-1:0] rom_direct;
-  logic signed [             TRIG_WIDTH-1:0] rom_mirror;
-  logic signed [             TRIG_WIDTH-1:0] direct_d2;
-  logic signed [             TRIG_WIDTH-1:0] mirror_d2;
-  logic        [                        1:0] quadrant_d2;
-  logic signed [             TRIG_WIDTH-1:0] trig_d3                                  [RAILS];
-  logic signed [ DECISION_PRODUCT_WIDTH-1:0] product_d4                               [RAILS];
-  logic        [                        4:0] left_d4;
-  logic        [                  RAILS-1:0] decision_saturated;
-
-  // amplitude from the AGC gain and target
-  bgl_ingest_inverse_rom u_inverse_rom (
-      .addr_i   (gain_round_g1[MANTISSA_FRACTION-1-:INVERSE_ADDR_WIDTH]),
-      .inverse_o(inverse)
-  );
-
-  assign amplitude_product = $signed({2'b00, target_q}) * $signed({1'b0, inverse_q});
-
-  bgl_round_sat #(
-      .IN_WIDTH (AMPLITUDE_PRODUCT_WIDTH),
-      .OUT_WIDTH(AMPLITUDE_WIDTH),
-      .SHIFT    (INVERSE_WIDTH)
-  ) u_amplitude_round (
-      .value_i    (amplitude_product),
-      .value_o    (amplitude),
-      .saturated_o(amplitude_saturated)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inverse_q            <= '0;
-      inverse_exponent_q   <= 4'(EXPONENT_BIAS);
-      amplitude_q          <= '0;
-      amplitude_exponent_q <= 4'(EXPONENT_BIAS);
-    end else begin
-      inverse_q <= inverse;
-      inverse_exponent_q   <= 4'(gain_round_g1[GAIN_ROUND_WIDTH-1:MANTISSA_FRACTION] + 5'(EXPONENT_BIAS));
-      amplitude_q <= amplitude;
-      amplitude_exponent_q <= inverse_exponent_q;
-    end
-  end
+  logic [INVERSE_WIDTH-1:0] inverse;
+  logic [INVERSE_WIDTH-1:0] inverse_q;
+  logic [3:0] inverse_exponent_q;
+  logic signed [AMPLITUDE_WIDTH-1:0] amplitude;
+  logic amplitude_saturated;
+  logic signed [AMPLITUDE_WIDTH-1:0] amplitude_q;
+  logic [3:0] amplitude_exponent_q;
+  logic decision_enable;
+  logic decision_enable_q;
+  logic [DECISION_STAGES-1:1] decision_valid_q;
+  logic [ROM_ADDR_WIDTH+1:0] direction_d1;  // quadrant and table step
+  logic signed [TRIG_WIDTH-1:0] rom_direct;
+  logic signed [TRIG_WIDTH-1:0] rom_mirror;
+  logic signed [TRIG_WIDTH-1:0] direct_d2;
+  logic signed [TRIG_WIDTH-1:0] mirror_d2;
+  logic [1:0] quadrant_d2;
+  logic signed [TRIG_WIDTH-1:0] trig_d3[RAILS];
+  logic multiply_rail;
+  logic signed [FACTOR_WIDTH-1:0] factor_a;
+  logic signed [FACTOR_WIDTH-1:0] factor_b;
+  logic signed [PRODUCT_WIDTH_DD-1:0] product_q;
+  logic product_amplitude_q;  // product_q holds target * inverse
+  logic [3:0] product_exponent_q;
+  logic [4:0] left_q;
+  logic signed [DC_WIDTH-1:0] rounded;
+  logic rounded_saturated;
+  logic [RAILS-1:0] decision_saturated;
 
   // Decisions step the loop only while the carrier is locked and the
   // derotator phase moves slowly, because the direction uses the derotator
@@ -566,34 +540,89 @@ module bgl_ingest
     end
   end
 
-  // amplitude weighting and the shift of the step
-  always_ff @(posedge clk_i) begin
-    if (decision_valid_q[3]) begin
-      product_d4[0] <= amplitude_q * trig_d3[0];
-      product_d4[1] <= amplitude_q * trig_d3[1];
-      left_d4       <= 5'(DECISION_LEFT_BASE - 32'(dc_shift_q) - 32'(amplitude_exponent_q));
+  // Shared multiplier. A decision takes it for two cycles, the real rail and
+  // then the imaginary one, and in every other cycle it forms the amplitude
+  // from the target and the inverse mantissa. Decisions are at least three
+  // cycles apart, and the amplitude moves only with the AGC gain.
+  bgl_ingest_inverse_rom u_inverse_rom (
+      .addr_i   (gain_round_g1[MANTISSA_FRACTION-1-:INVERSE_ADDR_WIDTH]),
+      .inverse_o(inverse)
+  );
+
+  assign multiply_rail = decision_valid_q[3] || decision_valid_q[4];
+
+  always_comb begin
+    if (multiply_rail) begin
+      factor_a = FACTOR_WIDTH'(amplitude_q);
+      factor_b = FACTOR_WIDTH'(decision_valid_q[3] ? trig_d3[0] : trig_d3[1]);
+    end else begin
+      factor_a = $signed({2'b00, target_q});
+      factor_b = $signed({1'b0, inverse_q});
     end
   end
 
-  for (genvar rail = 0; rail < RAILS; rail++) begin : g_decision
-    logic signed [DC_WIDTH-1:0] rounded;
-    logic                       rounded_saturated;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inverse_q           <= '0;
+      inverse_exponent_q  <= 4'(EXPONENT_BIAS);
+      product_amplitude_q <= 1'b0;
+    end else begin
+      inverse_q <= inverse;
+      inverse_exponent_q  <= 4'(gain_round_g1[GAIN_ROUND_WIDTH-1:MANTISSA_FRACTION] + 5'(EXPONENT_BIAS));
+      product_amplitude_q <= !multiply_rail;
+    end
+  end
 
-    bgl_round_sat #(
-        .IN_WIDTH (DECISION_WIDE_WIDTH),
-        .OUT_WIDTH(DC_WIDTH),
-        .SHIFT    (DECISION_SHIFT)
-    ) u_step_round (
-        .value_i    (DECISION_WIDE_WIDTH'(product_d4[rail]) <<< left_d4),
-        .value_o    (rounded),
-        .saturated_o(rounded_saturated)
-    );
+  always_ff @(posedge clk_i) begin
+    product_q <= factor_a * factor_b;
+    if (!multiply_rail) begin
+      product_exponent_q <= inverse_exponent_q;
+    end
+    if (decision_valid_q[3]) begin
+      left_q <= 5'(DECISION_LEFT_BASE - 32'(dc_shift_q) - 32'(amplitude_exponent_q));
+    end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (decision_valid_q[4]) begin
-        decision_step[rail]      <= rounded;
-        decision_saturated[rail] <= rounded_saturated;
-      end
+  // amplitude, held while a decision uses it
+  bgl_round_sat #(
+      .IN_WIDTH (PRODUCT_WIDTH_DD),
+      .OUT_WIDTH(AMPLITUDE_WIDTH),
+      .SHIFT    (INVERSE_WIDTH)
+  ) u_amplitude_round (
+      .value_i    (product_q),
+      .value_o    (amplitude),
+      .saturated_o(amplitude_saturated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amplitude_q          <= '0;
+      amplitude_exponent_q <= 4'(EXPONENT_BIAS);
+    end else if (product_amplitude_q && !decision_valid_q[3]) begin
+      amplitude_q          <= amplitude;
+      amplitude_exponent_q <= product_exponent_q;
+    end
+  end
+
+  // step of each rail, rounded in turn
+  bgl_round_sat #(
+      .IN_WIDTH (DECISION_WIDE_WIDTH),
+      .OUT_WIDTH(DC_WIDTH),
+      .SHIFT    (DECISION_SHIFT)
+  ) u_decision_round (
+      .value_i    (DECISION_WIDE_WIDTH'(product_q) <<< left_q),
+      .value_o    (rounded),
+      .saturated_o(rounded_saturated)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (decision_valid_q[4]) begin
+      decision_step[0]      <= rounded;
+      decision_saturated[0] <= rounded_saturated;
+    end
+    if (decision_valid_q[5]) begin
+      decision_step[1]      <= rounded;
+      decision_saturated[1] <= rounded_saturated;
     end
   end
 
@@ -630,7 +659,7 @@ module bgl_ingest
       saturate_o <= '0;
       saturate_o[0] <= (sample_valid_i && output_live && ((|removed_saturated) ||
           (dc_enable && (|dc_saturated)))) || (decision_apply && ((|dc_saturated) ||
-          (|decision_saturated) || amplitude_saturated));
+          (|decision_saturated) || (amplitude_saturated && product_amplitude_q)));
       if (sample_valid_i) begin
         saturate_o[1] <= blockage_saturated;
         saturate_o[2] <= output_live && (|scaled_saturated);
