@@ -188,13 +188,15 @@ alone, and in lock its input is the noise and the error of ``D``.
   sent while the lock detector is low (carrier notes, Decisions for the DC
   loop).
 - Ingest adds the derotator's present phase (``derot_ingest_phase_i``, the
-  top 16 bits of its accumulator). The decision reaches ingest about 37
-  samples and 45 cycles after the symbol's samples took their DC step (82
-  samples at one sample per cycle, from the pipeline depths), so that phase
-  is newer than the symbol's by FCW times the delay. The steps are taken only
+  top 16 bits of its accumulator). The decision reaches ingest about 35
+  samples and 39 cycles after the symbol's centre sample passed the
+  derotator (74 samples at one sample per cycle, from the pipeline depths of
+  the derotator, matched filter, interpolator and CORDIC), so that phase is
+  newer than the symbol's by FCW times the delay. The steps are taken only
   while the derotator flags ``|FCW| < 2^20`` (9.8e-4 Rs,
-  ``derot_ingest_slow_i``), where the phase error stays below 0.13 rad and
-  leaves at most that share of the signal mean. At 0.03 Rs a phase error of
+  ``derot_ingest_slow_i``), where the phase error stays below 0.12 rad and
+  leaves at most that share of the signal mean. Within ``2^18`` (the old
+  hold band at shift 14) it is below 0.03 rad. At 0.03 Rs a phase error of
   several radians made the estimate twice as noisy as the blind loop's in the
   NumPy model, and there the signal's line is far outside the loop anyway.
 - ``A`` is the input RMS, ``agc_target / (8 g)`` with the AGC gain
@@ -209,10 +211,14 @@ alone, and in lock its input is the noise and the error of ``D``.
   below the noise.
 - cos and sin come from the quarter-wave table ``bgl_cos_rom`` at the
   midpoints of 256 steps, addressed by the top ten bits of ``beta``.
-- The step is formed in six registers (sum and truncation, table read,
-  quadrant, amplitude product and shift amount, rounding, update) and added
-  to ``D`` in the same stage as the sample step, in a cycle with or without a
-  sample. Decisions are at least three cycles apart.
+- One 17 x 17 multiplier serves the steps. A decision takes it for two
+  cycles (the real rail, then the imaginary one), and in every other cycle it
+  forms ``amplitude`` from the target and the table, which is held while a
+  decision uses it. One shifter rounds the two rails in turn. The step is
+  applied six cycles after the decision arrives (sum and truncation, table
+  read, quadrant, products, rounding) and added to ``D`` in the same stage as
+  the sample step, in a cycle with or without a sample. Decisions are at
+  least three cycles apart, so two never meet.
 - Nothing is taken during an acquisition trial, whose samples take no DC
   step, or with ``dc_shift = 0``. A decision still in the pipeline when the
   lock or the slow flag falls is dropped.
@@ -301,10 +307,11 @@ Limits
   register's rate, with a time constant of ``2^dc_shift`` samples (16,384 at
   reset) once the gears have climbed. Until the loop has removed it, it costs
   a search as a start-up offset would without the gears.
-- A decision reaches ingest up to 82 samples after its symbol's samples took
-  their step, so a run of equal symbols moves the estimate by up to
-  ``82 x 2^-s`` of the amplitude until its decisions arrive (0.5 % at the reset
-  shift, 8 % at gear 10 just after lock).
+- A decision steps the estimate about 38 samples and 45 cycles after its
+  symbol's samples took their step (83 samples at one sample per cycle), so a
+  run of equal symbols moves the estimate by up to ``83 x 2^-s`` of the
+  amplitude until its decisions arrive (0.5 % at the reset shift, 8 % at gear
+  10 just after lock).
 - The slow flag looks at the derotator FCW alone. With the carrier near DC
   and the FCW more than 9.8e-4 Rs from it (the loop integrator holding the
   difference) the loop runs blind and learns the signal mean as before.
@@ -460,7 +467,7 @@ start).
      - removed by more than 30 dB
    * - ingest_dc_decisions
      - bursts of 352 QPSK symbols whose first 160 repeat (mean 0.338 of the RMS over them, 0.151 over the stream) over a real offset, every symbol's direction sent 80 samples after its DC step from sample 12,000 on, then the same without the slow flag
-     - estimate error 0.149 of the RMS before the lock, over the last four bursts mean 0.0029, RMS 0.0083 and largest 0.024 (limits 0.005 and 0.015 on the first two), gear 13 to 10 at the lock, bit-exact with the model without the slow flag
+     - estimate error 0.149 of the RMS before the lock, over the last four bursts mean 0.0029, RMS 0.0084 and largest 0.024 (limits 0.005 and 0.015 on the first two), gear 13 to 10 at the lock, bit-exact with the model without the slow flag
    * - ingest_dc_startup
      - offset 1.5 times the RMS from the first sample, reset AGC register (shift 14), then 3 times the RMS after a reset
      - residual DC at most 0.08 of the RMS from output 512 on (0.019, 0.042 and 0.012 over outputs 512 to 1,535, 1,536 to 4,095 and 8,192 to 16,383), bit-exact with the model, no blockage tagged

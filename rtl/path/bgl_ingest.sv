@@ -463,7 +463,7 @@ module bgl_ingest
 
   // Decisions step the loop only while the carrier is locked and the
   // derotator phase moves slowly, because the direction uses the derotator
-  // phase at the decision, about 37 samples and 45 cycles after the symbol's
+  // phase at the decision, about 35 samples and 39 cycles after the symbol's
   // own. None is taken during a trial, whose samples take no DC step.
   assign decision_enable = crec_ingest_lock_i && derot_ingest_slow_i && !acq_ingest_trial_i &&
       (dc_shift_q != '0);
