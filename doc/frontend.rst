@@ -169,7 +169,7 @@ cannot tell either from an offset of the analogue front end. It learns
 
 Carrier recovery therefore tells the loop what the signal contributed. A
 symbol ``a`` adds ``A a`` to the mean of its four samples (``A`` the signal
-amplitude, the pulse summing to one per sample), so each decided symbol steps
+amplitude, the pulse samples summing to four), so each decided symbol steps
 the estimate back by
 
 .. code-block:: text
@@ -195,10 +195,11 @@ alone, and in lock its input is the noise and the error of ``D``.
   newer than the symbol's by FCW times the delay. The steps are taken only
   while the derotator flags ``|FCW| < 2^20`` (9.8e-4 Rs,
   ``derot_ingest_slow_i``), where the phase error stays below 0.12 rad and
-  leaves at most that share of the signal mean. Within ``2^18`` (the old
-  hold band at shift 14) it is below 0.03 rad. At 0.03 Rs a phase error of
-  several radians made the estimate twice as noisy as the blind loop's in the
-  NumPy model, and there the signal's line is far outside the loop anyway.
+  leaves at most that share of the signal mean, and within ``2^18``
+  (2.4e-4 Rs) it is below 0.03 rad. At 0.03 Rs the phase error is several
+  radians, so the steps would add the payload's own noise to the estimate
+  instead of removing it, and there the signal's line lies far outside the
+  loop anyway.
 - ``A`` is the input RMS, ``agc_target / (8 g)`` with the AGC gain
   ``g = (1 + f) 2^int(L)``. A 64-entry table of ``1 / (1 + f)`` at the
   midpoints of the top six fraction bits (``bgl_ingest_inverse_rom``,
@@ -206,9 +207,9 @@ alone, and in lock its input is the noise and the error of ``D``.
   ``amplitude = round(agc_target / (1 + f))`` within 0.8 %, and the step is
   ``amplitude * cos(beta) * 2^(4 - int(L) - s)`` in Q12.20, rounded once.
   The RMS includes the noise, so ``A`` is ``sqrt(1 + 4 / (Es/N0))`` times the
-  amplitude, 2 % high at 20 dB and 41 % high at 6 dB. That share of the
-  signal mean is removed twice, which only matters where the bias is far
-  below the noise.
+  amplitude, 2 % high at 20 dB and 41 % high at 6 dB. The loop then removes
+  that share more than the signal's mean, which only matters where the bias
+  is far below the noise.
 - cos and sin come from the quarter-wave table ``bgl_cos_rom`` at the
   midpoints of 256 steps, addressed by the top ten bits of ``beta``.
 - One 17 x 17 multiplier serves the steps. A decision takes it for two
