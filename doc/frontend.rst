@@ -288,7 +288,7 @@ output                 16 bits                     RMS ``agc_target``
 =========  =====================================================
 Flag bit   Saturation counted
 =========  =====================================================
-0          DC-free sample, DC estimate
+0          DC-free sample, DC estimate, decision step, amplitude (cannot occur)
 1          energy sample, reference step and sum (the last two cannot occur)
 2          AGC output
 3          gain rounding (cannot occur), AGC error, AGC step, gain clamp

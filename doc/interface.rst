@@ -874,9 +874,14 @@ their unit benches force them.
      - Reached from the sample input
    * - 0
      - ingest
-     - DC-free sample (Q12.3), DC estimate update
-     - no. Any 12-bit input minus a DC estimate inside the input range fits
-       Q12.3, and the estimate moves only between its value and the sample.
+     - DC-free sample (Q12.3), DC estimate update, decision step of the
+       DC loop
+     - no for the first two. Any 12-bit input minus a DC estimate inside the
+       input range fits Q12.3, and a sample step moves the estimate only
+       between its value and the sample. A decision step is 4 A 2^-shift,
+       with A the input RMS as the AGC gain gives it, so it reaches the
+       2,048-LSB range of the estimate only at a DC loop shift of 1 or 2
+       with an input near full scale.
    * - 1
      - ingest
      - energy sample (sample minus DC estimate, 12 bits), reference step,
