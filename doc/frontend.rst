@@ -210,16 +210,17 @@ alone, and in lock its input is the noise and the error of ``D``.
   amplitude, 2 % high at 20 dB and 41 % high at 6 dB. The loop then removes
   that share more than the signal's mean, which only matters where the bias
   is far below the noise.
-- cos and sin come from the quarter-wave table ``bgl_cos_rom`` at the
-  midpoints of 256 steps, addressed by the top ten bits of ``beta``.
+- cos and sin come from one quarter-wave table (``bgl_cos_rom``, the
+  midpoints of 256 steps), addressed by the top ten bits of ``beta`` and read
+  for the real rail and then for the imaginary one.
 - One 17 x 17 multiplier serves the steps. A decision takes it for two
-  cycles (the real rail, then the imaginary one), and in every other cycle it
-  forms ``amplitude`` from the target and the table, which is held while a
-  decision uses it. One shifter rounds the two rails in turn. The step is
-  applied six cycles after the decision arrives (sum and truncation, table
-  read, quadrant, products, rounding) and added to ``D`` in the same stage as
-  the sample step, in a cycle with or without a sample. Decisions are at
-  least three cycles apart, so two never meet.
+  cycles, and in every other cycle it forms ``amplitude`` from the target and
+  the table, which is held while a decision uses it. One shifter rounds the
+  two rails in turn. Each rail passes the table read, the sign, the product
+  and the rounding, the imaginary rail one cycle behind the real one, and
+  the step is added to ``D`` six cycles after the decision arrives, in the
+  same stage as the sample step and in a cycle with or without a sample.
+  Decisions are at least three cycles apart, so two never meet.
 - Nothing is taken during an acquisition trial, whose samples take no DC
   step, or with ``dc_shift = 0``. A decision still in the pipeline when the
   lock or the slow flag falls is dropped.

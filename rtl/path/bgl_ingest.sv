@@ -444,12 +444,11 @@ module bgl_ingest
   logic decision_enable_q;
   logic [DECISION_STAGES-1:1] decision_valid_q;
   logic [ROM_ADDR_WIDTH+1:0] direction_d1;  // quadrant and table step
-  logic signed [TRIG_WIDTH-1:0] rom_direct;
-  logic signed [TRIG_WIDTH-1:0] rom_mirror;
-  logic signed [TRIG_WIDTH-1:0] direct_d2;
-  logic signed [TRIG_WIDTH-1:0] mirror_d2;
-  logic [1:0] quadrant_d2;
-  logic signed [TRIG_WIDTH-1:0] trig_d3[RAILS];
+  logic [ROM_ADDR_WIDTH-1:0] rom_address;
+  logic signed [TRIG_WIDTH-1:0] rom_value;
+  logic signed [TRIG_WIDTH-1:0] rom_q;
+  logic negate_q;
+  logic signed [TRIG_WIDTH-1:0] trig_q;
   logic multiply_rail;
   logic signed [FACTOR_WIDTH-1:0] factor_a;
   logic signed [FACTOR_WIDTH-1:0] factor_b;
@@ -497,46 +496,33 @@ module bgl_ingest
     end
   end
 
-  // quarter-wave read
-  bgl_cos_rom u_cos_rom_direct (
-      .addr_i(direction_d1[ROM_ADDR_WIDTH-1:0]),
-      .cos_o (rom_direct)
-  );
+  // Quarter-wave read, the real rail and then the imaginary one. cos(beta) is
+  // +-cos or +-sin of the angle within the quadrant, and sin(beta) the other
+  // one, so one table serves both.
+  logic [1:0] quadrant;
+  logic       read_imaginary;
 
-  bgl_cos_rom u_cos_rom_mirror (
-      .addr_i(~direction_d1[ROM_ADDR_WIDTH-1:0]),
-      .cos_o (rom_mirror)
+  assign quadrant = direction_d1[ROM_ADDR_WIDTH+:2];
+  assign read_imaginary = decision_valid_q[2];
+  assign rom_address = (quadrant[0] ^ read_imaginary) ? ~direction_d1[ROM_ADDR_WIDTH-1:0] :
+      direction_d1[ROM_ADDR_WIDTH-1:0];
+
+  bgl_cos_rom u_cos_rom (
+      .addr_i(rom_address),
+      .cos_o (rom_value)
   );
 
   always_ff @(posedge clk_i) begin
-    if (decision_valid_q[1]) begin
-      direct_d2   <= rom_direct;
-      mirror_d2   <= rom_mirror;
-      quadrant_d2 <= direction_d1[ROM_ADDR_WIDTH+:2];
+    if (decision_valid_q[1] || decision_valid_q[2]) begin
+      rom_q    <= rom_value;
+      negate_q <= read_imaginary ? quadrant[1] : (quadrant[1] ^ quadrant[0]);
     end
   end
 
-  // quadrant
+  // sign by quadrant
   always_ff @(posedge clk_i) begin
-    if (decision_valid_q[2]) begin
-      unique case (quadrant_d2)
-        2'd0: begin
-          trig_d3[0] <= direct_d2;
-          trig_d3[1] <= mirror_d2;
-        end
-        2'd1: begin
-          trig_d3[0] <= -mirror_d2;
-          trig_d3[1] <= direct_d2;
-        end
-        2'd2: begin
-          trig_d3[0] <= -direct_d2;
-          trig_d3[1] <= -mirror_d2;
-        end
-        default: begin
-          trig_d3[0] <= mirror_d2;
-          trig_d3[1] <= -direct_d2;
-        end
-      endcase
+    if (decision_valid_q[2] || decision_valid_q[3]) begin
+      trig_q <= negate_q ? -rom_q : rom_q;
     end
   end
 
@@ -554,7 +540,7 @@ module bgl_ingest
   always_comb begin
     if (multiply_rail) begin
       factor_a = FACTOR_WIDTH'(amplitude_q);
-      factor_b = FACTOR_WIDTH'(decision_valid_q[3] ? trig_d3[0] : trig_d3[1]);
+      factor_b = FACTOR_WIDTH'(trig_q);
     end else begin
       factor_a = $signed({2'b00, target_q});
       factor_b = $signed({1'b0, inverse_q});
