@@ -588,7 +588,12 @@ read-write register. Bits not listed read as zero and ignore writes.
        [27:24] reference tracking shift. After reset the DC loop starts at
        shift 2 and moves up one after 2^g unblocked samples at shift g, so
        it never runs above the register's shift and reaches it after about
-       2^(shift+1) samples.
+       2^(shift+1) samples. While the carrier is locked and the derotator
+       FCW lies in [-2^20, 2^20), each decided symbol also steps the DC
+       estimate back by its own share of the input mean, so a carrier at DC
+       leaves no bias, and the gear drops back to 10 when these steps start
+       (see the front-end notes, DC removal). A shift of 0 holds the
+       estimate.
    * - 0x018
      - SEARCH
      - RW
@@ -869,9 +874,14 @@ their unit benches force them.
      - Reached from the sample input
    * - 0
      - ingest
-     - DC-free sample (Q12.3), DC estimate update
-     - no. Any 12-bit input minus a DC estimate inside the input range fits
-       Q12.3, and the estimate moves only between its value and the sample.
+     - DC-free sample (Q12.3), DC estimate update, decision step of the
+       DC loop
+     - no for the first two. Any 12-bit input minus a DC estimate inside the
+       input range fits Q12.3, and a sample step moves the estimate only
+       between its value and the sample. A decision step is 4 A 2^-shift,
+       with A the input RMS as the AGC gain gives it, so it reaches the
+       2,048-LSB range of the estimate only at a DC loop shift of 1 or 2
+       with an input near full scale.
    * - 1
      - ingest
      - energy sample (sample minus DC estimate, 12 bits), reference step,

@@ -11,6 +11,11 @@ module bgl_ingest
     input  adc_sample_t       sample_i,
     input  logic              acq_ingest_reload_i,
     input  logic              acq_ingest_trial_i,
+    input  logic              crec_ingest_lock_i,
+    input  logic              crec_ingest_decision_valid_i,
+    input  phase_t            crec_ingest_decision_phase_i,
+    input  phase_t            derot_ingest_phase_i,
+    input  logic              derot_ingest_slow_i,
     output logic              ingest_derot_valid_o,
     output sample_t           ingest_derot_sample_o,
     output logic              ingest_acq_blocked_o,
@@ -34,6 +39,7 @@ module bgl_ingest
   localparam int unsigned GEAR_FIRST = 2;  // DC loop shift after reset
   localparam int unsigned GEAR_LAST = 15;
   localparam int unsigned GEAR_COUNT_WIDTH = GEAR_LAST - 1;  // 2^14 steps in gear 14
+  localparam int unsigned DECISION_GEAR = 10;  // gear ceiling when the decision steps start
 
   localparam int unsigned GAIN_WIDTH = 32;  // log2 gain, Q5.27
   localparam int unsigned GAIN_FRACTION = 27;
@@ -115,22 +121,28 @@ module bgl_ingest
   // ---------------------------------------------------------------------------
   // The loop runs on the aligned samples, so it holds for exactly the tagged
   // ones. It subtracts the full estimate and steps by 2^-shift of the
-  // DC-free sample, a loop delay of two samples.
+  // DC-free sample, a loop delay of two samples. A decided symbol steps it
+  // back by its own share of the input mean (DECISION STEP below).
   logic signed [    SAMPLE_WIDTH-1:0] removed_a1                        [RAILS];
   logic                               tag_a1;
   logic        [           RAILS-1:0] removed_saturated;
   logic        [           RAILS-1:0] dc_saturated;
   logic                               dc_enable;
   logic                               dc_step;
+  logic                               dc_update;
   logic        [                 3:0] gear_q;
   logic        [GEAR_COUNT_WIDTH-1:0] gear_count_q;
   logic                               gear_done;
   logic                               gear_live;
+  logic                               gear_back;
   logic        [                 3:0] gear_next;
   logic        [                 3:0] dc_shift_q;  // applied loop shift
+  logic                               decision_apply;
+  logic signed [        DC_WIDTH-1:0] decision_step                     [RAILS];
 
   assign dc_enable = !tag_a1 && (dc_shift_q != '0);
   assign dc_step   = sample_valid_i && dc_enable;
+  assign dc_update = dc_step || decision_apply;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,14 +155,27 @@ module bgl_ingest
   // Gear shift from reset. The loop takes 2^g steps at shift g and then
   // moves to g + 1, so the estimate starts as a running mean and removes a
   // start-up offset before the first search. The applied shift is the
-  // smaller of the gear and dc_shift.
+  // smaller of the gear and dc_shift. When the decision steps start, the
+  // gear drops back to 10, so that the signal mean learned before carrier
+  // lock leaves within a few thousand samples.
   assign gear_live = (gear_q != 4'(GEAR_LAST));
   assign gear_done = (gear_count_q == GEAR_COUNT_WIDTH'((32'd1 << gear_q) - 1));
-  assign gear_next = (dc_step && gear_live && gear_done) ? gear_q + 1'b1 : gear_q;
+
+  always_comb begin
+    gear_next = gear_q;
+    if (gear_back) begin
+      gear_next = 4'(DECISION_GEAR);
+    end else if (dc_step && gear_live && gear_done) begin
+      gear_next = gear_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gear_q       <= 4'(GEAR_FIRST);
+      gear_count_q <= '0;
+    end else if (gear_back) begin
+      gear_q       <= gear_next;
       gear_count_q <= '0;
     end else if (dc_step && gear_live) begin
       gear_q       <= gear_next;
@@ -170,7 +195,7 @@ module bgl_ingest
     logic signed [DC_WIDTH:0] difference;
     logic signed [SAMPLE_WIDTH-1:0] removed;
     logic signed [DC_STEP_WIDTH-1:0] step;
-    logic signed [DC_WIDTH+1:0] sum;
+    logic signed [DC_WIDTH+2:0] sum;
     logic signed [DC_WIDTH-1:0] dc_next;
 
     assign difference = (DC_WIDTH + 1)'($signed(
@@ -196,10 +221,11 @@ module bgl_ingest
     // the sample has three fraction bits, so no step bit is lost for any shift
     assign step = (DC_STEP_WIDTH'(removed_a1[rail]) <<< (DC_FRACTION - REMOVED_FRACTION))
                   >>> dc_shift_q;
-    assign sum = (DC_WIDTH + 2)'(dc_q[rail]) + (DC_WIDTH + 2)'(step);
+    assign sum = (DC_WIDTH + 3)'(dc_q[rail]) + (dc_step ? (DC_WIDTH + 3)'(step) : '0) -
+        (decision_apply ? (DC_WIDTH + 3)'(decision_step[rail]) : '0);
 
     bgl_round_sat #(
-        .IN_WIDTH (DC_WIDTH + 2),
+        .IN_WIDTH (DC_WIDTH + 3),
         .OUT_WIDTH(DC_WIDTH),
         .SHIFT    (0)
     ) u_dc_sat (
@@ -211,7 +237,7 @@ module bgl_ingest
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dc_q[rail] <= '0;
-      end else if (sample_valid_i && dc_enable) begin
+      end else if (dc_update) begin
         dc_q[rail] <= dc_next;
       end
     end
@@ -385,6 +411,208 @@ module bgl_ingest
   end
 
   // ---------------------------------------------------------------------------
+  // DECISION STEP
+  // ---------------------------------------------------------------------------
+  // A symbol a adds A a to the mean of its four samples (A the signal
+  // amplitude), which the sample steps learn. Each decided symbol therefore
+  // steps the estimate back by 4 A e^(j beta) 2^-shift, beta being its
+  // direction here. A is the input RMS, agc_target / (8 g) with the gain
+  // g = (1 + f) 2^int(L), so the step in Q12.20 is
+  // amplitude * cos(beta) * 2^(4 - int(L) - shift) with
+  // amplitude = agc_target / (1 + f).
+  localparam int unsigned INVERSE_ADDR_WIDTH = 6;
+  localparam int unsigned INVERSE_WIDTH = 16;  // 1 / (1 + f), Q0.16
+  localparam int unsigned AMPLITUDE_WIDTH = 16;
+  localparam int unsigned TRIG_WIDTH = 16;  // Q1.15
+  localparam int unsigned ROM_ADDR_WIDTH = 8;
+  localparam int unsigned DECISION_STAGES = 7;
+  localparam int unsigned FACTOR_WIDTH = INVERSE_WIDTH + 1;  // signed multiplier operands
+  localparam int unsigned PRODUCT_WIDTH_DD = 2 * FACTOR_WIDTH;
+  localparam int unsigned DECISION_LEFT_BASE = 30;  // left shift 30 - shift - (int(L) + 4)
+  localparam int unsigned DECISION_LEFT_MAX = 29;
+  localparam int unsigned DECISION_SHIFT = 22;
+  localparam int unsigned DECISION_WIDE_WIDTH = PRODUCT_WIDTH_DD + DECISION_LEFT_MAX;
+
+  logic [INVERSE_WIDTH-1:0] inverse;
+  logic [INVERSE_WIDTH-1:0] inverse_q;
+  logic [3:0] inverse_exponent_q;
+  logic signed [AMPLITUDE_WIDTH-1:0] amplitude;
+  logic amplitude_saturated;
+  logic signed [AMPLITUDE_WIDTH-1:0] amplitude_q;
+  logic [3:0] amplitude_exponent_q;
+  logic decision_enable;
+  logic decision_enable_q;
+  logic [DECISION_STAGES-1:1] decision_valid_q;
+  logic [ROM_ADDR_WIDTH+1:0] direction_d1;  // quadrant and table step
+  logic [ROM_ADDR_WIDTH-1:0] rom_address;
+  logic signed [TRIG_WIDTH-1:0] rom_value;
+  logic signed [TRIG_WIDTH-1:0] rom_q;
+  logic negate_q;
+  logic signed [TRIG_WIDTH-1:0] trig_q;
+  logic multiply_rail;
+  logic signed [FACTOR_WIDTH-1:0] factor_a;
+  logic signed [FACTOR_WIDTH-1:0] factor_b;
+  logic signed [PRODUCT_WIDTH_DD-1:0] product_q;
+  logic product_amplitude_q;  // product_q holds target * inverse
+  logic [3:0] product_exponent_q;
+  logic [4:0] left_q;
+  logic signed [DC_WIDTH-1:0] rounded;
+  logic rounded_saturated;
+  logic [RAILS-1:0] decision_saturated;
+
+  // Decisions step the loop only while the carrier is locked and the
+  // derotator phase moves slowly, because the direction uses the derotator
+  // phase at the decision, about 35 samples and 39 cycles after the symbol's
+  // own. None is taken during a trial, whose samples take no DC step.
+  assign decision_enable = crec_ingest_lock_i && derot_ingest_slow_i && !acq_ingest_trial_i &&
+      (dc_shift_q != '0);
+  assign gear_back = decision_enable && !decision_enable_q && (gear_q > 4'(DECISION_GEAR));
+  assign decision_apply = decision_valid_q[DECISION_STAGES-1] && decision_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_enable_q <= 1'b0;
+      decision_valid_q  <= '0;
+    end else begin
+      decision_enable_q <= decision_enable;
+      decision_valid_q <= {
+        decision_valid_q[DECISION_STAGES-2:1], crec_ingest_decision_valid_i && decision_enable
+      };
+    end
+  end
+
+  // Direction in the ingest domain. The table is read at the midpoints of its
+  // steps, so the phase is truncated to the quadrant and step, and its low
+  // bits only carry into them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  phase_t direction;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign direction = crec_ingest_decision_phase_i + derot_ingest_phase_i;
+
+  always_ff @(posedge clk_i) begin
+    if (crec_ingest_decision_valid_i) begin
+      direction_d1 <= direction[PHASE_WIDTH-1-:ROM_ADDR_WIDTH+2];
+    end
+  end
+
+  // Quarter-wave read, the real rail and then the imaginary one. cos(beta) is
+  // +-cos or +-sin of the angle within the quadrant, and sin(beta) the other
+  // one, so one table serves both.
+  logic [1:0] quadrant;
+  logic       read_imaginary;
+
+  assign quadrant = direction_d1[ROM_ADDR_WIDTH+:2];
+  assign read_imaginary = decision_valid_q[2];
+  assign rom_address = (quadrant[0] ^ read_imaginary) ? ~direction_d1[ROM_ADDR_WIDTH-1:0] :
+      direction_d1[ROM_ADDR_WIDTH-1:0];
+
+  bgl_cos_rom u_cos_rom (
+      .addr_i(rom_address),
+      .cos_o (rom_value)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (decision_valid_q[1] || decision_valid_q[2]) begin
+      rom_q    <= rom_value;
+      negate_q <= read_imaginary ? quadrant[1] : (quadrant[1] ^ quadrant[0]);
+    end
+  end
+
+  // sign by quadrant
+  always_ff @(posedge clk_i) begin
+    if (decision_valid_q[2] || decision_valid_q[3]) begin
+      trig_q <= negate_q ? -rom_q : rom_q;
+    end
+  end
+
+  // Shared multiplier. A decision takes it for two cycles, the real rail and
+  // then the imaginary one, and in every other cycle it forms the amplitude
+  // from the target and the inverse mantissa. Decisions are at least three
+  // cycles apart, and the amplitude moves only with the AGC gain.
+  bgl_ingest_inverse_rom u_inverse_rom (
+      .addr_i   (gain_round_g1[MANTISSA_FRACTION-1-:INVERSE_ADDR_WIDTH]),
+      .inverse_o(inverse)
+  );
+
+  assign multiply_rail = decision_valid_q[3] || decision_valid_q[4];
+
+  always_comb begin
+    if (multiply_rail) begin
+      factor_a = FACTOR_WIDTH'(amplitude_q);
+      factor_b = FACTOR_WIDTH'(trig_q);
+    end else begin
+      factor_a = $signed({2'b00, target_q});
+      factor_b = $signed({1'b0, inverse_q});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inverse_q           <= '0;
+      inverse_exponent_q  <= 4'(EXPONENT_BIAS);
+      product_amplitude_q <= 1'b0;
+    end else begin
+      inverse_q <= inverse;
+      inverse_exponent_q  <= 4'(gain_round_g1[GAIN_ROUND_WIDTH-1:MANTISSA_FRACTION] + 5'(EXPONENT_BIAS));
+      product_amplitude_q <= !multiply_rail;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    product_q <= factor_a * factor_b;
+    if (!multiply_rail) begin
+      product_exponent_q <= inverse_exponent_q;
+    end
+    if (decision_valid_q[3]) begin
+      left_q <= 5'(DECISION_LEFT_BASE - 32'(dc_shift_q) - 32'(amplitude_exponent_q));
+    end
+  end
+
+  // amplitude, held while a decision uses it
+  bgl_round_sat #(
+      .IN_WIDTH (PRODUCT_WIDTH_DD),
+      .OUT_WIDTH(AMPLITUDE_WIDTH),
+      .SHIFT    (INVERSE_WIDTH)
+  ) u_amplitude_round (
+      .value_i    (product_q),
+      .value_o    (amplitude),
+      .saturated_o(amplitude_saturated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amplitude_q          <= '0;
+      amplitude_exponent_q <= 4'(EXPONENT_BIAS);
+    end else if (product_amplitude_q && !decision_valid_q[3]) begin
+      amplitude_q          <= amplitude;
+      amplitude_exponent_q <= product_exponent_q;
+    end
+  end
+
+  // step of each rail, rounded in turn
+  bgl_round_sat #(
+      .IN_WIDTH (DECISION_WIDE_WIDTH),
+      .OUT_WIDTH(DC_WIDTH),
+      .SHIFT    (DECISION_SHIFT)
+  ) u_decision_round (
+      .value_i    (DECISION_WIDE_WIDTH'(product_q) <<< left_q),
+      .value_o    (rounded),
+      .saturated_o(rounded_saturated)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (decision_valid_q[4]) begin
+      decision_step[0]      <= rounded;
+      decision_saturated[0] <= rounded_saturated;
+    end
+    if (decision_valid_q[5]) begin
+      decision_step[1]      <= rounded;
+      decision_saturated[1] <= rounded_saturated;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
   // During an acquisition trial the samples go on untagged, so that timing,
@@ -415,8 +643,10 @@ module bgl_ingest
       saturate_o <= '0;
     end else begin
       saturate_o <= '0;
+      saturate_o[0] <= (sample_valid_i && output_live && ((|removed_saturated) ||
+          (dc_enable && (|dc_saturated)))) || (decision_apply && ((|dc_saturated) ||
+          (|decision_saturated) || (amplitude_saturated && product_amplitude_q)));
       if (sample_valid_i) begin
-        saturate_o[0] <= output_live && ((|removed_saturated) || (dc_enable && (|dc_saturated)));
         saturate_o[1] <= blockage_saturated;
         saturate_o[2] <= output_live && (|scaled_saturated);
         saturate_o[3] <= gain_round_saturated || (!tag_g[5] && normal_saturated)
