@@ -488,3 +488,70 @@ warm search fails, which locks 2,536 symbols after the first cold search
 starts and is listed. cold_after_warm_fail and false_lock_inside_window stay
 listed after two attempts at the lock entry, neither of them merged (a lock
 entry over two windows, and one over settled windows only).
+
+Review of the held line, the DC removal, the flywheel and the frame close
+-------------------------------------------------------------------------
+
+Four changes were reviewed together from the requirements, the architecture
+and a written description of the changes, with no access to the RTL or the
+tests: the line timer that holds a line locked on the carrier until its next
+UW, with the line check that tells a carrier line from its aliases; the hold
+of the ingest DC loop over the UW and header in frame lock; the flywheel's
+search of the next candidate set beside the open one; and the frame close of
+the deinterleaver when its backstop expires in the cycle of a new frame's
+token. The reviewer checked the figures with small NumPy models of its own.
+The carrier tracking-gear rule was not ready then and has had no review.
+
+.. list-table:: Findings of the review of the held line and the DC removal
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - A warm return at BPSK 6 dB: the carrier lock holds but a window passes only 75 to 85 % of the time, so the lock is not steady (6 of the last 8 windows) before W runs out in 7 to 20 % of the returns, and the right line is left before any UW.
+     - moderate
+     - Every line with both locks and no line-check verdict yet is kept by the timer. Steadiness is needed only to become held.
+     - ``acq`` ctrl_line_judged; ``top`` test_line_hold_low (CI and regress seeds)
+   * - H2
+     - 8PSK bursts of the shortest payload (P = 3, bursts of 168 symbols) with the carrier at DC: the DC hold windows of consecutive bursts overlap and leave a fixed slice of each UW unheld, so the loop learns that slice's mean (0.59 of the amplitude in the reviewer's model).
+     - moderate
+     - HFIX
+     - ``top`` test_dc_short
+   * - H3
+     - A UW missed where b = 0 was expected, followed by a frame whose code changed: the candidates are built from the old payload length, so the later bursts of the new frame are missed and the whole frame fails.
+     - moderate
+     - None. The candidates still come from the open frame's length. Listed in the README's known issues.
+     - not yet
+   * - H4
+     - With a QPSK anchor and P = 124 (and a few other lengths) a window of the next set starts one position after the open set's window ends, so the head must change within one symbol slot or a UW at the edge is missed.
+     - minor
+     - The next window is in place three cycles after the correlator takes the last position of the one before, and symbols are at least three cycles apart. A checker asserts that the correlator has not passed a window's first position when it is loaded.
+     - ``framing`` flywheel_coincide (P = 61, 62, 120, 60); the frame-sync checker
+   * - H5
+     - With a BPSK anchor and P of 2,029 or more, a candidate two bursts ahead is more than half the 16-bit sequence range ahead of the newest symbol, so a modular compare with the newest symbol reads it as behind.
+     - minor
+     - None needed. Candidates are compared only with each other, and a loaded window is at most one burst ahead.
+     - ``framing`` flywheel_longest (P = 2,040)
+
+One further finding came from the description given to the review and not
+from the design. It took the retry of the other M = 8 line to keep the total
+frequency, as a warm result does, so that the loop would stay on the alias.
+The retry re-seeds the carrier loop in its cold form, which clears the
+integrator, so the total frequency moves with the FCW (``top``
+wrong_line_*).
+
+The review also found sound the line check's statistics (0.46 to 0.86
+degrees of spread per block, no wrong verdict in 400 blocks per case at the
+lowest Es/N0 of each modulation), the hold of 16,768 symbols, the RETRY
+window's 20 ms against the longest wait for a UW at 1 Msym/s, the return to
+a line on a frame lock during a cold search, two candidate lists as enough
+for the flywheel, and the frame close.
+
+A second finding of the designers' own runs was built with H1: the line
+check reads a right line off the carrier in about one block of 1,000 at
+M = 8 and roll-off 0.05, so a line that has had a verdict on the carrier is
+left only on two off verdicts in a row (``acq`` ctrl_line_off_twice).
