@@ -38,19 +38,20 @@ plan and the implementation notes are in `doc/` as well.
 
 ## Features
 
-- Ingest with DC removal that starts in fast gears after reset, AGC and a blockage detector that tags blocked samples.
+- Ingest with DC removal that starts in fast gears after reset and, while the carrier loop is locked near DC, takes back each decided symbol's own share of the input mean, an AGC and a blockage detector that tags blocked samples.
 - 32-bit NCO derotator and RRC matched filter with four run-time roll-offs.
 - Cold frequency search with a 256-point FFT on the M-th power.
 - 16-carrier offset store, learned from a trusted lock, with the set of modulation orders each carrier carried and an error bound with every prediction.
 - Warm search around the prediction, alternating M = 4 and M = 8 on an entry that carried 8PSK, and a carrier seed whose rate is clamped to the prediction's error bound.
 - A cold fallback when a warm line gives no lock within 256 symbols, and cold searches after an 8PSK header that begin with M = 8.
-- A line timer, counted in symbols, that leaves any line without frame lock after 512 symbols, longer after each fruitless cold search and never shorter than the longest burst seen.
+- A line check that compares the spectral centre of the matched-filter output with the carrier loop's frequency, so a loop locked on an alias of the M-th power line is left.
+- A line timer that holds a line with both loops locked, a steady carrier lock and the line check on the carrier until the longest legal burst has passed without frame lock, leaves any other line without frame lock after 512 symbols (longer after each fruitless cold search), never leaves while a header is read, and returns to the line it left when frame lock comes during the cold search.
 - A first cold search at the first sample, with the registers written before it, and a disabled path that holds frame sync and accepts no burst.
 - Gap limits counted from the last lock in the tracking gears, and a stale limit where the prediction's error bound reaches half the warm window.
 - Oerder-Meyr blind timing with a two-gear tracker and a cubic Farrow interpolator.
-- Carrier recovery with an M-th power seed, a two-gear decision-directed loop whose tracking gear waits for a settled window, and a lock detector.
+- Carrier recovery with an M-th power seed, a two-gear decision-directed loop whose tracking gear is taken after three settled windows and given back after two far ones, and a lock detector.
 - Demapper with a log-likelihood reliability, erasures and an M2M4 Es/N0 per burst.
-- Frame sync, Golay header and a verdict for every burst at the next unique word, with a check of the carrier loop's phase walk when that word is blocked.
+- Frame sync, Golay header and a verdict for every burst at the next unique word, with a check of the carrier loop's phase walk when that word is blocked, and a flywheel that searches the next set of candidates beside the open one after missed unique words.
 - Deinterleaver over 1 to 16 bursts and an RS errors-and-erasures decoder at one byte per cycle.
 - Diversity build with a byte-level selector between the two paths.
 - AXI4-Lite registers, counters, one interrupt and a per-burst report stream.
@@ -166,29 +167,32 @@ measured on in that file.
 | `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols, `e4433e8`) |
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip; listed after the same two attempts |
-| `framing/frame_sync::flywheel_behind` | after missed UWs the three-candidate search is decided at the end of its BPSK window but the next set is built from the last modulation's candidate, so with QPSK then 8PSK bursts over about 122 payload bytes the next 8PSK window is behind the newest symbol when loaded, a real UW there is never searched and two bursts are lost (a checker fires first); traced, not mended |
-| `top::first_burst_weight_erasure`, `diversity/top::first_burst_weight_selection`, `top::timing_warm_rolloff_010` and its diversity case, `top::return_outside_window`, `diversity/top::gap_between_phase_gap_and_gap_staggered` | the line timer leaves a right line before its first UW when bursts are longer than W (512 symbols after reset, or the longest spacing seen in lock plus 128 symbols), as the interface specification now says; the stimuli of these tests were not changed (traced on all but the last) |
+| `diversity/top::gap_between_phase_gap_and_gap_staggered` | the lenient burst that holds the gap (frame 6) leaves the decoder unflagged with wrong data: from the blockage on its bytes are the sent ones taken one QPSK symbol later, so the resume's timing restart after the test's half-symbol step dropped a symbol, and with 30 bytes erased its two parity bytes left decoded the shifted word to another codeword (`641c8b0`, traced, not mended) |
 | `top::noise_two_frames_restart_s15` | after a start-up on noise the reports of later bursts give an Es/N0 1.0 to 1.8 dB below the test's reference, because the DC estimate, still in its start-up gears, picks up 0.04 to 0.06 of the RMS from a QPSK band that covers DC, and the reference has no DC loop |
 | `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
+| `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the first UW comes about 86 symbols after both locks, before the tracking gear (three settled windows), and the loop is 2.84e-4 and 2.27e-4 Rs off there against the test's 2e-4; the first whole burst is verified (`8c3bd62`); listed after two attempts at the gear rule |
 
 Other missed targets and open weaknesses:
 
 | issue | reason |
 |---|---|
 | reacquisition table | run whole on `856a383`; the search control's move into its own module came after it and was proved equal but not run through the table |
-| carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still slipping or is held off the line, and it cannot reject the wrong eighth-power line |
+| carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still pulling in or slipping; on the 8.5 dB warm return of `top::warm_dead_gap_gear_*` 21 of 48 seeds enter lock 1.4e-3 to 2.5e-3 Rs off the carrier after the loop integrator moved away from a good prediction in the acquisition gear (not traced further), and the decisions of the first 130 symbols after lock differ from the model's there; the line check, not the detector, rejects the wrong eighth-power line |
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
-| warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is left to the line timer (512 symbols or more) |
-| line timer with long bursts | a right line is kept only for W, 512 symbols until a UW spacing has been seen in frame lock, so a link whose bursts are longer loses one or more cold searches and its first bursts after reset, `COMMAND[0]` or enable; a frame lock gained on the held loop during a cold search is dropped by that search's result; missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test |
-| cold budget with the line timer | with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left after the budget of 2,048 symbols; the budget is met with two-frame searches |
+| warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is kept until its lock falls or its first line-check verdict (about 1,056 symbols) |
+| line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; after an untagged fade frame lock can hold without carrier lock until the miss limit, four UW spacings (about 9,000 symbols with 4,256-symbol bursts at QPSK 8.5 dB, up to 66,000 with the longest bursts), and neither the line timer nor RETRY counts while frame lock is set |
+| cold budget with the line check | the first verdict comes about 1,056 symbols after a line is taken, so with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left at about 2,440 symbols, after the budget of 2,048; the budget is met with two-frame searches; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
+| DC decision steps | they run only with carrier lock and the derotator FCW within 9.8e-4 Rs of DC, so a carrier near DC whose offset sits in the loop integrator with the FCW farther away is treated blind and its repeated UW and header are learned as DC; the floating-point receiver's ingest model has neither the gears nor the decision steps; the saturation bench does not force the decision step's rounding |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded |
-| warm return at 8.5 dB | the carrier loop, held in its acquisition gear until a settled window, was 1.95e-4 Rs off at the first UW in the worst of 20 dead-gap seeds against the tests' 2e-4 |
-| offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns) |
+| line check | a right line reads off the carrier in about 1 block of 1,000 at M = 8 and roll-off 0.05 (NumPy model), which leaves it only at its first verdict or on two off verdicts in a row; the method assumes the configured roll-off is the transmitter's, and a mismatch was not measured |
+| offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns); trust follows the tracking gear the controller asks for, so the store can learn while carrier recovery still holds its acquisition gear |
+| flywheel after a missed UW at b = 0 | the candidates come from the open frame's payload length, so a frame whose code changed at a blocked b = 0 UW loses its later bursts as well (design review H3); not mended |
 | lock detector over a payload of unknown order | a carrier loss there shows only at the miss limit |
 | unverified verdicts | a slip of exactly 2 pi/M that the loop does not follow is seen by neither the Es/N0 nor the phase-walk rule, and past p/2 such errors a wrong codeword leaves unflagged |
 | running Es/N0 estimate | it is decision-directed and reads high at low Es/N0 |
+| specification gaps | the interface gives no bound on the reported total frequency, and does not say whether a frame opened only by an aborted burst or by missing tokens is delivered (such frames are not) |
 | model receiver | it sums the running Es/N0 over payload symbols only, unlike the specification, and has no warm seed |
 | timing envelope at roll-off 0.05 to 0.20 | the magnitude replaces the squared envelope of the requirements, which relocked after up to 330 symbols at 0.05 and 0.10 on an earlier tree and after up to 302 symbols for BPSK at 0.20 |
 | cold timing rate | the tracking gear starts from the held rate, because no slope is good enough before a cold lock at 6 dB |
@@ -196,6 +200,7 @@ Other missed targets and open weaknesses:
 | blockage entry over two windows | it adds 16 symbols of latency and leaves a gap under about 112 samples untagged |
 | diversity selector | its skew FIFOs hold 192 bytes, not 256, to stay within 4,096 bits |
 | deinterleaver backstop | a frame whose samples stop altogether closes only at the next frame or a reset |
+| deinterleaver write checker | the assertion that no two frames close in one cycle fires on a legal stream (an open frame with D = 2, then a new frame's MISSING for b = 0 with D = 1, which closes the old frame and gives the new one its only verdict in the same cycle, one bank closed); only two directed tests meet the backstop in the cycle of a new frame's token, the random ones hold tokens back from it, and the deinterleaver proof does not reach the backstop |
 | mutants | M24 rests on a waiver by reading and M58 on a SymbiYosys proof, not on eqy or mcy |
 | formal proofs | the deinterleaver, selector and RS decoder proofs are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
