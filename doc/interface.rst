@@ -343,7 +343,10 @@ burst enters the decoder as 0x00, so a failed codeword delivers 0x00 in its
 place.
 
 A frame that finds both deinterleaver banks busy is dropped whole and counted
-in ``FRAME_OVERFLOWS``, and nothing of it is delivered.
+in ``FRAME_OVERFLOWS``, and nothing of it is delivered. When a frame's
+backstop runs out in the cycle in which the next frame's first token arrives,
+the open frame is closed once and delivered, and the new frame opens in the
+other bank.
 
 Report stream
 -------------
