@@ -525,6 +525,16 @@ write the points as cover properties and keep covergroups out of the checkers.
      - frame lock during a cold search takes the path back to the line the
        search left
      - ``acq_ctrl::ctrl_line_back``
+   * - ``u_bgl_ingest_sva.decision_step_taken``
+     - a decided symbol takes its share of the input mean out of the DC
+       estimate
+     - ``frontend::ingest_dc_decisions``
+   * - ``u_bgl_ingest_sva.gear_back_taken``
+     - the start of the decision steps drops the DC gear back to 10
+     - ``frontend::ingest_dc_decisions``
+   * - ``u_bgl_crec_decision_sva.decision_sent``
+     - carrier recovery sends a decided direction to ingest
+     - ``path::carrier_at_dc_short``
 
 .. list-table:: Reset
    :header-rows: 1
