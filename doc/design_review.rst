@@ -496,7 +496,7 @@ Four changes were reviewed together from the requirements, the architecture
 and a written description of the changes, with no access to the RTL or the
 tests: the line timer that holds a line locked on the carrier until its next
 UW, with the line check that tells a carrier line from its aliases; the hold
-of the ingest DC loop over the UW and header in frame lock; the flywheel's
+of the ingest DC loop over the UW and header in frame lock (replaced after the review, see H2); the flywheel's
 search of the next candidate set beside the open one; and the frame close of
 the deinterleaver when its backstop expires in the cycle of a new frame's
 token. The reviewer checked the figures with small NumPy models of its own.
@@ -519,8 +519,8 @@ The carrier tracking-gear rule was not ready then and has had no review.
    * - H2
      - 8PSK bursts of the shortest payload (P = 3, bursts of 168 symbols) with the carrier at DC: the DC hold windows of consecutive bursts overlap and leave a fixed slice of each UW unheld, so the loop learns that slice's mean (0.59 of the amplitude in the reviewer's model).
      - moderate
-     - HFIX
-     - ``top`` test_dc_short
+     - The hold was replaced before it was merged. While the carrier loop is locked and the derotator FCW lies within 9.8e-4 Rs of DC, every decided symbol takes its own share of the input mean out of the DC estimate, so the loop converges to the offset whatever the payload length, and frame sync sends no hold.
+     - ``top`` test_dc_short (five cases), test_dc_carrier; ``path`` carrier_at_dc_short; ``frontend`` ingest_dc_decisions
    * - H3
      - A UW missed where b = 0 was expected, followed by a frame whose code changed: the candidates are built from the old payload length, so the later bursts of the new frame are missed and the whole frame fails.
      - moderate
