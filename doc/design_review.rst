@@ -500,7 +500,8 @@ of the ingest DC loop over the UW and header in frame lock (replaced after the r
 search of the next candidate set beside the open one; and the frame close of
 the deinterleaver when its backstop expires in the cycle of a new frame's
 token. The reviewer checked the figures with small NumPy models of its own.
-The carrier tracking-gear rule was not ready then and has had no review.
+The carrier tracking-gear rule was not ready then, and the decision-directed
+DC steps that replaced the hold (H2) came after it. Neither has had a review.
 
 .. list-table:: Findings of the review of the held line and the DC removal
    :header-rows: 1
