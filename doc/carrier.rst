@@ -289,7 +289,7 @@ gives it back when the windows show that it is not tracking:
 We need this because a lock window passes the threshold while the acquisition
 gear is still pulling in. At 2e-3 Rs from the carrier the acquisition gear
 holds ``M*e`` near 50 degrees for QPSK, and ``cos(M*e)`` still averages about
-0.6. The tracking gear has a quarter of the proportional gain, so taking it
+0.6 without noise and about 0.33 at 8.5 dB, above the threshold of 0.25. The tracking gear has a quarter of the proportional gain, so taking it
 there moves the phase error to the edge of the detector, and the loop slips
 through the following bursts instead of pulling in.
 
@@ -299,12 +299,15 @@ and while the acquisition gear pulls in from a remaining frequency f (cycles
 per symbol) the mean of ``M*e`` is 2*pi*M*f/Kp. The limits in frequency terms
 are these:
 
-- A mean of pi/16 is f = Kp/(32 M), 4.3e-4 Rs for QPSK with the design gains.
+- The near limit, a mean of pi/8, is f = Kp/(16 M), about 8.6e-4 Rs for QPSK
+  with the design gains, and the far limit, pi/4, about 1.7e-3 Rs.
 - The span limit of 2*pi over 96 symbols is an integrator move of Ki/M cycles
   per symbol over the three windows (3.7e-4 Rs for QPSK).
 - The near limit rejects a span whose mean is small only because the loop
-  slips through it. A slipping loop's ``M*e`` wraps and averages near zero
-  over a span, but it swings past pi/8 within single windows.
+  slips through it slowly. A loop that slips less than about once a window
+  swings past pi/8 within single windows, although its ``M*e`` wraps and
+  averages near zero over a span. A loop that slips faster has small window
+  means and is rejected by the span limit and the lock detector instead.
 
 At the lowest Es/N0 of each modulation the detector noise makes one window a
 poor witness. A per-symbol ``M*e`` there has a standard deviation near 1 rad,

@@ -131,9 +131,11 @@ any shift. ``dc_shift = 0`` stops the loop and holds ``D``.
 
 The loop is ``D[n+1] = D[n] + mu * (x[n-1] - D[n-1])`` with ``mu = 2^-s``, a
 delay of two samples. Its characteristic ``z^2 - z + mu`` is stable for every
-``mu < 1``, so for every shift from 1 to 15. The estimate carries noise of about
-``RMS * sqrt(mu / 2)``, so a slow loop (a shift of 10 or more) is the normal
-setting.
+``mu < 1``, so for every shift from 1 to 15. For white input the estimate
+carries noise of about ``RMS * sqrt(mu / 2)``. With the carrier near DC the
+signal's spectral density at DC is about four times its average, so the
+signal's share is about twice that. A slow loop (a shift of 10 or more) is the
+normal setting.
 
 A slow loop alone would leave a start-up offset in the samples for tens of
 thousands of samples. The first frequency search takes its frames a few hundred
