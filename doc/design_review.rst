@@ -501,7 +501,8 @@ search of the next candidate set beside the open one; and the frame close of
 the deinterleaver when its backstop expires in the cycle of a new frame's
 token. The reviewer checked the figures with small NumPy models of its own.
 The carrier tracking-gear rule was not ready then, and the decision-directed
-DC steps that replaced the hold (H2) came after it. Neither has had a review.
+DC steps that replaced the hold (H2) came after it. Both had a review of their
+own after they were built (below).
 
 .. list-table:: Findings of the review of the held line and the DC removal
    :header-rows: 1
@@ -556,3 +557,41 @@ A second finding of the designers' own runs was built with H1: the line
 check reads a right line off the carrier in about one block of 1,000 at
 M = 8 and roll-off 0.05, so a line that has had a verdict on the carrier is
 left only on two off verdicts in a row (``acq`` ctrl_line_off_twice).
+
+Review of the gear rule and the DC decision steps
+-------------------------------------------------
+
+The carrier tracking-gear rule (three settled windows to take the gear, two
+far windows to give it back) and the decision-directed DC steps were reviewed
+from the requirements, the architecture and the text of the carrier and
+front-end notes, with no access to the RTL or the tests, after both were
+built. The reviewer reproduced the notes' loop tables for QPSK and 8PSK with a
+NumPy model of its own. Nothing was changed in the design for these findings,
+and no test covers them yet. The documentation errors it found (the gear
+limits in frequency terms, the noise of the DC estimate with the carrier near
+DC) are corrected in the notes.
+
+.. list-table:: Findings of the review of the gear rule and the DC decision steps
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The DC decision steps are gated on the derotator FCW alone. A carrier that drifts to DC while the loop integrator holds the difference (a warm line 1.5e-3 Rs off, about 22 s of Doppler drift), or a cold line at 1.2e-3 Rs with a DC shift of 10, leaves the loop blind, and the repeated UW and header are learned as DC again (about 0.5 dB of loss for 8PSK at 14 dB in the reviewer's model).
+     - moderate
+     - None. A fix would carry the derotator phase of each symbol's centre sample with the symbol and gate the steps on lock alone. Listed in the README's known issues.
+     - not yet
+   * - G2
+     - BPSK at 6 dB hunts with the default M_acq = 4 until its first header, and the gear is taken there: at M = 4 a settled verdict comes in only 48 % of the windows, and from 4e-3 Rs about 8 % of the loops slip after the take until the header switches M to 2. The notes' BPSK figures were modelled at M = 2.
+     - minor
+     - None. Listed in the README's known issues.
+     - not yet
+   * - G3
+     - After a gap that resumes in the tracking gear, the carrier phase at the return is random within the M-cell, and two far windows follow in 36 to 46 % of the returns, so the gear is given back, the offset store's trust is withdrawn until the next accepted UW, and the gap limits count from before the gap until the gear is taken again.
+     - minor
+     - None. The pull-in in the acquisition gear is kept; the trust and gap-limit cost is listed in the README's known issues.
+     - not yet
