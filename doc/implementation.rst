@@ -389,6 +389,8 @@ Unit                      Cells    Layout size
 ========================  =======  ============================================
 ``bgl_search_ctrl``       603      default parameters
 ``bgl_acq_ctrl``          2,693    default parameters
+``bgl_acq_line_check``    7,107    default parameters (``syn/synth.sh``
+                                   of the unit alone)
 ``bgl_deinterleaver``     5,377    default parameters, eight
                                    ``fakeram7_2048x39``
 ``bgl_regs``              5,288    default parameters, with ``bgl_stats``,
@@ -403,7 +405,8 @@ Unit                      Cells    Layout size
 ``bgl_frame_sync``        20,346   default parameters
 ``bgl_carrier_rec``       22,532   default parameters
 ``bgl_freq_accumulator``  28,557   default parameters
-``bgl_ingest``            37,794   default parameters
+``bgl_ingest``            49,222   default parameters (``syn/synth.sh``
+                                   of the unit alone, with the decision steps)
 ``bgl_div_select``        42,715   ``BYTE_DEPTH=128`` (32,082 cells)
 ``bgl_fft256``            44,881   ``DATA_WIDTH=11`` (34,155 cells), one
                                    ``fakeregfile_128x64``
@@ -515,18 +518,18 @@ Layout results
 Each unit was laid out on a clone of its own commit, on a loaded machine, so
 the run times are long. Every row was run with the minimum input delay of 0
 that ``syn/pnr.sdc`` gives. The clones of ``81973ed`` had that SDC as
-``7d20d26`` gives it and no other change. The rows of the deinterleaver,
-derotator, interpolator, demapper, power stage and accumulator were run
-before ``syn/pnr_hold.tcl`` raised the hold buffer limit, which they did not
-reach.
+``7d20d26`` gives it and no other change. The rows of the interpolator,
+demapper, power stage and accumulator were run before ``syn/pnr_hold.tcl``
+raised the hold buffer limit, which they did not reach. The selector row is
+its reduced top (``BYTE_DEPTH=128``).
 
 ========================  ===========  =============  =================================
 Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
-``bgl_acq_ctrl``          ``c54fbef``  1              1,322
-``bgl_deinterleaver``     ``b8496c1``  4              7,922
+``bgl_acq_ctrl``          ``d73df36``  2              640
+``bgl_deinterleaver``     ``b6ea9b4``  2              2,584
 ``bgl_regs``              ``81973ed``  2              1,544
-``bgl_derotator``         ``c6fd274``  not recorded   4,502
+``bgl_derotator``         ``31efa38``  2              1,243
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
 ``bgl_timing_est``        ``e7920f5``  2              1,770
@@ -537,12 +540,13 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_fft256``            ``6985a02``  3              stopped in detailed routing
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
 ``bgl_search_ctrl``       ``81973ed``  2              208
-``bgl_frame_sync``        ``d2a77ec``  2              3,405
-``bgl_carrier_rec``       ``79f36f8``  3              1,974
+``bgl_frame_sync``        ``8c3bd62``  2              2,625
+``bgl_carrier_rec``       ``8c3bd62``  2              3,034
+``bgl_div_select``        ``a00b0dc``  3              3,377
+``bgl_acq_line_check``    ``d73df36``  2              709
 ========================  ===========  =============  =================================
 
-The sources of ``bgl_deinterleaver`` and ``bgl_derotator`` are unchanged
-since their clones. ``bgl_search_ctrl``
+``bgl_search_ctrl``
 was laid out in a working tree at ``89e6d89`` with no local change, beside
 two other layouts.
 
@@ -554,10 +558,10 @@ without tap and filler cells.
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-``bgl_acq_ctrl``          6,697   802     52 %   +665.4    +17.5    +1,363.9  +6.9     7,001   0         0    0
-``bgl_deinterleaver``     9,467   28,402  31 %   +641.1    +83.1    +1,683.7  +11.7    9,770   0         0    8
+``bgl_acq_ctrl``          6,973   839     52 %   +549.7    +28.7    +1,329.6  +9.0     7,278   0         0    0
+``bgl_deinterleaver``     7,833   28,241  30 %   +854.9    +78.1    +1,515.1  +2.8     8,130   0         0    8
 ``bgl_regs``              9,587   1,147   47 %   +1,084.2  +67.2    +1,316.8  +16.7    9,854   0         0    0
-``bgl_derotator``         13,345  1,686   41 %   +617.7    +85.7    +1,377.9  +24.5    13,372  0         0    0
+``bgl_derotator``         13,372  1,698   41 %   +651.8    +84.1    +1,381.4  +28.9    13,395  0         0    0
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
 ``bgl_timing_est``        19,887  2,618   42 %   +415.6    +60.9    +1,296.3  +22.4    19,893  0         0    0
@@ -566,16 +570,19 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_report``            6,200   894     44 %   +1,416.4  +60.1    +1,749.9  +17.7    6,239   0         0    0
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
 ``bgl_search_ctrl``       963     108     50 %   +1,046.5  +9.6     +1,294.3  +0.2     1,058   0         0    0
-``bgl_frame_sync``        24,330  3,355   42 %   +550.1    +75.1    +1,351.9  +33.2    24,340  0         0    0
-``bgl_carrier_rec``       28,768  3,649   42 %   +569.8    +70.1    +1,359.6  +31.5    28,850  0         0    0
+``bgl_frame_sync``        24,042  3,305   43 %   +663.8    +70.9    +1,407.3  +32.0    24,060  0         0    0
+``bgl_carrier_rec``       29,958  3,807   43 %   +453.1    +66.5    +1,319.0  +31.1    30,037  0         0    0
+``bgl_div_select``        37,713  5,294   42 %   +681.7    +92.6    +1,528.2  +42.0    37,510  0         0    0
+``bgl_acq_line_check``    7,810   987     42 %   +599.2    +59.5    +1,376.0  +15.8    7,851   0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
 passes: every net is routed, the router left no DRC violation, and no setup
 or hold slack is negative at either corner. Its worst setup path at both
-corners runs from ``cfg_i`` into ``u_step.credited_fcw_o``. Its worst hold
-path at the slow corner is the release of ``rst_ni`` into ``found_m_log2_q``,
-and at the fast corner the ``store_acq_fcw_i`` port into ``acq_derot_fcw_o``. With a
+corners runs from the ``frame_locked_i`` port into ``u_step.step_o``. Its
+worst hold path at the slow corner is the release of ``rst_ni`` into
+``acq_crec_rate_bound_o``, and at the fast corner the ``store_acq_hit_i`` port
+into ``acq_stat_state_o``. With a
 minimum input delay of 0 against a fast-corner insertion delay of about
 66 ps, every registered input needs a hold buffer, and the controller has
 over 500 of them. Hold repair inserted 1,343 buffers in clock-tree synthesis,
@@ -585,11 +592,9 @@ the repairs after clock-tree synthesis and global routing. That hook applies
 to every unit.
 
 ``bgl_deinterleaver`` with its eight ``fakeram7_2048x39`` macros passes as
-well. The worst slow-corner setup path runs from a bank state flop to a
-macro's chip enable, and the worst fast-corner hold path from the packer's
-write address into a chip enable. The reset has +1,364.1 ps of recovery slack
-at the slow corner and +95.3 ps of removal slack at the fast corner
-(``6_finish.rpt``).
+well. The worst setup path at both corners runs from the ``tok_valid_i``
+port into the write side's ``in_depth_q``, and the worst fast-corner hold
+path from the packer's write word into a macro's data input (+2.8 ps).
 
 ``bgl_interpolator`` and ``bgl_demapper`` pass as well. They were laid out
 two at a time beside the simulations of the day (``make pnr UNIT=...``), and
@@ -627,15 +632,23 @@ the ``fft_ctrl_frame_next_i`` port to the ``ctrl_fft_sample_o[24]`` port and
 its worst hold path from the ``power_ctrl_valid_i`` port into
 ``guard_count_q[0]`` (+0.2 ps at the fast corner).
 
-``bgl_frame_sync`` passes with its idle hold. Its worst setup path at both
-corners runs from the ``acq_fs_hold_i`` port into
-``u_frame_lock.fallback_q``, and its worst hold path at both corners from
+``bgl_frame_sync`` passes with the flywheel's two candidate lists. Its worst
+setup path at both corners runs from the ``acq_fs_hold_i`` port into
+``u_frame_lock.early_end_q``, and its worst hold path at both corners from
 the frame lock's ``locked_o`` flop into the ``fs_acq_locked_o`` register.
 
-``bgl_carrier_rec`` passes with the settled-window gear. Its worst setup
-path at both corners runs from the ``acq_crec_gear_i`` port into
-``stage1_q``, and its worst hold path at both corners from
-``stage1_kill_q`` into ``stage2_kill_q``.
+``bgl_carrier_rec`` passes with the three-window gear rule, the steady lock
+output and the decisions sent to ingest. Its worst setup path at both corners
+runs from the ``acq_crec_gear_i`` port into ``stage1_q``, and its worst hold
+path at both corners from the CORDIC's saturation flag into ``saturate_o``.
+
+``bgl_acq_line_check`` passes. Its worst setup path at both corners runs from
+the ``clear_i`` port into the CORDIC's ``y_q``, and its worst hold path from
+``clear_i`` into ``verdict_valid_o``.
+
+The reduced ``bgl_div_select`` passes. Its worst slow-corner setup path runs
+from a control FIFO's read pointer into the report output register, and its
+worst hold paths are local loops of ``flush_last_q`` and a missing flag.
 
 ``bgl_regs`` passes on its final RTL. Its worst setup path at both corners
 runs from ``s_axil_araddr``, into the read data at the slow corner and to the
@@ -644,8 +657,10 @@ a ``path_status_i`` port into the read data at the slow corner and from the
 ``path_events_i`` port into a path counter of ``bgl_stats`` at the fast
 corner (+16.7 ps).
 
-``bgl_derotator`` passes as well. The reset has +1,814.7 ps of recovery slack
-at the slow corner and +24.5 ps of removal slack at the fast corner.
+``bgl_derotator`` passes with its phase output to ingest. Its worst setup
+path at both corners runs from the ``fcw_i`` port into ``phase_q``, and its
+worst hold path inside the interpolation of the table (slow corner) and from
+``fcw_i`` into ``phase_q`` (fast corner).
 
 The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
 and the reduced FFT (``DATA_WIDTH=11``, one ``fakeregfile_128x64``) were laid
