@@ -81,12 +81,15 @@ builds to ASAP7, `make pnr` lays out the units, and `make gate-sim` and
 ## Measured results
 
 The unit notes give the conditions of each figure. "Not recorded" marks a
-figure that was recorded without its commit. The line timer, the first search
-at the first sample, the carrier's settled-window gear, the idle hold of frame
-sync and the DC start-up gears were merged after every commit named below
-except those of the layout row and of the wrong-line and DC offset rows. The target measurements (`make targets`, `make reacquisition`,
-`make evm`, `make implementation-loss`, `make diversity-gain`, `make
-verdict-threshold`) and `make synth` were not run again on them.
+figure that was recorded without its commit. The held line and its line
+check, the three-window gear rule, the decision-directed DC steps, the
+flywheel's two candidate lists and the deinterleaver's close at the backstop
+were merged after every commit named below except those of the EVM,
+implementation-loss, wrong-line, layout, coverage and CI rows (and the DC
+offset row for the gears only). The other target measurements (`make
+targets`, `make reacquisition`, `make diversity-gain`, `make
+verdict-threshold`) and `make synth`, `make gate-sim` and `make gate-reset`
+were not run again on them.
 
 | figure | target | result | make target | commit |
 |---|---|---|---|---|
@@ -94,19 +97,19 @@ verdict-threshold`) and `make synth` were not run again on them.
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
 | reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | 53 of the 54 runs met it at every return, worst 242.75 symbols (table below); single-path QPSK at roll-off 0.10, 1 Msym/s, seed 1 missed at the 100 ms return, 656.75 symbols after its warm search failed | `make reacquisition` | `856a383` |
 | first whole burst after each return decoded clean | every burst | 220 of 220 returns | `make reacquisition` | `856a383` |
-| wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five (the wrong line left about 506 symbols after it was taken, locks at 1,109 where it was taken) | `make test` (`top::wrong_line_*`) | `9639261` |
+| wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
 | DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases and 36 of 36 scan cases | `make test` (`top::dc*`) | `3ea8a12`, `1263208` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
 | 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` (s6 and s13 again on `e4433e8`, same figures) |
-| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -67.3 dB, worst 1,000-symbol block -60.1 dB (-73.7 and -72.2 dB on `acc051f`, before the magnitude timing envelope at roll-off 0.20) | `make evm` | `4ae2d7f` |
-| implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.069 dB and 0.208 dB | `make implementation-loss` | `4ae2d7f` |
+| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -46.35 dB, worst 1,000-symbol block -40.60 dB (-67.3 dB on `4ae2d7f`; the drop was not traced) | `make evm` | `8c3bd62` |
+| implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.078 dB and 0.205 dB | `make implementation-loss` | `8c3bd62` |
 | carrier and timing loop bandwidths | within 10 % | -1.1 % to +0.2 % | `make targets` | not recorded |
 | derotator worst spur | -80 dBc | -100.2 dBc | `make targets` | not recorded |
 | RS decoder throughput | 1 byte per cycle | 1.000 | `make test` | not recorded |
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
-| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 14 units on their final RTL (the controller, carrier recovery, frame sync, the timing estimator, the registers, the report unit and the offset store and the search control laid out again at 0 ps, and the search's power stage and accumulator, the interpolator, the demapper, the deinterleaver and the derotator from earlier runs at 0 ps); the ingest, selector, filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
+| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 16 units on their final RTL (the controller, the line check, carrier recovery, frame sync, the deinterleaver, the derotator and the reduced selector laid out on this RTL; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged); INGEST_ROW; the filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 99.0 %, every unit above 90 %, 104 of 104 points | `make ci` | `614028a` |
 | formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 64 rows in CI with none open; 7 of 7 equivalence proofs (1,656 s), M69 proved again on `79f36f8` | `make formal`, `make mutants`, `make prove` | `614028a`, `f6dc9e8` |
