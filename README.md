@@ -85,8 +85,7 @@ figure that was recorded without its commit. The held line and its line
 check, the three-window gear rule, the decision-directed DC steps, the
 flywheel's two candidate lists and the deinterleaver's close at the backstop
 were merged after every commit named below except those of the EVM,
-implementation-loss, wrong-line, layout, coverage and CI rows (and the DC
-offset row for the gears only). The other target measurements (`make
+implementation-loss, wrong-line, layout, coverage and CI rows. The other target measurements (`make
 targets`, `make reacquisition`, `make diversity-gain`, `make
 verdict-threshold`) and `make synth`, `make gate-sim` and `make gate-reset`
 were not run again on them.
@@ -98,7 +97,7 @@ were not run again on them.
 | reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | 53 of the 54 runs met it at every return, worst 242.75 symbols (table below); single-path QPSK at roll-off 0.10, 1 Msym/s, seed 1 missed at the 100 ms return, 656.75 symbols after its warm search failed | `make reacquisition` | `856a383` |
 | first whole burst after each return decoded clean | every burst | 220 of 220 returns | `make reacquisition` | `856a383` |
 | wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
-| DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases and 36 of 36 scan cases | `make test` (`top::dc*`) | `3ea8a12`, `1263208` |
+| DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases (`8c3bd62`) and in 36 of 36 scan cases (`1263208`, before the decision steps) | `make test` (`top::dc*`) | `8c3bd62`, `1263208` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
 | 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` (s6 and s13 again on `e4433e8`, same figures) |
 | EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -46.35 dB, worst 1,000-symbol block -40.60 dB (-67.3 dB on `4ae2d7f`; the drop was not traced) | `make evm` | `8c3bd62` |
