@@ -544,6 +544,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_carrier_rec``       ``8c3bd62``  2              3,034
 ``bgl_div_select``        ``a00b0dc``  3              3,377
 ``bgl_acq_line_check``    ``d73df36``  2              709
+``bgl_ingest``            ``74b2a46``  3              4,960
 ========================  ===========  =============  =================================
 
 ``bgl_search_ctrl``
@@ -574,6 +575,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_carrier_rec``       29,958  3,807   43 %   +453.1    +66.5    +1,319.0  +31.1    30,037  0         0    0
 ``bgl_div_select``        37,713  5,294   42 %   +681.7    +92.6    +1,528.2  +42.0    37,510  0         0    0
 ``bgl_acq_line_check``    7,810   987     42 %   +599.2    +59.5    +1,376.0  +15.8    7,851   0         0    0
+``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
@@ -642,6 +644,12 @@ output and the decisions sent to ingest. Its worst setup path at both corners
 runs from the ``acq_crec_gear_i`` port into ``stage1_q``, and its worst hold
 path at both corners from the CORDIC's saturation flag into ``saturate_o``.
 
+``bgl_ingest`` passes on its first finished layout, with the decision steps
+of the DC loop, at 56,592 cells. Its worst setup path at the slow corner runs
+from the ``acq_ingest_trial_i`` port into the DC estimate ``dc_q`` with
++25.4 ps, which is thin, and its worst hold path is a local loop in the
+blockage detector. Its router needed about 15 GB, so it ran alone.
+
 ``bgl_acq_line_check`` passes. Its worst setup path at both corners runs from
 the ``clear_i`` port into the CORDIC's ``y_q``, and its worst hold path from
 ``clear_i`` into ``verdict_valid_o``.
@@ -700,12 +708,12 @@ their timing.
 Not laid out
 ~~~~~~~~~~~~
 
-``bgl_ingest``, the reduced ``bgl_div_select``, ``bgl_fir_rail``,
-``bgl_fft256`` and ``bgl_rs_decoder`` have no finished layout, about 172,000
-cells before layout. The reduced RS decoder and FFT each need about 12 GB in
-detailed routing, so each must run beside nothing larger than a small layout,
-and neither was started in the machine time left beside the reacquisition
-table.
+``bgl_fir_rail``, ``bgl_fft256`` and ``bgl_rs_decoder`` have no finished
+layout, about 102,000 cells before layout. The reduced RS decoder and FFT each
+need about 12 GB in detailed routing, so each must run beside nothing larger
+than a small layout. A layout of the reduced filter rail was stopped twice in
+detailed routing to make room for the units changed with it, which are not
+attempts.
 
 ``make pnr`` with no ``UNIT`` runs every unit in the order of the table, the
 deinterleaver second and the others about smallest first, and fails while any
