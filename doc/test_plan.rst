@@ -1309,11 +1309,10 @@ A whole-block bench that reads another internal signal adds it there.
 Measured make ci
 ----------------
 
-We ran ``.ci/run`` on a clean clone of ``a4d0fa1`` with an empty HOME on an
-eight-core machine that also ran one synthesis job on one core. The test
-stage ran 482 tests on instrumented builds: 480 passed and the two listed
-known failures among them failed as listed. ``make coverage`` merged the 378
-data files.
+We ran ``.ci/run`` on a clean clone of ``14f5e15`` with an empty HOME on an
+eight-core machine that ran nothing else. The test stage ran 686 tests on
+instrumented builds: 677 passed and the nine listed known failures among them
+failed as listed. ``make coverage`` merged 574 data files.
 
 .. list-table:: Coverage of the ``make ci`` test stage (``make coverage``)
    :header-rows: 1
@@ -1322,23 +1321,23 @@ data files.
      - Lines
      - Branches
    * - ingest
-     - 98.2 % (214 of 218)
-     - 100.0 % (70 of 70)
+     - 98.6 % (361 of 366)
+     - 100.0 % (110 of 110)
    * - derotator
-     - 99.8 % (589 of 590)
-     - 100.0 % (36 of 36)
+     - 100.0 % (336 of 336)
+     - 100.0 % (38 of 38)
    * - matched_filter
      - 99.1 % (221 of 223)
      - 100.0 % (44 of 44)
    * - frequency_search
-     - 100.0 % (519 of 519)
-     - 99.2 % (240 of 242)
+     - 99.3 % (576 of 580)
+     - 99.0 % (283 of 286)
    * - acquisition_control
-     - 99.5 % (372 of 374)
-     - 100.0 % (98 of 98)
+     - 99.0 % (721 of 728)
+     - 96.7 % (203 of 210)
    * - offset_store
-     - 100.0 % (248 of 248)
-     - 100.0 % (70 of 70)
+     - 100.0 % (296 of 296)
+     - 100.0 % (76 of 76)
    * - timing
      - 97.4 % (442 of 454)
      - 98.8 % (160 of 162)
@@ -1346,17 +1345,17 @@ data files.
      - 100.0 % (126 of 126)
      - 100.0 % (46 of 46)
    * - carrier
-     - 98.8 % (425 of 430)
-     - 99.3 % (141 of 142)
+     - 98.4 % (499 of 507)
+     - 99.4 % (163 of 164)
    * - demapper
      - 99.7 % (928 of 931)
      - 100.0 % (104 of 104)
    * - frame_sync
-     - 100.0 % (850 of 850)
-     - 100.0 % (290 of 290)
+     - 100.0 % (911 of 911)
+     - 100.0 % (324 of 324)
    * - path
-     - 100.0 % (26 of 26)
-     - 100.0 % (6 of 6)
+     - 100.0 % (31 of 31)
+     - 100.0 % (8 of 8)
    * - selector
      - 96.6 % (393 of 407)
      - 95.0 % (114 of 120)
@@ -1367,16 +1366,16 @@ data files.
      - 100.0 % (351 of 351)
      - 100.0 % (140 of 140)
    * - registers
-     - 99.4 % (351 of 353)
+     - 99.4 % (354 of 356)
      - 96.5 % (83 of 86)
    * - common
-     - 100.0 % (86 of 86)
+     - 99.7 % (344 of 345)
      - 97.4 % (37 of 38)
    * - whole block
-     - 99.3 % (6,505 of 6,551)
-     - 99.0 % (1,782 of 1,800)
+     - 99.2 % (7,254 of 7,313)
+     - 98.7 % (2,036 of 2,062)
 
-Every unit is above 90 % of lines and branches, and all 98 cover points of the
+Every unit is above 90 % of lines and branches, and all 112 cover points of the
 plan were hit. Three constant functions that only build ROM localparams are
 excluded (``dv/coverage_exclusions.txt``).
 
@@ -1387,40 +1386,41 @@ excluded (``dv/coverage_exclusions.txt``).
      - Wall (s)
      - CPU (s)
    * - lint
-     - 50
-     - 49
+     - 20
+     - 20
    * - elab
-     - 74
-     - 79
+     - 31
+     - 33
    * - formal
-     - 108
-     - 190
-   * - mutants (54 rows)
-     - 809
-     - 2,538
-   * - test (482 tests, instrumented)
-     - 1,284
-     - 5,990
+     - 44
+     - 76
+   * - mutants (62 rows)
+     - 580
+     - 1,923
+   * - test (686 tests, instrumented)
+     - 1,001
+     - 5,798
    * - coverage
-     - 23
-     - 23
+     - 24
+     - 24
    * - all
-     - 1,308
-     - 8,868 (147.8 CPU-minutes)
+     - 1,024
+     - 7,873 (131.2 CPU-minutes)
 
 The test stage starts first and runs beside lint, elab, formal and the
 mutants, so the wall of the whole is about that of the test stage. The whole
-``.ci/run``, with the package installs, took 22.6 minutes and 148.5
-CPU-minutes. On a two-core machine the same work would take at least 74
+``.ci/run``, with the package installs, took 17.4 minutes and 131.6
+CPU-minutes. On a two-core machine the same work would take at least 66
 minutes.
 
 Limits of the measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - The mutant stage runs on instrumented builds and is the second largest, at
-  42.3 CPU-minutes. Its row M25 still runs all ten RS tests.
+  32.1 CPU-minutes. Its row M25 still runs all ten RS tests.
 - The test order comes from the committed duration table, which goes stale
-  as tests are added. The tests added last are not in it.
+  as tests are added. It was last written from a ``make ci`` run on
+  ``8c3bd62``.
 - Only the store and saturation cover points count from the first reset. The
   frame, path, register, report, interrupt, deinterleaver, selector, RS and
   top cover modules still count from the start of the simulation.

@@ -110,9 +110,9 @@ were not run again on them.
 | setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
 | layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 17 units on their final RTL (the controller, the line check, carrier recovery, frame sync, the deinterleaver, the derotator, the ingest and the reduced selector laid out on this RTL; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged); the ingest passes with +25.4 ps of setup slack at the slow corner; the filter rail, FFT and RS decoder not laid out | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
-| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 99.0 %, every unit above 90 %, 104 of 104 points | `make ci` | `614028a` |
-| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 64 rows in CI with none open; 7 of 7 equivalence proofs (1,656 s), M69 proved again on `79f36f8` | `make formal`, `make mutants`, `make prove` | `614028a`, `f6dc9e8` |
-| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 15.6 minutes, 120.4 CPU-minutes, 577 tests passed and 15 listed failures | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `614028a` |
+| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.7 %, every unit above 90 %, 112 of 112 points | `make ci` | `14f5e15` |
+| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open (two rows left the table because their lines are gone); `make prove` not run again on this RTL, except the proof of M64 on the changed frame lock, which still holds | `make formal`, `make mutants`, `make prove` | `14f5e15` |
+| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 17.1 minutes, 131.2 CPU-minutes, 677 tests passed and 9 listed failures; the whole `.ci/run` 17.4 minutes and 131.6 CPU-minutes | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `14f5e15` |
 
 ### Reacquisition table
 
