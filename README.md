@@ -186,7 +186,7 @@ Other missed targets and open weaknesses:
 | line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; after an untagged fade frame lock can hold without carrier lock until the miss limit, four UW spacings (about 9,000 symbols with 4,256-symbol bursts at QPSK 8.5 dB, up to 66,000 with the longest bursts), and neither the line timer nor RETRY counts while frame lock is set |
 | cold budget with the line check | the first verdict comes about 1,056 symbols after a line is taken, so with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left at about 2,440 symbols, after the budget of 2,048; the budget is met with two-frame searches; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
-| DC decision steps | they run only with carrier lock and the derotator FCW within 9.8e-4 Rs of DC, so a carrier near DC whose offset sits in the loop integrator with the FCW farther away (a carrier that drifts to DC while tracking, or a cold line found 1.2e-3 Rs off) is treated blind and its repeated UW and header are learned as DC, about 0.5 dB of loss for 8PSK at 14 dB in a review's model (design review G1); the floating-point receiver's ingest model has neither the gears nor the decision steps; the saturation bench does not force the decision step's rounding; with the DC shift at its largest (15) and the AGC gain rounded to its clamp of 2^12, the step's left shift in ingest wraps to 31 and the step saturates (found by reading after the layout, not mended; the AGC reaches its clamp only with next to no input, where we do not expect a carrier lock, but no test shows it) |
+| DC decision steps | they run only with carrier lock and the derotator FCW within 9.8e-4 Rs of DC, so a carrier near DC whose offset sits in the loop integrator with the FCW farther away (a carrier that drifts to DC while tracking, or a cold line found 1.2e-3 Rs off) is treated blind and its repeated UW and header are learned as DC, about 0.5 dB of loss for 8PSK at 14 dB in a review's model (design review G1); the floating-point receiver's ingest model has neither the gears nor the decision steps; the saturation bench does not force the decision step's rounding |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded |
 | line check | a right line reads off the carrier in about 1 block of 1,000 at M = 8 and roll-off 0.05 (NumPy model), which leaves it only at its first verdict or on two off verdicts in a row; the method assumes the configured roll-off is the transmitter's, and a mismatch was not measured |
 | tracking gear | while BPSK hunts with M_acq = 4 before its first header, a settled verdict comes in only about half the windows and about 8 % of loops pulling in from 4e-3 Rs slip after the take (design review G2, a review's model); after a gap that resumes in the tracking gear, the gear is given back in 36 to 46 % of the returns, which withdraws the offset store's trust until the next accepted UW and holds the gap limits' reference before the gap until the gear is taken again (G3) |
