@@ -166,7 +166,7 @@ measured on in that file.
 | `acq_search::search_8psk_6db` | the eighth-power line of 8PSK at 6 dB is below the detection limit (design review R1) |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
 | `top::qpsk_r010_1m_s1` | at the 100 ms return both loops lock on the prediction within 193.5 symbols, but the two-frame warm search reads the line at 1.80 times the mean against 2.0, so a cold search follows and both locks come after 656.75 symbols (`856a383`) |
-| `top::warm_return_8psk_s6`, `s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 528.75 and 273.75 symbols, `e4433e8`) |
+| `top::warm_return_8psk_s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 273.75 symbols, `e4433e8`); seed 6, listed for the same cause before, passes on `a142f42` |
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip; listed after the same two attempts |
 | `diversity/top::gap_between_phase_gap_and_gap_staggered` | the lenient burst that holds the gap (frame 6) leaves the decoder unflagged with wrong data: from the blockage on its bytes are the sent ones taken one QPSK symbol later, so the resume's timing restart after the test's half-symbol step dropped a symbol, and with 30 bytes erased its two parity bytes left decoded the shifted word to another codeword (`641c8b0`, traced, not mended) |
