@@ -545,6 +545,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_div_select``        ``a00b0dc``  3              3,377
 ``bgl_acq_line_check``    ``d73df36``  2              709
 ``bgl_ingest``            ``74b2a46``  3              4,960
+``bgl_fir_rail``          ``ba8e6c8``  3              2,409
 ========================  ===========  =============  =================================
 
 ``bgl_search_ctrl``
@@ -576,6 +577,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_div_select``        37,713  5,294   42 %   +681.7    +92.6    +1,528.2  +42.0    37,510  0         0    0
 ``bgl_acq_line_check``    7,810   987     42 %   +599.2    +59.5    +1,376.0  +15.8    7,851   0         0    0
 ``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
+``bgl_fir_rail``          37,698  4,886   42 %   +836.3    +68.2    +1,484.0  +28.5    37,920  0         0    0
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
@@ -650,6 +652,11 @@ from the ``acq_ingest_trial_i`` port into the DC estimate ``dc_q`` with
 +25.4 ps, which is thin, and its worst hold path is a local loop in the
 blockage detector. Its router needed about 15 GB, so it ran alone.
 
+The reduced ``bgl_fir_rail`` (``SAMPLE_WIDTH=10``, ``COEFF_WIDTH=10``) passes
+on its first finished layout. Its worst setup path at both corners runs from
+the ``coeff_i`` port into a tap product, and its worst hold path from the
+valid pipeline into ``saturate_o``.
+
 ``bgl_acq_line_check`` passes. Its worst setup path at both corners runs from
 the ``clear_i`` port into the CORDIC's ``y_q``, and its worst hold path from
 ``clear_i`` into ``verdict_valid_o``.
@@ -708,12 +715,12 @@ their timing.
 Not laid out
 ~~~~~~~~~~~~
 
-``bgl_fir_rail``, ``bgl_fft256`` and ``bgl_rs_decoder`` have no finished
-layout, about 102,000 cells before layout. The reduced RS decoder and FFT each
-need about 12 GB in detailed routing, so each must run beside nothing larger
-than a small layout. A layout of the reduced filter rail was stopped twice in
-detailed routing to make room for the units changed with it, which are not
-attempts.
+``bgl_fft256`` and ``bgl_rs_decoder`` have no finished layout, about 68,000
+cells before layout at their reduced sizes. Each needs about 12 GB in
+detailed routing, so each must run beside nothing larger than a small layout.
+Two layouts of the reduced filter rail were stopped in detailed routing to
+make room for the units changed with it before the third finished; the
+stopped ones are not attempts.
 
 ``make pnr`` with no ``UNIT`` runs every unit in the order of the table, the
 deinterleaver second and the others about smallest first, and fails while any
