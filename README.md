@@ -85,8 +85,8 @@ figure that was recorded without its commit. The held line and its line
 check, the three-window gear rule, the decision-directed DC steps, the
 flywheel's two candidate lists and the deinterleaver's close at the backstop
 were merged after every commit named below except those of the EVM,
-implementation-loss, wrong-line, layout, coverage and CI rows. The other target measurements (`make
-targets`, `make reacquisition`, `make diversity-gain`, `make
+implementation-loss, reacquisition, wrong-line, layout, coverage and CI rows. The other target measurements (`make
+targets`, `make diversity-gain`, `make
 verdict-threshold`) and `make synth`, `make gate-sim` and `make gate-reset`
 were not run again on them.
 
@@ -94,8 +94,8 @@ were not run again on them.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | 53 of the 54 runs met it at every return, worst 242.75 symbols (table below); single-path QPSK at roll-off 0.10, 1 Msym/s, seed 1 missed at the 100 ms return, 656.75 symbols after its warm search failed | `make reacquisition` | `856a383` |
-| first whole burst after each return decoded clean | every burst | 220 of 220 returns | `make reacquisition` | `856a383` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below) | `make reacquisition` | `ba8e6c8` |
+| first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return (data right), and its frame 9 was not delivered (known issues) | `make reacquisition` | `ba8e6c8` |
 | wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
 | DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases (`8c3bd62`) and in 36 of 36 scan cases (`1263208`, before the decision steps) | `make test` (`top::dc*`) | `8c3bd62`, `1263208` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
@@ -116,45 +116,44 @@ were not run again on them.
 
 ### Reacquisition table
 
-`make reacquisition` on `856a383`, 4,604 s on five workers: the worst
-number of symbols from a return to both locks over the four returns (10 ms,
-100 ms, 1 s and 2 s) of each run, on every path of the build. Every return
-was warm and its first whole burst decoded clean, except where noted. The
-search control was moved into a module of its own after this commit and
-proved equal (acquisition notes); the table was not run again on it.
+`make reacquisition` on `ba8e6c8` (RTL of `8c3bd62`), about 70 minutes on five
+workers: the worst number of symbols from a return to both locks over the four
+returns (10 ms, 100 ms, 1 s and 2 s) of each run, on every path of the build.
+Every return was warm and its first whole burst decoded clean, except where
+noted.
 
 | build | modulation, roll-off, rate | gap | seed 1 | seed 2 |
 |---|---|---|---|---|
 | single | 8PSK 0.20, 100 Msym/s | noise | 241.75 | 240.75 |
-| single | 8PSK 0.20, 1 Msym/s | noise | 195.75 | 196.75 |
-| single | 8PSK 0.20, 1 Msym/s | dead | 225.75 | n/a |
+| single | 8PSK 0.20, 1 Msym/s | noise | 196.75 | 196.75 |
+| single | 8PSK 0.20, 1 Msym/s | dead | 194.75 | n/a |
 | single | BPSK 0.20, 100 Msym/s | noise | 215.5 | 212.75 |
-| single | BPSK 0.20, 1 Msym/s | noise | 213.5 | 198.5 |
-| single | QPSK 0.05, 100 Msym/s | noise | 210.75 | 233.25 |
-| single | QPSK 0.05, 1 Msym/s | noise | 198.75 | 198.75 |
+| single | BPSK 0.20, 1 Msym/s | noise | 215.5 (first burst after the 0.1 s return with one erasure, a frame not delivered) | 198.5 |
+| single | QPSK 0.05, 100 Msym/s | noise | 211 | 211.75 |
+| single | QPSK 0.05, 1 Msym/s | noise | 200.75 | 200.75 |
 | single | QPSK 0.10, 100 Msym/s | noise | 211 | 211.75 |
-| single | QPSK 0.10, 1 Msym/s | noise | 656.75 (a return cold) | 198.75 |
+| single | QPSK 0.10, 1 Msym/s | noise | 200.75 | 199.75 |
 | single | QPSK 0.20, 100 Msym/s | noise | 211 | 211.75 |
 | single | QPSK 0.20, 100 Msym/s | dead | 208.75 | n/a |
-| single | QPSK 0.20, 1 Msym/s | noise | 198.75 | 198.75 |
+| single | QPSK 0.20, 1 Msym/s | noise | 200.75 | 200.75 |
 | single | QPSK 0.20, 1 Msym/s | noise, stress drift | 198.75 | n/a |
 | single | QPSK 0.35, 100 Msym/s | noise | 211 | 211.75 |
-| single | QPSK 0.35, 1 Msym/s | noise | 198.75 | 199.75 |
-| diversity | 8PSK 0.20, 100 Msym/s | noise | 242.75 | 210.75 |
-| diversity | 8PSK 0.20, 1 Msym/s | noise | 196.75 | 196.75 |
-| diversity | 8PSK 0.20, 1 Msym/s | dead | 195.75 | n/a |
+| single | QPSK 0.35, 1 Msym/s | noise | 200.75 | 200.75 |
+| diversity | 8PSK 0.20, 100 Msym/s | noise | 240.75 | 210.75 |
+| diversity | 8PSK 0.20, 1 Msym/s | noise | 198.75 | 197.75 |
+| diversity | 8PSK 0.20, 1 Msym/s | dead | 196.75 | n/a |
 | diversity | BPSK 0.20, 100 Msym/s | noise | 214.75 | 219.75 |
-| diversity | BPSK 0.20, 1 Msym/s | noise | 205.75 | 200.75 |
+| diversity | BPSK 0.20, 1 Msym/s | noise | 206.75 | 202.75 |
 | diversity | QPSK 0.05, 100 Msym/s | noise | 213.75 | 235 |
-| diversity | QPSK 0.05, 1 Msym/s | noise | 200.75 | 225 |
+| diversity | QPSK 0.05, 1 Msym/s | noise | 255.75 | 225 |
 | diversity | QPSK 0.10, 100 Msym/s | noise | 213.75 | 235 |
-| diversity | QPSK 0.10, 1 Msym/s | noise | 200.75 | 199.75 |
+| diversity | QPSK 0.10, 1 Msym/s | noise | 207.75 | 199.75 |
 | diversity | QPSK 0.20, 100 Msym/s | noise | 213.75 | 214.75 |
 | diversity | QPSK 0.20, 100 Msym/s | dead | 209.75 | n/a |
-| diversity | QPSK 0.20, 1 Msym/s | noise | 200.75 | 199.75 |
+| diversity | QPSK 0.20, 1 Msym/s | noise | 206.75 | 200.75 |
 | diversity | QPSK 0.20, 1 Msym/s | noise, stress drift | 199.75 | n/a |
 | diversity | QPSK 0.35, 100 Msym/s | noise | 213.75 | 214.75 |
-| diversity | QPSK 0.35, 1 Msym/s | noise | 198.75 | 199.75 |
+| diversity | QPSK 0.35, 1 Msym/s | noise | 206.75 | 200.75 |
 
 ## Known issues
 
@@ -165,7 +164,6 @@ measured on in that file.
 |---|---|
 | `acq_search::search_8psk_6db` | the eighth-power line of 8PSK at 6 dB is below the detection limit (design review R1) |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
-| `top::qpsk_r010_1m_s1` | at the 100 ms return both loops lock on the prediction within 193.5 symbols, but the two-frame warm search reads the line at 1.80 times the mean against 2.0, so a cold search follows and both locks come after 656.75 symbols (`856a383`) |
 | `top::warm_return_8psk_s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 273.75 symbols, `e4433e8`); seed 6, listed for the same cause before, passes on `a142f42` |
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip; listed after the same two attempts |
@@ -178,7 +176,6 @@ Other missed targets and open weaknesses:
 
 | issue | reason |
 |---|---|
-| reacquisition table | run whole on `856a383`; the search control's move into its own module came after it and was proved equal but not run through the table |
 | carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still pulling in or slipping; on the 8.5 dB warm return of `top::warm_dead_gap_gear_*` 21 of 48 seeds enter lock 1.4e-3 to 2.5e-3 Rs off the carrier after the loop integrator moved away from a good prediction in the acquisition gear (not traced further), and the decisions of the first 130 symbols after lock differ from the model's there; the line check, not the detector, rejects the wrong eighth-power line |
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
