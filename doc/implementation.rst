@@ -537,7 +537,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_freq_power``        ``acc051f``  2              3,471
 ``bgl_report``            ``81973ed``  2              1,025
 ``bgl_rs_decoder``        ``6985a02``  4              7,978, killed in detailed routing
-``bgl_fft256``            ``6985a02``  3              stopped in detailed routing
+``bgl_fft256``            ``5b61c70``  3              2,574
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
 ``bgl_search_ctrl``       ``81973ed``  2              208
 ``bgl_frame_sync``        ``8c3bd62``  2              2,625
@@ -578,6 +578,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_acq_line_check``    7,810   987     42 %   +599.2    +59.5    +1,376.0  +15.8    7,851   0         0    0
 ``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
 ``bgl_fir_rail``          37,698  4,886   42 %   +836.3    +68.2    +1,484.0  +28.5    37,920  0         0    0
+``bgl_fft256``            36,641  5,668   41 %   +948.4    +75.6    +1,695.4  +13.6    36,439  0         0    1
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
@@ -657,6 +658,12 @@ on its first finished layout. Its worst setup path at both corners runs from
 the ``coeff_i`` port into a tap product, and its worst hold path from the
 valid pipeline into ``saturate_o``.
 
+The reduced ``bgl_fft256`` (``DATA_WIDTH=11``, one ``fakeregfile_128x64``)
+passes on its first finished layout, run alone. Its worst slow-corner setup
+path is a twiddle multiply of stage 1, and its worst hold path at both corners
+the write address of the first stage's delay-line macro (+13.6 ps at the fast
+corner).
+
 ``bgl_acq_line_check`` passes. Its worst setup path at both corners runs from
 the ``clear_i`` port into the CORDIC's ``y_q``, and its worst hold path from
 ``clear_i`` into ``verdict_valid_o``.
@@ -715,12 +722,11 @@ their timing.
 Not laid out
 ~~~~~~~~~~~~
 
-``bgl_fft256`` and ``bgl_rs_decoder`` have no finished layout, about 68,000
-cells before layout at their reduced sizes. Each needs about 12 GB in
-detailed routing, so each must run beside nothing larger than a small layout.
-Two layouts of the reduced filter rail were stopped in detailed routing to
-make room for the units changed with it before the third finished; the
-stopped ones are not attempts.
+``bgl_rs_decoder`` has no finished layout, 33,718 cells before layout at its
+reduced size. It needs about 12 GB in detailed routing, so it must run beside
+nothing larger than a small layout. Two layouts of the reduced filter rail
+were stopped in detailed routing to make room for the units changed with it
+before the third finished; the stopped ones are not attempts.
 
 ``make pnr`` with no ``UNIT`` runs every unit in the order of the table, the
 deinterleaver second and the others about smallest first, and fails while any
