@@ -685,39 +685,14 @@ worst hold path inside the interpolation of the table (slow corner) and from
 ``fcw_i`` into ``phase_q`` (fast corner).
 
 The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
-and the reduced FFT (``DATA_WIDTH=11``, one ``fakeregfile_128x64``) were laid
-out side by side on a clone of ``6985a02`` and reached detailed routing
-without finishing it, so neither has a result in the table above. Their
-global-route reports give these figures, at the slow corner for setup and the
-fast corner for hold:
-
-=====================  ======  =====  =========  ========  ==========================
-Unit                   Cells   Util.  Setup      Hold      Detailed routing
-=====================  ======  =====  =========  ========  ==========================
-``bgl_rs_decoder``     34,769  41 %   +989.1     +1.7      killed by signal 9 a
-                                                           quarter of the way through
-                                                           its first pass, 8.3 GB
-``bgl_fft256``         37,050  36 %   +898.7     +22.0     stopped halfway through its
-                                                           first pass, 1,003
-                                                           violations open, 9 GB
-=====================  ======  =====  =========  ========  ==========================
-
-The router of the RS decoder was killed while the machine's memory was taken
-by the other jobs (a synthesis run, a gate-level compile and simulations), so
-the kill is taken to be the kernel's, which the log does not say. Its worst
-hold path ends at a register-file macro with +1.7 ps before detailed routing,
-which is thin. The FFT's router was stopped to keep the machine for the CI
-run. Both are first attempts.
-
-Both were started again side by side on a clone of ``2cc1b91`` with four
-cores each. They reached the first pass of detailed routing after about 85
-minutes, where each router grew past 11 GB. With 0.5 GB of the machine's
-24 GB left, the RS decoder's router ended without a report (its log does
-not say by what, and we take it to be the kernel) and the FFT's was stopped
-to save the machine. A router of one of these units needs about
-12 GB, so two of them do not fit side by side, and each must run beside
-nothing larger than a small layout. Neither run counts as an attempt at
-their timing.
+reached detailed routing twice beside another layout, on clones of
+``6985a02`` and ``2cc1b91``, and each time its router ended without a
+report while the machine's memory was taken (the logs do not say by what, and
+we take it to be the kernel). Its global-route report on ``6985a02`` gave
++989.1 ps of setup slack at the slow corner and +1.7 ps of hold slack at the
+fast corner, at a register-file macro, which is thin. A router of this unit
+needs about 12 GB, so it must run beside nothing larger than a small layout.
+Neither run counts as an attempt at its timing.
 
 Not laid out
 ~~~~~~~~~~~~
