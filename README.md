@@ -95,7 +95,7 @@ were not run again on them.
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
 | reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below) | `make reacquisition` | `ba8e6c8` |
-| first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return (data right), and its frame 9 was not delivered (known issues) | `make reacquisition` | `ba8e6c8` |
+| first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return (data right) from a false blockage, and four of its frames were not delivered (known issues) | `make reacquisition` | `ba8e6c8` |
 | wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
 | DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases (`8c3bd62`) and in 36 of 36 scan cases (`1263208`, before the decision steps) | `make test` (`top::dc*`) | `8c3bd62`, `1263208` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
@@ -128,7 +128,7 @@ noted.
 | single | 8PSK 0.20, 1 Msym/s | noise | 196.75 | 196.75 |
 | single | 8PSK 0.20, 1 Msym/s | dead | 194.75 | n/a |
 | single | BPSK 0.20, 100 Msym/s | noise | 215.5 | 212.75 |
-| single | BPSK 0.20, 1 Msym/s | noise | 215.5 (first burst after the 0.1 s return with one erasure, a frame not delivered) | 198.5 |
+| single | BPSK 0.20, 1 Msym/s | noise | 215.5 (first burst after the 0.1 s return with one erasure, false blockages) | 198.5 |
 | single | QPSK 0.05, 100 Msym/s | noise | 211 | 211.75 |
 | single | QPSK 0.05, 1 Msym/s | noise | 200.75 | 200.75 |
 | single | QPSK 0.10, 100 Msym/s | noise | 211 | 211.75 |
@@ -171,6 +171,7 @@ measured on in that file.
 | `top::noise_two_frames_restart_s15` | after a start-up on noise the reports of later bursts give an Es/N0 1.0 to 1.8 dB below the test's reference, because the DC estimate, still in its start-up gears, picks up 0.04 to 0.06 of the RMS from a QPSK band that covers DC, and the reference has no DC loop |
 | `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
 | `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the first UW comes about 86 symbols after both locks, before the tracking gear (three settled windows), and the loop is 2.84e-4 and 2.27e-4 Rs off there against the test's 2e-4; the first whole burst is verified (`8c3bd62`); listed after two attempts at the gear rule |
+| `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced, and the same on the tree before these changes (`8c3bd62`) |
 
 Other missed targets and open weaknesses:
 
@@ -184,7 +185,7 @@ Other missed targets and open weaknesses:
 | cold budget with the line check | the first verdict comes about 1,056 symbols after a line is taken, so with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left at about 2,440 symbols, after the budget of 2,048; the budget is met with two-frame searches; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
 | DC decision steps | they run only with carrier lock and the derotator FCW within 9.8e-4 Rs of DC, so a carrier near DC whose offset sits in the loop integrator with the FCW farther away (a carrier that drifts to DC while tracking, or a cold line found 1.2e-3 Rs off) is treated blind and its repeated UW and header are learned as DC, about 0.5 dB of loss for 8PSK at 14 dB in a review's model (design review G1); the floating-point receiver's ingest model has neither the gears nor the decision steps; the saturation bench does not force the decision step's rounding |
-| blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded |
+| blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded; a first reference taken from one window can also be about 20 % high at low Es/N0 and tag noise dips as blockages for thousands of symbols (`top::bpsk_r020_1m_s1`) |
 | line check | a right line reads off the carrier in about 1 block of 1,000 at M = 8 and roll-off 0.05 (NumPy model), which leaves it only at its first verdict or on two off verdicts in a row; the method assumes the configured roll-off is the transmitter's, and a mismatch was not measured |
 | tracking gear | while BPSK hunts with M_acq = 4 before its first header, a settled verdict comes in only about half the windows and about 8 % of loops pulling in from 4e-3 Rs slip after the take (design review G2, a review's model); after a gap that resumes in the tracking gear, the gear is given back in 36 to 46 % of the returns, which withdraws the offset store's trust until the next accepted UW and holds the gap limits' reference before the gap until the gear is taken again (G3) |
 | offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns); trust follows the tracking gear the controller asks for, so the store can learn while carrier recovery still holds its acquisition gear |
