@@ -536,7 +536,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_offset_store``      ``c54fbef``  3              3,130
 ``bgl_freq_power``        ``acc051f``  2              3,471
 ``bgl_report``            ``81973ed``  2              1,025
-``bgl_rs_decoder``        ``6985a02``  4              7,978, killed in detailed routing
+``bgl_rs_decoder``        ``2eacd34``  4              3,038
 ``bgl_fft256``            ``5b61c70``  3              2,574
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
 ``bgl_search_ctrl``       ``81973ed``  2              208
@@ -579,6 +579,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
 ``bgl_fir_rail``          37,698  4,886   42 %   +836.3    +68.2    +1,484.0  +28.5    37,920  0         0    0
 ``bgl_fft256``            36,641  5,668   41 %   +948.4    +75.6    +1,695.4  +13.6    36,439  0         0    1
+``bgl_rs_decoder``        33,692  5,686   36 %   +972.0    +69.5    +1,562.9  -1.5     33,716  0         0    3
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
@@ -685,23 +686,20 @@ worst hold path inside the interpolation of the table (slow corner) and from
 ``fcw_i`` into ``phase_q`` (fast corner).
 
 The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
-reached detailed routing twice beside another layout, on clones of
-``6985a02`` and ``2cc1b91``, and each time its router ended without a
-report while the machine's memory was taken (the logs do not say by what, and
-we take it to be the kernel). Its global-route report on ``6985a02`` gave
-+989.1 ps of setup slack at the slow corner and +1.7 ps of hold slack at the
-fast corner, at a register-file macro, which is thin. A router of this unit
-needs about 12 GB, so it must run beside nothing larger than a small layout.
-Neither run counts as an attempt at its timing.
+finished its first layout, run beside one CI run, and misses hold at the fast
+corner by 1.5 ps, from the syndrome stage's buffer output
+(``u_syndrome.syn_buf_data_o``) into the write data of a register-file macro.
+Every net is routed, the router left no DRC violation, and setup passes at
+both corners. This is the first attempt at its timing. Two earlier runs ended
+in detailed routing while the machine's memory was taken, with no report, and
+do not count as attempts.
 
 Not laid out
 ~~~~~~~~~~~~
 
-``bgl_rs_decoder`` has no finished layout, 33,718 cells before layout at its
-reduced size. It needs about 12 GB in detailed routing, so it must run beside
-nothing larger than a small layout. Two layouts of the reduced filter rail
-were stopped in detailed routing to make room for the units changed with it
-before the third finished; the stopped ones are not attempts.
+Every unit has a finished layout. Two layouts of the reduced filter rail were
+stopped in detailed routing to make room for the units changed with it before
+the third finished, and those are not attempts.
 
 ``make pnr`` with no ``UNIT`` runs every unit in the order of the table, the
 deinterleaver second and the others about smallest first, and fails while any
