@@ -85,8 +85,11 @@ figure that was recorded without its commit. The held line and its line
 check, the three-window gear rule, the decision-directed DC steps, the
 flywheel's two candidate lists and the deinterleaver's close at the backstop
 were merged after every commit named below except those of the EVM,
-implementation-loss, reacquisition, wrong-line, layout, coverage and CI rows. The other target measurements (`make
-targets`, `make diversity-gain`, `make
+implementation-loss, reacquisition, layout, coverage and CI rows and the first
+commit of the DC offset row. The wrong-line figures come from `641c8b0`, which
+had the held line but not its second round, the gear rule or the DC steps;
+those tests pass in the CI run of the coverage row. The other target
+measurements (`make targets`, `make diversity-gain`, `make
 verdict-threshold`) and `make synth`, `make gate-sim` and `make gate-reset`
 were not run again on them.
 
