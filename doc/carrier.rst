@@ -289,9 +289,10 @@ gives it back when the windows show that it is not tracking:
 We need this because a lock window passes the threshold while the acquisition
 gear is still pulling in. At 2e-3 Rs from the carrier the acquisition gear
 holds ``M*e`` near 50 degrees for QPSK, and ``cos(M*e)`` still averages about
-0.6 without noise and about 0.33 at 8.5 dB, above the threshold of 0.25. The tracking gear has a quarter of the proportional gain, so taking it
-there moves the phase error to the edge of the detector, and the loop slips
-through the following bursts instead of pulling in.
+0.6 without noise and about 0.33 at 8.5 dB, above the threshold of 0.25. The
+tracking gear has a quarter of the proportional gain, so taking it there moves
+the phase error to the edge of the detector, and the loop slips through the
+following bursts instead of pulling in.
 
 The statistic is the integrator's own motion. From the loop equations the
 sum of ``e`` over a window is the integrator's change over it divided by Ki,
