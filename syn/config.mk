@@ -55,6 +55,10 @@ ifeq ($(UNIT),bgl_deinterleaver)
 endif
 ifeq ($(UNIT),bgl_rs_decoder)
   export CORE_UTILIZATION = 35
+  # Hold is repaired before detailed routing; a layout with no margin missed
+  # fast-corner hold by 1.5 ps after it (syndrome buffer into a register-file
+  # macro's write data), so the repairs aim 20 ps above zero.
+  export HOLD_SLACK_MARGIN = 20
 endif
 
 # bgl_fir_rail is 69,600 cells at full width, so it is laid out with 10-bit

@@ -28,6 +28,7 @@ BUILD_FAILED = ".build_failed"
 DURATIONS = ROOT / "dv" / "tests" / "durations.json"
 MAX_WAIVERS = 2
 TIMEOUT_SECONDS = 1800
+KEEP_BUILDS = False
 RELOCATE_WINDOW = 60
 FIELDS = ["id", "unit", "file", "line", "old", "new", "test"]
 FAILED_TEST = re.compile(r"^(?:FAILED|ERROR) (\S+::\S+)")
@@ -173,6 +174,11 @@ def run_one(row):
             killer = failures[0]
         else:
             status = "killed, but no failed test found in the log"
+    if not KEEP_BUILDS:
+        # a row's copy and build take a few hundred MB; only its log is kept
+        for entry in work.iterdir():
+            if entry != log:
+                shutil.rmtree(entry) if entry.is_dir() else entry.unlink()
     return row, status, cost, text[-2000:], killer
 
 
@@ -196,7 +202,10 @@ def main():
     parser.add_argument("--rows", help="comma-separated row ids to run instead of enabled.txt")
     parser.add_argument("--relocate", help="comma-separated row ids whose old text has moved; "
                         f"each takes the one line within {RELOCATE_WINDOW} lines that holds it")
+    parser.add_argument("--keep", action="store_true", help="keep each row's copied tree and build")
     args = parser.parse_args()
+    global KEEP_BUILDS
+    KEEP_BUILDS = args.keep
     sys.stdout.reconfigure(line_buffering=True)
 
     rows = read_tsv(HERE / "mutants.tsv")
