@@ -102,6 +102,7 @@ async def evm_30db(dut):
         blocks.append(10 * math.log10(evm_ratio(design[part], model[seq[part] + shift], rotation, gain)))
     dut._log.info("EVM %.2f dB over %d symbols (seq %d to %d), sequence shift %d, rotation %d x pi/4, gain %.4f; "
                   "worst 1,000-symbol block %.2f dB", evm_db, count, start, stop, shift, rotation, gain, max(blocks))
+    dut._log.info("EVM of each 1,000-symbol block from seq %d: %s dB", start, ", ".join(f"{b:.2f}" for b in blocks))
     dut._log.info("saturation mask %#x, %d clipped ADC samples", log.saturation_mask, stimulus.clipped)
     assert count >= EVM_MIN_SYMBOLS, f"only {count} symbols after lock, {EVM_MIN_SYMBOLS} needed"
     assert evm_db <= EVM_TARGET_DB, f"EVM {evm_db:.2f} dB over {count} symbols, target {EVM_TARGET_DB} dB"
