@@ -561,6 +561,13 @@ CARRIER_GEAR_LATENCY = 5  # symbols from the end of a lock window to the gear ch
 SEED_DELAY_SYMBOLS = 24
 SEED_APPLY_SYMBOLS = 8
 LOCK_WINDOW = 32
+DC_GEAR_FIRST = 2
+DC_GEAR_LAST = 15
+DC_DECISION_GEAR = 10  # gear limit where the decision steps start
+DC_DECISION_DELAY = 83  # samples from a symbol's centre sample step to its decision step
+DC_DECISION_PHASE_DELAY = 74  # samples from a symbol's centre sample to the derotator phase added to it
+DC_SLOW_FCW = 1 << 20  # derotator FCW magnitude below which the decision steps run
+DC_DECISION_PASSES = 6
 
 
 def gain_value(mantissa, shift):
@@ -584,6 +591,8 @@ class PathSettings:
     agc_target: int = 8192
     agc_shift: int = 2
     dc_shift: int = 14
+    dc_gears: bool = False  # DC loop start-up gears as the design runs them
+    dc_decisions: bool = False  # decision-directed DC steps and their gate
     timing_block: int = 256
     timing_squared: bool = False  # squared envelope at every roll-off
     timing_acq_kp: tuple = (8, 3)
@@ -600,29 +609,62 @@ class PathSettings:
     lock_threshold: float = 0.25
 
 
-def path_ingest(x, settings):
+@dataclass
+class DcDecisions:
+    """Decision steps of the DC loop, each joining the sample step taken at input sample `at`."""
+
+    at: np.ndarray  # input sample index, ascending
+    direction: np.ndarray  # radians, the decided point's direction at the ingest input
+    starts: np.ndarray  # input sample indices at which the steps start after a pause
+
+
+def path_ingest(x, settings, decisions=None, trace=None):
     """DC loop and AGC on complex ADC samples; output in the AGC's units.
 
     The DC estimate steps by 2^-dc_shift of the DC-free sample with a delay
-    of two samples. The AGC gain is 2^int(L) * (1 + frac(L)) and L steps by
+    of two samples. With dc_gears the shift of a step is min(gear, dc_shift),
+    the gear starting at 2 and moving up one after 2^gear steps. Each of the
+    decisions steps the estimate back by 4 A exp(j direction) 2^-shift, A the
+    input RMS that the AGC gain gives, and a gear above 10 drops to 10 where
+    the steps start. The AGC gain is 2^int(L) * (1 + frac(L)) and L steps by
     the normalised power error of the output eight samples back, clipped to
-    [-4, 4) as in the design.
+    [-4, 4) as in the design. A trace list receives the DC estimate of every
+    sample.
     """
     target = min(settings.agc_target, 32767)
     msb = max(int(target).bit_length() - 1, 8)
     scale = 2.0 ** (-2 * msb)
     agc_mu = 2.0 ** -(settings.agc_shift + 7)
-    dc_mu = 2.0 ** -settings.dc_shift if settings.dc_shift else 0.0
     x = np.asarray(x, dtype=complex)
     free = np.empty(len(x), dtype=complex)
     out = np.empty(len(x), dtype=complex)
     dc = 0j
+    gear = DC_GEAR_FIRST if settings.dc_gears else DC_GEAR_LAST
+    gear_steps = 0
     level = 0.0
     target_power = float(target) ** 2
+    steps = {}
+    starts = set()
+    if decisions is not None and settings.dc_shift:
+        for at, direction in zip(decisions.at, decisions.direction):
+            steps[int(at)] = steps.get(int(at), 0j) + np.exp(1j * direction)
+        starts = {int(at) for at in decisions.starts}
     for s in range(len(x)):
         free[s] = 8.0 * (x[s] - dc)
-        if s >= 1:
-            dc += dc_mu * free[s - 1] / 8.0
+        gain = 2.0 ** np.floor(level) * (1.0 + level - np.floor(level))
+        if s >= 1 and settings.dc_shift:
+            if s in starts and gear > DC_DECISION_GEAR:
+                gear, gear_steps = DC_DECISION_GEAR, 0
+            mu = 2.0 ** -min(gear, settings.dc_shift)
+            dc += mu * free[s - 1] / 8.0
+            if s in steps:
+                dc -= mu * 4.0 * target / (8.0 * gain) * steps[s]
+            if gear < DC_GEAR_LAST:
+                gear_steps += 1
+                if gear_steps == 1 << gear:
+                    gear, gear_steps = gear + 1, 0
+        if trace is not None:
+            trace.append(dc)
         if s >= 8:
             y = out[s - 8]
             normal = min(max((target_power - (y.real * y.real + y.imag * y.imag)) * scale, -4.0), 4.0 - 2.0 ** -14)
@@ -824,6 +866,8 @@ class CarrierTrace:
     seed_apply: int
     lock: int | None  # symbol that closed the first lock window
     gear: np.ndarray  # gear of every symbol
+    locked: np.ndarray  # lock detector after every symbol
+    decided: np.ndarray  # measured phase less the loop error, NaN where the loop took no step
 
 
 def path_carrier(r, strobes, settings, reseed_time, modulation_order=None):
@@ -846,6 +890,8 @@ def path_carrier(r, strobes, settings, reseed_time, modulation_order=None):
     magnitude = np.abs(r)
     psi = np.zeros(len(r))
     gear = np.zeros(len(r), dtype=int)
+    locked_trace = np.zeros(len(r), dtype=bool)
+    decided = np.full(len(r), np.nan)
     phi = 0.0
     integrator = 0.0
     lock = None
@@ -874,6 +920,7 @@ def path_carrier(r, strobes, settings, reseed_time, modulation_order=None):
         if gear_from is not None and n >= gear_from:
             gear[n] = 1 if locked else 0
         error = wrap(psi[n], 2 * np.pi / order_n)
+        decided[n] = theta[n] - error
         phi += integrator + kp[gear[n]] * error
         integrator += ki[gear[n]] * error
         lock_sum += np.cos(order_n * psi[n])
@@ -886,7 +933,38 @@ def path_carrier(r, strobes, settings, reseed_time, modulation_order=None):
                 if locked and lock is None:
                     lock = n
             lock_sum, lock_count = 0.0, 0
-    return CarrierTrace(magnitude * np.exp(1j * psi), seed_start, seed_apply, lock, gear)
+        locked_trace[n] = locked
+    return CarrierTrace(magnitude * np.exp(1j * psi), seed_start, seed_apply, lock, gear, locked_trace, decided)
+
+
+def path_dc_decisions(timing, carrier, fcw_before, fcw_after, switch, length):
+    """The decision steps that carrier recovery sends to the DC loop.
+
+    A symbol sends the direction of its decided point while the lock
+    detector is high and the derotator FCW lies in [-2^20, 2^20). The
+    derotator phase added to it is the one of the sample 74 samples after the
+    symbol's centre, and its step joins the sample step 83 samples after the
+    one of the centre sample. The steps start again after every pause.
+    """
+    centre = np.floor(timing.strobes - 2 + timing.applied % 1.0 - (MF_TAPS - 1) // 2 + 0.5).astype(np.int64)
+    phase_sample = centre + DC_DECISION_PHASE_DELAY
+    fcw = np.where(phase_sample >= switch, float(fcw_after), float(fcw_before))
+    cycles = (float(fcw_before) * np.minimum(phase_sample, switch)
+              + float(fcw_after) * np.maximum(phase_sample - switch, 0)) / 2.0**32
+    at = centre + 1 + DC_DECISION_DELAY
+    slow = (fcw >= -DC_SLOW_FCW) & (fcw < DC_SLOW_FCW)
+    gate = ~np.isnan(carrier.decided) & carrier.locked & slow & (centre >= 0) & (at < length)
+    first = gate & ~np.concatenate([[False], gate[:-1]])
+    direction = carrier.decided + 2 * np.pi * (cycles % 1.0)
+    return DcDecisions(at[gate], direction[gate], at[first])
+
+
+def _same_decisions(one, other, tolerance=1e-4):
+    if one is None or other is None:
+        return (one is None or len(one.at) == 0) and (other is None or len(other.at) == 0)
+    if not (np.array_equal(one.at, other.at) and np.array_equal(one.starts, other.starts)):
+        return False
+    return bool(np.all(np.abs(wrap(one.direction - other.direction, 2 * np.pi)) < tolerance))
 
 
 @dataclass
@@ -899,6 +977,11 @@ class PathMirror:
     settling, and the carrier tracking gear on its lock detector. Frame sync
     is not copied, so the loop keeps M_acq (or a per-symbol order given by
     the caller) and no UW rotation is applied.
+
+    With dc_decisions the decision steps close a loop from carrier recovery
+    back to ingest. The chain is run again with the steps of the previous
+    run until they no longer change (the same samples and directions within
+    1e-4 rad), and a run whose steps still change after six passes raises.
     """
 
     settings: PathSettings = field(default_factory=PathSettings)
@@ -906,17 +989,32 @@ class PathMirror:
 
     def run(self, re, im, modulation_order=None):
         cfg = self.settings
-        x = path_ingest(np.asarray(re) + 1j * np.asarray(im), cfg)
-        coarse = path_filter(path_derotate(x, cfg.base_fcw, cfg.base_fcw, 0), 0.35, 0.35, 0)
-        search = path_search(coarse, cfg.m_acq, cfg.search_frames, cfg.peak_threshold)
-        if not search.found:
-            raise ValueError(f"mirror search found no line (peak over mean {search.ratio:.2f})")
-        fcw = cfg.base_fcw + search.offset
-        y = path_filter(path_derotate(x, cfg.base_fcw, fcw, search.done + FCW_LATENCY),
-                        0.35, cfg.rolloff, search.done + ROLLOFF_LATENCY)
-        timing = path_timing(y, cfg, search.done + RESEED_LATENCY, max(search.done - ENVELOPE_LEAD, 0))
-        carrier = path_carrier(timing.symbols, timing.strobes, cfg, search.done + RESEED_LATENCY, modulation_order)
-        self.log.update(search=search, fcw=fcw, timing=timing, carrier=carrier)
+        samples = np.asarray(re) + 1j * np.asarray(im)
+        decisions = taken = None
+        for passes in range(1, DC_DECISION_PASSES + 1):
+            dc = []
+            x = path_ingest(samples, cfg, decisions, dc)
+            coarse = path_filter(path_derotate(x, cfg.base_fcw, cfg.base_fcw, 0), 0.35, 0.35, 0)
+            search = path_search(coarse, cfg.m_acq, cfg.search_frames, cfg.peak_threshold)
+            if not search.found:
+                raise ValueError(f"mirror search found no line (peak over mean {search.ratio:.2f})")
+            fcw = cfg.base_fcw + search.offset
+            switch = search.done + FCW_LATENCY
+            y = path_filter(path_derotate(x, cfg.base_fcw, fcw, switch),
+                            0.35, cfg.rolloff, search.done + ROLLOFF_LATENCY)
+            timing = path_timing(y, cfg, search.done + RESEED_LATENCY, max(search.done - ENVELOPE_LEAD, 0))
+            carrier = path_carrier(timing.symbols, timing.strobes, cfg, search.done + RESEED_LATENCY,
+                                   modulation_order)
+            if not cfg.dc_decisions:
+                break
+            taken = path_dc_decisions(timing, carrier, cfg.base_fcw, fcw, switch, len(samples))
+            if _same_decisions(taken, decisions):
+                break
+            decisions = taken
+        else:
+            raise ValueError(f"the DC decision steps still changed after {DC_DECISION_PASSES} passes")
+        self.log.update(search=search, fcw=fcw, timing=timing, carrier=carrier, dc=np.array(dc),
+                        dc_decisions=taken, passes=passes)
         return carrier.corrected
 
 

@@ -1,5 +1,6 @@
 """Target measurements on bgl_demod_path: EVM against the floating-point receiver and implementation loss."""
 
+import dataclasses
 import math
 
 import cocotb
@@ -62,22 +63,24 @@ async def evm_30db(dut):
     """QPSK bursts at Es/N0 30 dB, 50 ppm, roll-off 0.20, carrier at the window edge: the symbols out of
     carrier recovery against the floating-point receiver on the same samples, -40 dB or better.
 
-    The receiver copies the path in floating point with the same structure, gains and event timing.
-    Where it differs: its frequency search is a plain floating-point sketch, so its FCW may differ by a
-    fraction of a bin, which its carrier loop absorbs before the window; it has no blockage detector
-    (none is needed here); and it does not copy frame sync, so its loop keeps M_acq (exact for QPSK
-    bursts at this Es/N0) and the M-fold ambiguity is removed as one pi/4 rotation over the window.
-    Nothing else is removed but one positive real gain.
+    The receiver copies the path in floating point with the same structure, gains and event timing, and
+    its DC loop runs the start-up gears and the gated decision steps. Where it differs: its frequency
+    search is a plain floating-point sketch, so its FCW may differ by a fraction of a bin, which its
+    carrier loop absorbs before the window; it has no blockage detector (none is needed here); and it
+    does not copy frame sync, so its loop keeps M_acq (exact for QPSK bursts at this Es/N0) and the
+    M-fold ambiguity is removed as one pi/4 rotation over the window. Nothing else is removed but one
+    positive real gain.
     """
     stimulus = pb.make_stimulus(EVM_CODE, tx.MOD_QPSK, 12000, EVM_ESN0_DB, 31, CARRIER_RS, CLOCK_PPM, ROLLOFF)
     cfg = pb.config(ROLLOFF, 4)
     log = await pb.Harness(dut).run(stimulus, cfg)
-    mirror = rx.PathMirror(pb.mirror_settings(cfg, ROLLOFF, 4))
+    settings = dataclasses.replace(pb.mirror_settings(cfg, ROLLOFF, 4), dc_gears=True, dc_decisions=True)
+    mirror = rx.PathMirror(settings)
     model = mirror.run(stimulus.re, stimulus.im)
     search, carrier = mirror.log["search"], mirror.log["carrier"]
     dut._log.info("design search (sample, mf index, found, offset, fcw) %s; model offset %d, done at mf index %d; "
-                  "model seed at symbol %d, carrier lock at symbol %s", log.searches, search.offset, search.done,
-                  carrier.seed_start, carrier.lock)
+                  "model seed at symbol %d, carrier lock at symbol %s, %d DC decision steps", log.searches,
+                  search.offset, search.done, carrier.seed_start, carrier.lock, len(mirror.log["dc_decisions"].at))
 
     crec = log.carrier
     seq = crec["seq"]

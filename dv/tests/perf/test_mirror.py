@@ -48,3 +48,64 @@ def test_mirror_follows_the_channel():
     ideal = tx.k_to_complex(ks[sent[chosen]])
     best = min(np.mean(np.abs(received * np.exp(1j * r * np.pi / 2) - ideal) ** 2) for r in range(4))
     assert 10 * math.log10(best) < -30
+
+
+def test_mirror_dc_gears():
+    """A constant offset at the ingest input: with the start-up gears under 0.01 of it is left after 100
+    samples, against over 0.9 at shift 14 without them. A later jump of the offset decays to 1/e after
+    2^dc_shift samples, so the gears have reached the register's shift."""
+    offset, jump = 300 - 200j, 100 + 50j
+    x = np.full(40000, offset)
+    x[20000:] += jump
+    for gears, shift in ((False, 14), (True, 14), (True, 10)):
+        estimate = []
+        rx.path_ingest(x, rx.PathSettings(dc_gears=gears, dc_shift=shift), trace=estimate)
+        residual = np.abs(x - np.array(estimate))
+        if not gears:
+            assert residual[100] > 0.9 * abs(offset)
+            continue
+        assert residual[100] < 0.01 * abs(offset), f"gears at shift {shift}: {residual[100]:.2f} LSB left"
+        decay = residual[20000 + (1 << shift)] / abs(jump)
+        assert abs(decay - math.exp(-1)) < 0.005, f"gears at shift {shift}: {decay:.4f} of the jump left"
+
+
+def dc_bursts(frequency):
+    """QPSK bursts of RS(48,32) at 20 dB over an offset of (60, -40) LSB: samples, offset, signal RMS."""
+    rng = np.random.default_rng(3)
+    schedule = tx.build_schedule([(tx.Code(48, 16, 2, 2), tx.MOD_QPSK)] * 12, rng)
+    channel = chm.Channel(rolloff=0.20, esn0_db=20.0, frequency=frequency, clock_ppm=50.0, phase=0.7,
+                          timing=0.37, level=400.0, seed=3)
+    clean = channel.run(tx.k_to_complex(schedule.symbols_k()))
+    re, im, _ = chm.quantize(clean)
+    return re + 60, im - 40, 60 - 40j, float(np.sqrt(np.mean(np.abs(clean) ** 2)))
+
+
+def test_mirror_dc_decisions():
+    """The bursts of dc_bursts with the carrier at -3e-5 Rs. With the gears alone the estimate learns the
+    mean of the repeated UW and header (over 0.015 of the RMS on average over the second half). With the
+    decision steps its error there has a mean under 0.005 and an RMS under 0.015 of the RMS, and the steps
+    start after the carrier lock."""
+    re, im, offset, rms = dc_bursts(-3e-5)
+    errors = {}
+    for decisions in (False, True):
+        mirror = rx.PathMirror(rx.PathSettings(dc_gears=True, dc_decisions=decisions))
+        mirror.run(re, im)
+        late = mirror.log["dc"][len(re) // 2:] - offset
+        errors[decisions] = (abs(np.mean(late)) / rms, math.sqrt(np.mean(np.abs(late) ** 2)) / rms)
+    steps, timing, carrier = mirror.log["dc_decisions"], mirror.log["timing"], mirror.log["carrier"]
+    assert errors[False][0] > 0.015, f"without the steps the estimate is only {errors[False][0]:.4f} off"
+    assert errors[True][0] < 0.005 and errors[True][1] < 0.015, f"with the steps mean and RMS {errors[True]}"
+    assert carrier.lock is not None and len(steps.at) > 0
+    assert steps.starts[0] > timing.strobes[carrier.lock] - (rx.MF_TAPS - 1) // 2
+
+
+def test_mirror_dc_decisions_gate():
+    """The bursts of dc_bursts with the carrier at the window edge (2^23 FCW): the FCW gate stays closed,
+    so no step is taken and the symbols equal those with the gears alone."""
+    re, im, _, _ = dc_bursts(0.0078125)
+    gears = rx.PathMirror(rx.PathSettings(dc_gears=True)).run(re, im)
+    mirror = rx.PathMirror(rx.PathSettings(dc_gears=True, dc_decisions=True))
+    symbols = mirror.run(re, im)
+    assert abs(mirror.log["fcw"]) >= 1 << 20
+    assert len(mirror.log["dc_decisions"].at) == 0 and mirror.log["passes"] == 1
+    assert np.array_equal(symbols, gears)
