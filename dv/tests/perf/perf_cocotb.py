@@ -20,6 +20,7 @@ EVM_TARGET_DB = -40.0
 EVM_MIN_SYMBOLS = 2000
 EVM_SETTLE_SYMBOLS = 1000  # after the design's UW confirmation and the model's carrier lock
 EVM_CODE = tx.Code(120, 16, 2, 2)
+EVM_DC_CARRIER_RS = -3e-5
 
 LOSS_SER = 1e-2
 LOSS_TARGET_DB = 0.5
@@ -58,10 +59,9 @@ def window_evm(design, model):
     return best
 
 
-@cocotb.test()
-async def evm_30db(dut):
-    """QPSK bursts at Es/N0 30 dB, 50 ppm, roll-off 0.20, carrier at the window edge: the symbols out of
-    carrier recovery against the floating-point receiver on the same samples, -40 dB or better.
+async def evm(dut, carrier_rs, decision_steps):
+    """EVM of the symbols out of carrier recovery against the floating-point receiver on the same
+    samples: QPSK bursts at Es/N0 30 dB, 50 ppm and roll-off 0.20, -40 dB or better.
 
     The receiver copies the path in floating point with the same structure, gains and event timing, and
     its DC loop runs the start-up gears and the gated decision steps. Where it differs: its frequency
@@ -69,9 +69,9 @@ async def evm_30db(dut):
     carrier loop absorbs before the window; it has no blockage detector (none is needed here); and it
     does not copy frame sync, so its loop keeps M_acq (exact for QPSK bursts at this Es/N0) and the
     M-fold ambiguity is removed as one pi/4 rotation over the window. Nothing else is removed but one
-    positive real gain.
+    positive real gain. decision_steps says whether the receiver must take DC decision steps.
     """
-    stimulus = pb.make_stimulus(EVM_CODE, tx.MOD_QPSK, 12000, EVM_ESN0_DB, 31, CARRIER_RS, CLOCK_PPM, ROLLOFF)
+    stimulus = pb.make_stimulus(EVM_CODE, tx.MOD_QPSK, 12000, EVM_ESN0_DB, 31, carrier_rs, CLOCK_PPM, ROLLOFF)
     cfg = pb.config(ROLLOFF, 4)
     log = await pb.Harness(dut).run(stimulus, cfg)
     settings = dataclasses.replace(pb.mirror_settings(cfg, ROLLOFF, 4), dc_gears=True, dc_decisions=True)
@@ -88,6 +88,8 @@ async def evm_30db(dut):
     confirmed = np.flatnonzero(crec["unconfirmed"] == 0)
     assert len(confirmed), "the design never confirmed a UW"
     assert carrier.lock is not None, "the floating-point receiver never locked"
+    steps = len(mirror.log["dc_decisions"].at)
+    assert (steps > 0) == decision_steps, f"the floating-point receiver took {steps} DC decision steps"
     start = max(int(seq[confirmed[0]]), carrier.lock) + EVM_SETTLE_SYMBOLS
     stop = min(int(seq[-1]), len(model) - 1) - 8
 
@@ -109,6 +111,19 @@ async def evm_30db(dut):
     dut._log.info("saturation mask %#x, %d clipped ADC samples", log.saturation_mask, stimulus.clipped)
     assert count >= EVM_MIN_SYMBOLS, f"only {count} symbols after lock, {EVM_MIN_SYMBOLS} needed"
     assert evm_db <= EVM_TARGET_DB, f"EVM {evm_db:.2f} dB over {count} symbols, target {EVM_TARGET_DB} dB"
+
+
+@cocotb.test()
+async def evm_30db(dut):
+    """EVM with the carrier at the window edge, where the FCW gate keeps the DC decision steps off."""
+    await evm(dut, CARRIER_RS, decision_steps=False)
+
+
+@cocotb.test()
+async def evm_30db_carrier_at_dc(dut):
+    """EVM with the carrier at -3e-5 Rs, where the DC decision steps run in the block and in the receiver
+    once the carrier is locked."""
+    await evm(dut, EVM_DC_CARRIER_RS, decision_steps=True)
 
 
 # IMPLEMENTATION LOSS

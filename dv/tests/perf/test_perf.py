@@ -25,8 +25,9 @@ def run_perf(testcase):
 
 
 @pytest.mark.target
-def test_evm():
-    run_perf("evm_30db")
+@pytest.mark.parametrize("case", ["evm_30db", "evm_30db_carrier_at_dc"])
+def test_evm(case):
+    run_perf(case)
 
 
 @pytest.mark.target
