@@ -937,14 +937,15 @@ def path_carrier(r, strobes, settings, reseed_time, modulation_order=None):
     return CarrierTrace(magnitude * np.exp(1j * psi), seed_start, seed_apply, lock, gear, locked_trace, decided)
 
 
-def path_dc_decisions(timing, carrier, fcw_before, fcw_after, switch, length):
+def path_dc_decisions(timing, carrier, settings, fcw_before, fcw_after, switch, length):
     """The decision steps that carrier recovery sends to the DC loop.
 
     A symbol sends the direction of its decided point while the lock
-    detector is high and the derotator FCW lies in [-2^20, 2^20). The
-    derotator phase added to it is the one of the sample 74 samples after the
-    symbol's centre, and its step joins the sample step 83 samples after the
-    one of the centre sample. The steps start again after every pause.
+    detector is high, the derotator FCW lies in [-2^20, 2^20) and the DC
+    loop shift is not 0. The derotator phase added to it is the one of the
+    sample 74 samples after the symbol's centre, and its step joins the
+    sample step 83 samples after the one of the centre sample. The steps
+    start again after every pause.
     """
     centre = np.floor(timing.strobes - 2 + timing.applied % 1.0 - (MF_TAPS - 1) // 2 + 0.5).astype(np.int64)
     phase_sample = centre + DC_DECISION_PHASE_DELAY
@@ -954,6 +955,7 @@ def path_dc_decisions(timing, carrier, fcw_before, fcw_after, switch, length):
     at = centre + 1 + DC_DECISION_DELAY
     slow = (fcw >= -DC_SLOW_FCW) & (fcw < DC_SLOW_FCW)
     gate = ~np.isnan(carrier.decided) & carrier.locked & slow & (centre >= 0) & (at < length)
+    gate &= settings.dc_shift != 0
     first = gate & ~np.concatenate([[False], gate[:-1]])
     direction = carrier.decided + 2 * np.pi * (cycles % 1.0)
     return DcDecisions(at[gate], direction[gate], at[first])
@@ -1007,7 +1009,7 @@ class PathMirror:
                                    modulation_order)
             if not cfg.dc_decisions:
                 break
-            taken = path_dc_decisions(timing, carrier, cfg.base_fcw, fcw, switch, len(samples))
+            taken = path_dc_decisions(timing, carrier, cfg, cfg.base_fcw, fcw, switch, len(samples))
             if _same_decisions(taken, decisions):
                 break
             decisions = taken

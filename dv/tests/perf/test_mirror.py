@@ -101,7 +101,8 @@ def test_mirror_dc_decisions():
 
 def test_mirror_dc_decisions_gate():
     """The bursts of dc_bursts with the carrier at the window edge (2^23 FCW): the FCW gate stays closed,
-    so no step is taken and the symbols equal those with the gears alone."""
+    so no step is taken and the symbols equal those with the gears alone. With the carrier at -3e-5 Rs
+    and a DC loop shift of 0 no step is taken either."""
     re, im, _, _ = dc_bursts(0.0078125)
     gears = rx.PathMirror(rx.PathSettings(dc_gears=True)).run(re, im)
     mirror = rx.PathMirror(rx.PathSettings(dc_gears=True, dc_decisions=True))
@@ -109,3 +110,9 @@ def test_mirror_dc_decisions_gate():
     assert abs(mirror.log["fcw"]) >= 1 << 20
     assert len(mirror.log["dc_decisions"].at) == 0 and mirror.log["passes"] == 1
     assert np.array_equal(symbols, gears)
+
+    re, im, _, _ = dc_bursts(-3e-5)
+    held = rx.PathMirror(rx.PathSettings(dc_shift=0, dc_gears=True, dc_decisions=True))
+    held.run(re, im)
+    assert len(held.log["dc_decisions"].at) == 0 and held.log["passes"] == 1
+    assert np.all(held.log["dc"] == 0)
