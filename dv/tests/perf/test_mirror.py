@@ -82,9 +82,9 @@ def dc_bursts(frequency):
 
 def test_mirror_dc_decisions():
     """The bursts of dc_bursts with the carrier at -3e-5 Rs. With the gears alone the estimate learns the
-    mean of the repeated UW and header (over 0.015 of the RMS on average over the second half). With the
-    decision steps its error there has a mean under 0.005 and an RMS under 0.015 of the RMS, and the steps
-    start after the carrier lock."""
+    signal's own mean (over 0.015 of the RMS on average over the second half). With the decision steps
+    its error there has a mean under 0.005 and an RMS under 0.015 of the RMS, and the steps start after
+    the carrier lock."""
     re, im, offset, rms = dc_bursts(-3e-5)
     errors = {}
     for decisions in (False, True):
