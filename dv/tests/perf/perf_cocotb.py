@@ -1,5 +1,6 @@
 """Target measurements on bgl_demod_path: EVM against the floating-point receiver and implementation loss."""
 
+import dataclasses
 import math
 
 import cocotb
@@ -19,6 +20,7 @@ EVM_TARGET_DB = -40.0
 EVM_MIN_SYMBOLS = 2000
 EVM_SETTLE_SYMBOLS = 1000  # after the design's UW confirmation and the model's carrier lock
 EVM_CODE = tx.Code(120, 16, 2, 2)
+EVM_DC_CARRIER_RS = -3e-5
 
 LOSS_SER = 1e-2
 LOSS_TARGET_DB = 0.5
@@ -57,27 +59,28 @@ def window_evm(design, model):
     return best
 
 
-@cocotb.test()
-async def evm_30db(dut):
-    """QPSK bursts at Es/N0 30 dB, 50 ppm, roll-off 0.20, carrier at the window edge: the symbols out of
-    carrier recovery against the floating-point receiver on the same samples, -40 dB or better.
+async def evm(dut, carrier_rs, decision_steps):
+    """EVM of the symbols out of carrier recovery against the floating-point receiver on the same
+    samples: QPSK bursts at Es/N0 30 dB, 50 ppm and roll-off 0.20, -40 dB or better.
 
-    The receiver copies the path in floating point with the same structure, gains and event timing.
-    Where it differs: its frequency search is a plain floating-point sketch, so its FCW may differ by a
-    fraction of a bin, which its carrier loop absorbs before the window; it has no blockage detector
-    (none is needed here); and it does not copy frame sync, so its loop keeps M_acq (exact for QPSK
-    bursts at this Es/N0) and the M-fold ambiguity is removed as one pi/4 rotation over the window.
-    Nothing else is removed but one positive real gain.
+    The receiver copies the path in floating point with the same structure, gains and event timing, and
+    its DC loop runs the start-up gears and the gated decision steps. Where it differs: its frequency
+    search is a plain floating-point sketch, so its FCW may differ by a fraction of a bin, which its
+    carrier loop absorbs before the window; it has no blockage detector (none is needed here); and it
+    does not copy frame sync, so its loop keeps M_acq (exact for QPSK bursts at this Es/N0) and the
+    M-fold ambiguity is removed as one pi/4 rotation over the window. Nothing else is removed but one
+    positive real gain. decision_steps says whether the receiver must take DC decision steps.
     """
-    stimulus = pb.make_stimulus(EVM_CODE, tx.MOD_QPSK, 12000, EVM_ESN0_DB, 31, CARRIER_RS, CLOCK_PPM, ROLLOFF)
+    stimulus = pb.make_stimulus(EVM_CODE, tx.MOD_QPSK, 12000, EVM_ESN0_DB, 31, carrier_rs, CLOCK_PPM, ROLLOFF)
     cfg = pb.config(ROLLOFF, 4)
     log = await pb.Harness(dut).run(stimulus, cfg)
-    mirror = rx.PathMirror(pb.mirror_settings(cfg, ROLLOFF, 4))
+    settings = dataclasses.replace(pb.mirror_settings(cfg, ROLLOFF, 4), dc_gears=True, dc_decisions=True)
+    mirror = rx.PathMirror(settings)
     model = mirror.run(stimulus.re, stimulus.im)
     search, carrier = mirror.log["search"], mirror.log["carrier"]
     dut._log.info("design search (sample, mf index, found, offset, fcw) %s; model offset %d, done at mf index %d; "
-                  "model seed at symbol %d, carrier lock at symbol %s", log.searches, search.offset, search.done,
-                  carrier.seed_start, carrier.lock)
+                  "model seed at symbol %d, carrier lock at symbol %s, %d DC decision steps", log.searches,
+                  search.offset, search.done, carrier.seed_start, carrier.lock, len(mirror.log["dc_decisions"].at))
 
     crec = log.carrier
     seq = crec["seq"]
@@ -85,6 +88,8 @@ async def evm_30db(dut):
     confirmed = np.flatnonzero(crec["unconfirmed"] == 0)
     assert len(confirmed), "the design never confirmed a UW"
     assert carrier.lock is not None, "the floating-point receiver never locked"
+    steps = len(mirror.log["dc_decisions"].at)
+    assert (steps > 0) == decision_steps, f"the floating-point receiver took {steps} DC decision steps"
     start = max(int(seq[confirmed[0]]), carrier.lock) + EVM_SETTLE_SYMBOLS
     stop = min(int(seq[-1]), len(model) - 1) - 8
 
@@ -102,9 +107,23 @@ async def evm_30db(dut):
         blocks.append(10 * math.log10(evm_ratio(design[part], model[seq[part] + shift], rotation, gain)))
     dut._log.info("EVM %.2f dB over %d symbols (seq %d to %d), sequence shift %d, rotation %d x pi/4, gain %.4f; "
                   "worst 1,000-symbol block %.2f dB", evm_db, count, start, stop, shift, rotation, gain, max(blocks))
+    dut._log.info("EVM of each 1,000-symbol block from seq %d: %s dB", start, ", ".join(f"{b:.2f}" for b in blocks))
     dut._log.info("saturation mask %#x, %d clipped ADC samples", log.saturation_mask, stimulus.clipped)
     assert count >= EVM_MIN_SYMBOLS, f"only {count} symbols after lock, {EVM_MIN_SYMBOLS} needed"
     assert evm_db <= EVM_TARGET_DB, f"EVM {evm_db:.2f} dB over {count} symbols, target {EVM_TARGET_DB} dB"
+
+
+@cocotb.test()
+async def evm_30db(dut):
+    """EVM with the carrier at the window edge, where the FCW gate keeps the DC decision steps off."""
+    await evm(dut, CARRIER_RS, decision_steps=False)
+
+
+@cocotb.test()
+async def evm_30db_carrier_at_dc(dut):
+    """EVM with the carrier at -3e-5 Rs, where the DC decision steps run in the block and in the receiver
+    once the carrier is locked."""
+    await evm(dut, EVM_DC_CARRIER_RS, decision_steps=True)
 
 
 # IMPLEMENTATION LOSS
