@@ -818,15 +818,16 @@ Measured results
    * - EVM of the symbol outputs against the floating-point receiver fed the
        same samples, QPSK at Es/N0 30 dB
      - -40 dB or better
-     - -73.7 dB
+     - -67.35 dB with the carrier at the window edge, -63.11 dB with the
+       carrier at -3e-5 Rs, where the DC decision steps run (``aefa08a``)
      - ``make evm``
    * - implementation loss at a symbol error rate of 1e-2, QPSK
      - 0.5 dB
-     - 0.07 dB
+     - 0.078 dB (``8c3bd62``)
      - ``make implementation-loss``
    * - implementation loss at a symbol error rate of 1e-2, 8PSK
      - 0.5 dB
-     - 0.22 dB
+     - 0.205 dB (``8c3bd62``)
      - ``make implementation-loss``
 
 The three figures were measured after the timing rate change and before the
