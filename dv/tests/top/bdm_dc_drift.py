@@ -52,9 +52,9 @@ def settled_symbol(dc_shift):
     return 2 ** (dc_shift + 1) // chm.SAMPLES_PER_SYMBOL
 
 
-def near_dc_frames(stimulus, frames, settled):
+def near_dc_frames(stimulus, frames, settled, centre=0.0):
     """Frames below frames (the tail frames follow) whose every symbol has the carrier within NEAR_DC_RS of
-    DC, from symbol settled on."""
+    centre (Rs), from symbol settled on."""
     schedule = stimulus.schedule
     channel = stimulus.channel
     spans = {}
@@ -66,7 +66,7 @@ def near_dc_frames(stimulus, frames, settled):
         if index >= frames or first < max(CHECK_FROM_SYMBOL, settled):
             continue
         samples = channel.sample_of_symbol(np.arange(first, last + 1))
-        if np.all(np.abs(channel.frequency_at(samples)) <= NEAR_DC_RS):
+        if np.all(np.abs(channel.frequency_at(samples) - centre) <= NEAR_DC_RS):
             checked.append(index)
     return checked
 
@@ -84,8 +84,9 @@ def payload_spans(schedule, count):
 
 def model_expectations(stimulus, frames, demap):
     """From the floating-point model fed the same samples (the channel's own carrier, drift and timing, no DC
-    loop): the erased bytes per codeword at DEMAP, and each frame's decoder output from the model's hard
-    decisions, sliced on the payload's own constellation."""
+    loop), per codeword of each frame: the bytes erased at DEMAP, and the decoder's load 2 e + f with e the
+    bytes that the model's hard decisions, sliced on the payload's own constellation, get wrong and f the
+    erased ones."""
     schedule = stimulus.schedule
     re, im = chm.unpack_samples(stimulus.words)
     count = schedule.symbol_count() - 40
@@ -99,7 +100,7 @@ def model_expectations(stimulus, frames, demap):
         previous = burst.modulation
     codes = rx.weighted_reliabilities(r, modulations[:count])
     erased = {index: [0] * schedule.frames[index].code.codewords for index in frames}
-    errors = {index: {} for index in frames}
+    load = {index: [0] * schedule.frames[index].code.codewords for index in frames}
     symbol_errors = 0
     for _, index, burst, start, symbols in payload_spans(schedule, count):
         if index not in frames:
@@ -107,18 +108,17 @@ def model_expectations(stimulus, frames, demap):
         code = schedule.frames[index].code
         size = code.payload_bytes
         low = rx.byte_reliabilities(codes[start:start + symbols], burst.modulation, size) < demap
-        for byte in np.flatnonzero(low):
-            codeword, _ = tx.frame_position(burst.header.b * size + int(byte), code.codewords)
-            erased[index][codeword] += 1
         decided, _ = rx.decide(np.angle(r[start:start + symbols]), burst.modulation)
-        sent = tx.payload_to_k(burst.payload, burst.modulation)
-        symbol_errors += int(np.sum(decided != sent))
+        symbol_errors += int(np.sum(decided != tx.payload_to_k(burst.payload, burst.modulation)))
         received = tx.k_to_payload(decided, burst.modulation, size)
-        for byte, (got, was) in enumerate(zip(received, burst.payload)):
-            if got != was:
-                errors[index][burst.header.b * size + byte] = got
-    results = {index: tx.expected_frame(schedule.frames[index], errors=errors[index]) for index in frames}
-    return erased, results, symbol_errors
+        for byte in range(size):
+            codeword, _ = tx.frame_position(burst.header.b * size + byte, code.codewords)
+            if low[byte]:
+                erased[index][codeword] += 1
+                load[index][codeword] += 1
+            elif received[byte] != burst.payload[byte]:
+                load[index][codeword] += 2
+    return erased, load, symbol_errors
 
 
 def frame_carrier(stimulus, index):
@@ -155,35 +155,37 @@ async def watch_line(bench, registers, seen, period=8192):
 
 
 async def dc_drift(dut, seed, modulation, esn0_db, start_rs, rate_rs, symbols, m_acq_log2, dc_shift, demap,
-                   lead_frames=0):
+                   lead_frames=0, centre_rs=0.0):
     rng = np.random.default_rng([seed, 79])
     channel = dict(rolloff=0.20, esn0_db=esn0_db, frequency=start_rs, drift=-rate_rs * SYMBOLS_PER_TICK,
                    ticks_per_sample=1 / TICK_CYCLES, clock_ppm=round(float(rng.uniform(-30, 30)), 1),
                    phase=float(rng.uniform(-np.pi, np.pi)), timing=float(rng.uniform(0, 1)), level=400.0)
     burst_symbols = tx.UW_LENGTH + tx.HEADER_SYMBOLS + tx.payload_symbol_count(CODE.payload_bytes, modulation)
     frames = -(-symbols // (burst_symbols * CODE.depth))
-    specs = [(CODE, [PSK8] * CODE.depth)] * lead_frames + [(CODE, [modulation] * CODE.depth)] * (frames - lead_frames)
+    specs = ([(CODE, [PSK8] * CODE.depth)] * lead_frames
+             + [(CODE, [modulation] * CODE.depth)] * (frames - lead_frames))
     stimulus = make_stimulus(specs, seed, channel, tail_frames=[(TAIL_CODE, [modulation] * 2)])
     if stimulus.clipped:
         raise AssertionError(f"stimulus: {stimulus.clipped} samples reach a rail")
     schedule = stimulus.schedule
-    checked = near_dc_frames(stimulus, frames, settled_symbol(dc_shift))
+    checked = near_dc_frames(stimulus, frames, settled_symbol(dc_shift), centre_rs)
     if not checked:
-        raise AssertionError("no frame of the stimulus has the carrier near DC")
-    erased, results, model_symbol_errors = model_expectations(stimulus, checked, demap)
-    model_failed = sum(result.failed for index in checked for result in results[index])
+        raise AssertionError(f"no frame of the stimulus has the carrier within {NEAR_DC_RS:.1e} Rs of "
+                             f"{centre_rs:+.2e} Rs")
+    erased, load, model_symbol_errors = model_expectations(stimulus, checked, demap)
+    model_failed = sum(value > CODE.p for index in checked for value in load[index])
     model_total = sum(sum(erased[index]) for index in checked)
     first, first_rs = frame_carrier(stimulus, checked[0])
     last, last_rs = frame_carrier(stimulus, checked[-1])
     dut._log.info("seed %d: %s %.0f dB after %d frames of 8PSK, carrier %+.2e Rs moving %+.1e Rs per symbol, "
-                  "%+.1f ppm, DC shift %d, DEMAP %d, M_acq %d; frames %d to %d checked (symbols %d to %d, carrier %+.2e to %+.2e Rs); the "
-                  "model fed the same samples makes %d payload symbol errors there, fails %d codewords and erases "
-                  "%d bytes", seed, tx.MOD_NAMES[modulation], esn0_db, lead_frames, start_rs, -rate_rs, channel["clock_ppm"],
-                  dc_shift, demap, 1 << m_acq_log2, checked[0], checked[-1], first, last, first_rs, last_rs,
-                  model_symbol_errors, model_failed, model_total)
-    checks = {index: sb.FrameCheck(strict=False) for index in range(len(schedule.frames)) if index not in checked}
-    for index in checked:
-        checks[index] = sb.FrameCheck(strict=True, results=results[index])
+                  "%+.1f ppm, DC shift %d, DEMAP %d, M_acq %d; frames %d to %d checked (symbols %d to %d, carrier "
+                  "%+.2e to %+.2e Rs); the model fed the same samples makes %d payload symbol errors there, fails %d "
+                  "codewords and erases %d bytes", seed, tx.MOD_NAMES[modulation], esn0_db, lead_frames, start_rs,
+                  -rate_rs, channel["clock_ppm"], dc_shift, demap, 1 << m_acq_log2, checked[0], checked[-1], first,
+                  last, first_rs, last_rs, model_symbol_errors, model_failed, model_total)
+    # Every frame is matched loosely, and the checked ones are judged below against the model, because a
+    # codeword whose load in the model lies near p may fail in the block as well.
+    checks = {index: sb.FrameCheck(strict=False) for index in range(len(schedule.frames))}
 
     bench = Bench(dut, seed=seed, data_pause=0.0, report_pause=0.0, tick_cycles=TICK_CYCLES)
     await bench.start()
@@ -224,8 +226,9 @@ async def dc_drift(dut, seed, modulation, esn0_db, start_rs, rate_rs, symbols, m
     if not_tracking:
         dut._log.info("PATH_STATE not tracking in the checked frames at (sample, path, state) %s", not_tracking[:8])
 
-    # erasures per codeword against the model
+    # failures and erasures per codeword against the model
     seen_total = 0
+    delivered = set()
     for index, group in scoreboard.matched:
         start, carrier = frame_carrier(stimulus, index)
         seen = [cw.erasures for cw in group]
@@ -235,18 +238,21 @@ async def dc_drift(dut, seed, modulation, esn0_db, start_rs, rate_rs, symbols, m
             dut._log.info("frame %d from symbol %d, carrier %+.2e Rs (not checked): erasures %s, corrected %s, "
                           "failed %s", index, start, carrier, seen, corrected, failed)
             continue
+        delivered.add(index)
         seen_total += sum(seen)
-        dut._log.info("frame %d from symbol %d, carrier %+.2e Rs: erasures %s (model %s), corrected %s (model "
-                      "%s), failed %s (model %s)", index, start, carrier, seen, erased[index], corrected,
-                      [result.corrected for result in results[index]], failed,
-                      [c for c, result in enumerate(results[index]) if result.failed])
-        if not demap:
-            continue
-        for c, (count, expected) in enumerate(zip(seen, erased[index])):
-            if c in failed or count > expected + CODEWORD_MARGIN:
-                errors.append(f"frame {index} (from symbol {start}, carrier {carrier:+.2e} Rs) codeword {c}: "
-                              f"{'failed, ' if c in failed else ''}{count} erasures, the model {expected} "
-                              f"(limit {expected + CODEWORD_MARGIN})")
+        dut._log.info("frame %d from symbol %d, carrier %+.2e Rs: erasures %s (model %s), corrected %s, failed %s, "
+                      "load 2e+f in the model %s", index, start, carrier, seen, erased[index], corrected, failed,
+                      load[index])
+        where = f"frame {index} (from symbol {start}, carrier {carrier:+.2e} Rs)"
+        for c, cw in enumerate(group):
+            if cw.failed and load[index][c] + CODEWORD_MARGIN <= CODE.p:
+                errors.append(f"{where} codeword {c}: failed with {cw.erasures} erasures, the model decodes it "
+                              f"with {erased[index][c]} erasures and a load of {load[index][c]}")
+            elif demap and cw.erasures > erased[index][c] + CODEWORD_MARGIN:
+                errors.append(f"{where} codeword {c}: {cw.erasures} erasures, the model {erased[index][c]} "
+                              f"(limit {erased[index][c] + CODEWORD_MARGIN})")
+    for index in sorted(set(checked) - delivered):
+        errors.append(f"frame {index} (from symbol {frame_carrier(stimulus, index)[0]}) was not delivered")
     if demap:
         limit = TOTAL_FACTOR * model_total + CODEWORD_MARGIN
         dut._log.info("erased bytes in the checked frames %d, model %d, limit %.0f", seen_total, model_total, limit)
@@ -278,8 +284,8 @@ async def dc_drift(dut, seed, modulation, esn0_db, start_rs, rate_rs, symbols, m
                       "lowest %+.2f dB", len(differences), median, float(np.mean(differences)), min(differences))
         if median < -ESN0_LOSS_DB:
             errors.append(f"reported Es/N0 {median:+.2f} dB from the model's on the same samples (median over "
-                          f"{len(differences)} bursts with the carrier within {NEAR_DC_RS:.1e} Rs of DC), limit "
-                          f"-{ESN0_LOSS_DB} dB; channel {esn0_db} dB")
+                          f"{len(differences)} bursts with the carrier within {NEAR_DC_RS:.1e} Rs of "
+                          f"{centre_rs:+.2e} Rs), limit -{ESN0_LOSS_DB} dB; channel {esn0_db} dB")
     else:
         errors.append("no report of a checked burst to compare with the model's Es/N0")
     errors += scoreboard.errors
@@ -294,11 +300,13 @@ def _register(name, arguments):
     test.__name__ = test.__qualname__ = name
     if arguments["rate_rs"]:
         carrier = f"carrier from {arguments['start_rs']:+.1e} Rs at {-arguments['rate_rs']:+.1e} Rs per symbol"
+    elif arguments.get("centre_rs"):
+        carrier = f"carrier on the burst-rate line at {arguments['start_rs']:+.2e} Rs"
     else:
         carrier = f"carrier at {arguments['start_rs']:+.1e} Rs on a cold line away from it"
     test.__doc__ = (f"{tx.MOD_NAMES[arguments['modulation']]} {arguments['esn0_db']:.0f} dB, {carrier}, DC shift "
-                    f"{arguments['dc_shift']}: near DC with the FCW away from it, the codewords decode as the "
-                    f"model's and the reported Es/N0 follows the model.")
+                    f"{arguments['dc_shift']}: with the FCW outside the decision steps' range, the codewords decode "
+                    f"as the model's and the reported Es/N0 follows the model.")
     globals()[name] = cocotb.test()(test)
 
 

@@ -23,3 +23,4 @@ DC_DRIFT_CASES = {
     "dc_cold_line_qpsk_s4": dict(seed=4, modulation=QPSK, esn0_db=20.0, start_rs=0.0, rate_rs=0.0, symbols=17000,
                                  m_acq_log2=2, dc_shift=14, demap=185, lead_frames=2),
 }
+DC_DRIFT_DIVERSITY = ["dc_cold_line_qpsk_s4"]
