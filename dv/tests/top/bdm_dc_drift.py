@@ -30,7 +30,8 @@ CODE = tx.Code(48, 16, 1, 2)
 TAIL_CODE = tx.Code(40, 10, 1, 2)  # k differs from the checked code's
 # The decision steps run while the derotator FCW lies in [-2^20, 2^20), 9.8e-4 Rs (interface
 # specification, AGC). The cases keep the FCW outside that range, and a frame is checked when the carrier
-# lies inside it over every symbol of the frame, from the end of the cold budget on.
+# lies within as much of the band centre (DC unless a case names another) over every symbol of the frame,
+# from the first UW after the cold acquisition budget on.
 SLOW_FCW = 2**20
 NEAR_DC_RS = SLOW_FCW / FCW_PER_RS
 CHECK_FROM_SYMBOL = 3072
