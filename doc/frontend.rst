@@ -189,19 +189,22 @@ alone, and in lock its input is the noise and the error of ``D``.
   Symbols that are blocked or frozen by a hold send nothing, and nothing is
   sent while the lock detector is low (carrier notes, Decisions for the DC
   loop).
-- Ingest adds the derotator's present phase (``derot_ingest_phase_i``, the
-  top 16 bits of its accumulator). The decision reaches ingest about 35
-  samples and 39 cycles after the symbol's centre sample passed the
-  derotator (74 samples at one sample per cycle, from the pipeline depths of
-  the derotator, matched filter, interpolator and CORDIC), so that phase is
-  newer than the symbol's by FCW times the delay. The steps are taken only
-  while the derotator flags ``|FCW| < 2^20`` (9.8e-4 Rs,
-  ``derot_ingest_slow_i``), where the phase error stays below 0.12 rad and
-  leaves at most that share of the signal mean, and within ``2^18``
-  (2.4e-4 Rs) it is below 0.03 rad. At 0.03 Rs the phase error is several
-  radians, so the steps would add the payload's own noise to the estimate
-  instead of removing it, and there the signal's line lies far outside the
-  loop anyway.
+- Ingest adds the derotator's phase at the symbol's centre sample
+  (``derot_ingest_phase_i``). The decision reaches ingest 35 samples and 39
+  cycles after that sample entered the derotator (74 samples at one sample
+  per cycle, from the pipeline depths of the derotator, matched filter,
+  interpolator and carrier recovery). The derotator therefore takes the FCW
+  times the samples in between off its accumulator before it sends the phase
+  (see Derotator). The direction is then right for any FCW to within the
+  part of a sample by which the symbol's centre misses its nearest sample.
+- The steps are taken only while the derotator flags the carrier at the
+  ingest input within 9.8e-4 Rs of DC (``derot_ingest_slow_i``), which is
+  ``|FCW + I| < 2^20`` with ``I`` the carrier loop integrator. In lock that
+  sum is the carrier's own frequency, so a carrier near DC is stepped whether
+  its offset sits in the FCW or in the integrator (a carrier that drifted to
+  DC while tracking, or a line found off a carrier at DC). Farther out the
+  signal's line lies beyond the loop's corner frequency (6.2e-4 Rs at gear
+  10, 3.9e-5 Rs at gear 14), so the loop learns little of its mean.
 - ``A`` is the input RMS, ``agc_target / (8 g)`` with the AGC gain
   ``g = (1 + f) 2^int(L)``. A 64-entry table of ``1 / (1 + f)`` at the
   midpoints of the top six fraction bits (``bgl_ingest_inverse_rom``,
@@ -316,9 +319,14 @@ Limits
   run of equal symbols moves the estimate by up to ``83 x 2^-s`` of the
   amplitude until its decisions arrive (0.5 % at the reset shift, 8 % at gear
   10 just after lock).
-- The slow flag looks at the derotator FCW alone. With the carrier near DC
-  and the FCW more than 9.8e-4 Rs from it (the loop integrator holding the
-  difference) the loop runs blind and learns the signal mean as before.
+- The phase sent to ingest assumes that the FCW held over the decision
+  delay. For 74 samples after an FCW move the directions are off by the move
+  times the samples before it. A move that comes with a reseed drops the lock
+  two cycles later, so only an FCW step sent while the loop stays locked
+  (acquisition notes, FCW steps) reaches a few decisions this way.
+- The slow flag follows the loop integrator and its noise (within 2e-5 Rs in
+  the path bench at 20 dB). A carrier that sits on the 9.8e-4 Rs bound can
+  toggle the flag, and each rise takes a gear above 10 back to 10.
 - The detector sees only samples that arrive. A gap with no samples at all is
   invisible to it, so a testbench must drive at least two windows of
   low-level samples for a gap to be tagged.
@@ -361,6 +369,28 @@ fold, table read, interpolation multiply, interpolation add, sign and
 rounding, mixer multiply, mixer add and rounding). The blocked tag travels
 with its sample. Flag bits 0 and 1 count the real and imaginary outputs, and
 bit 2 the sine and cosine rounding, which cannot saturate.
+
+Phase and flag for ingest
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DC decision steps of ingest get two registered signals from the
+derotator. Both change in every cycle, with or without a sample.
+
+- ``derot_ingest_phase_o`` in cycle ``t`` is the top 16 bits of
+  ``P - F * (35 + n)``, computed modulo ``2^20`` on the top 20 bits of the
+  accumulator ``P`` and of ``fcw_i`` (``F``) as they stood in cycle
+  ``t - 3``. ``n`` is the number of sample valids in the 35 cycles
+  ``t - 38`` to ``t - 4``. The two counts come from the parameters
+  ``DECISION_DELAY_SAMPLES`` (35) and ``DECISION_DELAY_CYCLES`` (39, less the
+  three lead stages and one cycle), which ``bgl_demod_path`` sets to the
+  pipeline depths. Dropping the low 12 FCW bits costs at most 74 x 2^12
+  accumulator steps, 4.4e-4 rad.
+- ``derot_ingest_slow_o`` in cycle ``t`` is
+  ``-2^20 <= fcw_i + crec_derot_integrator_i < 2^20`` with the two inputs of
+  cycle ``t - 2``. It is high after reset.
+
+The lead takes a 20 x 7 multiply, a 35-cycle history of the valids and a
+20-bit subtract, and the flag one 33-bit add.
 
 Matched filter
 --------------
@@ -478,6 +508,9 @@ start).
    * - derot_exact
      - random samples, tags and FCW changes, sparse valids
      - bit-exact, 6,000 samples
+   * - derot_ingest_outputs
+     - valid densities from 1/8 to 1, FCW and integrator changes, totals on both sides of ``2^20``
+     - phase and slow flag bit-exact with the cycle model, 12,000 cycles
    * - derot_latency
      - dense input
      - 8 cycles
@@ -506,9 +539,39 @@ The spur level is measured on the output after subtracting the exact carrier
 about -92 dB at seven bins, does not limit it. The target is -80 dBc.
 
 ``dv/tests/path/test_path_dc.py`` runs the DC loop on the path bench, from
-frame sync's hold to the estimate. Its ``carrier_at_dc`` case sends QPSK at
-20 dB with the carrier at -3e-5 Rs and requires the estimate's RMS from symbol
-8,192 on to stay below 0.04 of the signal RMS.
+the decisions to the estimate. The QPSK cases with the carrier at DC require
+the estimate's RMS to stay below 0.04 of the signal RMS after a settling
+symbol, and ``carrier_at_dc_short`` requires the error against a real offset
+to stay below 0.01 of the RMS.
+
+.. list-table:: Path DC cases
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Case
+     - Result
+   * - carrier_at_dc
+     - 20 dB, carrier at -3e-5 Rs, from symbol 8,192 on
+     - RMS 0.0027
+   * - carrier_at_dc_short
+     - 8PSK bursts of RS(3,1) at 25 dB with the carrier at DC and a real offset of half the RMS, from symbol 8,192 on
+     - error RMS 0.0016
+   * - carrier_drift_to_dc
+     - 20 dB, carrier from +2.5e-3 Rs to DC over symbols 3,000 to 7,000 while tracking (FCW +2.47e-3 Rs, the integrator holding the rest), from symbol 10,000 on
+     - RMS 0.0023
+   * - carrier_drift_to_dc_far
+     - as carrier_drift_to_dc from +8e-3 Rs (FCW +7.61e-3 Rs), one sample per two cycles on average
+     - RMS 0.0019
+   * - decision_direction
+     - 30 dB, carrier at +0.03 Rs, one sample per cycle, the direction ingest forms for each decision against the channel's phase of its symbol from symbol 3,000 on
+     - mean error -0.0075 rad (limit 0.05, one sample of the derotator phase is 0.047)
+   * - decision_direction_sparse
+     - as decision_direction with one sample per 2.5 cycles on average
+     - mean error -0.0072 rad
+
+The results were recorded in the commit that adds the drift and direction
+cases.
 
 A reload is checked against the model only in an idle cycle. Its effect in a
 cycle with a valid sample is covered by the checkers alone.

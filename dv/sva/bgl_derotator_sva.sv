@@ -9,6 +9,7 @@ module bgl_derotator_sva
     input logic derot_mf_valid_o,
     input logic out_blocked,
     input logic signed [FCW_WIDTH-1:0] fcw_i,
+    input logic signed [FCW_WIDTH-1:0] crec_derot_integrator_i,
     input logic derot_ingest_slow_o
 );
 
@@ -56,22 +57,27 @@ module bgl_derotator_sva
       sample_blocked, LATENCY
   ));
 
-  // slow FCW for the DC loop of ingest, |FCW| below 2^20
-  assert property (disable iff (!rst_ni || history == '0) derot_ingest_slow_o == ($past(
-      fcw_i
-  ) >= -(32'sd1 <<< 20) && $past(
-      fcw_i
-  ) < (32'sd1 <<< 20)));
+  // carrier near DC for the DC loop of ingest, |FCW + integrator| below 2^20, two cycles on
+  logic signed [FCW_WIDTH:0] total_fcw;
+
+  assign total_fcw = (FCW_WIDTH + 1)'(fcw_i) + (FCW_WIDTH + 1)'(crec_derot_integrator_i);
+
+  assert property (disable iff (!rst_ni || history <= 4'd1) derot_ingest_slow_o == ($past(
+      total_fcw, 2
+  ) >= -(33'sd1 <<< 20) && $past(
+      total_fcw, 2
+  ) < (33'sd1 <<< 20)));
 
 endmodule
 
 bind bgl_derotator bgl_derotator_sva u_bgl_derotator_sva (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .sample_valid_i     (sample_valid_i),
-    .sample_blocked     (sample_i.blocked),
-    .derot_mf_valid_o   (derot_mf_valid_o),
-    .out_blocked        (derot_mf_sample_o.blocked),
-    .fcw_i              (fcw_i),
-    .derot_ingest_slow_o(derot_ingest_slow_o)
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .sample_valid_i         (sample_valid_i),
+    .sample_blocked         (sample_i.blocked),
+    .derot_mf_valid_o       (derot_mf_valid_o),
+    .out_blocked            (derot_mf_sample_o.blocked),
+    .fcw_i                  (fcw_i),
+    .crec_derot_integrator_i(crec_derot_integrator_i),
+    .derot_ingest_slow_o    (derot_ingest_slow_o)
 );

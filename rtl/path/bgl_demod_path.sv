@@ -166,17 +166,23 @@ module bgl_demod_path
       .saturate_o                  (ingest_saturate)
   );
 
-  bgl_derotator u_derotator (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .fcw_i               (acq_derot_fcw),
-      .sample_valid_i      (ingest_derot_valid),
-      .sample_i            (ingest_derot_sample),
-      .derot_mf_valid_o    (derot_mf_valid),
-      .derot_mf_sample_o   (derot_mf_sample),
-      .derot_ingest_phase_o(derot_ingest_phase),
-      .derot_ingest_slow_o (derot_ingest_slow),
-      .saturate_o          (derot_saturate)
+  // A decision reaches ingest 39 cycles after the 35th sample from its symbol's centre enters the
+  // derotator (matched filter, interpolator and carrier recovery up to the decision).
+  bgl_derotator #(
+      .DECISION_DELAY_SAMPLES(35),
+      .DECISION_DELAY_CYCLES (39)
+  ) u_derotator (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .fcw_i                  (acq_derot_fcw),
+      .crec_derot_integrator_i(crec_acq_integrator),
+      .sample_valid_i         (ingest_derot_valid),
+      .sample_i               (ingest_derot_sample),
+      .derot_mf_valid_o       (derot_mf_valid),
+      .derot_mf_sample_o      (derot_mf_sample),
+      .derot_ingest_phase_o   (derot_ingest_phase),
+      .derot_ingest_slow_o    (derot_ingest_slow),
+      .saturate_o             (derot_saturate)
   );
 
   bgl_matched_filter u_matched_filter (

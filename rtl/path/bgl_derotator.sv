@@ -1,10 +1,16 @@
 // Derotator: NCO with an interpolated quarter-wave sine table and a complex mixer.
 module bgl_derotator
   import bgl_pkg::*;
-(
+#(
+    // a symbol's decision reaches ingest this many sample valids and then cycles after its
+    // centre sample entered
+    parameter int unsigned DECISION_DELAY_SAMPLES = 35,
+    parameter int unsigned DECISION_DELAY_CYCLES  = 39
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic signed [FCW_WIDTH-1:0] fcw_i,
+    input  logic signed [FCW_WIDTH-1:0] crec_derot_integrator_i,
     input  logic                        sample_valid_i,
     input  sample_t                     sample_i,
     output logic                        derot_mf_valid_o,
@@ -28,7 +34,12 @@ module bgl_derotator
   localparam int unsigned MIX_SHIFT = TRIG_WIDTH - 1;
   localparam int unsigned SINE = 0;
   localparam int unsigned COSINE = 1;
-  localparam int unsigned SLOW_LOG2 = 20;  // |FCW| below 2^20, 9.8e-4 Rs
+  localparam int unsigned SLOW_LOG2 = 20;  // carrier within 2^20 of DC, 9.8e-4 Rs
+  localparam int unsigned LEAD_WIDTH = 20;  // top bits of the phase and FCW in the lead
+  localparam int unsigned LEAD_STAGES = 3;
+  localparam int unsigned WINDOW_CYCLES = DECISION_DELAY_CYCLES - LEAD_STAGES - 1;
+  localparam int unsigned WINDOW_COUNT_WIDTH = $clog2(WINDOW_CYCLES + 1);
+  localparam int unsigned LAG_WIDTH = $clog2(DECISION_DELAY_SAMPLES + WINDOW_CYCLES + 1);
 
   // ---------------------------------------------------------------------------
   // VALID PIPELINE
@@ -59,19 +70,6 @@ module bgl_derotator
       phase_q <= '0;
     end else if (sample_valid_i) begin
       phase_q <= phase_q + fcw_i;
-    end
-  end
-
-  // Phase for the DC loop of ingest, which adds it to a decided symbol's
-  // direction. The phase has moved on by the samples in flight since that
-  // symbol, so a slow FCW is flagged with it.
-  assign derot_ingest_phase_o = phase_q[FCW_WIDTH-1-:PHASE_WIDTH];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      derot_ingest_slow_o <= 1'b1;
-    end else begin
-      derot_ingest_slow_o <= (fcw_i[FCW_WIDTH-1:SLOW_LOG2] == '0) || (fcw_i[FCW_WIDTH-1:SLOW_LOG2] == '1);
     end
   end
 
@@ -232,6 +230,79 @@ module bgl_derotator
       .value_o    (mix_out.im),
       .saturated_o(mix_im_saturated)
   );
+
+  // ---------------------------------------------------------------------------
+  // PHASE AND SLOW FLAG FOR INGEST
+  // ---------------------------------------------------------------------------
+  // Ingest adds this phase to a decided symbol's direction when the decision
+  // arrives, so it is the phase of that symbol's centre sample: the present
+  // phase less the FCW times the samples that entered since. Those are
+  // DECISION_DELAY_SAMPLES and then the valids of the last WINDOW_CYCLES
+  // cycles before the lead. The lead is exact while the FCW holds, and an FCW
+  // move leaves its error for one delay.
+  logic   [     WINDOW_CYCLES-1:0] window_q;
+  logic   [WINDOW_COUNT_WIDTH-1:0] window_count_q;
+  logic   [        LEAD_WIDTH-1:0] lead_phase_l1;
+  logic   [        LEAD_WIDTH-1:0] lead_fcw_l1;
+  logic   [         LAG_WIDTH-1:0] lead_lag_l1;
+  logic   [        LEAD_WIDTH-1:0] lead_phase_l2;
+  logic   [        LEAD_WIDTH-1:0] lead_product_l2;
+  phase_t                          lead_phase_l3;
+  logic   [   FCW_WIDTH:SLOW_LOG2] total_top_q;
+
+  // the low bits only carry into the kept ones
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [        LEAD_WIDTH-1:0] lead_difference;
+  logic   [           FCW_WIDTH:0] total_fcw;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // valids in the window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q       <= '0;
+      window_count_q <= '0;
+    end else begin
+      window_q <= {window_q[WINDOW_CYCLES-2:0], sample_valid_i};
+      window_count_q <= window_count_q + WINDOW_COUNT_WIDTH'(sample_valid_i) -
+          WINDOW_COUNT_WIDTH'(window_q[WINDOW_CYCLES-1]);
+    end
+  end
+
+  // phase lead, modulo the top bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_phase_l1   <= '0;
+      lead_fcw_l1     <= '0;
+      lead_lag_l1     <= '0;
+      lead_phase_l2   <= '0;
+      lead_product_l2 <= '0;
+      lead_phase_l3   <= '0;
+    end else begin
+      lead_phase_l1   <= phase_q[FCW_WIDTH-1-:LEAD_WIDTH];
+      lead_fcw_l1     <= fcw_i[FCW_WIDTH-1-:LEAD_WIDTH];
+      lead_lag_l1     <= LAG_WIDTH'(DECISION_DELAY_SAMPLES) + LAG_WIDTH'(window_count_q);
+      lead_phase_l2   <= lead_phase_l1;
+      lead_product_l2 <= LEAD_WIDTH'(lead_fcw_l1 * lead_lag_l1);
+      lead_phase_l3   <= lead_difference[LEAD_WIDTH-1-:PHASE_WIDTH];
+    end
+  end
+
+  assign lead_difference      = lead_phase_l2 - lead_product_l2;
+  assign derot_ingest_phase_o = lead_phase_l3;
+
+  // The decision steps need the carrier at DC where ingest sees it, which is
+  // the FCW plus the carrier loop integrator while the loop holds lock.
+  assign total_fcw            = (FCW_WIDTH + 1)'(fcw_i) + (FCW_WIDTH + 1)'(crec_derot_integrator_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_top_q         <= '0;
+      derot_ingest_slow_o <= 1'b1;
+    end else begin
+      total_top_q         <= total_fcw[FCW_WIDTH:SLOW_LOG2];
+      derot_ingest_slow_o <= (total_top_q == '0) || (total_top_q == '1);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // OUTPUTS

@@ -460,10 +460,9 @@ module bgl_ingest
   logic rounded_saturated;
   logic [RAILS-1:0] decision_saturated;
 
-  // Decisions step the loop only while the carrier is locked and the
-  // derotator phase moves slowly, because the direction uses the derotator
-  // phase at the decision, about 35 samples and 39 cycles after the symbol's
-  // own. None is taken during a trial, whose samples take no DC step.
+  // Decisions step the loop only while the carrier is locked within
+  // 9.8e-4 Rs of DC at this input, where the signal has a mean of its own.
+  // None is taken during a trial, whose samples take no DC step.
   assign decision_enable = crec_ingest_lock_i && derot_ingest_slow_i && !acq_ingest_trial_i &&
       (dc_shift_q != '0);
   assign gear_back = decision_enable && !decision_enable_q && (gear_q > 4'(DECISION_GEAR));

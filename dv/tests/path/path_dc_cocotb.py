@@ -1,5 +1,6 @@
-"""Path tests: cold acquisition with a DC offset at the sample input from the first sample on, and the DC loop
-with the carrier at DC, the shortest payloads included."""
+"""Path tests: cold acquisition with a DC offset at the sample input from the first sample on, the DC loop
+with the carrier at DC (the shortest payloads included, and a carrier that drifts to DC while tracking), and
+the direction of each decided symbol at the ingest input."""
 
 import cocotb
 import numpy as np
@@ -189,3 +190,152 @@ async def carrier_at_dc_short(dut):
                   SETTLED_SYMBOL, spread, largest, abs(np.mean(errors)))
     assert spread < SHORT_ERROR_RMS, f"DC estimate error RMS {spread:.4f} of the signal RMS"
     assert largest < SHORT_ERROR_LARGEST, f"DC estimate error up to {largest:.4f} of the signal RMS"
+
+
+# a carrier that drifts to DC while tracking: the FCW stays where the search found the line and the loop
+# integrator takes the drift, so the carrier at the ingest input ends at DC with the FCW far from it
+DRIFT_START_SYMBOL = 3000
+DRIFT_END_SYMBOL = 7000
+DRIFT_STEP_SYMBOLS = 16
+DRIFT_FRAMES = 30
+DRIFT_SETTLED_SYMBOL = 10000
+NEAR_DC_FCW = 1 << 20  # 9.8e-4 Rs
+
+
+async def check_drift_to_dc(dut, name, start_rs, seed, gap_mean):
+    steps = (DRIFT_END_SYMBOL - DRIFT_START_SYMBOL) // DRIFT_STEP_SYMBOLS
+    frequency_steps = [(4 * (DRIFT_START_SYMBOL + index * DRIFT_STEP_SYMBOLS), -start_rs / steps)
+                       for index in range(steps)]
+    specs = [(CARRIER_AT_DC_CODE, [QPSK] * CARRIER_AT_DC_CODE.depth)] * DRIFT_FRAMES
+    channel = dict(rolloff=0.20, esn0_db=20.0, frequency=start_rs, clock_ppm=20.0, phase=0.3 + seed, timing=0.37,
+                   level=LEVEL, frequency_steps=frequency_steps)
+    stimulus = make_stimulus(specs, seed, channel)
+    case = Case(name, QPSK, start_rs, 20.0, esn0_db=20.0, seed=seed, gap_mean=gap_mean)
+    bench = PathBench(dut, stimulus, config(case, SEARCH=SEARCH_TWO_FRAMES, DEMAP=185), seed=seed, gap_mean=gap_mean)
+    await bench.start()
+
+    # the estimate and the two halves of the total frequency, once every 256 cycles
+    estimates = []
+
+    async def probe():
+        ingest = dut.u_ingest
+        while True:
+            for _ in range(256):
+                await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            estimate = complex(ingest.dc_q[0].value.to_signed(), ingest.dc_q[1].value.to_signed()) / 2**20
+            estimates.append((bench.position, estimate, dut.acq_derot_fcw.value.to_signed(),
+                              dut.crec_acq_integrator.value.to_signed(), int(dut.crec_acq_lock.value)))
+
+    cocotb.start_soon(probe())
+    await bench.run(int(len(stimulus.re) * (1 + gap_mean) * 1.3) + 20000)
+
+    settled_sample = stimulus.channel.sample_of_symbol(DRIFT_SETTLED_SYMBOL)
+    settled = [entry for entry in estimates if entry[0] >= settled_sample]
+    assert settled, "no estimate after the settled symbol"
+    values = np.array([entry[1] for entry in settled])
+    bias = np.sqrt(np.mean(np.abs(values) ** 2)) / LEVEL
+    fcw = np.array([entry[2] for entry in settled])
+    total = fcw + np.array([entry[3] for entry in settled])
+    locked = np.mean([entry[4] for entry in settled])
+    dut._log.info("from symbol %d on: FCW %+.2e to %+.2e Rs, FCW plus integrator %+.2e to %+.2e Rs, locked %.3f "
+                  "of the time", DRIFT_SETTLED_SYMBOL, fcw.min() / FCW_PER_RS, fcw.max() / FCW_PER_RS,
+                  total.min() / FCW_PER_RS, total.max() / FCW_PER_RS, locked)
+    dut._log.info("DC estimate from symbol %d on: RMS %.4f of the signal RMS, largest %.4f", DRIFT_SETTLED_SYMBOL,
+                  bias, np.max(np.abs(values)) / LEVEL)
+
+    # the case needs the FCW far from DC and the integrator holding the difference
+    assert np.all(np.abs(fcw) >= NEAR_DC_FCW), "the FCW came within 9.8e-4 Rs of DC"
+    assert np.all(np.abs(total) < NEAR_DC_FCW // 4), "the loop did not follow the carrier to DC"
+    assert locked == 1.0, "carrier lock lost after the settled symbol"
+    assert bias < BIAS_LIMIT, f"DC estimate RMS {bias:.4f} of the signal RMS from symbol {DRIFT_SETTLED_SYMBOL} on"
+
+
+@cocotb.test()
+async def carrier_drift_to_dc(dut):
+    """QPSK at 20 dB as carrier_at_dc, with the carrier starting at +2.5e-3 Rs and drifting to DC between
+    symbols 3,000 and 7,000 while the loop tracks it. From symbol 10,000 on the DC estimate's RMS stays below
+    0.04 of the signal RMS."""
+    await check_drift_to_dc(dut, "carrier_drift_to_dc", 2.5e-3, 2, 0.0)
+
+
+@cocotb.test()
+async def carrier_drift_to_dc_far(dut):
+    """As carrier_drift_to_dc from +8e-3 Rs with one sample every two cycles on average, so that the
+    derotator phase moves 0.7 rad between a symbol's centre sample and its decision."""
+    await check_drift_to_dc(dut, "carrier_drift_to_dc_far", 8e-3, 3, 1.0)
+
+
+# the direction of each decided symbol at the ingest input, against the channel
+DIRECTION_OFFSET_RS = 0.03
+DIRECTION_SYMBOLS = 6000
+DIRECTION_MEAN_LIMIT = 0.05  # rad, one sample of the derotator phase at this offset is 0.047 rad
+DIRECTION_FROM_SYMBOL = 3000
+DECISION_CYCLES = 39
+
+
+async def check_decision_direction(dut, name, seed, gap_mean):
+    rng = np.random.default_rng(seed)
+    specs = frames_covering(CARRIER_AT_DC_CODE, QPSK, DIRECTION_SYMBOLS, rng)
+    channel = dict(rolloff=0.20, esn0_db=30.0, frequency=DIRECTION_OFFSET_RS, clock_ppm=20.0, phase=0.3 + seed,
+                   timing=0.37, level=LEVEL)
+    stimulus = make_stimulus(specs, seed, channel)
+    case = Case(name, QPSK, DIRECTION_OFFSET_RS, 20.0, esn0_db=30.0, seed=seed, gap_mean=gap_mean)
+    bench = PathBench(dut, stimulus, config(case, SEARCH=SEARCH_TWO_FRAMES), seed=seed, gap_mean=gap_mean)
+    await bench.start()
+
+    # the direction that ingest forms for each decision, with the samples accepted 39 cycles before it,
+    # when the last of the 35 samples from its symbol's centre entered the derotator
+    directions = []
+    accepted = []
+
+    async def probe():
+        ingest = dut.u_ingest
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            accepted.append(bench.position)
+            if ingest.crec_ingest_decision_valid_i.value and len(accepted) > DECISION_CYCLES:
+                directions.append((accepted[-1 - DECISION_CYCLES], int(ingest.direction.value)))
+
+    cocotb.start_soon(probe())
+    await bench.run(int(len(stimulus.re) * (1 + gap_mean) * 1.3) + 20000)
+
+    # Each decision belongs to the symbol whose centre entered the derotator a fixed number of samples
+    # before that count. The delay is found as the one under which the directions match the channel best,
+    # and the direction error is then the mean difference to the channel's own phase at the symbol.
+    channel_model = stimulus.channel
+    carrier = channel_model.carrier_phase(len(stimulus.re))
+    symbols = tx.k_to_complex(stimulus.schedule.symbols_k())
+    first_sample = channel_model.sample_of_symbol(DIRECTION_FROM_SYMBOL)
+    used = [(position, value) for position, value in directions if position >= first_sample]
+    assert len(used) > 1000, f"only {len(used)} decisions after symbol {DIRECTION_FROM_SYMBOL}"
+    positions = np.array([position for position, _ in used], dtype=float)
+    measured = np.array([value for _, value in used]) * 2 * np.pi / 2**16
+    best = None
+    for delay in range(100, 300):
+        k = np.round(channel_model.symbol_time(positions - delay)).astype(int)
+        inside = (k >= 0) & (k < len(symbols))
+        centre = channel_model.sample_of_symbol(k[inside])
+        truth = np.interp(centre, np.arange(len(carrier)), carrier) + np.angle(symbols[k[inside]])
+        mean = np.mean(np.exp(1j * (measured[inside] - truth)))
+        if best is None or abs(mean) > abs(best[1]):
+            best = (delay, mean)
+    delay, mean = best
+    dut._log.info("%d decisions: best symbol delay %d samples, mean direction error %+.4f rad, coherence %.3f",
+                  len(used), delay, np.angle(mean), abs(mean))
+    assert abs(mean) > 0.9, f"directions do not follow the channel (coherence {abs(mean):.3f})"
+    assert abs(np.angle(mean)) < DIRECTION_MEAN_LIMIT, f"mean direction error {np.angle(mean):+.4f} rad"
+
+
+@cocotb.test()
+async def decision_direction(dut):
+    """QPSK at 30 dB with the carrier at +0.03 Rs, one sample per cycle: the direction that ingest forms for
+    each decided symbol is the channel's phase of that symbol within 0.05 rad on average."""
+    await check_decision_direction(dut, "decision_direction", 4, 0.0)
+
+
+@cocotb.test()
+async def decision_direction_sparse(dut):
+    """As decision_direction with one sample every 2.5 cycles on average."""
+    await check_decision_direction(dut, "decision_direction_sparse", 5, 1.5)
