@@ -311,11 +311,11 @@ Acquisition controller
 never moves in ``ACQ_TRACK``, and every move is followed by a step to the
 carrier loop (below). Gear outputs are 1 for the tracking gear.
 
-The controller is split in four modules:
+The controller is split in five modules:
 
 - ``bgl_acq_ctrl`` keeps the sequencer, with the input qualification, the
   transitions, the FCW and every output to the search, the loops, ingest and
-  frame sync. It is the unit that is laid out, with the other two inside it.
+  frame sync. It is the unit that is laid out, with the others inside it.
 - ``bgl_acq_timers`` keeps what counts time or compares against a window,
   which is the blockage, trial and retry timers with their limit flags, the seed wait,
   the warm window lock clear and the offset store handshake (entry, confirm,
@@ -324,6 +324,9 @@ The controller is split in four modules:
   backoff, the UW spacing floor and the hold of a held line (Line timer and
   the other M = 8 line).
 - ``bgl_acq_step`` times the FCW step to the carrier loop.
+- ``bgl_acq_stale_flag`` marks an input stale from a restart of its source
+  until the input is seen low. The controller has one each for the carrier
+  lock, the timing lock, the frame lock and the line check verdict.
 
 The sequencer decides once per cycle and hands its decision to
 ``bgl_acq_timers`` as one-bit strobes. The search result, the timer limits and

@@ -14,6 +14,7 @@ rtl/path/bgl_acq_step.sv
 rtl/path/bgl_acq_timers.sv
 rtl/path/bgl_acq_line_timer.sv
 rtl/path/bgl_acq_line_check.sv
+rtl/path/bgl_acq_stale_flag.sv
 rtl/path/bgl_acq_ctrl.sv
 rtl/path/bgl_store_limit.sv
 rtl/path/bgl_offset_store.sv

@@ -114,15 +114,13 @@ module bgl_acq_ctrl
   logic carrier_locked;
   logic reseed;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carrier_lock_stale_q <= 1'b0;
-    end else if (reseed) begin
-      carrier_lock_stale_q <= 1'b1;
-    end else if (!carrier_lock_i) begin
-      carrier_lock_stale_q <= 1'b0;
-    end
-  end
+  bgl_acq_stale_flag u_carrier_lock_stale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .restart_i(reseed),
+      .flag_i   (carrier_lock_i),
+      .stale_o  (carrier_lock_stale_q)
+  );
 
   assign carrier_locked = carrier_lock_i && !carrier_lock_stale_q;
 
@@ -134,15 +132,13 @@ module bgl_acq_ctrl
   logic timing_lock_stale_q;
   logic timing_locked;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timing_lock_stale_q <= 1'b0;
-    end else if (acq_timing_restart_o) begin
-      timing_lock_stale_q <= 1'b1;
-    end else if (!timing_lock_i) begin
-      timing_lock_stale_q <= 1'b0;
-    end
-  end
+  bgl_acq_stale_flag u_timing_lock_stale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .restart_i(acq_timing_restart_o),
+      .flag_i   (timing_lock_i),
+      .stale_o  (timing_lock_stale_q)
+  );
 
   assign timing_locked = timing_lock_i && !timing_lock_stale_q;
 
@@ -151,15 +147,13 @@ module bgl_acq_ctrl
   logic frame_lock_stale_q;
   logic frame_locked;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_lock_stale_q <= 1'b0;
-    end else if (acq_fs_restart_o) begin
-      frame_lock_stale_q <= 1'b1;
-    end else if (!frame_locked_i) begin
-      frame_lock_stale_q <= 1'b0;
-    end
-  end
+  bgl_acq_stale_flag u_frame_lock_stale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .restart_i(acq_fs_restart_o),
+      .flag_i   (frame_locked_i),
+      .stale_o  (frame_lock_stale_q)
+  );
 
   assign frame_locked = frame_locked_i && !frame_lock_stale_q && !acq_fs_restart_o;
 
@@ -270,15 +264,13 @@ module bgl_acq_ctrl
   logic check_stale_q;
   logic check_verdict;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_stale_q <= 1'b0;
-    end else if (check_clear) begin
-      check_stale_q <= 1'b1;
-    end else if (!check_valid_i) begin
-      check_stale_q <= 1'b0;
-    end
-  end
+  bgl_acq_stale_flag u_check_stale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .restart_i(check_clear),
+      .flag_i   (check_valid_i),
+      .stale_o  (check_stale_q)
+  );
 
   assign check_verdict = check_valid_i && !check_stale_q;
 

@@ -211,6 +211,16 @@ index step) and M63 (the fallback UW end) left the table when their lines went
 from `bgl_frame_lock`, which now merges the flywheel's candidates of two sets
 in time order.
 
+M68 was drawn on the line that marks the timing lock stale in
+`bgl_acq_ctrl`. That line moved into `bgl_acq_stale_flag` when the
+controller's four stale flags became instances of it, and the row moved with
+it to the module's set line. Its old and new text follow the flag's new name
+(`stale_o <= 1'b1;` to `stale_o <= 1'b0;`), with the same operator. The
+four instances share that line, so the fault now leaves all four flags
+unmarked (carrier lock, timing lock, frame lock and line check verdict)
+rather than the timing lock's alone. On its new line it is killed by
+`test_ctrl[ctrl_blockage]`.
+
 The catching tests of eight rows were changed after they survived, because
 the tests named at the draw cannot see their faults. M55, M56 and M59 are
 described under Rows M51 to M60. The other five:
