@@ -65,6 +65,26 @@ async def dc_offset_1p5x(dut):
     await check_dc_case(dut, Case("dc_offset_1p5x", QPSK, -0.0555, 0.0, esn0_db=20.0, seed=68), 1.5)
 
 
+async def run_dc_probed(dut, bench, stimulus):
+    """Run the bench over the stimulus and return the ingest DC estimate of both rails, read once every
+    256 cycles, each with the sample position at which it was read."""
+    await bench.start()
+    estimates = []
+
+    async def probe():
+        ingest = dut.u_ingest
+        while True:
+            for _ in range(256):
+                await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            estimate = complex(ingest.dc_q[0].value.to_signed(), ingest.dc_q[1].value.to_signed()) / 2**20
+            estimates.append((bench.position, estimate))
+
+    cocotb.start_soon(probe())
+    await bench.run(int(len(stimulus.re) * 1.3) + 20000)
+    return estimates
+
+
 # carrier at DC: the unique word and header repeat in every burst and give the input a mean
 CARRIER_AT_DC_CODE = tx.Code(48, 16, 1, 2)
 CARRIER_AT_DC_FRAMES = 24
@@ -85,22 +105,7 @@ async def carrier_at_dc(dut):
     stimulus = make_stimulus(specs, seed, channel)
     case = Case("carrier_at_dc", QPSK, -3e-5, 20.0, esn0_db=20.0, seed=seed)
     bench = PathBench(dut, stimulus, config(case, SEARCH=SEARCH_TWO_FRAMES, DEMAP=185), seed=seed)
-    await bench.start()
-
-    # the estimate of both rails, once every 256 cycles
-    estimates = []
-
-    async def probe():
-        ingest = dut.u_ingest
-        while True:
-            for _ in range(256):
-                await RisingEdge(dut.clk_i)
-            await ReadOnly()
-            estimate = complex(ingest.dc_q[0].value.to_signed(), ingest.dc_q[1].value.to_signed()) / 2**20
-            estimates.append((bench.position, estimate))
-
-    cocotb.start_soon(probe())
-    await bench.run(int(len(stimulus.re) * 1.3) + 20000)
+    estimates = await run_dc_probed(dut, bench, stimulus)
 
     # mean of the sent symbols, which the loop would learn with the carrier at DC
     symbols = tx.k_to_complex(stimulus.schedule.symbols_k())
@@ -159,21 +164,7 @@ async def carrier_at_dc_short(dut):
     stimulus = Stimulus(schedule, channel, re, im, clipped)
     case = Case("carrier_at_dc_short", PSK8, 0.0, 10.0, esn0_db=25.0, seed=seed, m_acq_log2=3)
     bench = PathBench(dut, stimulus, config(case, SEARCH=SEARCH_TWO_FRAMES), seed=seed)
-    await bench.start()
-
-    estimates = []
-
-    async def probe():
-        ingest = dut.u_ingest
-        while True:
-            for _ in range(256):
-                await RisingEdge(dut.clk_i)
-            await ReadOnly()
-            estimate = complex(ingest.dc_q[0].value.to_signed(), ingest.dc_q[1].value.to_signed()) / 2**20
-            estimates.append((bench.position, estimate))
-
-    cocotb.start_soon(probe())
-    await bench.run(int(len(stimulus.re) * 1.3) + 20000)
+    estimates = await run_dc_probed(dut, bench, stimulus)
 
     starts = np.array(schedule.burst_start)
     repeated = np.concatenate([np.arange(start, start + 160) for start in starts])
