@@ -193,7 +193,7 @@ control lines. CPU seconds are per row with its build in its copy, on a loaded
 | M65 | `bgl_offset_store.sv` 474 | a confirm marks every entry but the selected one | `test_store` | killed | 26 |
 | M66 | `bgl_offset_store.sv` 289 | reset branch taken out of reset | `test_store` | killed | 27 |
 | M67 | `bgl_acq_ctrl.sv` 484 | tracking lock whenever not blocked | `test_ctrl` | killed | 25 |
-| M68 | `bgl_acq_ctrl.sv` 135 | the timing lock is not marked stale at a restart | `test_ctrl` | killed | 37 |
+| M68 | `bgl_acq_ctrl.sv` 135 | the timing lock is not marked stale at a restart | `test_ctrl` | killed, then left the table (line gone) | 37 |
 | M69 | `bgl_acq_timers.sv` 222 | the window clamp also taken at a window equal to it | `test_ctrl` | survived, proved equivalent with eqy | 60 |
 | M70 | `bgl_acq_ctrl.sv` 365 | the hunting M reseed on every action but a warm result | `test_ctrl` | killed | 54 |
 
@@ -211,15 +211,9 @@ index step) and M63 (the fallback UW end) left the table when their lines went
 from `bgl_frame_lock`, which now merges the flywheel's candidates of two sets
 in time order.
 
-M68 was drawn on the line that marks the timing lock stale in
-`bgl_acq_ctrl`. That line moved into `bgl_acq_stale_flag` when the
-controller's four stale flags became instances of it, and the row moved with
-it to the module's set line. Its old and new text follow the flag's new name
-(`stale_o <= 1'b1;` to `stale_o <= 1'b0;`), with the same operator. The
-four instances share that line, so the fault now leaves all four flags
-unmarked (carrier lock, timing lock, frame lock and line check verdict)
-rather than the timing lock's alone. On its new line it is killed by
-`test_ctrl[ctrl_blockage]`.
+M68 left the table when its line went from `bgl_acq_ctrl`: the four stale
+flags of the controller are now instances of `bgl_acq_stale_flag`, whose set
+line no row was drawn on.
 
 The catching tests of eight rows were changed after they survived, because
 the tests named at the draw cannot see their faults. M55, M56 and M59 are
