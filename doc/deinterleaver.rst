@@ -324,13 +324,16 @@ Three bound checkers run in every simulation of the unit.
 - ``bgl_deinterleaver_read_sva`` checks the skid buffer credit and that the
   incremental burst index and boundary always bracket the address.
 - ``bgl_deinterleaver_write_sva`` checks the parameters taken by each frame,
-  that a later burst carries the code of its frame, that at most one frame
-  closes per cycle, that the backstop count moves only with a symbol pulse,
+  that a later burst carries the code of its frame, that no two banks close
+  in one cycle, that a start or missing burst of a new frame closes the live
+  frame and its bank, that the backstop count moves only with a symbol pulse,
   that its limit is D · (160 + 8P) of the frame, that the backstop never
   closes a frame below that count, that an expired backstop closes the frame
   and its bank whatever token is decided in the same cycle, that the write
   side holds at most one bank and only for the open frame, and that a frame
-  closed early carries no present burst without a verdict.
+  closed early carries no present burst without a verdict. Two frames can
+  close in one cycle, when a new frame's missing burst 0 with D = 1 closes
+  the open frame and completes the new one, which has no bank.
 
 Testbench
 ---------
@@ -427,6 +430,11 @@ against the token that caused it.
    * - ``backstop_meets_next_missing``
      - 10
      - the same with the next frame opened by a missing burst 0
+   * - ``missing_closes_and_completes``
+     - 1
+     - an open frame of D = 2 and then the next frame's missing burst 0 with
+       D = 1, so the open frame leaves with its bank closed once and the new
+       frame, complete without a bank, leaves nothing
    * - ``reset_mid_traffic``
      - 1
      - reset while frames fill and drain, and a burst start in the first cycle

@@ -48,17 +48,20 @@ bind bgl_deinterleaver_read bgl_deinterleaver_read_sva u_sva (
     .skid_valid      (skid_valid)
 );
 
-bind bgl_deinterleaver_write bgl_deinterleaver_write_sva u_sva (
+bind bgl_deinterleaver_write bgl_deinterleaver_write_sva u_write_sva (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
     .code_valid_q            (code_valid_q),
     .code_kind               (code_tok_q.kind),
+    .code_frame_count        (code_tok_q.frame_count),
     .code_n                  (code_tok_q.n),
     .code_p                  (code_tok_q.p),
     .code_b                  (code_tok_q.b),
     .code_depth_q            (code_depth_q),
     .code_payload_q          (code_payload_q),
     .frame_state_q           (frame_state_q),
+    .frame_state_d           (frame_state_d),
+    .frame_count_q           (frame_count_q),
     .in_frame                (in_frame),
     .frame_verdict_q         (frame_verdict_q),
     .b_above                 (b_above),

@@ -6,12 +6,15 @@ module bgl_deinterleaver_write_sva
     input logic              rst_ni,
     input logic              code_valid_q,
     input token_e            code_kind,
+    input logic       [11:0] code_frame_count,
     input logic       [ 7:0] code_n,
     input logic       [ 5:0] code_p,
     input logic       [ 3:0] code_b,
     input logic       [ 4:0] code_depth_q,
     input logic       [10:0] code_payload_q,
     input dil_frame_e        frame_state_q,
+    input dil_frame_e        frame_state_d,
+    input logic       [11:0] frame_count_q,
     input logic              in_frame,
     input logic       [15:0] frame_verdict_q,
     input logic              b_above,
@@ -70,9 +73,36 @@ module bgl_deinterleaver_write_sva
       (code_payload_q == frame_q.payload_bytes))
   else $error("burst start changes the code of the open frame");
 
+  // CLOSES
+  // The old frame and the new one can both close in one cycle (a new frame's only
+  // burst reported missing), but only one of them may hold a bank. A start or a
+  // missing burst of another counter that is not behind replaces the live frame.
+  localparam int unsigned CLOSED_FRAMES = 16;
+
+  logic        frame_live;
+  logic        close_old_bank;
+  logic        close_new_bank;
+  logic [11:0] count_gap;
+  logic        new_frame;
+  logic        takeover;
+
+  assign frame_live = (frame_state_q == DIL_FRAME_OPEN) || (frame_state_q == DIL_FRAME_PENDING) ||
+                      (frame_state_q == DIL_FRAME_DROPPED);
+  assign close_old_bank = close_old && (frame_state_q == DIL_FRAME_OPEN);
+  assign close_new_bank = close_final && (frame_state_d == DIL_FRAME_OPEN);
+  assign count_gap = frame_count_q - code_frame_count;
+  assign new_frame = code_valid_q && (code_kind inside {TOK_START, TOK_MISSING}) &&
+                     (count_gap >= 12'(CLOSED_FRAMES));
+  assign takeover = new_frame && frame_live;
+
   a_one_close :
-  assert property (write_bank_close_valid_o |-> !(close_old && close_final))
-  else $error("two frames closed in one cycle");
+  assert property (!(close_old_bank && close_new_bank))
+  else $error("two banks closed in one cycle");
+
+  a_takeover_closes :
+  assert property (takeover |-> close_old && ((frame_state_q != DIL_FRAME_OPEN) ||
+      (write_bank_close_valid_o && (write_bank_close_bank_o == frame_bank_q))))
+  else $error("live frame left open when the next frame took over");
 
   // a frame closed early keeps only the bursts whose verdict has come
   logic [15:0] verdict_seen;
@@ -93,11 +123,8 @@ module bgl_deinterleaver_write_sva
   // BACKSTOP
   // The count moves by the symbol pulses alone, from the token that opened the
   // frame, and a frame is closed by it no earlier than its all-BPSK length.
-  logic        frame_live;
   logic [19:0] backstop_expected;
 
-  assign frame_live = (frame_state_q == DIL_FRAME_OPEN) || (frame_state_q == DIL_FRAME_PENDING) ||
-                      (frame_state_q == DIL_FRAME_DROPPED);
   assign backstop_expected = 20'(frame_depth_q) *
                              (20'(UW_LENGTH + HEADER_SYMBOLS) + 20'({frame_q.payload_bytes, 3'd0}));
 

@@ -311,6 +311,25 @@ async def backstop_meets_next_missing(dut):
 
 
 @cocotb.test()
+async def missing_closes_and_completes(dut):
+    """An open frame of D = 2 with burst 1 still to come, then the next frame's missing burst 0 with
+    D = 1: one token closes the open frame with its bank and gives the bankless new frame its only
+    verdict, so two frames close in one cycle and one bank is closed."""
+    bench = await new_bench(dut, seed=22, watchdog=40_000)
+    rng = bench.rng
+    code, single = Code(12, 4, 1, 2), Code(12, 4, 1, 1)
+    items = burst(rng, 60, 0, code, erase_rate=0.0) + [desc(TOK_CLEAN, 60, 0, code)]
+    items += [desc(TOK_MISSING, 61, 0, single)]
+    items += whole_frame(rng, 62, code)
+    bench.load(items)
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    assert not bench.dropped_seen and not bench.overflow_seen
+    assert len(bench.frame_spans()) == 2, "frames 60 and 62 leave, 61 has no bank"
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset while frames fill and drain, then a burst start in the first cycle after it."""
     bench = await new_bench(dut, seed=9, watchdog=120_000)

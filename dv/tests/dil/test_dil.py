@@ -23,6 +23,7 @@ DIRECTED = [
     "backstop_opened_by_missing",
     "backstop_meets_next_start",
     "backstop_meets_next_missing",
+    "missing_closes_and_completes",
     "reset_mid_traffic",
 ]
 
