@@ -333,7 +333,9 @@ Three bound checkers run in every simulation of the unit.
   side holds at most one bank and only for the open frame, and that a frame
   closed early carries no present burst without a verdict. Two frames can
   close in one cycle, when a new frame's missing burst 0 with D = 1 closes
-  the open frame and completes the new one, which has no bank.
+  the open frame and completes the new one, which has no bank. Its cover
+  points count the tokens of a new frame decided one cycle before, in and
+  one cycle after the cycle of a backstop close.
 
 Testbench
 ---------
@@ -346,9 +348,15 @@ burst (by frame counter plus burst index) an unverified verdict instead. The
 driver holds tokens back from the 8-cycle window around a backstop instant, so
 the model never has to guess it. The two ``backstop_meets`` tests lift the
 hold, because a new frame's token closes the frame on either side of the
-instant. The scoreboard checks every beat against the model, fails a beat of a
-frame the model does not yet hold readable, and checks each event pulse
-against the token that caused it.
+instant. The random streams can also hold a frame open, with one burst that
+gets no token or a last burst that gets no verdict, and then present the next
+frame's first token one cycle before, at or one cycle after that frame's
+backstop instant. The bench reads the backstop of the write side in the cycle
+in which each such token is decided and logs how many met it on each side.
+The scoreboard checks every beat against the model, fails a beat of a
+frame the model does not yet hold readable, fails when the model holds a
+readable frame and no beat leaves in 256 ready cycles plus two symbol
+periods, and checks each event pulse against the token that caused it.
 
 .. list-table::
    :header-rows: 1
@@ -451,6 +459,11 @@ against the token that caused it.
    * - ``random_backstop``
      - 100
      - gaps longer than the backstop inside frames
+   * - ``random_backstop_meets_token``
+     - 100
+     - 50 frames, three in five held open, each followed by the next frame's
+       first start or missing burst one cycle before, at or one cycle after
+       the backstop instant, and at least two meetings of each kind
    * - ``random_ready_high``
      - 100
      - one byte per cycle within every frame of a random stream

@@ -435,6 +435,20 @@ write the points as cover properties and keep covergroups out of the checkers.
    * - ``u_store_cover.race_read_of_written_entry``
      - a register write of the entry that the read address selects
      - ``store::store_register_access``
+   * - ``u_write_sva.start_at_backstop``
+     - a new frame's burst start decided in the cycle in which the live
+       frame's backstop expires
+     - ``dil/bench::backstop_meets_next_start``
+   * - ``u_write_sva.missing_at_backstop``
+     - the same with a new frame's missing burst
+     - ``dil/bench::backstop_meets_next_missing``
+   * - ``u_write_sva.token_before_backstop``
+     - a new frame's start or missing burst decided one cycle before the
+       live frame's backstop would expire
+     - ``dil/bench::random_backstop_meets_token``
+   * - ``u_write_sva.token_after_backstop``
+     - the same one cycle after the backstop closed the frame
+     - ``dil/bench::random_backstop_meets_token``
 
 .. list-table:: Offset store trust and carrier change
    :header-rows: 1

@@ -153,6 +153,17 @@ module bgl_deinterleaver_write_sva
       (write_bank_close_valid_o && (write_bank_close_bank_o == frame_bank_q))))
   else $error("frame left open after its backstop expired");
 
+  // the next frame's token decided in the cycle of the close, or one cycle either side
+  start_at_backstop :
+  cover property (backstop_close && new_frame && (code_kind == TOK_START));
+  missing_at_backstop :
+  cover property (backstop_close && new_frame && (code_kind == TOK_MISSING));
+  token_before_backstop :
+  cover property (takeover && !backstop_close && !backstop_load_q &&
+                  (backstop_symbols_q >= backstop_limit_q));
+  token_after_backstop :
+  cover property (new_frame && $past(backstop_close));
+
   // BANK OWNER
   // The write side holds at most one bank, and only for the open frame, so no
   // bank is left filling for a frame that the tracker has left.

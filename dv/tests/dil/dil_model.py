@@ -154,8 +154,10 @@ class DeinterleaverModel:
         held = [f for f in self.frames if f.out < f.total]
         if len(held) < 2:
             return True
-        assert len(held) == 2, "more frames held than banks"
-        return None if held[0].total - held[0].out <= BANK_SLACK else False
+        # With three, the oldest has released its bank to a start that won the race and only its
+        # last bytes are still in the read pipeline, so the two younger frames hold the banks.
+        assert len(held) <= 3, "more frames held than banks"
+        return None if held[-2].total - held[-2].out <= BANK_SLACK else False
 
     # ------------------------------------------------------------------
     # backstop

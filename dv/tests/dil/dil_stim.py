@@ -22,6 +22,12 @@ class Code:
         return self.d * self.m * self.n
 
 
+@dataclass(frozen=True)
+class MeetBackstop:
+    """Hold the next token until the live frame's backstop instant plus offset cycles."""
+    offset: int
+
+
 def valid_code(code):
     return (2 <= code.p <= 32 and code.p < code.n <= 255 and 1 <= code.m <= 8
             and code.m * code.n <= MAX_PAYLOAD and 1 <= code.d <= 16 and code.d <= code.n)
@@ -90,12 +96,15 @@ def whole_frame(rng, fc, code, verdicts=None, erase_rate=0.05):
 class RandomStream:
     """Frames with missing, late, repeated, slipped and aborted bursts and gaps.
 
-    items() returns the stream as a list of Tokens and ints, an int being that
-    many idle cycles.
+    items() returns the stream as a list of Tokens, ints and MeetBackstop markers,
+    an int being that many idle cycles. A frame held for the backstop (at the
+    rate meet_backstop) leaves one burst without a token, or its last burst
+    without a verdict, and the next frame's first token is aimed at its
+    backstop instant.
     """
 
     def __init__(self, rng, frames, max_frame_bytes=6000, long_gap=0, code_change=0.4,
-                 event_rate=1.0, spacing=0.05, large_codes=False):
+                 event_rate=1.0, spacing=0.05, large_codes=False, meet_backstop=0.0):
         self.rng = rng
         self.large_codes = large_codes
         self.frames = frames
@@ -104,6 +113,7 @@ class RandomStream:
         self.code_change = code_change
         self.event_rate = event_rate
         self.spacing = spacing
+        self.meet_backstop = meet_backstop
 
     def event(self, probability):
         return self.rng.random() < probability * self.event_rate
@@ -113,15 +123,20 @@ class RandomStream:
         fc = rng.randrange(4096)
         code = random_code(rng, self.max_frame_bytes, self.large_codes)
         previous = None  # (fc, code) of the frame before
+        held = False
         items = []
         for index in range(self.frames):
             old_code = code
             if index and rng.random() < self.code_change:
                 code = random_code(rng, self.max_frame_bytes, self.large_codes)
             last = index == self.frames - 1
+            aimed = held
+            if aimed:
+                items.append(MeetBackstop(rng.choice([-1, 0, 0, 1])))
+            held = not last and self.meet_backstop and rng.random() < self.meet_backstop
             first_b = 0
             # burst 0 lost at a code change: flywheel sends the old code
-            if index and code.d > 1 and self.event(0.1):
+            if index and code.d > 1 and (rng.random() < 0.5 if aimed else self.event(0.1)):
                 items.append(desc(TOK_MISSING, fc, 0, old_code))
                 first_b = 1
             elif code.d > 1 and self.event(0.08):
@@ -129,8 +144,20 @@ class RandomStream:
             last_b = code.d - 1
             if not last and code.d > 1 and self.event(0.08):
                 last_b = rng.randint(first_b, code.d - 1)
+            # burst of a held frame with no token, or only its verdict missing
+            silent_b, no_verdict_b = None, None
+            if held:
+                if first_b < last_b and rng.random() < 0.7:
+                    silent_b = rng.randint(first_b + 1, last_b)
+                else:
+                    no_verdict_b = last_b
 
             for b in range(first_b, last_b + 1):
+                if b == silent_b:
+                    continue
+                if b == no_verdict_b:
+                    items += burst(rng, fc, b, code, spacing=self.spacing)
+                    continue
                 roll = rng.random()
                 if roll < 0.07 * self.event_rate:
                     items.append(desc(TOK_MISSING, fc, b, code))

@@ -4,11 +4,13 @@ import random
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from dil_model import Beat, DeinterleaverModel
+from dil_model import TOK_MISSING, TOK_START, Beat, DeinterleaverModel
+from dil_stim import MeetBackstop
 
 CLOCK_PS = 2500
 EVENT_LATENCY = (3, 3)  # token cycle to its event pulse, low and high
 SETTLE_CYCLES = 6       # idle after a start whose bank is either free or not
+STARVE_CYCLES = 256     # ready cycles without a beat while the model holds a readable frame
 
 # cycles per symbol at 1, 10 and 100 Msym/s with the 400 MHz clock
 PERIOD_1MSYM = 400
@@ -62,6 +64,10 @@ class Bench:
         phase = random.Random(seed + 2000).randrange(symbol_period)
         self.symbols = SymbolClock(symbol_period, jitter, seed=seed + 1000, phase=phase)
         self.model = DeinterleaverModel(self.symbols)
+        # the model closes a frame at the earliest backstop instant less the margin, so up to a
+        # symbol period and the margin before the unit
+        self.starve_limit = STARVE_CYCLES + 2 * symbol_period
+        self.starved = 0
         self.cycle = 0
         self.overflow_seen = []
         self.dropped_seen = []
@@ -74,6 +80,11 @@ class Bench:
         self.wait_until = None
         self.watchdog = None
         self.hold_backstop = True  # no token in the window around a backstop instant
+        self.aim_cycle = None   # backstop instant plus offset for the next token
+        self.aim_probes = []    # cycle and kind of aimed tokens still to be classified
+        self.close_before_decision = 0
+        self.meetings = {"start at": 0, "missing at": 0, "before": 0, "after": 0, "farther": 0,
+                         "not live": 0}
 
     # ------------------------------------------------------------------
     async def start(self, watchdog):
@@ -96,9 +107,12 @@ class Bench:
                 self.fail("cw_valid_o high during reset")
         self.dut.rst_ni.value = 1
         self.model = DeinterleaverModel(self.symbols)
+        self.starved = 0
         self.overflow_seen = []
         self.dropped_seen = []
         self.wait_until = None
+        self.aim_cycle = None
+        self.aim_probes = []
         # a loaded stream starts on the first clock edge out of reset
         self.drive_token()
 
@@ -144,7 +158,22 @@ class Bench:
             self.position += 1
             self.idle_left = item - 1
             return None
-        if self.hold_backstop and self.model.backstop_window(cycle):
+        if isinstance(item, MeetBackstop):
+            if self.aim_cycle is None:
+                if not self.model.live():
+                    self.meetings["not live"] += 1
+                    self.position += 1
+                    return None
+                self.aim_cycle = self.model.deadline + item.offset
+            if cycle < self.aim_cycle:
+                return None
+            # a new frame's token closes the live frame on either side of the instant
+            self.aim_cycle = None
+            self.position += 1
+            item = self.stream[self.position]
+            assert item.kind in (TOK_START, TOK_MISSING), "aimed token opens no frame"
+            self.aim_probes.append((cycle, item.kind))
+        elif self.hold_backstop and self.model.backstop_window(cycle):
             return None
         self.position += 1
         if self.model.process(item, cycle) == "either":
@@ -170,9 +199,43 @@ class Bench:
             error = self.model.take_beat(beat)
             if error:
                 self.fail(error)
+            self.starved = 0
+        elif not (self.model.frames and self.model.frames[0].closed):
+            self.starved = 0
+        elif ready:
+            self.starved += 1
+            if self.starved > self.starve_limit:
+                self.fail(f"frame {self.model.frames[0].fc} readable in the model, "
+                          f"no beat in {self.starved} ready cycles")
+        if self.aim_probes:
+            self.probe_meeting()
         self.model.advance(self.cycle)
         self.drive_symbol()
         self.drive_token()
+
+    def probe_meeting(self):
+        """Where the backstop of the closed frame fell against an aimed token, read from the write side.
+
+        A token presented in cycle c is decided in cycle c + 2, so the close falls in c + 1 (after),
+        c + 2 (at) or, had the token not come, c + 3 (before: the count has reached the limit in c + 2).
+        """
+        write = self.dut.u_write
+        presented, kind = self.aim_probes[0]
+        if self.cycle == presented + 1:
+            self.close_before_decision = int(write.backstop_close.value)
+        elif self.cycle == presented + 2:
+            self.aim_probes.pop(0)
+            assert int(write.code_valid_q.value), "aimed token not in the decision stage"
+            reached = int(write.backstop_symbols_q.value) >= int(write.backstop_limit_q.value) \
+                and not int(write.backstop_load_q.value)
+            if int(write.backstop_close.value):
+                self.meetings["start at" if kind == TOK_START else "missing at"] += 1
+            elif self.close_before_decision:
+                self.meetings["after"] += 1
+            elif reached:
+                self.meetings["before"] += 1
+            else:
+                self.meetings["farther"] += 1
 
     def drive_token(self):
         token = self.next_token()

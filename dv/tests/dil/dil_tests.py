@@ -365,6 +365,9 @@ async def random_run(dut, seed, frames, watchdog, ready, **stream_options):
     dut._log.info("%d frames out, %d dropped bursts, %d overflows, %d bank races, %d cycles",
                   len(bench.frame_spans()), len(bench.dropped_seen), len(bench.overflow_seen),
                   bench.settled, bench.cycle)
+    if stream.meet_backstop:
+        dut._log.info("next frame's token against the backstop: %s",
+                      ", ".join(f"{count} {name}" for name, count in bench.meetings.items()))
     return bench
 
 
@@ -397,6 +400,17 @@ async def random_backstop(dut):
     longest = (16 * BURST_OVERHEAD + 8 * max_bytes + 100) * (PERIOD_100MSYM + 1)
     await random_run(dut, 13, 30, 1_000_000, lambda rng: Backpressure(rng, max_low=1000),
                      max_frame_bytes=max_bytes, long_gap=longest)
+
+
+@cocotb.test()
+async def random_backstop_meets_token(dut):
+    """Frames held open by a burst without a token or a verdict, each followed by the next frame's
+    first token one cycle before, at or one cycle after its backstop instant."""
+    bench = await random_run(dut, 24, 50, 1_000_000, lambda rng: Backpressure(rng, max_low=1000),
+                             max_frame_bytes=400, meet_backstop=0.6)
+    meetings = bench.meetings
+    for name in ("start at", "missing at", "before", "after"):
+        assert meetings[name] >= 2, f"only {meetings[name]} tokens {name} the backstop"
 
 
 @cocotb.test()

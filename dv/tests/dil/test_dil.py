@@ -33,6 +33,7 @@ RANDOM = [
     "random_tiny_frames",
     "random_long_stalls",
     "random_backstop",
+    "random_backstop_meets_token",
     "random_ready_high",
 ]
 
