@@ -318,7 +318,8 @@ Three bound checkers run in every simulation of the unit.
   header validity rules and of every frame entering a bank (p < n, C ≤ P,
   P ≤ 2,040). It keeps a shadow of every received byte and checks that each
   frame byte is written at most once per frame, that each read is at
-  i·C + c in codeword order with exactly one pass per frame, that no byte of
+  i·C + c in codeword order with exactly one pass per frame, that an idle read
+  walk takes up a readable bank at once, that no byte of
   a present burst is read before it was written, and that each output beat
   equals the shadow byte, or 0x00 erased, in the order of the reads.
 - ``bgl_deinterleaver_read_sva`` checks the skid buffer credit and that the

@@ -70,7 +70,10 @@ loaded eight-core machine, so the wall times are long. They were recorded in
 commit ``edc44ba``, whose RTL and harnesses are those of its parent. The whole
 run took 4.1 CPU-minutes (249 s) and 4.2 minutes of wall time. In the ``make
 ci`` run on ``a4d0fa1`` all ten proofs passed, and the formal stage took 3.2
-CPU-minutes beside the other stages.
+CPU-minutes beside the other stages. The ``deinterleaver_backstop`` row comes
+from a later ``make formal`` run of all eleven proofs, made when that task and
+the delivery check were added, in which the whole stage took 149.0
+CPU-seconds and the ``deinterleaver`` proof 34.4.
 
 .. list-table::
    :header-rows: 1
@@ -120,6 +123,11 @@ CPU-minutes beside the other stages.
      - n of 3 or 4, p = 2, m and D of 1 or 2
      - depth 24
      - 61.0
+     - abc bmc3
+   * - ``deinterleaver_backstop``
+     - the same with frames cut short and a free backstop expiry
+     - depth 24
+     - 28.4
      - abc bmc3
    * - ``rs_decoder_order``
      - RS(3,1), free products and buffer words
@@ -197,6 +205,25 @@ proof keeps to streams that never find both banks busy, since a dropped
 frame leaves nothing. ``bgl_deinterleaver_sva`` checks the same rule in
 simulation against its shadow of every received byte.
 
+A frame is closed at the latest by the next frame's start or by its last
+verdict, and while the next frame to leave is closed, ``cw_valid_o`` must not
+stay low for eight cycles in a row. A frame whose bank is never closed fails
+this check within the depth. The order checks alone would miss that fault,
+because the harness assumes that no frame overflows, and with one bank lost
+the start after the next frame overflows before that frame can leave. In
+simulation the write checker asserts that a new frame and an expired backstop
+close the bank of the live frame, and ``bgl_deinterleaver_sva`` that an idle
+read walk takes up a readable bank at once.
+
+``deinterleaver_backstop`` also cuts a frame after any verdict, so that its
+later bursts get no token and it stays open until the next frame's start. The
+backstop cannot count D · (160 + 8P) symbol pulses within the depth, so its
+script drives the write side's expiry flop from the harness (``connect`` in
+Yosys), and the count and limit are not part of this proof. The expiry is
+free in the decision cycle of the first start after a cut, and in that of a
+verdict, after which the next frame starts. A verdict that meets the expiry
+is not taken, so the tracked byte of that burst must leave as 0x00 erased.
+
 RS decoder
 ~~~~~~~~~~
 
@@ -247,11 +274,16 @@ Not proved
   change, out of the unit by step 20. The RS order proof sees a codeword that
   waited behind another leave by step 28. The RS latency bound is met with no
   cycle to spare by step 26. The selector proof sends a chosen byte of the
-  second burst by step 12.
+  second burst by step 12. ``deinterleaver_backstop`` fails at step 16 on a
+  copy of the write side whose new-frame tokens close the live frame only
+  while its backstop has not expired, and at step 14 on a copy of its harness
+  that expects a verdict meeting the expiry to be taken.
 - Deinterleaver: pauses in the token stream (a task with pauses did not reach
   the first output within ten CPU-minutes), aborted bursts, a missing burst
-  0, frame identity for late or repeated bursts, the backstop (symbol pulses
-  held low), overflow, frames over 16 bytes and reset after the start.
+  0 (so a new frame's missing burst at the backstop is left to simulation),
+  frame identity for late or repeated bursts, the backstop's count and limit
+  (symbol pulses held low, the expiry free in ``deinterleaver_backstop``),
+  overflow, frames over 16 bytes and reset after the start.
 - RS decoder: the decoded values (the products are free), codes other than
   RS(3,1), and the latency of a codeword that waits behind others.
 - Selector: pauses in the path streams, skew beyond the capped FIFOs, the

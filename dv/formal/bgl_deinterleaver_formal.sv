@@ -5,7 +5,8 @@ module bgl_deinterleaver_formal
     parameter int unsigned SHORT_N = 3,  // the two codes of a frame, p = 2, m and D of 1 or 2
     parameter int unsigned LONG_N = 4,
     parameter bit UNVERIFIED = 1'b0,  // also send kind 7 as a verdict that keeps the burst
-    parameter bit GAPS = 1'b1  // pauses in the token stream, else a token every cycle
+    parameter bit GAPS = 1'b1,  // pauses in the token stream, else a token every cycle
+    parameter bit BACKSTOP = 1'b0  // frames cut short, and a free backstop expiry at their end
 ) (
     input logic          clk_i,
     input logic          rst_ni,
@@ -16,6 +17,8 @@ module bgl_deinterleaver_formal
     input logic          m_long_i,
     input logic          d_long_i,
     input logic          missing_i,    // report the next burst missing instead of sending it
+    input logic          cut_i,        // leave the frame's later bursts without a token
+    input logic          expire_i,     // backstop expiry with the token of this cycle
     input token_e        verdict_i,
     input logic          cw_ready_i,
     input logic          track_i,      // follow the byte sent in this cycle
@@ -43,7 +46,8 @@ module bgl_deinterleaver_formal
   // ---------------------------------------------------------------------------
   // Whole frames of D bursts, each burst a start, P bytes, an end and its verdict,
   // or a missing-burst token after burst 0. Every frame takes the next counter and
-  // its own code, so each frame is a code change.
+  // its own code, so each frame is a code change. With BACKSTOP a frame can be cut
+  // after any of its verdicts, and the next frame's start follows at once.
   step_e              step_q;
   burst_desc_t        desc_q;  // current frame, b of the current burst
   logic        [ 1:0] frame_q;  // frames started, modulo FRAMES
@@ -56,8 +60,10 @@ module bgl_deinterleaver_formal
   logic        [10:0] payload_bytes;
   logic               last_byte;
   logic               tok_valid;
+  logic               cut;
 
-  assign new_frame = (step_q == STEP_START) && (desc_q.b == '0);
+  assign cut = BACKSTOP && cut_i && (step_q == STEP_START) && (desc_q.b != '0);
+  assign new_frame = (step_q == STEP_START) && ((desc_q.b == '0) || cut);
   assign payload_bytes = 11'(desc.n) * (11'(desc.m_minus1) + 1'b1);
   assign last_byte = (position_q == payload_bytes - 1'b1);
 
@@ -65,6 +71,7 @@ module bgl_deinterleaver_formal
     desc = desc_q;
     if (new_frame) begin
       desc.frame_count = sent_q ? desc_q.frame_count + 1'b1 : desc_q.frame_count;
+      desc.b           = '0;
       desc.n           = n_long_i ? 8'(LONG_N) : 8'(SHORT_N);
       desc.p           = 6'(MIN_PARITY);
       desc.m_minus1    = 3'(m_long_i);
@@ -78,7 +85,7 @@ module bgl_deinterleaver_formal
     tok.erased      = erased_i;
     tok.reliability = '1;
     unique case (step_q)
-      STEP_START:   tok.kind = (missing_i && desc_q.b != '0) ? TOK_MISSING : TOK_START;
+      STEP_START:   tok.kind = (missing_i && !new_frame) ? TOK_MISSING : TOK_START;
       STEP_BYTE:    tok.kind = TOK_BYTE;
       STEP_END:     tok.kind = TOK_END;
       STEP_VERDICT: tok.kind = verdict_i;
@@ -133,6 +140,46 @@ module bgl_deinterleaver_formal
           desc_q.b <= (desc.b == desc.d_minus1) ? '0 : desc.b + 1'b1;
         end
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BACKSTOP
+  // ---------------------------------------------------------------------------
+  // The backstop cannot count D (160 + 8P) symbols within the depth, so the proof
+  // script drives the write side's expiry flop from here. It expires at the first
+  // start after a cut, or at a verdict that ends its frame, and acts two cycles
+  // later, in the decision stage of that token.
+  logic expire;
+  logic expire_presented_q;
+  logic expire_q;
+  logic expire_verdict_q;  // the last token was a verdict that met the backstop
+  (* keep *)
+  logic backstop_expired;
+
+  assign expire = BACKSTOP && expire_i;
+  assign backstop_expired = expire_q;
+
+  always_comb begin
+    if (expire) begin
+      assume (tok_valid && ((step_q == STEP_START && cut) || step_q == STEP_VERDICT));
+    end
+    if (expire_verdict_q && step_q == STEP_START) begin
+      assume (new_frame);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expire_presented_q <= 1'b0;
+      expire_q           <= 1'b0;
+      expire_verdict_q   <= 1'b0;
+    end else begin
+      expire_presented_q <= expire;
+      expire_q           <= expire_presented_q;
+      if (tok_valid) begin
+        expire_verdict_q <= expire && (step_q == STEP_VERDICT);
+      end
     end
   end
 
@@ -235,7 +282,8 @@ module bgl_deinterleaver_formal
       end
       if (verdict_due_q && step_q == STEP_VERDICT) begin
         verdict_due_q <= 1'b0;
-        if (verdict_i == TOK_SLIPPED) begin
+        // a verdict that meets the backstop is not taken
+        if (verdict_i == TOK_SLIPPED || expire) begin
           tracked_data_q   <= '0;
           tracked_erased_q <= 1'b1;
         end
@@ -282,6 +330,40 @@ module bgl_deinterleaver_formal
   end
 
   // ---------------------------------------------------------------------------
+  // DELIVERY
+  // ---------------------------------------------------------------------------
+  // A frame is closed at the latest by the next frame's start or by its last
+  // verdict. While the next frame to leave is closed, cw_valid stays low for
+  // fewer than READ_LIMIT cycles in a row, so a frame whose bank is never closed
+  // fails within the depth.
+  localparam int unsigned READ_LIMIT = 8;
+
+  logic [FRAMES-1:0] closed_q;
+  logic [       3:0] starve_q;
+  logic              last_verdict;
+
+  assign last_verdict = (step_q == STEP_VERDICT) && (desc_q.b == desc_q.d_minus1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= '0;
+      starve_q <= '0;
+    end else begin
+      if (tok_valid && new_frame && sent_q) begin
+        closed_q[frame_q]      <= 1'b1;
+        closed_q[frame_q+1'b1] <= 1'b0;
+      end else if (tok_valid && last_verdict) begin
+        closed_q[frame_q] <= 1'b1;
+      end
+      if (cw_valid || !closed_q[out_frame_q]) begin
+        starve_q <= '0;
+      end else if (starve_q != '1) begin
+        starve_q <= starve_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -305,6 +387,9 @@ module bgl_deinterleaver_formal
       if (frame_done && tracked_q && out_frame_q == tracked_frame_q) begin
         assert (seen_q || out_addr == tracked_addr_q);
       end
+
+      // a closed frame next in line starts to leave
+      assert (starve_q < 4'(READ_LIMIT));
     end
   end
 

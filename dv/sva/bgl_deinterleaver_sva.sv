@@ -248,6 +248,11 @@ module bgl_deinterleaver_sva
   assert property (read_bank_start_valid |-> !walk_active_q || (read_bank_read_valid && walk_last))
   else $error("read walk restarted before its frame was complete");
 
+  a_ready_start :
+  assert property (!walk_active_q && ((bank_state_q[0] == DIL_BANK_READY) ||
+                                      (bank_state_q[1] == DIL_BANK_READY)) |-> read_bank_start_valid)
+  else $error("readable bank left waiting by an idle read walk");
+
   a_read_order :
   assert property (read_bank_read_valid |->
       walk_active_q && (read_bank_read_bank == walk_bank_q) &&
