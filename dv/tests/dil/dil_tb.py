@@ -226,8 +226,8 @@ class Bench:
         elif self.cycle == presented + 2:
             self.aim_probes.pop(0)
             assert int(write.code_valid_q.value), "aimed token not in the decision stage"
-            reached = int(write.backstop_symbols_q.value) >= int(write.backstop_limit_q.value) \
-                and not int(write.backstop_load_q.value)
+            reached = int(write.frame_live.value) and not int(write.backstop_load_q.value) \
+                and int(write.backstop_symbols_q.value) >= int(write.backstop_limit_q.value)
             if int(write.backstop_close.value):
                 self.meetings["start at" if kind == TOK_START else "missing at"] += 1
             elif self.close_before_decision:
@@ -276,7 +276,11 @@ class Bench:
                 step = 1
             else:
                 step = min(self.symbols.next_pulse(self.cycle + 1), end) - self.cycle
-            await Timer(step * CLOCK_PS, unit="ps")
+            # Wake half a cycle early and wait for the edge, because a timer that ends on a
+            # falling edge lets the next FallingEdge fire in the same time step, which skips
+            # a cycle and overwrites the pulse driven last.
+            await Timer(step * CLOCK_PS - CLOCK_PS // 2, unit="ps")
+            await FallingEdge(self.dut.clk_i)
             self.cycle += step
             self.drive_symbol()
         if self.cycle > self.watchdog:
