@@ -318,19 +318,25 @@ Three bound checkers run in every simulation of the unit.
   header validity rules and of every frame entering a bank (p < n, C ≤ P,
   P ≤ 2,040). It keeps a shadow of every received byte and checks that each
   frame byte is written at most once per frame, that each read is at
-  i·C + c in codeword order with exactly one pass per frame, that no byte of
+  i·C + c in codeword order with exactly one pass per frame, that an idle read
+  walk takes up a readable bank at once, that no byte of
   a present burst is read before it was written, and that each output beat
   equals the shadow byte, or 0x00 erased, in the order of the reads.
 - ``bgl_deinterleaver_read_sva`` checks the skid buffer credit and that the
   incremental burst index and boundary always bracket the address.
 - ``bgl_deinterleaver_write_sva`` checks the parameters taken by each frame,
-  that a later burst carries the code of its frame, that at most one frame
-  closes per cycle, that the backstop count moves only with a symbol pulse,
+  that a later burst carries the code of its frame, that no two banks close
+  in one cycle, that a start or missing burst of a new frame closes the live
+  frame and its bank, that the backstop count moves only with a symbol pulse,
   that its limit is D · (160 + 8P) of the frame, that the backstop never
   closes a frame below that count, that an expired backstop closes the frame
   and its bank whatever token is decided in the same cycle, that the write
   side holds at most one bank and only for the open frame, and that a frame
-  closed early carries no present burst without a verdict.
+  closed early carries no present burst without a verdict. Two frames can
+  close in one cycle, when a new frame's missing burst 0 with D = 1 closes
+  the open frame and completes the new one, which has no bank. Its cover
+  points count the tokens of a new frame decided one cycle before, in and
+  one cycle after the cycle of a backstop close.
 
 Testbench
 ---------
@@ -343,9 +349,15 @@ burst (by frame counter plus burst index) an unverified verdict instead. The
 driver holds tokens back from the 8-cycle window around a backstop instant, so
 the model never has to guess it. The two ``backstop_meets`` tests lift the
 hold, because a new frame's token closes the frame on either side of the
-instant. The scoreboard checks every beat against the model, fails a beat of a
-frame the model does not yet hold readable, and checks each event pulse
-against the token that caused it.
+instant. The random streams can also hold a frame open, with one burst that
+gets no token or a last burst that gets no verdict, and then present the next
+frame's first token one cycle before, at or one cycle after that frame's
+backstop instant. The bench reads the backstop of the write side in the cycle
+in which each such token is decided and logs how many met it on each side.
+The scoreboard checks every beat against the model, fails a beat of a
+frame the model does not yet hold readable, fails when the model holds a
+readable frame and no beat leaves in 256 ready cycles plus two symbol
+periods, and checks each event pulse against the token that caused it.
 
 .. list-table::
    :header-rows: 1
@@ -427,6 +439,11 @@ against the token that caused it.
    * - ``backstop_meets_next_missing``
      - 10
      - the same with the next frame opened by a missing burst 0
+   * - ``missing_closes_and_completes``
+     - 1
+     - an open frame of D = 2 and then the next frame's missing burst 0 with
+       D = 1, so the open frame leaves with its bank closed once and the new
+       frame, complete without a bank, leaves nothing
    * - ``reset_mid_traffic``
      - 1
      - reset while frames fill and drain, and a burst start in the first cycle
@@ -443,6 +460,11 @@ against the token that caused it.
    * - ``random_backstop``
      - 100
      - gaps longer than the backstop inside frames
+   * - ``random_backstop_meets_token``
+     - 100
+     - 50 frames, three in five held open, each followed by the next frame's
+       first start or missing burst one cycle before, at or one cycle after
+       the backstop instant, and at least two meetings of each kind
    * - ``random_ready_high``
      - 100
      - one byte per cycle within every frame of a random stream

@@ -311,6 +311,25 @@ async def backstop_meets_next_missing(dut):
 
 
 @cocotb.test()
+async def missing_closes_and_completes(dut):
+    """An open frame of D = 2 with burst 1 still to come, then the next frame's missing burst 0 with
+    D = 1: one token closes the open frame with its bank and gives the bankless new frame its only
+    verdict, so two frames close in one cycle and one bank is closed."""
+    bench = await new_bench(dut, seed=22, watchdog=40_000)
+    rng = bench.rng
+    code, single = Code(12, 4, 1, 2), Code(12, 4, 1, 1)
+    items = burst(rng, 60, 0, code, erase_rate=0.0) + [desc(TOK_CLEAN, 60, 0, code)]
+    items += [desc(TOK_MISSING, 61, 0, single)]
+    items += whole_frame(rng, 62, code)
+    bench.load(items)
+    await bench.run(always(1))
+    bench.check_events()
+    bench.check_drained()
+    assert not bench.dropped_seen and not bench.overflow_seen
+    assert len(bench.frame_spans()) == 2, "frames 60 and 62 leave, 61 has no bank"
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset while frames fill and drain, then a burst start in the first cycle after it."""
     bench = await new_bench(dut, seed=9, watchdog=120_000)
@@ -346,6 +365,9 @@ async def random_run(dut, seed, frames, watchdog, ready, **stream_options):
     dut._log.info("%d frames out, %d dropped bursts, %d overflows, %d bank races, %d cycles",
                   len(bench.frame_spans()), len(bench.dropped_seen), len(bench.overflow_seen),
                   bench.settled, bench.cycle)
+    if stream.meet_backstop:
+        dut._log.info("next frame's token against the backstop: %s",
+                      ", ".join(f"{count} {name}" for name, count in bench.meetings.items()))
     return bench
 
 
@@ -378,6 +400,17 @@ async def random_backstop(dut):
     longest = (16 * BURST_OVERHEAD + 8 * max_bytes + 100) * (PERIOD_100MSYM + 1)
     await random_run(dut, 13, 30, 1_000_000, lambda rng: Backpressure(rng, max_low=1000),
                      max_frame_bytes=max_bytes, long_gap=longest)
+
+
+@cocotb.test()
+async def random_backstop_meets_token(dut):
+    """Frames held open by a burst without a token or a verdict, each followed by the next frame's
+    first token one cycle before, at or one cycle after its backstop instant."""
+    bench = await random_run(dut, 24, 50, 1_000_000, lambda rng: Backpressure(rng, max_low=1000),
+                             max_frame_bytes=400, meet_backstop=0.6)
+    meetings = bench.meetings
+    for name in ("start at", "missing at", "before", "after"):
+        assert meetings[name] >= 2, f"only {meetings[name]} tokens {name} the backstop"
 
 
 @cocotb.test()

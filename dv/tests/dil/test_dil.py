@@ -23,6 +23,7 @@ DIRECTED = [
     "backstop_opened_by_missing",
     "backstop_meets_next_start",
     "backstop_meets_next_missing",
+    "missing_closes_and_completes",
     "reset_mid_traffic",
 ]
 
@@ -32,6 +33,7 @@ RANDOM = [
     "random_tiny_frames",
     "random_long_stalls",
     "random_backstop",
+    "random_backstop_meets_token",
     "random_ready_high",
 ]
 
