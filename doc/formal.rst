@@ -296,4 +296,5 @@ Not proved
 
 The harnesses of the selector and the deinterleaver send the unused token
 kind 7 as a verdict that keeps the burst only with ``UNVERIFIED = 1``, which
-no task sets.
+the ``deinterleaver`` proof and the ``matched`` and ``events`` tasks of the
+selector proof set.

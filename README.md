@@ -205,9 +205,9 @@ Other missed targets and open weaknesses:
 | blockage entry over two windows | it adds 16 symbols of latency and leaves a gap under about 112 samples untagged |
 | diversity selector | its skew FIFOs hold 192 bytes, not 256, to stay within 4,096 bits |
 | deinterleaver backstop | a frame whose samples stop altogether closes only at the next frame or a reset |
-| deinterleaver write checker | the assertion that no two frames close in one cycle fires on a legal stream (an open frame with D = 2, then a new frame's MISSING for b = 0 with D = 1, which closes the old frame and gives the new one its only verdict in the same cycle, one bank closed); only two directed tests meet the backstop in the cycle of a new frame's token, the random ones hold tokens back from it, and the deinterleaver proof does not reach the backstop |
+| deinterleaver backstop proof | the backstop's count cannot be reached within the proof's depth, so `deinterleaver_backstop` drives its expiry from the harness; that proof never opens a frame with a missing burst 0, so a MISSING that meets the backstop is checked in simulation only |
 | mutants | M24 rests on a waiver by reading and M58 on a SymbiYosys proof, not on eqy or mcy |
-| formal proofs | the deinterleaver, selector and RS decoder proofs are bounded |
+| formal proofs | the two deinterleaver proofs and those of the selector and RS decoder are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
 | layout | the reduced RS decoder misses hold at the fast corner by 1.5 ps (`u_syndrome.syn_buf_data_o` into a register-file macro's write data) on its first finished layout, one attempt; two layouts of the filter rail and one of the selector were stopped by us in detailed routing to make room for the units changed with them (not attempts) before the third and second finished; the RS decoder and FFT need about 12 GB in detailed routing, the ingest about 15 GB, and the wires between the search's parts are timed only in `make synth`; the ingest's worst setup slack is +25.4 ps; hold at a minimum input delay of 0 ps rests on many hold buffers per unit, with the repair's buffer limit raised to 60 % (`syn/pnr_hold.tcl`) |
 | gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
