@@ -536,7 +536,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_offset_store``      ``c54fbef``  3              3,130
 ``bgl_freq_power``        ``acc051f``  2              3,471
 ``bgl_report``            ``81973ed``  2              1,025
-``bgl_rs_decoder``        ``2eacd34``  4              3,038
+``bgl_rs_decoder``        ``59148be``  4              4,817
 ``bgl_fft256``            ``5b61c70``  3              2,574
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
 ``bgl_search_ctrl``       ``81973ed``  2              208
@@ -579,7 +579,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
 ``bgl_fir_rail``          37,698  4,886   42 %   +836.3    +68.2    +1,484.0  +28.5    37,920  0         0    0
 ``bgl_fft256``            36,641  5,668   41 %   +948.4    +75.6    +1,695.4  +13.6    36,439  0         0    1
-``bgl_rs_decoder``        33,692  5,686   36 %   +972.0    +69.5    +1,562.9  -1.5     33,716  0         0    3
+``bgl_rs_decoder``        33,925  5,703   36 %   +918.3    +78.1    +1,541.5  +21.7    33,949  0         0    3
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
@@ -686,13 +686,15 @@ worst hold path inside the interpolation of the table (slow corner) and from
 ``fcw_i`` into ``phase_q`` (fast corner).
 
 The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
-finished its first layout, run beside one CI run, and misses hold at the fast
-corner by 1.5 ps, from the syndrome stage's buffer output
-(``u_syndrome.syn_buf_data_o``) into the write data of a register-file macro.
-Every net is routed, the router left no DRC violation, and setup passes at
-both corners. This is the first attempt at its timing. Two earlier runs ended
-in detailed routing while the machine's memory was taken, with no report, and
-do not count as attempts.
+passes. Its worst setup path at both corners runs from the ``cw_i`` port into
+``u_syndrome.first_location_q``. Its worst hold path at the fast corner runs
+from the syndrome stage's buffer output (``u_syndrome.syn_buf_data_o``) into
+the write data of a register-file macro, at +21.7 ps. The first layout that
+finished (``2eacd34``) missed fast-corner hold on that path by 1.5 ps after
+detailed routing, so ``syn/config.mk`` gives this unit a hold margin of 20 ps
+(``HOLD_SLACK_MARGIN``) for the repairs before routing. Two earlier runs
+ended in detailed routing while the machine's memory was taken, with no
+report, and do not count as attempts.
 
 Not laid out
 ~~~~~~~~~~~~
@@ -906,9 +908,7 @@ Not run
 
 - ``bgl_matched_filter``, ``bgl_demod_path`` and the other sub-blocks were not
   run as tops of their own. They are inside the whole build.
-- Hold, the fast corner, recovery and removal are checked in layout only, and
-  ``bgl_ingest``, ``bgl_div_select``, ``bgl_fir_rail``, ``bgl_fft256`` and
-  ``bgl_rs_decoder`` have no finished layout (see Layout results).
+- Hold, the fast corner, recovery and removal are checked in layout only.
 - The run of ``make gate-sim`` that passed on ``c6fd274`` was made outside
   make (see Gate-level checks).
 - The comparison of ``make gate-sim`` with the RTL has not been run on a

@@ -209,5 +209,5 @@ Other missed targets and open weaknesses:
 | mutants | M24 rests on a waiver by reading and M58 on a SymbiYosys proof, not on eqy or mcy |
 | formal proofs | the two deinterleaver proofs and those of the selector and RS decoder are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
-| layout | the reduced RS decoder misses hold at the fast corner by 1.5 ps (`u_syndrome.syn_buf_data_o` into a register-file macro's write data) on its first finished layout, one attempt; two layouts of the filter rail and one of the selector were stopped by us in detailed routing to make room for the units changed with them (not attempts) before the third and second finished; the RS decoder and FFT need about 12 GB in detailed routing, the ingest about 15 GB, and the wires between the search's parts are timed only in `make synth`; the ingest's worst setup slack is +25.4 ps; hold at a minimum input delay of 0 ps rests on many hold buffers per unit, with the repair's buffer limit raised to 60 % (`syn/pnr_hold.tcl`) |
+| layout | two layouts of the filter rail and one of the selector were stopped by us in detailed routing to make room for the units changed with them (not attempts) before the third and second finished; the RS decoder and FFT need about 12 GB in detailed routing, the ingest about 15 GB, and the wires between the search's parts are timed only in `make synth`; the ingest's worst setup slack is +25.4 ps; hold at a minimum input delay of 0 ps rests on many hold buffers per unit, with the repair's buffer limit raised to 60 % (`syn/pnr_hold.tcl`) |
 | gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
