@@ -116,3 +116,24 @@ def test_mirror_dc_decisions_gate():
     held.run(re, im)
     assert len(held.log["dc_decisions"].at) == 0 and held.log["passes"] == 1
     assert np.all(held.log["dc"] == 0)
+
+
+def test_mirror_dc_decisions_burst_lines():
+    """The bursts of dc_bursts (544 symbols from UW to UW) with the carrier on the first and the fifth
+    burst-rate line, 1/544 and 5/544 Rs. The repeated UW and header put a mean at DC there as they do with
+    the carrier at DC, so with the gears alone the estimate is over 0.01 of the RMS off on average over the
+    second half. With the decision steps its error there has a mean under 0.005 and an RMS under 0.015 of
+    the RMS. The fifth line also checks the phase of the steps: a direction taken with the derotator phase
+    of a sample 74 samples after the symbol's centre would be 1.07 rad off there."""
+    burst = tx.UW_LENGTH + tx.HEADER_SYMBOLS + tx.payload_symbol_count(96, tx.MOD_QPSK)
+    for line in (1, 5):
+        re, im, offset, rms = dc_bursts(line / burst)
+        errors = {}
+        for decisions in (False, True):
+            mirror = rx.PathMirror(rx.PathSettings(dc_gears=True, dc_decisions=decisions))
+            mirror.run(re, im)
+            late = mirror.log["dc"][len(re) // 2:] - offset
+            errors[decisions] = (abs(np.mean(late)) / rms, math.sqrt(np.mean(np.abs(late) ** 2)) / rms)
+        assert errors[False][0] > 0.01, f"line {line}: without the steps the estimate is {errors[False][0]:.4f} off"
+        assert errors[True][0] < 0.005 and errors[True][1] < 0.015, \
+            f"line {line}/{burst} Rs: with the steps mean and RMS {errors[True][0]:.4f} and {errors[True][1]:.4f}"
