@@ -49,6 +49,35 @@ REGRESS.update({
         f"dv/tests/top/test_line_hold_low.py::test_line_hold_low[{kind}_{label}_s{seed}]"
     for kind, seed in (("cold", 1), ("warm", 5)) for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db")
 })
+# longest bursts, orders, events and fades of the line hold; the first case of each kind runs in make ci
+LINE_HOLD_LONG = "dv/tests/top/test_line_hold_long.py::test_line_hold_long"
+LINE_HOLD_LONG_STAND_INS = {
+    "long_qpsk_reset_s21": (), "long_8psk_reset_s22": (),
+    "order_in_frame_bpsk_8psk_s23": ("order_in_frame_qpsk_bpsk_s25",),
+    "order_in_frame_8psk_bpsk_s24": ("order_in_frame_bpsk_qpsk_s26",),
+    "across_restart_qpsk_8psk_s28": ("across_restart_bpsk_qpsk_s27",),
+    "across_enable_qpsk_8psk_s29": ("across_enable_8psk_bpsk_s30",),
+    "across_warm_qpsk_8psk_s31": ("across_warm_bpsk_qpsk_s32",),
+    "long_low_8psk_14db_s41": ("long_low_8psk_14db_s42", "long_low_bpsk_6db_s41", "long_low_bpsk_6db_s42",
+                               "long_low_qpsk_8db5_s41"),
+    "long_low_qpsk_8db5_s42": (),
+    "enable_6787_alternate_s1": tuple(f"enable_6787_alternate_s{seed}" for seed in range(2, 7)),
+    "enable_6787_then_bpsk_s2": tuple(f"enable_6787_then_bpsk_s{seed}" for seed in (1, 3, 4, 5, 6)),
+    "restart_6787_then_bpsk_s1": ("restart_6787_then_bpsk_s2",),
+    "fade_bpsk_framed_s53": ("fade_bpsk_framed_s51", "fade_bpsk_framed_s52", "fade_qpsk_framed_s51",
+                             "fade_qpsk_framed_s52", "fade_qpsk_framed_s53"),
+    "fade_qpsk_reset_s54": ("fade_qpsk_reset_s55", "fade_qpsk_reset_s56", "fade_bpsk_reset_s54", "fade_bpsk_reset_s55",
+                            "fade_bpsk_reset_s56"),
+    "header_qpsk_s62": ("header_bpsk_s61", "header_8psk_s63"),
+    "near_dc_m0006_s72": ("near_dc_p0003_s71",),
+}
+REGRESS.update({f"{LINE_HOLD_LONG}[{case}]": f"{LINE_HOLD_LONG}[{stand_in}]"
+                for stand_in, cases in LINE_HOLD_LONG_STAND_INS.items() for case in cases})
+# the diversity build runs two of them in make ci, and every other case in make regress
+LINE_HOLD_LONG_DIVERSITY_CI = ("enable_6787_then_bpsk_s2", "across_warm_qpsk_8psk_s31")
+REGRESS.update({f"{LINE_HOLD_LONG}_diversity[{case}]": f"{LINE_HOLD_LONG}[{stand_in}]"
+                for stand_in, cases in LINE_HOLD_LONG_STAND_INS.items() for case in (stand_in,) + cases
+                if case not in LINE_HOLD_LONG_DIVERSITY_CI})
 
 COLLECTED = set()
 

@@ -32,6 +32,10 @@ DISABLED_SAMPLES = 400
 # signal at 1 % (40 dB down) with the noise going on: a tagged blockage
 BLOCKAGE_SAMPLES = 8000
 BLOCKAGE_ATTENUATION_DB = 40.0
+# signal 26 dB down with the noise 17 dB up, so the energy stays high and nothing is tagged
+FADE_SAMPLES = 12000
+FADE_ATTENUATION_DB = 26.0
+FADE_NOISE_DB = 17.0
 
 # codes
 CODE_255_1 = tx.Code(255, 32, 1, 1)      # QPSK: 1,180 symbols between UWs
@@ -65,12 +69,13 @@ def frames_of(code, modulations, symbols):
 
 @dataclass
 class Event:
-    """A COMMAND[0] restart, a disable and enable, or a tagged blockage, at a transmitter symbol."""
+    """A COMMAND[0] restart, a disable and enable, a tagged blockage, an untagged fade or a failed header, at
+    a transmitter symbol."""
 
-    kind: str  # "restart", "enable" or "blockage"
+    kind: str  # "restart", "enable", "blockage", "fade" (untagged) or "header" (the next burst's fails its CRC)
     symbol: float
-    begin: int = 0  # sample of the write, the disable or the blockage start
-    sample: int = 0  # sample from which the path acquires again: the write, the enable or the return
+    begin: int = 0  # sample of the write, the disable or the blockage or fade start
+    sample: int = 0  # sample from which the path acquires again: the write, the enable, the return or the fade end
 
 
 @dataclass
@@ -110,10 +115,10 @@ def locked(poll):
     return poll.acquisition in (STATE_WARM, STATE_SETTLE, STATE_TRACK) and poll.state >> 4 & 3 == 3
 
 
-def first_locked_on_carrier(polls, channel, after_sample):
+def first_locked_on_carrier(polls, channel, after_sample, need_clear=True):
     """First poll from after_sample on with both locks on the carrier, once a lock bit has read low (the
     bits are held through a blockage)."""
-    cleared = False
+    cleared = not need_clear
     for poll in polls:
         if poll.sample < after_sample:
             continue
@@ -132,14 +137,14 @@ def describe(poll, channel):
 
 
 # CHECKS
-def hold_errors(polls, channel, schedule, start_sample, end_sample, budget, what, label):
+def hold_errors(polls, channel, schedule, start_sample, end_sample, budget, what, label, need_clear=True):
     """Both locks on the carrier within budget symbols of start_sample, then the line kept (the locked
     warm search, settling or tracking, PATH_FCW within LINE_MOVE of the lock's) up to the header of the
     next UW, and no search after that up to end_sample. Returns (errors, the first whole burst after the
     lock or None, lock symbol)."""
     errors = []
     start_symbol = symbol_of(channel, start_sample)
-    lock = first_locked_on_carrier(polls, channel, start_sample)
+    lock = first_locked_on_carrier(polls, channel, start_sample, need_clear)
     if lock is None:
         last = polls[-1] if polls else None
         errors.append(f"{label}no poll with both locks on the carrier (within {ON_CARRIER_RS} Rs) after {what} at "
@@ -202,7 +207,8 @@ def strict_after(schedule, symbol, last):
 
 
 # RUN
-async def run_link(dut, link, seed, name):
+async def run_link(dut, link, seed, name, extra_checks=None):
+    """extra_checks(polls of each path, stimulus, report packets, link) adds its errors to the run's."""
     paths = build_paths()
     rng = np.random.default_rng([seed, 41])
     channel_args = dict(rolloff=link.rolloff, esn0_db=link.esn0_db, frequency=link.carrier,
@@ -212,7 +218,15 @@ async def run_link(dut, link, seed, name):
 
     def blockages(schedule, channel):
         for event in link.events:
-            if event.kind == "blockage":
+            if event.kind == "fade":
+                first = sample_of(channel, event.symbol)
+                channel.add_blockage(first, FADE_SAMPLES, attenuation_db=FADE_ATTENUATION_DB, noise_db=FADE_NOISE_DB)
+                state[id(event)] = first
+            elif event.kind == "header":
+                position = next(i for i, start in enumerate(schedule.burst_start) if start >= event.symbol)
+                tx.corrupt_header_crc(schedule.bursts[position][1])
+                state[id(event)] = sample_of(channel, schedule.burst_start[position])
+            elif event.kind == "blockage":
                 first = sample_of(channel, event.symbol)
                 channel.add_blockage(first, BLOCKAGE_SAMPLES, attenuation_db=BLOCKAGE_ATTENUATION_DB,
                                      zero_noise=link.dead_blockage)
@@ -237,9 +251,9 @@ async def run_link(dut, link, seed, name):
 
     # events, each at its sample
     for event in link.events:
-        if event.kind == "blockage":
+        if event.kind in ("blockage", "fade", "header"):
             event.begin = state[id(event)]
-            event.sample = event.begin + BLOCKAGE_SAMPLES
+            event.sample = event.begin + {"blockage": BLOCKAGE_SAMPLES, "fade": FADE_SAMPLES, "header": 1}[event.kind]
             continue
         target = sample_of(channel, event.symbol)
         await bench.run_until(lambda: bench.position >= target, 4 * target + 100000, f"{event.kind} point")
@@ -259,20 +273,25 @@ async def run_link(dut, link, seed, name):
     watch.stop()
 
     # each start: reset, then every event
-    starts = [("the first sample", 0, COLD_BUDGET)]
+    # the lock bits may hold through an untagged fade or a failed header, so a lock after it need not follow a
+    # clear bit
+    starts = [("the first sample", 0, COLD_BUDGET, True)]
     for event in link.events:
-        what = {"restart": "COMMAND[0]", "enable": "the enable", "blockage": "the return"}[event.kind]
-        starts.append((what, event.sample, link.return_budget if event.kind == "blockage" else COLD_BUDGET))
+        what = {"restart": "COMMAND[0]", "enable": "the enable", "blockage": "the return",
+                "fade": "the end of the fade", "header": "the UW of the failed header"}[event.kind]
+        starts.append((what, event.sample, link.return_budget if event.kind == "blockage" else COLD_BUDGET,
+                       event.kind not in ("fade", "header")))
     errors = []
     checked = []  # first whole bursts to be reported
     strict_symbol = None
     for path in range(paths):
         label = f"path {path}: " if paths == 2 else ""
         polls = watch.polls[path]
-        for index, (what, sample, budget) in enumerate(starts):
+        for index, (what, sample, budget, need_clear) in enumerate(starts):
             # a stretch ends where the next event begins
             end = link.events[index].begin if index < len(link.events) else None
-            found, burst, lock_symbol = hold_errors(polls, channel, schedule, sample, end, budget, what, label)
+            found, burst, lock_symbol = hold_errors(polls, channel, schedule, sample, end, budget, what, label,
+                                                    need_clear)
             errors += found
             # its report comes at the next UW, so it is required only when that UW comes before the event
             if burst is not None and (end is None or sample_of(channel, burst[3] + HEADER_READ) < end):
@@ -296,6 +315,8 @@ async def run_link(dut, link, seed, name):
     errors += await finish(dut, bench, registers, stimulus, checks, last, esn0=False)
     for path, label, burst in checked:
         errors += first_burst_errors(bench.report_log, schedule, burst, path, label)
+    if extra_checks is not None:
+        errors += extra_checks(watch.polls, stimulus, bench.report_log, link)
     report(dut, errors)
 
 
