@@ -74,6 +74,8 @@ class Event:
 
     kind: str  # "restart", "enable", "blockage", "fade" (untagged) or "header" (the next burst's fails its CRC)
     symbol: float
+    length: int = BLOCKAGE_SAMPLES  # samples of a blockage
+    resumes: bool = False  # a blockage within GAP, after which the lock bits may stay set
     begin: int = 0  # sample of the write, the disable or the blockage or fade start
     sample: int = 0  # sample from which the path acquires again: the write, the enable, the return or the fade end
 
@@ -228,7 +230,7 @@ async def run_link(dut, link, seed, name, extra_checks=None):
                 state[id(event)] = sample_of(channel, schedule.burst_start[position])
             elif event.kind == "blockage":
                 first = sample_of(channel, event.symbol)
-                channel.add_blockage(first, BLOCKAGE_SAMPLES, attenuation_db=BLOCKAGE_ATTENUATION_DB,
+                channel.add_blockage(first, event.length, attenuation_db=BLOCKAGE_ATTENUATION_DB,
                                      zero_noise=link.dead_blockage)
                 state[id(event)] = first
 
@@ -253,7 +255,7 @@ async def run_link(dut, link, seed, name, extra_checks=None):
     for event in link.events:
         if event.kind in ("blockage", "fade", "header"):
             event.begin = state[id(event)]
-            event.sample = event.begin + {"blockage": BLOCKAGE_SAMPLES, "fade": FADE_SAMPLES, "header": 1}[event.kind]
+            event.sample = event.begin + {"blockage": event.length, "fade": FADE_SAMPLES, "header": 1}[event.kind]
             continue
         target = sample_of(channel, event.symbol)
         await bench.run_until(lambda: bench.position >= target, 4 * target + 100000, f"{event.kind} point")
@@ -280,7 +282,7 @@ async def run_link(dut, link, seed, name, extra_checks=None):
         what = {"restart": "COMMAND[0]", "enable": "the enable", "blockage": "the return",
                 "fade": "the end of the fade", "header": "the UW of the failed header"}[event.kind]
         starts.append((what, event.sample, link.return_budget if event.kind == "blockage" else COLD_BUDGET,
-                       event.kind not in ("fade", "header")))
+                       event.kind not in ("fade", "header") and not event.resumes))
     errors = []
     checked = []  # first whole bursts to be reported
     strict_symbol = None

@@ -2,8 +2,8 @@ import cocotb
 import numpy as np
 
 from bdm_line_exit import CTRL, ON_CARRIER_RS, SEARCH, SEARCH_TWO_FRAMES
-from bdm_line_hold import (BPSK, CODE_40_3, CODE_100_4, CODE_TAIL, CTRL_M8, HEADER_READ, PSK8, QPSK, STORE,
-                           STORE_FAST, Event, Link, burst_symbols, bursts, decode_report, frames_of, locked,
+from bdm_line_hold import (BPSK, CODE_40_3, CODE_100_4, CODE_TAIL, CTRL_M8, HEADER_READ, PSK8, QPSK, STATE_COLD,
+                           STORE, STORE_FAST, Event, Link, burst_symbols, bursts, decode_report, frames_of, locked,
                            run_link, sample_of, symbol_of)
 from model.bglmodel import transaction as tx
 
@@ -112,6 +112,27 @@ def header_long(modulation, seed):
                 setup=setup, events=[Event("header", symbols_of(preface))])
 
 
+# RESUME INSIDE A LONG BURST
+# A tagged blockage within GAP (100 ticks of 40 samples) from RESUME_INTO symbols into a long burst, either
+# within PHASE_GAP (20 ticks), so the held timing phase is kept, or past it, so the timing window restarts
+# and the timing lock bit falls. The path is entered LONG_INTO symbols into the first long burst, so the
+# line is held without frame lock, or comes from short QPSK bursts with frame lock.
+RESUME_INTO = 2500
+RESUME_SAMPLES = {"phase": 400, "timing": 2400}
+
+
+def resume_long(modulation, gap, framed, seed):
+    carrier, ppm = draw(seed)
+    long_frames = [(CODE_LONG, [modulation])] * 2
+    event = Event("blockage", RESUME_INTO, length=RESUME_SAMPLES[gap], resumes=True)
+    if framed:
+        preface = frames_of(CODE_40_3, [QPSK], PREFACE_SYMBOLS)
+        event.symbol += symbols_of(preface)
+        return Link(specs=preface + long_frames, esn0_db=20.0, carrier=carrier, clock_ppm=ppm, events=[event])
+    return Link(specs=long_frames, esn0_db=20.0, carrier=carrier, clock_ppm=ppm, entry_symbol=LONG_INTO,
+                events=[event])
+
+
 # ENABLE AT SYMBOL 6,787
 # RS(40,24) with m = 1 and D = 3 at 20 dB, carrier +0.0148 Rs, +6.9 ppm, the reset SEARCH, STORE = 0x714.
 # CTRL.enable is cleared at about symbol 6,660 and set again at about 6,787, because the bench writes it
@@ -153,8 +174,12 @@ def framed_burst_errors(polls, stimulus, packets, link):
     for path, path_polls in polls.items():
         label = f"path {path}: " if len(polls) == 2 else ""
         for (start, held_loop), end in zip(starts, ends):
-            lock = next((poll for poll in path_polls if poll.sample >= start and (end is None or poll.sample < end)
-                         and poll.frame_lock and (held_loop or locked(poll))
+            stretch = [poll for poll in path_polls if poll.sample >= start and (end is None or poll.sample < end)]
+            if held_loop:
+                # polls from before the write may still show the old line
+                search = next((index for index, poll in enumerate(stretch) if poll.acquisition == STATE_COLD), None)
+                stretch = [] if search is None else stretch[search:]
+            lock = next((poll for poll in stretch if poll.frame_lock and (held_loop or locked(poll))
                          and abs(poll.total_rs - float(channel.frequency_at(poll.sample))) <= ON_CARRIER_RS), None)
             if lock is None:
                 continue
@@ -211,6 +236,11 @@ for _modulation, _label, _seed in ((BPSK, "bpsk", 61), (QPSK, "qpsk", 62), (PSK8
         _modulation), _seed
 for _carrier, _label, _seed in ((0.0003, "p0003", 71), (-0.0006, "m0006", 72)):
     CASES[f"near_dc_{_label}_s{_seed}"] = (lambda carrier: lambda seed: near_dc(carrier, seed))(_carrier), _seed
+for _modulation, _gap, _framed, _label, _seed in (
+        (BPSK, "timing", False, "bpsk_timing_reset", 81), (BPSK, "phase", False, "bpsk_phase_reset", 82),
+        (QPSK, "timing", False, "qpsk_timing_reset", 83), (BPSK, "timing", True, "bpsk_timing_framed", 84)):
+    CASES[f"resume_{_label}_s{_seed}"] = (lambda modulation, gap, framed: lambda seed: resume_long(
+        modulation, gap, framed, seed))(_modulation, _gap, _framed), _seed
 for _seed in (1, 2):
     CASES[f"restart_6787_then_bpsk_s{_seed}"] = (lambda seed: enable_6787("then_bpsk", seed, "restart")), _seed
 
