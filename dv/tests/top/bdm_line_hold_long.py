@@ -114,11 +114,11 @@ def header_long(modulation, seed):
 
 # RESUME INSIDE A LONG BURST
 # A tagged blockage within GAP (100 ticks of 40 samples) from RESUME_INTO symbols into a long burst, either
-# within PHASE_GAP (20 ticks), so the held timing phase is kept, or past it, so the timing window restarts
-# and the timing lock bit falls. The path is entered LONG_INTO symbols into the first long burst, so the
+# within PHASE_GAP (20 ticks), so the held timing phase is kept, or past it (30 or 60 ticks), so the timing
+# window restarts and the timing lock bit falls. The path is entered LONG_INTO symbols into the first long burst, so the
 # line is held without frame lock, or comes from short QPSK bursts with frame lock.
 RESUME_INTO = 2500
-RESUME_SAMPLES = {"phase": 400, "timing": 2400}
+RESUME_SAMPLES = {"phase": 400, "timing": 2400, "short_timing": 1200}
 
 
 def resume_long(modulation, gap, framed, seed):
@@ -238,7 +238,8 @@ for _carrier, _label, _seed in ((0.0003, "p0003", 71), (-0.0006, "m0006", 72)):
     CASES[f"near_dc_{_label}_s{_seed}"] = (lambda carrier: lambda seed: near_dc(carrier, seed))(_carrier), _seed
 for _modulation, _gap, _framed, _label, _seed in (
         (BPSK, "timing", False, "bpsk_timing_reset", 81), (BPSK, "phase", False, "bpsk_phase_reset", 82),
-        (QPSK, "timing", False, "qpsk_timing_reset", 83), (BPSK, "timing", True, "bpsk_timing_framed", 84)):
+        (QPSK, "timing", False, "qpsk_timing_reset", 83), (BPSK, "timing", True, "bpsk_timing_framed", 84),
+        (BPSK, "short_timing", False, "bpsk_short_timing_reset", 85)):
     CASES[f"resume_{_label}_s{_seed}"] = (lambda modulation, gap, framed: lambda seed: resume_long(
         modulation, gap, framed, seed))(_modulation, _gap, _framed), _seed
 for _seed in (1, 2):

@@ -19,7 +19,7 @@ LOW = [f"long_low_{label}_s{seed}" for label in ("bpsk_6db", "qpsk_8db5", "8psk_
 ENABLE = [f"enable_6787_{form}_s{seed}" for form in ("alternate", "then_bpsk") for seed in range(1, 7)]
 ENABLE += [f"restart_6787_then_bpsk_s{seed}" for seed in (1, 2)]
 RESUME = ["resume_bpsk_timing_reset_s81", "resume_bpsk_phase_reset_s82", "resume_qpsk_timing_reset_s83",
-          "resume_bpsk_timing_framed_s84"]
+          "resume_bpsk_timing_framed_s84", "resume_bpsk_short_timing_reset_s85"]
 NEAR_DC = ["near_dc_p0003_s71", "near_dc_m0006_s72"]
 HEADER = ["header_bpsk_s61", "header_qpsk_s62", "header_8psk_s63"]
 FADE = [f"fade_{label}_{kind}_s{seed}" for label in ("qpsk", "bpsk")
