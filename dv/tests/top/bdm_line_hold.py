@@ -93,6 +93,7 @@ class Link:
     rolloff: float = 0.20
     return_budget: int = WARM_BUDGET  # symbols from a return to both locks
     dead_blockage: bool = False  # the noise stops too, so the energy falls far enough to be tagged at low Es/N0
+    disabled: bool = False  # CTRL.enable cleared before the first sample, so the path starts at the first enable
 
 
 # TIMELINE
@@ -269,7 +270,7 @@ async def run_link(dut, link, seed, name, extra_checks=None):
             await bench.run_until(lambda: bench.position >= event.begin + DISABLED_SAMPLES, 4 * DISABLED_SAMPLES,
                                   "enable point")
             event.sample = bench.position
-            assert await registers.write(CTRL, ctrl) == 0, "CTRL write refused"
+            assert await registers.write(CTRL, ctrl | 1) == 0, "CTRL write refused"
         dut._log.info("%s at sample %d (symbol %.0f)", event.kind, event.sample, symbol_of(channel, event.sample))
     await bench.run_until(lambda: bench.position >= len(stimulus.words), 2 * len(stimulus.words), "end of samples")
     watch.stop()
@@ -289,16 +290,19 @@ async def run_link(dut, link, seed, name, extra_checks=None):
     for path in range(paths):
         label = f"path {path}: " if paths == 2 else ""
         polls = watch.polls[path]
+        first = 1 if link.disabled else 0
         for index, (what, sample, budget, need_clear) in enumerate(starts):
             # a stretch ends where the next event begins
             end = link.events[index].begin if index < len(link.events) else None
+            if index < first:
+                continue
             found, burst, lock_symbol = hold_errors(polls, channel, schedule, sample, end, budget, what, label,
                                                     need_clear)
             errors += found
             # its report comes at the next UW, so it is required only when that UW comes before the event
             if burst is not None and (end is None or sample_of(channel, burst[3] + HEADER_READ) < end):
                 checked.append((path, label, burst))
-            if index == 0 and lock_symbol is not None:
+            if index == first and lock_symbol is not None:
                 strict_symbol = max(strict_symbol or 0, lock_symbol)
     # frames from the first lock on are checked, except those cut by an event
     last = len(schedule.frames) - len(link.tail) - 1

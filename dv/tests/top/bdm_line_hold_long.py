@@ -146,14 +146,19 @@ ENABLE_LEAD_SYMBOLS = 162
 RESTART_SYMBOL = 6640
 
 
-def enable_6787(form, seed, kind="enable"):
+# The same with CTRL.enable cleared before the first sample, so the path first starts at the enable.
+CTRL_DISABLED = 0x2200
+
+
+def enable_6787(form, seed, kind="enable", disabled=False):
     if form == "alternate":
         specs = frames_of(CODE_40_3, [QPSK, BPSK], 12000)
     else:
         specs = [(CODE_40_3, [QPSK] * 3)] * 8 + [(CODE_100_4, [BPSK])] * 2
     symbol = ENABLE_SYMBOL - ENABLE_LEAD_SYMBOLS if kind == "enable" else RESTART_SYMBOL
-    return Link(specs=specs, esn0_db=20.0, carrier=0.0148, clock_ppm=6.9, setup=[(STORE, STORE_FAST)],
-                events=[Event(kind, symbol)])
+    setup = [(STORE, STORE_FAST)] + ([(CTRL, CTRL_DISABLED)] if disabled else [])
+    return Link(specs=specs, esn0_db=20.0, carrier=0.0148, clock_ppm=6.9, setup=setup, events=[Event(kind, symbol)],
+                disabled=disabled)
 
 
 # BURSTS AFTER FRAME LOCK ON THE CARRIER
@@ -226,8 +231,11 @@ for _modulation, _label in ((BPSK, "bpsk_6db"), (QPSK, "qpsk_8db5"), (PSK8, "8ps
 for _form in ("alternate", "then_bpsk"):
     for _seed in range(1, 7):
         CASES[f"enable_6787_{_form}_s{_seed}"] = (lambda form: lambda seed: enable_6787(form, seed))(_form), _seed
+FADE_SEEDS = {(QPSK, True): (51, 52, 53), (BPSK, True): (51, 52, 53, 57, 58, 59, 60), (QPSK, False): (54, 55, 56),
+              (BPSK, False): (54, 55, 56)}
 for _modulation, _label in ((QPSK, "qpsk"), (BPSK, "bpsk")):
-    for _framed, _kind, _seeds in ((True, "framed", (51, 52, 53)), (False, "reset", (54, 55, 56))):
+    for _framed, _kind in ((True, "framed"), (False, "reset")):
+        _seeds = FADE_SEEDS[(_modulation, _framed)]
         for _seed in _seeds:
             CASES[f"fade_{_label}_{_kind}_s{_seed}"] = (lambda modulation, framed: lambda seed: fade_long(
                 modulation, framed, seed))(_modulation, _framed), _seed
@@ -242,6 +250,10 @@ for _modulation, _gap, _framed, _label, _seed in (
         (BPSK, "short_timing", False, "bpsk_short_timing_reset", 85)):
     CASES[f"resume_{_label}_s{_seed}"] = (lambda modulation, gap, framed: lambda seed: resume_long(
         modulation, gap, framed, seed))(_modulation, _gap, _framed), _seed
+for _form in ("alternate", "then_bpsk"):
+    for _seed in range(1, 4):
+        CASES[f"enable_6787_from_idle_{_form}_s{_seed}"] = (lambda form: lambda seed: enable_6787(
+            form, seed, disabled=True))(_form), _seed
 for _seed in (1, 2):
     CASES[f"restart_6787_then_bpsk_s{_seed}"] = (lambda seed: enable_6787("then_bpsk", seed, "restart")), _seed
 

@@ -18,12 +18,14 @@ ACROSS = ["across_restart_bpsk_qpsk_s27", "across_restart_qpsk_8psk_s28", "acros
 LOW = [f"long_low_{label}_s{seed}" for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db") for seed in (41, 42)]
 ENABLE = [f"enable_6787_{form}_s{seed}" for form in ("alternate", "then_bpsk") for seed in range(1, 7)]
 ENABLE += [f"restart_6787_then_bpsk_s{seed}" for seed in (1, 2)]
+ENABLE += [f"enable_6787_from_idle_{form}_s{seed}" for form in ("alternate", "then_bpsk") for seed in range(1, 4)]
 RESUME = ["resume_bpsk_timing_reset_s81", "resume_bpsk_phase_reset_s82", "resume_qpsk_timing_reset_s83",
           "resume_bpsk_timing_framed_s84", "resume_bpsk_short_timing_reset_s85"]
 NEAR_DC = ["near_dc_p0003_s71", "near_dc_m0006_s72"]
 HEADER = ["header_bpsk_s61", "header_qpsk_s62", "header_8psk_s63"]
-FADE = [f"fade_{label}_{kind}_s{seed}" for label in ("qpsk", "bpsk")
-        for kind, seeds in (("framed", (51, 52, 53)), ("reset", (54, 55, 56))) for seed in seeds]
+FADE = [f"fade_qpsk_framed_s{seed}" for seed in (51, 52, 53)]
+FADE += [f"fade_bpsk_framed_s{seed}" for seed in (51, 52, 53, 57, 58, 59, 60)]
+FADE += [f"fade_{label}_reset_s{seed}" for label in ("qpsk", "bpsk") for seed in (54, 55, 56)]
 
 
 @pytest.mark.parametrize("testcase", ORDER + ACROSS + LOW + ENABLE + FADE + HEADER + NEAR_DC + RESUME)
