@@ -58,9 +58,9 @@ LINE_HOLD_LONG_STAND_INS = {
     "across_restart_qpsk_8psk_s28": ("across_restart_bpsk_qpsk_s27",),
     "across_enable_qpsk_8psk_s29": ("across_enable_8psk_bpsk_s30",),
     "across_warm_qpsk_8psk_s31": ("across_warm_bpsk_qpsk_s32",),
-    "long_low_8psk_14db_s41": ("long_low_8psk_14db_s42", "long_low_bpsk_6db_s41", "long_low_bpsk_6db_s42",
-                               "long_low_qpsk_8db5_s41"),
-    "long_low_qpsk_8db5_s42": (),
+    "long_low_8psk_14db_s41": tuple(f"long_low_8psk_14db_s{seed}" for seed in range(42, 47)) + tuple(
+        f"long_low_bpsk_6db_s{seed}" for seed in range(41, 47)),
+    "long_low_qpsk_8db5_s42": tuple(f"long_low_qpsk_8db5_s{seed}" for seed in (41, 43, 44, 45, 46)),
     "enable_6787_alternate_s1": tuple(f"enable_6787_alternate_s{seed}" for seed in range(2, 7)) + tuple(
         f"enable_6787_from_idle_{form}_s{seed}" for form in ("alternate", "then_bpsk") for seed in range(1, 4)),
     "enable_6787_then_bpsk_s2": tuple(f"enable_6787_then_bpsk_s{seed}" for seed in (1, 3, 4, 5, 6)),

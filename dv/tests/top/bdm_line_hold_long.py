@@ -225,7 +225,7 @@ for _event, _preface, _long, _label, _seed in (
     CASES[f"across_{_label}_s{_seed}"] = (lambda event, preface, long: lambda seed: order_across(
         event, preface, long, seed))(_event, _preface, _long), _seed
 for _modulation, _label in ((BPSK, "bpsk_6db"), (QPSK, "qpsk_8db5"), (PSK8, "8psk_14db")):
-    for _seed in (41, 42):
+    for _seed in (41, 42, 43, 44, 45, 46):
         CASES[f"long_low_{_label}_s{_seed}"] = (lambda modulation: lambda seed: long_low(modulation, seed))(
             _modulation), _seed
 for _form in ("alternate", "then_bpsk"):

@@ -15,7 +15,7 @@ ORDER = ["long_qpsk_reset_s21", "long_8psk_reset_s22", "order_in_frame_bpsk_8psk
          "order_in_frame_qpsk_bpsk_s25", "order_in_frame_bpsk_qpsk_s26"]
 ACROSS = ["across_restart_bpsk_qpsk_s27", "across_restart_qpsk_8psk_s28", "across_enable_qpsk_8psk_s29",
           "across_enable_8psk_bpsk_s30", "across_warm_qpsk_8psk_s31", "across_warm_bpsk_qpsk_s32"]
-LOW = [f"long_low_{label}_s{seed}" for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db") for seed in (41, 42)]
+LOW = [f"long_low_{label}_s{seed}" for label in ("bpsk_6db", "qpsk_8db5", "8psk_14db") for seed in range(41, 47)]
 ENABLE = [f"enable_6787_{form}_s{seed}" for form in ("alternate", "then_bpsk") for seed in range(1, 7)]
 ENABLE += [f"restart_6787_then_bpsk_s{seed}" for seed in (1, 2)]
 ENABLE += [f"enable_6787_from_idle_{form}_s{seed}" for form in ("alternate", "then_bpsk") for seed in range(1, 4)]
