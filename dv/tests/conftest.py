@@ -73,7 +73,8 @@ LINE_HOLD_LONG_STAND_INS = {
     "header_qpsk_s62": ("header_bpsk_s61", "header_8psk_s63"),
     "near_dc_m0006_s72": ("near_dc_p0003_s71",),
     "resume_qpsk_timing_reset_s83": ("resume_bpsk_timing_reset_s81", "resume_bpsk_phase_reset_s82",
-                                     "resume_bpsk_timing_framed_s84", "resume_bpsk_short_timing_reset_s85"),
+                                     "resume_bpsk_timing_framed_s84", "resume_bpsk_short_timing_reset_s85",
+                                     "resume_qpsk_timing_late_reset_s86", "resume_bpsk_timing_late_reset_s87"),
 }
 REGRESS.update({f"{LINE_HOLD_LONG}[{case}]": f"{LINE_HOLD_LONG}[{stand_in}]"
                 for stand_in, cases in LINE_HOLD_LONG_STAND_INS.items() for case in cases})

@@ -118,13 +118,17 @@ def header_long(modulation, seed):
 # window restarts and the timing lock bit falls. The path is entered LONG_INTO symbols into the first long burst, so the
 # line is held without frame lock, or comes from short QPSK bursts with frame lock.
 RESUME_INTO = 2500
+# From reset the first line is taken about 1,390 symbols after the first sample (symbol 1,690 of the
+# transmitter) and has its first line check verdict about 1,056 symbols later, so RESUME_INTO comes
+# before that verdict and RESUME_LATE after it.
+RESUME_LATE = 3200
 RESUME_SAMPLES = {"phase": 400, "timing": 2400, "short_timing": 1200}
 
 
-def resume_long(modulation, gap, framed, seed):
+def resume_long(modulation, gap, framed, seed, into=RESUME_INTO):
     carrier, ppm = draw(seed)
     long_frames = [(CODE_LONG, [modulation])] * 2
-    event = Event("blockage", RESUME_INTO, length=RESUME_SAMPLES[gap], resumes=True)
+    event = Event("blockage", into, length=RESUME_SAMPLES[gap], resumes=True)
     if framed:
         preface = frames_of(CODE_40_3, [QPSK], PREFACE_SYMBOLS)
         event.symbol += symbols_of(preface)
@@ -254,6 +258,9 @@ for _form in ("alternate", "then_bpsk"):
     for _seed in range(1, 4):
         CASES[f"enable_6787_from_idle_{_form}_s{_seed}"] = (lambda form: lambda seed: enable_6787(
             form, seed, disabled=True))(_form), _seed
+for _modulation, _label, _seed in ((QPSK, "qpsk", 86), (BPSK, "bpsk", 87)):
+    CASES[f"resume_{_label}_timing_late_reset_s{_seed}"] = (lambda modulation: lambda seed: resume_long(
+        modulation, "timing", False, seed, RESUME_LATE))(_modulation), _seed
 for _seed in (1, 2):
     CASES[f"restart_6787_then_bpsk_s{_seed}"] = (lambda seed: enable_6787("then_bpsk", seed, "restart")), _seed
 

@@ -20,7 +20,8 @@ ENABLE = [f"enable_6787_{form}_s{seed}" for form in ("alternate", "then_bpsk") f
 ENABLE += [f"restart_6787_then_bpsk_s{seed}" for seed in (1, 2)]
 ENABLE += [f"enable_6787_from_idle_{form}_s{seed}" for form in ("alternate", "then_bpsk") for seed in range(1, 4)]
 RESUME = ["resume_bpsk_timing_reset_s81", "resume_bpsk_phase_reset_s82", "resume_qpsk_timing_reset_s83",
-          "resume_bpsk_timing_framed_s84", "resume_bpsk_short_timing_reset_s85"]
+          "resume_bpsk_timing_framed_s84", "resume_bpsk_short_timing_reset_s85", "resume_qpsk_timing_late_reset_s86",
+          "resume_bpsk_timing_late_reset_s87"]
 NEAR_DC = ["near_dc_p0003_s71", "near_dc_m0006_s72"]
 HEADER = ["header_bpsk_s61", "header_qpsk_s62", "header_8psk_s63"]
 FADE = [f"fade_qpsk_framed_s{seed}" for seed in (51, 52, 53)]
