@@ -69,7 +69,8 @@ def order_across(event, preface_modulation, long_modulation, seed):
 
 
 # LONGEST BURSTS AT THE LOWEST Es/N0
-# BPSK 6 dB, QPSK 8.5 dB and 8PSK 14 dB from reset, RS(255,223) with m = 8, entered LONG_INTO symbols after a UW.
+# BPSK 6 dB, QPSK 8.5 dB and 8PSK 14 dB from reset, RS(255,223) with m = 8, entered LONG_INTO symbols
+# after a UW, with the reset SEARCH (8PSK with M_acq = 8).
 LOW_ESN0_DB = {BPSK: 6.0, QPSK: 8.5, PSK8: 14.0}
 
 
@@ -82,9 +83,10 @@ def long_low(modulation, seed):
 
 
 # UNTAGGED FADE INSIDE A LONG BURST
-# The signal 26 dB down with the noise 17 dB up for 3,000 symbols, so nothing is tagged, from FADE_INTO
-# symbols into a long burst: either after short QPSK bursts that bring frame lock, or from reset with the
-# path entered LONG_INTO symbols into the first long burst, so the line is held without frame lock.
+# The signal 26 dB down with the noise 17 dB up for 3,000 symbols, so nothing is tagged, inside a long
+# burst: FADE_INTO symbols into it after short QPSK bursts that bring frame lock, or FADE_FROM_RESET
+# symbols after the first sample with the path entered LONG_INTO symbols into the first long burst, so
+# the line is held without frame lock.
 FADE_INTO = 300
 FADE_FROM_RESET = 2500
 
@@ -113,10 +115,11 @@ def header_long(modulation, seed):
 
 
 # RESUME INSIDE A LONG BURST
-# A tagged blockage within GAP (100 ticks of 40 samples) from RESUME_INTO symbols into a long burst, either
-# within PHASE_GAP (20 ticks), so the held timing phase is kept, or past it (30 or 60 ticks), so the timing
-# window restarts and the timing lock bit falls. The path is entered LONG_INTO symbols into the first long burst, so the
-# line is held without frame lock, or comes from short QPSK bursts with frame lock.
+# A tagged blockage within GAP (100 ticks of 40 samples) from RESUME_INTO symbols into a long burst,
+# either within PHASE_GAP (20 ticks), so the held timing phase is kept, or past it (30 or 60 ticks), so
+# the timing window restarts and the timing lock bit falls. The path is entered LONG_INTO symbols into
+# the first long burst, so the line is held without frame lock, or comes from short QPSK bursts with
+# frame lock.
 RESUME_INTO = 2500
 # From reset the first line is taken about 1,390 symbols after the first sample (symbol 1,690 of the
 # transmitter) and has its first line check verdict about 1,056 symbols later, so RESUME_INTO comes
