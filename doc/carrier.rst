@@ -171,6 +171,18 @@ reacquisition`` (both recorded in commit ``bcb883d``), so after a warm start the
 error bound (Cold and warm seed, below). ``warm_seed_rate`` checks both kinds
 of reseed.
 
+Frame sync is held by ``crec_fs_hold_o`` from a reseed until the cycle after
+the jump. The hold rises with the reseed, in the cycle of the restart pulse
+that comes with every reseed, so frame sync sees one restart. A UW taken
+before the jump would have its rotation measured against the old NCO phase.
+Applied after the jump, that rotation would turn every later symbol by the
+jump rounded to a multiple of pi/4, which is up to pi/4 at M = 4 and up to
+pi/2 at M = 2 (none at M = 8), a phase step that the acquisition gear pulls
+in with a large swing of its integrator. A UW that ends before the jump is
+therefore lost. The symbol that carries the jump and the one before it are
+demodulated with the old phase and can still reach the correlator after the
+hold falls. In a 64-symbol UW they move its angle by less than 2 degrees.
+
 Divisions by M and N are shifts of exact values, so the seed itself has no
 rounding. The unambiguous rate is +-1/(2*M*N) cycles per symbol, for example
 +-3.9e-3 for 8PSK with N = 16. A frozen symbol inside a block restarts the
@@ -743,6 +755,12 @@ gear_give_back           QPSK at 8.5 dB in the tracking gear, whose carrier
 gear_hold_lowest         BPSK at 6 dB, QPSK at 8.5 dB and 8PSK at 14 dB on
                          the carrier. The gear is taken within 400 symbols
                          of the request and kept over 5,000 symbols
+frame_sync_hold          ``crec_fs_hold_o`` high out of reset and in the
+                         cycle of every reseed, rising only with a reseed,
+                         and falling exactly one cycle after each seed jump,
+                         over cold and warm reseeds, a blocked symbol that
+                         restarts the seed and a reseed that overtakes the
+                         seed before it
 =======================  ===================================================
 
 The noise bandwidths are measured by ``make targets``

@@ -52,7 +52,7 @@ sequence numbers that increase by one, and nothing in the unit stalls.
    * - ``acq_fs_hold_i``
      - in
      - 1
-     - path idle (see Idle hold), a level
+     - path idle or carrier seed pending (see Idle hold), a level
    * - ``crec_fs_valid_i``, ``crec_fs_phase_i``, ``crec_fs_integrator_i``
      - in
      - 1, ``phase_t``, 32
@@ -307,6 +307,13 @@ The controller leaves ``ACQ_IDLE`` by a cold entry, which sends its restart
 pulse in the cycle the state changes. The hold falls one cycle later, so the
 two overlap, and frame sync then hunts exactly as after a restart, with the
 correlator history filled from the release.
+
+The path also raises ``acq_fs_hold_i`` from every carrier reseed until the
+carrier seed has set the loop phase (``crec_fs_hold_o``, see Seed in the
+carrier recovery notes), because a rotation measured before the seed's phase
+jump no longer holds after it. That hold rises in the cycle of the restart
+pulse that comes with the reseed, so its first cycle requests no second
+SEC_HUNT descriptor, and a UW that ends before the jump is not taken.
 
 Verdicts
 ~~~~~~~~

@@ -29,7 +29,8 @@ module bgl_carrier_rec_sva
     input logic                            crec_demap_valid_o,
     input carrier_symbol_t                 crec_demap_symbol_o,
     input logic                            crec_acq_lock_o,
-    input logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o
+    input logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o,
+    input logic                            crec_fs_hold_o
 );
 
   // Checks start at the first reset, because two-state simulation begins with random values.
@@ -136,8 +137,16 @@ module bgl_carrier_rec_sva
   assert property (acq_crec_reseed_i |=> !settled_q);
   assert property (settle_window_done && !acq_crec_reseed_i |=> settled_q == $past(settled));
 
+  // FRAME SYNC HOLD
+  // raised with every reseed and lowered only by the seed's jump after it
+  assert property (acq_crec_reseed_i |-> crec_fs_hold_o);
+  assert property (crec_fs_hold_o ##1 !crec_fs_hold_o |-> $past(seed_apply));
+  assert property (!crec_fs_hold_o ##1 crec_fs_hold_o |-> acq_crec_reseed_i);
+
   // KNOWN VALUES
-  assert property (!$isunknown({crec_demap_valid_o, crec_acq_lock_o, crec_acq_integrator_o}));
+  assert property (!$isunknown(
+      {crec_demap_valid_o, crec_acq_lock_o, crec_acq_integrator_o, crec_fs_hold_o}
+  ));
   assert property (crec_demap_valid_o |-> !$isunknown(crec_demap_symbol_o));
 
 endmodule
@@ -170,5 +179,6 @@ bind bgl_carrier_rec bgl_carrier_rec_sva u_bgl_carrier_rec_sva (
     .crec_demap_valid_o   (crec_demap_valid_o),
     .crec_demap_symbol_o  (crec_demap_symbol_o),
     .crec_acq_lock_o      (crec_acq_lock_o),
-    .crec_acq_integrator_o(crec_acq_integrator_o)
+    .crec_acq_integrator_o(crec_acq_integrator_o),
+    .crec_fs_hold_o       (crec_fs_hold_o)
 );

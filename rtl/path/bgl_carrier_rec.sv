@@ -27,6 +27,7 @@ module bgl_carrier_rec
     output logic                            crec_acq_steady_o,
     output logic signed     [FCW_WIDTH-1:0] crec_acq_integrator_o,
     output phase_t                          crec_fs_phase_o,
+    output logic                            crec_fs_hold_o,
     output logic                            crec_ingest_decision_valid_o,
     output phase_t                          crec_ingest_decision_phase_o,
     output logic            [          3:0] saturate_o
@@ -643,6 +644,27 @@ module bgl_carrier_rec
 
   assign crec_acq_integrator_o = integrator_q;
   assign crec_fs_phase_o = nco_rounded_q;
+
+  // ---------------------------------------------------------------------------
+  // FRAME SYNC HOLD
+  // ---------------------------------------------------------------------------
+  // Frame sync is held from a reseed until the seed has set the loop phase, because the rotation
+  // of a UW taken before the seed's jump turns every later symbol by up to pi/M. The hold rises
+  // with the reseed, in the cycle of the restart pulse that comes with it, so frame sync sees one
+  // restart.
+  logic loop_seeded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_seeded_q <= 1'b0;
+    end else if (acq_crec_reseed_i) begin
+      loop_seeded_q <= 1'b0;
+    end else if (seed_apply) begin
+      loop_seeded_q <= 1'b1;
+    end
+  end
+
+  assign crec_fs_hold_o = acq_crec_reseed_i || !loop_seeded_q;
 
   // ---------------------------------------------------------------------------
   // DECISIONS FOR THE DC LOOP

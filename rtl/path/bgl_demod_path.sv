@@ -67,6 +67,7 @@ module bgl_demod_path
   logic                                    crec_acq_steady;
   logic signed     [        FCW_WIDTH-1:0] crec_acq_integrator;
   phase_t                                  crec_fs_phase;
+  logic                                    crec_fs_hold;
   logic                                    crec_ingest_decision_valid;
   phase_t                                  crec_ingest_decision_phase;
   logic            [                  3:0] crec_saturate;
@@ -272,6 +273,7 @@ module bgl_demod_path
       .crec_acq_steady_o           (crec_acq_steady),
       .crec_acq_integrator_o       (crec_acq_integrator),
       .crec_fs_phase_o             (crec_fs_phase),
+      .crec_fs_hold_o              (crec_fs_hold),
       .crec_ingest_decision_valid_o(crec_ingest_decision_valid),
       .crec_ingest_decision_phase_o(crec_ingest_decision_phase),
       .saturate_o                  (crec_saturate)
@@ -292,7 +294,8 @@ module bgl_demod_path
   );
 
   // A disabled path must accept no burst, so frame sync is held while the controller is idle.
-  // The flop keeps the state decode off the restart fan-out in frame sync.
+  // The flop keeps the state decode off the restart fan-out in frame sync. Carrier recovery adds
+  // its own hold from a reseed until the seed has set the loop phase.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acq_fs_hold_q <= 1'b1;
@@ -310,7 +313,7 @@ module bgl_demod_path
       .esn0_valid_i        (demap_fs_esn0_valid),
       .esn0_i              (demap_fs_esn0),
       .acq_fs_restart_i    (acq_fs_restart),
-      .acq_fs_hold_i       (acq_fs_hold_q),
+      .acq_fs_hold_i       (acq_fs_hold_q || crec_fs_hold),
       .crec_fs_valid_i     (crec_demap_valid),
       .crec_fs_phase_i     (crec_fs_phase),
       .crec_fs_integrator_i(crec_acq_integrator),

@@ -95,6 +95,7 @@ class Bench:
         self.record = Record()
         self.windows = None  # (cycle, above, lock before, steady before) per lock window when watched
         self.lock_trace = None  # (cycle, lock) at every change when watched
+        self.hold_trace = None  # (cycle, reseed, seed jump, frame sync hold) per cycle when watched
 
     async def start(self, gains=None, seed_log2=5, erase_threshold=0, lock_threshold=LOCK_THRESHOLD,
                     start_seq=0, lock_enter=LOCK_ENTER, lock_leave=LOCK_LEAVE):
@@ -135,6 +136,9 @@ class Bench:
         self.windows = []
         self.lock_trace = []
 
+    def watch_hold(self):
+        self.hold_trace = []
+
     def sample(self):
         dut = self.dut
         record = self.record
@@ -145,6 +149,10 @@ class Bench:
                 self.windows.append((self.cycle, int(detector.above.value), lock, int(dut.lock_steady_o.value)))
             if not self.lock_trace or self.lock_trace[-1][1] != lock:
                 self.lock_trace.append((self.cycle, lock))
+        if self.hold_trace is not None:
+            carrier_rec = dut.u_carrier_rec
+            self.hold_trace.append((self.cycle, int(dut.reseed_i.value), int(carrier_rec.seed_apply.value),
+                                    int(carrier_rec.crec_fs_hold_o.value)))
         if int(dut.crec_valid_o.value):
             values = unpack(CREC_FIELDS, int(dut.crec_symbol_o.value))
             values["lock"] = int(dut.lock_o.value)
@@ -1146,6 +1154,44 @@ async def warm_seed_rate(dut):
     rate = first_rate(cold[2:])
     dut._log.info(f"cold seed: first integrator {rate:+.2e} Rs")
     assert abs(rate) >= WARM_FIRST_STEP_RS, "a cold seed sets the integrator from the block rate"
+
+
+@cocotb.test()
+async def frame_sync_hold(dut):
+    """Frame sync is held from reset and from every reseed until the cycle after the seed's phase jump:
+    a cold and a warm reseed, a blocked symbol inside a seed block that restarts the seed, and a reseed
+    while the seed of the one before still runs."""
+    rng = np.random.default_rng(170)
+    bench = Bench(dut, seed=17)
+    await bench.start(seed_log2=4)
+    bench.watch_hold()
+    count = 4 * WARM_ROUND
+    tx = cm.random_points(cm.MOD_QPSK, count, rng)
+    re, im, _ = cm.channel(tx, 14.0, AMPLITUDE, 2.0e-4, 0.7, rng)
+    stream = Stream(re, im)
+    stream.at(0, "m_hunt", cm.MOD_QPSK)
+    stream.at(20, "reseed")
+    stream.at(WARM_ROUND, "warm_reseed")
+    stream.at(2 * WARM_ROUND, "reseed")
+    stream.blocked[2 * WARM_ROUND + 10] = True
+    stream.at(3 * WARM_ROUND, "reseed")
+    stream.at(3 * WARM_ROUND + 20, "reseed")
+    await bench.run(stream)
+
+    trace = bench.hold_trace
+    assert trace[0][3] == 1, "frame sync must be held out of reset"
+    jumps = [cycle for cycle, _, jump, _ in trace if jump]
+    falls = [cycle for (cycle, _, _, hold), (_, _, _, before) in zip(trace[1:], trace) if before and not hold]
+    rises = [cycle for (cycle, _, _, hold), (_, _, _, before) in zip(trace[1:], trace) if hold and not before]
+    reseeds = [cycle for cycle, reseed, _, _ in trace if reseed]
+    dut._log.info(f"reseeds at {reseeds}, seed jumps at {jumps}, hold falls at {falls} and rises at {rises}")
+    assert all(hold for _, reseed, _, hold in trace if reseed), "the hold must be up in the cycle of every reseed"
+    assert set(rises) <= set(reseeds), "the hold rises only with a reseed"
+    assert falls == [cycle + 1 for cycle in jumps], "the hold falls exactly one cycle after each seed jump"
+    # every reseed but the one overtaken by the next gets its jump, the restarted seed later than the others
+    assert len(jumps) == 4, f"{len(jumps)} seed jumps, expected 4"
+    delays = [next(jump for jump in jumps if jump > reseed) - reseed for reseed in reseeds]
+    assert delays[2] > delays[0] and delays[2] > delays[1], "the blocked symbol must restart the seed"
 
 
 @cocotb.test()

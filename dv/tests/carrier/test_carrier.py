@@ -14,7 +14,7 @@ TESTS = ["lock_bpsk", "lock_qpsk", "lock_8psk", "hunt_order", "warm_seed", "sect
          "step_compensation", "hold_and_blocked", "slip_through_uw", "esn0_m2m4", "loop_response",
          "reset_midstream", "lock_hysteresis", "weight_restart", "weight_fill", "weight_code_change",
          "weight_fade", "lock_unknown_order", "warm_seed_rate", "lock_steady", "gear_take_settled",
-         "gear_give_back", "gear_hold_lowest"]
+         "gear_give_back", "gear_hold_lowest", "frame_sync_hold"]
 TARGETS = ["bandwidth_acquisition", "bandwidth_tracking", "lock_missed_default", "lock_missed_leave8",
            "lock_false_rates"]
 CORDIC_SOURCES = file_list("common.f") + [ROOT / "rtl" / "common" / "bgl_cordic.sv",
