@@ -3,7 +3,8 @@ from dataclasses import dataclass
 import cocotb
 import numpy as np
 
-from bdm_acquisition import CODE, PathPoll, bursts_with_start, log_changes, report
+from bdm_acquisition import (CODE, ON_CARRIER_RS, PathPoll, bursts_with_start, frequency_error_rs, log_changes,
+                             report)
 from bdm_bench import (Bench, RegisterAccess, build_paths, decode_report, decoder_counter_errors, log_status,
                        log_summary, make_stimulus)
 from bdm_cases import CODE_SHORT, QPSK, configure
@@ -326,6 +327,16 @@ async def warm_dead_gap(dut, seed, fields=DEAD_GAP):
                           f"limit {LOCK_SYMBOLS}")
         else:
             dut._log.info("%sboth locks %.2f symbols after the return", label, lock_symbols)
+            # the loop must hold the carrier while both locks are up over the next LOCK_SYMBOLS symbols
+            held = [row for row in own if locked[0] <= row[0] < locked[0] + 4 * LOCK_SYMBOLS
+                    and row[2] & BOTH_LOCKS == BOTH_LOCKS]
+            worst = max(held, key=lambda row: abs(frequency_error_rs(row, carrier)))
+            offset = frequency_error_rs(worst, carrier)
+            dut._log.info("%sworst total frequency with both locks over %d symbols from the lock: %+.2e Rs off the "
+                          "carrier at symbol %.1f", label, LOCK_SYMBOLS, offset, (worst[0] - return_sample) / 4)
+            if abs(offset) > ON_CARRIER_RS:
+                errors.append(f"{label}both locks held {offset:+.2e} Rs off the carrier "
+                              f"{(worst[0] - return_sample) / 4:.1f} symbols after the return, limit {ON_CARRIER_RS}")
         warm_after, _ = await registers.read(PATH_WARM_ACQS + PATH_STRIDE * path)
         if warm_after == warm_before[path]:
             errors.append(f"{label}the return was not a warm acquisition (PATH warm acquisitions {warm_after})")
@@ -362,7 +373,8 @@ def _register(seed):
     name = f"warm_dead_gap_gear_s{seed}"
     test.__name__ = test.__qualname__ = name
     test.__doc__ = (f"QPSK 8.5 dB at +0.05147 Rs and +15.8 ppm, a dead gap of 11,773 samples from symbol 4,045, "
-                    f"seed {seed}: both locks within 256 symbols of the return, no slipped burst after it, and "
+                    f"seed {seed}: both locks within 256 symbols of the return and on the carrier for 256 symbols from "
+                    f"there, no slipped burst after it, and "
                     f"codewords as the model's decisions on the same samples allow.")
     globals()[name] = cocotb.test()(test)
 
