@@ -171,17 +171,18 @@ reacquisition`` (both recorded in commit ``bcb883d``), so after a warm start the
 error bound (Cold and warm seed, below). ``warm_seed_rate`` checks both kinds
 of reseed.
 
-Frame sync is held by ``crec_fs_hold_o`` from a reseed until the cycle after
-the jump. The hold rises with the reseed, in the cycle of the restart pulse
-that comes with every reseed, so frame sync sees one restart. A UW taken
-before the jump would have its rotation measured against the old NCO phase.
-Applied after the jump, that rotation would turn every later symbol by the
-jump rounded to a multiple of pi/4, which is up to pi/4 at M = 4 and up to
-pi/2 at M = 2 (none at M = 8), a phase step that the acquisition gear pulls
-in with a large swing of its integrator. A UW that ends before the jump is
-therefore lost. The symbol that carries the jump and the one before it are
-demodulated with the old phase and can still reach the correlator after the
-hold falls. In a 64-symbol UW they move its angle by less than 2 degrees.
+Frame sync is held by ``crec_fs_hold_o`` from reset and from a reseed until
+the cycle after the next jump. The hold rises with the reseed, in the cycle
+of the restart pulse that comes with every reseed, so frame sync sees one
+restart. A UW taken before the jump would have its rotation measured against
+the old NCO phase. Applied after the jump, that rotation would turn every
+later symbol by the jump rounded to a multiple of pi/4, which is up to pi/4
+at M = 4 and up to pi/2 at M = 2 (none at M = 8), a phase step that the
+acquisition gear pulls in with a large swing of its integrator. A UW that
+ends before the jump is therefore lost. The symbol that carries the jump and
+the one before it are demodulated with the old phase and can still reach the
+correlator after the hold falls. In a 64-symbol UW they move its angle by
+less than 2 degrees.
 
 Divisions by M and N are shifts of exact values, so the seed itself has no
 rounding. The unambiguous rate is +-1/(2*M*N) cycles per symbol, for example

@@ -308,12 +308,12 @@ pulse in the cycle the state changes. The hold falls one cycle later, so the
 two overlap, and frame sync then hunts exactly as after a restart, with the
 correlator history filled from the release.
 
-The path also raises ``acq_fs_hold_i`` from every carrier reseed until the
-carrier seed has set the loop phase (``crec_fs_hold_o``, see Seed in the
-carrier recovery notes), because a rotation measured before the seed's phase
-jump no longer holds after it. That hold rises in the cycle of the restart
-pulse that comes with the reseed, so its first cycle requests no second
-SEC_HUNT descriptor, and a UW that ends before the jump is not taken.
+The path also raises ``acq_fs_hold_i`` from reset and from every carrier
+reseed until the carrier seed has set the loop phase (``crec_fs_hold_o``, see
+Seed in the carrier recovery notes), because a rotation measured before the
+seed's phase jump no longer holds after it. That hold rises in the cycle of
+the restart pulse that comes with the reseed, so its first cycle requests no
+second SEC_HUNT descriptor, and a UW that ends before the jump is not taken.
 
 Verdicts
 ~~~~~~~~

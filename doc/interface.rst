@@ -1202,10 +1202,10 @@ is loaded into the timing tracker (PATH_TIMING_RATE). The carrier loop is
 re-seeded in the warm form of its seed, which sets the loop phase only.
 PATH_INTEGRATOR starts from zero, and the seed moves it by at most the
 prediction's error bound (Cold and warm seed in the carrier recovery and
-demapper notes). After every re-seed, warm or cold, frame sync takes no UW
-until the seed has set the loop phase, so a UW that ends before the seed's
-phase jump is not taken and its burst is not reported (Seed in the carrier
-recovery and demapper notes). An invalid or stale entry starts a cold search.
+demapper notes). After reset and after every re-seed, warm or cold, frame
+sync takes no UW until the seed has set the loop phase, so a UW that ends
+before the seed's phase jump is not taken and its burst is not reported
+(Seed in the carrier recovery and demapper notes). An invalid or stale entry starts a cold search.
 While the warm search runs, PATH_FCW holds the prediction, and PATH_STATE[5] (carrier
 lock) is held low whenever PATH_INTEGRATOR lies outside +-SEARCH_WINDOW, the
 window being taken as at most 2^27 (Rs/8). The hold follows the integrator
