@@ -49,7 +49,7 @@ plan and the implementation notes are in `doc/` as well.
 - A first cold search at the first sample, with the registers written before it, and a disabled path that holds frame sync and accepts no burst.
 - Gap limits counted from the last lock in the tracking gears, and a stale limit where the prediction's error bound reaches half the warm window.
 - Oerder-Meyr blind timing with a two-gear tracker and a cubic Farrow interpolator.
-- Carrier recovery with an M-th power seed, a two-gear decision-directed loop whose tracking gear is taken after three settled windows and given back after two far ones, and a lock detector.
+- Carrier recovery with an M-th power seed that holds frame sync from every reseed until the seed has set the loop phase, a two-gear decision-directed loop whose tracking gear is taken after three settled windows and given back after two far ones, and a lock detector.
 - Demapper with a log-likelihood reliability, erasures and an M2M4 Es/N0 per burst.
 - Frame sync, Golay header and a verdict for every burst at the next unique word, with a check of the carrier loop's phase walk when that word is blocked, and a flywheel that searches the next set of candidates beside the open one after missed unique words.
 - Deinterleaver over 1 to 16 bursts and an RS errors-and-erasures decoder at one byte per cycle.
@@ -180,7 +180,7 @@ Other missed targets and open weaknesses:
 
 | issue | reason |
 |---|---|
-| carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still pulling in or slipping; on the 8.5 dB warm return of `top::warm_dead_gap_gear_*` 21 of 48 seeds enter lock 1.4e-3 to 2.5e-3 Rs off the carrier after the loop integrator moved away from a good prediction in the acquisition gear (not traced further), and the decisions of the first 130 symbols after lock differ from the model's there; the line check, not the detector, rejects the wrong eighth-power line |
+| carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still pulling in or slipping; the line check, not the detector, rejects the wrong eighth-power line |
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
 | warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is kept until its lock falls or its first line-check verdict (about 1,056 symbols) |
