@@ -257,29 +257,32 @@ assumed 500 ps input delay.
 Whole builds
 ------------
 
-The single-path build (``syn/synth.sh bgl_bdm``) was synthesized on a clone of
-``6985a02``, and the diversity build (``syn/synth.sh bgl_bdm NUM_PATHS=2``)
-on a clone of ``8d642bb``, which has the offset store, the split register
-file and the selector. A run of the diversity build on ``6985a02`` was
-stopped in abc after two and a half hours. Neither build was run on the RTL
-merged after ``6985a02``.
+The single-path build (``syn/synth.sh bgl_bdm``) was synthesized on clones of
+``6985a02`` and ``59148be``, and the diversity build (``syn/synth.sh bgl_bdm
+NUM_PATHS=2``) on a clone of ``8d642bb``, which has the offset store, the
+split register file and the selector. A run of the diversity build on
+``6985a02`` was stopped in abc after two and a half hours. The diversity build
+was not run on the RTL merged after ``8d642bb``, and neither build on the RTL
+merged after ``59148be``.
 
-================================  ====================  ====================
-Whole build                       Single-path           Diversity
-================================  ====================  ====================
-RTL                               ``6985a02``           ``8d642bb``
-Cells                             481,766               880,427
-Flops                             not recorded          92,402
-Area (um2, with macros)           92,341                145,936
-Macros                            8 fakeram, 4 regfile  8 fakeram, 5 regfile
-Worst setup slack (ps)            +575.9                +688.6
-Worst input-to-register (ps)      not recorded          +967.7
-Run (s)                           not recorded          11,212
-================================  ====================  ====================
+================================  ====================  ====================  ====================
+Whole build                       Single-path           Single-path           Diversity
+================================  ====================  ====================  ====================
+RTL                               ``6985a02``           ``59148be``           ``8d642bb``
+Cells                             481,766               503,248               880,427
+Flops                             not recorded          51,572                92,402
+Area (um2, with macros)           92,341                95,006                145,936
+Macros                            8 fakeram, 4 regfile  8 fakeram, 4 regfile  8 fakeram, 5 regfile
+Worst setup slack (ps)            +575.9                +523.7                +688.6
+Worst input-to-register (ps)      not recorded          +523.7                +967.7
+Run (s)                           not recorded          3,149                 11,212
+================================  ====================  ====================  ====================
 
-Both builds have no latch, no memory over 4,096 bits and no check problem, so
-both runs pass. The worst path of the single-path run on ``6985a02`` was not
-recorded. In the diversity build the worst path is two CORDIC micro-rotations
+The three runs have no latch, no memory over 4,096 bits and no check problem,
+so they pass. The worst path of the single-path run on ``6985a02`` was not
+recorded. On ``59148be`` it is an input path, from ``s_axis_sample_tvalid``
+(500 ps of input delay) into the DC estimate of the ingest
+(``u_ingest.dc_q``). In the diversity build the worst path is two CORDIC micro-rotations
 of the carrier recovery in path 1 (``u_carrier_rec.u_cordic.vector_q``), and
 no endpoint in the selector is among the 50 worst register-to-register
 endpoints. Its worst input path is the block's tick input into the 32-bit
@@ -859,12 +862,12 @@ a make target.
 Results
 ~~~~~~~
 
-The checks were run on the whole single-path netlists of two commits, with
-the benches and tests of ``6985a02``. The netlist of ``6985a02`` has 481,766
-cells and +575.9 ps of worst slack. The netlist of ``c6fd274`` has 472,541
+The checks were run on the whole single-path netlists of three commits. The
+netlist of ``6985a02`` has 481,766 cells and +575.9 ps of worst slack, and
+was checked with the benches and tests of ``6985a02``. The netlist of ``c6fd274`` has 472,541
 cells, and its RTL differs from that of ``6985a02`` in 22 files, so its rows
-check that netlist against the tests of the later tree. Times are wall clock
-on a machine shared with two layouts, a reacquisition campaign and other
+check that netlist against the tests of the later tree. The times of those
+two commits are wall clock on a machine shared with two layouts, a reacquisition campaign and other
 builds, at a load of about 23 on eight cores. Memory is the largest resident
 set of one process.
 
@@ -878,7 +881,16 @@ Target                 Netlist      Result                                      
 ``make gate-reset``    ``c6fd274``  passes, every output known from the last    8 min 53 s  4.9
                                     reset cycle for 512 cycles
 ``make gate-sim``      ``c6fd274``  ``stream_dense`` passes                     55 min      3.1
+``make gate-reset``    ``59148be``  passes, every output known from the last    3 min 7 s   not
+                                    reset cycle for 512 cycles                              recorded
+``make gate-sim``      ``59148be``  ``stream_dense`` passes, the 750 output     17.5 min    not
+                                    beats of the netlist equal to the RTL's                 recorded
 =====================  ===========  ==========================================  ==========  ========
+
+On ``59148be`` both targets ran through make on a clone of that commit, with
+its own netlist, benches and tests, while two layouts and several
+simulations shared the machine. ``make gate-sim`` ran the test on the RTL and
+on the netlist, and the two runs gave the same 750 output beats.
 
 On ``6985a02``, ``make gate-sim`` was run whole from a clone of the tree with
 ``GATE_NETLIST`` set to the netlist of ``6985a02``. It passed in 38 minutes
@@ -911,8 +923,5 @@ Not run
 - Hold, the fast corner, recovery and removal are checked in layout only.
 - The run of ``make gate-sim`` that passed on ``c6fd274`` was made outside
   make (see Gate-level checks).
-- The comparison of ``make gate-sim`` with the RTL has not been run on a
-  netlist. The two runs in Results scored the netlist against the model only.
-- The RTL merged after ``6985a02`` (the warm window lock clear, the
-  eight-frame warm search and the store's boundary rule) has no netlist run
-  and no whole-build synthesis.
+- The RTL merged after ``59148be`` has no netlist run and no whole-build
+  synthesis, and the diversity build none after ``8d642bb``.
