@@ -110,9 +110,9 @@ were not run again on them.
 | RS decoder throughput | 1 byte per cycle | 1.000 | `make test` | not recorded |
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
-| setup slack at 2,500 ps before layout | no negative slack | single-path +575.9 ps, diversity +688.6 ps | `make synth` | `6985a02`, `8d642bb` |
+| setup slack at 2,500 ps before layout | no negative slack | single-path +523.7 ps (503,248 cells), diversity +688.6 ps | `make synth` (`syn/synth.sh bgl_bdm`, `bgl_bdm NUM_PATHS=2`) | `59148be`, `8d642bb` |
 | layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 19 of the 20 units on their final RTL (the controller, the line check, carrier recovery, frame sync, the deinterleaver, the derotator, the ingest, the reduced selector, the reduced filter rail and the reduced FFT laid out on this RTL; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged); the ingest passes with +25.4 ps of setup slack at the slow corner; the reduced RS decoder, laid out for the first time, misses hold at the fast corner by 1.5 ps at a register-file macro's write data | `make pnr` | per unit (implementation notes) |
-| single-path netlist | known outputs from reset, one test passes | both pass, before `make gate-sim` compared the output with the RTL (not yet run on a netlist) | `make gate-reset`, `make gate-sim` | `6985a02` |
+| single-path netlist | known outputs from reset, one test passes | both pass; `stream_dense` gives the same 750 output beats on the netlist as on the RTL | `make gate-reset`, `make gate-sim` | `59148be` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.7 %, every unit above 90 %, 112 of 112 points | `make ci` | `14f5e15` |
 | formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open (two rows left the table because their lines are gone); `make prove` not run again on this RTL, except the proof of M64 on the changed frame lock, which still holds | `make formal`, `make mutants`, `make prove` | `14f5e15` |
 | time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 17.1 minutes, 131.2 CPU-minutes, 677 tests passed and 9 listed failures; the whole `.ci/run` 17.4 minutes and 131.6 CPU-minutes | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `14f5e15` |
@@ -210,4 +210,4 @@ Other missed targets and open weaknesses:
 | formal proofs | the two deinterleaver proofs and those of the selector and RS decoder are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
 | layout | two layouts of the filter rail and one of the selector were stopped by us in detailed routing to make room for the units changed with them (not attempts) before the third and second finished; the RS decoder and FFT need about 12 GB in detailed routing, the ingest about 15 GB, and the wires between the search's parts are timed only in `make synth`; the ingest's worst setup slack is +25.4 ps; hold at a minimum input delay of 0 ps rests on many hold buffers per unit, with the repair's buffer limit raised to 60 % (`syn/pnr_hold.tcl`) |
-| gate-level checks and whole builds | they ran on `6985a02` and `8d642bb`, not on the RTL merged after them |
+| gate-level checks and whole builds | the single-path build and its netlist checks ran on `59148be` and the diversity build on `8d642bb`, not on the RTL merged after them |
