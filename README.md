@@ -38,7 +38,7 @@ plan and the implementation notes are in `doc/` as well.
 
 ## Features
 
-- Ingest with DC removal that starts in fast gears after reset and, while the carrier loop is locked near DC, takes back each decided symbol's own share of the input mean, an AGC and a blockage detector that tags blocked samples.
+- Ingest with DC removal that starts in fast gears after reset and, while the carrier loop is locked, takes back each decided symbol's own share of the input mean at any carrier frequency, an AGC and a blockage detector that tags blocked samples.
 - 32-bit NCO derotator and RRC matched filter with four run-time roll-offs.
 - Cold frequency search with a 256-point FFT on the M-th power.
 - 16-carrier offset store, learned from a trusted lock, with the set of modulation orders each carrier carried and an error bound with every prediction.
@@ -103,8 +103,8 @@ were not run again on them.
 | DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases (`8c3bd62`) and in 36 of 36 scan cases (`1263208`, before the decision steps) | `make test` (`top::dc*`) | `8c3bd62`, `1263208` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
 | 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` (s6 and s13 again on `e4433e8`, same figures; s6 passes on `a142f42`) |
-| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -67.35 dB, worst 1,000-symbol block -60.10 dB, with the carrier at the window edge; -63.11 dB, worst block -55.10 dB, with the carrier at -3e-5 Rs, where the DC decision steps run | `make evm` | `aefa08a` |
-| implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.078 dB and 0.205 dB | `make implementation-loss` | `8c3bd62` |
+| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -65.52 dB, worst 1,000-symbol block -59.22 dB, with the carrier at the window edge; -61.47 dB, worst block -53.41 dB, with the carrier at -3e-5 Rs | `make evm` | `4d36526` |
+| implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.082 dB and 0.201 dB | `make implementation-loss` | `4d36526` |
 | carrier and timing loop bandwidths | within 10 % | -1.1 % to +0.2 % | `make targets` | not recorded |
 | derotator worst spur | -80 dBc | -100.2 dBc | `make targets` | not recorded |
 | RS decoder throughput | 1 byte per cycle | 1.000 | `make test` | not recorded |
@@ -187,7 +187,7 @@ Other missed targets and open weaknesses:
 | line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; after an untagged fade frame lock can hold without carrier lock until the miss limit, four UW spacings (about 9,000 symbols with 4,256-symbol bursts at QPSK 8.5 dB, up to 66,000 with the longest bursts), and neither the line timer nor RETRY counts while frame lock is set |
 | cold budget with the line check | the first verdict comes about 1,056 symbols after a line is taken, so with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left at about 2,440 symbols, after the budget of 2,048; the budget is met with two-frame searches; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
-| DC decision steps | they run only with carrier lock and the derotator FCW within 9.8e-4 Rs of DC, so a carrier near DC whose offset sits in the loop integrator with the FCW farther away (a carrier that drifts to DC while tracking, or a cold line found 1.2e-3 Rs off) is treated blind and its repeated UW and header are learned as DC, about 0.5 dB of loss for 8PSK at 14 dB in a review's model (design review G1); the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on; the saturation bench does not force the decision step's rounding |
+| DC decision steps | they run only while the carrier is locked, so an estimate learned while unlocked (the repeated UW and header included) stays until the lock returns, when the gear drops back to 10 if the steps paused for 4,096 samples or more; a step within 74 samples of an FCW move is turned by the old FCW (at most 0.14 of the amplitude at gear 10); the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on, and its step timing may differ from the design's by a few samples; the saturation bench does not force the decision step's rounding |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded; a first reference taken from one window can also be about 20 % high at low Es/N0 and tag noise dips as blockages for thousands of symbols (`top::bpsk_r020_1m_s1`) |
 | line check | a right line reads off the carrier in about 1 block of 1,000 at M = 8 and roll-off 0.05 (NumPy model), which leaves it only at its first verdict or on two off verdicts in a row; the method assumes the configured roll-off is the transmitter's, and a mismatch was not measured |
 | tracking gear | while BPSK hunts with M_acq = 4 before its first header, a settled verdict comes in only about half the windows and about 8 % of loops pulling in from 4e-3 Rs slip after the take (design review G2, a review's model); after a gap that resumes in the tracking gear, the gear is given back in 36 to 46 % of the returns, which withdraws the offset store's trust until the next accepted UW and holds the gap limits' reference before the gap until the gear is taken again (G3) |
