@@ -440,6 +440,11 @@ SETTLE, TRACK       line timer or retry window over without       SETTLE (retry)
                     frame lock, or the line check off the
                     carrier with carrier lock (first verdict, or
                     two in a row after one on the carrier)
+SETTLE              no carrier lock for W on a line with frame    SETTLE (re-seed on
+                    lock and a steady tracking lock seen on it    the line: FCW to the
+                                                                  recorded total, warm
+                                                                  form, frame sync
+                                                                  restart)
 TRACK               a lock drops                                  SETTLE
 COLD, SETTLE,       CTRL carrier select differs from the entry    BLOCKED (then the
 TRACK, WARM                                                       prediction)
@@ -551,9 +556,11 @@ every symbol rate.
 - It counts unblocked samples in ``ACQ_SETTLE`` and ``ACQ_TRACK`` and stops
   in every other state.
 - It is cleared when a search starts, when a cold or warm line loads the FCW,
-  when the retry loads the other line, in every cycle with frame lock, when
-  the line becomes held or stops being held, and when the first verdict of
-  the line comes with both loops locked (``line_judged``). Moving between
+  when the retry loads the other line, at a re-seed on the line (below), when
+  the carrier lock comes back on a line that is re-seeded without it, in
+  every cycle with both frame lock and the carrier lock, when the line becomes
+  held or stops being held, and when the first verdict of the line comes with
+  both loops locked (``line_judged``). Moving between
   settling and tracking does not clear it, because a false lock on a wrong
   line drops and returns every few hundred symbols at moderate Es/N0.
 - No exit is taken while frame sync has a UW whose header is not yet
@@ -621,11 +628,52 @@ comes from ``frame_uw_found_i``, which pulses once per valid header, so a
 burst whose header fails or whose UW is missed adds its length to the spacing
 of the next one.
 
+Frame lock keeps a line only while the carrier lock holds. In a fade that
+ingest does not tag (the signal down with the noise up, so the window energy
+stays high) the loops run on noise while the flywheel keeps frame lock for up
+to four UW spacings. After a missed UW carrier recovery also runs the rest of
+that burst at M = 8 with its lock detector held, so the loop can neither lock
+nor be judged before the next header, which can be 16,480 symbols away.
+Leaving such a line for a cold search is no cure either. The search would
+run on noise through the fade, and one that straddles the return can take a
+noise line, which at 0.1 Rs from the carrier still reads on it to the line
+check.
+
+We therefore re-seed a confirmed line on its own frequency. The controller
+records the total frequency (the FCW credited to the loop plus the
+integrator, as the offset store takes it) in every cycle of a steady lock in
+the tracking gears, from the line's load on. A line on which frame lock has
+been seen and which has such a record is re-seeded on the line when it has
+had no carrier lock for W, taken as 2,048 x 2^k samples with no spacing floor
+(k is 0 on a line with frame lock):
+
+- the FCW is loaded with the recorded total, and the carrier loop is
+  re-seeded in the warm form with a rate bound of zero, so its integrator
+  starts at zero there and the seed sets the phase only;
+- the carrier loop takes its acquisition gear, and frame sync restarts, which
+  returns carrier recovery to the hunting M with its lock detector running;
+- the path stays in ``ACQ_SETTLE`` and the count starts again. No search
+  starts and no acquisition event is raised, and the line keeps its verdicts,
+  its record and its frame lock mark (``line_framed_q``).
+
+The re-seed repeats every W until the carrier lock is back, so the loop
+starts again from the carrier at most 512 symbols after a return, having
+walked on noise for at most 512 symbols. The count starts again when the
+carrier lock comes back, so the line has a whole W, with its spacing floor,
+to become steady and be held again before the timer could end it. A header
+being read holds the re-seed off, a trial through a blockage never re-seeds
+its line, and the RETRY window, which counts on from the fall of frame lock,
+still ends the line with a cold search. On the same inputs both locks came
+on the carrier 315 and 240 symbols after the return and stayed there
+(``top::long_fade_qpsk_8db5_*``), and 90 to 184 symbols after it at QPSK
+20 dB (``top::long_fade_s*``).
+
 The RETRY window (``retry_ticks``) stays as an outer limit, for held and
 judged lines too. It counts ticks in ``ACQ_SETTLE`` and ``ACQ_TRACK`` from the
-same start and is cleared by the same events except the held changes and the
-first verdict. At 1 Msym/s, the lowest rate, its reset value of 20,000 ticks
-(20 ms) covers HOLD for a line held within 3,232 symbols of its start, which
+search result, the retry of the other line or the fall of frame lock, and is
+cleared in every cycle with frame lock, carrier lock or not. The held
+changes, the first verdict and the re-seed on the line do not clear it. At
+1 Msym/s, the lowest rate, its reset value of 20,000 ticks (20 ms) covers HOLD for a line held within 3,232 symbols of its start, which
 includes one held at its first verdict. ``retry_ticks = 0`` disables it, and
 the line timer cannot be disabled.
 
@@ -644,7 +692,8 @@ of these hold:
 - frame sync has not locked since the line was taken.
 
 Otherwise a cold search from ``base_fcw`` follows. A frame lock confirms the
-line, so a confirmed line that loses its UWs is searched again cold. A frame
+line, so a confirmed line that loses its UWs is searched again cold, unless it
+has lost the carrier lock and is re-seeded on the line (above). A frame
 lock that has not been seen low since the last ``acq_fs_restart_o`` belongs to
 the line before and confirms nothing. The retry re-seeds the carrier loop,
 sends frame sync back to hunting and starts both counts again. In a trial
@@ -1879,7 +1928,13 @@ Verification
   is kept past eight times W while its verdict is awaited and is left
   67,072 samples after a verdict on the carrier, and
   ``ctrl_line_held_lock_loss`` that a held line losing a lock gets W from
-  the loss and is held again when the lock returns. ``ctrl_line_judged``
+  the loss and is held again when the lock returns.
+  ``ctrl_line_framed_lock_loss`` drives UWs 8,000 samples apart in frame lock
+  and checks that a carrier lock lost for 1,536 samples keeps the line, and
+  that a lasting loss re-seeds the line 2,048 samples after it and twice more
+  2,048 samples apart without frame lock (warm form, bound 0, acquisition
+  gear, frame sync restart, the FCW at the total of the last steady tracking
+  lock, no search), until the lock is back. ``ctrl_line_judged``
   checks that a line with both locks and no steady lock is kept past four
   times W until its verdict and left W after a verdict on the carrier, that
   a lock falling past W before the verdict ends the line at once, and that a
@@ -1935,7 +1990,9 @@ Verification
   ``ctrl_warm_lock_wait``    a warm line without both locks falls back cold
                              with ``warm_fail`` and the base FCW after 1,024 or
                              1,025 sample valids. Locks 924 sample valids after
-                             the line, and frame lock, keep the path on it
+                             the line keep the path on it, and frame lock ends
+                             the wait, with the line timer still counting from
+                             the result
   ``ctrl_gap_from_lock``     with GAP 60 and PHASE_GAP 20 ticks, a 3-tick gap
                              while settling before any tracking lock takes the
                              prediction, and 10 ticks resume tracking. 40

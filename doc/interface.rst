@@ -691,9 +691,9 @@ read-write register. Bits not listed read as zero and ignore writes.
      - [15:0] ticks in settling or tracking without frame lock, counted from
        the last search result, the other-line retry or the fall of frame lock,
        before the path leaves its line as at the line timer (see Line timer),
-       0 disables. It ends every line, held or not. At the reset value (20 ms)
-       it ends no hold that starts at the line's first verdict, at every
-       symbol rate from 1 Msym/s (see Line timer)
+       0 disables. It ends every line, a held or re-seeded one too. At the
+       reset value (20 ms) it ends no hold that starts at the line's first
+       verdict, at every symbol rate from 1 Msym/s (see Line timer)
    * - 0x050
      - TRIAL_DELAY
      - RW
@@ -1280,10 +1280,14 @@ A path leaves a line that brings no frame lock after a time that depends on
 its loops and on the line check below. The count is in input samples as they
 reach the path, four per symbol, so it does not depend on the symbol rate. It
 runs while PATH_STATE shows settling or tracking and the path is not blocked,
-and it is held at zero while frame lock is set. It starts again:
+and it is held at zero while frame lock and the carrier lock bit
+(PATH_STATE[6] and [5]) are both set. It starts again:
 
-- at every search result and at the other-line retry;
-- when frame lock falls;
+- at every search result, at the other-line retry and at every re-seed on
+  the line (below);
+- when frame lock and the carrier lock bit stop being set together;
+- when the carrier lock bit is set again on a line that is re-seeded when it
+  has none (below);
 - when the line becomes held and when it stops being held (below);
 - at the first verdict of the line check, if both lock bits are set then.
 
@@ -1319,6 +1323,9 @@ carrier is held. The rule is:
    * - both lock bits set, a verdict on the carrier, not qualified
      - after W, counted from the first verdict if both lock bits were set at
        it
+   * - frame lock seen and a total frequency recorded on the line, carrier
+       lock bit clear
+     - never, re-seeded on the line after W with no spacing floor (below)
    * - any other line
      - after W
 
@@ -1348,6 +1355,32 @@ cold search on the timer or on the line check since the last frame lock in
 warm search, settling or tracking, ``COMMAND[0]`` or enable, at most 6. W is
 never less than the longest spacing between two valid headers within one
 frame lock since the last ``COMMAND[0]`` or enable, plus 512 samples.
+
+A line on which frame lock has been seen since it was taken is re-seeded on
+the line instead of left when it has no carrier lock. In every cycle of a
+tracking lock (see Gap limits) with a steady carrier lock the path records
+the total frequency, the derotator FCW plus the carrier loop integrator (an
+FCW step that has not reached the loop yet is not counted). A search start,
+a search result and the other-line retry drop the record. Such a line with a record
+and with the carrier lock bit clear takes W with no spacing floor, which is
+2,048 samples because k is 0 after its frame lock. When the count reaches W
+in settling, the RETRY window has not run out and no header is being read,
+the path re-seeds the line:
+
+- PATH_FCW takes the recorded total and PATH_INTEGRATOR is cleared. The
+  carrier seed runs in its warm form with a rate bound of zero, so it sets
+  the loop phase only, and the carrier loop takes its acquisition gear;
+- frame sync restarts, so frame lock falls and the burst being read ends
+  with burst abort, and the carrier loop hunts again with the path's hunting
+  M;
+- PATH_STATE stays at settling and the count starts again. No search starts
+  and the acquisition counters do not move. The line keeps its verdicts, its
+  record, and the frame lock seen on it.
+
+The re-seed is repeated every W until the carrier lock bit is set again, the
+RETRY window ends the line or another exit is taken. A trial never re-seeds
+its line. When the carrier lock bit is set again the count starts again, and
+the line is then timed as any other, so it has W to be held again.
 
 A line left on the timer or on the line check goes to the other M = 8
 candidate, Rs/M nearer the centre of the cold search, if the line came from a

@@ -1204,11 +1204,14 @@ margin.
 Test file (``dv/tests/top/``)   What it checks
 ==============================  ==============================================
 ``test_line_exit.py``           the wrong eighth-power line, noise lines at
-                                start-up, a long fade without a blockage tag
-                                (each line without frame lock left within W,
-                                locks on the carrier within 2,048 symbols),
-                                and the first search taking the registers
-                                written before the first sample
+                                start-up, long fades without a blockage tag
+                                at QPSK 20 dB and over a UW of 4,256-symbol
+                                bursts at 8.5 dB (each line without frame
+                                lock left within W, both locks on the carrier
+                                from at most 2,048 symbols after the return
+                                to the end), short ones that keep frame lock
+                                and the line, and the first search taking the
+                                registers written before the first sample
 ``test_line_hold.py``           a line with both locks on the carrier kept
                                 through the next UW and its header, with
                                 1,088 to 16,480 symbols between UWs and in a

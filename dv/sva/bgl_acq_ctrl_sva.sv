@@ -12,6 +12,7 @@ module bgl_acq_ctrl_sva
     input logic                                tick_i,
     input logic                                sample_valid_i,
     input logic                                frame_locked_i,
+    input logic                                line_framed,
     input logic                                blocked_i,
     input logic                                retry_expired_q,
     input logic                                line_over_q,
@@ -373,8 +374,8 @@ module bgl_acq_ctrl_sva
 
   // LINE TIMER
   // Unblocked sample valids in settling and tracking since the last search result or retry, held
-  // at zero under frame lock. A line is left before 512 symbols only by the retry window, the
-  // warm lock wait or a line check verdict off the carrier.
+  // at zero under frame lock with the carrier lock. A line is left before 512 symbols only by the
+  // retry window, the warm lock wait or a line check verdict off the carrier.
   localparam int unsigned LINE_BASE_SAMPLES = 2048;
   logic [19:0] line_samples_q;
   logic        line_left;
@@ -382,7 +383,7 @@ module bgl_acq_ctrl_sva
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_samples_q <= '0;
-    end else if (frame_locked_i || acq_search_start_o || acq_crec_reseed_o) begin
+    end else if (line_framed || acq_search_start_o || acq_crec_reseed_o) begin
       line_samples_q <= '0;
     end else if (sample_valid_i && !blocked_i && acq_stat_state_o inside {ACQ_SETTLE, ACQ_TRACK} &&
                  line_samples_q != '1) begin
@@ -399,11 +400,24 @@ module bgl_acq_ctrl_sva
   ) && !$past(
       check_exit
   ) && !$past(
-      frame_locked_i, 2
+      line_framed, 2
   ) |-> $past(
       line_samples_q
   ) >= 20'(LINE_BASE_SAMPLES) - 20'd4);
-  assert property ($past(frame_locked_i, 2) && $past(frame_locked_i) |-> !line_left);
+  assert property ($past(line_framed, 2) && $past(line_framed) |-> !line_left);
+
+  // A warm-form seed in settling re-seeds a line that had frame lock, never sooner than W.
+  logic line_reseed;
+
+  assign line_reseed = acq_crec_reseed_o && acq_crec_seed_warm_o && $past(
+      acq_stat_state_o
+  ) == ACQ_SETTLE;
+
+  assert property (line_reseed |-> $past(
+      line_samples_q
+  ) >= 20'(LINE_BASE_SAMPLES) - 20'd4 && !$past(
+      line_framed
+  ) && acq_fs_restart_o);
   assert property (line_backoff_q <= 3'd6);
   line_left_on_timer :
   cover property (line_left && !$past(retry_expired_q));
@@ -499,6 +513,7 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .tick_i                  (tick_i),
     .sample_valid_i          (sample_valid_i),
     .frame_locked_i          (frame_locked_i),
+    .line_framed             (line_framed),
     .blocked_i               (blocked),
     .retry_expired_q         (retry_expired_q),
     .line_over_q             (line_over_q),

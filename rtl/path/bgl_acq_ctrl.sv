@@ -329,16 +329,20 @@ module bgl_acq_ctrl
     GO_TRACK,
     GO_LOCK_LOST,
     GO_CHANGE,       // carrier select moved, hold and take the return path
-    GO_LINE_BACK     // frame lock on the held loop during a cold search, back to its line
+    GO_LINE_BACK,    // frame lock on the held loop during a cold search, back to its line
+    GO_RESEED_LINE   // carrier lock lost on a line that had frame lock, seed again on it
   } action_e;
 
   action_e action;
   logic    line_back;  // the cold search may go back to the line it left
   logic    check_exit;  // the line check puts a locked line off the carrier
+  logic    line_lost;  // frame lock seen on the line, carrier lock lost
   logic    cold_entry;
   logic    locked;
   logic    predict_pending_q;
   logic    same_carrier;
+
+  logic signed [FCW_WIDTH-1:0] record_fcw_q;  // total frequency of the last steady tracking lock
 
   assign locked = timing_locked && carrier_locked;
 
@@ -403,6 +407,8 @@ module bgl_acq_ctrl
             action = GO_TRACK;
           end else if (warm_lock_over_q) begin
             action = GO_WARM_FAILED;
+          end else if (line_over_q && line_lost && !retry_expired_q && !(trial_q && blocked)) begin
+            action = GO_RESEED_LINE;
           end else if (retry_expired_q || line_over_q) begin
             action = (trial_q && blocked) ? GO_ABANDON : retry_possible ? GO_RETRY : GO_COLD;
           end
@@ -545,13 +551,14 @@ module bgl_acq_ctrl
       GO_COLD_FOUND, GO_WARM_FOUND:      next_fcw = found_fcw_q;
       GO_RETRY:                          next_fcw = other_fcw_q;
       GO_LINE_BACK:                      next_fcw = line_fcw_q;
+      GO_RESEED_LINE:                    next_fcw = record_fcw_q;
       default:                           fcw_write = 1'b0;
     endcase
   end
 
   assign fcw_move = fcw_write && (next_fcw != acq_derot_fcw_o);
   assign reseed   = (action == GO_WARM) || (action == GO_COLD_FOUND) || (action == GO_RETRY) ||
-      hunt_reseed;
+      (action == GO_RESEED_LINE) || hunt_reseed;
 
   logic signed [FCW_WIDTH-1:0] credited_fcw;
 
@@ -581,7 +588,7 @@ module bgl_acq_ctrl
   logic line_kept;
 
   assign seed_wait_keep = (action == GO_NONE) || (action == GO_WARM_FOUND) || (action == GO_TRACK) ||
-      (action == GO_LOCK_LOST) || (action == GO_RETRY);
+      (action == GO_LOCK_LOST) || (action == GO_RETRY) || (action == GO_RESEED_LINE);
   assign line_kept = (action == GO_NONE) || (action == GO_TRACK) ||
       ((action == GO_WARM_FOUND) && !hunt_reseed);
 
@@ -687,6 +694,38 @@ module bgl_acq_ctrl
   assign line_judging = locked && !check_verdict;
   assign line_judged  = line_judging_q && locked && check_verdict;
 
+  // Frame lock keeps a line only with the carrier lock. After a fade that ingest does not tag,
+  // the flywheel holds frame lock for up to four UW spacings, and after a missed UW carrier
+  // recovery runs the payload at M = 8 with its lock detector held. A line that had frame lock
+  // and has lost the carrier lock is therefore seeded again every W on the total frequency of its
+  // last steady tracking lock, with frame sync restarted, so the loop starts again from the
+  // carrier soon after the signal is back.
+  logic line_framed;
+  logic record_valid_q;  // a steady tracking lock seen on the present line
+  logic record_take_q;
+
+  assign line_framed = frame_locked_i && carrier_locked;
+  assign line_lost   = line_framed_q && record_valid_q && !carrier_locked;
+
+  // the total frequency output trails its inputs by one cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_take_q  <= 1'b0;
+      record_valid_q <= 1'b0;
+      record_fcw_q   <= '0;
+    end else begin
+      record_take_q <= tracking_lock && carrier_steady && !line_taken;
+      if (line_taken) begin
+        record_valid_q <= 1'b0;
+      end else if (record_take_q) begin
+        record_valid_q <= 1'b1;
+      end
+      if (record_take_q && !line_taken) begin
+        record_fcw_q <= acq_store_total_fcw_o;
+      end
+    end
+  end
+
   bgl_acq_line_timer u_line_timer (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -696,10 +735,12 @@ module bgl_acq_ctrl
       .frame_locked_i     (frame_locked_i),
       .frame_uw_found_i   (frame_uw_found_i),
       .frame_header_busy_i(frame_header_busy_i),
+      .line_framed_i      (line_framed),
+      .line_lost_i        (line_lost),
       .line_held_i        (line_held),
       .line_judging_i     (line_judging),
       .line_judged_i      (line_judged),
-      .line_clear_i       (retry_clear),
+      .line_clear_i       (line_taken || line_framed || (action == GO_RESEED_LINE)),
       .backoff_clear_i    (line_confirm || cold_anew),
       .spacing_clear_i    (cold_anew),
       .line_exit_i        (line_exit),
@@ -977,6 +1018,15 @@ module bgl_acq_ctrl
           state_q           <= ACQ_SETTLE;
           acq_timing_gear_o <= timing_lock_i;
           acq_crec_gear_o   <= carrier_locked;
+        end
+
+        // the warm form with no rate bound leaves the integrator at zero on the recorded total
+        GO_RESEED_LINE: begin
+          acq_crec_reseed_o     <= 1'b1;
+          acq_crec_seed_warm_o  <= 1'b1;
+          acq_crec_rate_bound_o <= '0;
+          acq_crec_gear_o       <= 1'b0;
+          acq_fs_restart_o      <= 1'b1;
         end
 
         // The loops carry on from where the search held them. The FCW move back is stepped as any

@@ -10,10 +10,12 @@ module bgl_acq_line_timer
     input  logic       frame_locked_i,
     input  logic       frame_uw_found_i,
     input  logic       frame_header_busy_i,
+    input  logic       line_framed_i,        // frame lock with the carrier lock
+    input  logic       line_lost_i,          // a line with frame lock seen, no carrier lock
     input  logic       line_held_i,          // both locks, steady, a verdict on the carrier
     input  logic       line_judging_i,       // both locks, no line check verdict yet
     input  logic       line_judged_i,        // the first verdict of a line with both locks
-    input  logic       line_clear_i,         // search start or result, retry, frame lock
+    input  logic       line_clear_i,         // search start or result, retry, re-seed, framed line
     input  logic       backoff_clear_i,      // frame lock, restart or enable
     input  logic       spacing_clear_i,      // restart or enable
     input  logic       line_exit_i,          // the sequencer leaves a line on the timer
@@ -38,28 +40,34 @@ module bgl_acq_line_timer
   // ---------------------------------------------------------------------------
   // The count starts again when a line becomes held and when it stops being held, so a held line
   // gets its whole hold and a line that loses a lock gets W from that moment. It also starts again
-  // at the first verdict of a locked line, which then gets W to become steady.
+  // at the first verdict of a locked line, which then gets W to become steady, and when a line
+  // that had frame lock gets the carrier lock back, which then gets W to be held again.
   logic [LINE_WIDTH-1:0] line_samples_q;
   logic                  line_running;
   logic                  line_held_q;
+  logic                  line_lost_q;
   logic                  held_change;
+  logic                  lost_end;
 
   assign line_running = sample_valid_i && !blocked_i &&
       (state_i == ACQ_SETTLE || state_i == ACQ_TRACK);
   assign held_change = line_held_i != line_held_q;
+  assign lost_end = line_lost_q && !line_lost_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_held_q <= 1'b0;
+      line_lost_q <= 1'b0;
     end else begin
       line_held_q <= line_held_i;
+      line_lost_q <= line_lost_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_samples_q <= '0;
-    end else if (line_clear_i || held_change || line_judged_i) begin
+    end else if (line_clear_i || held_change || line_judged_i || lost_end) begin
       line_samples_q <= '0;
     end else if (line_running && line_samples_q != '1) begin
       line_samples_q <= line_samples_q + 1'b1;
@@ -127,14 +135,14 @@ module bgl_acq_line_timer
   // LIMIT
   // ---------------------------------------------------------------------------
   // The limit trails its inputs by three cycles, far less than the shortest line. A change of
-  // the held state and a first verdict restart the count in the same cycle, so the lag never ends
-  // a line early.
+  // the held state, a first verdict and the end of a lost carrier lock restart the count in the
+  // same cycle, so the lag never ends a line early.
   logic [LINE_WIDTH-1:0] backoff_limit_q;
   logic [LINE_WIDTH-1:0] spacing_limit_q;
   logic [LINE_WIDTH-1:0] limit_q;
   logic                  line_kept;  // no exit whatever the count
 
-  assign line_kept = line_clear_i || held_change || line_judged_i || frame_locked_i ||
+  assign line_kept = line_clear_i || held_change || line_judged_i || lost_end || line_framed_i ||
       frame_header_busy_i || line_judging_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,8 +154,11 @@ module bgl_acq_line_timer
     end else begin
       backoff_limit_q <= LINE_BASE_SAMPLES << backoff_q;
       spacing_limit_q <= LINE_WIDTH'(spacing_q) + SPACING_MARGIN_SAMPLES;
+      // a re-seed on the line waits for no UW, so it takes no spacing floor
       if (line_held_q) begin
         limit_q <= HOLD_SAMPLES;
+      end else if (line_lost_i) begin
+        limit_q <= backoff_limit_q;
       end else begin
         limit_q <= (spacing_limit_q > backoff_limit_q) ? spacing_limit_q : backoff_limit_q;
       end

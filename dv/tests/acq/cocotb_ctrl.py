@@ -1472,7 +1472,7 @@ async def warm_line_without_lock(bench, entry_fcw, offset=4000):
 @cocotb.test()
 async def ctrl_warm_lock_wait(dut):
     """A warm line that gives no lock within WARM_LOCK_SAMPLES sample valids of its result falls back
-    to a cold search with a warm failure; locks within the wait, or frame lock, keep the line."""
+    to a cold search with a warm failure; locks within the wait, or frame lock, end the wait."""
     bench = Bench(dut, retry_ticks=2000)
     await bench.begin()
     fcw = await bench.acquire(RS_8 // 6)
@@ -1496,12 +1496,12 @@ async def ctrl_warm_lock_wait(dut):
     assert not bench.pulses("start", tracked["cycle"]) and bench.log[-1]["state"] == TRACK
     assert not [e for e in bench.log if e["cycle"] > result["cycle"] and e["events"] >> EV_WARM_FAIL & 1]
 
-    # frame lock ends the wait for good
+    # frame lock ends the wait for good; without a lock the line timer still runs from the result
     result = await warm_line_without_lock(bench, tracked["fcw"])
     dut.frame_locked_i.value = 1
     await bench.cycles(400)
     dut.frame_locked_i.value = 0
-    await bench.cycles(3 * WARM_LOCK_SAMPLES)
+    await bench.sample_valids(LINE_SAMPLES - 100, result["cycle"])
     assert not bench.pulses("start", result["cycle"]) and bench.log[-1]["state"] == SETTLE
     bench.check()
 
@@ -1802,6 +1802,64 @@ async def ctrl_line_confirmed(dut):
     retry = await line_exit(bench, found["cycle"], LINE_SAMPLES, "exit after the restart")
     samples = line_samples(bench, found["cycle"], retry["cycle"])
     assert LINE_SAMPLES <= samples <= LINE_SAMPLES + 3, samples
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_line_framed_lock_loss(dut):
+    """Frame lock keeps a line only with the carrier lock. A line that had frame lock and loses the
+    carrier lock is seeded again in the warm form with no rate bound at the total frequency of its
+    last steady tracking lock, with frame sync restarted, 512 symbols of samples after the loss and
+    then every 512 symbols until the lock is back, whatever the UW spacing; it is never searched
+    again meanwhile. A lock that comes back sooner keeps the line as it is."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(watchdog=300_000)
+    bench.carrier_steady = 1
+    spacing = 8000
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    verdict(bench, "on")
+    integrator = -54321
+    dut.carrier_integrator_i.value = integrator
+    dut.frame_locked_i.value = 1
+    await uw_train(bench, spacing, 3)
+    await bench.sample_valids(3 * LINE_SAMPLES, bench.cycle)
+    assert not bench.pulses("start", found["cycle"]) and not bench.pulses("reseed", found["cycle"] + 1)
+    total = wrap32(found["fcw"] + integrator)
+
+    # a short loss keeps the line, and the count starts again when the lock is back
+    entry = await bench.locks(timing=1, carrier=0)
+    lost = entry["cycle"] - 2
+    assert entry["state"] == SETTLE
+    dut.carrier_integrator_i.value = 3 * integrator
+    await bench.sample_valids(LINE_SAMPLES * 3 // 4, lost)
+    await bench.locks()
+    again = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking again")
+    dut.carrier_integrator_i.value = integrator
+    await bench.sample_valids(3 * LINE_SAMPLES, again["cycle"])
+    assert not bench.pulses("start", found["cycle"]) and not bench.pulses("reseed", found["cycle"] + 1)
+
+    # a lasting loss under frame lock: a re-seed W after it, and again every W without frame lock
+    entry = await bench.locks(timing=1, carrier=0)
+    lost = entry["cycle"] - 2
+    dut.carrier_integrator_i.value = 5 * integrator
+    since = lost
+    for index in range(3):
+        reseed = await line_exit(bench, since, LINE_SAMPLES, f"re-seed {index} on the line")
+        samples = line_samples(bench, since, reseed["cycle"])
+        assert LINE_SAMPLES - 4 <= samples <= LINE_SAMPLES + 4, (index, samples)
+        assert reseed["reseed"] and reseed["seed_warm"] and reseed["bound"] == 0 and not reseed["crec_gear"]
+        assert reseed["fs_restart"] and not reseed["start"] and reseed["state"] == SETTLE
+        assert reseed["fcw"] == total, (reseed["fcw"], total)
+        dut.frame_locked_i.value = 0
+        dut.carrier_integrator_i.value = 0
+        since = reseed["cycle"]
+
+    # the lock back: tracking on the line, with no search
+    await bench.locks()
+    back = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the re-seeds")
+    await bench.sample_valids(2 * LINE_SAMPLES, back["cycle"])
+    assert not bench.pulses("start", found["cycle"])
     bench.check()
 
 

@@ -455,61 +455,109 @@ async def noise_line(dut, carrier, noise_symbols, search, restart, seed):
 
 
 # LONG FADE WITHOUT A BLOCKAGE TAG
-# Tracking with frame lock, then 3,000 symbols of the signal 26 dB down with the noise 17 dB up, so the
-# energy stays high and nothing is tagged, then the signal back. No line may be held past W without
-# frame lock, and frame lock and clean bursts must come back within FADE_RECOVERY of the return.
-FADE_SYMBOLS = 3000
-FADE_START = 4000
-FADE_RECOVERY = 4096
+# Tracking with frame lock, then the signal 26 dB down with the noise 17 dB up, so the energy stays
+# high and nothing is tagged, then the signal back. No line may be held past W without frame lock, and
+# from at most COLD_BUDGET symbols after the return both locks must stay on the carrier to the end of
+# the samples, with clean bursts from there on. Once both locks are on the carrier after the return,
+# the path must not search again.
+FADE_ATTENUATION_DB = 26.0
+FADE_NOISE_DB = 17.0
+
+
+@dataclass
+class Fade:
+    esn0_db: float
+    code: tx.Code
+    start: int  # first faded symbol
+    length: int  # symbols
+    tail: int  # symbols of samples after the return
+    kept: bool = False  # short fade: frame lock held and no search from before the fade to the end
 
 
 def fade_carrier(seed):
     return float(np.random.default_rng(seed).uniform(-0.06, 0.06))
 
 
-# A path that holds its line through the fade comes out of it with both locks 4e-3 to 6e-3 Rs off the
-# carrier at seeds 33, 40 and 71, and on it at seed 31.
-FADE_CASES = {f"long_fade_s{seed}": (fade_carrier(seed), seed) for seed in (31, 33, 40, 71)}
+def settled_on_carrier(polls, carrier, after_sample):
+    """First poll from after_sample on from which every poll has both locks on the carrier."""
+    settled = None
+    for poll in polls:
+        if poll.sample < after_sample:
+            continue
+        if poll.locked and abs(poll.total_rs - carrier) <= ON_CARRIER_RS:
+            settled = settled or poll
+        else:
+            settled = None
+    return settled
 
 
-async def long_fade(dut, carrier, seed):
-    channel = channel_for(seed, esn0_db=20.0, frequency=carrier)
-    code = CODE_60
-    specs = stream(code, QPSK, FADE_START + FADE_SYMBOLS + FADE_RECOVERY + 2000)
-    return_sample = (FADE_START + FADE_SYMBOLS) * SAMPLES_PER_SYMBOL
+# QPSK at 20 dB, and QPSK at its lowest Es/N0 of 8.5 dB with 4,256 symbols between UWs and a UW in
+# the fade, both with 3,000-symbol fades.
+CODE_128_8 = tx.Code(128, 32, 8, 1)
+FADE_CASES = {f"long_fade_s{seed}": (Fade(20.0, CODE_60, 4000, 3000, 6000), seed) for seed in (31, 33, 40, 71)}
+FADE_CASES.update({f"long_fade_qpsk_8db5_s{seed}": (Fade(8.5, CODE_128_8, 10000, 3000, 12000), seed)
+                   for seed in (1, 2)})
+# A fade of SHORT_FADE symbols inside a payload drops the carrier lock (eight windows below the threshold
+# leave it) and gives the loop too little time to walk off, so the path must keep its line and frame lock.
+SHORT_FADE = 400
+FADE_CASES.update({f"short_fade_qpsk_8db5_s{seed}": (Fade(8.5, CODE_128_8, 10000, SHORT_FADE, 6000, kept=True),
+                                                     seed) for seed in (1, 2)})
+FADE_CASES.update({f"short_fade_s{seed}": (Fade(20.0, CODE_60, 4000, SHORT_FADE, 4000, kept=True), seed)
+                   for seed in (31, 33)})
 
-    def fade(schedule, ch):
-        ch.add_blockage(FADE_START * SAMPLES_PER_SYMBOL, FADE_SYMBOLS * SAMPLES_PER_SYMBOL, attenuation_db=26.0,
-                        noise_db=17.0)
 
-    stimulus = make_stimulus(specs, seed, channel, tail_frames=[(code, [QPSK, QPSK])], edit_channel=fade)
+async def long_fade(dut, fade, seed):
+    carrier = fade_carrier(seed)
+    channel = channel_for(seed, esn0_db=fade.esn0_db, frequency=carrier)
+    code = fade.code
+    specs = stream(code, QPSK, fade.start + fade.length + fade.tail)
+    return_sample = (fade.start + fade.length) * SAMPLES_PER_SYMBOL
+
+    def add_fade(schedule, ch):
+        ch.add_blockage(fade.start * SAMPLES_PER_SYMBOL, fade.length * SAMPLES_PER_SYMBOL,
+                        attenuation_db=FADE_ATTENUATION_DB, noise_db=FADE_NOISE_DB)
+
+    stimulus = make_stimulus(specs, seed, channel, tail_frames=[(code, [QPSK] * code.depth)], edit_channel=add_fade)
     schedule = stimulus.schedule
 
     bench, registers = await open_bench(dut, seed)
     watch = PathWatch(bench, registers)
     watch.start()
     bench.load(stimulus.words)
-    dut._log.info("QPSK 20 dB, carrier %+.4f Rs, seed %d, fade from symbol %d to %d", carrier, seed, FADE_START,
-                  FADE_START + FADE_SYMBOLS)
+    dut._log.info("QPSK %.1f dB, carrier %+.4f Rs, seed %d, fade from symbol %d to %d", fade.esn0_db, carrier, seed,
+                  fade.start, fade.start + fade.length)
 
     last = len(schedule.frames) - 2
     await bench.run_until(lambda: bench.position >= len(stimulus.words), 2 * len(stimulus.words), "end of samples")
     polls = watch.polls[0]
     watch.stop()
     errors = line_hold_errors(polls, longest_spacing(schedule))
-    before = [poll for poll in polls if poll.sample < FADE_START * SAMPLES_PER_SYMBOL]
+    before = [poll for poll in polls if poll.sample < fade.start * SAMPLES_PER_SYMBOL]
     if not any(poll.frame_lock for poll in before):
         errors.append("stimulus: no frame lock before the fade")
-    back = next((poll for poll in polls if poll.sample >= return_sample and poll.locked and poll.frame_lock
-                 and abs(poll.total_rs - carrier) <= ON_CARRIER_RS), None)
-    if back is None or back.sample - return_sample > FADE_RECOVERY * SAMPLES_PER_SYMBOL:
-        seen = "never" if back is None else f"only {symbols(back.sample - return_sample):.0f} symbols after it"
-        errors.append(f"frame lock on the carrier after the return {seen}, expected within {FADE_RECOVERY} "
-                      f"symbols; last {polls[-1].describe()}")
-        start = symbols(return_sample) + FADE_RECOVERY
+    if fade.kept and before:
+        locked_from = max(i for i, poll in enumerate(before) if not poll.frame_lock) + 1
+        lost = next((poll for poll in polls[locked_from:] if not poll.frame_lock or poll.acquisition not in (3, 4)),
+                    None)
+        if lost is not None:
+            errors.append(f"frame lock or the line not kept through a {fade.length}-symbol fade: {lost.describe()}")
+    first = first_on_carrier(polls, carrier, return_sample)
+    if first is not None:
+        dut._log.info("both locks on the carrier first %.0f symbols after the return",
+                      symbols(first.sample - return_sample))
+        search = next((poll for poll in polls if poll.sample > first.sample and poll.acquisition in (1, 2)), None)
+        if search is not None:
+            errors.append(f"a search after both locks came on the carrier ({first.describe()}): {search.describe()}")
+    settled = settled_on_carrier(polls, carrier, return_sample)
+    if settled is None or settled.sample - return_sample > COLD_BUDGET * SAMPLES_PER_SYMBOL:
+        seen = "never" if settled is None else f"only {symbols(settled.sample - return_sample):.0f} symbols after it"
+        errors.append(f"both locks on the carrier (within {ON_CARRIER_RS} Rs) to the end after the return {seen}, "
+                      f"expected within {COLD_BUDGET} symbols; last {polls[-1].describe()}")
+        start = symbols(return_sample) + COLD_BUDGET
     else:
-        dut._log.info("frame lock on the carrier %.0f symbols after the return", symbols(back.sample - return_sample))
-        start = symbols(back.sample) + 64
+        dut._log.info("both locks on the carrier to the end from %.0f symbols after the return",
+                      symbols(settled.sample - return_sample))
+        start = symbols(settled.sample) + 64
     checks = strict_from(schedule, start, last)
     errors += await finish(dut, bench, registers, stimulus, checks, last, esn0=False)
     report(dut, errors)
@@ -614,7 +662,7 @@ for _name, (_carrier, _noise, _search, _restart, _seed) in NOISE_CASES.items():
     _register(_name, noise_line, (_carrier, _noise, _search, _restart, _seed),
               f"{_noise} symbols of noise, then QPSK 20 dB at {_carrier:+.4f} Rs, SEARCH {_search:#010x}, "
               f"seed {_seed}: a noise line is left within W.")
-for _name, (_carrier, _seed) in FADE_CASES.items():
-    _register(_name, long_fade, (_carrier, _seed),
-              f"QPSK 20 dB at {_carrier:+.4f} Rs, seed {_seed}: a 3,000-symbol fade with no tag, then frame lock "
-              f"again.")
+for _name, (_fade, _seed) in FADE_CASES.items():
+    _register(_name, long_fade, (_fade, _seed),
+              f"QPSK {_fade.esn0_db} dB, seed {_seed}: a {_fade.length}-symbol fade with no tag, then both locks on "
+              f"the carrier within the cold budget of the return and clean bursts.")

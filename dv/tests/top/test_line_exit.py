@@ -42,6 +42,12 @@ LONG_FADE = [
     "long_fade_s33",
     "long_fade_s40",
     "long_fade_s71",
+    "long_fade_qpsk_8db5_s1",
+    "long_fade_qpsk_8db5_s2",
+    "short_fade_s31",
+    "short_fade_s33",
+    "short_fade_qpsk_8db5_s1",
+    "short_fade_qpsk_8db5_s2",
 ]
 
 FIRST_SEARCH = [
