@@ -174,7 +174,7 @@ measured on in that file.
 | `diversity/top::gap_between_phase_gap_and_gap_staggered` | the lenient burst that holds the gap (frame 6) leaves the decoder unflagged with wrong data: from the blockage on its bytes are the sent ones taken one QPSK symbol later, so the resume's timing restart after the test's half-symbol step dropped a symbol, and with 30 bytes erased its two parity bytes left decoded the shifted word to another codeword (`641c8b0`, traced, not mended) |
 | `top::noise_two_frames_restart_s15` | after a start-up on noise the reports of later bursts give an Es/N0 1.0 to 1.8 dB below the test's reference, because the DC estimate, still in its start-up gears, picks up 0.04 to 0.06 of the RMS from a QPSK band that covers DC, and the reference has no DC loop |
 | `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
-| `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the acquisition gear's own noise at 8.5 dB (1.7e-4 Rs rms) leaves the loop 4.0e-4 Rs off when the tracking gear is taken, 73 symbols before the first UW, and it is 2.84e-4 and 2.27e-4 Rs off at that UW against the test's 2e-4; the first whole burst is verified; a take after two settled windows passes them but raises the slips after the take (12.8 % to 28 % from 4e-3 Rs, BPSK at 6 dB with M = 4, carrier bench), so it was not merged |
+| `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the acquisition gear's own noise at 8.5 dB (1.7e-4 Rs rms) leaves the loop 4.0e-4 Rs off when the tracking gear is taken, 73 symbols before the first UW, and it is 2.84e-4 and 2.27e-4 Rs off at that UW against the test's 2e-4; the first whole burst is verified; a take after two settled windows passes them but raises the slips after the take (12.8 % to 28 % from 4e-3 Rs, BPSK at 6 dB with M = 4, a scratch test on the carrier bench), so it was not merged |
 | `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced on `8c3bd62`, and the same on `44574e5` |
 
 Other missed targets and open weaknesses:
@@ -191,7 +191,7 @@ Other missed targets and open weaknesses:
 | DC decision steps | they run only while the carrier is locked, so an estimate learned while unlocked (the repeated UW and header included) stays until the lock returns, when the gear drops back to 10 if the steps paused for 4,096 samples or more; a step within 74 samples of an FCW move is turned by the old FCW (at most 0.14 of the amplitude at gear 10); the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on, and its step timing may differ from the design's by a few samples; the saturation bench does not force the decision step's rounding |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded; a first reference taken from one window can also be about 20 % high at low Es/N0 and tag noise dips as blockages for thousands of symbols (`top::bpsk_r020_1m_s1`) |
 | line check | a right line reads off the carrier in about 1 block of 1,000 at M = 8 and roll-off 0.05 (NumPy model), which leaves it only at its first verdict or on two off verdicts in a row; the method assumes the configured roll-off is the transmitter's, and a mismatch was not measured |
-| tracking gear | while BPSK hunts with M_acq = 4 before its first header, a settled verdict comes in only about half the windows and 12.8 % of loops pulling in from 4e-3 Rs slip after the take on the carrier bench (500 loops; about 8 % in the review's model, design review G2); after a gap that resumes in the tracking gear, the gear is given back in 36 to 46 % of the returns, which withdraws the offset store's trust until the next accepted UW and holds the gap limits' reference before the gap until the gear is taken again (G3) |
+| tracking gear | while BPSK hunts with M_acq = 4 before its first header, a settled verdict comes in only about half the windows and 12.8 % of loops pulling in from 4e-3 Rs slip after the take in a scratch test on the carrier bench (500 loops, not in the suite; about 8 % in the review's model, design review G2); after a gap that resumes in the tracking gear, the gear is given back in 36 to 46 % of the returns, which withdraws the offset store's trust until the next accepted UW and holds the gap limits' reference before the gap until the gear is taken again (G3) |
 | offset store learning | the reset gains are derived, not measured, and the 1 Msym/s runs do not learn the drift (`6985a02`); with the two steps after a re-anchor holding the drift, stretches of three to about 60 writes between returns still let it walk (acquisition notes, Drift across returns); trust follows the tracking gear the controller asks for, so the store can learn while carrier recovery still holds its acquisition gear |
 | flywheel after a missed UW at b = 0 | the candidates come from the open frame's payload length, so a frame whose code changed at a blocked b = 0 UW loses its later bursts as well (design review H3); not mended |
 | lock detector over a payload of unknown order | a carrier loss there shows only at the miss limit |
