@@ -566,8 +566,9 @@ far windows to give it back) and the decision-directed DC steps were reviewed
 from the requirements, the architecture and the text of the carrier and
 front-end notes, with no access to the RTL or the tests, after both were
 built. The reviewer reproduced the notes' loop tables for QPSK and 8PSK with a
-NumPy model of its own. Nothing was changed in the design for these findings,
-and no test covers them yet. The documentation errors it found (the gear
+NumPy model of its own. G1 was built afterwards, after top-level tests
+written from the specification failed on it. G2 and G3 were left as they are.
+The documentation errors it found (the gear
 limits in frequency terms, the noise of the DC estimate with the carrier near
 DC) are corrected in the notes.
 
