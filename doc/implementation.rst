@@ -532,7 +532,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_acq_ctrl``          ``d73df36``  2              640
 ``bgl_deinterleaver``     ``b6ea9b4``  2              2,584
 ``bgl_regs``              ``81973ed``  2              1,544
-``bgl_derotator``         ``31efa38``  2              1,243
+``bgl_derotator``         ``1cf6121``  2              1,533
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
 ``bgl_timing_est``        ``e7920f5``  2              1,770
@@ -544,7 +544,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_freq_accumulator``  ``acc051f``  2              5,056
 ``bgl_search_ctrl``       ``81973ed``  2              208
 ``bgl_frame_sync``        ``8c3bd62``  2              2,625
-``bgl_carrier_rec``       ``8c3bd62``  2              3,034
+``bgl_carrier_rec``       ``f4e0640``  3              2,624
 ``bgl_div_select``        ``a00b0dc``  3              3,377
 ``bgl_acq_line_check``    ``d73df36``  2              709
 ``bgl_ingest``            ``74b2a46``  3              4,960
@@ -566,7 +566,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_acq_ctrl``          6,973   839     52 %   +549.7    +28.7    +1,329.6  +9.0     7,278   0         0    0
 ``bgl_deinterleaver``     7,833   28,241  30 %   +854.9    +78.1    +1,515.1  +2.8     8,130   0         0    8
 ``bgl_regs``              9,587   1,147   47 %   +1,084.2  +67.2    +1,316.8  +16.7    9,854   0         0    0
-``bgl_derotator``         13,372  1,698   41 %   +651.8    +84.1    +1,381.4  +28.9    13,395  0         0    0
+``bgl_derotator``         14,590  1,857   42 %   +678.4    +61.0    +1,410.1  +25.2    14,606  0         0    0
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
 ``bgl_timing_est``        19,887  2,618   42 %   +415.6    +60.9    +1,296.3  +22.4    19,893  0         0    0
@@ -576,7 +576,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
 ``bgl_search_ctrl``       963     108     50 %   +1,046.5  +9.6     +1,294.3  +0.2     1,058   0         0    0
 ``bgl_frame_sync``        24,042  3,305   43 %   +663.8    +70.9    +1,407.3  +32.0    24,060  0         0    0
-``bgl_carrier_rec``       29,958  3,807   43 %   +453.1    +66.5    +1,319.0  +31.1    30,037  0         0    0
+``bgl_carrier_rec``       30,135  3,819   42 %   +522.3    +69.6    +1,344.5  +31.3    30,212  0         0    0
 ``bgl_div_select``        37,713  5,294   42 %   +681.7    +92.6    +1,528.2  +42.0    37,510  0         0    0
 ``bgl_acq_line_check``    7,810   987     42 %   +599.2    +59.5    +1,376.0  +15.8    7,851   0         0    0
 ``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
@@ -647,7 +647,7 @@ setup path at both corners runs from the ``acq_fs_hold_i`` port into
 the frame lock's ``locked_o`` flop into the ``fs_acq_locked_o`` register.
 
 ``bgl_carrier_rec`` passes with the three-window gear rule, the steady lock
-output and the decisions sent to ingest. Its worst setup path at both corners
+output, the decisions sent to ingest and the frame-sync hold after a reseed. Its worst setup path at both corners
 runs from the ``acq_crec_gear_i`` port into ``stage1_q``, and its worst hold
 path at both corners from the CORDIC's saturation flag into ``saturate_o``.
 
@@ -683,10 +683,11 @@ a ``path_status_i`` port into the read data at the slow corner and from the
 ``path_events_i`` port into a path counter of ``bgl_stats`` at the fast
 corner (+16.7 ps).
 
-``bgl_derotator`` passes with its phase output to ingest. Its worst setup
-path at both corners runs from the ``fcw_i`` port into ``phase_q``, and its
-worst hold path inside the interpolation of the table (slow corner) and from
-``fcw_i`` into ``phase_q`` (fast corner).
+``bgl_derotator`` passes with the phase of each decided symbol's centre
+sample sent to ingest. Its worst setup path at both corners runs from the
+``fcw_i`` port into ``phase_q``, and its worst hold path at both corners is
+the shift register of sample valids that counts the samples behind that
+phase.
 
 The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
 passes. Its worst setup path at both corners runs from the ``cw_i`` port into
