@@ -431,8 +431,8 @@ COLD                line found: FCW += offset, cold re-seed,      SETTLE
                     roll-off
 COLD                no line                                       COLD (new search)
 COLD                frame lock on the held loop, the search left  SETTLE or TRACK
-                    a line (not a trial)                          (line back, no
-                                                                  reseed)
+                    a line (restart and enable included, not a    (line back, no
+                    trial)                                        reseed)
 WARM                line found: FCW += offset and a step, or a    SETTLE
                     warm re-seed when the found M differs
 WARM                no line (``warm_fail``)                       COLD
@@ -692,10 +692,17 @@ A cold search holds the carrier loop, and the FCW move to ``base_fcw`` is
 credited to the integrator, so the held loop keeps demodulating the line it
 left and frame sync, restarted with the search, can lock on it. Such a lock
 proves the line. When a cold search is entered from ``ACQ_WARM``,
-``ACQ_SETTLE`` or ``ACQ_TRACK`` (not on restart or enable, and not as a
-trial), the controller keeps that line's FCW and hunting M, and keeps them
-through the cold searches after it that find nothing. Frame lock during any
-of them takes the path back (``GO_LINE_BACK``):
+``ACQ_SETTLE`` or ``ACQ_TRACK``, restart included, or the path is disabled
+there, the controller keeps that line's FCW and hunting M. It keeps them
+through the idle wait, the cold search at the enable, and the cold searches
+after it that find nothing, a restart or a disable during them included.
+Frame lock during any of them takes the path back (``GO_LINE_BACK``). A
+restart or an enable therefore returns to the old line only when frame sync
+locks on it again during the search, and a line that gives no frame lock is
+still searched afresh. The first search after reset and a cold search at a
+return hold no line.
+
+The way back does the following:
 
 - the FCW returns to the line's, with its step credited to the integrator as
   for any FCW move without a reseed, so the total frequency stays;
@@ -1897,8 +1904,8 @@ Verification
   the timer while a header is read. ``ctrl_line_back`` checks the way back to
   the line on frame lock during a cold search (FCW and step, roll-off,
   hunting M, no reseed or frame sync restart, the later result dropped, the
-  backoff cleared) and that a search after a restart has no line to go back
-  to.
+  backoff cleared). ``ctrl_line_back_restart`` checks the same way back after
+  a restart in tracking and after a disable in tracking and the enable.
   ``ctrl_first_sample`` writes M_acq, ``base_fcw`` and the roll-off before the
   first sample, and again between a disable and an enable, and checks that
   the path stays idle until the next sample, which starts the search with

@@ -1363,11 +1363,15 @@ covers the whole hold of a line held within 3,232 symbols of being taken,
 which includes a line held at its first verdict, and at higher rates it covers
 more.
 
-A cold search that leaves a line (from warm search, settling or tracking,
-but not on ``COMMAND[0]`` or enable) holds the carrier loop on that line, so
-frame sync can still lock on it. The searches after it that find nothing
-hold the same line. When frame sync locks during such a search, except in a
-trial, the search is abandoned and the path goes back to the line:
+A cold search that leaves a line holds the carrier loop on that line, so
+frame sync can still lock on it. A search leaves a line when it starts from
+warm search, settling or tracking (on the line timer, the line check, a
+failed warm search or ``COMMAND[0]``), and when it starts on enable after the
+path was disabled in one of those states. The searches after it that find
+nothing, and a ``COMMAND[0]`` or a disable during them, keep the same line.
+The first search after reset, a cold search at a return whose prediction
+misses and a trial leave no line. When frame sync locks during a search that holds a line, the search is
+abandoned and the path goes back to the line:
 
 - PATH_FCW returns to its value before the search, and PATH_INTEGRATOR moves
   by the opposite step, so that their sum is kept;
@@ -1424,9 +1428,14 @@ changes behaviour is:
   [4] to [6] at 0 at most 4 cycles after the first ``bvalid`` cycle, and frame
   sync held so that no UW is hunted and no header
   accepted (a burst whose payload is read is aborted), and setting it starts
-  a cold search at the path's next sample;
+  a cold search at the path's next sample. When the path was disabled in
+  warm search, settling or tracking, that search holds the carrier loop on
+  the line the path had, and a frame lock during it takes the path back to
+  that line with the burst frame sync reads (see Line timer);
 - COMMAND[0] restarts acquisition of every path from a cold search. The open
-  burst is aborted, and the deinterleaver keeps its frames.
+  burst is aborted, and the deinterleaver keeps its frames. As after enable,
+  a path restarted in warm search, settling or tracking goes back to the
+  line it had on a frame lock during that search.
 
 Requests that meet
 ------------------

@@ -700,19 +700,24 @@ module bgl_acq_ctrl
 
   assign check_clear = line_taken;
 
-  // The line left by a cold search from warm search, settling or tracking, kept through that
-  // search and the ones after it that find nothing. A trial or a restart holds no line.
+  // The line left by a cold search or a disable from warm search, settling or tracking, restart
+  // included, kept through a disable, that search and the ones after it that find nothing. A
+  // trial, a return and the first search after reset hold no line.
+  logic line_keep;
+
+  assign line_keep = (cold_entry || action == GO_IDLE) && (state_q == ACQ_COLD || state_q == ACQ_IDLE);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_saved_q  <= 1'b0;
       line_fcw_q    <= '0;
       line_m_hunt_q <= MOD_QPSK;
-    end else if (cold_entry && (state_q == ACQ_WARM || state_q == ACQ_SETTLE ||
-                                state_q == ACQ_TRACK)) begin
-      line_saved_q  <= !cold_anew && !trial_start;
+    end else if ((cold_entry || action == GO_IDLE) &&
+                 (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK)) begin
+      line_saved_q  <= 1'b1;
       line_fcw_q    <= acq_derot_fcw_o;
       line_m_hunt_q <= acq_crec_m_hunt_o;
-    end else if ((action != GO_NONE) && !(cold_entry && (state_q == ACQ_COLD) && !cold_anew)) begin
+    end else if ((action != GO_NONE) && !line_keep) begin
       line_saved_q <= 1'b0;
     end
   end

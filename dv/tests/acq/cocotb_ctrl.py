@@ -2008,8 +2008,7 @@ async def ctrl_header_busy(dut):
 async def ctrl_line_back(dut):
     """Frame lock on the held loop during a cold search from a line goes back to that line: its FCW
     with a step, the register roll-off, the hunting M, the carrier released, no reseed and no frame
-    sync restart; the search result that follows is dropped and the backoff is cleared. After a
-    restart or in a trial there is no line to go back to."""
+    sync restart; the search result that follows is dropped and the backoff is cleared."""
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin()
     offset = RS_8 // 2
@@ -2042,22 +2041,49 @@ async def ctrl_line_back(dut):
     samples = line_samples(bench, fell, cold["cycle"])
     assert LINE_SAMPLES - 1 <= samples <= LINE_SAMPLES + 3, samples
     assert cold["start"]
+    bench.check()
 
-    # after a restart the frame lock on the held loop proves no line
-    found = await cold_line(bench, offset, timing=1, carrier=1, started=True)
-    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+
+async def frame_lock_back(bench, line_fcw, what):
+    """Frame lock during the cold search just started takes the path back to the line of line_fcw,
+    and the search result that follows is dropped; frame lock falls again afterwards."""
+    dut = bench.dut
+    start = await bench.until(lambda e: e["start"], PREDICT_CYCLES + 100, f"cold search {what}")
+    assert start["state"] == COLD and not start["warm"]
+    assert start["fcw"] == DEFAULT_CFG["base_fcw"] and start["fs_restart"]
+    await bench.cycles(60)
+    dut.frame_locked_i.value = 1
+    back = await bench.until(lambda e: e["state"] != COLD, 10, f"return to the line {what}")
+    assert back["state"] in (SETTLE, TRACK) and back["fcw"] == line_fcw, back
+    assert not back["reseed"] and not back["fs_restart"] and not back["crec_hold"]
+    await bench.search_result(1, -RS_8 // 3)
+    await bench.cycles(20)
+    for name in ("reseed", "fs_restart", "start"):
+        assert not bench.pulses(name, back["cycle"] - 1), f"{name} after the return to the line {what}"
+    assert bench.log[-1]["fcw"] == line_fcw, f"the result of the abandoned search was taken {what}"
+    await bench.until(lambda e: e["state"] == TRACK, 40, f"tracking on the line {what}")
+    dut.frame_locked_i.value = 0
+    await bench.cycles(10)
+
+
+@cocotb.test()
+async def ctrl_line_back_restart(dut):
+    """The cold search after a restart from tracking, and after a disable in tracking and the
+    enable, holds the carrier loop on the line the path had, and frame lock during it goes back to
+    that line as after a line exit, so frame sync keeps its lock and burst."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin()
+    fcw = await bench.acquire(RS_8 // 2)
+
     bench.write_cfg(restart=1)
     await RisingEdge(dut.clk_i)
     bench.write_cfg(restart=0)
-    start = await bench.until(lambda e: e["start"], 10, "cold search on the restart")
-    await bench.cycles(60)
-    dut.frame_locked_i.value = 1
-    await bench.cycles(60)
-    assert bench.log[-1]["state"] == COLD, "a restart went back to the line it left"
-    await bench.search_result(1, -offset)
-    found = await bench.until(lambda e: e["reseed"], 20, "the restart's line")
-    assert found["fs_restart"] and found["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] - offset)
-    dut.frame_locked_i.value = 0
+    await frame_lock_back(bench, fcw, "after the restart")
+
+    bench.write_cfg(enable=0)
+    await bench.cycles(50)
+    bench.write_cfg(enable=1)
+    await frame_lock_back(bench, fcw, "after the enable")
     bench.check()
 
 

@@ -2,6 +2,7 @@ from dataclasses import dataclass
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from bdm_bench import (Bench, RegisterAccess, build_paths, check_reports, decode_report, decoder_counter_errors,
                        log_status, log_summary, make_stimulus)
@@ -517,9 +518,20 @@ async def long_fade(dut, carrier, seed):
 
 # FIRST SEARCH AT THE FIRST SAMPLE
 # The configuration written after reset and before the first sample must govern the first search.
-# The first search is compared with one started by COMMAND[0] later in the same run.
+# The first search is compared with one started by COMMAND[0] later in the same run. Both are timed by
+# the search unit's done pulse, because the search after COMMAND[0] holds the carrier loop on the
+# line the path had, and frame lock there takes the path back to that line before the search ends.
 IDLE_CYCLES = 2000
 SEARCH_TOLERANCE = 256  # ingest and timing start from reset at the first sample, not from a restart
+
+
+async def search_dones(bench, dones):
+    """Append the sample position of every done pulse of path 0's frequency search."""
+    done = bench.dut._id("g_path[0]", extended=False).u_demod_path.search_acq_done
+    while True:
+        await RisingEdge(bench.dut.clk_i)
+        if int(done.value):
+            dones.append(bench.position)
 
 
 def search_end(polls, after_sample):
@@ -551,6 +563,8 @@ async def first_search(dut, modulation, esn0_db, carrier, setup, seed, check_m8)
         await bench.wait_cycles(IDLE_CYCLES // 4)
     watch = PathWatch(bench, registers, period=16)
     watch.start()
+    dones = []
+    cocotb.start_soon(search_dones(bench, dones))
     bench.load(stimulus.words)
     restart_sample = 4500 * SAMPLES_PER_SYMBOL
     await bench.run_until(lambda: bench.position >= restart_sample, 2 * restart_sample, "restart point")
@@ -560,12 +574,14 @@ async def first_search(dut, modulation, esn0_db, carrier, setup, seed, check_m8)
     watch.stop()
 
     first = search_end(polls, 0)
-    again = search_end(polls, watch.restarts[0])
-    if first is None or again is None:
-        errors.append(f"a cold search never ended (first {first}, after COMMAND[0] {again})")
+    first_done = dones[0] if dones else None
+    again_done = next((sample for sample in dones if sample >= watch.restarts[0]), None)
+    if first is None or first_done is None or again_done is None:
+        errors.append(f"a cold search never ended (first {first}, done at sample {first_done}, after COMMAND[0] "
+                      f"done at sample {again_done})")
     else:
-        first_symbols = symbols(first.sample)
-        again_symbols = symbols(again.sample - watch.restarts[0])
+        first_symbols = symbols(first_done)
+        again_symbols = symbols(again_done - watch.restarts[0])
         dut._log.info("first search ended %.0f symbols after the first sample, the one after COMMAND[0] %.0f symbols "
                       "after it", first_symbols, again_symbols)
         if first_symbols > again_symbols + SEARCH_TOLERANCE:
