@@ -555,8 +555,9 @@ every symbol rate.
   in every other state.
 - It is cleared when a search starts, when a cold or warm line loads the FCW,
   when the retry loads the other line, in every cycle with frame lock, when
-  the line becomes held or stops being held, and when the first verdict of
-  the line comes with both loops locked (``line_judged``). Moving between
+  the line becomes held or stops being held, when the first verdict of the
+  line comes with both loops locked (``line_judged``), and at a resume past
+  ``phase_gap_ticks`` with both loops locked (``line_resumed``). Moving between
   settling and tracking does not clear it, because a false lock on a wrong
   line drops and returns every few hundred symbols at moderate Es/N0.
 - No exit is taken while frame sync has a UW whose header is not yet
@@ -606,6 +607,12 @@ A chance lock on a noise line is judged while it lasts. When it falls before
 the first verdict, the count has run on from the search result, so the line
 is left at once if it is past W, and the lock costs no more than its own life
 (at least 8 windows below the threshold at the reset CARRIER_LOCK).
+
+A resume past ``phase_gap_ticks`` restarts the timing window, so the timing
+lock falls about two cycles later. A line still awaiting its first verdict,
+whose count runs from the search result, would then be left at the return.
+Such a resume therefore starts the count again when both loops were locked,
+and the line gets W from the return to lock again and be judged.
 
 A held line that loses a lock is no longer held. Its count starts again, so
 it gets W to lock again, and with both locks and a steady lock back it is
@@ -724,9 +731,9 @@ trial's line is taken only with its own search result.
 The counts and the limit are registered. The limit is the larger of the
 backoff and the spacing floor, or HOLD for a held line, taken two cycles after
 any of them changes, and the run-out flag is compared one cycle ahead of the
-sequencer, as for the other timers. A change of the held state and a first
-verdict clear the count in the same cycle, so the late limit never ends a
-line early.
+sequencer, as for the other timers. A change of the held state, a first
+verdict and a resume clear the count in the same cycle, so the late limit
+never ends a line early.
 
 Line check
 ~~~~~~~~~~
@@ -1905,7 +1912,10 @@ Verification
   the line on frame lock during a cold search (FCW and step, roll-off,
   hunting M, no reseed or frame sync restart, the later result dropped, the
   backoff cleared). ``ctrl_line_back_restart`` checks the same way back after
-  a restart in tracking and after a disable in tracking and the enable.
+  a restart in tracking and after a disable in tracking and the enable, and
+  ``ctrl_resume_judging`` that a resume past ``phase_gap_ticks`` keeps a locked
+  line awaiting its verdict past W, which is judged again after the relock,
+  and gives W from the return to a line that does not relock.
   ``ctrl_first_sample`` writes M_acq, ``base_fcw`` and the roll-off before the
   first sample, and again between a disable and an enable, and checks that
   the path stays idle until the next sample, which starts the search with

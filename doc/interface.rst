@@ -1286,7 +1286,10 @@ and it is held at zero while frame lock is set. It starts again:
 - at every search result and at the other-line retry;
 - when frame lock falls;
 - when the line becomes held and when it stops being held (below);
-- at the first verdict of the line check, if both lock bits are set then.
+- at the first verdict of the line check, if both lock bits are set then;
+- at a resume past PHASE_GAP (Gap limits), if both lock bits are set then.
+  The timing restart clears the timing lock bit, and the line gets W from
+  the return to lock again.
 
 The line check measures the line in blocks of 4,096 input samples, counted
 while PATH_STATE shows settling or tracking and the path is not blocked. The

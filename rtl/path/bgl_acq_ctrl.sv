@@ -649,12 +649,14 @@ module bgl_acq_ctrl
   // falls or the line moves. It is held while qualified once a verdict has put it on the carrier.
   // A line with both locks is judged until its first verdict, steady or not, so a right line at
   // the lowest Es/N0 is not left before its lock settles. A verdict that ends the judging of a
-  // locked line starts its count again.
+  // locked line starts its count again. So does a resume that restarts the timing of a line with
+  // both locks, because the timing lock it clears would otherwise end the line at once.
   logic line_qualified_q;
   logic line_held;
   logic line_judging;
   logic line_judging_q;
   logic line_judged;
+  logic line_resumed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -678,6 +680,7 @@ module bgl_acq_ctrl
   assign line_held    = line_qualified_q && check_on_seen_q;
   assign line_judging = locked && !check_verdict;
   assign line_judged  = line_judging_q && locked && check_verdict;
+  assign line_resumed = (action == GO_RESUME) && !phase_gap_q && locked;
 
   bgl_acq_line_timer u_line_timer (
       .clk_i              (clk_i),
@@ -691,6 +694,7 @@ module bgl_acq_ctrl
       .line_held_i        (line_held),
       .line_judging_i     (line_judging),
       .line_judged_i      (line_judged),
+      .line_resumed_i     (line_resumed),
       .line_clear_i       (retry_clear),
       .backoff_clear_i    (line_confirm || cold_anew),
       .spacing_clear_i    (cold_anew),

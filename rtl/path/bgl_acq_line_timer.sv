@@ -13,6 +13,7 @@ module bgl_acq_line_timer
     input  logic       line_held_i,          // both locks, steady, a verdict on the carrier
     input  logic       line_judging_i,       // both locks, no line check verdict yet
     input  logic       line_judged_i,        // the first verdict of a line with both locks
+    input  logic       line_resumed_i,       // a timing restart at a resume with both locks
     input  logic       line_clear_i,         // search start or result, retry, frame lock
     input  logic       backoff_clear_i,      // frame lock, restart or enable
     input  logic       spacing_clear_i,      // restart or enable
@@ -38,15 +39,18 @@ module bgl_acq_line_timer
   // ---------------------------------------------------------------------------
   // The count starts again when a line becomes held and when it stops being held, so a held line
   // gets its whole hold and a line that loses a lock gets W from that moment. It also starts again
-  // at the first verdict of a locked line, which then gets W to become steady.
+  // at the first verdict of a locked line, which then gets W to become steady, and at a resume
+  // that restarts the timing of a locked line, which then gets W to lock again.
   logic [LINE_WIDTH-1:0] line_samples_q;
   logic                  line_running;
   logic                  line_held_q;
   logic                  held_change;
+  logic                  count_restart;
 
   assign line_running = sample_valid_i && !blocked_i &&
       (state_i == ACQ_SETTLE || state_i == ACQ_TRACK);
   assign held_change = line_held_i != line_held_q;
+  assign count_restart = line_clear_i || held_change || line_judged_i || line_resumed_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -59,7 +63,7 @@ module bgl_acq_line_timer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_samples_q <= '0;
-    end else if (line_clear_i || held_change || line_judged_i) begin
+    end else if (count_restart) begin
       line_samples_q <= '0;
     end else if (line_running && line_samples_q != '1) begin
       line_samples_q <= line_samples_q + 1'b1;
@@ -127,15 +131,14 @@ module bgl_acq_line_timer
   // LIMIT
   // ---------------------------------------------------------------------------
   // The limit trails its inputs by three cycles, far less than the shortest line. A change of
-  // the held state and a first verdict restart the count in the same cycle, so the lag never ends
-  // a line early.
+  // the held state, a first verdict and a resume restart the count in the same cycle, so the lag
+  // never ends a line early.
   logic [LINE_WIDTH-1:0] backoff_limit_q;
   logic [LINE_WIDTH-1:0] spacing_limit_q;
   logic [LINE_WIDTH-1:0] limit_q;
   logic                  line_kept;  // no exit whatever the count
 
-  assign line_kept = line_clear_i || held_change || line_judged_i || frame_locked_i ||
-      frame_header_busy_i || line_judging_i;
+  assign line_kept = count_restart || frame_locked_i || frame_header_busy_i || line_judging_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

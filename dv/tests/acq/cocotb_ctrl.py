@@ -2088,6 +2088,40 @@ async def ctrl_line_back_restart(dut):
 
 
 @cocotb.test()
+async def ctrl_resume_judging(dut):
+    """A resume past the phase-gap limit restarts the count of a line with both locks. A line that
+    awaits its first verdict past W is then not left when the timing restart clears its lock, and
+    is judged again once both locks are back."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF, short_gap_ticks=100, phase_gap_ticks=20)
+    await bench.begin(watchdog=300_000)
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    await bench.sample_valids(3 * LINE_SAMPLES, found["cycle"])
+    assert not bench.pulses("start", found["cycle"])
+
+    await blockage(bench, 40)
+    resume = await bench.until(lambda e: e["timing_restart"], 20, "timing restart at the resume")
+    bench.timing_lock = 0
+    assert resume["state"] == SETTLE
+    await bench.sample_valids(LINE_SAMPLES // 2, resume["cycle"])
+    assert not bench.pulses("start", found["cycle"]), "the line was left when the resume cleared its lock"
+    await bench.locks()
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the relock")
+    await bench.sample_valids(3 * LINE_SAMPLES, resume["cycle"])
+    assert not bench.pulses("start", found["cycle"]), "a relocked line awaiting its verdict was left"
+
+    # without the relock the line gets W from the resume
+    await blockage(bench, 40)
+    resume = await bench.until(lambda e: e["timing_restart"], 20, "timing restart at the second resume")
+    bench.timing_lock = 0
+    cold = await line_exit(bench, resume["cycle"], LINE_SAMPLES, "exit W after the resume")
+    samples = line_samples(bench, resume["cycle"], cold["cycle"])
+    assert LINE_SAMPLES - 4 <= samples <= LINE_SAMPLES + 4, samples
+    assert cold["start"] and cold["state"] == COLD
+    bench.check()
+
+
+@cocotb.test()
 async def ctrl_first_sample(dut):
     """From reset, and after enable, the path stays idle until its first sample, and that sample
     starts the cold search with the registers written before it."""
