@@ -431,8 +431,8 @@ COLD                line found: FCW += offset, cold re-seed,      SETTLE
                     roll-off
 COLD                no line                                       COLD (new search)
 COLD                frame lock on the held loop, the search left  SETTLE or TRACK
-                    a line (not a trial)                          (line back, no
-                                                                  reseed)
+                    a line (restart and enable included, not a    (line back, no
+                    trial)                                        reseed)
 WARM                line found: FCW += offset and a step, or a    SETTLE
                     warm re-seed when the found M differs
 WARM                no line (``warm_fail``)                       COLD
@@ -562,8 +562,9 @@ every symbol rate.
   when the retry loads the other line, at a re-seed on the line (below), when
   the carrier lock comes back on a line that is re-seeded without it, in
   every cycle with both frame lock and the carrier lock, when the line becomes
-  held or stops being held, and when the first verdict of the line comes with
-  both loops locked (``line_judged``). Moving between
+  held or stops being held, when the first verdict of the line comes with
+  both loops locked (``line_judged``), and at a resume past
+  ``phase_gap_ticks`` with both loops locked (``line_resumed``). Moving between
   settling and tracking does not clear it, because a false lock on a wrong
   line drops and returns every few hundred symbols at moderate Es/N0.
 - No exit is taken while frame sync has a UW whose header is not yet
@@ -613,6 +614,12 @@ A chance lock on a noise line is judged while it lasts. When it falls before
 the first verdict, the count has run on from the search result, so the line
 is left at once if it is past W, and the lock costs no more than its own life
 (at least 8 windows below the threshold at the reset CARRIER_LOCK).
+
+A resume past ``phase_gap_ticks`` restarts the timing window, so the timing
+lock falls about two cycles later. A line still awaiting its first verdict,
+whose count runs from the search result, would then be left at the return.
+Such a resume therefore starts the count again when both loops were locked,
+and the line gets W from the return to lock again and be judged.
 
 A held line that loses a lock is no longer held. Its count starts again, so
 it gets W to lock again, and with both locks and a steady lock back it is
@@ -741,10 +748,17 @@ A cold search holds the carrier loop, and the FCW move to ``base_fcw`` is
 credited to the integrator, so the held loop keeps demodulating the line it
 left and frame sync, restarted with the search, can lock on it. Such a lock
 proves the line. When a cold search is entered from ``ACQ_WARM``,
-``ACQ_SETTLE`` or ``ACQ_TRACK`` (not on restart or enable, and not as a
-trial), the controller keeps that line's FCW and hunting M, and keeps them
-through the cold searches after it that find nothing. Frame lock during any
-of them takes the path back (``GO_LINE_BACK``):
+``ACQ_SETTLE`` or ``ACQ_TRACK``, restart included, or the path is disabled
+there, the controller keeps that line's FCW and hunting M. It keeps them
+through the idle wait, the cold search at the enable, and the cold searches
+after it that find nothing, a restart or a disable during them included.
+Frame lock during any of them takes the path back (``GO_LINE_BACK``). A
+restart or an enable therefore returns to the old line only when frame sync
+locks on it again during the search, and a line that gives no frame lock is
+still searched afresh. The first search after reset and a cold search at a
+return hold no line.
+
+The way back does the following:
 
 - the FCW returns to the line's, with its step credited to the integrator as
   for any FCW move without a reseed, so the total frequency stays;
@@ -766,9 +780,9 @@ trial's line is taken only with its own search result.
 The counts and the limit are registered. The limit is the larger of the
 backoff and the spacing floor, or HOLD for a held line, taken two cycles after
 any of them changes, and the run-out flag is compared one cycle ahead of the
-sequencer, as for the other timers. A change of the held state and a first
-verdict clear the count in the same cycle, so the late limit never ends a
-line early.
+sequencer, as for the other timers. A change of the held state, a first
+verdict and a resume clear the count in the same cycle, so the late limit
+never ends a line early.
 
 Line check
 ~~~~~~~~~~
@@ -1952,8 +1966,11 @@ Verification
   the timer while a header is read. ``ctrl_line_back`` checks the way back to
   the line on frame lock during a cold search (FCW and step, roll-off,
   hunting M, no reseed or frame sync restart, the later result dropped, the
-  backoff cleared) and that a search after a restart has no line to go back
-  to.
+  backoff cleared). ``ctrl_line_back_restart`` checks the same way back after
+  a restart in tracking and after a disable in tracking and the enable, and
+  ``ctrl_resume_judging`` that a resume past ``phase_gap_ticks`` keeps a locked
+  line awaiting its verdict past W, which is judged again after the relock,
+  and gives W from the return to a line that does not relock.
   ``ctrl_first_sample`` writes M_acq, ``base_fcw`` and the roll-off before the
   first sample, and again between a disable and an enable, and checks that
   the path stays idle until the next sample, which starts the search with

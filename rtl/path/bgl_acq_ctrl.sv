@@ -656,12 +656,14 @@ module bgl_acq_ctrl
   // falls or the line moves. It is held while qualified once a verdict has put it on the carrier.
   // A line with both locks is judged until its first verdict, steady or not, so a right line at
   // the lowest Es/N0 is not left before its lock settles. A verdict that ends the judging of a
-  // locked line starts its count again.
+  // locked line starts its count again. So does a resume that restarts the timing of a line with
+  // both locks, because the timing lock it clears would otherwise end the line at once.
   logic line_qualified_q;
   logic line_held;
   logic line_judging;
   logic line_judging_q;
   logic line_judged;
+  logic line_resumed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -685,6 +687,7 @@ module bgl_acq_ctrl
   assign line_held    = line_qualified_q && check_on_seen_q;
   assign line_judging = locked && !check_verdict;
   assign line_judged  = line_judging_q && locked && check_verdict;
+  assign line_resumed = (action == GO_RESUME) && !phase_gap_q && locked;
 
   // Frame lock keeps a line only with the carrier lock. After a fade that ingest does not tag,
   // the flywheel holds frame lock for up to four UW spacings, and after a missed UW carrier
@@ -732,6 +735,7 @@ module bgl_acq_ctrl
       .line_held_i        (line_held),
       .line_judging_i     (line_judging),
       .line_judged_i      (line_judged),
+      .line_resumed_i     (line_resumed),
       .line_clear_i       (line_taken || line_framed || (action == GO_RESEED_LINE)),
       .backoff_clear_i    (line_confirm || cold_anew),
       .spacing_clear_i    (cold_anew),
@@ -741,19 +745,24 @@ module bgl_acq_ctrl
 
   assign check_clear = line_taken;
 
-  // The line left by a cold search from warm search, settling or tracking, kept through that
-  // search and the ones after it that find nothing. A trial or a restart holds no line.
+  // The line left by a cold search or a disable from warm search, settling or tracking, restart
+  // included, kept through a disable, that search and the ones after it that find nothing. A
+  // trial, a return and the first search after reset hold no line.
+  logic line_keep;
+
+  assign line_keep = (cold_entry || action == GO_IDLE) && (state_q == ACQ_COLD || state_q == ACQ_IDLE);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_saved_q  <= 1'b0;
       line_fcw_q    <= '0;
       line_m_hunt_q <= MOD_QPSK;
-    end else if (cold_entry && (state_q == ACQ_WARM || state_q == ACQ_SETTLE ||
-                                state_q == ACQ_TRACK)) begin
-      line_saved_q  <= !cold_anew && !trial_start;
+    end else if ((cold_entry || action == GO_IDLE) &&
+                 (state_q == ACQ_WARM || state_q == ACQ_SETTLE || state_q == ACQ_TRACK)) begin
+      line_saved_q  <= 1'b1;
       line_fcw_q    <= acq_derot_fcw_o;
       line_m_hunt_q <= acq_crec_m_hunt_o;
-    end else if ((action != GO_NONE) && !(cold_entry && (state_q == ACQ_COLD) && !cold_anew)) begin
+    end else if ((action != GO_NONE) && !line_keep) begin
       line_saved_q <= 1'b0;
     end
   end
