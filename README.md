@@ -45,7 +45,7 @@ plan and the implementation notes are in `doc/` as well.
 - Warm search around the prediction, alternating M = 4 and M = 8 on an entry that carried 8PSK, and a carrier seed whose rate is clamped to the prediction's error bound.
 - A cold fallback when a warm line gives no lock within 256 symbols, and cold searches after an 8PSK header that begin with M = 8.
 - A line check that compares the spectral centre of the matched-filter output with the carrier loop's frequency, so a loop locked on an alias of the M-th power line is left.
-- A line timer that holds a line with both loops locked, a steady carrier lock and the line check on the carrier until the longest legal burst has passed without frame lock, leaves any other line without frame lock after 512 symbols (longer after each fruitless cold search), never leaves while a header is read, and returns to the line it left when frame lock comes during the cold search; a line with frame lock that loses its carrier lock is seeded again on its last steady total frequency every 512 symbols until the lock is back.
+- A line timer that holds a line with both loops locked, a steady carrier lock and the line check on the carrier until the longest legal burst has passed without frame lock, leaves any other line without frame lock after 512 symbols (longer after each fruitless cold search), never leaves while a header is read, and returns to the line it left, or held before COMMAND[0] or a disable, when frame lock comes during the cold search that follows; a resume past PHASE_GAP gives a locked line W from the return; a line with frame lock that loses its carrier lock is seeded again on its last steady total frequency every 512 symbols until the lock is back.
 - A first cold search at the first sample, with the registers written before it, and a disabled path that holds frame sync and accepts no burst.
 - Gap limits counted from the last lock in the tracking gears, and a stale limit where the prediction's error bound reaches half the warm window.
 - Oerder-Meyr blind timing with a two-gear tracker and a cubic Farrow interpolator.
@@ -176,6 +176,8 @@ measured on in that file.
 | `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
 | `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the acquisition gear's own noise at 8.5 dB (1.7e-4 Rs rms) leaves the loop 4.0e-4 Rs off when the tracking gear is taken, 73 symbols before the first UW, and it is 2.84e-4 and 2.27e-4 Rs off at that UW against the test's 2e-4; the first whole burst is verified; a take after two settled windows passes them but raises the slips after the take (12.8 % to 28 % from 4e-3 Rs, BPSK at 6 dB with M = 4, a scratch test on the carrier bench), so it was not merged |
 | `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced on `8c3bd62`, and the same on `44574e5` |
+| `top::long_low_8psk_14db_s41`, `s46`, `diversity/top::long_low_8psk_14db_s44` | 8PSK at 14 dB with M_acq = 8 and the reset 16-frame search: the line Rs/8 off is taken at 1,390 symbols and left at its first line-check verdict, about 1,056 symbols later, so both locks are on the carrier at 2,548 to 2,594 symbols against 2,048 (`59148be`); four of six seeds pass |
+| `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
 
 Other missed targets and open weaknesses:
 
