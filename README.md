@@ -187,7 +187,7 @@ Other missed targets and open weaknesses:
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
 | warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is kept until its lock falls or its first line-check verdict (about 1,056 symbols) |
-| line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs) |
+| line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; a frame lock gained on the held loop during the first cold search after reset, a cold search after a failed warm search or a trial is still dropped by that search's result, with the burst it was reading; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs) |
 | cold budget with the line check | the first verdict comes about 1,056 symbols after a line is taken, so with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left at about 2,440 symbols, after the budget of 2,048; the budget is met with two-frame searches; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
 | DC decision steps | they run only while the carrier is locked, so an estimate learned while unlocked (the repeated UW and header included) stays until the lock returns, when the gear drops back to 10 if the steps paused for 4,096 samples or more; a step within 74 samples of an FCW move is turned by the old FCW (at most 0.14 of the amplitude at gear 10); the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on, and its step timing may differ from the design's by a few samples; the saturation bench does not force the decision step's rounding |
