@@ -448,6 +448,8 @@ SETTLE              no carrier lock for W on a line with frame    SETTLE (re-see
                                                                   recorded total, warm
                                                                   form, frame sync
                                                                   restart)
+SETTLE              the same, after a re-seed whose W passed      COLD
+                    with the timing lock held
 TRACK               a lock drops                                  SETTLE
 COLD, SETTLE,       CTRL carrier select differs from the entry    BLOCKED (then the
 TRACK, WARM                                                       prediction)
@@ -667,9 +669,31 @@ to become steady and be held again before the timer could end it. A header
 being read holds the re-seed off, a trial through a blockage never re-seeds
 its line, and the RETRY window, which counts on from the fall of frame lock,
 still ends the line with a cold search. On the same inputs both locks came
-on the carrier 315 and 240 symbols after the return and stayed there
-(``top::long_fade_qpsk_8db5_*``), and 90 to 184 symbols after it at QPSK
+on the carrier 296 and 240 symbols after the return and stayed there
+(``top::long_fade_qpsk_8db5_*``), and 109 to 184 symbols after it at QPSK
 20 dB (``top::long_fade_s*``).
+
+A carrier that comes back from such a fade outside the acquisition gear's
+pull-in from the record (0.02 Rs off at QPSK 20 dB, for one) is never found
+by the re-seeds, and with ``retry_ticks = 0`` the path would stay on the line
+for good. This is the untagged form of a return outside the stored window.
+The timing lock tells the two cases apart. In a fade it comes and goes with
+the noise, while after a return it holds. So a re-seed made with the timing
+lock, whose whole W then passes with the timing lock held and no carrier
+lock, has missed (``reseed_timed_q`` still set when the count reaches W). The
+controller then leaves the line for a cold search instead of re-seeding it,
+whatever the RETRY window says, and the exit counts in the backoff as any
+other on the timer. One missed re-seed is enough, because the exit then comes
+at most 2 W after the timing lock returns and a two-frame cold search still
+ends within the cold budget of the return. A re-seed made without the timing
+lock, or whose W sees it fall, is followed by another re-seed, so the
+re-seeds in a fade keep their use for a return on the record. A fade in
+which the timing lock holds for a whole W after a re-seed ends the re-seeds
+too, and the path then searches cold through the rest of the fade. With the
+carrier back 0.02 Rs off after the same 3,000-symbol fade at QPSK 20 dB and
+two-frame searches, both locks came on the carrier 1,084 to 1,272 symbols
+after the return and stayed there, with ``retry_ticks`` at its reset value
+and at 0 (``top::long_fade_return_off_*``).
 
 The RETRY window (``retry_ticks``) stays as an outer limit, for held and
 judged lines too. It counts ticks in ``ACQ_SETTLE`` and ``ACQ_TRACK`` from the

@@ -694,7 +694,9 @@ read-write register. Bits not listed read as zero and ignore writes.
        before the path leaves its line as at the line timer (see Line timer),
        0 disables. It ends every line, a held or re-seeded one too. At the
        reset value (20 ms) it ends no hold that starts at the line's first
-       verdict, at every symbol rate from 1 Msym/s (see Line timer)
+       verdict, at every symbol rate from 1 Msym/s (see Line timer). A
+       re-seeded line is also left W after a re-seed that missed, at any
+       value here, 0 included (see Line timer)
    * - 0x050
      - TRIAL_DELAY
      - RW
@@ -1329,7 +1331,8 @@ carrier is held. The rule is:
        it
    * - frame lock seen and a total frequency recorded on the line, carrier
        lock bit clear
-     - never, re-seeded on the line after W with no spacing floor (below)
+     - never while its re-seeds do not miss. Re-seeded on the line after W
+       with no spacing floor, and left W after a re-seed that missed (below)
    * - any other line
      - after W
 
@@ -1381,9 +1384,14 @@ the path re-seeds the line:
   and the acquisition counters do not move. The line keeps its verdicts, its
   record, and the frame lock seen on it.
 
-The re-seed is repeated every W until the carrier lock bit is set again, the
-RETRY window ends the line or another exit is taken. A trial never re-seeds
-its line. When the carrier lock bit is set again the count starts again, and
+The re-seed is repeated every W until the carrier lock bit is set again, a
+re-seed misses, the RETRY window ends the line or another exit is taken. A
+re-seed misses when the timing lock bit is set at the re-seed and stays set
+until the count reaches W again, with the carrier lock bit clear. The path
+then leaves the line for a cold search instead of re-seeding it, whatever
+RETRY holds. This exit is taken on the timer, so it counts in k. A re-seed
+made with the timing lock bit clear, or one whose W sees that bit fall, is
+followed by another re-seed. A trial never re-seeds its line. When the carrier lock bit is set again the count starts again, and
 the line is then timed as any other, so it has W to be held again.
 
 A line left on the timer or on the line check goes to the other M = 8

@@ -329,6 +329,7 @@ module bgl_acq_ctrl
   logic    line_back;  // the cold search may go back to the line it left
   logic    check_exit;  // the line check puts a locked line off the carrier
   logic    line_lost;  // frame lock seen on the line, carrier lock lost
+  logic    reseed_timed_q;  // timing lock held since the last re-seed
   logic    cold_entry;
   logic    locked;
   logic    predict_pending_q;
@@ -399,7 +400,8 @@ module bgl_acq_ctrl
             action = GO_TRACK;
           end else if (warm_lock_over_q) begin
             action = GO_WARM_FAILED;
-          end else if (line_over_q && line_lost && !retry_expired_q && !(trial_q && blocked)) begin
+          end else if (line_over_q && line_lost && !reseed_timed_q && !retry_expired_q &&
+                       !(trial_q && blocked)) begin
             action = GO_RESEED_LINE;
           end else if (retry_expired_q || line_over_q) begin
             action = (trial_q && blocked) ? GO_ABANDON : retry_possible ? GO_RETRY : GO_COLD;
@@ -715,6 +717,19 @@ module bgl_acq_ctrl
       if (record_take_q && !line_taken) begin
         record_fcw_q <= acq_store_total_fcw_o;
       end
+    end
+  end
+
+  // A re-seed that runs its whole W under the timing lock and gives no carrier lock shows a carrier
+  // beyond the pull-in from the record, as after a return far from it. The line is then left for a
+  // cold search, with the backoff, instead of being seeded again on the same frequency.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reseed_timed_q <= 1'b0;
+    end else if (action == GO_RESEED_LINE) begin
+      reseed_timed_q <= timing_locked;
+    end else if (!timing_locked || !line_lost) begin
+      reseed_timed_q <= 1'b0;
     end
   end
 

@@ -1810,8 +1810,9 @@ async def ctrl_line_framed_lock_loss(dut):
     """Frame lock keeps a line only with the carrier lock. A line that had frame lock and loses the
     carrier lock is seeded again in the warm form with no rate bound at the total frequency of its
     last steady tracking lock, with frame sync restarted, 512 symbols of samples after the loss and
-    then every 512 symbols until the lock is back, whatever the UW spacing; it is never searched
-    again meanwhile. A lock that comes back sooner keeps the line as it is."""
+    then every 512 symbols until the lock is back, whatever the UW spacing, while the timing lock
+    stays away as in a fade; it is never searched again meanwhile. A lock that comes back sooner
+    keeps the line as it is."""
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin(watchdog=300_000)
     bench.carrier_steady = 1
@@ -1839,8 +1840,9 @@ async def ctrl_line_framed_lock_loss(dut):
     await bench.sample_valids(3 * LINE_SAMPLES, again["cycle"])
     assert not bench.pulses("start", found["cycle"]) and not bench.pulses("reseed", found["cycle"] + 1)
 
-    # a lasting loss under frame lock: a re-seed W after it, and again every W without frame lock
-    entry = await bench.locks(timing=1, carrier=0)
+    # a lasting loss of both locks under frame lock: a re-seed W after it, and again every W without
+    # frame lock
+    entry = await bench.locks(timing=0, carrier=0)
     lost = entry["cycle"] - 2
     dut.carrier_integrator_i.value = 5 * integrator
     since = lost
@@ -1860,6 +1862,67 @@ async def ctrl_line_framed_lock_loss(dut):
     back = await bench.until(lambda e: e["state"] == TRACK, 40, "tracking after the re-seeds")
     await bench.sample_valids(2 * LINE_SAMPLES, back["cycle"])
     assert not bench.pulses("start", found["cycle"])
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_line_reseed_missed(dut):
+    """A re-seed of a lost framed line that runs its whole W with the timing lock and gives no
+    carrier lock ends the re-seeds: the line is left W later for a cold search, with the backoff,
+    with RETRY disabled too. A re-seed made without the timing lock, or whose W sees the timing
+    lock fall, is followed by another re-seed."""
+    bench = Bench(dut, retry_ticks=0)
+    await bench.begin(watchdog=400_000)
+    bench.carrier_steady = 1
+    found = await cold_line(bench, RS_8 // 2, timing=1, carrier=1)
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    verdict(bench, "on")
+    integrator = 12345
+    dut.carrier_integrator_i.value = integrator
+    dut.frame_locked_i.value = 1
+    await bench.sample_valids(3 * LINE_SAMPLES, found["cycle"])
+    total = wrap32(found["fcw"] + integrator)
+
+    async def reseed(since, what):
+        entry = await line_exit(bench, since, LINE_SAMPLES, what)
+        samples = line_samples(bench, since, entry["cycle"])
+        assert LINE_SAMPLES - 4 <= samples <= LINE_SAMPLES + 4, (what, samples)
+        assert entry["reseed"] and not entry["start"] and entry["state"] == SETTLE, what
+        assert entry["fcw"] == total, (what, entry["fcw"], total)
+        return entry["cycle"]
+
+    # a fade takes both locks: re-seeds without the timing lock go on
+    entry = await bench.locks(timing=0, carrier=0)
+    since = await reseed(entry["cycle"] - 2, "re-seed in the fade")
+    dut.frame_locked_i.value = 0
+    dut.carrier_integrator_i.value = 0
+    since = await reseed(since, "second re-seed in the fade")
+
+    # the timing lock back within a W: that re-seed is made with it
+    await bench.sample_valids(LINE_SAMPLES // 2, since)
+    bench.timing_lock = 1
+    since = await reseed(since, "re-seed after the timing lock came back")
+
+    # the timing lock falls for a while within the W: one more re-seed
+    await bench.sample_valids(LINE_SAMPLES // 2, since)
+    bench.timing_lock = 0
+    await bench.cycles(100)
+    bench.timing_lock = 1
+    since = await reseed(since, "re-seed after a timing lock drop")
+
+    # a whole W with the timing lock and no carrier lock: a cold search W after the re-seed
+    cold = await line_exit(bench, since, LINE_SAMPLES, "cold search after a missed re-seed")
+    samples = line_samples(bench, since, cold["cycle"])
+    assert LINE_SAMPLES - 4 <= samples <= LINE_SAMPLES + 4, samples
+    assert cold["start"] and cold["state"] == COLD and not cold["warm"], "a missed re-seed must end the line"
+    assert cold["fcw"] == DEFAULT_CFG["base_fcw"]
+
+    # the exit counted in the backoff: the next line without a lock gets 2 W
+    found = await cold_line(bench, -RS_8 // 2, started=True)
+    cold = await line_exit(bench, found["cycle"], 2 * LINE_SAMPLES, "exit of the next line")
+    samples = line_samples(bench, found["cycle"], cold["cycle"])
+    assert 2 * LINE_SAMPLES <= samples <= 2 * LINE_SAMPLES + 3, samples
+    assert cold["start"] and cold["state"] == COLD
     bench.check()
 
 

@@ -47,7 +47,7 @@ CTRL_TESTS = ["ctrl_cold", "ctrl_blockage", "ctrl_trials", "ctrl_retry_m8", "ctr
               "ctrl_gap_from_lock", "ctrl_line_timer", "ctrl_line_timer_m8", "ctrl_line_confirmed",
               "ctrl_first_sample", "ctrl_disable_locks", "ctrl_line_held", "ctrl_line_held_lock_loss",
               "ctrl_line_check_off", "ctrl_header_busy", "ctrl_line_back", "ctrl_line_judged",
-              "ctrl_line_off_twice", "ctrl_line_framed_lock_loss"]
+              "ctrl_line_off_twice", "ctrl_line_framed_lock_loss", "ctrl_line_reseed_missed"]
 # cocotb_ctrl.py states the same delays
 CTRL_PARAMETERS = {"STEP_DELAY_SAMPLES": 6, "STEP_DELAY_CYCLES": 3}
 
