@@ -588,7 +588,8 @@ def path_report_errors(reports, stimulus, strict_frames, damaged, totals, label=
             if abs(report["esn0_db"] - expected) > 1.0:
                 errors.append(f"{label}report {index} (burst {key}): Es/N0 {report['esn0_db']:.2f} dB, model "
                               f"{expected:.2f} dB on the same samples, channel {channel.esn0_db} dB")
-        carrier = channel.frequency / 4
+        # the carrier at the burst's UW, which a frequency step or drift may have moved
+        carrier = float(channel.frequency_at(channel.sample_of_symbol(schedule.burst_start[position]))) / 4
         if abs(report["frequency"] - carrier) > 2e-4:
             errors.append(f"{label}report {index}: frequency {report['frequency']:.6f} cycles per sample, channel "
                           f"{carrier:.6f}")

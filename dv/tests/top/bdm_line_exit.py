@@ -20,6 +20,7 @@ PATH_STRIDE = 0x40
 PATH_FCW = 0x04
 PATH_INTEGRATOR = 0x08
 PATH_BURSTS = 0x20
+RETRY = 0x04C
 
 CTRL_M8 = 0x3201  # enable, roll-off 0.20, M_acq = 8
 SEARCH_ONE_FRAME = 0x0200_0001
@@ -73,6 +74,14 @@ class Poll:
     def locked(self):
         """Both locks in settling or tracking; the lock bits can stay set into a new search."""
         return self.acquisition in (3, 4) and self.state >> 4 & 3 == 3
+
+    @property
+    def timing_lock(self):
+        return self.state >> 4 & 1
+
+    @property
+    def carrier_lock(self):
+        return self.state >> 5 & 1
 
     @property
     def frame_lock(self):
@@ -137,6 +146,11 @@ def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
     seen in the registers, so a line with both locks may take the later of W and the first check block
     before its hold starts, and the hold and W both count from the start of the latest run of both locks
     or its end. Each hold past its limit is reported once, with its end.
+
+    A line that had frame lock and has no carrier lock is re-seeded on its record every W (k = 0), which
+    moves PATH_FCW only at the first re-seed, and never retries the other line. It is re-seeded while the
+    timing lock is clear, and is left at most 2 W after the start of a run of the timing lock: a re-seed
+    within W of it, then W.
     """
     errors = []
     start = None
@@ -145,6 +159,8 @@ def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
     late = None  # (start poll, limit, k) of a hold past its limit
     exits = 0
     spacing = 0
+    framed = False  # frame lock seen on the present line
+    timing_start = None  # first poll of the present run of the timing lock alone on a framed line
     previous = None
     restarts = sorted(restarts)
 
@@ -159,7 +175,7 @@ def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
             exits = 0
         on_line = poll.acquisition in (3, 4)
         was_on_line = previous is not None and previous.acquisition in (3, 4)
-        retried = on_line and was_on_line and poll.fcw != previous.fcw
+        retried = on_line and was_on_line and poll.fcw != previous.fcw and not framed
         ended = poll.frame_lock or not on_line or retried
         if late is not None and ended:
             close(poll)
@@ -167,8 +183,19 @@ def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
         if poll.frame_lock:
             exits = 0
             spacing = longest_spacing
+            framed = True
+            start = lock_start = lock_end = timing_start = None
+        elif on_line and framed and not poll.carrier_lock:
+            # the count starts again when the carrier lock is back
             start = lock_start = lock_end = None
+            if not poll.timing_lock:
+                timing_start = None
+            else:
+                timing_start = timing_start or poll
+                if late is None and symbols(poll.sample - timing_start.sample) > 2 * LINE_BASE + POLL_MARGIN:
+                    late = (timing_start, 2 * LINE_BASE, 0)
         elif on_line:
+            timing_start = None
             if retried and not previous.frame_lock:
                 exits += 1
             if start is None or not was_on_line or retried:
@@ -190,7 +217,8 @@ def line_hold_errors(polls, longest_spacing, restarts=(), label=""):
         else:
             if was_on_line and not previous.frame_lock and poll.acquisition == 1:
                 exits += 1
-            start = lock_start = lock_end = None
+            framed = False
+            start = lock_start = lock_end = timing_start = None
         previous = poll
     if late is not None:
         close(polls[-1])
@@ -472,6 +500,9 @@ class Fade:
     length: int  # symbols
     tail: int  # symbols of samples after the return
     kept: bool = False  # short fade: frame lock held and no search from before the fade to the end
+    step: float = 0.0  # carrier move at the fade start, Rs
+    retry: int = None  # RETRY written before the first sample, reset value if None
+    search: int = None  # SEARCH written before the first sample, reset value if None
 
 
 def fade_carrier(seed):
@@ -497,6 +528,14 @@ CODE_128_8 = tx.Code(128, 32, 8, 1)
 FADE_CASES = {f"long_fade_s{seed}": (Fade(20.0, CODE_60, 4000, 3000, 6000), seed) for seed in (31, 33, 40, 71)}
 FADE_CASES.update({f"long_fade_qpsk_8db5_s{seed}": (Fade(8.5, CODE_128_8, 10000, 3000, 12000), seed)
                    for seed in (1, 2)})
+# The carrier comes back RETURN_STEP away from the recorded one, outside the acquisition gear's pull-in, so
+# the re-seeds on the record cannot lock and only a cold search finds the carrier. RETRY at its reset value
+# and at 0 (disabled) must not keep the path on the line. Searches are two frames long, as for a cold start.
+RETURN_STEP = 0.02
+RETURN_SEEDS = (33, 40, 71)
+FADE_CASES.update({f"long_fade_return_off{suffix}_s{seed}": (Fade(20.0, CODE_60, 4000, 3000, 6000, step=RETURN_STEP,
+                                                                  retry=retry, search=SEARCH_TWO_FRAMES), seed)
+                   for seed in RETURN_SEEDS for suffix, retry in (("", None), ("_retry0", 0))})
 # A fade of SHORT_FADE symbols inside a payload drops the carrier lock (eight windows below the threshold
 # leave it) and gives the loop too little time to walk off, so the path must keep its line and frame lock.
 SHORT_FADE = 400
@@ -507,8 +546,10 @@ FADE_CASES.update({f"short_fade_s{seed}": (Fade(20.0, CODE_60, 4000, SHORT_FADE,
 
 
 async def long_fade(dut, fade, seed):
-    carrier = fade_carrier(seed)
-    channel = channel_for(seed, esn0_db=fade.esn0_db, frequency=carrier)
+    start_carrier = fade_carrier(seed)
+    # the step is taken towards the centre, so the carrier stays well inside the cold search
+    carrier = start_carrier - np.copysign(fade.step, start_carrier)
+    channel = channel_for(seed, esn0_db=fade.esn0_db, frequency=start_carrier)
     code = fade.code
     specs = stream(code, QPSK, fade.start + fade.length + fade.tail)
     return_sample = (fade.start + fade.length) * SAMPLES_PER_SYMBOL
@@ -516,16 +557,20 @@ async def long_fade(dut, fade, seed):
     def add_fade(schedule, ch):
         ch.add_blockage(fade.start * SAMPLES_PER_SYMBOL, fade.length * SAMPLES_PER_SYMBOL,
                         attenuation_db=FADE_ATTENUATION_DB, noise_db=FADE_NOISE_DB)
+        if fade.step:
+            ch.add_frequency_step(fade.start * SAMPLES_PER_SYMBOL, carrier - start_carrier)
 
     stimulus = make_stimulus(specs, seed, channel, tail_frames=[(code, [QPSK] * code.depth)], edit_channel=add_fade)
     schedule = stimulus.schedule
 
-    bench, registers = await open_bench(dut, seed)
+    setup = [(address, value) for address, value in ((RETRY, fade.retry), (SEARCH, fade.search)) if value is not None]
+    bench, registers = await open_bench(dut, seed, setup)
     watch = PathWatch(bench, registers)
     watch.start()
     bench.load(stimulus.words)
-    dut._log.info("QPSK %.1f dB, carrier %+.4f Rs, seed %d, fade from symbol %d to %d", fade.esn0_db, carrier, seed,
-                  fade.start, fade.start + fade.length)
+    dut._log.info("QPSK %.1f dB, carrier %+.4f Rs, back at %+.4f Rs, seed %d, fade from symbol %d to %d%s",
+                  fade.esn0_db, start_carrier, carrier, seed, fade.start, fade.start + fade.length,
+                  "" if fade.retry is None else f", RETRY {fade.retry}")
 
     last = len(schedule.frames) - 2
     await bench.run_until(lambda: bench.position >= len(stimulus.words), 2 * len(stimulus.words), "end of samples")

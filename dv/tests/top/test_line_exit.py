@@ -48,6 +48,12 @@ LONG_FADE = [
     "short_fade_s33",
     "short_fade_qpsk_8db5_s1",
     "short_fade_qpsk_8db5_s2",
+    "long_fade_return_off_s33",
+    "long_fade_return_off_retry0_s33",
+    "long_fade_return_off_s40",
+    "long_fade_return_off_retry0_s40",
+    "long_fade_return_off_s71",
+    "long_fade_return_off_retry0_s71",
 ]
 
 FIRST_SEARCH = [
