@@ -693,7 +693,10 @@ too, and the path then searches cold through the rest of the fade. With the
 carrier back 0.02 Rs off after the same 3,000-symbol fade at QPSK 20 dB and
 two-frame searches, both locks came on the carrier 1,084 to 1,272 symbols
 after the return and stayed there, with ``retry_ticks`` at its reset value
-and at 0 (``top::long_fade_return_off_*``).
+and at 0 (``top::long_fade_return_off_*``). With the reset 16-frame search,
+whose cold search alone takes about 1,340 symbols, the same three returns
+locked 2,096 to 2,415 symbols after the return, past the cold budget counted
+from the return (a run outside the suite).
 
 The RETRY window (``retry_ticks``) stays as an outer limit, for held and
 judged lines too. It counts ticks in ``ACQ_SETTLE`` and ``ACQ_TRACK`` from the
