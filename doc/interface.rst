@@ -1331,8 +1331,8 @@ carrier is held. The rule is:
        it
    * - frame lock seen and a total frequency recorded on the line, carrier
        lock bit clear
-     - never while its re-seeds do not miss. Re-seeded on the line after W
-       with no spacing floor, and left W after a re-seed that missed (below)
+     - W after a re-seed that missed. Until then it is re-seeded on the line
+       every W with no spacing floor (below)
    * - any other line
      - after W
 
@@ -1391,8 +1391,9 @@ until the count reaches W again, with the carrier lock bit clear. The path
 then leaves the line for a cold search instead of re-seeding it, whatever
 RETRY holds. This exit is taken on the timer, so it counts in k. A re-seed
 made with the timing lock bit clear, or one whose W sees that bit fall, is
-followed by another re-seed. A trial never re-seeds its line. When the carrier lock bit is set again the count starts again, and
-the line is then timed as any other, so it has W to be held again.
+followed by another re-seed. A trial never re-seeds its line. When the
+carrier lock bit is set again the count starts again, and the line is then
+timed as any other, so it has W to be held again.
 
 A line left on the timer or on the line check goes to the other M = 8
 candidate, Rs/M nearer the centre of the cold search, if the line came from a
