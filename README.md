@@ -45,7 +45,7 @@ plan and the implementation notes are in `doc/` as well.
 - Warm search around the prediction, alternating M = 4 and M = 8 on an entry that carried 8PSK, and a carrier seed whose rate is clamped to the prediction's error bound.
 - A cold fallback when a warm line gives no lock within 256 symbols, and cold searches after an 8PSK header that begin with M = 8.
 - A line check that compares the spectral centre of the matched-filter output with the carrier loop's frequency, so a loop locked on an alias of the M-th power line is left.
-- A line timer that holds a line with both loops locked, a steady carrier lock and the line check on the carrier until the longest legal burst has passed without frame lock, leaves any other line without frame lock after 512 symbols (longer after each fruitless cold search), never leaves while a header is read, and returns to the line it left, or held before COMMAND[0] or a disable, when frame lock comes during the cold search that follows; a resume past PHASE_GAP gives a locked line W from the return; a line with frame lock that loses its carrier lock is seeded again on its last steady total frequency every 512 symbols until the lock is back.
+- A line timer that holds a line with both loops locked, a steady carrier lock and the line check on the carrier until the longest legal burst has passed without frame lock, leaves any other line without frame lock after 512 symbols (longer after each fruitless cold search), never leaves while a header is read, and returns to the line it left, or held before COMMAND[0] or a disable, when frame lock comes during the cold search that follows; a resume past PHASE_GAP gives a locked line W from the return; a line with frame lock that loses its carrier lock is seeded again on its last steady total frequency every 512 symbols until the lock is back, and left for a cold search after a re-seed that found no lock with the timing lock held.
 - A first cold search at the first sample, with the registers written before it, and a disabled path that holds frame sync and accepts no burst.
 - Gap limits counted from the last lock in the tracking gears, and a stale limit where the prediction's error bound reaches half the warm window.
 - Oerder-Meyr blind timing with a two-gear tracker and a cubic Farrow interpolator.
@@ -99,6 +99,7 @@ were not run again on them.
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
 | reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below) | `make reacquisition` | `ba8e6c8` |
 | both locks on the carrier after a 3,000-symbol untagged fade, QPSK at 20 dB (four seeds) and at 8.5 dB with 4,256-symbol bursts (two seeds) | 2,048 symbols | 90 to 315 symbols after the return | `make test` (`top::long_fade_*`) | `41d3379` |
+| both locks on the carrier after a 3,000-symbol untagged fade whose carrier comes back 0.02 Rs from the last lock, two-frame searches, reset RETRY and RETRY = 0 (three seeds each) | 2,048 symbols | 1,084 to 1,272 symbols after the return | `make test` (`top::long_fade_return_off*`) | `b6c00df` |
 | first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return (data right) from a false blockage, and four of its frames were not delivered (known issues) | `make reacquisition` | `ba8e6c8` |
 | wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
 | DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases (`8c3bd62`) and in 36 of 36 scan cases (`1263208`, before the decision steps) | `make test` (`top::dc*`) | `8c3bd62`, `1263208` |
@@ -187,7 +188,7 @@ Other missed targets and open weaknesses:
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
 | warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is kept until its lock falls or its first line-check verdict (about 1,056 symbols) |
-| line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; a frame lock gained on the held loop during the first cold search after reset, a cold search after a failed warm search or a trial is still dropped by that search's result, with the burst it was reading; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs) |
+| line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; a frame lock gained on the held loop during the first cold search after reset, a cold search after a failed warm search or a trial is still dropped by that search's result, with the burst it was reading; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs); a carrier that comes back outside the re-seed's pull-in is found by the cold search after one missed re-seed, 1,084 to 1,272 symbols after the return with two-frame searches, but 2,096 to 2,415 with the reset 16-frame search (a run outside the suite); if the timing lock keeps dropping after such a return, the re-seeds never count as missed and the line stays until RETRY, or for good with RETRY = 0 |
 | cold budget with the line check | the first verdict comes about 1,056 symbols after a line is taken, so with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left at about 2,440 symbols, after the budget of 2,048; the budget is met with two-frame searches; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
 | DC decision steps | they run only while the carrier is locked, so an estimate learned while unlocked (the repeated UW and header included) stays until the lock returns, when the gear drops back to 10 if the steps paused for 4,096 samples or more; a step within 74 samples of an FCW move is turned by the old FCW (at most 0.14 of the amplitude at gear 10); the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on, and its step timing may differ from the design's by a few samples; the saturation bench does not force the decision step's rounding |
