@@ -173,7 +173,6 @@ measured on in that file.
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip; listed after the same two attempts |
 | `diversity/top::gap_between_phase_gap_and_gap_staggered` | the lenient burst that holds the gap (frame 6) leaves the decoder unflagged with wrong data: from the blockage on its bytes are the sent ones taken one QPSK symbol later, so the resume's timing restart after the test's half-symbol step dropped a symbol, and with 30 bytes erased its two parity bytes left decoded the shifted word to another codeword (`641c8b0`, traced, not mended) |
-| `top::noise_two_frames_restart_s15` | after a start-up on noise the reports of later bursts give an Es/N0 1.0 to 1.8 dB below the test's reference, because the DC estimate, still in its start-up gears, picks up 0.04 to 0.06 of the RMS from a QPSK band that covers DC, and the reference has no DC loop |
 | `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
 | `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the acquisition gear's own noise at 8.5 dB (1.7e-4 Rs rms) leaves the loop 4.0e-4 Rs off when the tracking gear is taken, 73 symbols before the first UW, and it is 2.84e-4 and 2.27e-4 Rs off at that UW against the test's 2e-4; the first whole burst is verified; a take after two settled windows passes them but raises the slips after the take (12.8 % to 28 % from 4e-3 Rs, BPSK at 6 dB with M = 4, a scratch test on the carrier bench), so it was not merged |
 | `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced on `8c3bd62`, and the same on `44574e5` |
