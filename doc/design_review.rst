@@ -596,3 +596,30 @@ DC) are corrected in the notes.
      - minor
      - None. The pull-in in the acquisition gear is kept; the trust and gap-limit cost is listed in the README's known issues.
      - not yet
+
+Review of the DC steps at any frequency, the frame-sync hold and the re-seed
+-----------------------------------------------------------------------------
+
+The DC decision steps at any carrier frequency, the frame-sync hold from a
+reseed to the seed's jump and the re-seed of a framed line that lost its
+carrier lock were reviewed after they were built, from the requirements, the
+notes and the RTL, with a NumPy model of the carrier loop's pull-in in its
+acquisition gear. The phase sent with each decision, its truncation, the FCW
+moves that come with a reseed, one hunt per reseed, the old-phase symbols
+after the jump, the re-seed's priority against the other exits and the
+budgets of the line timer held in the cases worked.
+
+.. list-table:: Findings of the review of the DC steps, the frame-sync hold and the re-seed
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - An untagged fade of about 2 ms after which the carrier comes back 0.02 Rs from the line's last steady lock: every re-seed puts the loop back on the record with about 470 symbols to pull in, which the acquisition gear cannot do from there (0 of 200 tries at QPSK 20 dB in the model), so the line is left only when RETRY expires (about 20,000 symbols at 1 Msym/s), and never with RETRY = 0.
+     - moderate
+     - A re-seed made with the timing lock set, whose W passes with the timing lock held and no carrier lock, has missed, and the line is then left for a cold search with the backoff, whatever RETRY holds. A timing lock that keeps dropping still leaves the line to RETRY (listed in the README's known issues).
+     - ``top`` long_fade_return_off_s33/s40/s71 and the RETRY = 0 cases; ``acq`` ctrl_line_reseed_missed
