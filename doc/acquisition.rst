@@ -653,8 +653,10 @@ check.
 
 We therefore re-seed a confirmed line on its own frequency. The controller
 records the total frequency (the FCW credited to the loop plus the
-integrator, as the offset store takes it) in every cycle of a steady lock in
-the tracking gears, from the line's load on. A line on which frame lock has
+integrator, as the offset store takes it) in every cycle of a steady lock
+while the controller asks for the tracking gears, from the line's load on.
+The gear asked for can lead the gear carrier recovery has taken, so a record
+can come from a loop still pulling in under the acquisition gear. A line on which frame lock has
 been seen and which has such a record is re-seeded on the line when it has
 had no carrier lock for W, taken as 2,048 x 2^k samples with no spacing floor
 (k is 0 on a line with frame lock):
