@@ -547,7 +547,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_carrier_rec``       ``f4e0640``  3              2,624
 ``bgl_div_select``        ``a00b0dc``  3              3,377
 ``bgl_acq_line_check``    ``d73df36``  2              709
-``bgl_ingest``            ``74b2a46``  3              4,960
+``bgl_ingest``            ``978f584``  3              5,811
 ``bgl_fir_rail``          ``ba8e6c8``  3              2,409
 ========================  ===========  =============  =================================
 
@@ -579,7 +579,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_carrier_rec``       30,135  3,819   42 %   +522.3    +69.6    +1,344.5  +31.3    30,212  0         0    0
 ``bgl_div_select``        37,713  5,294   42 %   +681.7    +92.6    +1,528.2  +42.0    37,510  0         0    0
 ``bgl_acq_line_check``    7,810   987     42 %   +599.2    +59.5    +1,376.0  +15.8    7,851   0         0    0
-``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
+``bgl_ingest``            57,098  7,491   42 %   +88.9     +82.8    +1,168.3  +36.7    56,914  0         0    0
 ``bgl_fir_rail``          37,698  4,886   42 %   +836.3    +68.2    +1,484.0  +28.5    37,920  0         0    0
 ``bgl_fft256``            36,641  5,668   41 %   +948.4    +75.6    +1,695.4  +13.6    36,439  0         0    1
 ``bgl_rs_decoder``        33,925  5,703   36 %   +918.3    +78.1    +1,541.5  +21.7    33,949  0         0    3
@@ -651,11 +651,13 @@ output, the decisions sent to ingest and the frame-sync hold after a reseed. Its
 runs from the ``acq_crec_gear_i`` port into ``stage1_q``, and its worst hold
 path at both corners from the CORDIC's saturation flag into ``saturate_o``.
 
-``bgl_ingest`` passes on its first finished layout, with the decision steps
-of the DC loop, at 56,592 cells. Its worst setup path at the slow corner runs
-from the ``acq_ingest_trial_i`` port into the DC estimate ``dc_q`` with
-+25.4 ps, which is thin, and its worst hold path is a local loop in the
-blockage detector. Its router needed about 15 GB, so it ran alone.
+``bgl_ingest`` passes with the decision steps of the DC loop at any carrier
+frequency and the pause rule of its gear, at 57,098 cells. Its worst setup
+path at both corners runs from the ``acq_ingest_trial_i`` port into the DC
+estimate ``dc_q`` (+88.9 ps at the slow corner), and its worst hold path is
+a local loop of the normalizer (slow corner) and a stage of the blockage
+detector (fast corner). Its router needed about 16 GB, and it was paused
+while the router of another unit ran, so its run time is long.
 
 The reduced ``bgl_fir_rail`` (``SAMPLE_WIDTH=10``, ``COEFF_WIDTH=10``) passes
 on its first finished layout. Its worst setup path at both corners runs from

@@ -212,5 +212,5 @@ Other missed targets and open weaknesses:
 | mutants | M24 rests on a waiver by reading and M58 on a SymbiYosys proof, not on eqy or mcy |
 | formal proofs | the two deinterleaver proofs and those of the selector and RS decoder are bounded |
 | coverage | most cover modules count from the start of the simulation, not from reset |
-| layout | two layouts of the filter rail and one of the selector were stopped by us in detailed routing to make room for the units changed with them (not attempts) before the third and second finished; the RS decoder and FFT need about 12 GB in detailed routing, the ingest about 15 GB, and the wires between the search's parts are timed only in `make synth`; the ingest's worst setup slack is +25.4 ps; hold at a minimum input delay of 0 ps rests on many hold buffers per unit, with the repair's buffer limit raised to 60 % (`syn/pnr_hold.tcl`) |
+| layout | two layouts of the filter rail and one of the selector were stopped by us in detailed routing to make room for the units changed with them (not attempts) before the third and second finished; the RS decoder and FFT need about 12 GB in detailed routing, the ingest about 16 GB, and the wires between the search's parts are timed only in `make synth`; hold at a minimum input delay of 0 ps rests on many hold buffers per unit, with the repair's buffer limit raised to 60 % (`syn/pnr_hold.tcl`) |
 | gate-level checks and whole builds | the single-path build and its netlist checks ran on `59148be` and the diversity build on `8d642bb`, not on the RTL merged after them |
