@@ -655,7 +655,7 @@ path at both corners from the CORDIC's saturation flag into ``saturate_o``.
 frequency and the pause rule of its gear, at 57,098 cells. Its worst setup
 path at both corners runs from the ``acq_ingest_trial_i`` port into the DC
 estimate ``dc_q`` (+88.9 ps at the slow corner), and its worst hold path is
-a local loop of the normalizer (slow corner) and a stage of the blockage
+the hold loop of the ``normal_g6`` flops (slow corner) and a stage of the blockage
 detector (fast corner). Its router needed about 16 GB, and it was paused
 while the router of another unit ran, so its run time is long.
 
