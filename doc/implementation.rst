@@ -529,7 +529,7 @@ its reduced top (``BYTE_DEPTH=128``).
 ========================  ===========  =============  =================================
 Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
-``bgl_acq_ctrl``          ``d73df36``  2              640
+``bgl_acq_ctrl``          ``1f18fcb``  2              858
 ``bgl_deinterleaver``     ``b6ea9b4``  2              2,584
 ``bgl_regs``              ``81973ed``  2              1,544
 ``bgl_derotator``         ``1cf6121``  2              1,533
@@ -563,7 +563,7 @@ without tap and filler cells.
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-``bgl_acq_ctrl``          6,973   839     52 %   +549.7    +28.7    +1,329.6  +9.0     7,278   0         0    0
+``bgl_acq_ctrl``          7,223   869     51 %   +413.6    +35.3    +1,288.7  +7.6     7,527   0         0    0
 ``bgl_deinterleaver``     7,833   28,241  30 %   +854.9    +78.1    +1,515.1  +2.8     8,130   0         0    8
 ``bgl_regs``              9,587   1,147   47 %   +1,084.2  +67.2    +1,316.8  +16.7    9,854   0         0    0
 ``bgl_derotator``         14,590  1,857   42 %   +678.4    +61.0    +1,410.1  +25.2    14,606  0         0    0
@@ -585,13 +585,13 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_rs_decoder``        33,925  5,703   36 %   +918.3    +78.1    +1,541.5  +21.7    33,949  0         0    3
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
-``bgl_acq_ctrl`` (with ``bgl_acq_timers`` and ``bgl_acq_line_timer``)
-passes: every net is routed, the router left no DRC violation, and no setup
-or hold slack is negative at either corner. Its worst setup path at both
-corners runs from the ``frame_locked_i`` port into ``u_step.step_o``. Its
-worst hold path at the slow corner is the release of ``rst_ni`` into
-``acq_crec_rate_bound_o``, and at the fast corner the ``store_acq_hit_i`` port
-into ``acq_stat_state_o``. With a
+``bgl_acq_ctrl`` (with ``bgl_acq_timers``, ``bgl_acq_line_timer`` and
+``bgl_acq_stale_flag``) passes: every net is routed, the router left no DRC
+violation, and no setup or hold slack is negative at either corner. Its worst
+setup path at both corners runs from the ``carrier_lock_i`` port into
+``u_step.step_o``. Its worst hold path at the slow corner runs from the
+``search_m_log2_i`` port into ``found_m_log2_q``, and at the fast corner from
+the ``search_offset_i`` port into ``search_offset_q``. With a
 minimum input delay of 0 against a fast-corner insertion delay of about
 66 ps, every registered input needs a hold buffer, and the controller has
 over 500 of them. Hold repair inserted 1,343 buffers in clock-tree synthesis,

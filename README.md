@@ -113,7 +113,7 @@ were not run again on them.
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
 | setup slack at 2,500 ps before layout | no negative slack | single-path +523.7 ps (503,248 cells), diversity +688.6 ps | `make synth` (`syn/synth.sh bgl_bdm`, `bgl_bdm NUM_PATHS=2`) | `59148be`, `8d642bb` |
-| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by 19 of the 20 units on their final RTL (the controller, the line check, carrier recovery, frame sync, the deinterleaver, the derotator, the ingest, the reduced selector, the reduced filter rail and the reduced FFT laid out on this RTL; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged); the ingest passes with +25.4 ps of setup slack at the slow corner; the reduced RS decoder, laid out for the first time, misses hold at the fast corner by 1.5 ps at a register-file macro's write data | `make pnr` | per unit (implementation notes) |
+| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by all 20 units on their present RTL: the controller, carrier recovery, the derotator, the ingest (setup +88.9 ps at the slow corner) and the reduced RS decoder (second attempt, with a 20 ps hold margin) laid out on it; the line check, frame sync, the deinterleaver and the reduced selector, filter rail and FFT on the RTL before, their sources unchanged; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass; `stream_dense` gives the same 750 output beats on the netlist as on the RTL | `make gate-reset`, `make gate-sim` | `59148be` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.7 %, every unit above 90 %, 112 of 112 points | `make ci` | `14f5e15` |
 | formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open (two rows left the table because their lines are gone); `make prove` not run again on this RTL, except the proof of M64 on the changed frame lock, which still holds | `make formal`, `make mutants`, `make prove` | `14f5e15` |
