@@ -585,7 +585,7 @@ DC) are corrected in the notes.
      - The DC decision steps are gated on the derotator FCW alone. A carrier that drifts to DC while the loop integrator holds the difference (a warm line 1.5e-3 Rs off, about 22 s of Doppler drift), or a cold line at 1.2e-3 Rs with a DC shift of 10, leaves the loop blind, and the repeated UW and header are learned as DC again (about 0.5 dB of loss for 8PSK at 14 dB in the reviewer's model).
      - moderate
      - The steps are gated on the carrier at the ingest input, the derotator FCW plus the loop integrator, within 9.8e-4 Rs of DC. The derotator sends ingest the phase of each decided symbol's centre sample, its accumulator less the FCW times the samples since that sample, so the direction holds for any FCW.
-     - ``path`` carrier_drift_to_dc, carrier_drift_to_dc_far, decision_direction, decision_direction_sparse; ``frontend`` derot_ingest_outputs
+     - ``path`` carrier_drift_to_dc, carrier_drift_to_dc_far, decision_direction, decision_direction_sparse; ``frontend`` derot_ingest_outputs; ``top`` test_dc_drift (drift and cold-line cases)
    * - G2
      - BPSK at 6 dB hunts with the default M_acq = 4 until its first header, and the gear is taken there: at M = 4 a settled verdict comes in only 48 % of the windows, and from 4e-3 Rs about 8 % of the loops slip after the take until the header switches M to 2. The notes' BPSK figures were modelled at M = 2.
      - minor
@@ -607,7 +607,9 @@ notes and the RTL, with a NumPy model of the carrier loop's pull-in in its
 acquisition gear. The phase sent with each decision, its truncation, the FCW
 moves that come with a reseed, one hunt per reseed, the old-phase symbols
 after the jump, the re-seed's priority against the other exits and the
-budgets of the line timer held in the cases worked.
+budgets of the line timer held in the cases worked. The DC steps at any
+frequency were not kept afterwards, for the reasons the README's known issues
+give, so the steps are gated as G1 states.
 
 .. list-table:: Findings of the review of the DC steps, the frame-sync hold and the re-seed
    :header-rows: 1

@@ -532,7 +532,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_acq_ctrl``          ``1f18fcb``  2              858
 ``bgl_deinterleaver``     ``b6ea9b4``  2              2,584
 ``bgl_regs``              ``81973ed``  2              1,544
-``bgl_derotator``         ``1cf6121``  2              1,533
+``bgl_derotator``         ``a4eebfb``  2              1,684
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
 ``bgl_timing_est``        ``e7920f5``  2              1,770
@@ -547,7 +547,7 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_carrier_rec``       ``f4e0640``  3              2,624
 ``bgl_div_select``        ``a00b0dc``  3              3,377
 ``bgl_acq_line_check``    ``d73df36``  2              709
-``bgl_ingest``            ``978f584``  3              5,811
+``bgl_ingest``            ``74b2a46``  3              4,960
 ``bgl_fir_rail``          ``ba8e6c8``  3              2,409
 ========================  ===========  =============  =================================
 
@@ -566,7 +566,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_acq_ctrl``          7,223   869     51 %   +413.6    +35.3    +1,288.7  +7.6     7,527   0         0    0
 ``bgl_deinterleaver``     7,833   28,241  30 %   +854.9    +78.1    +1,515.1  +2.8     8,130   0         0    8
 ``bgl_regs``              9,587   1,147   47 %   +1,084.2  +67.2    +1,316.8  +16.7    9,854   0         0    0
-``bgl_derotator``         14,590  1,857   42 %   +678.4    +61.0    +1,410.1  +25.2    14,606  0         0    0
+``bgl_derotator``         14,357  1,841   42 %   +756.8    +57.4    +1,446.2  +22.6    14,406  0         0    0
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
 ``bgl_timing_est``        19,887  2,618   42 %   +415.6    +60.9    +1,296.3  +22.4    19,893  0         0    0
@@ -579,7 +579,7 @@ Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC
 ``bgl_carrier_rec``       30,135  3,819   42 %   +522.3    +69.6    +1,344.5  +31.3    30,212  0         0    0
 ``bgl_div_select``        37,713  5,294   42 %   +681.7    +92.6    +1,528.2  +42.0    37,510  0         0    0
 ``bgl_acq_line_check``    7,810   987     42 %   +599.2    +59.5    +1,376.0  +15.8    7,851   0         0    0
-``bgl_ingest``            57,098  7,491   42 %   +88.9     +82.8    +1,168.3  +36.7    56,914  0         0    0
+``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
 ``bgl_fir_rail``          37,698  4,886   42 %   +836.3    +68.2    +1,484.0  +28.5    37,920  0         0    0
 ``bgl_fft256``            36,641  5,668   41 %   +948.4    +75.6    +1,695.4  +13.6    36,439  0         0    1
 ``bgl_rs_decoder``        33,925  5,703   36 %   +918.3    +78.1    +1,541.5  +21.7    33,949  0         0    3
@@ -651,13 +651,13 @@ output, the decisions sent to ingest and the frame-sync hold after a reseed. Its
 runs from the ``acq_crec_gear_i`` port into ``stage1_q``, and its worst hold
 path at both corners from the CORDIC's saturation flag into ``saturate_o``.
 
-``bgl_ingest`` passes with the decision steps of the DC loop at any carrier
-frequency and the pause rule of its gear, at 57,098 cells. Its worst setup
-path at both corners runs from the ``acq_ingest_trial_i`` port into the DC
-estimate ``dc_q`` (+88.9 ps at the slow corner), and its worst hold path is
-the hold loop of the ``normal_g6`` flops (slow corner) and a stage of the blockage
-detector (fast corner). Its router needed about 16 GB, and it was paused
-while the router of another unit ran, so its run time is long.
+``bgl_ingest`` passes with the decision steps of the DC loop, at 56,592
+cells. Its RTL has changed since only in a comment. Its worst setup path at
+the slow corner runs from the ``acq_ingest_trial_i`` port into the DC
+estimate ``dc_q`` with +25.4 ps, which is thin, and its worst hold path is a
+local loop in the blockage detector. Its router needed about 15 GB, so it ran
+alone. A layout of the decision steps at any carrier frequency (``978f584``,
+57,098 cells, +88.9 ps) also passed, but that RTL was not kept.
 
 The reduced ``bgl_fir_rail`` (``SAMPLE_WIDTH=10``, ``COEFF_WIDTH=10``) passes
 on its first finished layout. Its worst setup path at both corners runs from
@@ -686,10 +686,11 @@ a ``path_status_i`` port into the read data at the slow corner and from the
 corner (+16.7 ps).
 
 ``bgl_derotator`` passes with the phase of each decided symbol's centre
-sample sent to ingest. Its worst setup path at both corners runs from the
-``fcw_i`` port into ``phase_q``, and its worst hold path at both corners is
-the shift register of sample valids that counts the samples behind that
-phase.
+sample and the flag of a carrier near DC sent to ingest. Its worst setup path
+at both corners runs from the ``fcw_i`` port into the registered top bits of
+the total frequency (``total_top_q``), and its worst hold path at both
+corners lies in the pipeline of that phase (``lead_phase_l1`` into
+``lead_phase_l2``).
 
 The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
 passes. Its worst setup path at both corners runs from the ``cw_i`` port into

@@ -470,11 +470,13 @@ async def warm_step_tracking(dut):
 @cocotb.test()
 async def short_gap_settling(dut):
     """A 48-symbol gap in a payload while the path is settling after a lock loss, the carrier lock
-    held off by a threshold raised out of reach 600 symbols before the gap. The noise goes on through
-    the gap. The gap ends within GAP and PHASE_GAP of the last tracking lock, so the path resumes
-    settling with no new search, and every burst from the first delivered one arrives whole, with
-    erasures only under the gap. A gap much shorter than two detector windows is not tagged at all."""
-    gap_after, gap_symbols, gap_offset, unlock_before = 3800, 48, 30, 600
+    held off by a threshold raised out of reach 300 symbols before the gap and put back 100 symbols
+    after it. The noise goes on through the gap. The gap ends within GAP and PHASE_GAP of the last
+    tracking lock, so the path resumes settling with no new search, and every burst from the first
+    delivered one arrives whole, with erasures only under the gap. A gap much shorter than two
+    detector windows is not tagged at all. The lock stays off for less than W, because a line with
+    frame lock and no carrier lock is re-seeded after W, which restarts frame sync."""
+    gap_after, gap_symbols, gap_offset, unlock_before, relock_after = 3800, 48, 30, 300, 100
     case = Case("short_gap_settling", QPSK, 0.05, 50.0, esn0_db=15.0, symbols=6000, seed=33)
     marks = {}
 
@@ -496,6 +498,9 @@ async def short_gap_settling(dut):
         while bench.position < marks["start"] - 4 * unlock_before:
             await RisingEdge(dut.clk_i)
         bench.set_config(unlocked)
+        while bench.position < marks["start"] + 4 * (gap_symbols + relock_after):
+            await RisingEdge(dut.clk_i)
+        bench.set_config(config(case, BLOCK_THRESHOLD=0xC0008000, PHASE_GAP=100))
 
     async def watch_states():
         state = None
