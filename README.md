@@ -81,17 +81,15 @@ builds to ASAP7, `make pnr` lays out the units, and `make gate-sim` and
 ## Measured results
 
 The unit notes give the conditions of each figure. "Not recorded" marks a
-figure that was recorded without its commit. The held line and its line
-check, the three-window gear rule, the decision-directed DC steps, the
-flywheel's two candidate lists and the deinterleaver's close at the backstop
-were merged after every commit named below except those of the EVM,
-implementation-loss, reacquisition, layout, coverage and CI rows and the first
-commit of the DC offset row. The wrong-line figures come from `641c8b0`, which
-had the held line but not its second round, the gear rule or the DC steps;
-those tests pass in the CI run of the coverage row. The other target
-measurements (`make targets`, `make diversity-gain`, `make
-verdict-threshold`) and `make synth`, `make gate-sim` and `make gate-reset`
-were not run again on them.
+figure that was recorded without its commit. The RTL changed after
+`59148be` in the acquisition controller and its line timer (the line kept
+through the search after COMMAND[0] or a disable, the resume of an unjudged
+line, the re-seed of a framed line that lost its carrier lock and its exit),
+carrier recovery (the frame-sync hold after a reseed), the derotator and the
+ingest (the decision steps gated on the carrier at the ingest input). The
+layout, coverage, formal, mutant and CI rows and the untagged-fade rows are of
+the present RTL or of a unit's RTL that has not changed since. The other rows
+were not run again on it, unless the row says so.
 
 | figure | target | result | make target | commit |
 |---|---|---|---|---|
