@@ -87,9 +87,11 @@ through the search after COMMAND[0] or a disable, the resume of an unjudged
 line, the re-seed of a framed line that lost its carrier lock and its exit),
 carrier recovery (the frame-sync hold after a reseed), the derotator and the
 ingest (the decision steps gated on the carrier at the ingest input). The
-layout, coverage, formal, mutant and CI rows and the untagged-fade rows are of
-the present RTL or of a unit's RTL that has not changed since. The other rows
-were not run again on it, unless the row says so.
+layout, coverage, formal, mutant and CI rows are of the present RTL or of a
+unit's RTL that has not changed since. The untagged-fade figures come from
+the commits named, and their tests, which check the 2,048-symbol limit, pass
+in the CI run of the present RTL. The other rows were not run again on it,
+unless the row says so.
 
 | figure | target | result | make target | commit |
 |---|---|---|---|---|
