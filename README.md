@@ -97,7 +97,7 @@ unless the row says so.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below) | `make reacquisition` | `ba8e6c8` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below); on the present RTL only the four 1 Msym/s QPSK runs of seed 1 were run again (`b53244f`), and they pass | `make reacquisition` | `ba8e6c8`, `b53244f` |
 | both locks on the carrier after a 3,000-symbol untagged fade, QPSK at 20 dB (four seeds) and at 8.5 dB with 4,256-symbol bursts (two seeds) | 2,048 symbols | 90 to 315 symbols after the return | `make test` (`top::long_fade_*`) | `41d3379` |
 | both locks on the carrier after a 3,000-symbol untagged fade whose carrier comes back 0.02 Rs from the last lock, two-frame searches, reset RETRY and RETRY = 0 (three seeds each) | 2,048 symbols | 1,084 to 1,272 symbols after the return | `make test` (`top::long_fade_return_off*`) | `b6c00df` |
 | first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return (data right) from a false blockage, and four of its frames were not delivered (known issues) | `make reacquisition` | `ba8e6c8` |
