@@ -1326,10 +1326,11 @@ A whole-block bench that reads another internal signal adds it there.
 Measured make ci
 ----------------
 
-We ran ``.ci/run`` on a clean clone of ``14f5e15`` with an empty HOME on an
-eight-core machine that ran nothing else. The test stage ran 686 tests on
-instrumented builds: 677 passed and the nine listed known failures among them
-failed as listed. ``make coverage`` merged 574 data files.
+We ran ``.ci/run`` on a clean clone of ``b53244f`` with an empty HOME on an
+eight-core machine that also ran a two-worker reacquisition run for part of
+the time. The test stage ran 739 tests on instrumented builds: 727 passed and
+the twelve listed known failures among them failed as listed. ``make
+coverage`` merged 621 data files.
 
 .. list-table:: Coverage of the ``make ci`` test stage (``make coverage``)
    :header-rows: 1
@@ -1341,8 +1342,8 @@ failed as listed. ``make coverage`` merged 574 data files.
      - 98.6 % (361 of 366)
      - 100.0 % (110 of 110)
    * - derotator
-     - 100.0 % (336 of 336)
-     - 100.0 % (38 of 38)
+     - 100.0 % (361 of 361)
+     - 100.0 % (42 of 42)
    * - matched_filter
      - 99.1 % (221 of 223)
      - 100.0 % (44 of 44)
@@ -1350,20 +1351,20 @@ failed as listed. ``make coverage`` merged 574 data files.
      - 99.3 % (576 of 580)
      - 99.0 % (283 of 286)
    * - acquisition_control
-     - 99.0 % (721 of 728)
+     - 99.1 % (734 of 741)
      - 96.7 % (203 of 210)
    * - offset_store
      - 100.0 % (296 of 296)
      - 100.0 % (76 of 76)
    * - timing
-     - 97.4 % (442 of 454)
+     - 97.8 % (444 of 454)
      - 98.8 % (160 of 162)
    * - interpolator
      - 100.0 % (126 of 126)
      - 100.0 % (46 of 46)
    * - carrier
-     - 98.4 % (499 of 507)
-     - 99.4 % (163 of 164)
+     - 98.4 % (506 of 514)
+     - 99.4 % (165 of 166)
    * - demapper
      - 99.7 % (928 of 931)
      - 100.0 % (104 of 104)
@@ -1374,7 +1375,7 @@ failed as listed. ``make coverage`` merged 574 data files.
      - 100.0 % (31 of 31)
      - 100.0 % (8 of 8)
    * - selector
-     - 96.6 % (393 of 407)
+     - 96.3 % (392 of 407)
      - 95.0 % (114 of 120)
    * - deinterleaver
      - 99.7 % (364 of 365)
@@ -1389,10 +1390,10 @@ failed as listed. ``make coverage`` merged 574 data files.
      - 99.7 % (344 of 345)
      - 97.4 % (37 of 38)
    * - whole block
-     - 99.2 % (7,254 of 7,313)
-     - 98.7 % (2,036 of 2,062)
+     - 99.2 % (7,300 of 7,358)
+     - 98.7 % (2,042 of 2,068)
 
-Every unit is above 90 % of lines and branches, and all 112 cover points of the
+Every unit is above 90 % of lines and branches, and all 116 cover points of the
 plan were hit. Three constant functions that only build ROM localparams are
 excluded (``dv/coverage_exclusions.txt``).
 
@@ -1403,41 +1404,41 @@ excluded (``dv/coverage_exclusions.txt``).
      - Wall (s)
      - CPU (s)
    * - lint
-     - 20
-     - 20
+     - 22
+     - 21
    * - elab
-     - 31
-     - 33
+     - 29
+     - 30
    * - formal
-     - 44
-     - 76
-   * - mutants (62 rows)
-     - 580
-     - 1,923
-   * - test (686 tests, instrumented)
-     - 1,001
-     - 5,798
+     - 63
+     - 105
+   * - mutants (61 rows)
+     - 543
+     - 1,787
+   * - test (739 tests, instrumented)
+     - 964
+     - 5,589
    * - coverage
-     - 24
-     - 24
+     - 22
+     - 22
    * - all
-     - 1,024
-     - 7,873 (131.2 CPU-minutes)
+     - 986
+     - 7,554 (125.9 CPU-minutes)
 
 The test stage starts first and runs beside lint, elab, formal and the
 mutants, so the wall of the whole is about that of the test stage. The whole
-``.ci/run``, with the package installs, took 17.4 minutes and 131.6
-CPU-minutes. On a two-core machine the same work would take at least 66
-minutes.
+``.ci/run``, with the package installs, took 16.7 minutes and 126.2
+CPU-minutes. On a two-core machine the same work would take at least 63
+minutes. The run used 7.4 GB of disk in ``build/``, because the mutant stage
+keeps only the log of each row.
 
 Limits of the measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - The mutant stage runs on instrumented builds and is the second largest, at
-  32.1 CPU-minutes. Its row M25 still runs all ten RS tests.
+  29.8 CPU-minutes. Its row M25 still runs all ten RS tests.
 - The test order comes from the committed duration table, which goes stale
-  as tests are added. It was last written from a ``make ci`` run on
-  ``8c3bd62``.
+  as tests are added. It was last written from the ``make ci`` run above.
 - Only the store and saturation cover points count from the first reset. The
   frame, path, register, report, interrupt, deinterleaver, selector, RS and
   top cover modules still count from the start of the simulation.
@@ -1447,7 +1448,7 @@ Mutants
 
 ``make mutants`` runs the rows of ``dv/mutants/mutants.tsv`` whose units are
 listed in ``dv/mutants/enabled.txt``. Each row is applied to a copy of the
-tree and run against the test named in the row. All 64 rows run in ``make
+tree and run against the test named in the row. All 61 rows run in ``make
 ci``. The ten rows drawn last (M61 to M70, ``dv/mutants/README.md``) were run
 alone before the final CI run, and M64 and M69 survived them and are proved
 equivalent with eqy.

@@ -115,9 +115,9 @@ unless the row says so.
 | setup slack at 2,500 ps before layout | no negative slack | single-path +523.7 ps (503,248 cells), diversity +688.6 ps | `make synth` (`syn/synth.sh bgl_bdm`, `bgl_bdm NUM_PATHS=2`) | `59148be`, `8d642bb` |
 | layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by all 20 units on their present RTL: the controller, carrier recovery, the derotator, the ingest (its RTL changed since only in a comment; setup +25.4 ps at the slow corner) and the reduced RS decoder (second attempt, with a 20 ps hold margin) laid out on it; the line check, frame sync, the deinterleaver and the reduced selector, filter rail and FFT on the RTL before, their sources unchanged; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass; `stream_dense` gives the same 750 output beats on the netlist as on the RTL | `make gate-reset`, `make gate-sim` | `59148be` |
-| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.7 %, every unit above 90 %, 112 of 112 points | `make ci` | `14f5e15` |
-| formal proofs and mutants | every proof, no open survivor | 10 of 10 (four bounded); 62 rows in CI with none open (two rows left the table because their lines are gone); `make prove` not run again on this RTL, except the proof of M64 on the changed frame lock, which still holds | `make formal`, `make mutants`, `make prove` | `14f5e15` |
-| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 17.1 minutes, 131.2 CPU-minutes, 677 tests passed and 9 listed failures; the whole `.ci/run` 17.4 minutes and 131.6 CPU-minutes | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `14f5e15` |
+| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.7 %, every unit above 90 %, 116 of 116 points | `make ci` | `b53244f` |
+| formal proofs and mutants | every proof, no open survivor | 11 of 11 (six bounded); 61 rows in CI with none open (rows whose lines are gone left the table, M68 the last); the survivors M16, M64 and M69 rest on the eqy proofs recorded in `dv/mutants/proved.tsv` and M24 on its waiver; `make prove` not run again; the files of those three rows have not changed since `59148be` | `make formal`, `make mutants`, `make prove` | `b53244f` |
+| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 16.4 minutes, 125.9 CPU-minutes, 727 tests passed and 12 listed failures; the whole `.ci/run` 16.7 minutes and 126.2 CPU-minutes, with 7.4 GB of disk in `build/` | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `b53244f` |
 
 ### Reacquisition table
 
