@@ -305,7 +305,9 @@ Decoded data stream
 -------------------
 
 Every codeword of every accepted frame is delivered, in codeword order 0 to
-C - 1 and frame by frame, as its k data bytes. ``tlast`` marks the last data
+C - 1 and frame by frame, as its k data bytes. A frame whose accepted bursts
+were all aborted is delivered with every byte erased. A frame that only
+missing-burst tokens opened is not delivered. ``tlast`` marks the last data
 byte of each codeword. ``tuser`` is constant over the codeword.
 
 .. list-table:: m_axis_data_tuser
@@ -376,7 +378,10 @@ stay in the block and are sent with the next accepted report.
    * - 2
      - 31:0
      - total carrier frequency (derotator FCW plus the carrier loop
-       integrator), cycles per sample times 2^32, signed
+       integrator), cycles per sample times 2^32, signed. From the second
+       burst after both locks it is within 3e-4 Rs of the carrier at Es/N0
+       of 10 dB or more, and within 2e-3 Rs down to the lowest Es/N0 of
+       each modulation
    * - 3
      - 9:0, 19:10, 29:20
      - codewords decoded without change, corrected, failed, since the

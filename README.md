@@ -201,7 +201,6 @@ Other missed targets and open weaknesses:
 | lock detector over a payload of unknown order | a carrier loss there shows only at the miss limit |
 | unverified verdicts | a slip of exactly 2 pi/M that the loop does not follow is seen by neither the Es/N0 nor the phase-walk rule, and past p/2 such errors a wrong codeword leaves unflagged |
 | running Es/N0 estimate | it is decision-directed and reads high at low Es/N0 |
-| specification gaps | the interface gives no bound on the reported total frequency, and does not say whether a frame opened only by an aborted burst or by missing tokens is delivered (such frames are not) |
 | model receiver | it sums the running Es/N0 over payload symbols only, unlike the specification, and has no warm seed |
 | EVM outside `make evm` | probes that are not tests: BPSK with M_acq = 2 and the carrier at DC reads -43.8 dB overall but -34.26 dB over its first 1,000-symbol block, along the BPSK axis and the same with the DC loop off (not traced); carriers 5e-4 to 1.2e-3 Rs off DC read -47 to -56 dB, because the receiver's sketch of the frequency search gives another FCW and the timing envelope at roll-off 0.20 depends on the rotation |
 | timing envelope at roll-off 0.05 to 0.20 | the magnitude replaces the squared envelope of the requirements, which relocked after up to 330 symbols at 0.05 and 0.10 on an earlier tree and after up to 302 symbols for BPSK at 0.20 |
