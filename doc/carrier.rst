@@ -60,7 +60,11 @@ Section descriptors wait in a four-entry FIFO. The head is applied to the
 first symbol whose sequence number reaches its ``start_seq``
 (``bgl_pkg::seq_reached``). A descriptor must be in the FIFO one cycle before
 its start symbol arrives, descriptors must come in start order, and the FIFO
-must not overflow. The checker asserts all three. M follows the section:
+must not overflow. The checker asserts all three. It compares a new start with
+the previous one only while that one is still ahead of the symbols, because
+after missed unique words frame sync can send nothing for more than 32,768
+symbols. A start sent later must lie beyond the last symbol, which keeps the
+order. M follows the section:
 
 ==============  ==================================================
 Section         M used by the seed, the loop and the lock detector

@@ -1295,6 +1295,11 @@ those tests ``regress``.
      - ``acq::test_line_check[rate_qpsk_carrier_6db]`` for the carrier cases
        and ``acq::test_line_check[rate_8psk_alias_22db]`` for the aliases,
        the same cases over eight blocks
+   * - ``top::test_flywheel_long_gap[2]`` to ``[4]`` and the same seeds of
+       ``test_flywheel_long_gap_diversity``, three UWs lost over 33,120
+       symbols with the carrier and clock drawn per seed
+     - ``top::test_flywheel_long_gap[1]`` and
+       ``test_flywheel_long_gap_diversity[1]``, the same stimulus on seed 1
 
 The test order comes from ``dv/tests/durations.json``, which holds the CPU
 seconds of each build and test. ``make test`` writes the times of its run to

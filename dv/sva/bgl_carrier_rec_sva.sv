@@ -49,7 +49,7 @@ module bgl_carrier_rec_sva
   seq_t last_seq_q;
   logic seen_symbol_q;
   seq_t last_start_q;
-  logic seen_desc_q;
+  logic start_ahead_q;  // last start not yet reached by a symbol
   logic step_in_flight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -57,7 +57,7 @@ module bgl_carrier_rec_sva
       last_seq_q       <= '0;
       seen_symbol_q    <= 1'b0;
       last_start_q     <= '0;
-      seen_desc_q      <= 1'b0;
+      start_ahead_q    <= 1'b0;
       step_in_flight_q <= 1'b0;
     end else begin
       if (symbol_valid_i) begin
@@ -65,8 +65,10 @@ module bgl_carrier_rec_sva
         seen_symbol_q <= 1'b1;
       end
       if (fs_crec_desc_valid_i) begin
-        last_start_q <= desc_start_seq;
-        seen_desc_q  <= 1'b1;
+        last_start_q  <= desc_start_seq;
+        start_ahead_q <= 1'b1;
+      end else if (symbol_valid_i && seq_reached(symbol_seq, last_start_q)) begin
+        start_ahead_q <= 1'b0;
       end
       if (acq_crec_step_valid_i && !acq_crec_reseed_i) begin
         step_in_flight_q <= 1'b1;
@@ -81,7 +83,10 @@ module bgl_carrier_rec_sva
   assert property (crec_demap_valid_o |-> ##1 !crec_demap_valid_o ##1 !crec_demap_valid_o);
 
   // DESCRIPTORS
-  // every descriptor arrives before its start symbol enters and in start order
+  // Every descriptor arrives before its start symbol enters and in start order. The last start
+  // is kept for the order check only until a symbol reaches it, because frame sync may send no
+  // descriptor for more than half the sequence range. A later start then only has to lie beyond
+  // the last symbol, which still puts it after the last start.
   assert property (fs_crec_desc_valid_i |-> desc_fifo_ready);
   assert property (fs_crec_desc_valid_i && seen_symbol_q |-> !seq_reached(
       last_seq_q, desc_start_seq
@@ -89,7 +94,7 @@ module bgl_carrier_rec_sva
   assert property (fs_crec_desc_valid_i && symbol_valid_i |-> !seq_reached(
       symbol_seq, desc_start_seq
   ));
-  assert property (fs_crec_desc_valid_i && seen_desc_q |-> !seq_reached(
+  assert property (fs_crec_desc_valid_i && start_ahead_q |-> !seq_reached(
       last_start_q, desc_start_seq
   ));
 

@@ -84,6 +84,13 @@ REGRESS.update({f"{LINE_HOLD_LONG}_diversity[{case}]": f"{LINE_HOLD_LONG}[{stand
                 for stand_in, cases in LINE_HOLD_LONG_STAND_INS.items() for case in (stand_in,) + cases
                 if case not in LINE_HOLD_LONG_DIVERSITY_CI})
 
+# lost UWs over half the sequence range, more seeds; seed 1 runs in make ci on both builds
+REGRESS.update({
+    f"dv/tests/top/test_flywheel.py::test_flywheel_long_gap{build}[{seed}]":
+        f"dv/tests/top/test_flywheel.py::test_flywheel_long_gap{build}[1]"
+    for build in ("", "_diversity") for seed in (2, 3, 4)
+})
+
 COLLECTED = set()
 
 
