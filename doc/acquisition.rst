@@ -326,13 +326,16 @@ The controller is split in five modules:
 - ``bgl_acq_step`` times the FCW step to the carrier loop.
 - ``bgl_acq_stale_flag`` marks an input stale from a restart of its source
   until the input is seen low. The controller has one each for the carrier
-  lock, the timing lock, the frame lock and the line check verdict.
+  lock, the timing lock, the frame lock, the line check verdict and the line
+  check's search reading.
 
 The sequencer decides once per cycle and hands its decision to
 ``bgl_acq_timers`` as one-bit strobes. The search result, the timer limits and
 the FCW of the other M = 8 candidate are registered before the sequencer uses
 them, so the longest path is the sequencer decision, the FCW select and one
-32-bit subtract. A search result that arrives in the cycle of a new search
+32-bit subtract. The bounds that the search reading sets for the found line
+are registered ahead too, so the search result meets only comparators and
+one add before its register (Search reading below). A search result that arrives in the cycle of a new search
 start, or while that start is still out, belongs to the abandoned search and
 is dropped.
 
@@ -400,7 +403,8 @@ state        behaviour
 ACQ_IDLE     path disabled or waiting for its first sample, both loops held,
              carrier lock held clear, roll-off follows the register
 ACQ_COLD     search +-Rs/8 around ``base_fcw`` with M_acq and roll-off 0.35,
-             timing runs in its acquisition gear, carrier held
+             timing runs in its acquisition gear, carrier held, the line
+             check reads the carrier's offset from ``base_fcw``
 ACQ_WARM     search the stored window around the offset store's prediction
              with the entry's orders while timing and carrier run from a
              restart and a warm-form re-seed (the carrier held for the seed
@@ -427,8 +431,9 @@ cold search at once. The other transitions are these.
 ==================  ============================================  ===================
 from                event                                         to
 ==================  ============================================  ===================
-COLD                line found: FCW += offset, cold re-seed,      SETTLE
-                    roll-off
+COLD                line found: FCW += offset, or the other       SETTLE
+                    candidate on the search reading, cold
+                    re-seed, roll-off
 COLD                no line                                       COLD (new search)
 COLD                frame lock on the held loop, the search left  SETTLE or TRACK
                     a line (restart and enable included, not a    (line back, no
@@ -742,6 +747,10 @@ does not count there because the path is blocked.
 The budgets of a wrong line and of a right one at the lowest Es/N0 are
 these:
 
+- A wrong eighth-power line taken by the reset 16-frame search is swapped for
+  the carrier at the search result (Search reading above).
+  ``top::long_low_8psk_14db_s41`` (8PSK at 14 dB, carrier +0.0474 Rs) took
+  the carrier at symbol 1,390 and had both locks at 1,484.
 - A wrong eighth-power line (``top::wrong_line_*``, 8PSK at 22 dB, M_acq = 8,
   two-frame searches, the first line taken about 490 symbols after the first
   sample) locks about 95 symbols after it is taken. With both locks it is
@@ -766,9 +775,63 @@ these:
   the first UW and header 451 symbols after it was taken. Such a line is now judged until its
   first verdict and then gets W from there to become steady.
 
-With the reset 16-frame search the first line comes about 1,340 symbols after
-the first sample, so a wrong line with both locks is left only at its first
-verdict, after the cold budget.
+Search reading
+~~~~~~~~~~~~~~
+
+The first verdict comes about 1,056 symbols after a line is taken, and the
+reset 16-frame search ends about 1,340 symbols after it starts, so a wrong line
+left at its first verdict would be left only about 2,440 symbols after the
+first sample. We therefore judge the found line already at the search result,
+with data taken during the search.
+
+A cold search holds the FCW at ``base_fcw`` for its whole length, so the line
+check, which counts in ``ACQ_COLD`` too, reads the carrier's offset from
+``base_fcw`` there (Line check below). The reading is the angle of the block
+so far at 3,072 counted samples and every 512 after, up to the whole block of
+4,096, and the latest one is kept. Noise pulls the reading towards 0, by
+about 1.5 % of the offset at 14 dB and 7.5 % at 10 dB on the model below,
+where the transmit roll-off was 0.20 and the search's receive roll-off 0.35.
+
+At a cold result with a reading, the controller compares the reading with the
+found line's offset and with its other candidate (the one the retry would
+take, above). It takes the candidate instead of the found line when all of
+these hold:
+
+- the reading lies more than Rs/(2M) from the found line;
+- it lies at most Rs/(2M) from the candidate;
+- the candidate lies within +-Rs/8.
+
+The candidate is then loaded with the cold re-seed, as the found line would
+be, and counts as tried, so its own exit is a cold search. Otherwise the
+found line is taken as before, and its verdicts and retry are unchanged. The
+controller registers the reading plus -3, -1, +1 and +3 times Rs/(2M) and the
+two candidate FCWs (``base_fcw`` -+ Rs/M) while the search runs, so the result
+meets only comparators and one add. A reading from before the search start,
+not yet seen low since the check was cleared, is ignored, as are the
+verdicts.
+
+A search that counts fewer than 3,072 samples gives no reading, and its line
+is judged by the verdicts alone. A search of F frames ends about 320 + 64 F
+symbols after its start (a few tens more after reset), and the reading needs
+800 symbols with the skip, so it exists from about 8 frames on. A shorter
+search ends early enough for its first verdict, and the retry's lock about
+130 symbols later, to come within the cold budget.
+
+The reading of a right line puts it off less often as the reading grows. On a
+NumPy model of the reading (8PSK, transmit roll-off 0.20, receive 0.35,
+2,000 searches per offset, offsets -0.12 to +0.12 Rs) a right line was
+swapped in at most 3 of 2,000 searches at 3,072 samples and at most 2 of
+2,000 at 4,096, at 14 and at 10 dB. A wrong line Rs/8 off was swapped for the
+carrier in at least 1,997 of 2,000 at either length. The reading at 3,072
+samples had a standard deviation of 0.019 Rs against the threshold of
+0.0625 Rs, and 0.023 Rs at 2,048 samples, where a right line was swapped in
+up to 8 of 2,000. A right line that is swapped is taken to its alias, which
+the first verdict then leaves for a cold search, past the cold budget. The
+reading adds this risk to that of the first verdict, which leaves a right
+line about once in 1,000 blocks at roll-off 0.05 (Line check). The pull
+towards 0 moves a right line near the window edge towards its candidate, so
+QPSK at 6 dB searched with M = 8 was swapped in up to 33 of 2,000 searches at
+0.12 Rs. Such a search rarely finds a line at all (Warm search with M = 8).
 
 Frame lock during a cold search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -839,7 +902,7 @@ The unit works as follows.
 - A sample counts when it is valid, ``run_i`` is high, it is not blocked and
   the first 128 valid samples with ``run_i`` high after a clear or reset have
   passed. The skip covers the coefficient switch of the matched filter and
-  the FCW move of a new line.
+  the FCW move of a new line or of a search start.
 - A block is 4,096 counted samples (1,024 symbols), and blocks follow one
   another from the clear. ``run_i`` low pauses the count and keeps the
   partial block.
@@ -868,14 +931,29 @@ The unit works as follows.
   clear drops the partial block, a verdict still being computed and the
   outputs.
 
+During a cold search (``search_i`` high) the unit counts and sums in the same
+way but gives no verdict. It takes the sums as they stand at 3,072, 3,584 and
+4,096 counted samples through the same normalization and CORDIC, and puts the
+angle on ``search_angle_o`` (2 pi = 2^20) with ``search_valid_o``, 23 to 56
+cycles after the sample of the mark. After the whole block it stops counting
+until the next clear, so a long search keeps the angle of its first block.
+The FCW stands at ``base_fcw`` during the search, so the angle times 2^13 is
+the carrier's offset from it in FCW units. The controller clears the unit at
+every search start, at the search result and on the way back to a line, so a
+block never mixes a search with a line. A clear drops the reading as it drops
+the verdict.
+
 =========================  =====  ===========================================
 port                       width  meaning
 =========================  =====  ===========================================
 ``sample_valid_i``         1      matched-filter output valid
 ``sample_i``               33     matched-filter output with its blocked tag
-``run_i``                  1      count samples (``ACQ_SETTLE``, ``ACQ_TRACK``)
-``clear_i``                1      new line: drop the partial block and the
-                                  verdict
+``run_i``                  1      count samples (``ACQ_COLD``, ``ACQ_SETTLE``,
+                                  ``ACQ_TRACK``)
+``search_i``               1      the samples belong to a cold search
+                                  (``ACQ_COLD``)
+``clear_i``                1      new line or search: drop the partial block,
+                                  the verdict and the reading
 ``m_log2_i``               2      log2 M of the hunting carrier loop
 ``carrier_integrator_i``   32     carrier loop integrator, FCW units
 ``verdict_valid_o``        1      a verdict of a whole block on this line
@@ -883,6 +961,8 @@ port                       width  meaning
 ``verdict_strobe_o``       1      first cycle of each verdict
 ``off_o``                  1      the latest verdict: the angle is more than
                                   ``Rs/(2M)`` from the integrator
+``search_valid_o``         1      a reading of the present cold search exists
+``search_angle_o``         20     its angle, 2 pi = 2^20
 =========================  =====  ===========================================
 
 The threshold lies halfway between the carrier and the nearest alias.

@@ -1310,7 +1310,8 @@ output's spectrum lies more than Rs/(2M) from the carrier loop's frequency
 (PATH_FCW plus PATH_INTEGRATOR), M being the order that the loop hunts with.
 This is halfway to the nearest alias line of the M-th power, Rs/M from the
 carrier. A search start, a search result and the other-line retry drop the
-verdicts of the line.
+verdicts of the line. A cold search gives no verdict and is read instead
+(below).
 
 The carrier lock is steady when at least 6 of the lock detector's last 8
 windows were above the CARRIER_LOCK threshold. It has no register field. A
@@ -1402,6 +1403,25 @@ A line left on the timer or on the line check goes to the other M = 8
 candidate, Rs/M nearer the centre of the cold search, if the line came from a
 cold search, the candidate lies within +-Rs/8, it has not been tried and
 frame sync has not locked on the line. Otherwise a cold search starts.
+
+The line check also reads the signal during a cold search, while PATH_STATE
+shows the cold search and the path is not blocked, from the 129th sample
+after the search starts. The derotator stays at ``base_fcw`` there, so the
+reading gives the carrier's offset from ``base_fcw``. It is taken at 3,072
+counted samples and every 512 after, up to 4,096, and the latest one is
+kept. When the search finds a line and a reading exists, the path takes the
+other candidate instead of the found line if all of these hold:
+
+- the reading lies more than Rs/(2M) from the found line;
+- it lies at most Rs/(2M) from the candidate (Rs/M below a found line at or
+  above ``base_fcw``, Rs/M above one below it);
+- the candidate lies within +-Rs/8.
+
+PATH_FCW then shows the candidate, the search result is otherwise handled as
+for the found line, and the candidate counts as tried, so its exit is a cold
+search. A search that has counted fewer than 3,072 samples at its result
+leaves no reading (with two-frame searches, for one), and its line is judged
+by the verdicts only.
 
 The RETRY window ends every line in the same way, held, awaiting its first
 verdict or neither. It counts ticks from the search result, the other-line

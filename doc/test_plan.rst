@@ -539,6 +539,12 @@ write the points as cover properties and keep covergroups out of the checkers.
      - frame lock during a cold search takes the path back to the line the
        search left
      - ``acq_ctrl::ctrl_line_back``
+   * - ``u_bgl_acq_ctrl_sva.search_reading_swap``
+     - the search reading swaps a cold line for its other candidate
+     - ``acq_ctrl::ctrl_search_reading``
+   * - ``u_bgl_acq_ctrl_sva.search_reading_kept``
+     - a cold line is kept with a search reading that does not swap it
+     - ``acq_ctrl::ctrl_search_reading``
    * - ``u_bgl_ingest_sva.decision_step_taken``
      - a decided symbol takes its share of the input mean out of the DC
        estimate

@@ -1,4 +1,4 @@
-// Acquisition controller invariants: FCW steps, holds, pulses, the roll-off and carrier changes.
+// Acquisition controller invariants: FCW steps, holds, pulses, the roll-off, carrier changes and the search reading.
 module bgl_acq_ctrl_sva
   import bgl_pkg::*;
 (
@@ -11,6 +11,12 @@ module bgl_acq_ctrl_sva
     input logic        [                 23:0] phase_gap_ticks_i,
     input logic                                tick_i,
     input logic                                sample_valid_i,
+    input logic                                search_done_i,
+    input logic                                search_found_i,
+    input logic signed [        FCW_WIDTH-1:0] search_offset_i,
+    input logic                                check_search_valid_i,
+    input logic        [CHECK_ANGLE_WIDTH-1:0] check_search_angle_i,
+    input logic                                retry_done_q,
     input logic                                frame_locked_i,
     input logic                                line_framed,
     input logic                                blocked_i,
@@ -468,6 +474,77 @@ module bgl_acq_ctrl_sva
   line_back_taken :
   cover property (line_back);
 
+  // SEARCH READING
+  // A cold line is swapped for its other candidate, Rs/M towards or across the window centre,
+  // exactly when the search's reading lies more than Rs/(2M) from the found line and within
+  // Rs/(2M) of the candidate, and the candidate lies inside +-Rs/8. A swap counts as the retry.
+  // The checker takes a reading as fresh only once it has been low after the search start, which
+  // is later than the controller may.
+  localparam int unsigned WIDE = FCW_WIDTH + 2;
+  localparam logic signed [WIDE-1:0] EDGE = WIDE'(1) <<< 27;  // Rs/8
+  logic                   reading_fresh_q;
+  logic signed [WIDE-1:0] reading;
+  logic signed [WIDE-1:0] half;  // Rs/(2M)
+  logic signed [WIDE-1:0] found;
+  logic signed [WIDE-1:0] other;
+  logic signed [WIDE-1:0] found_distance;
+  logic signed [WIDE-1:0] other_distance;
+  logic                   swap_allowed;
+  logic                   swap_due;
+  logic signed [WIDE-1:0] expected_found_q;
+  logic signed [WIDE-1:0] expected_other_q;
+  logic                   swap_allowed_q;
+  logic                   swap_due_q;
+  logic                   cold_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reading_fresh_q <= 1'b0;
+    end else if (acq_search_start_o) begin
+      reading_fresh_q <= 1'b0;
+    end else if (!check_search_valid_i) begin
+      reading_fresh_q <= 1'b1;
+    end
+  end
+
+  assign reading = WIDE'(signed'({check_search_angle_i, (FCW_WIDTH + 1 - CHECK_ANGLE_WIDTH)'(0)}));
+  assign half = (WIDE'(1) <<< 29) >>> acq_search_m_log2_o;
+  assign found = WIDE'(search_offset_i);
+  assign other = (found < 0) ? found + 2 * half : found - 2 * half;
+  assign found_distance = (found > reading) ? found - reading : reading - found;
+  assign other_distance = (other > reading) ? other - reading : reading - other;
+  assign swap_allowed = check_search_valid_i && found_distance > half && other_distance <= half &&
+      other <= EDGE && other >= -EDGE;
+  assign swap_due = swap_allowed && reading_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_found_q <= '0;
+      expected_other_q <= '0;
+      swap_allowed_q   <= 1'b0;
+      swap_due_q       <= 1'b0;
+    end else if (search_done_i && search_found_i && acq_stat_state_o == ACQ_COLD) begin
+      expected_found_q <= WIDE'(acq_derot_fcw_o) + found;
+      expected_other_q <= WIDE'(acq_derot_fcw_o) + other;
+      swap_allowed_q   <= swap_allowed;
+      swap_due_q       <= swap_due;
+    end
+  end
+
+  // the cold reseed of a found line comes two cycles after its result
+  assign cold_found = acq_crec_reseed_o && !acq_crec_seed_warm_o && $past(
+      acq_stat_state_o
+  ) == ACQ_COLD;
+
+  assert property (cold_found && swap_due_q |-> acq_derot_fcw_o == FCW_WIDTH'(expected_other_q));
+  assert property (cold_found && !swap_allowed_q |-> acq_derot_fcw_o == FCW_WIDTH'(expected_found_q));
+  assert property (cold_found && acq_derot_fcw_o != FCW_WIDTH'(expected_found_q) |->
+                   acq_derot_fcw_o == FCW_WIDTH'(expected_other_q) && retry_done_q);
+  search_reading_swap :
+  cover property (cold_found && swap_due_q);
+  search_reading_kept :
+  cover property (cold_found && check_search_valid_i && !swap_allowed_q);
+
   // ONE-CYCLE PULSES
   assert property (acq_search_start_o |=> !acq_search_start_o);
   assert property (acq_timing_restart_o |=> !acq_timing_restart_o);
@@ -512,6 +589,12 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .phase_gap_ticks_i       (cfg_i.phase_gap_ticks),
     .tick_i                  (tick_i),
     .sample_valid_i          (sample_valid_i),
+    .search_done_i           (search_done_i),
+    .search_found_i          (search_found_i),
+    .search_offset_i         (search_offset_i),
+    .check_search_valid_i    (check_search_valid_i),
+    .check_search_angle_i    (check_search_angle_i),
+    .retry_done_q            (retry_done_q),
     .frame_locked_i          (frame_locked_i),
     .line_framed             (line_framed),
     .blocked_i               (blocked),

@@ -1,4 +1,4 @@
-// Line check: block count, verdict timing, clear and rounding without saturation.
+// Line check: block count, verdict and search reading timing, clear and rounding without saturation.
 module bgl_acq_line_check_sva
   import bgl_pkg::*;
 (
@@ -7,11 +7,14 @@ module bgl_acq_line_check_sva
     input logic           sample_valid_i,
     input sample_t        sample_i,
     input logic           run_i,
+    input logic           search_i,
     input logic           clear_i,
     input logic    [11:0] block_count_q,
     input logic           block_end,
     input logic           block_end_s3,
+    input logic           snapshot_s3,
     input logic           verdict_strobe,
+    input logic           search_strobe,
     input logic           operand_re_saturated,
     input logic           operand_im_saturated,
     input logic           vector_re_saturated,
@@ -19,11 +22,15 @@ module bgl_acq_line_check_sva
     input logic    [ 2:0] state_q,
     input logic           verdict_valid_o,
     input logic           verdict_strobe_o,
-    input logic           off_o
+    input logic           off_o,
+    input logic           search_valid_o,
+    input logic    [19:0] search_angle_o
 );
 
   localparam int unsigned BLOCK_SAMPLES = 4096;
   localparam int unsigned SKIP_SAMPLES = 128;
+  localparam int unsigned SEARCH_MIN_SAMPLES = 3072;
+  localparam int unsigned SEARCH_STEP_LOG2 = 9;  // 512 samples
   // three product stages, the snapshot, 34 shift cycles, 16 rotations and the compare
   localparam int unsigned VERDICT_LATENCY = 55;
 
@@ -41,23 +48,30 @@ module bgl_acq_line_check_sva
   default disable iff (!rst_ni || !armed);
 
   // OWN BLOCK COUNT
-  // Counted from the ports alone: run_i high, unblocked and past the skip.
+  // Counted from the ports alone: run_i high, unblocked and past the skip. A cold search counts
+  // one block and reads it from 3,072 samples on, every 512.
   logic [ 7:0] skip_q;
   logic [12:0] counted_q;
+  logic        search_full_q;
   logic        counted;
   logic        own_end;
+  logic        own_mark;
 
   assign counted = sample_valid_i && run_i && !sample_i.blocked && !clear_i &&
-      (skip_q == 8'(SKIP_SAMPLES));
+      (skip_q == 8'(SKIP_SAMPLES)) && !search_full_q;
   assign own_end = counted && (counted_q == 13'(BLOCK_SAMPLES - 1));
+  assign own_mark = counted && search_i && (counted_q >= 13'(SEARCH_MIN_SAMPLES - 1)) &&
+      (counted_q[SEARCH_STEP_LOG2-1:0] == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skip_q    <= '0;
-      counted_q <= '0;
+      skip_q        <= '0;
+      counted_q     <= '0;
+      search_full_q <= 1'b0;
     end else if (clear_i) begin
-      skip_q    <= '0;
-      counted_q <= '0;
+      skip_q        <= '0;
+      counted_q     <= '0;
+      search_full_q <= 1'b0;
     end else if (sample_valid_i && run_i) begin
       if (skip_q != 8'(SKIP_SAMPLES)) begin
         skip_q <= skip_q + 1'b1;
@@ -65,39 +79,50 @@ module bgl_acq_line_check_sva
       if (counted) begin
         counted_q <= own_end ? '0 : counted_q + 1'b1;
       end
+      if (own_end && search_i) begin
+        search_full_q <= 1'b1;
+      end
     end
   end
 
   assert property (block_end == own_end);
   assert property (block_count_q == counted_q[11:0]);
   assert property (!run_i |=> $stable(block_count_q) || $past(clear_i));
+  assert property (search_full_q |=> $stable(block_count_q) || $past(clear_i));
 
   // VERDICT ONLY AFTER A BLOCK END
-  // One verdict per block end, within the latency, and none pending at the next end.
+  // One verdict or search reading per block end or search mark, within the latency, and none
+  // pending at the next. A block of a search gives a reading and never a verdict.
   logic       pending_q;
+  logic       pending_search_q;
   logic [6:0] waited_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= 1'b0;
-      waited_q  <= '0;
+      pending_q        <= 1'b0;
+      pending_search_q <= 1'b0;
+      waited_q         <= '0;
     end else if (clear_i) begin
-      pending_q <= 1'b0;
-      waited_q  <= '0;
-    end else if (own_end) begin
-      pending_q <= 1'b1;
-      waited_q  <= '0;
-    end else if (verdict_strobe) begin
+      pending_q        <= 1'b0;
+      pending_search_q <= 1'b0;
+      waited_q         <= '0;
+    end else if (own_end || own_mark) begin
+      pending_q        <= 1'b1;
+      pending_search_q <= search_i;
+      waited_q         <= '0;
+    end else if (verdict_strobe || search_strobe) begin
       pending_q <= 1'b0;
     end else if (pending_q) begin
       waited_q <= waited_q + 1'b1;
     end
   end
 
-  assert property (verdict_strobe |-> pending_q);
+  assert property (verdict_strobe |-> pending_q && !pending_search_q);
+  assert property (search_strobe |-> pending_q && pending_search_q);
   assert property (pending_q |-> waited_q <= 7'(VERDICT_LATENCY));
-  assert property (own_end |-> !pending_q);
-  assert property (block_end_s3 |-> state_q == 3'd0);
+  assert property ((own_end || own_mark) |-> !pending_q);
+  assert property (snapshot_s3 |-> state_q == 3'd0);
+  assert property (block_end_s3 |-> snapshot_s3);
 
   // OUTPUTS MOVE ONLY ON A VERDICT OR A CLEAR
   assert property ($changed({verdict_valid_o, off_o}) |-> $past(verdict_strobe || clear_i));
@@ -106,6 +131,9 @@ module bgl_acq_line_check_sva
   assert property (off_o |-> verdict_valid_o);
   assert property (verdict_strobe_o == $past(verdict_strobe && !clear_i));
   assert property (verdict_strobe_o |-> verdict_valid_o);
+  assert property ($changed({search_valid_o, search_angle_o}) |-> $past(search_strobe || clear_i));
+  assert property (clear_i |=> !search_valid_o);
+  assert property (search_strobe && !clear_i |=> search_valid_o);
 
   // ROUNDING NEVER SATURATES
   // 16-bit samples less 6 bits fit 11 bits, and 35-bit sums less 19 bits fit 17
@@ -113,7 +141,7 @@ module bgl_acq_line_check_sva
   assert property (!vector_re_saturated && !vector_im_saturated);
 
   // KNOWN VALUES
-  assert property (!$isunknown({verdict_valid_o, verdict_strobe_o, off_o}));
+  assert property (!$isunknown({verdict_valid_o, verdict_strobe_o, off_o, search_valid_o}));
 
 endmodule
 
@@ -123,11 +151,14 @@ bind bgl_acq_line_check bgl_acq_line_check_sva u_bgl_acq_line_check_sva (
     .sample_valid_i      (sample_valid_i),
     .sample_i            (sample_i),
     .run_i               (run_i),
+    .search_i            (search_i),
     .clear_i             (clear_i),
     .block_count_q       (block_count_q),
     .block_end           (block_end),
     .block_end_s3        (block_end_s3),
+    .snapshot_s3         (snapshot_s3),
     .verdict_strobe      (verdict_strobe),
+    .search_strobe       (search_strobe),
     .operand_re_saturated(operand_re_saturated),
     .operand_im_saturated(operand_im_saturated),
     .vector_re_saturated (vector_re_saturated),
@@ -135,5 +166,7 @@ bind bgl_acq_line_check bgl_acq_line_check_sva u_bgl_acq_line_check_sva (
     .state_q             (state_q),
     .verdict_valid_o     (verdict_valid_o),
     .verdict_strobe_o    (verdict_strobe_o),
-    .off_o               (off_o)
+    .off_o               (off_o),
+    .search_valid_o      (search_valid_o),
+    .search_angle_o      (search_angle_o)
 );

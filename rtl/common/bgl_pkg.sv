@@ -8,6 +8,7 @@ package bgl_pkg;
   localparam int unsigned SAMPLE_WIDTH = 16;  // sample rail after ingest
   localparam int unsigned PHASE_WIDTH = 16;  // 2*pi = 2**16
   localparam int unsigned FCW_WIDTH = 32;  // cycles per sample * 2**32
+  localparam int unsigned CHECK_ANGLE_WIDTH = 20;  // line check angle, 2*pi = 2**20
   localparam int unsigned SEQ_WIDTH = 16;  // symbol sequence number
   localparam int unsigned REL_WIDTH = 8;  // symbol and byte reliability
   localparam int unsigned QUALITY_WIDTH = 8;  // short-window Es/N0, log2 in Q4.4

@@ -27,6 +27,8 @@ module bgl_acq_ctrl
     input  logic                                 check_valid_i,
     input  logic                                 check_off_i,
     input  logic                                 check_strobe_i,
+    input  logic                                 check_search_valid_i,
+    input  logic         [CHECK_ANGLE_WIDTH-1:0] check_search_angle_i,
     input  logic                                 frame_confirm_i,
     input  mod_e                                 frame_confirm_mod_i,
     input  logic                                 store_acq_predict_done_i,
@@ -227,6 +229,8 @@ module bgl_acq_ctrl
   logic                        search_found_q;
   logic signed [FCW_WIDTH-1:0] search_offset_q;
   logic signed [FCW_WIDTH-1:0] found_fcw_q;
+  logic signed [FCW_WIDTH-1:0] found_other_fcw_q;  // the other candidate of the found line
+  logic                        found_swap_q;  // the search reading takes that candidate instead
   logic        [          1:0] found_m_log2_q;  // M of the frames that held the line
   logic                        found_m_change_q;  // differs from the hunting M
   logic        [          1:0] result_m_log2;
@@ -542,7 +546,8 @@ module bgl_acq_ctrl
     unique case (action)
       GO_COLD, GO_TRIAL, GO_WARM_FAILED: next_fcw = cfg_i.base_fcw;
       GO_WARM:                           next_fcw = store_acq_fcw_i;
-      GO_COLD_FOUND, GO_WARM_FOUND:      next_fcw = found_fcw_q;
+      GO_COLD_FOUND:                     next_fcw = found_swap_q ? found_other_fcw_q : found_fcw_q;
+      GO_WARM_FOUND:                     next_fcw = found_fcw_q;
       GO_RETRY:                          next_fcw = other_fcw_q;
       GO_LINE_BACK:                      next_fcw = line_fcw_q;
       GO_RESEED_LINE:                    next_fcw = record_fcw_q;
@@ -642,6 +647,90 @@ module bgl_acq_ctrl
       .acq_store_total_fcw_o  (acq_store_total_fcw_o),
       .acq_store_predict_o    (acq_store_predict_o)
   );
+
+  // ---------------------------------------------------------------------------
+  // SEARCH READING
+  // ---------------------------------------------------------------------------
+  // The line check reads the carrier's offset from base_fcw during the cold search. A cold line
+  // that the reading puts more than Rs/(2M) off, with the other candidate within Rs/(2M) of it,
+  // is swapped for that candidate at the result, as the retry would do a block later. The bounds
+  // are the reading plus -3, -1, +1 and +3 times Rs/(2M), registered ahead, so that the result
+  // meets only comparators.
+  localparam int unsigned READING_WIDTH = FCW_WIDTH + 2;
+  localparam int unsigned READING_SHIFT = FCW_WIDTH + 1 - CHECK_ANGLE_WIDTH;
+  localparam int unsigned HALF_SPACING_LOG2 = LINE_SPACING_LOG2 - 1;
+  localparam int unsigned BOUNDS = 4;
+
+  logic search_reading_stale_q;
+  logic search_reading;
+  logic signed [READING_WIDTH-1:0] reading;  // angle at the integrator resolution
+  logic signed [READING_WIDTH-1:0] half_spacing;  // Rs/(2M) at the search's M
+  logic signed [READING_WIDTH-1:0] spacing;  // Rs/M
+  logic signed [READING_WIDTH-1:0] window;
+  logic signed [READING_WIDTH-1:0] bound_q[BOUNDS];
+  logic signed [FCW_WIDTH-1:0] base_other_q[2];  // base_fcw - Rs/M and + Rs/M
+  logic signed [READING_WIDTH-1:0] inside_q[2];  // Rs/M - Rs/8 and its negative
+  logic signed [READING_WIDTH-1:0] result_offset;
+  logic result_negative;
+  logic result_inside;
+  logic result_swap;
+
+  bgl_acq_stale_flag u_search_reading_stale (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .restart_i(check_clear),
+      .flag_i   (check_search_valid_i),
+      .stale_o  (search_reading_stale_q)
+  );
+
+  assign search_reading = check_search_valid_i && !search_reading_stale_q;
+  assign reading = READING_WIDTH'(signed'({check_search_angle_i, READING_SHIFT'(0)}));
+  assign half_spacing = READING_WIDTH'(1 << HALF_SPACING_LOG2) >>> acq_search_m_log2_o;
+  assign spacing = half_spacing <<< 1;
+  assign window = READING_WIDTH'(WINDOW_FCW);
+
+  // the reading, the search's M and the FCW stand still for thousands of cycles before a result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < BOUNDS; index++) begin
+        bound_q[index] <= '0;
+      end
+      base_other_q[0] <= '0;
+      base_other_q[1] <= '0;
+      inside_q[0]     <= '0;
+      inside_q[1]     <= '0;
+    end else if (state_q == ACQ_COLD) begin
+      bound_q[0]      <= reading - spacing - half_spacing;
+      bound_q[1]      <= reading - half_spacing;
+      bound_q[2]      <= reading + half_spacing;
+      bound_q[3]      <= reading + spacing + half_spacing;
+      base_other_q[0] <= acq_derot_fcw_o - FCW_WIDTH'(spacing);
+      base_other_q[1] <= acq_derot_fcw_o + FCW_WIDTH'(spacing);
+      inside_q[0]     <= spacing - window;
+      inside_q[1]     <= window - spacing;
+    end
+  end
+
+  // A found offset at or above zero has its other candidate Rs/M below it, and one below zero
+  // Rs/M above it, as for the retry. The found line lies within the window, so the candidate can
+  // leave it on the far side only.
+  assign result_offset = READING_WIDTH'(search_offset_i);
+  assign result_negative = search_offset_i[FCW_WIDTH-1];
+  assign result_inside = result_negative ? (result_offset <= inside_q[1]) :
+      (result_offset >= inside_q[0]);
+  assign result_swap = search_reading && result_inside && (result_negative ?
+      (result_offset >= bound_q[0]) && (result_offset < bound_q[1]) :
+      (result_offset > bound_q[2]) && (result_offset <= bound_q[3]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_other_fcw_q <= '0;
+      found_swap_q      <= 1'b0;
+    end else if (search_done_i) begin
+      found_other_fcw_q <= base_other_q[result_negative] + search_offset_i;
+      found_swap_q      <= result_swap && (state_q == ACQ_COLD);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // LINE TIMER
@@ -758,7 +847,8 @@ module bgl_acq_ctrl
       .line_over_o        (line_over_q)
   );
 
-  assign check_clear = line_taken;
+  // The check counts through a cold search, so a way back to the old line clears it too.
+  assign check_clear = line_taken || (action == GO_LINE_BACK);
 
   // The line left by a cold search or a disable from warm search, settling or tracking, restart
   // included, kept through a disable, that search and the ones after it that find nothing. A
@@ -989,6 +1079,7 @@ module bgl_acq_ctrl
           cold_offset_q              <= search_offset_q;
           cold_m_log2_q              <= found_m_log2_q;
           cold_result_q              <= 1'b1;
+          retry_done_q               <= found_swap_q;
           acq_mf_rolloff_o           <= cfg_i.rolloff;
           acq_crec_reseed_o          <= 1'b1;
           acq_crec_seed_warm_o       <= 1'b0;

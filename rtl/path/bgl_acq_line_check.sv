@@ -2,17 +2,20 @@
 module bgl_acq_line_check
   import bgl_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        sample_valid_i,
-    input  sample_t                     sample_i,
-    input  logic                        run_i,                 // path in ACQ_SETTLE or ACQ_TRACK
-    input  logic                        clear_i,               // new line
-    input  logic        [          1:0] m_log2_i,
-    input  logic signed [FCW_WIDTH-1:0] carrier_integrator_i,
-    output logic                        verdict_valid_o,
-    output logic                        verdict_strobe_o,      // first cycle of each verdict
-    output logic                        off_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic sample_valid_i,
+    input sample_t sample_i,
+    input logic run_i,  // path in ACQ_COLD, ACQ_SETTLE or ACQ_TRACK
+    input logic search_i,  // path in ACQ_COLD
+    input logic clear_i,  // new line or search
+    input logic [1:0] m_log2_i,
+    input logic signed [FCW_WIDTH-1:0] carrier_integrator_i,
+    output logic verdict_valid_o,
+    output logic verdict_strobe_o,  // first cycle of each verdict
+    output logic off_o,
+    output logic search_valid_o,
+    output logic [CHECK_ANGLE_WIDTH-1:0] search_angle_o
 );
 
   // ---------------------------------------------------------------------------
@@ -22,6 +25,8 @@ module bgl_acq_line_check
   localparam int unsigned BLOCK_WIDTH = $clog2(BLOCK_SAMPLES);
   localparam int unsigned SKIP_SAMPLES = 128;  // matched-filter coefficient switch
   localparam int unsigned SKIP_WIDTH = $clog2(SKIP_SAMPLES + 1);
+  localparam int unsigned SEARCH_MIN_SAMPLES = 3072;  // first reading of a cold search
+  localparam int unsigned SEARCH_STEP_LOG2 = 9;  // then one every 512 samples
   localparam int unsigned OPERAND_SHIFT = 6;
   localparam int unsigned OPERAND_WIDTH = SAMPLE_WIDTH - OPERAND_SHIFT + 1;  // magnitude at most 512
   localparam int unsigned PRODUCT_WIDTH = 2 * OPERAND_WIDTH;
@@ -35,7 +40,7 @@ module bgl_acq_line_check
   localparam int unsigned XY_WIDTH = VECTOR_WIDTH + 1 + XY_FRACTION;  // gain 1.65 and sqrt(2)
   localparam int unsigned ITERATIONS = 16;
   localparam int unsigned STEP_WIDTH = $clog2(ITERATIONS);
-  localparam int unsigned ANGLE_WIDTH = 20;  // 2*pi = 2**20
+  localparam int unsigned ANGLE_WIDTH = CHECK_ANGLE_WIDTH;
   localparam int unsigned DIFFERENCE_WIDTH = FCW_WIDTH + 1;  // 2*pi = 2**33
   localparam int unsigned ANGLE_SHIFT = DIFFERENCE_WIDTH - ANGLE_WIDTH;
 
@@ -100,27 +105,40 @@ module bgl_acq_line_check
   // product is formed only when the sample before it was counted too.
   logic     [ SKIP_WIDTH-1:0] skip_count_q;
   logic     [BLOCK_WIDTH-1:0] block_count_q;
+  logic                       search_full_q;  // a cold search has counted its whole block
   logic                       skip_done;
   logic                       sample_counted;
   logic                       block_end;
+  logic                       search_mark;
+  logic                       snapshot;
   operand_t                   operand;
   operand_t                   previous_q;
   logic                       previous_counted_q;
   logic                       pair_start;
 
   assign skip_done = (skip_count_q == SKIP_WIDTH'(SKIP_SAMPLES));
-  assign sample_counted = sample_valid_i && run_i && !sample_i.blocked && skip_done && !clear_i;
+  assign sample_counted = sample_valid_i && run_i && !sample_i.blocked && skip_done && !clear_i &&
+      !search_full_q;
   assign block_end = sample_counted && (block_count_q == BLOCK_WIDTH'(BLOCK_SAMPLES - 1));
   assign pair_start = sample_counted && previous_counted_q;
+
+  // A cold search reads its partial block from 3,072 samples on, so that a search too short for a
+  // whole block still leaves a reading at its result. It stops at the whole block.
+  assign search_mark = sample_counted && search_i &&
+      (block_count_q[SEARCH_STEP_LOG2-1:0] == '1) &&
+      (block_count_q >= BLOCK_WIDTH'(SEARCH_MIN_SAMPLES - 1));
+  assign snapshot = block_end || search_mark;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skip_count_q       <= '0;
       block_count_q      <= '0;
+      search_full_q      <= 1'b0;
       previous_counted_q <= 1'b0;
     end else if (clear_i) begin
       skip_count_q       <= '0;
       block_count_q      <= '0;
+      search_full_q      <= 1'b0;
       previous_counted_q <= 1'b0;
     end else if (sample_valid_i) begin
       previous_counted_q <= sample_counted;
@@ -129,6 +147,9 @@ module bgl_acq_line_check
       end
       if (sample_counted) begin
         block_count_q <= block_count_q + 1'b1;
+      end
+      if (block_end && search_i) begin
+        search_full_q <= 1'b1;
       end
     end
   end
@@ -176,37 +197,49 @@ module bgl_acq_line_check
   // y[n] conj(y[n-1]): operands, four products, then their sums
   logic      pair_valid_s1;
   logic      block_end_s1;
+  logic      snapshot_s1;
   operand_t  current_s1;
   operand_t  previous_s1;
   logic      pair_valid_s2;
   logic      block_end_s2;
+  logic      snapshot_s2;
   products_t products_s2;
   logic      pair_valid_s3;
   logic      block_end_s3;
+  logic      snapshot_s3;
   pair_t     pair_s3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_valid_s1 <= 1'b0;
       block_end_s1  <= 1'b0;
+      snapshot_s1   <= 1'b0;
       pair_valid_s2 <= 1'b0;
       block_end_s2  <= 1'b0;
+      snapshot_s2   <= 1'b0;
       pair_valid_s3 <= 1'b0;
       block_end_s3  <= 1'b0;
+      snapshot_s3   <= 1'b0;
     end else if (clear_i) begin
       pair_valid_s1 <= 1'b0;
       block_end_s1  <= 1'b0;
+      snapshot_s1   <= 1'b0;
       pair_valid_s2 <= 1'b0;
       block_end_s2  <= 1'b0;
+      snapshot_s2   <= 1'b0;
       pair_valid_s3 <= 1'b0;
       block_end_s3  <= 1'b0;
+      snapshot_s3   <= 1'b0;
     end else begin
       pair_valid_s1 <= pair_start;
       block_end_s1  <= block_end;
+      snapshot_s1   <= snapshot;
       pair_valid_s2 <= pair_valid_s1;
       block_end_s2  <= block_end_s1;
+      snapshot_s2   <= snapshot_s1;
       pair_valid_s3 <= pair_valid_s2;
       block_end_s3  <= block_end_s2;
+      snapshot_s3   <= snapshot_s2;
     end
   end
 
@@ -266,6 +299,7 @@ module bgl_acq_line_check
   logic         [      STEP_WIDTH-1:0] step_q;
   logic signed  [       FCW_WIDTH-1:0] integrator_q;
   logic         [                 1:0] m_log2_q;
+  logic                                search_q;  // the block belongs to a cold search
   logic signed  [        XY_WIDTH-1:0] x_q;
   logic signed  [        XY_WIDTH-1:0] y_q;
   logic         [     ANGLE_WIDTH-1:0] z_q;
@@ -284,6 +318,7 @@ module bgl_acq_line_check
   logic signed  [        XY_WIDTH-1:0] y_shifted;
   logic signed  [DIFFERENCE_WIDTH-1:0] threshold;
   logic                                verdict_strobe;
+  logic                                search_strobe;
 
   // done once either sum has lost its redundant sign bit
   assign normalized = (block_q.re[SUM_WIDTH-1] != block_q.re[SUM_WIDTH-2]) ||
@@ -320,7 +355,8 @@ module bgl_acq_line_check
 
   // M of 0 acts as 2
   assign threshold = (m_log2_q == 2'd0) ? (HALF_RS >>> 1) : (HALF_RS >>> m_log2_q);
-  assign verdict_strobe = (state_q == CHECK_DECIDE);
+  assign verdict_strobe = (state_q == CHECK_DECIDE) && !search_q;
+  assign search_strobe = (state_q == CHECK_DECIDE) && search_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,7 +368,7 @@ module bgl_acq_line_check
     end else begin
       unique case (state_q)
         CHECK_IDLE: begin
-          if (block_end_s3) begin
+          if (snapshot_s3) begin
             state_q <= CHECK_NORMALIZE;
             shift_q <= '0;
           end
@@ -363,10 +399,11 @@ module bgl_acq_line_check
 
   // block snapshot and normalization
   always_ff @(posedge clk_i) begin
-    if (state_q == CHECK_IDLE && block_end_s3) begin
+    if (state_q == CHECK_IDLE && snapshot_s3) begin
       block_q      <= sum_next;
       integrator_q <= carrier_integrator_i;
       m_log2_q     <= m_log2_i;
+      search_q     <= search_i;
     end else if (state_q == CHECK_NORMALIZE && !normalized) begin
       block_q.re <= block_q.re <<< 1;
       block_q.im <= block_q.im <<< 1;
@@ -427,6 +464,24 @@ module bgl_acq_line_check
       verdict_strobe_o <= 1'b0;
     end else begin
       verdict_strobe_o <= verdict_strobe && !clear_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEARCH READING
+  // ---------------------------------------------------------------------------
+  // During a cold search the FCW stands at base_fcw, so the angle reads the carrier's offset
+  // from it. The controller compares it with the line the search finds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_valid_o <= 1'b0;
+      search_angle_o <= '0;
+    end else if (clear_i) begin
+      search_valid_o <= 1'b0;
+      search_angle_o <= '0;
+    end else if (search_strobe) begin
+      search_valid_o <= 1'b1;
+      search_angle_o <= z_q;
     end
   end
 

@@ -119,6 +119,8 @@ module bgl_demod_path
   logic                                    check_acq_valid;
   logic                                    check_acq_off;
   logic                                    check_acq_strobe;
+  logic                                    check_acq_search_valid;
+  logic            [CHECK_ANGLE_WIDTH-1:0] check_acq_search_angle;
   logic                                    acq_fs_hold_q;
   acq_state_e                              acq_stat_state;
   path_events_t                            acq_stat_events;
@@ -343,18 +345,27 @@ module bgl_demod_path
   // ---------------------------------------------------------------------------
   // LINE CHECK
   // ---------------------------------------------------------------------------
+  logic check_run;
+  logic check_search;
+
+  assign check_search = (acq_stat_state == ACQ_COLD);
+  assign check_run = check_search || (acq_stat_state == ACQ_SETTLE) || (acq_stat_state == ACQ_TRACK);
+
   bgl_acq_line_check u_line_check (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .sample_valid_i      (mf_valid),
       .sample_i            (mf_sample),
-      .run_i               (acq_stat_state == ACQ_SETTLE || acq_stat_state == ACQ_TRACK),
+      .run_i               (check_run),
+      .search_i            (check_search),
       .clear_i             (acq_check_clear),
       .m_log2_i            (2'(acq_crec_m_hunt) + 2'd1),
       .carrier_integrator_i(crec_acq_integrator),
       .verdict_valid_o     (check_acq_valid),
       .verdict_strobe_o    (check_acq_strobe),
-      .off_o               (check_acq_off)
+      .off_o               (check_acq_off),
+      .search_valid_o      (check_acq_search_valid),
+      .search_angle_o      (check_acq_search_angle)
   );
 
   // ---------------------------------------------------------------------------
@@ -390,6 +401,8 @@ module bgl_demod_path
       .check_valid_i           (check_acq_valid),
       .check_off_i             (check_acq_off),
       .check_strobe_i          (check_acq_strobe),
+      .check_search_valid_i    (check_acq_search_valid),
+      .check_search_angle_i    (check_acq_search_angle),
       .frame_confirm_i         (fs_acq_confirm),
       .frame_confirm_mod_i     (fs_acq_confirm_mod),
       .store_acq_predict_done_i(store_acq_predict_done),

@@ -10,7 +10,8 @@ from acq_bench import start
 INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "search_done_i",
           "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_steady_i",
           "carrier_integrator_i", "frame_locked_i", "frame_uw_found_i", "frame_header_busy_i", "check_valid_i",
-          "check_off_i", "check_strobe_i", "frame_confirm_i", "frame_confirm_mod_i",
+          "check_off_i", "check_strobe_i", "check_search_valid_i", "check_search_angle_i",
+          "frame_confirm_i", "frame_confirm_mod_i",
           "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i",
           "store_acq_rate_i", "store_acq_orders_i", "store_acq_bound_i", "search_m_log2_i", "warm_window_i")
 
@@ -33,6 +34,10 @@ EV_BLOCKAGE, EV_COLD, EV_WARM, EV_WARM_FAIL = 4, 3, 2, 1
 
 TICK_CYCLES = 10
 RS_8 = 1 << 27  # Rs/8 in FCW units
+
+# the line check's angle, 2*pi = 2**20, is the reading in FCW units over 2**13
+READING_SHIFT = 13
+READING_MASK = (1 << 20) - 1
 
 # the offset store answers a prediction this many cycles after the request (at most 40)
 PREDICT_CYCLES = 35
@@ -94,6 +99,8 @@ class Bench:
         self.carrier_steady = 0  # steady lock reported with that lock
         self.line_verdict = None  # latest verdict of the line check stand-in: None, "on" or "off"
         self.verdict_new = False  # a verdict given since the last cycle, strobed with it
+        self.search_reading = None  # offset from base_fcw that the line check reads in a cold search
+        self.reading_kept = False  # the stand-in keeps its reading through a clear
         self.timing_lock = 0   # lock that the stand-in of timing reports when not restarting
         self.store = {}        # carrier -> (fcw, order[, rate]) or Entry of a valid, fresh entry; others miss
         self.predictions = []  # (cycle, carrier) of each request
@@ -155,7 +162,12 @@ class Bench:
             if int(self.dut.acq_check_clear_o.value):
                 self.line_verdict = None
                 self.verdict_new = False
+                if not self.reading_kept:
+                    self.search_reading = None
             self.dut.check_valid_i.value = int(self.line_verdict is not None)
+            self.dut.check_search_valid_i.value = int(self.search_reading is not None)
+            if self.search_reading is not None:
+                self.dut.check_search_angle_i.value = (self.search_reading >> READING_SHIFT) & READING_MASK
             self.dut.check_off_i.value = int(self.line_verdict == "off")
             self.dut.check_strobe_i.value = int(self.verdict_new)
             self.verdict_new = False
@@ -2311,4 +2323,103 @@ async def ctrl_disable_locks(dut):
     assert start["state"] == COLD
     await bench.cycles(3)
     assert bench.log[-1]["lock_clear"]
+    bench.check()
+
+
+async def restart_cold(bench):
+    """A restart and the start of its cold search; returns the outputs at the start."""
+    bench.write_cfg(restart=1)
+    await RisingEdge(bench.dut.clk_i)
+    bench.write_cfg(restart=0)
+    return await bench.until(lambda e: e["start"] and not e["warm"], 20, "cold search after restart")
+
+
+async def read_and_find(bench, reading, found, m_log2):
+    """A reading of the cold search and its result; returns the outputs at the reseed."""
+    await bench.cycles(5)
+    bench.search_reading = reading
+    line = await cold_line(bench, found, m_log2=m_log2, started=True)
+    assert line["events"] & (1 << EV_COLD)
+    return line["fcw"] - DEFAULT_CFG["base_fcw"]
+
+
+@cocotb.test()
+async def ctrl_search_reading(dut):
+    """A cold line that the search reading puts more than Rs/(2M) off, with the other candidate
+    within Rs/(2M) of the reading, is swapped for that candidate at the result, which counts as its
+    retry: an off verdict on it searches cold. A line the reading puts on, or off with the other
+    candidate off too, is taken as found, and its off verdict retries the other line."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(m_acq_log2=3, watchdog=400_000)
+    base = DEFAULT_CFG["base_fcw"]
+    half = RS_8 // 2  # Rs/16, the threshold at M = 8
+    step = 1 << READING_SHIFT  # one unit of the reading
+    carrier = -(6553 << READING_SHIFT)  # about -0.05 Rs
+    wrong = carrier + RS_8
+
+    # the wrong line of the customer's case is swapped for the carrier at once
+    await bench.until(lambda e: e["start"] and not e["warm"], 100, "cold search start")
+    assert await read_and_find(bench, carrier, wrong, 3) == carrier
+    bench.timing_lock, bench.carrier_lock = 1, 1
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    mark = verdict(bench, "off")
+    cold = await bench.until(lambda e: e["start"] or e["reseed"], 10, "exit on the verdict")
+    assert cold["start"] and cold["state"] == COLD, "the swap did not count as the retry"
+    bench.timing_lock, bench.carrier_lock = 0, 0
+
+    # a reading on the found line keeps it, and its off verdict retries the other line
+    assert await read_and_find(bench, carrier, carrier, 3) == carrier
+    bench.timing_lock, bench.carrier_lock = 1, 1
+    await bench.until(lambda e: e["state"] == TRACK, 40, "tracking")
+    mark = verdict(bench, "off")
+    retry = await bench.until(lambda e: e["cycle"] > mark and (e["start"] or e["reseed"]), 10, "retry")
+    assert retry["reseed"] and retry["fcw"] == wrap32(base + carrier + RS_8)
+    bench.timing_lock, bench.carrier_lock = 0, 0
+
+    # bounds: more than Rs/(2M) from the found line and at most Rs/(2M) from the other, both signs
+    cases = [
+        (wrong - half, wrong, wrong),  # on the found line's edge
+        (wrong - half - step, wrong, carrier),
+        (wrong - 3 * half, wrong, carrier),  # on the other's far edge
+        (wrong - 3 * half - step, wrong, wrong),  # off both
+        (carrier + half, carrier, carrier),
+        (carrier + half + step, carrier, carrier + RS_8),
+        (carrier + 3 * half, carrier, carrier + RS_8),
+        (carrier + 3 * half + step, carrier, carrier),
+        (0, 0, 0),  # a line at zero reads on
+        (-RS_8 - half, 0, -RS_8),  # at zero the other candidate is Rs/M below
+    ]
+    for reading, found, taken in cases:
+        await restart_cold(bench)
+        assert await read_and_find(bench, reading, found, 3) == taken, (reading, found, taken)
+
+    # a reading from before the search's clear is stale and swaps nothing
+    bench.reading_kept = True
+    bench.search_reading = carrier
+    await bench.cycles(3)
+    await restart_cold(bench)
+    assert await read_and_find(bench, carrier, wrong, 3) == wrong
+    bench.reading_kept = False
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_search_reading_m4(dut):
+    """With M = 4 the other candidate, Rs/4 away, is taken only when it lies inside +-Rs/8, so the
+    reading swaps a line only at the window edge; without a reading nothing is swapped."""
+    bench = Bench(dut, retry_ticks=RETRY_OFF)
+    await bench.begin(m_acq_log2=2)
+    edge = RS_8 + (40 << READING_SHIFT)
+    await bench.until(lambda e: e["start"] and not e["warm"], 100, "cold search start")
+    assert await read_and_find(bench, edge - 2 * RS_8, edge, 2) == edge - 2 * RS_8
+    await restart_cold(bench)
+    assert await read_and_find(bench, -edge + 2 * RS_8, -edge, 2) == -edge + 2 * RS_8
+    # the other candidate of a line at Rs/16 lies outside the window
+    await restart_cold(bench)
+    assert await read_and_find(bench, RS_8 // 2 - 2 * RS_8, RS_8 // 2, 2) == RS_8 // 2
+    await restart_cold(bench)
+    bench.search_reading = None
+    await bench.search_result(1, edge)
+    line = await bench.until(lambda e: e["reseed"], 20, "cold reseed")
+    assert line["fcw"] == wrap32(DEFAULT_CFG["base_fcw"] + edge)
     bench.check()

@@ -10,7 +10,7 @@ import line_check_model as model
 from acq_bench import start
 from line_check_model import BLOCK_SAMPLES, SKIP_SAMPLES, Step
 
-INPUTS = ("sample_valid_i", "sample_i", "run_i", "clear_i", "m_log2_i", "carrier_integrator_i")
+INPUTS = ("sample_valid_i", "sample_i", "run_i", "search_i", "clear_i", "m_log2_i", "carrier_integrator_i")
 
 LEVEL = 4000.0  # RMS of the matched-filter output
 # The CORDIC works on sums rounded to 17 bits after a common shift and turns
@@ -27,17 +27,18 @@ def pack_sample(re, im, blocked=False):
     return (int(blocked) << BLOCKED_BIT) | ((int(im) & 0xFFFF) << 16) | (int(re) & 0xFFFF)
 
 
-def stream(re, im, run=True):
-    return [Step(True, int(r), int(i), False, run) for r, i in zip(re, im)]
+def stream(re, im, run=True, search=False):
+    return [Step(True, int(r), int(i), False, run, search=search) for r, i in zip(re, im)]
 
 
 class Bench:
-    """Drives one Step per cycle and records every verdict the unit takes."""
+    """Drives one Step per cycle and records every verdict and search reading the unit takes."""
 
     def __init__(self, dut):
         self.dut = dut
         self.cycle = 0
         self.verdicts = []  # (cycle, theta in phase units, off, valid)
+        self.readings = []  # (cycle, theta in phase units, angle output, valid)
 
     async def start(self):
         await start(self.dut, 50_000_000, INPUTS)
@@ -55,6 +56,13 @@ class Bench:
                 await RisingEdge(dut.clk_i)
                 await ReadOnly()
                 self.verdicts.append((cycle, theta, int(dut.off_o.value), int(dut.verdict_valid_o.value)))
+            elif int(dut.search_strobe.value):
+                cycle = self.cycle
+                theta = (int(dut.z_q.value) % ANGLE_TURN) / 16.0
+                await RisingEdge(dut.clk_i)
+                await ReadOnly()
+                self.readings.append((cycle, theta, int(dut.search_angle_o.value),
+                                      int(dut.search_valid_o.value)))
 
     async def drive(self, steps, integrator=None, m_log2=None):
         """Drive one step per cycle and return the cycle of the first; None keeps an input as it is."""
@@ -65,6 +73,7 @@ class Bench:
             dut.m_log2_i.value = m_log2
         first = self.cycle
         run = None
+        search = None
         clear = None
         for step in steps:
             dut.sample_valid_i.value = int(step.valid)
@@ -73,6 +82,9 @@ class Bench:
             if step.run != run:
                 run = step.run
                 dut.run_i.value = int(run)
+            if step.search != search:
+                search = step.search
+                dut.search_i.value = int(search)
             if step.clear != clear:
                 clear = step.clear
                 dut.clear_i.value = int(clear)
@@ -80,6 +92,7 @@ class Bench:
             self.cycle += 1
         dut.sample_valid_i.value = 0
         dut.clear_i.value = 0
+        dut.search_i.value = 0
         return first
 
     async def idle(self, cycles):
@@ -263,6 +276,100 @@ async def line_check_clear(dut):
     await bench.drive(steps, 0, 2)
     await bench.idle(100)
     assert not bench.verdicts, "a block completed on a cleared sample"
+
+
+def check_readings(bench, readings, readings_seen=None):
+    """Each search reading once, at the right time, with theta of the reference on the angle output."""
+    seen = bench.readings if readings_seen is None else readings_seen
+    assert len(seen) == len(readings), f"{len(seen)} search readings for {len(readings)} marks"
+    for reading, (cycle, theta, angle, valid) in zip(readings, seen):
+        delay = cycle - reading.cycle
+        assert VERDICT_LATENCY[0] <= delay <= VERDICT_LATENCY[1], f"reading {delay} cycles after its mark"
+        assert valid == 1
+        assert angle / 16.0 == theta
+        error = model.wrap_phase(theta - reading.theta)
+        assert abs(error) <= THETA_TOLERANCE, f"reading {theta:.2f} against {reading.theta:.2f}"
+
+
+async def search_case(bench, steps):
+    bench.verdicts.clear()
+    bench.readings.clear()
+    first = await bench.drive(steps)
+    await bench.idle(VERDICT_LATENCY[1] + 2)
+    readings = [model.Block(r.cycle + first, r.sum, r.theta, True, r.samples) for r in model.search_readings(steps)]
+    check_readings(bench, readings)
+    return readings
+
+
+@cocotb.test()
+async def line_check_search(dut):
+    """A cold search is read at 3,072, 3,584 and 4,096 samples and then stops counting; it gives no
+    verdict, and the reading tells the carrier's offset from an alias Rs/M away."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(17)
+    for bits, offset_rs, m_log2 in ((3, 0.075, 3), (3, -0.05, 3), (2, 0.11, 2), (1, -0.02, 1)):
+        steps = [clear_step()] + signal_steps(rng, 2, bits, 14.0, offset_rs, rolloff=0.20)
+        for step in steps:
+            step.search = True
+        readings = await search_case(bench, steps)
+        assert [r.samples for r in readings] == [3072, 3584, 4096]
+        assert not bench.verdicts and int(dut.verdict_valid_o.value) == 0
+        assert int(dut.search_valid_o.value) == 1
+        # the whole block reads the offset, and the alias Rs/M nearer the centre reads off
+        found = model.fcw_of(offset_rs)
+        alias = found - (1 if offset_rs >= 0 else -1) * model.fcw_of(1.0 / (1 << m_log2))
+        assert not model.verdict(readings[-1].theta, found, m_log2)
+        assert model.verdict(readings[-1].theta, alias, m_log2)
+        assert int(dut.block_count_q.value) == 0 and int(dut.search_full_q.value) == 1
+
+    # a clear drops the reading, and blocks after it outside a search get verdicts again
+    steps = [clear_step()] + signal_steps(rng, 1, 2, 22.0, 0.0)
+    bench.readings.clear()
+    await run_case(bench, steps, 0, 2)
+    assert int(dut.search_valid_o.value) == 0 and not bench.readings
+    assert len(bench.verdicts) == 1 and bench.verdicts[0][2] == 0
+
+
+@cocotb.test()
+async def line_check_search_short(dut):
+    """A search shorter than 3,072 counted samples leaves no reading; blocked samples and run gaps
+    inside a search are not counted, and a clear during a reading drops it."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(19)
+    steps = [clear_step()] + signal_steps(rng, 1, 3, 14.0, 0.06)[:SKIP_SAMPLES + 3071]
+    for step in steps:
+        step.search = True
+    await search_case(bench, steps)
+    assert not bench.readings and int(dut.search_valid_o.value) == 0
+
+    # blocked stretches and run gaps move the marks, thinned valids do not
+    steps = [clear_step()] + signal_steps(rng, 2, 3, 14.0, -0.09)
+    for first, length in ((300, 200), (2000, 150)):
+        for step in steps[first:first + length]:
+            step.blocked = True
+    for first, length in ((60, 20), (3500, 90)):
+        for step in steps[first:first + length]:
+            step.run = False
+    thinned = []
+    for step in steps:
+        step.search = True
+        thinned.append(step)
+        if rng.random() < 0.2:
+            thinned.extend([Step(False, run=step.run, search=True)] * int(rng.integers(1, 3)))
+    readings = await search_case(bench, thinned)
+    assert [r.samples for r in readings] == [3072, 3584, 4096]
+
+    # a clear 10 cycles after a mark drops the reading being computed and the one before it
+    steps = [clear_step()] + signal_steps(rng, 1, 3, 14.0, 0.02)[:SKIP_SAMPLES + 3584]
+    for step in steps:
+        step.search = True
+    bench.readings.clear()
+    await bench.drive(steps + [Step(False, search=True)] * 10 + [clear_step()])
+    await bench.idle(100)
+    assert len(bench.readings) == 1, "only the reading at 3,072 samples comes before the clear"
+    assert int(dut.search_valid_o.value) == 0
 
 
 async def rate_case(dut, bits, esn0_db, offset_rs, integrator, m_log2, blocks, seed, rolloff=0.20):

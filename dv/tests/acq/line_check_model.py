@@ -1,4 +1,5 @@
-"""Reference of the line check: the angle of the lag-one autocorrelation of each block against the loop integrator."""
+"""Reference of the line check: the angle of the lag-one autocorrelation of each block against the loop integrator,
+and the readings of a cold search."""
 
 from dataclasses import dataclass
 
@@ -9,6 +10,8 @@ from model.bglmodel.channel import rrc_taps
 
 BLOCK_SAMPLES = 4096
 SKIP_SAMPLES = 128
+SEARCH_MIN_SAMPLES = 3072  # first reading of a cold search
+SEARCH_STEP_SAMPLES = 512  # then one every 512 samples up to the whole block
 PHASE_TURN = 1 << 16  # 2*pi in phase units
 FCW_PER_PHASE = 1 << 17  # integrator units per phase unit
 SAMPLE_MAX = (1 << 15) - 1
@@ -25,6 +28,7 @@ class Step:
     blocked: bool = False
     run: bool = True
     clear: bool = False
+    search: bool = False
 
 
 @dataclass
@@ -32,28 +36,34 @@ class Block:
     cycle: int  # cycle of the block's last counted sample
     sum: complex  # exact integer sum of y[n] conj(y[n-1])
     theta: float  # angle in phase units, 2*pi = 2**16
+    search: bool = False  # a reading of a cold search, whole block or not
+    samples: int = BLOCK_SAMPLES  # counted samples in it
 
 
-def blocks(steps):
-    """Every whole block from a cycle list, with the blocks cut short by a clear dropped.
+def scan(steps):
+    """Every whole block and every search reading from a cycle list, with the blocks cut short by a
+    clear dropped.
 
     A sample counts while run is high, it is not blocked and the first 128
     samples with run high after a clear (or reset) have passed. A product needs
     the sample before it to have counted as well. Both factors are the samples
-    over 64, rounded half to even.
+    over 64, rounded half to even. A sample counted with search high adds a
+    reading of the block so far at 3,072 samples and every 512 after, and the
+    count stops at the whole block until a clear.
     """
     found = []
     skip = 0
     count = 0
     total = 0
+    full = False
     previous = None  # the last valid sample, if it counted
     for cycle, step in enumerate(steps):
         if step.clear:
-            skip, count, total, previous = 0, 0, 0, None
+            skip, count, total, full, previous = 0, 0, 0, False, None
             continue
         if not step.valid:
             continue
-        counted = step.run and not step.blocked and skip == SKIP_SAMPLES
+        counted = step.run and not step.blocked and skip == SKIP_SAMPLES and not full
         if step.run and skip < SKIP_SAMPLES:
             skip += 1
         sample = complex(operand(step.re), operand(step.im))
@@ -63,10 +73,23 @@ def blocks(steps):
         previous = sample if counted else None
         if counted:
             count += 1
+            if step.search and count >= SEARCH_MIN_SAMPLES and count % SEARCH_STEP_SAMPLES == 0:
+                found.append(Block(cycle, total, phase_of(total), True, count))
             if count == BLOCK_SAMPLES:
-                found.append(Block(cycle, total, phase_of(total)))
+                if not step.search:
+                    found.append(Block(cycle, total, phase_of(total)))
+                full = step.search
                 count, total = 0, 0
     return found
+
+
+def blocks(steps):
+    """Every whole block outside a cold search, each of which gets a verdict."""
+    return [block for block in scan(steps) if not block.search]
+
+
+def search_readings(steps):
+    return [block for block in scan(steps) if block.search]
 
 
 def operand(value):

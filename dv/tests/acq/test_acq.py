@@ -48,7 +48,7 @@ CTRL_TESTS = ["ctrl_cold", "ctrl_blockage", "ctrl_trials", "ctrl_retry_m8", "ctr
               "ctrl_first_sample", "ctrl_disable_locks", "ctrl_line_held", "ctrl_line_held_lock_loss",
               "ctrl_line_check_off", "ctrl_header_busy", "ctrl_line_back", "ctrl_line_judged",
               "ctrl_line_off_twice", "ctrl_line_framed_lock_loss", "ctrl_line_back_restart",
-              "ctrl_resume_judging", "ctrl_line_reseed_missed"]
+              "ctrl_resume_judging", "ctrl_line_reseed_missed", "ctrl_search_reading", "ctrl_search_reading_m4"]
 # cocotb_ctrl.py states the same delays
 CTRL_PARAMETERS = {"STEP_DELAY_SAMPLES": 6, "STEP_DELAY_CYCLES": 3}
 
@@ -59,7 +59,7 @@ def test_ctrl(testcase):
 
 
 LINE_CHECK_TESTS = ["line_check_carrier", "line_check_alias", "line_check_threshold", "line_check_levels",
-                    "line_check_gaps", "line_check_clear"]
+                    "line_check_gaps", "line_check_clear", "line_check_search", "line_check_search_short"]
 # verdict rates over a few blocks in CI and over 300 blocks in make regress
 LINE_CHECK_RATES = [f"rate_{name}_{esn0}db" for name in ("bpsk_carrier", "qpsk_carrier", "qpsk_carrier_m8",
                                                         "8psk_carrier", "8psk_alias", "qpsk_alias_m8", "qpsk_alias")

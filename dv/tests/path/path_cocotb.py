@@ -324,6 +324,62 @@ async def acquisition_8psk_6db(dut):
     await acquisition_time(dut, PSK8, 3)
 
 
+# WRONG EIGHTH-POWER LINE WITH THE RESET SEARCH
+# 8PSK at 14 dB with M_acq = 8 and 2,040-byte payloads from the first sample, so no UW comes within the
+# cold budget. The search takes the line Rs/8 off on some of these seeds; every run must have both locks
+# with the loop within Rs/16 of the carrier within 2,048 symbols, and keep that line to the end.
+WRONG_LINE_CARRIER = -0.04995
+WRONG_LINE_SEEDS = (3, 5, 7)
+WRONG_LINE_SYMBOLS = 2600
+CODE_2040 = tx.Code(255, 32, 8, 1)
+
+
+def total_frequency(dut):
+    """FCW plus the carrier loop integrator, in FCW units."""
+    return dut.acq_derot_fcw.value.to_signed() + dut.crec_acq_integrator.value.to_signed()
+
+
+@cocotb.test()
+async def cold_wrong_line_8psk(dut):
+    carrier_fcw = WRONG_LINE_CARRIER * FCW_PER_RS
+    bench = None
+    wrong_taken = 0
+    misses = []
+    for seed in WRONG_LINE_SEEDS:
+        case = Case("wrong_line", PSK8, WRONG_LINE_CARRIER, 42.8, esn0_db=14.0, m_acq_log2=3, seed=seed,
+                    code=CODE_2040, symbols=WRONG_LINE_SYMBOLS)
+        stimulus = stimulus_for(case)
+        if bench is None:
+            bench = PathBench(dut, stimulus, config(case), seed=seed)
+            await bench.start()
+        else:
+            await bench.reset(stimulus)
+        on_carrier = None
+        left = []
+
+        def watch():
+            nonlocal on_carrier
+            locked = int(dut.timing_acq_lock.value) and int(dut.crec_acq_lock.value)
+            if on_carrier is None:
+                if locked and abs(total_frequency(dut) - carrier_fcw) < FCW_PER_RS / 16:
+                    on_carrier = bench.position
+            elif int(dut.acq_search_start.value) or int(dut.acq_crec_reseed.value):
+                left.append(bench.position)
+            return bench.position >= WRONG_LINE_SYMBOLS * 4
+
+        await bench.run(WRONG_LINE_SYMBOLS * 4 + 4000, stop=watch)
+        lines = [total / FCW_PER_RS for _, found, total in bench.observed.search if found]
+        wrong = bool(lines) and abs(lines[0] - WRONG_LINE_CARRIER) > 1 / 16
+        wrong_taken += wrong
+        dut._log.info("seed %d: first line %s Rs%s, both locks on the carrier at %s", seed,
+                      f"{lines[0]:+.4f}" if lines else "none", " (Rs/8 off)" if wrong else "",
+                      "none" if on_carrier is None else f"symbol {on_carrier / 4:.0f}")
+        if on_carrier is None or on_carrier / 4 > TARGET_SYMBOLS or left:
+            misses.append((seed, None if on_carrier is None else on_carrier / 4, left))
+    assert wrong_taken, "no search took the line Rs/8 off, so the case was not exercised"
+    assert not misses, f"(seed, symbol on the carrier, samples where the line was left): {misses}"
+
+
 # RETURNS FROM BLOCKAGE
 TICK_SYMBOLS = 16  # the bench ticks every 64 cycles, 16 symbols at one sample per cycle
 
