@@ -833,6 +833,13 @@ towards 0 moves a right line near the window edge towards its candidate, so
 QPSK at 6 dB searched with M = 8 was swapped in up to 33 of 2,000 searches at
 0.12 Rs. Such a search rarely finds a line at all (Warm search with M = 8).
 
+The same pull makes a search whose block is mostly noise read near 0 whatever
+the line. A cold search that straddles the return from an untagged fade, with
+the noise up during the fade, can therefore swap a right line that lies more
+than Rs/(2M) from ``base_fcw`` for the candidate nearer 0. With M = 4 the
+candidate lies inside the window only at its edge, so this concerns M = 8.
+No run covers it.
+
 Frame lock during a cold search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -57,6 +57,7 @@ module bgl_acq_ctrl_sva
     input logic                                acq_crec_step_valid_o,
     input logic signed [        FCW_WIDTH-1:0] acq_crec_step_o,
     input logic                                acq_fs_restart_o,
+    input logic                                acq_check_clear_o,
     input acq_state_e                          acq_stat_state_o,
     input logic        [STORE_INDEX_WIDTH-1:0] acq_store_carrier_o,
     input logic                                acq_store_confirm_o,
@@ -466,11 +467,12 @@ module bgl_acq_ctrl_sva
   // LINE BACK
   // Leaving a cold search for settling or tracking without a reseed is the way back to the line
   // the search left: frame sync keeps its lock, the carrier runs and the register roll-off returns.
+  // The line check, which counted the search, is cleared.
   assert property (line_back |-> $past(
       frame_locked_i
   ) && !acq_fs_restart_o && !acq_crec_hold_o && acq_mf_rolloff_o == $past(
       rolloff_i
-  ) && !acq_ingest_trial_o);
+  ) && !acq_ingest_trial_o && acq_check_clear_o);
   line_back_taken :
   cover property (line_back);
 
@@ -635,6 +637,7 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .acq_crec_step_valid_o   (acq_crec_step_valid_o),
     .acq_crec_step_o         (acq_crec_step_o),
     .acq_fs_restart_o        (acq_fs_restart_o),
+    .acq_check_clear_o       (acq_check_clear_o),
     .acq_stat_state_o        (acq_stat_state_o),
     .acq_store_carrier_o     (acq_store_carrier_o),
     .acq_store_confirm_o     (acq_store_confirm_o),

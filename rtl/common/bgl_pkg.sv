@@ -8,7 +8,7 @@ package bgl_pkg;
   localparam int unsigned SAMPLE_WIDTH = 16;  // sample rail after ingest
   localparam int unsigned PHASE_WIDTH = 16;  // 2*pi = 2**16
   localparam int unsigned FCW_WIDTH = 32;  // cycles per sample * 2**32
-  localparam int unsigned CHECK_ANGLE_WIDTH = 20;  // line check angle, 2*pi = 2**20
+  localparam int unsigned CHECK_ANGLE_WIDTH = 20;  // line check angle
   localparam int unsigned SEQ_WIDTH = 16;  // symbol sequence number
   localparam int unsigned REL_WIDTH = 8;  // symbol and byte reliability
   localparam int unsigned QUALITY_WIDTH = 8;  // short-window Es/N0, log2 in Q4.4
@@ -48,6 +48,7 @@ package bgl_pkg;
   typedef logic [SEQ_WIDTH-1:0] seq_t;
 
   typedef logic [PHASE_WIDTH-1:0] phase_t;  // 2*pi = 2**16
+  typedef logic [CHECK_ANGLE_WIDTH-1:0] check_angle_t;  // 2*pi = 2**20
 
   // symbol instant within the four-sample symbol grid, unsigned Q2.16 in [0, 4)
   typedef logic [17:0] timing_phase_t;

@@ -28,7 +28,7 @@ module bgl_acq_ctrl
     input  logic                                 check_off_i,
     input  logic                                 check_strobe_i,
     input  logic                                 check_search_valid_i,
-    input  logic         [CHECK_ANGLE_WIDTH-1:0] check_search_angle_i,
+    input  check_angle_t                         check_search_angle_i,
     input  logic                                 frame_confirm_i,
     input  mod_e                                 frame_confirm_mod_i,
     input  logic                                 store_acq_predict_done_i,
@@ -728,7 +728,7 @@ module bgl_acq_ctrl
       found_swap_q      <= 1'b0;
     end else if (search_done_i) begin
       found_other_fcw_q <= base_other_q[result_negative] + search_offset_i;
-      found_swap_q      <= result_swap && (state_q == ACQ_COLD);
+      found_swap_q      <= result_swap;
     end
   end
 

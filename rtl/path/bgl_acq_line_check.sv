@@ -2,20 +2,20 @@
 module bgl_acq_line_check
   import bgl_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic sample_valid_i,
-    input sample_t sample_i,
-    input logic run_i,  // path in ACQ_COLD, ACQ_SETTLE or ACQ_TRACK
-    input logic search_i,  // path in ACQ_COLD
-    input logic clear_i,  // new line or search
-    input logic [1:0] m_log2_i,
-    input logic signed [FCW_WIDTH-1:0] carrier_integrator_i,
-    output logic verdict_valid_o,
-    output logic verdict_strobe_o,  // first cycle of each verdict
-    output logic off_o,
-    output logic search_valid_o,
-    output logic [CHECK_ANGLE_WIDTH-1:0] search_angle_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         sample_valid_i,
+    input  sample_t                      sample_i,
+    input  logic                         run_i,                 // cold search, settling or tracking
+    input  logic                         search_i,              // cold search
+    input  logic                         clear_i,               // new line or search
+    input  logic         [          1:0] m_log2_i,
+    input  logic signed  [FCW_WIDTH-1:0] carrier_integrator_i,
+    output logic                         verdict_valid_o,
+    output logic                         verdict_strobe_o,      // first cycle of each verdict
+    output logic                         off_o,
+    output logic                         search_valid_o,
+    output check_angle_t                 search_angle_o
 );
 
   // ---------------------------------------------------------------------------

@@ -120,7 +120,7 @@ module bgl_demod_path
   logic                                    check_acq_off;
   logic                                    check_acq_strobe;
   logic                                    check_acq_search_valid;
-  logic            [CHECK_ANGLE_WIDTH-1:0] check_acq_search_angle;
+  check_angle_t                            check_acq_search_angle;
   logic                                    acq_fs_hold_q;
   acq_state_e                              acq_stat_state;
   path_events_t                            acq_stat_events;

@@ -2141,7 +2141,8 @@ async def ctrl_header_busy(dut):
 async def ctrl_line_back(dut):
     """Frame lock on the held loop during a cold search from a line goes back to that line: its FCW
     with a step, the register roll-off, the hunting M, the carrier released, no reseed and no frame
-    sync restart; the search result that follows is dropped and the backoff is cleared."""
+    sync restart, and the line check cleared of the search's samples; the search result that follows
+    is dropped and the backoff is cleared."""
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin()
     offset = RS_8 // 2
@@ -2158,7 +2159,7 @@ async def ctrl_line_back(dut):
     assert back["state"] == SETTLE, "the carrier lock was cleared in the search"
     assert back["fcw"] == line["fcw"] and back["rolloff"] == DEFAULT_CFG["rolloff"]
     assert not back["reseed"] and not back["fs_restart"] and not back["crec_hold"]
-    assert back["m_hunt"] == line["m_hunt"]
+    assert back["m_hunt"] == line["m_hunt"] and back["check_clear"]
     await bench.until(lambda e: e["state"] == TRACK, 40, "tracking on the line")
     await bench.search_result(1, -offset)
     await bench.cycles(20)
@@ -2414,9 +2415,11 @@ async def ctrl_search_reading_m4(dut):
     assert await read_and_find(bench, edge - 2 * RS_8, edge, 2) == edge - 2 * RS_8
     await restart_cold(bench)
     assert await read_and_find(bench, -edge + 2 * RS_8, -edge, 2) == -edge + 2 * RS_8
-    # the other candidate of a line at Rs/16 lies outside the window
+    # the other candidate of a line at +-Rs/16 lies outside the window
     await restart_cold(bench)
     assert await read_and_find(bench, RS_8 // 2 - 2 * RS_8, RS_8 // 2, 2) == RS_8 // 2
+    await restart_cold(bench)
+    assert await read_and_find(bench, -RS_8 // 2 + 2 * RS_8, -RS_8 // 2, 2) == -RS_8 // 2
     await restart_cold(bench)
     bench.search_reading = None
     await bench.search_result(1, edge)
