@@ -521,7 +521,7 @@ own after they were built (below).
    * - H2
      - 8PSK bursts of the shortest payload (P = 3, bursts of 168 symbols) with the carrier at DC: the DC hold windows of consecutive bursts overlap and leave a fixed slice of each UW unheld, so the loop learns that slice's mean (0.59 of the amplitude in the reviewer's model).
      - moderate
-     - The hold was replaced before it was merged. While the carrier loop is locked within 9.8e-4 Rs of DC (the derotator FCW plus the loop integrator), every decided symbol takes its own share of the input mean out of the DC estimate, so the loop converges to the offset whatever the payload length, and frame sync sends no hold.
+     - The hold was replaced before it was merged. While the carrier loop is locked, every decided symbol takes its own share of the input mean out of the DC estimate, so the loop converges to the offset whatever the payload length, and frame sync sends no hold.
      - ``top`` test_dc_short (five cases), test_dc_carrier; ``path`` carrier_at_dc_short; ``frontend`` ingest_dc_decisions
    * - H3
      - A UW missed where b = 0 was expected, followed by a frame whose code changed: the candidates are built from the old payload length, so the later bursts of the new frame are missed and the whole frame fails.
@@ -584,8 +584,8 @@ DC) are corrected in the notes.
    * - G1
      - The DC decision steps are gated on the derotator FCW alone. A carrier that drifts to DC while the loop integrator holds the difference (a warm line 1.5e-3 Rs off, about 22 s of Doppler drift), or a cold line at 1.2e-3 Rs with a DC shift of 10, leaves the loop blind, and the repeated UW and header are learned as DC again (about 0.5 dB of loss for 8PSK at 14 dB in the reviewer's model).
      - moderate
-     - The steps are gated on the carrier at the ingest input, the derotator FCW plus the loop integrator, within 9.8e-4 Rs of DC. The derotator sends ingest the phase of each decided symbol's centre sample, its accumulator less the FCW times the samples since that sample, so the direction holds for any FCW.
-     - ``path`` carrier_drift_to_dc, carrier_drift_to_dc_far, decision_direction, decision_direction_sparse; ``frontend`` derot_ingest_outputs; ``top`` test_dc_drift (drift and cold-line cases)
+     - The steps have no frequency gate and run whenever the carrier loop is locked. The derotator sends ingest the phase of each decided symbol's centre sample, its accumulator less the FCW times the samples since that sample, so the direction holds for any FCW, and a carrier on a line of the burst rate, whose repeated UW and header also put a mean at DC, is stepped as well. The gear drops back to 10 only at the first step after reset or after 4,096 samples without one, so a lock that drops briefly keeps the estimate's accuracy.
+     - ``path`` carrier_drift_to_dc, carrier_drift_to_dc_far, carrier_on_burst_line, decision_direction, decision_direction_sparse; ``frontend`` derot_ingest_outputs, ingest_dc_gear_pause; ``top`` test_dc_drift dc_burst_line_qpsk_s5
    * - G2
      - BPSK at 6 dB hunts with the default M_acq = 4 until its first header, and the gear is taken there: at M = 4 a settled verdict comes in only 48 % of the windows, and from 4e-3 Rs about 8 % of the loops slip after the take until the header switches M to 2. The notes' BPSK figures were modelled at M = 2.
      - minor

@@ -156,8 +156,8 @@ gear after reset and steps down to the register's rate:
   and the gear reaches 14 after 16,380 steps. At the first search's frames the
   residual is a few percent of the RMS.
 
-Only a reset starts the gears again from 2. The start of the decision steps
-takes a gear above 10 back to 10 (below).
+Only a reset starts the gears again from 2. The first decision step after
+reset or after a pause takes a gear above 10 back to 10 (below).
 
 Decision-directed steps
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -196,15 +196,16 @@ alone, and in lock its input is the noise and the error of ``D``.
   interpolator and carrier recovery). The derotator therefore takes the FCW
   times the samples in between off its accumulator before it sends the phase
   (see Derotator). The direction is then right for any FCW to within the
-  part of a sample by which the symbol's centre misses its nearest sample.
-- The steps are taken only while the derotator flags the carrier at the
-  ingest input within 9.8e-4 Rs of DC (``derot_ingest_slow_i``), which is
-  ``|FCW + I| < 2^20`` with ``I`` the carrier loop integrator. In lock that
-  sum is the carrier's own frequency, so a carrier near DC is stepped whether
-  its offset sits in the FCW or in the integrator (a carrier that drifted to
-  DC while tracking, or a line found off a carrier at DC). Farther out the
-  signal's line lies beyond the loop's corner frequency (6.2e-4 Rs at gear
-  10, 3.9e-5 Rs at gear 14), so the loop learns little of its mean.
+  part of a sample by which the symbol's centre misses its nearest sample,
+  at most ``pi f / 4`` rad for a carrier at ``f`` Rs (0.1 rad at 1/8 Rs).
+- The steps are taken whenever the carrier loop is locked, at any carrier
+  frequency. Away from DC the signal still has a mean when the carrier sits
+  on a line of the burst rate (``k / T``, ``T`` the time from one unique
+  word to the next), because the repeated unique word and header then turn
+  by whole cycles from burst to burst. For QPSK bursts of RS(48,32), 352
+  symbols long, that mean is about 0.06 of the amplitude on the first line
+  against 0.07 at DC. Because each direction carries its own symbol's
+  phase, the steps take the mean out wherever the carrier sits.
 - ``A`` is the input RMS, ``agc_target / (8 g)`` with the AGC gain
   ``g = (1 + f) 2^int(L)``. A 64-entry table of ``1 / (1 + f)`` at the
   midpoints of the top six fraction bits (``bgl_ingest_inverse_rom``,
@@ -228,11 +229,16 @@ alone, and in lock its input is the noise and the error of ``D``.
   Decisions are at least three cycles apart, so two never meet.
 - Nothing is taken during an acquisition trial, whose samples take no DC
   step, or with ``dc_shift = 0``. A decision still in the pipeline when the
-  lock or the slow flag falls is dropped.
-- When the steps start (the lock, the slow flag and the other conditions
-  rising together), a gear above 10 drops back to 10 and the gears climb from
-  there. The mean learned before carrier lock, at gear 11 or 12, then decays
-  within a few thousand samples instead of tens of thousands.
+  lock falls is dropped.
+- The first step after reset, and the first after 4,096 samples without a
+  step, takes a gear above 10 back to 10, and the gears climb from there.
+  That step itself still takes the shift of the old gear. The mean learned
+  before carrier lock, at gear 11 or 12, then decays within a few thousand
+  samples instead of tens of thousands. A shorter pause keeps the gear. A
+  lock detector near its threshold can drop for a few windows at a time, and
+  a drop of the gear at each return would throw away the accuracy that the
+  estimate had reached. The pause is counted in samples (``pause_q``),
+  whatever the sample rate.
 
 Symbols that the demapper erases for a low reliability still step, because
 their samples stepped the loop, and leaving them out would leave their share
@@ -320,13 +326,15 @@ Limits
   amplitude until its decisions arrive (0.5 % at the reset shift, 8 % at gear
   10 just after lock).
 - The phase sent to ingest assumes that the FCW held over the decision
-  delay. For 74 samples after an FCW move the directions are off by the move
-  times the samples before it. A move that comes with a reseed drops the lock
-  two cycles later, so only an FCW step sent while the loop stays locked
-  (acquisition notes, FCW steps) reaches a few decisions this way.
-- The slow flag follows the loop integrator and its noise (within 2e-5 Rs in
-  the path bench at 20 dB). A carrier that sits on the 9.8e-4 Rs bound can
-  toggle the flag, and each rise takes a gear above 10 back to 10.
+  delay. For 74 samples after an FCW move (a search result, a warm seed or
+  an FCW step) the directions are off by the move times the samples before
+  it. A move that comes with a reseed drops the lock two cycles later, so
+  only an FCW step sent while the loop stays locked (acquisition notes, FCW
+  steps) reaches decisions this way, about 18 symbols of steps at most. A
+  misturned step is off by at most twice its size, so together they move
+  the estimate by at most 0.14 of the amplitude at gear 10 and 0.009 at the
+  reset shift, and much less for the small moves of an FCW step. We accept
+  this, and the loop removes it at its own rate.
 - The detector sees only samples that arrive. A gap with no samples at all is
   invisible to it, so a testbench must drive at least two windows of
   low-level samples for a gap to be tagged.
@@ -370,27 +378,23 @@ rounding, mixer multiply, mixer add and rounding). The blocked tag travels
 with its sample. Flag bits 0 and 1 count the real and imaginary outputs, and
 bit 2 the sine and cosine rounding, which cannot saturate.
 
-Phase and flag for ingest
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Phase for ingest
+~~~~~~~~~~~~~~~~
 
-The DC decision steps of ingest get two registered signals from the
-derotator. Both change in every cycle, with or without a sample.
-
-- ``derot_ingest_phase_o`` in cycle ``t`` is the top 16 bits of
-  ``P - F * (35 + n)``, computed modulo ``2^20`` on the top 20 bits of the
-  accumulator ``P`` and of ``fcw_i`` (``F``) as they stood in cycle
-  ``t - 3``. ``n`` is the number of sample valids in the 35 cycles
-  ``t - 38`` to ``t - 4``. The two counts come from the parameters
-  ``DECISION_DELAY_SAMPLES`` (35) and ``DECISION_DELAY_CYCLES`` (39, less the
-  three lead stages and one cycle), which ``bgl_demod_path`` sets to the
-  pipeline depths. Dropping the low 12 FCW bits costs at most 74 x 2^12
-  accumulator steps, 4.4e-4 rad.
-- ``derot_ingest_slow_o`` in cycle ``t`` is
-  ``-2^20 <= fcw_i + crec_derot_integrator_i < 2^20`` with the two inputs of
-  cycle ``t - 2``. It is high after reset.
+The DC decision steps of ingest take one registered signal from the
+derotator, which changes in every cycle, with or without a sample.
+``derot_ingest_phase_o`` in cycle ``t`` is the top 16 bits of
+``P - F * (35 + n)``, computed modulo ``2^20`` on the top 20 bits of the
+accumulator ``P`` and of ``fcw_i`` (``F``) as they stood in cycle ``t - 3``.
+``n`` is the number of sample valids in the 35 cycles ``t - 38`` to
+``t - 4``. The two counts come from the parameters
+``DECISION_DELAY_SAMPLES`` (35) and ``DECISION_DELAY_CYCLES`` (39, less the
+three lead stages and one cycle), which ``bgl_demod_path`` sets to the
+pipeline depths. Dropping the low 12 FCW bits costs at most 74 x 2^12
+accumulator steps, 4.4e-4 rad.
 
 The lead takes a 20 x 7 multiply, a 35-cycle history of the valids and a
-20-bit subtract, and the flag one 33-bit add.
+20-bit subtract.
 
 Matched filter
 --------------
@@ -465,8 +469,8 @@ while blocked, the effect of a reload and the ranges of the gain and
 reference. ``bgl_ingest_blockage_sva`` is bound to the detector (reference
 hold, reload, reference range, blocked decision to tag) and
 ``bgl_ingest_sva`` to the rest of ingest (output tag, DC and gain holds, gain
-range, the decision steps and their gate, and the gear drop when they
-start).
+range, the decision steps and their gate, and the gear drop after a
+pause).
 
 .. list-table:: Front-end benches
    :header-rows: 1
@@ -500,8 +504,11 @@ start).
      - offset twice the signal RMS
      - removed by more than 30 dB
    * - ingest_dc_decisions
-     - bursts of 352 QPSK symbols whose first 160 repeat (mean 0.338 of the RMS over them, 0.151 over the stream) over a real offset, every symbol's direction sent 80 samples after its DC step from sample 12,000 on, then the same without the slow flag
-     - estimate error 0.149 of the RMS before the lock, over the last four bursts mean 0.0029, RMS 0.0084 and largest 0.024 (limits 0.005 and 0.015 on the first two), gear 13 to 10 at the lock, bit-exact with the model without the slow flag
+     - bursts of 352 QPSK symbols whose first 160 repeat (mean 0.338 of the RMS over them, 0.151 over the stream) over a real offset, every symbol's direction sent 80 samples after its DC step from sample 12,000 on, then the same without the carrier lock
+     - estimate error 0.149 of the RMS before the lock, over the last four bursts mean 0.0029, RMS 0.0084 and largest 0.024 (limits 0.005 and 0.015 on the first two), gear 13 to 10 at the first step, bit-exact with the model without the lock
+   * - ingest_dc_gear_pause
+     - a decision for every symbol with the lock high over samples 12,000 to 19,999, 22,000 to 29,999 and 35,000 to 39,999
+     - gear 13, 13 and 14 before the three lock spans and 10, 13 and 10 over their first 16 samples, so the pause of 2,000 samples keeps the gear and the one of 5,000 drops it
    * - ingest_dc_startup
      - offset 1.5 times the RMS from the first sample, reset AGC register (shift 14), then 3 times the RMS after a reset
      - residual DC at most 0.08 of the RMS from output 512 on (0.019, 0.042 and 0.012 over outputs 512 to 1,535, 1,536 to 4,095 and 8,192 to 16,383), bit-exact with the model, no blockage tagged
@@ -509,8 +516,8 @@ start).
      - random samples, tags and FCW changes, sparse valids
      - bit-exact, 6,000 samples
    * - derot_ingest_outputs
-     - valid densities from 1/8 to 1, FCW and integrator changes, totals on both sides of ``2^20``
-     - phase and slow flag bit-exact with the cycle model, 12,000 cycles
+     - valid densities from 1/8 to 1, FCW changes
+     - phase bit-exact with the cycle model, 12,000 cycles
    * - derot_latency
      - dense input
      - 8 cycles
@@ -532,17 +539,18 @@ start).
 
 The results were recorded in commit ``89e3157``, except those of
 ``ingest_trial`` (``710b022``), of ``ingest_alignment`` (``03822cf``) and of
-``ingest_dc_decisions`` (the commit that adds it).
+``ingest_dc_decisions``, ``ingest_dc_gear_pause`` and ``derot_ingest_outputs``
+(the commit that adds ``ingest_dc_gear_pause``).
 
 The spur level is measured on the output after subtracting the exact carrier
 (least-squares amplitude on the ideal phase), so the window's own leakage,
 about -92 dB at seven bins, does not limit it. The target is -80 dBc.
 
 ``dv/tests/path/test_path_dc.py`` runs the DC loop on the path bench, from
-the decisions to the estimate. The QPSK cases with the carrier at DC require
-the estimate's RMS to stay below 0.04 of the signal RMS after a settling
-symbol, and ``carrier_at_dc_short`` requires the error against a real offset
-to stay below 0.01 of the RMS.
+the decisions to the estimate. The QPSK cases with the carrier at DC or on a
+burst-rate line require the estimate's RMS to stay below 0.04 of the signal
+RMS after a settling symbol, and ``carrier_at_dc_short`` requires the error
+against a real offset to stay below 0.01 of the RMS.
 
 .. list-table:: Path DC cases
    :header-rows: 1
@@ -554,24 +562,26 @@ to stay below 0.01 of the RMS.
    * - carrier_at_dc
      - 20 dB, carrier at -3e-5 Rs, from symbol 8,192 on
      - RMS 0.0027
+   * - carrier_on_burst_line
+     - as carrier_at_dc with the carrier on the third burst-rate line, 3/352 Rs (FCW +8.55e-3 Rs), where the sent symbols turned by the carrier have a mean of 0.057
+     - RMS 0.0014
    * - carrier_at_dc_short
      - 8PSK bursts of RS(3,1) at 25 dB with the carrier at DC and a real offset of half the RMS, from symbol 8,192 on
      - error RMS 0.0016
    * - carrier_drift_to_dc
      - 20 dB, carrier from +2.5e-3 Rs to DC over symbols 3,000 to 7,000 while tracking (FCW +2.47e-3 Rs, the integrator holding the rest), from symbol 10,000 on
-     - RMS 0.0023
+     - RMS 0.0021
    * - carrier_drift_to_dc_far
      - as carrier_drift_to_dc from +8e-3 Rs (FCW +7.61e-3 Rs), one sample per two cycles on average
-     - RMS 0.0019
+     - RMS 0.0017
    * - decision_direction
      - 30 dB, carrier at +0.03 Rs, one sample per cycle, the direction ingest forms for each decision against the channel's phase of its symbol from symbol 3,000 on
-     - mean error -0.0075 rad (limit 0.05, one sample of the derotator phase is 0.047)
+     - mean error -0.0078 rad (limit 0.05, one sample of the derotator phase is 0.047)
    * - decision_direction_sparse
      - as decision_direction with one sample per 2.5 cycles on average
      - mean error -0.0072 rad
 
-The results were recorded in the commit that adds the drift and direction
-cases.
+The results were recorded in the commit that adds ``carrier_on_burst_line``.
 
 A reload is checked against the model only in an idle cycle. Its effect in a
 cycle with a valid sample is covered by the checkers alone.

@@ -591,11 +591,11 @@ read-write register. Bits not listed read as zero and ignore writes.
        [27:24] reference tracking shift. After reset the DC loop starts at
        shift 2 and moves up one after 2^g unblocked samples at shift g, so
        it never runs above the register's shift and reaches it after about
-       2^(shift+1) samples. While the carrier is locked within 9.8e-4 Rs
-       of DC (the derotator FCW plus the carrier loop integrator in
-       [-2^20, 2^20)), each decided symbol also steps the DC estimate back
-       by its own share of the input mean, so a carrier at or near DC leaves
-       no bias, and the gear drops back to 10 when these steps start
+       2^(shift+1) samples. While the carrier is locked, at any carrier
+       frequency, each decided symbol also steps the DC estimate back by
+       its own share of the input mean, so a carrier at DC or on a line of
+       the burst rate leaves no bias. The first of these steps after reset
+       or after 4,096 samples without one takes a gear above 10 back to 10
        (see the front-end notes, DC removal). A shift of 0 holds the
        estimate.
    * - 0x018

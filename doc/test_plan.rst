@@ -544,8 +544,9 @@ write the points as cover properties and keep covergroups out of the checkers.
        estimate
      - ``frontend::ingest_dc_decisions``
    * - ``u_bgl_ingest_sva.gear_back_taken``
-     - the start of the decision steps drops the DC gear back to 10
-     - ``frontend::ingest_dc_decisions``
+     - the first decision step after reset or after a pause of 4,096
+       samples drops the DC gear back to 10
+     - ``frontend::ingest_dc_decisions``, ``frontend::ingest_dc_gear_pause``
    * - ``u_bgl_crec_decision_sva.decision_sent``
      - carrier recovery sends a decided direction to ingest
      - ``path::carrier_at_dc_short``

@@ -7,10 +7,7 @@ module bgl_derotator_sva
     input logic sample_valid_i,
     input logic sample_blocked,
     input logic derot_mf_valid_o,
-    input logic out_blocked,
-    input logic signed [FCW_WIDTH-1:0] fcw_i,
-    input logic signed [FCW_WIDTH-1:0] crec_derot_integrator_i,
-    input logic derot_ingest_slow_o
+    input logic out_blocked
 );
 
   localparam int unsigned LATENCY = 8;
@@ -57,27 +54,13 @@ module bgl_derotator_sva
       sample_blocked, LATENCY
   ));
 
-  // carrier near DC for the DC loop of ingest, |FCW + integrator| below 2^20, two cycles on
-  logic signed [FCW_WIDTH:0] total_fcw;
-
-  assign total_fcw = (FCW_WIDTH + 1)'(fcw_i) + (FCW_WIDTH + 1)'(crec_derot_integrator_i);
-
-  assert property (disable iff (!rst_ni || history <= 4'd1) derot_ingest_slow_o == ($past(
-      total_fcw, 2
-  ) >= -(33'sd1 <<< 20) && $past(
-      total_fcw, 2
-  ) < (33'sd1 <<< 20)));
-
 endmodule
 
 bind bgl_derotator bgl_derotator_sva u_bgl_derotator_sva (
-    .clk_i                  (clk_i),
-    .rst_ni                 (rst_ni),
-    .sample_valid_i         (sample_valid_i),
-    .sample_blocked         (sample_i.blocked),
-    .derot_mf_valid_o       (derot_mf_valid_o),
-    .out_blocked            (derot_mf_sample_o.blocked),
-    .fcw_i                  (fcw_i),
-    .crec_derot_integrator_i(crec_derot_integrator_i),
-    .derot_ingest_slow_o    (derot_ingest_slow_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .sample_valid_i  (sample_valid_i),
+    .sample_blocked  (sample_i.blocked),
+    .derot_mf_valid_o(derot_mf_valid_o),
+    .out_blocked     (derot_mf_sample_o.blocked)
 );

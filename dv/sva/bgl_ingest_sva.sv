@@ -9,7 +9,6 @@ module bgl_ingest_sva
     input logic               acq_ingest_trial_i,
     input logic               crec_ingest_lock_i,
     input logic               crec_ingest_decision_valid_i,
-    input logic               derot_ingest_slow_i,
     input logic               decision_enable,
     input logic               decision_apply,
     input logic               gear_back,
@@ -69,8 +68,8 @@ module bgl_ingest_sva
   assert property (gain_tag |=> $stable(gain_q));
 
   // DECISION STEPS
-  // Decided symbols step the estimate only with the carrier locked, the derotator slow, no
-  // trial and the loop on, and each takes exactly six cycles from the port.
+  // Decided symbols step the estimate only with the carrier locked, no trial and the loop on,
+  // whatever the carrier frequency, and each takes exactly six cycles from the port.
   logic [5:0] decision_pipe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -81,8 +80,7 @@ module bgl_ingest_sva
     end
   end
 
-  assert property (decision_enable == (crec_ingest_lock_i && derot_ingest_slow_i &&
-                                       !acq_ingest_trial_i && dc_shift != 4'd0));
+  assert property (decision_enable == (crec_ingest_lock_i && !acq_ingest_trial_i && dc_shift != 4'd0));
   assert property (decision_apply |-> decision_enable && decision_pipe_q[5]);
   assert property (decision_apply |-> $past(decision_enable, 6));
   assert property (!decision_enable |-> !decision_apply);
@@ -90,8 +88,20 @@ module bgl_ingest_sva
   cover property (decision_apply);
 
   // DC LOOP GEARS
-  // a sample step moves the gear up by at most one, and the start of the decision steps drops
-  // it back to 10
+  // A sample step moves the gear up by at most one. The first decision step after reset or
+  // after 4,096 samples without one drops it back to 10, and no other step does.
+  logic [12:0] samples_since_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      samples_since_step <= 13'd4096;
+    end else if (decision_apply) begin
+      samples_since_step <= '0;
+    end else if (sample_valid_i && samples_since_step < 13'd4096) begin
+      samples_since_step <= samples_since_step + 13'd1;
+    end
+  end
+
   assert property (dc_gear >= 4'd2 && dc_gear <= 4'd15);
   assert property (!dc_step && !gear_back |=> $stable(dc_gear));
   assert property (dc_step && !gear_back |=> (dc_gear == $past(
@@ -99,7 +109,7 @@ module bgl_ingest_sva
   )) || (dc_gear == $past(
       dc_gear
   ) + 4'd1));
-  assert property (gear_back |-> decision_enable && $past(!decision_enable) && dc_gear > 4'd10);
+  assert property (gear_back == (decision_apply && samples_since_step == 13'd4096 && dc_gear > 4'd10));
   assert property (gear_back |=> dc_gear == 4'd10);
   gear_back_taken :
   cover property (gear_back);
@@ -119,7 +129,6 @@ bind bgl_ingest bgl_ingest_sva u_bgl_ingest_sva (
     .acq_ingest_trial_i          (acq_ingest_trial_i),
     .crec_ingest_lock_i          (crec_ingest_lock_i),
     .crec_ingest_decision_valid_i(crec_ingest_decision_valid_i),
-    .derot_ingest_slow_i         (derot_ingest_slow_i),
     .decision_enable             (decision_enable),
     .decision_apply              (decision_apply),
     .gear_back                   (gear_back),

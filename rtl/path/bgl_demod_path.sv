@@ -41,7 +41,6 @@ module bgl_demod_path
   logic                                    derot_mf_valid;
   sample_t                                 derot_mf_sample;
   phase_t                                  derot_ingest_phase;
-  logic                                    derot_ingest_slow;
   logic            [                  3:0] derot_saturate;
 
   logic                                    mf_valid;
@@ -160,7 +159,6 @@ module bgl_demod_path
       .crec_ingest_decision_valid_i(crec_ingest_decision_valid),
       .crec_ingest_decision_phase_i(crec_ingest_decision_phase),
       .derot_ingest_phase_i        (derot_ingest_phase),
-      .derot_ingest_slow_i         (derot_ingest_slow),
       .ingest_derot_valid_o        (ingest_derot_valid),
       .ingest_derot_sample_o       (ingest_derot_sample),
       .ingest_acq_blocked_o        (ingest_acq_blocked),
@@ -173,17 +171,15 @@ module bgl_demod_path
       .DECISION_DELAY_SAMPLES(35),
       .DECISION_DELAY_CYCLES (39)
   ) u_derotator (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .fcw_i                  (acq_derot_fcw),
-      .crec_derot_integrator_i(crec_acq_integrator),
-      .sample_valid_i         (ingest_derot_valid),
-      .sample_i               (ingest_derot_sample),
-      .derot_mf_valid_o       (derot_mf_valid),
-      .derot_mf_sample_o      (derot_mf_sample),
-      .derot_ingest_phase_o   (derot_ingest_phase),
-      .derot_ingest_slow_o    (derot_ingest_slow),
-      .saturate_o             (derot_saturate)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .fcw_i               (acq_derot_fcw),
+      .sample_valid_i      (ingest_derot_valid),
+      .sample_i            (ingest_derot_sample),
+      .derot_mf_valid_o    (derot_mf_valid),
+      .derot_mf_sample_o   (derot_mf_sample),
+      .derot_ingest_phase_o(derot_ingest_phase),
+      .saturate_o          (derot_saturate)
   );
 
   bgl_matched_filter u_matched_filter (

@@ -10,13 +10,11 @@ module bgl_derotator
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic signed [FCW_WIDTH-1:0] fcw_i,
-    input  logic signed [FCW_WIDTH-1:0] crec_derot_integrator_i,
     input  logic                        sample_valid_i,
     input  sample_t                     sample_i,
     output logic                        derot_mf_valid_o,
     output sample_t                     derot_mf_sample_o,
     output phase_t                      derot_ingest_phase_o,
-    output logic                        derot_ingest_slow_o,
     output logic        [          3:0] saturate_o
 );
 
@@ -34,7 +32,6 @@ module bgl_derotator
   localparam int unsigned MIX_SHIFT = TRIG_WIDTH - 1;
   localparam int unsigned SINE = 0;
   localparam int unsigned COSINE = 1;
-  localparam int unsigned SLOW_LOG2 = 20;  // carrier within 2^20 of DC, 9.8e-4 Rs
   localparam int unsigned LEAD_WIDTH = 20;  // top bits of the phase and FCW in the lead
   localparam int unsigned LEAD_STAGES = 3;
   localparam int unsigned WINDOW_CYCLES = DECISION_DELAY_CYCLES - LEAD_STAGES - 1;
@@ -232,7 +229,7 @@ module bgl_derotator
   );
 
   // ---------------------------------------------------------------------------
-  // PHASE AND SLOW FLAG FOR INGEST
+  // PHASE FOR INGEST
   // ---------------------------------------------------------------------------
   // Ingest adds this phase to a decided symbol's direction when the decision
   // arrives, so it is the phase of that symbol's centre sample: the present
@@ -248,12 +245,10 @@ module bgl_derotator
   logic   [        LEAD_WIDTH-1:0] lead_phase_l2;
   logic   [        LEAD_WIDTH-1:0] lead_product_l2;
   phase_t                          lead_phase_l3;
-  logic   [   FCW_WIDTH:SLOW_LOG2] total_top_q;
 
   // the low bits only carry into the kept ones
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [        LEAD_WIDTH-1:0] lead_difference;
-  logic   [           FCW_WIDTH:0] total_fcw;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // valids in the window
@@ -289,20 +284,6 @@ module bgl_derotator
 
   assign lead_difference      = lead_phase_l2 - lead_product_l2;
   assign derot_ingest_phase_o = lead_phase_l3;
-
-  // The decision steps need the carrier at DC where ingest sees it, which is
-  // the FCW plus the carrier loop integrator while the loop holds lock.
-  assign total_fcw            = (FCW_WIDTH + 1)'(fcw_i) + (FCW_WIDTH + 1)'(crec_derot_integrator_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      total_top_q         <= '0;
-      derot_ingest_slow_o <= 1'b1;
-    end else begin
-      total_top_q         <= total_fcw[FCW_WIDTH:SLOW_LOG2];
-      derot_ingest_slow_o <= (total_top_q == '0) || (total_top_q == '1);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // OUTPUTS

@@ -15,7 +15,6 @@ module bgl_ingest
     input  logic              crec_ingest_decision_valid_i,
     input  phase_t            crec_ingest_decision_phase_i,
     input  phase_t            derot_ingest_phase_i,
-    input  logic              derot_ingest_slow_i,
     output logic              ingest_derot_valid_o,
     output sample_t           ingest_derot_sample_o,
     output logic              ingest_acq_blocked_o,
@@ -40,6 +39,7 @@ module bgl_ingest
   localparam int unsigned GEAR_LAST = 15;
   localparam int unsigned GEAR_COUNT_WIDTH = GEAR_LAST - 1;  // 2^14 steps in gear 14
   localparam int unsigned DECISION_GEAR = 10;  // gear ceiling when the decision steps start
+  localparam int unsigned PAUSE_LOG2 = 12;  // samples without a decision step that rearm the drop
 
   localparam int unsigned GAIN_WIDTH = 32;  // log2 gain, Q5.27
   localparam int unsigned GAIN_FRACTION = 27;
@@ -155,9 +155,11 @@ module bgl_ingest
   // Gear shift from reset. The loop takes 2^g steps at shift g and then
   // moves to g + 1, so the estimate starts as a running mean and removes a
   // start-up offset before the first search. The applied shift is the
-  // smaller of the gear and dc_shift. When the decision steps start, the
-  // gear drops back to 10, so that the signal mean learned before carrier
-  // lock leaves within a few thousand samples.
+  // smaller of the gear and dc_shift. The first decision step after reset or
+  // after 4,096 samples without one drops the gear back to 10, so that the
+  // signal mean learned before carrier lock leaves within a few thousand
+  // samples. A shorter pause, such as a brief drop of the lock, keeps the
+  // gear, because a drop at every return would undo the accuracy reached.
   assign gear_live = (gear_q != 4'(GEAR_LAST));
   assign gear_done = (gear_count_q == GEAR_COUNT_WIDTH'((32'd1 << gear_q) - 1));
 
@@ -441,7 +443,7 @@ module bgl_ingest
   logic signed [AMPLITUDE_WIDTH-1:0] amplitude_q;
   logic [3:0] amplitude_exponent_q;
   logic decision_enable;
-  logic decision_enable_q;
+  logic [PAUSE_LOG2:0] pause_q;  // samples since the last decision step, held at 2^12
   logic [DECISION_STAGES-1:1] decision_valid_q;
   logic [ROM_ADDR_WIDTH+1:0] direction_d1;  // quadrant and table step
   logic [ROM_ADDR_WIDTH-1:0] rom_address;
@@ -460,23 +462,31 @@ module bgl_ingest
   logic rounded_saturated;
   logic [RAILS-1:0] decision_saturated;
 
-  // Decisions step the loop only while the carrier is locked within
-  // 9.8e-4 Rs of DC at this input, where the signal has a mean of its own.
-  // None is taken during a trial, whose samples take no DC step.
-  assign decision_enable = crec_ingest_lock_i && derot_ingest_slow_i && !acq_ingest_trial_i &&
-      (dc_shift_q != '0);
-  assign gear_back = decision_enable && !decision_enable_q && (gear_q > 4'(DECISION_GEAR));
+  // Decisions step the loop whenever the carrier is locked, at any carrier
+  // frequency, because each is turned by the derotator phase of its own
+  // symbol. None is taken during a trial, whose samples take no DC step.
+  assign decision_enable = crec_ingest_lock_i && !acq_ingest_trial_i && (dc_shift_q != '0);
   assign decision_apply = decision_valid_q[DECISION_STAGES-1] && decision_enable;
+  assign gear_back = decision_apply && pause_q[PAUSE_LOG2] && (gear_q > 4'(DECISION_GEAR));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decision_enable_q <= 1'b0;
-      decision_valid_q  <= '0;
+      decision_valid_q <= '0;
     end else begin
-      decision_enable_q <= decision_enable;
       decision_valid_q <= {
         decision_valid_q[DECISION_STAGES-2:1], crec_ingest_decision_valid_i && decision_enable
       };
+    end
+  end
+
+  // pause since the last step, counted in samples
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pause_q <= (PAUSE_LOG2 + 1)'(1 << PAUSE_LOG2);
+    end else if (decision_apply) begin
+      pause_q <= '0;
+    end else if (sample_valid_i && !pause_q[PAUSE_LOG2]) begin
+      pause_q <= pause_q + 1'b1;
     end
   end
 

@@ -565,8 +565,8 @@ DC_GEAR_FIRST = 2
 DC_GEAR_LAST = 15
 DC_DECISION_GEAR = 10  # gear limit where the decision steps start
 DC_DECISION_DELAY = 83  # samples from a symbol's centre sample step to its decision step
-DC_DECISION_PHASE_DELAY = 74  # samples from a symbol's centre sample to the derotator phase added to it
-DC_SLOW_FCW = 1 << 20  # derotator FCW magnitude below which the decision steps run
+DC_DECISION_PHASE_DELAY = 74  # samples from a symbol's centre sample to the derotator's phase lead
+DC_DECISION_PAUSE = 4096  # samples without a decision step after which the next one drops the gear
 DC_DECISION_PASSES = 6
 
 
@@ -615,7 +615,7 @@ class DcDecisions:
 
     at: np.ndarray  # input sample index, ascending
     direction: np.ndarray  # radians, the decided point's direction at the ingest input
-    starts: np.ndarray  # input sample indices at which the steps start after a pause
+    starts: np.ndarray  # input sample indices of the steps that drop the gear
 
 
 def path_ingest(x, settings, decisions=None, trace=None):
@@ -625,11 +625,11 @@ def path_ingest(x, settings, decisions=None, trace=None):
     of two samples. With dc_gears the shift of a step is min(gear, dc_shift),
     the gear starting at 2 and moving up one after 2^gear steps. Each of the
     decisions steps the estimate back by 4 A exp(j direction) 2^-shift, A the
-    input RMS that the AGC gain gives, and a gear above 10 drops to 10 where
-    the steps start. The AGC gain is 2^int(L) * (1 + frac(L)) and L steps by
-    the normalised power error of the output eight samples back, clipped to
-    [-4, 4) as in the design. A trace list receives the DC estimate of every
-    sample.
+    input RMS that the AGC gain gives, and a gear above 10 drops to 10 after
+    the step at each of decisions.starts, which still takes the old shift. The AGC gain is 2^int(L) * (1 + frac(L)) and L
+    steps by the normalised power error of the output eight samples back,
+    clipped to [-4, 4) as in the design. A trace list receives the DC
+    estimate of every sample.
     """
     target = min(settings.agc_target, 32767)
     msb = max(int(target).bit_length() - 1, 8)
@@ -653,13 +653,13 @@ def path_ingest(x, settings, decisions=None, trace=None):
         free[s] = 8.0 * (x[s] - dc)
         gain = 2.0 ** np.floor(level) * (1.0 + level - np.floor(level))
         if s >= 1 and settings.dc_shift:
-            if s in starts and gear > DC_DECISION_GEAR:
-                gear, gear_steps = DC_DECISION_GEAR, 0
             mu = 2.0 ** -min(gear, settings.dc_shift)
             dc += mu * free[s - 1] / 8.0
             if s in steps:
                 dc -= mu * 4.0 * target / (8.0 * gain) * steps[s]
-            if gear < DC_GEAR_LAST:
+            if s in starts and gear > DC_DECISION_GEAR:
+                gear, gear_steps = DC_DECISION_GEAR, 0
+            elif gear < DC_GEAR_LAST:
                 gear_steps += 1
                 if gear_steps == 1 << gear:
                     gear, gear_steps = gear + 1, 0
@@ -941,24 +941,27 @@ def path_dc_decisions(timing, carrier, settings, fcw_before, fcw_after, switch, 
     """The decision steps that carrier recovery sends to the DC loop.
 
     A symbol sends the direction of its decided point while the lock
-    detector is high, the derotator FCW lies in [-2^20, 2^20) and the DC
-    loop shift is not 0. The derotator phase added to it is the one of the
-    sample 74 samples after the symbol's centre, and its step joins the
-    sample step 83 samples after the one of the centre sample. The steps
-    start again after every pause.
+    detector is high and the DC loop shift is not 0, at any FCW. The
+    derotator phase added to it is the one of its centre sample, formed as
+    the phase 74 samples later less 74 times the FCW then, so a symbol whose
+    74 samples span the FCW change is turned by the wrong amount. Its step
+    joins the sample step 83 samples after the one of the centre sample. The
+    first step, and every step that follows 4,096 samples without one, drops
+    the gear.
     """
     centre = np.floor(timing.strobes - 2 + timing.applied % 1.0 - (MF_TAPS - 1) // 2 + 0.5).astype(np.int64)
     phase_sample = centre + DC_DECISION_PHASE_DELAY
     fcw = np.where(phase_sample >= switch, float(fcw_after), float(fcw_before))
     cycles = (float(fcw_before) * np.minimum(phase_sample, switch)
-              + float(fcw_after) * np.maximum(phase_sample - switch, 0)) / 2.0**32
+              + float(fcw_after) * np.maximum(phase_sample - switch, 0)
+              - fcw * DC_DECISION_PHASE_DELAY) / 2.0**32
     at = centre + 1 + DC_DECISION_DELAY
-    slow = (fcw >= -DC_SLOW_FCW) & (fcw < DC_SLOW_FCW)
-    gate = ~np.isnan(carrier.decided) & carrier.locked & slow & (centre >= 0) & (at < length)
+    gate = ~np.isnan(carrier.decided) & carrier.locked & (centre >= 0) & (at < length)
     gate &= settings.dc_shift != 0
-    first = gate & ~np.concatenate([[False], gate[:-1]])
+    taken = at[gate]
+    first = np.concatenate([[True], np.diff(taken) - 1 >= DC_DECISION_PAUSE]) if len(taken) else np.zeros(0, bool)
     direction = carrier.decided + 2 * np.pi * (cycles % 1.0)
-    return DcDecisions(at[gate], direction[gate], at[first])
+    return DcDecisions(taken, direction[gate], taken[first])
 
 
 def _same_decisions(one, other, tolerance=1e-4):

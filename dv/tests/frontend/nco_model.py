@@ -43,10 +43,10 @@ class Derotator:
 
 
 class IngestOutputs:
-    """Cycle model of the phase and slow flag sent to ingest, one call per clock edge.
+    """Cycle model of the phase sent to ingest, one call per clock edge.
 
     The phase is the accumulator less the FCW times (samples + valids of the last window cycles), taken on
-    the top 20 bits and three cycles late; the flag is |FCW + integrator| < 2^20, two cycles late."""
+    the top 20 bits and three cycles late."""
 
     LEAD_BITS = 20
 
@@ -57,22 +57,18 @@ class IngestOutputs:
         self.pending = (0, 0, 0)  # top phase, top FCW and lag in the first lead stage
         self.product = (0, 0)  # phase and product in the second
         self.lead = 0  # the third
-        self.total = 0
-        self.slow = 1
 
     @property
     def phase_out(self):
         return self.lead >> (self.LEAD_BITS - 16)
 
-    def edge(self, valid, fcw, integrator):
+    def edge(self, valid, fcw):
         mask = (1 << self.LEAD_BITS) - 1
         shift = 32 - self.LEAD_BITS
         fcw &= 0xFFFFFFFF
         self.lead = (self.product[0] - self.product[1]) & mask
         self.product = (self.pending[0], (self.pending[1] * self.pending[2]) & mask)
         self.pending = (self.phase >> shift, fcw >> shift, self.samples + sum(self.window))
-        self.slow = int(-(1 << 20) <= self.total < (1 << 20))
-        self.total = (fcw - (1 << 32) if fcw >> 31 else fcw) + integrator
         self.window = [valid] + self.window[:-1]
         if valid:
             self.phase = (self.phase + fcw) & 0xFFFFFFFF

@@ -91,35 +91,26 @@ async def derot_exact(dut):
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def derot_ingest_outputs(dut):
-    """The phase and slow flag for ingest match the cycle model every cycle, over valid densities from
-    one in eight to every cycle, FCW and integrator changes, and totals on both sides of 2^20."""
+    """The phase for ingest matches the cycle model every cycle, over valid densities from one in eight
+    to every cycle and FCW changes."""
     rng = np.random.default_rng(25)
     dut.fcw_i.value = 0
-    dut.crec_derot_integrator_i.value = 0
     await start(dut)
     model = IngestOutputs()
-    fcw = integrator = 0
+    fcw = 0
     density = 1.0
-    slow_seen = set()
     for cycle in range(12000):
         await FallingEdge(dut.clk_i)
-        got = (int(dut.derot_ingest_phase_o.value), int(dut.derot_ingest_slow_o.value))
-        want = (model.phase_out, model.slow)
-        assert got == want, f"cycle {cycle}: got {got}, model {want}"
-        slow_seen.add(model.slow)
+        got = int(dut.derot_ingest_phase_o.value)
+        assert got == model.phase_out, f"cycle {cycle}: got {got}, model {model.phase_out}"
         if cycle % 400 == 0:
             density = float(rng.choice([0.125, 0.5, 0.9, 1.0]))
             fcw = int(rng.integers(-(1 << 31), 1 << 31))
-        if cycle % 150 == 0:
-            # mostly near the negated FCW, so the total falls on both sides of the bound
-            integrator = int(np.clip(-fcw + rng.integers(-(1 << 21), 1 << 21), -(1 << 31), (1 << 31) - 1))
         valid = int(rng.random() < density)
         dut.sample_valid_i.value = valid
         dut.sample_i.value = pack_sample(int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768)))
         dut.fcw_i.value = fcw & 0xFFFFFFFF
-        dut.crec_derot_integrator_i.value = integrator & 0xFFFFFFFF
-        model.edge(valid, fcw, integrator)
-    assert slow_seen == {0, 1}, "the total never crossed the bound"
+        model.edge(valid, fcw)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")

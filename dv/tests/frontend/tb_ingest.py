@@ -25,13 +25,14 @@ DC_STAGE = 2 * WINDOW + 10  # samples from input to the DC step
 
 
 async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range(0), sample_tags=None,
-                 decisions=None, lock_from=None, slow=True, derotator_phase=0):
+                 decisions=None, lock_from=None, lock_spans=(), derotator_phase=0):
     """Drive samples and collect outputs with the detector's tag; a reload is pulsed in an idle
     cycle just before the input sample with the given index. The trial input is high from the
     cycle of the first sample in trial to that of the last. decisions maps an input sample index
     to the decided phase (2 pi = 2^16) sent in that sample's cycle; the carrier lock input is high
-    from the cycle of input sample lock_from on, and the derotator phase and slow flag are held
-    over the run. sample_tags gets the tag that travels with each output sample."""
+    from the cycle of input sample lock_from on and over each (first, end) input sample span of
+    lock_spans, and the derotator phase is held over the run. sample_tags gets the tag that
+    travels with each output sample."""
     dut.cfg_i.value = config.packed()
     dut.acq_ingest_reload_i.value = 0
     dut.acq_ingest_trial_i.value = 0
@@ -39,7 +40,6 @@ async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range
     dut.crec_ingest_decision_valid_i.value = 0
     dut.crec_ingest_decision_phase_i.value = 0
     dut.derot_ingest_phase_i.value = derotator_phase
-    dut.derot_ingest_slow_i.value = int(slow)
     decisions = decisions or {}
     reloads = sorted(reloads)
     outputs = []
@@ -73,8 +73,8 @@ async def stream(dut, config, samples, rng, density=1.0, reloads=(), trial=range
             dut.sample_i.value = pack_adc(*samples[index])
             dut.sample_valid_i.value = 1
             dut.acq_ingest_trial_i.value = int(index in trial)
-            if lock_from is not None and index >= lock_from:
-                dut.crec_ingest_lock_i.value = 1
+            locked = any(first <= index < end for first, end in lock_spans)
+            dut.crec_ingest_lock_i.value = int(locked or (lock_from is not None and index >= lock_from))
             if index in decisions:
                 dut.crec_ingest_decision_valid_i.value = 1
                 dut.crec_ingest_decision_phase_i.value = decisions[index] & 0xFFFF
@@ -384,8 +384,8 @@ async def ingest_dc_decisions(dut):
     """Bursts of 352 QPSK symbols whose first 160 repeat in every burst, with a mean of 0.31 of the
     RMS over them, on top of a real offset. With the carrier locked and every symbol's decided
     direction sent 80 samples after its samples took their DC step, the loop learns the real offset
-    alone. The gear drops back to 10 when the lock comes. Without the slow flag of the derotator the
-    decisions are ignored, bit-exact with the model of the loop without them."""
+    alone. The gear drops back to 10 at the first step. Without the carrier lock the decisions are
+    ignored, bit-exact with the model of the loop without them."""
     rng = np.random.default_rng(23)
     await start(dut)
     level, bursts, symbols, repeated, lead = 400, 20, 352, 160, 48
@@ -419,9 +419,9 @@ async def ingest_dc_decisions(dut):
     watcher.cancel()
     assert len(outputs) > 0
 
-    # the gear is 13 when the lock comes and drops back to 10
+    # the gear is 13 when the lock comes and drops back to 10 at the first step
     assert gears[lock_from - 1] == 13, f"gear {gears[lock_from - 1]} before the lock"
-    assert min(gears[lock_from:lock_from + 4]) == 10, f"gears after the lock {gears[lock_from:lock_from + 8]}"
+    assert min(gears[lock_from:lock_from + 16]) == 10, f"gears after the lock {gears[lock_from:lock_from + 16]}"
 
     # The estimate against the real offset, before the lock and over the last four bursts. The
     # decision of a symbol comes 80 samples after its step, so a run of equal symbols moves the
@@ -438,8 +438,45 @@ async def ingest_dc_decisions(dut):
     assert bias < 0.005, f"estimate error {bias:.4f} of the RMS on average with the decisions"
     assert spread < 0.015, f"estimate error RMS {spread:.4f} of the RMS with the decisions"
 
-    # the same decisions without the derotator's slow flag take no step
+    # the same decisions without the carrier lock take no step
     await reset(dut)
-    unlocked, *_ = await stream(dut, config, samples, rng, density=0.8, decisions=decisions, lock_from=lock_from,
-                                slow=False, derotator_phase=derotator_phase)
-    compare(unlocked, IngestModel(config).run(samples), "decisions without the slow flag")
+    unlocked, *_ = await stream(dut, config, samples, rng, density=0.8, decisions=decisions,
+                                derotator_phase=derotator_phase)
+    compare(unlocked, IngestModel(config).run(samples), "decisions without the carrier lock")
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def ingest_dc_gear_pause(dut):
+    """A decision for every symbol over a lock that drops twice. The first step drops the gear from 13
+    to 10. After a drop of the lock for 2,000 samples the gear, back at 13 by then, stays there, and
+    after one of 5,000 samples the first step drops it from 14 to 10."""
+    rng = np.random.default_rng(31)
+    await start(dut)
+    level, bursts, symbols, repeated, lead = 400, 29, 352, 160, 48
+    shaped, values = repeated_bursts(rng, level, bursts, symbols, repeated, lead)
+    samples = quantize(shaped + noise(rng, len(shaped), level / 10), 12)
+    config = IngestConfig(agc_shift=2, dc_shift=12, ref_shift=10)
+    decided = np.round(np.angle(values) / (2 * np.pi) * 65536).astype(int)
+    decisions = {4 * k + DC_STAGE + 80: int(decided[k]) for k in range(len(values))}
+    spans = [(12000, 20000), (22000, 30000), (35000, 40000)]
+
+    gears = []
+
+    async def probe():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if dut.sample_valid_i.value:
+                gears.append(int(dut.gear_q.value))
+
+    watcher = cocotb.start_soon(probe())
+    await stream(dut, config, samples, rng, density=0.8, decisions=decisions, lock_spans=spans)
+    watcher.cancel()
+
+    dut._log.info("gear before each lock span %s, lowest over its first 16 samples %s",
+                  [gears[first - 1] for first, _ in spans], [min(gears[first:first + 16]) for first, _ in spans])
+    for (first, _), gear in zip(spans, (13, 13, 14)):
+        assert gears[first - 1] == gear, f"gear {gears[first - 1]} before the lock at sample {first}"
+    assert min(gears[12000:12016]) == 10, "no drop at the first step after reset"
+    assert min(gears[22000:30000]) == 13, "a pause of 2,000 samples dropped the gear"
+    assert min(gears[35000:35016]) == 10, "no drop after a pause of 5,000 samples"

@@ -93,25 +93,22 @@ SETTLED_SYMBOL = 8192  # the loop runs at the reset shift of 14 from about here 
 BIAS_LIMIT = 0.04  # of the signal RMS, against a UW and header mean of about 0.07
 
 
-@cocotb.test()
-async def carrier_at_dc(dut):
-    """QPSK at 20 dB, carrier -3e-5 Rs, 20 ppm, bursts of RS(48,32) with D = 2, DEMAP = 185, reset AGC
-    register. The DC estimate must not learn the mean of the unique words and headers: from symbol
-    8,192 on its RMS stays below 0.04 of the signal RMS, where the mean of the repeated parts is
-    about 0.07."""
-    seed = 1
+async def check_repeated_mean(dut, name, frequency, seed):
+    """QPSK at 20 dB, 20 ppm, bursts of RS(48,32) with D = 2, DEMAP = 185, reset AGC register, with the
+    carrier where the unique words and headers put a mean at DC. The DC estimate must not learn it."""
     specs = [(CARRIER_AT_DC_CODE, [QPSK] * CARRIER_AT_DC_CODE.depth)] * CARRIER_AT_DC_FRAMES
-    channel = dict(rolloff=0.20, esn0_db=20.0, frequency=-3e-5, clock_ppm=20.0, phase=0.3 + seed, timing=0.37,
-                   level=LEVEL)
+    channel = dict(rolloff=0.20, esn0_db=20.0, frequency=frequency, clock_ppm=20.0, phase=0.3 + seed,
+                   timing=0.37, level=LEVEL)
     stimulus = make_stimulus(specs, seed, channel)
-    case = Case("carrier_at_dc", QPSK, -3e-5, 20.0, esn0_db=20.0, seed=seed)
+    case = Case(name, QPSK, frequency, 20.0, esn0_db=20.0, seed=seed)
     bench = PathBench(dut, stimulus, config(case, SEARCH=SEARCH_TWO_FRAMES, DEMAP=185), seed=seed)
     estimates = await run_dc_probed(dut, bench, stimulus)
 
-    # mean of the sent symbols, which the loop would learn with the carrier at DC
+    # mean of the sent symbols at the carrier, which the loop would learn
     symbols = tx.k_to_complex(stimulus.schedule.symbols_k())
-    dut._log.info("mean of the sent symbols %.4f, of the unique words and headers alone %.4f",
-                  abs(np.mean(symbols)), abs(np.sum(symbols[np.concatenate(
+    turned = symbols * np.exp(2j * np.pi * frequency * np.arange(len(symbols)))
+    dut._log.info("mean of the sent symbols at the carrier %.4f, of the unique words and headers alone %.4f",
+                  abs(np.mean(turned)), abs(np.sum(turned[np.concatenate(
                       [np.arange(start, start + 160) for start in stimulus.schedule.burst_start])]) / len(symbols)))
     settled_sample = stimulus.channel.sample_of_symbol(SETTLED_SYMBOL)
     settled = np.array([value for sample, value in estimates if sample >= settled_sample])
@@ -137,6 +134,25 @@ async def carrier_at_dc(dut):
                   " ".join(str(count) for count in late))
     assert settled.size, "no estimate after the settled symbol"
     assert bias < BIAS_LIMIT, f"DC estimate RMS {bias:.4f} of the signal RMS from symbol {SETTLED_SYMBOL} on"
+
+
+@cocotb.test()
+async def carrier_at_dc(dut):
+    """The carrier at -3e-5 Rs: from symbol 8,192 on the DC estimate RMS stays below 0.04 of the signal
+    RMS, where the mean of the repeated parts is about 0.07."""
+    await check_repeated_mean(dut, "carrier_at_dc", -3e-5, 1)
+
+
+# carrier on a burst-rate line: the unique word and header repeat every 352 symbols, so with the carrier at
+# k / 352 Rs their mean lands at DC as it does with the carrier at DC, while the FCW is far from DC
+BURST_SYMBOLS = tx.UW_LENGTH + tx.HEADER_SYMBOLS + tx.payload_symbol_count(CARRIER_AT_DC_CODE.payload_bytes, QPSK)
+
+
+@cocotb.test()
+async def carrier_on_burst_line(dut):
+    """The carrier on the third burst-rate line, 3/352 Rs (8.5e-3 Rs): from symbol 8,192 on the DC
+    estimate RMS stays below 0.04 of the signal RMS."""
+    await check_repeated_mean(dut, "carrier_on_burst_line", 3 / BURST_SYMBOLS, 6)
 
 
 # the shortest payloads at DC: the unique word and header are 160 of every 168 symbols

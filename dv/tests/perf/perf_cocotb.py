@@ -59,17 +59,18 @@ def window_evm(design, model):
     return best
 
 
-async def evm(dut, carrier_rs, decision_steps):
+async def evm(dut, carrier_rs):
     """EVM of the symbols out of carrier recovery against the floating-point receiver on the same
     samples: QPSK bursts at Es/N0 30 dB, 50 ppm and roll-off 0.20, -40 dB or better.
 
     The receiver copies the path in floating point with the same structure, gains and event timing, and
-    its DC loop runs the start-up gears and the gated decision steps. Where it differs: its frequency
+    its DC loop runs the start-up gears and the decision steps. Where it differs: its frequency
     search is a plain floating-point sketch, so its FCW may differ by a fraction of a bin, which its
     carrier loop absorbs before the window; it has no blockage detector (none is needed here); and it
     does not copy frame sync, so its loop keeps M_acq (exact for QPSK bursts at this Es/N0) and the
     M-fold ambiguity is removed as one pi/4 rotation over the window. Nothing else is removed but one
-    positive real gain. decision_steps says whether the receiver must take DC decision steps.
+    positive real gain. The receiver must take DC decision steps, which run at any carrier frequency
+    once the carrier is locked.
     """
     stimulus = pb.make_stimulus(EVM_CODE, tx.MOD_QPSK, 12000, EVM_ESN0_DB, 31, carrier_rs, CLOCK_PPM, ROLLOFF)
     cfg = pb.config(ROLLOFF, 4)
@@ -89,7 +90,7 @@ async def evm(dut, carrier_rs, decision_steps):
     assert len(confirmed), "the design never confirmed a UW"
     assert carrier.lock is not None, "the floating-point receiver never locked"
     steps = len(mirror.log["dc_decisions"].at)
-    assert (steps > 0) == decision_steps, f"the floating-point receiver took {steps} DC decision steps"
+    assert steps > 0, "the floating-point receiver took no DC decision step"
     start = max(int(seq[confirmed[0]]), carrier.lock) + EVM_SETTLE_SYMBOLS
     stop = min(int(seq[-1]), len(model) - 1) - 8
 
@@ -115,15 +116,14 @@ async def evm(dut, carrier_rs, decision_steps):
 
 @cocotb.test()
 async def evm_30db(dut):
-    """EVM with the carrier at the window edge, where the FCW gate keeps the DC decision steps off."""
-    await evm(dut, CARRIER_RS, decision_steps=False)
+    """EVM with the carrier at the window edge."""
+    await evm(dut, CARRIER_RS)
 
 
 @cocotb.test()
 async def evm_30db_carrier_at_dc(dut):
-    """EVM with the carrier at -3e-5 Rs, where the DC decision steps run in the block and in the receiver
-    once the carrier is locked."""
-    await evm(dut, EVM_DC_CARRIER_RS, decision_steps=True)
+    """EVM with the carrier at -3e-5 Rs, where the repeated UW and header put a mean at DC."""
+    await evm(dut, EVM_DC_CARRIER_RS)
 
 
 # IMPLEMENTATION LOSS

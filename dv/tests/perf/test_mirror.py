@@ -3,7 +3,6 @@
 import math
 
 import numpy as np
-import pytest
 from scipy.special import erfc
 
 from model.bglmodel import channel as chm
@@ -101,16 +100,21 @@ def test_mirror_dc_decisions():
 
 
 def test_mirror_dc_decisions_gate():
-    """The bursts of dc_bursts with the carrier at the window edge (2^23 FCW): the FCW gate stays closed,
-    so no step is taken and the symbols equal those with the gears alone. With the carrier at -3e-5 Rs
-    and a DC loop shift of 0 no step is taken either."""
-    re, im, _, _ = dc_bursts(0.0078125)
-    gears = rx.PathMirror(rx.PathSettings(dc_gears=True)).run(re, im)
+    """The bursts of dc_bursts with the carrier at the window edge (2^23 FCW): the steps follow the lock
+    and not the frequency, so they start after the carrier lock, drop the gear once, and leave the estimate
+    as close to the offset as at DC. With the carrier at -3e-5 Rs and a DC loop shift of 0 no step is
+    taken."""
+    re, im, offset, rms = dc_bursts(0.0078125)
     mirror = rx.PathMirror(rx.PathSettings(dc_gears=True, dc_decisions=True))
-    symbols = mirror.run(re, im)
+    mirror.run(re, im)
+    steps, timing, carrier = mirror.log["dc_decisions"], mirror.log["timing"], mirror.log["carrier"]
     assert abs(mirror.log["fcw"]) >= 1 << 20
-    assert len(mirror.log["dc_decisions"].at) == 0 and mirror.log["passes"] == 1
-    assert np.array_equal(symbols, gears)
+    assert carrier.lock is not None and len(steps.at) > 0
+    assert steps.starts[0] > timing.strobes[carrier.lock] - (rx.MF_TAPS - 1) // 2
+    assert len(steps.starts) == 1
+    late = mirror.log["dc"][len(re) // 2:] - offset
+    mean, spread = abs(np.mean(late)) / rms, math.sqrt(np.mean(np.abs(late) ** 2)) / rms
+    assert mean < 0.005 and spread < 0.015, f"at the window edge mean and RMS {mean:.4f} and {spread:.4f}"
 
     re, im, _, _ = dc_bursts(-3e-5)
     held = rx.PathMirror(rx.PathSettings(dc_shift=0, dc_gears=True, dc_decisions=True))
@@ -119,7 +123,6 @@ def test_mirror_dc_decisions_gate():
     assert np.all(held.log["dc"] == 0)
 
 
-@pytest.mark.xfail(strict=True, reason="the decision steps are gated on the carrier near DC, so a burst-rate line is learned as DC")
 def test_mirror_dc_decisions_burst_lines():
     """The bursts of dc_bursts (544 symbols from UW to UW) with the carrier on the first and the fifth
     burst-rate line, 1/544 and 5/544 Rs. The repeated UW and header put a mean at DC there as they do with

@@ -15,15 +15,14 @@ module bgl_derotator_sat
 );
 
   bgl_derotator u_dut (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .fcw_i                  (fcw_i),
-      .crec_derot_integrator_i('0),
-      .sample_valid_i         (sample_valid_i),
-      .sample_i               (sample_i),
-      .derot_mf_valid_o       (derot_mf_valid_o),
-      .derot_mf_sample_o      (derot_mf_sample_o),
-      .saturate_o             (saturate_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fcw_i            (fcw_i),
+      .sample_valid_i   (sample_valid_i),
+      .sample_i         (sample_i),
+      .derot_mf_valid_o (derot_mf_valid_o),
+      .derot_mf_sample_o(derot_mf_sample_o),
+      .saturate_o       (saturate_o)
   );
 
   // FORCED SITES

@@ -29,7 +29,6 @@ module bgl_ingest_sat
       .crec_ingest_decision_valid_i(1'b0),
       .crec_ingest_decision_phase_i('0),
       .derot_ingest_phase_i        ('0),
-      .derot_ingest_slow_i         (1'b1),
       .ingest_derot_valid_o        (ingest_derot_valid_o),
       .ingest_derot_sample_o       (ingest_derot_sample_o),
       .ingest_acq_blocked_o        (ingest_acq_blocked_o),
