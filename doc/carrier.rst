@@ -837,9 +837,9 @@ Measured results
    * - EVM of the symbol outputs against the floating-point receiver fed the
        same samples, QPSK at Es/N0 30 dB
      - -40 dB or better
-     - -65.52 dB with the carrier at the window edge, -61.47 dB with the
+     - -65.52 dB with the carrier at the window edge, -64.82 dB with the
        carrier at -3e-5 Rs, the DC decision steps running in both (the
-       commit that gates them on the carrier lock alone)
+       commit that drops the DC gear only at the first step after reset)
      - ``make evm``
    * - implementation loss at a symbol error rate of 1e-2, QPSK
      - 0.5 dB

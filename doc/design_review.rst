@@ -584,8 +584,8 @@ DC) are corrected in the notes.
    * - G1
      - The DC decision steps are gated on the derotator FCW alone. A carrier that drifts to DC while the loop integrator holds the difference (a warm line 1.5e-3 Rs off, about 22 s of Doppler drift), or a cold line at 1.2e-3 Rs with a DC shift of 10, leaves the loop blind, and the repeated UW and header are learned as DC again (about 0.5 dB of loss for 8PSK at 14 dB in the reviewer's model).
      - moderate
-     - The steps have no frequency gate and run whenever the carrier loop is locked. The derotator sends ingest the phase of each decided symbol's centre sample, its accumulator less the FCW times the samples since that sample, so the direction holds for any FCW, and a carrier on a line of the burst rate, whose repeated UW and header also put a mean at DC, is stepped as well. The gear drops back to 10 only at the first step after reset or after 4,096 samples without one, so a lock that drops briefly keeps the estimate's accuracy.
-     - ``path`` carrier_drift_to_dc, carrier_drift_to_dc_far, carrier_on_burst_line, decision_direction, decision_direction_sparse; ``frontend`` derot_ingest_outputs, ingest_dc_gear_pause; ``top`` test_dc_drift dc_burst_line_qpsk_s5
+     - The steps have no frequency gate and run whenever the carrier loop is locked. The derotator sends ingest the phase of each decided symbol's centre sample, its accumulator less the FCW times the samples since that sample, so the direction holds for any FCW, and a carrier on a line of the burst rate, whose repeated UW and header also put a mean at DC, is stepped as well. The gear drops back to 10 only at the first step after reset, so a return from a gap keeps the estimate's accuracy and a chance lock off the carrier steps it only at the present shift.
+     - ``path`` carrier_drift_to_dc, carrier_drift_to_dc_far, carrier_on_burst_line, decision_direction, decision_direction_sparse; ``frontend`` derot_ingest_outputs, ingest_dc_gear_once; ``top`` test_dc_drift dc_burst_line_qpsk_s5
    * - G2
      - BPSK at 6 dB hunts with the default M_acq = 4 until its first header, and the gear is taken there: at M = 4 a settled verdict comes in only 48 % of the windows, and from 4e-3 Rs about 8 % of the loops slip after the take until the header switches M to 2. The notes' BPSK figures were modelled at M = 2.
      - minor
@@ -607,9 +607,9 @@ notes and the RTL, with a NumPy model of the carrier loop's pull-in in its
 acquisition gear. The phase sent with each decision, its truncation, the FCW
 moves that come with a reseed, one hunt per reseed, the old-phase symbols
 after the jump, the re-seed's priority against the other exits and the
-budgets of the line timer held in the cases worked. The DC steps at any
-frequency were not kept afterwards, for the reasons the README's known issues
-give, so the steps are gated as G1 states.
+budgets of the line timer held in the cases worked. The gear drop of the DC
+steps was changed afterwards, to the first step after reset alone, as G1
+states.
 
 .. list-table:: Findings of the review of the DC steps, the frame-sync hold and the re-seed
    :header-rows: 1

@@ -157,7 +157,7 @@ gear after reset and steps down to the register's rate:
   residual is a few percent of the RMS.
 
 Only a reset starts the gears again from 2. The first decision step after
-reset or after a pause takes a gear above 10 back to 10 (below).
+reset takes a gear above 10 back to 10 (below).
 
 Decision-directed steps
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -230,15 +230,15 @@ alone, and in lock its input is the noise and the error of ``D``.
 - Nothing is taken during an acquisition trial, whose samples take no DC
   step, or with ``dc_shift = 0``. A decision still in the pipeline when the
   lock falls is dropped.
-- The first step after reset, and the first after 4,096 samples without a
-  step, takes a gear above 10 back to 10, and the gears climb from there.
-  That step itself still takes the shift of the old gear. The mean learned
-  before carrier lock, at gear 11 or 12, then decays within a few thousand
-  samples instead of tens of thousands. A shorter pause keeps the gear. A
-  lock detector near its threshold can drop for a few windows at a time, and
-  a drop of the gear at each return would throw away the accuracy that the
-  estimate had reached. The pause is counted in samples (``pause_q``),
-  whatever the sample rate.
+- The first step after reset takes a gear above 10 back to 10, and the
+  gears climb from there. That step itself still takes the shift of the old
+  gear. The mean learned in the start-up gears before the first carrier
+  lock, at gear 11 or 12, then decays within a few thousand samples instead
+  of tens of thousands. Later steps never drop the gear (``decision_seen_q``
+  records the first one). A drop at each return from a gap would throw away
+  the accuracy that the estimate had reached, and a lock taken by chance off
+  the carrier, as a loop held at a warm prediction can take, would then step
+  the estimate at the fast shift with decisions that are noise.
 
 Symbols that the demapper erases for a low reliability still step, because
 their samples stepped the loop, and leaving them out would leave their share
@@ -320,6 +320,12 @@ Limits
   register's rate, with a time constant of ``2^dc_shift`` samples (16,384 at
   reset) once the gears have climbed. Until the loop has removed it, it costs
   a search as a start-up offset would without the gears.
+- While the carrier is unlocked after the first lock, for example through an
+  untagged fade or a cold search, the loop learns the signal's own mean where
+  the carrier sits at DC or on a line of the burst rate. When the lock
+  returns, the steps take that mean out only at the present shift (a time
+  constant of 16,384 samples at the reset shift), because the gear is not
+  dropped again.
 - A decision steps the estimate about 38 samples and 45 cycles after its
   symbol's samples took their step (83 samples at one sample per cycle), so a
   run of equal symbols moves the estimate by up to ``83 x 2^-s`` of the
@@ -469,8 +475,8 @@ while blocked, the effect of a reload and the ranges of the gain and
 reference. ``bgl_ingest_blockage_sva`` is bound to the detector (reference
 hold, reload, reference range, blocked decision to tag) and
 ``bgl_ingest_sva`` to the rest of ingest (output tag, DC and gain holds, gain
-range, the decision steps and their gate, and the gear drop after a
-pause).
+range, the decision steps and their enable, and the one gear drop after
+reset).
 
 .. list-table:: Front-end benches
    :header-rows: 1
@@ -506,9 +512,9 @@ pause).
    * - ingest_dc_decisions
      - bursts of 352 QPSK symbols whose first 160 repeat (mean 0.338 of the RMS over them, 0.151 over the stream) over a real offset, every symbol's direction sent 80 samples after its DC step from sample 12,000 on, then the same without the carrier lock
      - estimate error 0.149 of the RMS before the lock, over the last four bursts mean 0.0029, RMS 0.0084 and largest 0.024 (limits 0.005 and 0.015 on the first two), gear 13 to 10 at the first step, bit-exact with the model without the lock
-   * - ingest_dc_gear_pause
+   * - ingest_dc_gear_once
      - a decision for every symbol with the lock high over samples 12,000 to 19,999, 22,000 to 29,999 and 35,000 to 39,999
-     - gear 13, 13 and 14 before the three lock spans and 10, 13 and 10 over their first 16 samples, so the pause of 2,000 samples keeps the gear and the one of 5,000 drops it
+     - gear 13, 13 and 14 before the three lock spans and 10, 13 and 14 over their first 16 samples, and no fall of the gear after the first drop
    * - ingest_dc_startup
      - offset 1.5 times the RMS from the first sample, reset AGC register (shift 14), then 3 times the RMS after a reset
      - residual DC at most 0.08 of the RMS from output 512 on (0.019, 0.042 and 0.012 over outputs 512 to 1,535, 1,536 to 4,095 and 8,192 to 16,383), bit-exact with the model, no blockage tagged
@@ -539,8 +545,8 @@ pause).
 
 The results were recorded in commit ``89e3157``, except those of
 ``ingest_trial`` (``710b022``), of ``ingest_alignment`` (``03822cf``) and of
-``ingest_dc_decisions``, ``ingest_dc_gear_pause`` and ``derot_ingest_outputs``
-(the commit that adds ``ingest_dc_gear_pause``).
+``ingest_dc_decisions``, ``ingest_dc_gear_once`` and ``derot_ingest_outputs``
+(the commit that adds ``ingest_dc_gear_once``).
 
 The spur level is measured on the output after subtracting the exact carrier
 (least-squares amplitude on the ideal phase), so the window's own leakage,

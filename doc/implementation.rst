@@ -651,13 +651,15 @@ output, the decisions sent to ingest and the frame-sync hold after a reseed. Its
 runs from the ``acq_crec_gear_i`` port into ``stage1_q``, and its worst hold
 path at both corners from the CORDIC's saturation flag into ``saturate_o``.
 
-``bgl_ingest`` passes with the decision steps of the DC loop, at 56,592
-cells. Its RTL has changed since only in a comment. Its worst setup path at
-the slow corner runs from the ``acq_ingest_trial_i`` port into the DC
-estimate ``dc_q`` with +25.4 ps, which is thin, and its worst hold path is a
-local loop in the blockage detector. Its router needed about 15 GB, so it ran
-alone. A layout of the decision steps at any carrier frequency (``978f584``,
-57,098 cells, +88.9 ps) also passed, but that RTL was not kept.
+``bgl_ingest`` passed with the decision steps of the DC loop gated near DC,
+at 56,592 cells. Its worst setup path at the slow corner ran from the
+``acq_ingest_trial_i`` port into the DC estimate ``dc_q`` with +25.4 ps,
+which is thin, and its worst hold path was a local loop in the blockage
+detector. Its router needed about 15 GB, so it ran alone. A layout of the
+decision steps at any carrier frequency with a gear drop after each pause of
+4,096 samples (``978f584``, 57,098 cells, +88.9 ps) also passed. The present
+RTL takes the steps at any carrier frequency with one gear drop after reset
+and has not been laid out.
 
 The reduced ``bgl_fir_rail`` (``SAMPLE_WIDTH=10``, ``COEFF_WIDTH=10``) passes
 on its first finished layout. Its worst setup path at both corners runs from
@@ -685,12 +687,13 @@ a ``path_status_i`` port into the read data at the slow corner and from the
 ``path_events_i`` port into a path counter of ``bgl_stats`` at the fast
 corner (+16.7 ps).
 
-``bgl_derotator`` passes with the phase of each decided symbol's centre
+``bgl_derotator`` passed with the phase of each decided symbol's centre
 sample and the flag of a carrier near DC sent to ingest. Its worst setup path
-at both corners runs from the ``fcw_i`` port into the registered top bits of
+at both corners ran from the ``fcw_i`` port into the registered top bits of
 the total frequency (``total_top_q``), and its worst hold path at both
-corners lies in the pipeline of that phase (``lead_phase_l1`` into
-``lead_phase_l2``).
+corners lay in the pipeline of that phase (``lead_phase_l1`` into
+``lead_phase_l2``). The present RTL no longer forms the flag or the total
+frequency and has not been laid out.
 
 The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
 passes. Its worst setup path at both corners runs from the ``cw_i`` port into

@@ -595,7 +595,7 @@ read-write register. Bits not listed read as zero and ignore writes.
        frequency, each decided symbol also steps the DC estimate back by
        its own share of the input mean, so a carrier at DC or on a line of
        the burst rate leaves no bias. The first of these steps after reset
-       or after 4,096 samples without one takes a gear above 10 back to 10
+       takes a gear above 10 back to 10, and no later step changes the gear
        (see the front-end notes, DC removal). A shift of 0 holds the
        estimate.
    * - 0x018

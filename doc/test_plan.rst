@@ -544,9 +544,8 @@ write the points as cover properties and keep covergroups out of the checkers.
        estimate
      - ``frontend::ingest_dc_decisions``
    * - ``u_bgl_ingest_sva.gear_back_taken``
-     - the first decision step after reset or after a pause of 4,096
-       samples drops the DC gear back to 10
-     - ``frontend::ingest_dc_decisions``, ``frontend::ingest_dc_gear_pause``
+     - the first decision step after reset drops the DC gear back to 10
+     - ``frontend::ingest_dc_decisions``, ``frontend::ingest_dc_gear_once``
    * - ``u_bgl_crec_decision_sva.decision_sent``
      - carrier recovery sends a decided direction to ingest
      - ``path::carrier_at_dc_short``

@@ -88,17 +88,15 @@ module bgl_ingest_sva
   cover property (decision_apply);
 
   // DC LOOP GEARS
-  // A sample step moves the gear up by at most one. The first decision step after reset or
-  // after 4,096 samples without one drops it back to 10, and no other step does.
-  logic [12:0] samples_since_step;
+  // A sample step moves the gear up by at most one. The first decision step after reset drops
+  // it back to 10, and no other step does.
+  logic stepped_since_reset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      samples_since_step <= 13'd4096;
+      stepped_since_reset <= 1'b0;
     end else if (decision_apply) begin
-      samples_since_step <= '0;
-    end else if (sample_valid_i && samples_since_step < 13'd4096) begin
-      samples_since_step <= samples_since_step + 13'd1;
+      stepped_since_reset <= 1'b1;
     end
   end
 
@@ -109,7 +107,7 @@ module bgl_ingest_sva
   )) || (dc_gear == $past(
       dc_gear
   ) + 4'd1));
-  assert property (gear_back == (decision_apply && samples_since_step == 13'd4096 && dc_gear > 4'd10));
+  assert property (gear_back == (decision_apply && !stepped_since_reset && dc_gear > 4'd10));
   assert property (gear_back |=> dc_gear == 4'd10);
   gear_back_taken :
   cover property (gear_back);

@@ -39,7 +39,6 @@ module bgl_ingest
   localparam int unsigned GEAR_LAST = 15;
   localparam int unsigned GEAR_COUNT_WIDTH = GEAR_LAST - 1;  // 2^14 steps in gear 14
   localparam int unsigned DECISION_GEAR = 10;  // gear ceiling when the decision steps start
-  localparam int unsigned PAUSE_LOG2 = 12;  // samples without a decision step that rearm the drop
 
   localparam int unsigned GAIN_WIDTH = 32;  // log2 gain, Q5.27
   localparam int unsigned GAIN_FRACTION = 27;
@@ -155,11 +154,12 @@ module bgl_ingest
   // Gear shift from reset. The loop takes 2^g steps at shift g and then
   // moves to g + 1, so the estimate starts as a running mean and removes a
   // start-up offset before the first search. The applied shift is the
-  // smaller of the gear and dc_shift. The first decision step after reset or
-  // after 4,096 samples without one drops the gear back to 10, so that the
-  // signal mean learned before carrier lock leaves within a few thousand
-  // samples. A shorter pause, such as a brief drop of the lock, keeps the
-  // gear, because a drop at every return would undo the accuracy reached.
+  // smaller of the gear and dc_shift. The first decision step after reset
+  // drops the gear back to 10, so that the signal mean learned in the gears
+  // before the first carrier lock leaves within a few thousand samples. Later
+  // steps never drop it, because a drop at each return from a gap would throw
+  // away the accuracy reached, and a chance lock off the carrier would then
+  // step the estimate at the fast shift.
   assign gear_live = (gear_q != 4'(GEAR_LAST));
   assign gear_done = (gear_count_q == GEAR_COUNT_WIDTH'((32'd1 << gear_q) - 1));
 
@@ -443,7 +443,7 @@ module bgl_ingest
   logic signed [AMPLITUDE_WIDTH-1:0] amplitude_q;
   logic [3:0] amplitude_exponent_q;
   logic decision_enable;
-  logic [PAUSE_LOG2:0] pause_q;  // samples since the last decision step, held at 2^12
+  logic decision_seen_q;  // a decision step since reset
   logic [DECISION_STAGES-1:1] decision_valid_q;
   logic [ROM_ADDR_WIDTH+1:0] direction_d1;  // quadrant and table step
   logic [ROM_ADDR_WIDTH-1:0] rom_address;
@@ -467,7 +467,7 @@ module bgl_ingest
   // symbol. None is taken during a trial, whose samples take no DC step.
   assign decision_enable = crec_ingest_lock_i && !acq_ingest_trial_i && (dc_shift_q != '0);
   assign decision_apply = decision_valid_q[DECISION_STAGES-1] && decision_enable;
-  assign gear_back = decision_apply && pause_q[PAUSE_LOG2] && (gear_q > 4'(DECISION_GEAR));
+  assign gear_back = decision_apply && !decision_seen_q && (gear_q > 4'(DECISION_GEAR));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -479,14 +479,11 @@ module bgl_ingest
     end
   end
 
-  // pause since the last step, counted in samples
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pause_q <= (PAUSE_LOG2 + 1)'(1 << PAUSE_LOG2);
+      decision_seen_q <= 1'b0;
     end else if (decision_apply) begin
-      pause_q <= '0;
-    end else if (sample_valid_i && !pause_q[PAUSE_LOG2]) begin
-      pause_q <= pause_q + 1'b1;
+      decision_seen_q <= 1'b1;
     end
   end
 

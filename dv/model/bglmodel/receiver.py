@@ -566,7 +566,6 @@ DC_GEAR_LAST = 15
 DC_DECISION_GEAR = 10  # gear limit where the decision steps start
 DC_DECISION_DELAY = 83  # samples from a symbol's centre sample step to its decision step
 DC_DECISION_PHASE_DELAY = 74  # samples from a symbol's centre sample to the derotator's phase lead
-DC_DECISION_PAUSE = 4096  # samples without a decision step after which the next one drops the gear
 DC_DECISION_PASSES = 6
 
 
@@ -615,7 +614,7 @@ class DcDecisions:
 
     at: np.ndarray  # input sample index, ascending
     direction: np.ndarray  # radians, the decided point's direction at the ingest input
-    starts: np.ndarray  # input sample indices of the steps that drop the gear
+    starts: np.ndarray  # input sample index of the step that drops the gear, the first one
 
 
 def path_ingest(x, settings, decisions=None, trace=None):
@@ -945,9 +944,8 @@ def path_dc_decisions(timing, carrier, settings, fcw_before, fcw_after, switch, 
     derotator phase added to it is the one of its centre sample, formed as
     the phase 74 samples later less 74 times the FCW then, so a symbol whose
     74 samples span the FCW change is turned by the wrong amount. Its step
-    joins the sample step 83 samples after the one of the centre sample. The
-    first step, and every step that follows 4,096 samples without one, drops
-    the gear.
+    joins the sample step 83 samples after the one of the centre sample. Only
+    the first step drops the gear.
     """
     centre = np.floor(timing.strobes - 2 + timing.applied % 1.0 - (MF_TAPS - 1) // 2 + 0.5).astype(np.int64)
     phase_sample = centre + DC_DECISION_PHASE_DELAY
@@ -959,9 +957,8 @@ def path_dc_decisions(timing, carrier, settings, fcw_before, fcw_after, switch, 
     gate = ~np.isnan(carrier.decided) & carrier.locked & (centre >= 0) & (at < length)
     gate &= settings.dc_shift != 0
     taken = at[gate]
-    first = np.concatenate([[True], np.diff(taken) - 1 >= DC_DECISION_PAUSE]) if len(taken) else np.zeros(0, bool)
     direction = carrier.decided + 2 * np.pi * (cycles % 1.0)
-    return DcDecisions(taken, direction[gate], taken[first])
+    return DcDecisions(taken, direction[gate], taken[:1])
 
 
 def _same_decisions(one, other, tolerance=1e-4):

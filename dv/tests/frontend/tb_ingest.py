@@ -446,10 +446,10 @@ async def ingest_dc_decisions(dut):
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
-async def ingest_dc_gear_pause(dut):
-    """A decision for every symbol over a lock that drops twice. The first step drops the gear from 13
-    to 10. After a drop of the lock for 2,000 samples the gear, back at 13 by then, stays there, and
-    after one of 5,000 samples the first step drops it from 14 to 10."""
+async def ingest_dc_gear_once(dut):
+    """A decision for every symbol over a lock that drops twice, for 2,000 and then 5,000 samples.
+    The first step after reset drops the gear from 13 to 10, and from there it only climbs: the
+    returns of the lock, at gears 13 and 14, keep it."""
     rng = np.random.default_rng(31)
     await start(dut)
     level, bursts, symbols, repeated, lead = 400, 29, 352, 160, 48
@@ -478,5 +478,5 @@ async def ingest_dc_gear_pause(dut):
     for (first, _), gear in zip(spans, (13, 13, 14)):
         assert gears[first - 1] == gear, f"gear {gears[first - 1]} before the lock at sample {first}"
     assert min(gears[12000:12016]) == 10, "no drop at the first step after reset"
-    assert min(gears[22000:30000]) == 13, "a pause of 2,000 samples dropped the gear"
-    assert min(gears[35000:35016]) == 10, "no drop after a pause of 5,000 samples"
+    falls = [index for index in range(12017, len(gears)) if gears[index] < gears[index - 1]]
+    assert not falls, f"the gear fell again at samples {falls[:4]}"

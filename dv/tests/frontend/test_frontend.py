@@ -18,7 +18,7 @@ DEROTATOR_TESTS = ["derot_exact", "derot_ingest_outputs", "derot_latency", "dero
 MF_TESTS = ["mf_rolloff_005", "mf_rolloff_010", "mf_rolloff_020", "mf_rolloff_035", "mf_switch", "mf_scaling"]
 INGEST_TESTS = ["ingest_model_match", "ingest_hysteresis", "ingest_reload", "ingest_trial", "ingest_hold",
                 "ingest_alignment", "ingest_agc", "ingest_dc", "ingest_dc_startup", "ingest_dc_decisions",
-                "ingest_dc_gear_pause"]
+                "ingest_dc_gear_once"]
 
 
 # The cocotb runner refuses a relative results file under pytest, so each

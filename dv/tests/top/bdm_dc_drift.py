@@ -28,10 +28,10 @@ FCW_PER_RS = 2.0**30
 
 CODE = tx.Code(48, 16, 1, 2)
 TAIL_CODE = tx.Code(40, 10, 1, 2)  # k differs from the checked code's
-# The decision steps run while the derotator FCW lies in [-2^20, 2^20), 9.8e-4 Rs (interface
-# specification, AGC). The cases keep the FCW outside that range, and a frame is checked when the carrier
-# lies within as much of the band centre (DC unless a case names another) over every symbol of the frame,
-# from the first UW after the cold acquisition budget on.
+# The cases keep the derotator FCW outside [-2^20, 2^20), 9.8e-4 Rs, so that the carrier loop integrator
+# holds the carrier's distance from the FCW, and a frame is checked when the carrier lies within as much of
+# the band centre (DC unless a case names another) over every symbol of the frame, from the first UW after
+# the cold acquisition budget on.
 SLOW_FCW = 2**20
 NEAR_DC_RS = SLOW_FCW / FCW_PER_RS
 CHECK_FROM_SYMBOL = 3072
@@ -211,7 +211,7 @@ async def dc_drift(dut, seed, modulation, esn0_db, start_rs, rate_rs, symbols, m
     log_output_times(dut, scoreboard)
     await log_status(dut, registers)
 
-    # the case needs the FCW outside the decision steps' range while the checked frames pass
+    # the case needs the FCW 9.8e-4 Rs or more from DC while the checked frames pass
     first_sample = int(stimulus.channel.sample_of_symbol(first))
     last_sample = int(stimulus.channel.sample_of_symbol(last + burst_symbols * CODE.depth))
     during = [poll for poll in line if first_sample <= poll[0] <= last_sample]
@@ -221,7 +221,7 @@ async def dc_drift(dut, seed, modulation, esn0_db, start_rs, rate_rs, symbols, m
     elif inside:
         position, path, _, fcw = inside[0]
         errors.append(f"precondition: path {path} PATH_FCW {fcw / FCW_PER_RS:+.3e} Rs at sample {position} lies "
-                      f"within the decision steps' range, so the case does not test a carrier near DC with the "
+                      f"within 9.8e-4 Rs of DC, so the case does not test a carrier near DC with the "
                       f"FCW away from it")
     not_tracking = [(position, path, hex(state)) for position, path, state, _ in during if state & 0x7 != 4]
     if not_tracking:
@@ -306,7 +306,7 @@ def _register(name, arguments):
     else:
         carrier = f"carrier at {arguments['start_rs']:+.1e} Rs on a cold line away from it"
     test.__doc__ = (f"{tx.MOD_NAMES[arguments['modulation']]} {arguments['esn0_db']:.0f} dB, {carrier}, DC shift "
-                    f"{arguments['dc_shift']}: with the FCW outside the decision steps' range, the codewords decode "
+                    f"{arguments['dc_shift']}: with the FCW 9.8e-4 Rs or more from DC, the codewords decode "
                     f"as the model's and the reported Es/N0 follows the model.")
     globals()[name] = cocotb.test()(test)
 

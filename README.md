@@ -38,7 +38,7 @@ plan and the implementation notes are in `doc/` as well.
 
 ## Features
 
-- Ingest with DC removal that starts in fast gears after reset and, while the carrier loop is locked within 9.8e-4 Rs of DC at its input (the derotator FCW plus the loop integrator), takes back each decided symbol's own share of the input mean, an AGC and a blockage detector that tags blocked samples.
+- Ingest with DC removal that starts in fast gears after reset and, while the carrier loop is locked, takes back each decided symbol's own share of the input mean at any carrier frequency, an AGC and a blockage detector that tags blocked samples.
 - 32-bit NCO derotator and RRC matched filter with four run-time roll-offs.
 - Cold frequency search with a 256-point FFT on the M-th power.
 - 16-carrier offset store, learned from a trusted lock, with the set of modulation orders each carrier carried and an error bound with every prediction.
@@ -86,26 +86,27 @@ figure that was recorded without its commit. The RTL changed after
 through the search after COMMAND[0] or a disable, the resume of an unjudged
 line, the re-seed of a framed line that lost its carrier lock and its exit),
 carrier recovery (the frame-sync hold after a reseed), the derotator and the
-ingest (the decision steps gated on the carrier at the ingest input). The
-layout, coverage, formal, mutant and CI rows are of the present RTL or of a
-unit's RTL that has not changed since. The untagged-fade figures come from
-the commits named, and their tests, which check the 2,048-symbol limit, pass
-in the CI run of the present RTL. The other rows were not run again on it,
-unless the row says so.
+ingest (the decision steps at any carrier frequency, with one gear drop after
+reset). The formal and mutant rows are of the present RTL or of a unit's RTL
+that has not changed since. The layout, coverage and CI rows are of the RTL
+before the last change of the ingest and the derotator. The untagged-fade
+figures come from the commits named, and their tests, which check the
+2,048-symbol limit, passed in the CI run of `b53244f`. The other rows were
+not run again on the present RTL, unless the row says so.
 
 | figure | target | result | make target | commit |
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below); on the present RTL only the four 1 Msym/s QPSK runs of seed 1 were run again (`b53244f`), and they pass | `make reacquisition` | `ba8e6c8`, `b53244f` |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below); on the present RTL the single-path 1 Msym/s QPSK runs of seed 1 at roll-offs 0.05, 0.20 and 0.35 pass (worst 200.75 symbols), and the diversity run at 0.20 misses at its 0.1 s return (656.75 symbols on path 0, listed); the other runs were not repeated | `make reacquisition` | `ba8e6c8`, the commit that drops the DC gear only at the first step after reset |
 | both locks on the carrier after a 3,000-symbol untagged fade, QPSK at 20 dB (four seeds) and at 8.5 dB with 4,256-symbol bursts (two seeds) | 2,048 symbols | 90 to 315 symbols after the return | `make test` (`top::long_fade_*`) | `41d3379` |
 | both locks on the carrier after a 3,000-symbol untagged fade whose carrier comes back 0.02 Rs from the last lock, two-frame searches, reset RETRY and RETRY = 0 (three seeds each) | 2,048 symbols | 1,084 to 1,272 symbols after the return | `make test` (`top::long_fade_return_off*`) | `b6c00df` |
 | first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return (data right) from a false blockage, and four of its frames were not delivered (known issues) | `make reacquisition` | `ba8e6c8` |
 | wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
-| DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases (`8c3bd62`) and in 36 of 36 scan cases (`1263208`, before the decision steps) | `make test` (`top::dc*`) | `8c3bd62`, `1263208` |
+| DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases (`8c3bd62`, and again on the present RTL) and in 36 of 36 scan cases (`1263208`, before the decision steps) | `make test` (`top::dc*`) | `8c3bd62`, `1263208` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
 | 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` (s6 and s13 again on `e4433e8`, same figures; s6 passes on `a142f42`) |
-| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -67.35 dB, worst 1,000-symbol block -60.10 dB, with the carrier at the window edge; -63.11 dB, worst block -55.10 dB, with the carrier at -3e-5 Rs, where the DC decision steps run | `make evm` | `8930276` |
+| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -65.52 dB, worst 1,000-symbol block -59.22 dB, with the carrier at the window edge; -64.82 dB, worst block -58.93 dB, with the carrier at -3e-5 Rs, the DC decision steps running in both | `make evm` | the commit that drops the DC gear only at the first step after reset |
 | implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.078 dB and 0.205 dB | `make implementation-loss` | `8c3bd62` |
 | carrier and timing loop bandwidths | within 10 % | -1.1 % to +0.2 % | `make targets` | not recorded |
 | derotator worst spur | -80 dBc | -100.2 dBc | `make targets` | not recorded |
@@ -113,7 +114,7 @@ unless the row says so.
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
 | setup slack at 2,500 ps before layout | no negative slack | single-path +523.7 ps (503,248 cells), diversity +688.6 ps | `make synth` (`syn/synth.sh bgl_bdm`, `bgl_bdm NUM_PATHS=2`) | `59148be`, `8d642bb` |
-| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by all 20 units on their present RTL: the controller, carrier recovery, the derotator, the ingest (its RTL changed since only in a comment; setup +25.4 ps at the slow corner) and the reduced RS decoder (second attempt, with a 20 ps hold margin) laid out on it; the line check, frame sync, the deinterleaver and the reduced selector, filter rail and FFT on the RTL before, their sources unchanged; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged | `make pnr` | per unit (implementation notes) |
+| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by all 20 units, 18 on their present RTL and the ingest (setup +25.4 ps at the slow corner) and the derotator on their RTL with the decision steps gated near DC, not laid out since: the controller, carrier recovery, the derotator, the ingest and the reduced RS decoder (second attempt, with a 20 ps hold margin) laid out on it; the line check, frame sync, the deinterleaver and the reduced selector, filter rail and FFT on the RTL before, their sources unchanged; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass; `stream_dense` gives the same 750 output beats on the netlist as on the RTL | `make gate-reset`, `make gate-sim` | `59148be` |
 | line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.7 %, every unit above 90 %, 116 of 116 points | `make ci` | `b53244f` |
 | formal proofs and mutants | every proof, no open survivor | 11 of 11 (six bounded); 61 rows in CI with none open (rows whose lines are gone left the table, M68 the last); the survivors M16, M64 and M69 rest on the eqy proofs recorded in `dv/mutants/proved.tsv` and M24 on its waiver; `make prove` not run again; the files of those three rows have not changed since `59148be` | `make formal`, `make mutants`, `make prove` | `b53244f` |
@@ -176,8 +177,8 @@ measured on in that file.
 | `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
 | `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the acquisition gear's own noise at 8.5 dB (1.7e-4 Rs rms) leaves the loop 4.0e-4 Rs off when the tracking gear is taken, 73 symbols before the first UW, and it is 2.84e-4 and 2.27e-4 Rs off at that UW against the test's 2e-4; the first whole burst is verified; a take after two settled windows passes them but raises the slips after the take (12.8 % to 28 % from 4e-3 Rs, BPSK at 6 dB with M = 4, a scratch test on the carrier bench), so it was not merged |
 | `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced on `8c3bd62`, and the same on `44574e5` |
-| `top::noise_two_frames_restart_s15` | after a start-up on noise the reports of later bursts give an Es/N0 1.0 to 1.8 dB below the test's reference, because the DC estimate, still in its start-up gears, picks up 0.04 to 0.06 of the RMS from a QPSK band that covers DC, and the reference has no DC loop |
-| `top::dc_burst_line_qpsk_s5` | the carrier sits on the first burst-rate line, 1/352 Rs, outside the decision steps' range, and the DC loop learns the 0.052 of the amplitude that the repeated UW and header put at DC; every codeword from symbol 8,448 on fails with 31 to 48 erasures at DEMAP = 185 (known issues, DC decision steps) |
+| `top::psk8_return_after_8psk_header` and its diversity case | a warm return into 8PSK with the prediction 2.34e-2 Rs off: the loop held at the prediction passes a lock window by chance and both locks hold 256 symbols 2.30e-2 Rs off the carrier; the RTL with the DC steps gated near DC passes this seed, and the runs differ only in the DC estimate (about 1.4 % of the RMS), but over 32 seeds of the case that RTL takes such a lock in 10 and the present one in 13, so the test's seed falls on a chance lock |
+| `diversity/top::qpsk_r020_1m_s1` | reacquisition target: at the 0.1 s return path 0's warm search reads 496 against 512 and goes cold (656.75 symbols); the DC estimate moved the blockage detector's exit by 7 samples, so the search's level block read just over 2^21 and took the lower normalization shift, at which its two frames read 496 (with the shift forced one higher they lock the return in 195.75 symbols) |
 | `top::long_low_8psk_14db_s41`, `s46`, `diversity/top::long_low_8psk_14db_s44` | 8PSK at 14 dB with M_acq = 8 and the reset 16-frame search: the line Rs/8 off is taken at 1,390 symbols and left at its first line-check verdict, about 1,056 symbols later, so both locks are on the carrier at 2,548 to 2,594 symbols against 2,048 (`59148be`); four of six seeds pass |
 | `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
 
@@ -192,7 +193,7 @@ Other missed targets and open weaknesses:
 | line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; a frame lock gained on the held loop during the first cold search after reset, a cold search after a failed warm search or a trial is still dropped by that search's result, with the burst it was reading; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs); a carrier that comes back outside the re-seed's pull-in is found by the cold search after one missed re-seed, 1,084 to 1,272 symbols after the return with two-frame searches, but 2,096 to 2,415 with the reset 16-frame search (a run outside the suite); if the timing lock keeps dropping after such a return, the re-seeds never count as missed and the line stays until RETRY, or for good with RETRY = 0 |
 | cold budget with the line check | the first verdict comes about 1,056 symbols after a line is taken, so with the reset 16-frame search a wrong line found about 1,376 symbols after the start is left at about 2,440 symbols, after the budget of 2,048; the budget is met with two-frame searches; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (about 2^(shift+1) samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
-| DC decision steps | they run only while the carrier is locked within 9.8e-4 Rs of DC at the ingest input, so with the carrier on a line of the burst rate (k / burst spacing), where the repeated UW and header also put a mean at DC, they are learned as DC (`top::dc_burst_line_qpsk_s5`, listed, and the model check `test_mirror_dc_decisions_burst_lines`, marked as an expected failure); steps at any frequency with a gear drop after a pause of 4,096 samples cured that case and the start-up on noise, but a warm search of the reacquisition target then missed its threshold (496 against 512, traced to the search's level and start, the DC estimate's part not shown) and a warm return took a chance lock 2.3e-2 Rs off for 256 symbols, so they were not kept; the gear drops back to 10 at every start of the steps; the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on; the saturation bench does not force the decision step's rounding |
+| DC decision steps | they run while the carrier is locked, at any carrier frequency, and the gear drops back to 10 only at the first step after reset, so a mean learned while the carrier is unlocked later (an untagged fade or a cold search with the carrier at DC or on a burst-rate line) is taken out at the register's shift once the lock returns; a chance lock off the carrier takes steps with decisions that are noise, at that shift; the DC estimate also enters the blockage detector's energies, so it moves the detector's exits by a few samples and with them the warm search's level block and frames, which decided `diversity/top::qpsk_r020_1m_s1`; the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on; the saturation bench does not force the decision step's rounding |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded; a first reference taken from one window can also be about 20 % high at low Es/N0 and tag noise dips as blockages for thousands of symbols (`top::bpsk_r020_1m_s1`) |
 | line check | a right line reads off the carrier in about 1 block of 1,000 at M = 8 and roll-off 0.05 (NumPy model), which leaves it only at its first verdict or on two off verdicts in a row; the method assumes the configured roll-off is the transmitter's, and a mismatch was not measured |
 | tracking gear | while BPSK hunts with M_acq = 4 before its first header, a settled verdict comes in only about half the windows and 12.8 % of loops pulling in from 4e-3 Rs slip after the take in a scratch test on the carrier bench (500 loops, not in the suite; about 8 % in the review's model, design review G2); after a gap that resumes in the tracking gear, the gear is given back in 36 to 46 % of the returns, which withdraws the offset store's trust until the next accepted UW and holds the gap limits' reference before the gap until the gear is taken again (G3) |
