@@ -15,7 +15,6 @@ module bgl_ingest
     input  logic              crec_ingest_decision_valid_i,
     input  phase_t            crec_ingest_decision_phase_i,
     input  phase_t            derot_ingest_phase_i,
-    input  logic              derot_ingest_slow_i,
     output logic              ingest_derot_valid_o,
     output sample_t           ingest_derot_sample_o,
     output logic              ingest_acq_blocked_o,
@@ -155,9 +154,12 @@ module bgl_ingest
   // Gear shift from reset. The loop takes 2^g steps at shift g and then
   // moves to g + 1, so the estimate starts as a running mean and removes a
   // start-up offset before the first search. The applied shift is the
-  // smaller of the gear and dc_shift. When the decision steps start, the
-  // gear drops back to 10, so that the signal mean learned before carrier
-  // lock leaves within a few thousand samples.
+  // smaller of the gear and dc_shift. The first decision step after reset
+  // drops the gear back to 10, so that the signal mean learned in the gears
+  // before the first carrier lock leaves within a few thousand samples. Later
+  // steps never drop it, because a drop at each return from a gap would throw
+  // away the accuracy reached, and a chance lock off the carrier would then
+  // step the estimate at the fast shift.
   assign gear_live = (gear_q != 4'(GEAR_LAST));
   assign gear_done = (gear_count_q == GEAR_COUNT_WIDTH'((32'd1 << gear_q) - 1));
 
@@ -441,7 +443,7 @@ module bgl_ingest
   logic signed [AMPLITUDE_WIDTH-1:0] amplitude_q;
   logic [3:0] amplitude_exponent_q;
   logic decision_enable;
-  logic decision_enable_q;
+  logic decision_seen_q;  // a decision step since reset
   logic [DECISION_STAGES-1:1] decision_valid_q;
   logic [ROM_ADDR_WIDTH+1:0] direction_d1;  // quadrant and table step
   logic [ROM_ADDR_WIDTH-1:0] rom_address;
@@ -460,23 +462,28 @@ module bgl_ingest
   logic rounded_saturated;
   logic [RAILS-1:0] decision_saturated;
 
-  // Decisions step the loop only while the carrier is locked within
-  // 9.8e-4 Rs of DC at this input, where the signal has a mean of its own.
-  // None is taken during a trial, whose samples take no DC step.
-  assign decision_enable = crec_ingest_lock_i && derot_ingest_slow_i && !acq_ingest_trial_i &&
-      (dc_shift_q != '0);
-  assign gear_back = decision_enable && !decision_enable_q && (gear_q > 4'(DECISION_GEAR));
+  // Decisions step the loop whenever the carrier is locked, at any carrier
+  // frequency, because each is turned by the derotator phase of its own
+  // symbol. None is taken during a trial, whose samples take no DC step.
+  assign decision_enable = crec_ingest_lock_i && !acq_ingest_trial_i && (dc_shift_q != '0);
   assign decision_apply = decision_valid_q[DECISION_STAGES-1] && decision_enable;
+  assign gear_back = decision_apply && !decision_seen_q && (gear_q > 4'(DECISION_GEAR));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decision_enable_q <= 1'b0;
-      decision_valid_q  <= '0;
+      decision_valid_q <= '0;
     end else begin
-      decision_enable_q <= decision_enable;
       decision_valid_q <= {
         decision_valid_q[DECISION_STAGES-2:1], crec_ingest_decision_valid_i && decision_enable
       };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_seen_q <= 1'b0;
+    end else if (decision_apply) begin
+      decision_seen_q <= 1'b1;
     end
   end
 
