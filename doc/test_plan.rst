@@ -1234,6 +1234,16 @@ Test file (``dv/tests/top/``)   What it checks
                                 cold returns, and that burst and every later
                                 one decoded (the requirements: locked when the
                                 next UW arrives, payloads up to 2,040 bytes)
+``test_cold_line.py``           cold acquisition of 8PSK with M_acq = 8 and
+                                the reset search, at 14 dB and 10 dB, with
+                                2,040-byte and shorter payloads and random
+                                carriers and clocks: both locks on the
+                                carrier (1e-3 Rs) within 2,048 symbols, the
+                                line kept to its next UW and header, and at
+                                14 dB that burst and every later one decoded;
+                                and right lines at the lowest Es/N0 of each
+                                modulation whose first UW comes past W, past
+                                the first verdict or past the second verdict
 ``test_acquisition.py``         a DC offset of 0.5 to 1.5 times the RMS from
                                 the first sample, and a disabled path (no
                                 burst, report or counter move, lock bits at

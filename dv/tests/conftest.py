@@ -83,6 +83,25 @@ LINE_HOLD_LONG_DIVERSITY_CI = ("enable_6787_then_bpsk_s2", "across_warm_qpsk_8ps
 REGRESS.update({f"{LINE_HOLD_LONG}_diversity[{case}]": f"{LINE_HOLD_LONG}[{stand_in}]"
                 for stand_in, cases in LINE_HOLD_LONG_STAND_INS.items() for case in (stand_in,) + cases
                 if case not in LINE_HOLD_LONG_DIVERSITY_CI})
+# cold starts of 8PSK with M_acq = 8 and the reset search, and right lines kept to their first UW at the lowest
+# Es/N0; one case of each kind runs in make ci, and the customer's case on both builds
+COLD_LINE = "dv/tests/top/test_cold_line.py::test_cold_line"
+COLD_LINE_STAND_INS = {
+    "cold_line_customer": tuple(f"cold_line_8psk_14db_long_s{seed}" for seed in range(1, 7)),
+    "cold_line_8psk_14db_short_s4": tuple(f"cold_line_8psk_14db_short_s{seed}" for seed in (1, 2, 3, 5, 6)),
+    "cold_line_8psk_10db_short_s2": tuple(f"cold_line_8psk_10db_{form}_s{seed}" for form in ("long", "short")
+                                          for seed in range(1, 7) if (form, seed) != ("short", 2)),
+    "right_line_bpsk_6db_uw_2676_s1": tuple(f"right_line_{label}_uw_{uw}_s{seed}" for label in ("bpsk_6db", "qpsk_8db5")
+                                            for uw in (2076, 2676, 3676) for seed in range(1, 4)
+                                            if (label, uw, seed) != ("bpsk_6db", 2676, 1)),
+    "right_line_8psk_14db_uw_2076_s1": tuple(f"right_line_8psk_14db_uw_{uw}_s{seed}" for uw in (2076, 2676, 3676)
+                                             for seed in range(1, 4) if (uw, seed) != (2076, 1)),
+}
+REGRESS.update({f"{COLD_LINE}[{case}]": f"{COLD_LINE}[{stand_in}]"
+                for stand_in, cases in COLD_LINE_STAND_INS.items() for case in cases})
+REGRESS.update({f"{COLD_LINE}_diversity[{case}]": f"{COLD_LINE}[{stand_in}]"
+                for stand_in, cases in COLD_LINE_STAND_INS.items() for case in (stand_in,) + cases
+                if case != "cold_line_customer"})
 
 COLLECTED = set()
 

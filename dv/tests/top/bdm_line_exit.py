@@ -332,7 +332,7 @@ async def open_bench(dut, seed, setup=()):
     return bench, registers
 
 
-async def finish(dut, bench, registers, stimulus, checks, last, esn0=True):
+async def finish(dut, bench, registers, stimulus, checks, last, esn0=True, need_frames=True):
     """Drain, then the scoreboard, the reports of the checked frames and the decoder counters."""
     await bench.drain(3000, int(len(stimulus.words) * 1.2) + 20000)
     codewords = bench.codewords()
@@ -352,7 +352,7 @@ async def finish(dut, bench, registers, stimulus, checks, last, esn0=True):
     errors += bench.reset_errors
     log_summary(dut, scoreboard, stimulus, bench)
     await log_status(dut, registers)
-    if not strict:
+    if need_frames and not strict:
         errors.append("no frame was left to check after the lock")
     return errors
 

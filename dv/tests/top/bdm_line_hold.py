@@ -94,6 +94,7 @@ class Link:
     return_budget: int = WARM_BUDGET  # symbols from a return to both locks
     dead_blockage: bool = False  # the noise stops too, so the energy falls far enough to be tagged at low Es/N0
     disabled: bool = False  # CTRL.enable cleared before the first sample, so the path starts at the first enable
+    decoded: bool = True  # frames after the lock decoded and the first whole burst verified, else acquisition only
 
 
 # TIMELINE
@@ -318,7 +319,10 @@ async def run_link(dut, link, seed, name, extra_checks=None):
         for f, _, start, _ in bursts(schedule):
             if resume <= start and (after is None or start < after[2]):
                 checks[f] = sb.FrameCheck(strict=False)
-    errors += await finish(dut, bench, registers, stimulus, checks, last, esn0=False)
+    if not link.decoded:
+        checks = {index: sb.FrameCheck(strict=False) for index in range(len(schedule.frames))}
+        checked = []
+    errors += await finish(dut, bench, registers, stimulus, checks, last, esn0=False, need_frames=link.decoded)
     for path, label, burst in checked:
         errors += first_burst_errors(bench.report_log, schedule, burst, path, label)
     if extra_checks is not None:
