@@ -539,6 +539,12 @@ write the points as cover properties and keep covergroups out of the checkers.
      - frame lock during a cold search takes the path back to the line the
        search left
      - ``acq_ctrl::ctrl_line_back``
+   * - ``u_bgl_acq_ctrl_sva.search_reading_swap``
+     - the search reading swaps a cold line for its other candidate
+     - ``acq_ctrl::ctrl_search_reading``
+   * - ``u_bgl_acq_ctrl_sva.search_reading_kept``
+     - a cold line is kept with a search reading that does not swap it
+     - ``acq_ctrl::ctrl_search_reading``
    * - ``u_bgl_ingest_sva.decision_step_taken``
      - a decided symbol takes its share of the input mean out of the DC
        estimate
@@ -1305,6 +1311,11 @@ those tests ``regress``.
      - ``acq::test_line_check[rate_qpsk_carrier_6db]`` for the carrier cases
        and ``acq::test_line_check[rate_8psk_alias_22db]`` for the aliases,
        the same cases over eight blocks
+   * - ``top::test_flywheel_long_gap[2]`` to ``[4]`` and the same seeds of
+       ``test_flywheel_long_gap_diversity``, three UWs lost over 33,120
+       symbols with the carrier and clock drawn per seed
+     - ``top::test_flywheel_long_gap[1]`` and
+       ``test_flywheel_long_gap_diversity[1]``, the same stimulus on seed 1
 
 The test order comes from ``dv/tests/durations.json``, which holds the CPU
 seconds of each build and test. ``make test`` writes the times of its run to

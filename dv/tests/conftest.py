@@ -103,6 +103,13 @@ REGRESS.update({f"{COLD_LINE}_diversity[{case}]": f"{COLD_LINE}[{stand_in}]"
                 for stand_in, cases in COLD_LINE_STAND_INS.items() for case in (stand_in,) + cases
                 if case != "cold_line_customer"})
 
+# lost UWs over half the sequence range, more seeds; seed 1 runs in make ci on both builds
+REGRESS.update({
+    f"dv/tests/top/test_flywheel.py::test_flywheel_long_gap{build}[{seed}]":
+        f"dv/tests/top/test_flywheel.py::test_flywheel_long_gap{build}[1]"
+    for build in ("", "_diversity") for seed in (2, 3, 4)
+})
+
 COLLECTED = set()
 
 
