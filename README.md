@@ -179,9 +179,8 @@ measured on in that file.
 | `top::noise_two_frames_restart_s15` | after a start-up on noise the reports of later bursts give an Es/N0 1.0 to 1.8 dB below the test's reference, because the DC estimate, still in its start-up gears, picks up 0.04 to 0.06 of the RMS from a QPSK band that covers DC, and the reference has no DC loop |
 | `top::dc_burst_line_qpsk_s5` | the carrier sits on the first burst-rate line, 1/352 Rs, outside the decision steps' range, and the DC loop learns the 0.052 of the amplitude that the repeated UW and header put at DC; every codeword from symbol 8,448 on fails with 31 to 48 erasures at DEMAP = 185 (known issues, DC decision steps) |
 | `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
-| `top::cold_line_customer`, `top::cold_line_8psk_14db_long_s1`, `s4`, `top::cold_line_8psk_14db_short_s4`, `top::right_line_8psk_14db_uw_2076_s3`, `uw_2676_s3`, and their diversity cases | 8PSK at 14 dB with M_acq = 8 and the reset 16-frame search, the customer's link among them: the line Rs/8 off is taken at about 1,390 symbols, locked from 1,482 to 1,559 and kept until its first line-check verdict, so both locks are on the carrier at 2,547 to 2,609 symbols against 2,048 (`4a236d7`) |
-| `top::cold_line_8psk_10db_*` (10 of 12) and their diversity cases (11 of 12) | 8PSK at 10 dB with M_acq = 8 and the reset search: the 16-frame search often ends with no line (every run of 2,040-byte bursts on path 0), a line Rs/8 off is taken first in two path runs, and right lines with both locks are left for the other line before their next UW, once with both lock bits read set without a break and before the first verdict; the 10 dB of the acquisition notes was measured on bursts that are 60 % BPSK (`4a236d7`) |
-| `diversity/top::right_line_bpsk_6db_uw_3676_s3` | BPSK at 6 dB: path 1 locks 4.1e-3 Rs off the carrier while pulling in and its line is left at W for a cold search with both lock bits set, before the first verdict, so both locks are on the carrier at 3,208 symbols (`4a236d7`) |
+| `top::cold_line_8psk_10db_*` (10 of 12) and their diversity cases (11 of 12) | 8PSK at 10 dB with M_acq = 8 and the reset search: the 16-frame search often ends with no line (every run of 2,040-byte bursts on path 0), and right lines with both locks are left for the other line before their next UW, once with both lock bits read set without a break and before the first verdict; the 10 dB of the acquisition notes was measured on bursts that are 60 % BPSK (`c939444`) |
+| `diversity/top::right_line_bpsk_6db_uw_3676_s3` | BPSK at 6 dB: path 1 locks 4.1e-3 Rs off the carrier while pulling in and its line is left at W for a cold search with both lock bits set, before the first verdict, so both locks are on the carrier at 3,208 symbols (`4a236d7`, the same on `c939444`) |
 
 Other missed targets and open weaknesses:
 
