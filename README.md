@@ -180,6 +180,8 @@ measured on in that file.
 | `top::psk8_return_after_8psk_header` and its diversity case | a warm return into 8PSK with the prediction 2.34e-2 Rs off: the loop held at the prediction passes a lock window by chance and both locks hold 256 symbols 2.30e-2 Rs off the carrier; the RTL with the DC steps gated near DC passes this seed, and the runs differ only in the DC estimate (about 1.4 % of the RMS), but over 32 seeds of the case that RTL takes such a lock in 10 and the present one in 13, so the test's seed falls on a chance lock |
 | `diversity/top::qpsk_r020_1m_s1` | reacquisition target: at the 0.1 s return path 0's warm search reads 496 against 512 and goes cold (656.75 symbols); the DC estimate moved the blockage detector's exit by 7 samples, so the search's level block read just over 2^21 and took the lower normalization shift, at which its two frames read 496 (with the shift forced one higher they lock the return in 195.75 symbols) |
 | `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
+| `top::cold_line_8psk_10db_*` (10 of 12) and their diversity cases (11 of 12) | 8PSK at 10 dB with M_acq = 8 and the reset search: the 16-frame search often ends with no line (every run of 2,040-byte bursts on path 0), and right lines with both locks are left for the other line before their next UW, once with both lock bits read set without a break and before the first verdict; the 10 dB of the acquisition notes was measured on bursts that are 60 % BPSK (`c939444`) |
+| `diversity/top::right_line_bpsk_6db_uw_3676_s3` | BPSK at 6 dB: path 1 locks 4.1e-3 Rs off the carrier while pulling in and its line is left at W for a cold search with both lock bits set, before the first verdict, so both locks are on the carrier at 3,208 symbols (`4a236d7`, the same on `c939444`) |
 
 Other missed targets and open weaknesses:
 
