@@ -83,6 +83,16 @@ LINE_HOLD_LONG_DIVERSITY_CI = ("enable_6787_then_bpsk_s2", "across_warm_qpsk_8ps
 REGRESS.update({f"{LINE_HOLD_LONG}_diversity[{case}]": f"{LINE_HOLD_LONG}[{stand_in}]"
                 for stand_in, cases in LINE_HOLD_LONG_STAND_INS.items() for case in (stand_in,) + cases
                 if case not in LINE_HOLD_LONG_DIVERSITY_CI})
+# Carrier on burst-rate lines of other spacings and modulations, and the other controls. make ci runs the
+# customer's bursts at +1/352 Rs, and at -1/352 Rs on the diversity build, 8PSK bursts on their first line,
+# and the carrier at DC and half-way between two lines.
+DC_LINE = "dv/tests/top/test_dc_line.py::test_dc_line"
+REGRESS.update({f"{DC_LINE}[{case}]": f"{DC_LINE}[{stand_in}]" for case, stand_in in (
+    ("line_qpsk_m1_s12", "line_qpsk_p1_s11"), ("line_qpsk_p2_s13", "line_qpsk_p1_s11"),
+    ("line_qpsk_96_p1_s14", "line_qpsk_p1_s11"), ("line_qpsk_24_m1_s15", "line_qpsk_p1_s11"),
+    ("line_bpsk_p1_s16", "line_qpsk_p1_s11"), ("control_qpsk_p5e5_s22", "control_qpsk_dc_s21"),
+    ("control_qpsk_held_p1_s24", "control_qpsk_between_s23"))})
+REGRESS[f"{DC_LINE}_diversity[line_qpsk_p1_s11]"] = f"{DC_LINE}_diversity[line_qpsk_m1_s12]"
 
 COLLECTED = set()
 
