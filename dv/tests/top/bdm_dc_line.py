@@ -61,16 +61,21 @@ DC_LINE_CASES = {
 
 
 class PlacedScoreboard(TimedScoreboard):
-    """A frame whose every codeword failed is placed on the frame in time whose data its received bytes match
-    in most places, because two frames can be in time for it."""
+    """A frame whose every codeword failed goes to the later of two frames in time for it when its received
+    bytes match that frame's data in more places, because the time alone puts it on the earlier one."""
+
+    def matching_bytes(self, index, group):
+        sent = self.schedule.frames[index].data
+        return sum(a == b for cw, data in zip(group, sent) for a, b in zip(cw.data, data))
 
     def compatible(self, index, group):
         hits = super().compatible(index, group)
-        if hits is None or not all(cw.failed for cw in group):
+        if hits is None or not all(cw.failed for cw in group) or index + 1 >= len(self.schedule.frames):
             return hits
-        sent = self.schedule.frames[index].data
-        same = sum(a == b for cw, data in zip(group, sent) for a, b in zip(cw.data, data))
-        return hits if 2 * same > sum(len(cw.data) for cw in group) else None
+        if (super().compatible(index + 1, group) is not None
+                and self.matching_bytes(index + 1, group) > self.matching_bytes(index, group)):
+            return None
+        return hits
 
 
 def frame_starts(schedule):
