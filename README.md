@@ -178,6 +178,8 @@ measured on in that file.
 | `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced on `8c3bd62`, and the same on `44574e5` |
 | `top::noise_two_frames_restart_s15` | after a start-up on noise the reports of later bursts give an Es/N0 1.0 to 1.8 dB below the test's reference, because the DC estimate, still in its start-up gears, picks up 0.04 to 0.06 of the RMS from a QPSK band that covers DC, and the reference has no DC loop |
 | `top::dc_burst_line_qpsk_s5` | the carrier sits on the first burst-rate line, 1/352 Rs, outside the decision steps' range, and the DC loop learns the 0.052 of the amplitude that the repeated UW and header put at DC; every codeword from symbol 8,448 on fails with 31 to 48 erasures at DEMAP = 185 (known issues, DC decision steps) |
+| `top::line_qpsk_p1_s11`, `m1_s12`, `p2_s13`, `line_qpsk_24_m1_s15`, `line_8psk_p1_s17`, and the diversity cases `line_qpsk_p1_s11`, `m1_s12` | the carrier on a burst-rate line outside the decision steps' range (+-1/352 and +2/352 Rs for QPSK bursts of RS(48,32), -1/256 Rs for RS(24,16), +1/288 Rs for 8PSK at 25.5 dB): from the first frame out to the last, codewords fail or exceed the model's erasures plus 6 at DEMAP = 185, and the same input with the DC estimate held passes (`4a236d7`) |
+| `top::line_qpsk_96_p1_s14`, `top::line_bpsk_p1_s16` | as above on the first line of 544-symbol bursts, from the first checked frame to symbol 9,792, and within the bound after it (`4a236d7`) |
 | `top::long_low_8psk_14db_s41`, `s46`, `diversity/top::long_low_8psk_14db_s44` | 8PSK at 14 dB with M_acq = 8 and the reset 16-frame search: the line Rs/8 off is taken at 1,390 symbols and left at its first line-check verdict, about 1,056 symbols later, so both locks are on the carrier at 2,548 to 2,594 symbols against 2,048 (`59148be`); four of six seeds pass |
 | `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
 
