@@ -2486,6 +2486,12 @@ run is in the tree, and its commit was not recorded. The sweep of ``make
 acquisition`` (``path::acquisition_8psk_sweep``) gives 10 dB as the lowest
 Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all
 five offsets. At 9 dB one offset misses. Its commit was not recorded either.
+That sweep runs the path bench's short bursts, of which about 60 % of the
+symbols are the BPSK UW and header. On the top-level bursts of mostly 8PSK
+traffic (``top::cold_line_8psk_10db_*``, ``make regress``) 10 dB misses the
+budget in 10 of 12 single-path runs and 11 of 12 diversity runs, because the
+16-frame search often ends with no line, so 10 dB holds only for traffic with
+that share of BPSK symbols.
 
 Return outside the stored window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
