@@ -595,8 +595,8 @@ read-write register. Bits not listed read as zero and ignore writes.
      - [15:0] AGC RMS target, [19:16] AGC loop shift, [23:20] DC loop shift,
        [27:24] reference tracking shift. After reset the DC loop starts at
        shift 2 and moves up one after 2^g unblocked samples at shift g, so
-       it never runs above the register's shift and reaches it after about
-       2^(shift+1) samples. While the carrier is locked, at any carrier
+       it never runs above the register's shift and reaches it after
+       2^shift - 4 samples. While the carrier is locked, at any carrier
        frequency, each decided symbol also steps the DC estimate back by
        its own share of the input mean, so a carrier at DC or on a line of
        the burst rate leaves no bias. The first of these steps after reset
