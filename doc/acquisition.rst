@@ -749,8 +749,9 @@ these:
 
 - A wrong eighth-power line taken by the reset 16-frame search is swapped for
   the carrier at the search result (Search reading above).
-  ``top::long_low_8psk_14db_s41`` (8PSK at 14 dB, carrier +0.0474 Rs) took
-  the carrier at symbol 1,390 and had both locks at 1,484.
+  ``top::cold_line_customer`` (8PSK at 14 dB, carrier -0.04995 Rs, 42.8 ppm)
+  took the carrier at symbol 1,390 and had both locks at 1,559, and the
+  diversity build's paths at 1,547 and 1,528.
 - A wrong eighth-power line (``top::wrong_line_*``, 8PSK at 22 dB, M_acq = 8,
   two-frame searches, the first line taken about 490 symbols after the first
   sample) locks about 95 symbols after it is taken. With both locks it is
@@ -786,59 +787,106 @@ with data taken during the search.
 
 A cold search holds the FCW at ``base_fcw`` for its whole length, so the line
 check, which counts in ``ACQ_COLD`` too, reads the carrier's offset from
-``base_fcw`` there (Line check below). The reading is the angle of the block
-so far at 3,072 counted samples and every 512 after, up to the whole block of
-4,096, and the latest one is kept. Noise pulls the reading towards 0, by
-about 1.5 % of the offset at 14 dB and 7.5 % at 10 dB on the model below,
-where the transmit roll-off was 0.20 and the search's receive roll-off 0.35.
+``base_fcw`` there (Line check below). It reads the search in quarters of 512
+counted samples for as long as the search runs, and keeps the angles of the
+last eight. The reading has two halves, each the mean angle of four quarters:
 
-At a cold result with a reading, the controller compares the reading with the
-found line's offset and with its other candidate (the one the retry would
-take, above). It takes the candidate instead of the found line when all of
+- the recent half is the last four quarters (2,048 samples);
+- the early half is the four quarters before them, or the first four while
+  fewer than eight quarters have been read, so the two overlap in a short
+  search.
+
+A reading exists from the fifth quarter on (2,560 counted samples). The
+reading follows the end of the search, which is where a search longer than
+the reading finds its line, and it lags the search's last samples by less
+than one quarter and the CORDIC time.
+
+At a cold result with a reading, the controller takes one of the two lines
+Rs/M above and below the found line instead of the found line when all of
 these hold:
 
-- the reading lies more than Rs/(2M) from the found line;
-- it lies at most Rs/(2M) from the candidate;
-- the candidate lies within +-Rs/8.
+- both halves lie more than Rs/(2M) from the found line;
+- both halves lie at most Rs/(2M) from that candidate;
+- the candidate lies within +-(Rs/8 + Rs/(64M)).
 
-The candidate is then loaded with the cold re-seed, as the found line would
-be, and counts as tried, so its own exit is a cold search. Otherwise the
-found line is taken as before, and its verdicts and retry are unchanged. The
-controller registers the reading plus -3, -1, +1 and +3 times Rs/(2M) and the
-two candidate FCWs (``base_fcw`` -+ Rs/M) while the search runs, so the result
-meets only comparators and one add. A reading from before the search start,
-not yet seen low since the check was cleared, is ignored, as are the
-verdicts.
+The readings name the candidate, so a carrier just across ``base_fcw`` from
+the found line at the window edge is taken too, as with M = 8 and the carrier
+at +Rs/8, where the search can take the alias at ``base_fcw``. The window
+test allows one M-th power bin because the found offset is interpolated. The
+candidate is then loaded with the cold re-seed, as the found line would be,
+and counts as tried, so its own exit is a cold search. Otherwise the found
+line is taken as before, and its verdicts and retry are unchanged. The
+controller registers each half plus -3, -1, +1 and +3 times Rs/(2M), the two
+candidate FCWs (``base_fcw`` -+ Rs/M) and the two window limits while the
+search runs, so the result meets only comparators and one add. A reading from
+before the search start, not yet seen low since the check was cleared, is
+ignored, as are the verdicts.
 
-A search that counts fewer than 3,072 samples gives no reading, and its line
-is judged by the verdicts alone. A search of F frames ends about 320 + 64 F
-symbols after its start (a few tens more after reset), and the reading needs
-800 symbols with the skip, so it exists from about 8 frames on. A shorter
-search ends early enough for its first verdict, and the retry's lock about
-130 symbols later, to come within the cold budget.
+A search that counts fewer than 2,560 samples gives no reading, and its line
+is judged by the verdicts alone. Ingest tags its first samples after reset
+blocked while its detector fills, and the line check counts those, so the
+first search after reset is read as any other. A search of F frames ends
+about 320 + 64 F symbols after its start, and the reading needs 672 symbols
+with the skip, so it exists from about 6 frames on. A search of up to 7
+frames ends early enough for its first verdict, and the retry's lock about
+130 symbols later, to come within the cold budget, and from 8 frames on the
+reading is needed.
 
-The reading of a right line puts it off less often as the reading grows. On a
-NumPy model of the reading (8PSK, transmit roll-off 0.20, receive 0.35,
-2,000 searches per offset, offsets -0.12 to +0.12 Rs) a right line was
-swapped in at most 3 of 2,000 searches at 3,072 samples and at most 2 of
-2,000 at 4,096, at 14 and at 10 dB. A wrong line Rs/8 off was swapped for the
-carrier in at least 1,997 of 2,000 at either length. The reading at 3,072
-samples had a standard deviation of 0.019 Rs against the threshold of
-0.0625 Rs, and 0.023 Rs at 2,048 samples, where a right line was swapped in
-up to 8 of 2,000. A right line that is swapped is taken to its alias, which
-the first verdict then leaves for a cold search, past the cold budget. The
-reading adds this risk to that of the first verdict, which leaves a right
-line about once in 1,000 blocks at roll-off 0.05 (Line check). The pull
-towards 0 moves a right line near the window edge towards its candidate, so
-QPSK at 6 dB searched with M = 8 was swapped in up to 33 of 2,000 searches at
-0.12 Rs. Such a search rarely finds a line at all (Warm search with M = 8).
+Noise pulls each half towards 0, by about 1.5 % of the offset at 14 dB and
+7.5 % at 10 dB. A half that is partly noise, because the signal came on
+during the search without a blockage tag (start-up on noise, the return from
+an untagged fade, a trial through a blockage), reads nearer 0 and so fails the
+first condition unless the signal fills most of the reading. The rates below
+come from a NumPy model of the reading (8PSK, transmit roll-off 0.20, receive
+0.35, four samples per symbol, quarters and halves as above, the found line
+on the carrier for "right" and Rs/8 off it for "wrong").
 
-The same pull makes a search whose block is mostly noise read near 0 whatever
-the line. A cold search that straddles the return from an untagged fade, with
-the noise up during the fade, can therefore swap a right line that lies more
-than Rs/(2M) from ``base_fcw`` for the candidate nearer 0. With M = 4 the
-candidate lies inside the window only at its edge, so this concerns M = 8.
-No run covers it.
+=====================================  =============================  ==============================
+case                                   right line swapped             wrong line swapped for carrier
+=====================================  =============================  ==============================
+14 dB, 5 quarters, -0.12 to +0.12 Rs   0 to 5 of 2,000 per offset     1,972 to 1,984 of 2,000
+14 dB, 8 and 12 quarters               0 to 1 of 2,000                1,970 to 1,987 of 2,000
+10 dB, 5 quarters                      2 to 7 of 2,000                1,967 to 1,980 of 2,000
+10 dB, 8 and 12 quarters               0 to 1 of 2,000                1,961 to 1,978 of 2,000
+QPSK 6 dB, M = 8, 5 quarters           8 to 37 of 2,000               1,858 to 1,967 of 2,000
+QPSK 6 dB, M = 8, 10 quarters          0 to 3 of 2,000                1,848 to 1,939 of 2,000
+=====================================  =============================  ==============================
+
+Each half had a standard deviation of 0.022 to 0.023 Rs against the
+threshold of 0.0625 Rs. QPSK was modelled at +-0.06, +-0.09 and +-0.12 Rs.
+Its rates are highest near the window edge,
+where the pull towards 0 is largest, and such a search rarely finds a line at
+all (Warm search with M = 8). A right line that is swapped is taken to its alias,
+which the first verdict then leaves for a cold search, past the cold budget. A
+wrong line that is not swapped is left at its first verdict, also past it.
+
+With the signal present only over the end of a 16-frame search (10 quarters
+read, 500 searches per case at 14 dB, the reading taken at the search's end),
+a right line at 0.09, 0.11 and 0.12 Rs from ``base_fcw`` was swapped for its
+alias as follows. A search rarely finds a line from so little signal, but
+when it does, the swap follows.
+
+=================================  ========  ========  ========
+signal over the last               0.09 Rs   0.11 Rs   0.12 Rs
+=================================  ========  ========  ========
+2,560 samples (half the search)    2         2         0
+1,536 samples                      16        34        32
+1,024 samples                      97        181       223
+512 samples                        242       398       433
+=================================  ========  ========  ========
+
+Only a right line more than Rs/16 from ``base_fcw`` with M = 8 is exposed,
+because with M = 4 the candidate lies inside the window only at its edge. The
+path bench runs the onset cases (``path::cold_onset_late_8psk``, signal from
+symbols 950 and 1,150 of the reset search; ``path::cold_onset_long_search_8psk``,
+63-frame searches with the signal from symbol 2,000, three seeds).
+
+A noise line that the search takes is swapped when its candidate happens to
+lie within Rs/(2M) of the reading. The retry would take the same candidate
+one verdict later, so the swap only brings that exit forward. Because the
+candidate test is the found line's alias relation (the found line within
+Rs/(2M) of the reading plus or minus Rs/M), a stricter relation would need a
+tighter bound, which would leave more wrong lines unswapped.
 
 Frame lock during a cold search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -909,7 +957,9 @@ The unit works as follows.
 - A sample counts when it is valid, ``run_i`` is high, it is not blocked and
   the first 128 valid samples with ``run_i`` high after a clear or reset have
   passed. The skip covers the coefficient switch of the matched filter and
-  the FCW move of a new line or of a search start.
+  the FCW move of a new line or of a search start. The blocked tag counts
+  only once a valid sample without it has come after reset, so the tag that
+  ingest sets on its first samples after reset does not stop the count.
 - A block is 4,096 counted samples (1,024 symbols), and blocks follow one
   another from the clear. ``run_i`` low pauses the count and keeps the
   partial block.
@@ -939,16 +989,20 @@ The unit works as follows.
   outputs.
 
 During a cold search (``search_i`` high) the unit counts and sums in the same
-way but gives no verdict. It takes the sums as they stand at 3,072, 3,584 and
-4,096 counted samples through the same normalization and CORDIC, and puts the
-angle on ``search_angle_o`` (2 pi = 2^20) with ``search_valid_o``, 23 to 56
-cycles after the sample of the mark. After the whole block it stops counting
-until the next clear, so a long search keeps the angle of its first block.
-The FCW stands at ``base_fcw`` during the search, so the angle times 2^13 is
-the carrier's offset from it in FCW units. The controller clears the unit at
-every search start, at the search result and on the way back to a line, so a
-block never mixes a search with a line. A clear drops the reading as it drops
-the verdict.
+way but gives no verdict. It ends a quarter at every 512 counted samples for
+as long as the search runs, takes the quarter's sums through the same
+normalization and CORDIC, and shifts the angle into a history of eight. Two
+cycles after each quarter's angle (24 to 57 cycles after its last sample) it
+updates ``search_recent_o`` with the mean of the last four angles and
+``search_early_o`` with the mean of the four before them (2 pi = 2^20, each
+mean rounded down). While fewer than eight quarters have been read,
+``search_early_o`` holds the mean of the first four from the fourth quarter
+on. ``search_valid_o`` is set from the fifth quarter on. The FCW stands at
+``base_fcw`` during the search, so an angle times 2^13 is the carrier's offset
+from it in FCW units. The controller clears the unit at every search start,
+at the search result and on the way back to a line, so a block never mixes a
+search with a line. A clear drops the reading and its history as it drops the
+verdict.
 
 =========================  =====  ===========================================
 port                       width  meaning
@@ -969,7 +1023,10 @@ port                       width  meaning
 ``off_o``                  1      the latest verdict: the angle is more than
                                   ``Rs/(2M)`` from the integrator
 ``search_valid_o``         1      a reading of the present cold search exists
-``search_angle_o``         20     its angle, 2 pi = 2^20
+``search_recent_o``        20     mean angle of its last four quarters,
+                                  2 pi = 2^20
+``search_early_o``         20     mean angle of the four quarters before
+                                  them, or of the first four
 =========================  =====  ===========================================
 
 The threshold lies halfway between the carrier and the nearest alias.

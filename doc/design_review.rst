@@ -625,3 +625,44 @@ states.
      - moderate
      - A re-seed made with the timing lock set, whose W passes with the timing lock held and no carrier lock, has missed, and the line is then left for a cold search with the backoff, whatever RETRY holds. A timing lock that keeps dropping still leaves the line to RETRY (listed in the README's known issues).
      - ``top`` long_fade_return_off_s33/s40/s71 and the RETRY = 0 cases; ``acq`` ctrl_line_reseed_missed
+
+Review of the search reading
+----------------------------
+
+The line check's reading of the cold search and the swap at the cold result
+were reviewed after they were built, from the requirements, the notes and
+the RTL, with a NumPy model of the reading. A verifier's top-level runs of
+cold 8PSK acquisition gave S4. The reading now covers the end of the search
+in two halves, counts through the start-up tag, names its candidate on
+either side and allows one bin at the window edge (acquisition notes, Search
+reading).
+
+.. list-table:: Findings of the review of the search reading
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The reading was the first 4,096 counted samples of the search, while the search finds its line from all its frames. When the signal comes on during the search without a blockage tag, the reading holds noise and reads near 0, so an M = 8 right line more than Rs/16 from ``base_fcw`` is swapped for its alias (SEARCH of 63 frames, carrier +0.09 Rs, signal from symbol 2,000: 92 % of the reviewer's trials).
+     - serious
+     - The search is read in quarters of 512 samples to its end, and a line is swapped only when both halves of the last 4,096 samples name the candidate. A right line is still swapped when the signal fills less than about a third of the recent half (rates in the notes).
+     - ``path`` cold_onset_late_8psk, cold_onset_long_search_8psk; ``acq`` line_check_search, ctrl_search_reading
+   * - S2
+     - Searches of 8 to 11 frames had no reading after reset, because the line check dropped ingest's start-up tag, so a wrong line they take misses the cold budget (9 frames: both locks at about 2,101 symbols).
+     - minor
+     - The start-up tag before the first untagged sample is counted, and a reading exists from 2,560 counted samples (about 6 frames).
+     - ``acq`` line_check_search_startup, line_check_search_short
+   * - S3
+     - At the window edge the candidate lay on the wrong side. With M = 8 and the carrier at +Rs/8 the search can take the alias at ``base_fcw`` with an offset of 0 or more, whose candidate was -Rs/8. With M = 4 a -Rs/8 alias with a positive interpolation error put its candidate just outside +-Rs/8.
+     - minor
+     - The candidate is the line Rs/M above or below the found one that the readings name, and the window test allows one M-th power bin. The retry of a search without a reading still takes the candidate nearer the centre.
+     - ``acq`` ctrl_search_reading, ctrl_search_reading_m4
+   * - S4
+     - On path 1 of a 10 dB 8PSK case the search took a noise line 0.076 Rs off the carrier and the reading swapped it for its candidate, 0.049 Rs off.
+     - minor
+     - None. The candidate test is the found line's alias relation with a tolerance of Rs/(2M), and the retry would take the same candidate one verdict later, so the swap brings that exit forward. A tighter tolerance would leave more wrong lines unswapped.
+     - ``top`` cold_line_8psk_10db_long_s3 (listed)

@@ -1409,24 +1409,36 @@ candidate, Rs/M nearer the centre of the cold search, if the line came from a
 cold search, the candidate lies within +-Rs/8, it has not been tried and
 frame sync has not locked on the line. Otherwise a cold search starts.
 
-The line check also reads the signal during a cold search, while PATH_STATE
-shows the cold search and the path is not blocked, from the 129th sample
-after the search starts. The derotator stays at ``base_fcw`` there, so the
-reading gives the carrier's offset from ``base_fcw``. It is taken at 3,072
-counted samples and every 512 after, up to 4,096, and the latest one is
-kept. When the search finds a line and a reading exists, the path takes the
-other candidate instead of the found line if all of these hold:
+The line check also reads the signal during a cold search. It counts the
+input samples that come while PATH_STATE shows the cold search and the path
+is not blocked, from the 129th sample after the search starts. The blocked
+tag that ingest sets on its first samples after reset, before any sample has
+come untagged, does not stop the count, so the first search after reset is
+counted as any other. The derotator stays at ``base_fcw`` during the search,
+so the reading gives the carrier's offset from ``base_fcw``. Every 512
+counted samples close a quarter, which reads the centre of the matched-filter
+output's spectrum over its samples. The reading has two halves:
 
-- the reading lies more than Rs/(2M) from the found line;
-- it lies at most Rs/(2M) from the candidate (Rs/M below a found line at or
-  above ``base_fcw``, Rs/M above one below it);
-- the candidate lies within +-Rs/8.
+- the recent half is the mean of the last four quarters;
+- the early half is the mean of the four quarters before them, or of the
+  first four quarters while fewer than eight have been counted.
+
+A reading exists once five quarters (2,560 samples) have been counted and
+read, which takes at most 57 cycles after the last sample of the fifth
+quarter. A search that has not reached that at its result leaves no reading,
+and its line is judged by the verdicts only. With the reset SEARCH of 16
+frames an unblocked search has a reading, and with two-frame searches none has.
+When the search finds a line and a reading exists, the path takes one of the
+two lines Rs/M above and below the found line instead of the found line if
+all of these hold:
+
+- both halves lie more than Rs/(2M) from the found line;
+- both halves lie at most Rs/(2M) from that candidate;
+- the candidate lies within +-(Rs/8 + Rs/(64M)).
 
 PATH_FCW then shows the candidate, the search result is otherwise handled as
 for the found line, and the candidate counts as tried, so its exit is a cold
-search. A search that has counted fewer than 3,072 samples at its result
-leaves no reading (with two-frame searches, for one), and its line is judged
-by the verdicts only.
+search.
 
 The RETRY window ends every line in the same way, held, awaiting its first
 verdict or neither. It counts ticks from the search result, the other-line

@@ -540,7 +540,12 @@ write the points as cover properties and keep covergroups out of the checkers.
        search left
      - ``acq_ctrl::ctrl_line_back``
    * - ``u_bgl_acq_ctrl_sva.search_reading_swap``
-     - the search reading swaps a cold line for its other candidate
+     - the search reading swaps a cold line for the candidate its two halves
+       name
+     - ``acq_ctrl::ctrl_search_reading``
+   * - ``u_bgl_acq_ctrl_sva.search_reading_swap_outward``
+     - the candidate named lies further from ``base_fcw`` than the found line
+       (carrier at the window edge, alias found near ``base_fcw``)
      - ``acq_ctrl::ctrl_search_reading``
    * - ``u_bgl_acq_ctrl_sva.search_reading_kept``
      - a cold line is kept with a search reading that does not swap it

@@ -15,7 +15,8 @@ module bgl_acq_ctrl_sva
     input logic                                search_found_i,
     input logic signed [        FCW_WIDTH-1:0] search_offset_i,
     input logic                                check_search_valid_i,
-    input logic        [CHECK_ANGLE_WIDTH-1:0] check_search_angle_i,
+    input logic        [CHECK_ANGLE_WIDTH-1:0] check_search_recent_i,
+    input logic        [CHECK_ANGLE_WIDTH-1:0] check_search_early_i,
     input logic                                retry_done_q,
     input logic                                frame_locked_i,
     input logic                                line_framed,
@@ -477,27 +478,44 @@ module bgl_acq_ctrl_sva
   cover property (line_back);
 
   // SEARCH READING
-  // A cold line is swapped for its other candidate, Rs/M towards or across the window centre,
-  // exactly when the search's reading lies more than Rs/(2M) from the found line and within
-  // Rs/(2M) of the candidate, and the candidate lies inside +-Rs/8. A swap counts as the retry.
-  // The checker takes a reading as fresh only once it has been low after the search start, which
-  // is later than the controller may.
+  // A cold line is swapped for the line Rs/M above or below it exactly when both halves of the
+  // search's reading lie more than Rs/(2M) from the found line and within Rs/(2M) of that
+  // candidate, and the candidate lies inside +-Rs/8 widened by one bin (Rs/(64M)). A swap counts
+  // as the retry. The halves are taken one cycle late, as the controller's bounds are. The checker
+  // takes a reading as fresh only once it has been low after the search start, which is later
+  // than the controller may.
   localparam int unsigned WIDE = FCW_WIDTH + 2;
   localparam logic signed [WIDE-1:0] EDGE = WIDE'(1) <<< 27;  // Rs/8
-  logic                   reading_fresh_q;
-  logic signed [WIDE-1:0] reading;
+  logic reading_fresh_q;
+  logic signed [WIDE-1:0] recent;
+  logic signed [WIDE-1:0] early;
+  logic signed [WIDE-1:0] recent_q;
+  logic signed [WIDE-1:0] early_q;
   logic signed [WIDE-1:0] half;  // Rs/(2M)
+  logic signed [WIDE-1:0] edge_bin;
   logic signed [WIDE-1:0] found;
+  logic signed [WIDE-1:0] up;
+  logic signed [WIDE-1:0] down;
+  logic up_allowed;
+  logic down_allowed;
   logic signed [WIDE-1:0] other;
-  logic signed [WIDE-1:0] found_distance;
-  logic signed [WIDE-1:0] other_distance;
-  logic                   swap_allowed;
-  logic                   swap_due;
+  logic swap_allowed;
+  logic swap_due;
   logic signed [WIDE-1:0] expected_found_q;
   logic signed [WIDE-1:0] expected_other_q;
-  logic                   swap_allowed_q;
-  logic                   swap_due_q;
-  logic                   cold_found;
+  logic swap_allowed_q;
+  logic swap_due_q;
+  logic outward_q;  // the candidate lies further from base_fcw than the found line
+  logic cold_found;
+
+  function automatic logic names(logic signed [WIDE-1:0] reading, logic signed [WIDE-1:0] line,
+                                 logic signed [WIDE-1:0] candidate, logic signed [WIDE-1:0] limit);
+    logic signed [WIDE-1:0] line_distance;
+    logic signed [WIDE-1:0] candidate_distance;
+    line_distance = (line > reading) ? line - reading : reading - line;
+    candidate_distance = (candidate > reading) ? candidate - reading : reading - candidate;
+    return (line_distance > limit) && (candidate_distance <= limit);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -509,14 +527,31 @@ module bgl_acq_ctrl_sva
     end
   end
 
-  assign reading = WIDE'(signed'({check_search_angle_i, (FCW_WIDTH + 1 - CHECK_ANGLE_WIDTH)'(0)}));
+  assign recent = WIDE'(signed'({check_search_recent_i, (FCW_WIDTH + 1 - CHECK_ANGLE_WIDTH)'(0)}));
+  assign early = WIDE'(signed'({check_search_early_i, (FCW_WIDTH + 1 - CHECK_ANGLE_WIDTH)'(0)}));
   assign half = (WIDE'(1) <<< 29) >>> acq_search_m_log2_o;
+  assign edge_bin = EDGE + (half >>> 5);
   assign found = WIDE'(search_offset_i);
-  assign other = (found < 0) ? found + 2 * half : found - 2 * half;
-  assign found_distance = (found > reading) ? found - reading : reading - found;
-  assign other_distance = (other > reading) ? other - reading : reading - other;
-  assign swap_allowed = check_search_valid_i && found_distance > half && other_distance <= half &&
-      other <= EDGE && other >= -EDGE;
+  assign up = found + 2 * half;
+  assign down = found - 2 * half;
+
+  always_ff @(posedge clk_i) begin
+    recent_q <= recent;
+    early_q  <= early;
+  end
+
+  assign up_allowed = names(
+      recent_q, found, up, half
+  ) && names(
+      early_q, found, up, half
+  ) && up <= edge_bin;
+  assign down_allowed = names(
+      recent_q, found, down, half
+  ) && names(
+      early_q, found, down, half
+  ) && down >= -edge_bin;
+  assign other = up_allowed ? up : down;
+  assign swap_allowed = check_search_valid_i && (up_allowed || down_allowed);
   assign swap_due = swap_allowed && reading_fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -525,11 +560,13 @@ module bgl_acq_ctrl_sva
       expected_other_q <= '0;
       swap_allowed_q   <= 1'b0;
       swap_due_q       <= 1'b0;
+      outward_q        <= 1'b0;
     end else if (search_done_i && search_found_i && acq_stat_state_o == ACQ_COLD) begin
       expected_found_q <= WIDE'(acq_derot_fcw_o) + found;
       expected_other_q <= WIDE'(acq_derot_fcw_o) + other;
       swap_allowed_q   <= swap_allowed;
       swap_due_q       <= swap_due;
+      outward_q        <= (found < 0) ? down_allowed : up_allowed;
     end
   end
 
@@ -541,9 +578,11 @@ module bgl_acq_ctrl_sva
   assert property (cold_found && swap_due_q |-> acq_derot_fcw_o == FCW_WIDTH'(expected_other_q));
   assert property (cold_found && !swap_allowed_q |-> acq_derot_fcw_o == FCW_WIDTH'(expected_found_q));
   assert property (cold_found && acq_derot_fcw_o != FCW_WIDTH'(expected_found_q) |->
-                   acq_derot_fcw_o == FCW_WIDTH'(expected_other_q) && retry_done_q);
+                   swap_allowed_q && acq_derot_fcw_o == FCW_WIDTH'(expected_other_q) && retry_done_q);
   search_reading_swap :
   cover property (cold_found && swap_due_q);
+  search_reading_swap_outward :
+  cover property (cold_found && swap_due_q && outward_q);
   search_reading_kept :
   cover property (cold_found && check_search_valid_i && !swap_allowed_q);
 
@@ -595,7 +634,8 @@ bind bgl_acq_ctrl bgl_acq_ctrl_sva u_bgl_acq_ctrl_sva (
     .search_found_i          (search_found_i),
     .search_offset_i         (search_offset_i),
     .check_search_valid_i    (check_search_valid_i),
-    .check_search_angle_i    (check_search_angle_i),
+    .check_search_recent_i   (check_search_recent_i),
+    .check_search_early_i    (check_search_early_i),
     .retry_done_q            (retry_done_q),
     .frame_locked_i          (frame_locked_i),
     .line_framed             (line_framed),

@@ -11,7 +11,6 @@ module bgl_acq_line_check_sva
     input logic                            clear_i,
     input logic    [                 11:0] block_count_q,
     input logic                            block_end,
-    input logic                            block_end_s3,
     input logic                            snapshot_s3,
     input logic                            verdict_strobe,
     input logic                            search_strobe,
@@ -23,14 +22,16 @@ module bgl_acq_line_check_sva
     input logic                            verdict_valid_o,
     input logic                            verdict_strobe_o,
     input logic                            off_o,
+    input logic                            quarter_taken_q,
     input logic                            search_valid_o,
-    input logic    [CHECK_ANGLE_WIDTH-1:0] search_angle_o
+    input logic    [CHECK_ANGLE_WIDTH-1:0] search_recent_o,
+    input logic    [CHECK_ANGLE_WIDTH-1:0] search_early_o
 );
 
   localparam int unsigned BLOCK_SAMPLES = 4096;
   localparam int unsigned SKIP_SAMPLES = 128;
-  localparam int unsigned SEARCH_MIN_SAMPLES = 3072;
-  localparam int unsigned SEARCH_STEP_LOG2 = 9;  // 512 samples
+  localparam int unsigned QUARTER_LOG2 = 9;  // 512 samples
+  localparam int unsigned SEARCH_MIN_QUARTERS = 5;
   // three product stages, the snapshot, 34 shift cycles, 16 rotations and the compare
   localparam int unsigned VERDICT_LATENCY = 55;
 
@@ -48,39 +49,50 @@ module bgl_acq_line_check_sva
   default disable iff (!rst_ni || !armed);
 
   // OWN BLOCK COUNT
-  // Counted from the ports alone: run_i high, unblocked and past the skip. A cold search counts
-  // one block and reads it from 3,072 samples on, every 512.
+  // Counted from the ports alone: run_i high, unblocked once a clear sample has been seen after
+  // reset, and past the skip. A cold search is read every 512 samples, and its reading exists
+  // from the fifth quarter on.
   logic [ 7:0] skip_q;
   logic [12:0] counted_q;
-  logic        search_full_q;
+  logic        clear_seen_q;
   logic        counted;
   logic        own_end;
   logic        own_mark;
-
-  assign counted = sample_valid_i && run_i && !sample_i.blocked && !clear_i &&
-      (skip_q == 8'(SKIP_SAMPLES)) && !search_full_q;
-  assign own_end = counted && (counted_q == 13'(BLOCK_SAMPLES - 1));
-  assign own_mark = counted && search_i && (counted_q >= 13'(SEARCH_MIN_SAMPLES - 1)) &&
-      (counted_q[SEARCH_STEP_LOG2-1:0] == '1);
+  logic [ 3:0] marks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skip_q        <= '0;
-      counted_q     <= '0;
-      search_full_q <= 1'b0;
+      clear_seen_q <= 1'b0;
+    end else if (sample_valid_i && !sample_i.blocked) begin
+      clear_seen_q <= 1'b1;
+    end
+  end
+
+  assign counted = sample_valid_i && run_i && !(sample_i.blocked && clear_seen_q) && !clear_i &&
+      (skip_q == 8'(SKIP_SAMPLES));
+  assign own_end = counted && (counted_q == 13'(BLOCK_SAMPLES - 1));
+  assign own_mark = counted && search_i && (counted_q[QUARTER_LOG2-1:0] == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q    <= '0;
+      counted_q <= '0;
+      marks_q   <= '0;
     end else if (clear_i) begin
-      skip_q        <= '0;
-      counted_q     <= '0;
-      search_full_q <= 1'b0;
-    end else if (sample_valid_i && run_i) begin
-      if (skip_q != 8'(SKIP_SAMPLES)) begin
-        skip_q <= skip_q + 1'b1;
+      skip_q    <= '0;
+      counted_q <= '0;
+      marks_q   <= '0;
+    end else begin
+      if (sample_valid_i && run_i) begin
+        if (skip_q != 8'(SKIP_SAMPLES)) begin
+          skip_q <= skip_q + 1'b1;
+        end
+        if (counted) begin
+          counted_q <= own_end ? '0 : counted_q + 1'b1;
+        end
       end
-      if (counted) begin
-        counted_q <= own_end ? '0 : counted_q + 1'b1;
-      end
-      if (own_end && search_i) begin
-        search_full_q <= 1'b1;
+      if (quarter_taken_q && marks_q != 4'd15) begin
+        marks_q <= marks_q + 1'b1;
       end
     end
   end
@@ -88,7 +100,6 @@ module bgl_acq_line_check_sva
   assert property (block_end == own_end);
   assert property (block_count_q == counted_q[11:0]);
   assert property (!run_i |=> $stable(block_count_q) || $past(clear_i));
-  assert property (search_full_q |=> $stable(block_count_q) || $past(clear_i));
 
   // VERDICT ONLY AFTER A BLOCK END
   // One verdict or search reading per block end or search mark, within the latency, and none
@@ -122,7 +133,6 @@ module bgl_acq_line_check_sva
   assert property (pending_q |-> waited_q <= 7'(VERDICT_LATENCY));
   assert property ((own_end || own_mark) |-> !pending_q);
   assert property (snapshot_s3 |-> state_q == 3'd0);
-  assert property (block_end_s3 |-> snapshot_s3);
 
   // OUTPUTS MOVE ONLY ON A VERDICT OR A CLEAR
   assert property ($changed({verdict_valid_o, off_o}) |-> $past(verdict_strobe || clear_i));
@@ -131,9 +141,15 @@ module bgl_acq_line_check_sva
   assert property (off_o |-> verdict_valid_o);
   assert property (verdict_strobe_o == $past(verdict_strobe && !clear_i));
   assert property (verdict_strobe_o |-> verdict_valid_o);
-  assert property ($changed({search_valid_o, search_angle_o}) |-> $past(search_strobe || clear_i));
+  assert property ($changed(
+      {search_valid_o, search_recent_o, search_early_o}
+  ) |-> $past(
+      quarter_taken_q || clear_i
+  ));
+  assert property (quarter_taken_q == $past(search_strobe && !clear_i));
   assert property (clear_i |=> !search_valid_o);
-  assert property (search_strobe && !clear_i |=> search_valid_o);
+  assert property (quarter_taken_q && !clear_i |=>
+                   search_valid_o == (marks_q >= 4'(SEARCH_MIN_QUARTERS)));
 
   // ROUNDING NEVER SATURATES
   // 16-bit samples less 6 bits fit 11 bits, and 35-bit sums less 19 bits fit 17
@@ -155,7 +171,6 @@ bind bgl_acq_line_check bgl_acq_line_check_sva u_bgl_acq_line_check_sva (
     .clear_i             (clear_i),
     .block_count_q       (block_count_q),
     .block_end           (block_end),
-    .block_end_s3        (block_end_s3),
     .snapshot_s3         (snapshot_s3),
     .verdict_strobe      (verdict_strobe),
     .search_strobe       (search_strobe),
@@ -167,6 +182,8 @@ bind bgl_acq_line_check bgl_acq_line_check_sva u_bgl_acq_line_check_sva (
     .verdict_valid_o     (verdict_valid_o),
     .verdict_strobe_o    (verdict_strobe_o),
     .off_o               (off_o),
+    .quarter_taken_q     (quarter_taken_q),
     .search_valid_o      (search_valid_o),
-    .search_angle_o      (search_angle_o)
+    .search_recent_o     (search_recent_o),
+    .search_early_o      (search_early_o)
 );

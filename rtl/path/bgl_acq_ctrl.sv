@@ -28,7 +28,8 @@ module bgl_acq_ctrl
     input  logic                                 check_off_i,
     input  logic                                 check_strobe_i,
     input  logic                                 check_search_valid_i,
-    input  check_angle_t                         check_search_angle_i,
+    input  check_angle_t                         check_search_recent_i,
+    input  check_angle_t                         check_search_early_i,
     input  logic                                 frame_confirm_i,
     input  mod_e                                 frame_confirm_mod_i,
     input  logic                                 store_acq_predict_done_i,
@@ -651,29 +652,39 @@ module bgl_acq_ctrl
   // ---------------------------------------------------------------------------
   // SEARCH READING
   // ---------------------------------------------------------------------------
-  // The line check reads the carrier's offset from base_fcw during the cold search. A cold line
-  // that the reading puts more than Rs/(2M) off, with the other candidate within Rs/(2M) of it,
-  // is swapped for that candidate at the result, as the retry would do a block later. The bounds
-  // are the reading plus -3, -1, +1 and +3 times Rs/(2M), registered ahead, so that the result
-  // meets only comparators.
+  // The line check reads the carrier's offset from base_fcw in two halves at the end of the cold
+  // search. A cold line is swapped at the result for the line Rs/M below or above it when both
+  // halves lie within Rs/(2M) of that candidate and more than Rs/(2M) from the found line. A half
+  // that is partly noise reads nearer 0 and fails, so a signal that comes on during the search
+  // keeps its line. The bounds are registered ahead, so that the result meets only comparators.
   localparam int unsigned READING_WIDTH = FCW_WIDTH + 2;
   localparam int unsigned READING_SHIFT = FCW_WIDTH + 1 - CHECK_ANGLE_WIDTH;
   localparam int unsigned HALF_SPACING_LOG2 = LINE_SPACING_LOG2 - 1;
-  localparam int unsigned BOUNDS = 4;
+  localparam int unsigned BIN_SHIFT = 5;  // Rs/(64M), one M-th power bin
+  localparam int unsigned HALVES = 2;
+
+  typedef struct packed {
+    logic signed [READING_WIDTH-1:0] up_low;  // reading - 3 Rs/(2M)
+    logic signed [READING_WIDTH-1:0] up_high;  // reading - Rs/(2M)
+    logic signed [READING_WIDTH-1:0] down_low;  // reading + Rs/(2M)
+    logic signed [READING_WIDTH-1:0] down_high;  // reading + 3 Rs/(2M)
+  } reading_bounds_t;
 
   logic search_reading_stale_q;
   logic search_reading;
-  logic signed [READING_WIDTH-1:0] reading;  // angle at the integrator resolution
+  logic signed [READING_WIDTH-1:0] reading[HALVES];  // at the integrator resolution
   logic signed [READING_WIDTH-1:0] half_spacing;  // Rs/(2M) at the search's M
   logic signed [READING_WIDTH-1:0] spacing;  // Rs/M
-  logic signed [READING_WIDTH-1:0] window;
-  logic signed [READING_WIDTH-1:0] bound_q[BOUNDS];
+  logic signed [READING_WIDTH-1:0] reach;  // Rs/8 and one bin
+  reading_bounds_t bounds_q[HALVES];
   logic signed [FCW_WIDTH-1:0] base_other_q[2];  // base_fcw - Rs/M and + Rs/M
-  logic signed [READING_WIDTH-1:0] inside_q[2];  // Rs/M - Rs/8 and its negative
+  logic signed [READING_WIDTH-1:0] down_lowest_q;  // Rs/M - Rs/8 less one bin
+  logic signed [READING_WIDTH-1:0] up_highest_q;  // its negative
   logic signed [READING_WIDTH-1:0] result_offset;
-  logic result_negative;
-  logic result_inside;
-  logic result_swap;
+  logic [HALVES-1:0] half_up;
+  logic [HALVES-1:0] half_down;
+  logic result_up;
+  logic result_down;
 
   bgl_acq_stale_flag u_search_reading_stale (
       .clk_i    (clk_i),
@@ -684,51 +695,61 @@ module bgl_acq_ctrl
   );
 
   assign search_reading = check_search_valid_i && !search_reading_stale_q;
-  assign reading = READING_WIDTH'(signed'({check_search_angle_i, READING_SHIFT'(0)}));
+  assign reading[0] = READING_WIDTH'(signed'({check_search_recent_i, READING_SHIFT'(0)}));
+  assign reading[1] = READING_WIDTH'(signed'({check_search_early_i, READING_SHIFT'(0)}));
   assign half_spacing = READING_WIDTH'(1 << HALF_SPACING_LOG2) >>> acq_search_m_log2_o;
   assign spacing = half_spacing <<< 1;
-  assign window = READING_WIDTH'(WINDOW_FCW);
+  assign reach = READING_WIDTH'(WINDOW_FCW) + (half_spacing >>> BIN_SHIFT);
 
-  // the reading, the search's M and the FCW stand still for thousands of cycles before a result
+  // The bounds follow the readings one cycle late, so a result in the cycle of a new reading is
+  // judged on the one before it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned index = 0; index < BOUNDS; index++) begin
-        bound_q[index] <= '0;
+      for (int unsigned half = 0; half < HALVES; half++) begin
+        bounds_q[half] <= '0;
       end
       base_other_q[0] <= '0;
       base_other_q[1] <= '0;
-      inside_q[0]     <= '0;
-      inside_q[1]     <= '0;
+      down_lowest_q   <= '0;
+      up_highest_q    <= '0;
     end else if (state_q == ACQ_COLD) begin
-      bound_q[0]      <= reading - spacing - half_spacing;
-      bound_q[1]      <= reading - half_spacing;
-      bound_q[2]      <= reading + half_spacing;
-      bound_q[3]      <= reading + spacing + half_spacing;
+      for (int unsigned half = 0; half < HALVES; half++) begin
+        bounds_q[half].up_low    <= reading[half] - spacing - half_spacing;
+        bounds_q[half].up_high   <= reading[half] - half_spacing;
+        bounds_q[half].down_low  <= reading[half] + half_spacing;
+        bounds_q[half].down_high <= reading[half] + spacing + half_spacing;
+      end
       base_other_q[0] <= acq_derot_fcw_o - FCW_WIDTH'(spacing);
       base_other_q[1] <= acq_derot_fcw_o + FCW_WIDTH'(spacing);
-      inside_q[0]     <= spacing - window;
-      inside_q[1]     <= window - spacing;
+      down_lowest_q   <= spacing - reach;
+      up_highest_q    <= reach - spacing;
     end
   end
 
-  // A found offset at or above zero has its other candidate Rs/M below it, and one below zero
-  // Rs/M above it, as for the retry. The found line lies within the window, so the candidate can
-  // leave it on the far side only.
+  // The candidate is the side the readings name, so a line found just across base_fcw from the
+  // carrier at the window edge still gets the carrier. The window test allows one bin because
+  // the found offset is interpolated.
   assign result_offset = READING_WIDTH'(search_offset_i);
-  assign result_negative = search_offset_i[FCW_WIDTH-1];
-  assign result_inside = result_negative ? (result_offset <= inside_q[1]) :
-      (result_offset >= inside_q[0]);
-  assign result_swap = search_reading && result_inside && (result_negative ?
-      (result_offset >= bound_q[0]) && (result_offset < bound_q[1]) :
-      (result_offset > bound_q[2]) && (result_offset <= bound_q[3]));
+
+  always_comb begin
+    for (int unsigned half = 0; half < HALVES; half++) begin
+      half_up[half] = (result_offset >= bounds_q[half].up_low) &&
+          (result_offset < bounds_q[half].up_high);
+      half_down[half] = (result_offset > bounds_q[half].down_low) &&
+          (result_offset <= bounds_q[half].down_high);
+    end
+  end
+
+  assign result_up   = search_reading && (&half_up) && (result_offset <= up_highest_q);
+  assign result_down = search_reading && (&half_down) && (result_offset >= down_lowest_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       found_other_fcw_q <= '0;
       found_swap_q      <= 1'b0;
     end else if (search_done_i) begin
-      found_other_fcw_q <= base_other_q[result_negative] + search_offset_i;
-      found_swap_q      <= result_swap;
+      found_other_fcw_q <= base_other_q[result_up] + search_offset_i;
+      found_swap_q      <= result_up || result_down;
     end
   end
 

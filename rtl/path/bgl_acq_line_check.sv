@@ -15,7 +15,8 @@ module bgl_acq_line_check
     output logic                         verdict_strobe_o,      // first cycle of each verdict
     output logic                         off_o,
     output logic                         search_valid_o,
-    output check_angle_t                 search_angle_o
+    output check_angle_t                 search_recent_o,       // last 2,048 samples read
+    output check_angle_t                 search_early_o         // the 2,048 before them
 );
 
   // ---------------------------------------------------------------------------
@@ -25,8 +26,12 @@ module bgl_acq_line_check
   localparam int unsigned BLOCK_WIDTH = $clog2(BLOCK_SAMPLES);
   localparam int unsigned SKIP_SAMPLES = 128;  // matched-filter coefficient switch
   localparam int unsigned SKIP_WIDTH = $clog2(SKIP_SAMPLES + 1);
-  localparam int unsigned SEARCH_MIN_SAMPLES = 3072;  // first reading of a cold search
-  localparam int unsigned SEARCH_STEP_LOG2 = 9;  // then one every 512 samples
+  localparam int unsigned QUARTER_LOG2 = 9;  // a cold search is read in quarters of 512 samples
+  localparam int unsigned HALF_QUARTERS = 4;
+  localparam int unsigned HISTORY_QUARTERS = 2 * HALF_QUARTERS;
+  localparam int unsigned SEARCH_MIN_QUARTERS = 5;  // first reading of a cold search
+  localparam int unsigned QUARTER_COUNT_WIDTH = $clog2(HISTORY_QUARTERS + 1);
+  localparam int unsigned HALF_SUM_WIDTH = CHECK_ANGLE_WIDTH + $clog2(HALF_QUARTERS);
   localparam int unsigned OPERAND_SHIFT = 6;
   localparam int unsigned OPERAND_WIDTH = SAMPLE_WIDTH - OPERAND_SHIFT + 1;  // magnitude at most 512
   localparam int unsigned PRODUCT_WIDTH = 2 * OPERAND_WIDTH;
@@ -105,7 +110,8 @@ module bgl_acq_line_check
   // product is formed only when the sample before it was counted too.
   logic     [ SKIP_WIDTH-1:0] skip_count_q;
   logic     [BLOCK_WIDTH-1:0] block_count_q;
-  logic                       search_full_q;  // a cold search has counted its whole block
+  logic                       signal_seen_q;  // a clear sample since reset
+  logic                       blocked;
   logic                       skip_done;
   logic                       sample_counted;
   logic                       block_end;
@@ -116,29 +122,35 @@ module bgl_acq_line_check
   logic                       previous_counted_q;
   logic                       pair_start;
 
+  // Ingest tags its first samples after reset blocked while its detector fills. Those carry the
+  // signal, so they count, and the first search after reset gets a reading as early as any other.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      signal_seen_q <= 1'b0;
+    end else if (sample_valid_i && !sample_i.blocked) begin
+      signal_seen_q <= 1'b1;
+    end
+  end
+
+  assign blocked = sample_i.blocked && signal_seen_q;
   assign skip_done = (skip_count_q == SKIP_WIDTH'(SKIP_SAMPLES));
-  assign sample_counted = sample_valid_i && run_i && !sample_i.blocked && skip_done && !clear_i &&
-      !search_full_q;
+  assign sample_counted = sample_valid_i && run_i && !blocked && skip_done && !clear_i;
   assign block_end = sample_counted && (block_count_q == BLOCK_WIDTH'(BLOCK_SAMPLES - 1));
   assign pair_start = sample_counted && previous_counted_q;
 
-  // A cold search reads its partial block from 3,072 samples on, so that a search too short for a
-  // whole block still leaves a reading at its result. It stops at the whole block.
-  assign search_mark = sample_counted && search_i &&
-      (block_count_q[SEARCH_STEP_LOG2-1:0] == '1) &&
-      (block_count_q >= BLOCK_WIDTH'(SEARCH_MIN_SAMPLES - 1));
+  // A cold search is read quarter by quarter for as long as it runs, so that the reading covers
+  // the end of the search, where its line is.
+  assign search_mark = sample_counted && search_i && (block_count_q[QUARTER_LOG2-1:0] == '1);
   assign snapshot = block_end || search_mark;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skip_count_q       <= '0;
       block_count_q      <= '0;
-      search_full_q      <= 1'b0;
       previous_counted_q <= 1'b0;
     end else if (clear_i) begin
       skip_count_q       <= '0;
       block_count_q      <= '0;
-      search_full_q      <= 1'b0;
       previous_counted_q <= 1'b0;
     end else if (sample_valid_i) begin
       previous_counted_q <= sample_counted;
@@ -147,9 +159,6 @@ module bgl_acq_line_check
       end
       if (sample_counted) begin
         block_count_q <= block_count_q + 1'b1;
-      end
-      if (block_end && search_i) begin
-        search_full_q <= 1'b1;
       end
     end
   end
@@ -196,50 +205,50 @@ module bgl_acq_line_check
   // ---------------------------------------------------------------------------
   // y[n] conj(y[n-1]): operands, four products, then their sums
   logic      pair_valid_s1;
-  logic      block_end_s1;
   logic      snapshot_s1;
+  logic      search_mark_s1;
   operand_t  current_s1;
   operand_t  previous_s1;
   logic      pair_valid_s2;
-  logic      block_end_s2;
   logic      snapshot_s2;
+  logic      search_mark_s2;
   products_t products_s2;
   logic      pair_valid_s3;
-  logic      block_end_s3;
   logic      snapshot_s3;
+  logic      search_mark_s3;
   pair_t     pair_s3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_valid_s1 <= 1'b0;
-      block_end_s1  <= 1'b0;
-      snapshot_s1   <= 1'b0;
-      pair_valid_s2 <= 1'b0;
-      block_end_s2  <= 1'b0;
-      snapshot_s2   <= 1'b0;
-      pair_valid_s3 <= 1'b0;
-      block_end_s3  <= 1'b0;
-      snapshot_s3   <= 1'b0;
+      pair_valid_s1  <= 1'b0;
+      snapshot_s1    <= 1'b0;
+      search_mark_s1 <= 1'b0;
+      pair_valid_s2  <= 1'b0;
+      snapshot_s2    <= 1'b0;
+      search_mark_s2 <= 1'b0;
+      pair_valid_s3  <= 1'b0;
+      snapshot_s3    <= 1'b0;
+      search_mark_s3 <= 1'b0;
     end else if (clear_i) begin
-      pair_valid_s1 <= 1'b0;
-      block_end_s1  <= 1'b0;
-      snapshot_s1   <= 1'b0;
-      pair_valid_s2 <= 1'b0;
-      block_end_s2  <= 1'b0;
-      snapshot_s2   <= 1'b0;
-      pair_valid_s3 <= 1'b0;
-      block_end_s3  <= 1'b0;
-      snapshot_s3   <= 1'b0;
+      pair_valid_s1  <= 1'b0;
+      snapshot_s1    <= 1'b0;
+      search_mark_s1 <= 1'b0;
+      pair_valid_s2  <= 1'b0;
+      snapshot_s2    <= 1'b0;
+      search_mark_s2 <= 1'b0;
+      pair_valid_s3  <= 1'b0;
+      snapshot_s3    <= 1'b0;
+      search_mark_s3 <= 1'b0;
     end else begin
-      pair_valid_s1 <= pair_start;
-      block_end_s1  <= block_end;
-      snapshot_s1   <= snapshot;
-      pair_valid_s2 <= pair_valid_s1;
-      block_end_s2  <= block_end_s1;
-      snapshot_s2   <= snapshot_s1;
-      pair_valid_s3 <= pair_valid_s2;
-      block_end_s3  <= block_end_s2;
-      snapshot_s3   <= snapshot_s2;
+      pair_valid_s1  <= pair_start;
+      snapshot_s1    <= snapshot;
+      search_mark_s1 <= search_mark;
+      pair_valid_s2  <= pair_valid_s1;
+      snapshot_s2    <= snapshot_s1;
+      search_mark_s2 <= search_mark_s1;
+      pair_valid_s3  <= pair_valid_s2;
+      snapshot_s3    <= snapshot_s2;
+      search_mark_s3 <= search_mark_s2;
     end
   end
 
@@ -283,7 +292,7 @@ module bgl_acq_line_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q <= '0;
-    end else if (clear_i || block_end_s3) begin
+    end else if (clear_i || snapshot_s3) begin
       sum_q <= '0;
     end else if (pair_valid_s3) begin
       sum_q <= sum_next;
@@ -403,7 +412,7 @@ module bgl_acq_line_check
       block_q      <= sum_next;
       integrator_q <= carrier_integrator_i;
       m_log2_q     <= m_log2_i;
-      search_q     <= search_i;
+      search_q     <= search_mark_s3;
     end else if (state_q == CHECK_NORMALIZE && !normalized) begin
       block_q.re <= block_q.re <<< 1;
       block_q.im <= block_q.im <<< 1;
@@ -471,17 +480,69 @@ module bgl_acq_line_check
   // SEARCH READING
   // ---------------------------------------------------------------------------
   // During a cold search the FCW stands at base_fcw, so the angle reads the carrier's offset
-  // from it. The controller compares it with the line the search finds.
+  // from it. Each half is the mean angle of four quarters. Until eight quarters are in, the early
+  // half stays on the first four, so the two halves overlap.
+  check_angle_t                           quarter_angle_q [HISTORY_QUARTERS];
+  logic         [QUARTER_COUNT_WIDTH-1:0] quarter_count_q;
+  logic                                   quarter_taken_q;
+  logic signed  [     HALF_SUM_WIDTH-1:0] recent_sum;
+  logic signed  [     HALF_SUM_WIDTH-1:0] early_sum;
+  logic                                   history_full;
+  logic                                   early_first;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      search_valid_o <= 1'b0;
-      search_angle_o <= '0;
+      quarter_count_q <= '0;
+      quarter_taken_q <= 1'b0;
     end else if (clear_i) begin
-      search_valid_o <= 1'b0;
-      search_angle_o <= '0;
-    end else if (search_strobe) begin
-      search_valid_o <= 1'b1;
-      search_angle_o <= z_q;
+      quarter_count_q <= '0;
+      quarter_taken_q <= 1'b0;
+    end else begin
+      quarter_taken_q <= search_strobe;
+      if (search_strobe && (quarter_count_q != QUARTER_COUNT_WIDTH'(HISTORY_QUARTERS))) begin
+        quarter_count_q <= quarter_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (search_strobe) begin
+      quarter_angle_q[0] <= z_q;
+      for (int unsigned index = 1; index < HISTORY_QUARTERS; index++) begin
+        quarter_angle_q[index] <= quarter_angle_q[index-1];
+      end
+    end
+  end
+
+  always_comb begin
+    recent_sum = '0;
+    early_sum  = '0;
+    for (int unsigned index = 0; index < HALF_QUARTERS; index++) begin
+      recent_sum = recent_sum + HALF_SUM_WIDTH'(signed'(quarter_angle_q[index]));
+      early_sum  = early_sum + HALF_SUM_WIDTH'(signed'(quarter_angle_q[index+HALF_QUARTERS]));
+    end
+  end
+
+  assign history_full = (quarter_count_q == QUARTER_COUNT_WIDTH'(HISTORY_QUARTERS));
+  assign early_first  = (quarter_count_q == QUARTER_COUNT_WIDTH'(HALF_QUARTERS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_valid_o  <= 1'b0;
+      search_recent_o <= '0;
+      search_early_o  <= '0;
+    end else if (clear_i) begin
+      search_valid_o  <= 1'b0;
+      search_recent_o <= '0;
+      search_early_o  <= '0;
+    end else if (quarter_taken_q) begin
+      search_valid_o  <= (quarter_count_q >= QUARTER_COUNT_WIDTH'(SEARCH_MIN_QUARTERS));
+      search_recent_o <= check_angle_t'(recent_sum >>> $clog2(HALF_QUARTERS));
+      if (history_full) begin
+        search_early_o <= check_angle_t'(early_sum >>> $clog2(HALF_QUARTERS));
+      end else if (early_first) begin
+        search_early_o <= check_angle_t'(recent_sum >>> $clog2(HALF_QUARTERS));
+      end
     end
   end
 

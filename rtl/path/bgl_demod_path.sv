@@ -119,7 +119,8 @@ module bgl_demod_path
   logic                                    check_acq_off;
   logic                                    check_acq_strobe;
   logic                                    check_acq_search_valid;
-  check_angle_t                            check_acq_search_angle;
+  check_angle_t                            check_acq_search_recent;
+  check_angle_t                            check_acq_search_early;
   logic                                    acq_fs_hold_q;
   acq_state_e                              acq_stat_state;
   path_events_t                            acq_stat_events;
@@ -361,7 +362,8 @@ module bgl_demod_path
       .verdict_strobe_o    (check_acq_strobe),
       .off_o               (check_acq_off),
       .search_valid_o      (check_acq_search_valid),
-      .search_angle_o      (check_acq_search_angle)
+      .search_recent_o     (check_acq_search_recent),
+      .search_early_o      (check_acq_search_early)
   );
 
   // ---------------------------------------------------------------------------
@@ -398,7 +400,8 @@ module bgl_demod_path
       .check_off_i             (check_acq_off),
       .check_strobe_i          (check_acq_strobe),
       .check_search_valid_i    (check_acq_search_valid),
-      .check_search_angle_i    (check_acq_search_angle),
+      .check_search_recent_i   (check_acq_search_recent),
+      .check_search_early_i    (check_acq_search_early),
       .frame_confirm_i         (fs_acq_confirm),
       .frame_confirm_mod_i     (fs_acq_confirm_mod),
       .store_acq_predict_done_i(store_acq_predict_done),

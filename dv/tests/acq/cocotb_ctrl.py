@@ -10,7 +10,8 @@ from acq_bench import start
 INPUTS = ("cfg_i", "m_acq_log2_i", "tick_i", "sample_valid_i", "blocked_i", "search_done_i",
           "search_found_i", "search_offset_i", "timing_lock_i", "carrier_lock_i", "carrier_steady_i",
           "carrier_integrator_i", "frame_locked_i", "frame_uw_found_i", "frame_header_busy_i", "check_valid_i",
-          "check_off_i", "check_strobe_i", "check_search_valid_i", "check_search_angle_i",
+          "check_off_i", "check_strobe_i", "check_search_valid_i", "check_search_recent_i",
+          "check_search_early_i",
           "frame_confirm_i", "frame_confirm_mod_i",
           "store_acq_predict_done_i", "store_acq_hit_i", "store_acq_fcw_i",
           "store_acq_rate_i", "store_acq_orders_i", "store_acq_bound_i", "search_m_log2_i", "warm_window_i")
@@ -99,7 +100,9 @@ class Bench:
         self.carrier_steady = 0  # steady lock reported with that lock
         self.line_verdict = None  # latest verdict of the line check stand-in: None, "on" or "off"
         self.verdict_new = False  # a verdict given since the last cycle, strobed with it
-        self.search_reading = None  # offset from base_fcw that the line check reads in a cold search
+        # offset from base_fcw that the line check reads in a cold search, or its two halves
+        # (recent, early)
+        self.search_reading = None
         self.reading_kept = False  # the stand-in keeps its reading through a clear
         self.timing_lock = 0   # lock that the stand-in of timing reports when not restarting
         self.store = {}        # carrier -> (fcw, order[, rate]) or Entry of a valid, fresh entry; others miss
@@ -167,7 +170,11 @@ class Bench:
             self.dut.check_valid_i.value = int(self.line_verdict is not None)
             self.dut.check_search_valid_i.value = int(self.search_reading is not None)
             if self.search_reading is not None:
-                self.dut.check_search_angle_i.value = (self.search_reading >> READING_SHIFT) & READING_MASK
+                halves = self.search_reading
+                if not isinstance(halves, tuple):
+                    halves = (halves, halves)
+                self.dut.check_search_recent_i.value = (halves[0] >> READING_SHIFT) & READING_MASK
+                self.dut.check_search_early_i.value = (halves[1] >> READING_SHIFT) & READING_MASK
             self.dut.check_off_i.value = int(self.line_verdict == "off")
             self.dut.check_strobe_i.value = int(self.verdict_new)
             self.verdict_new = False
@@ -2357,6 +2364,8 @@ async def ctrl_search_reading(dut):
     step = 1 << READING_SHIFT  # one unit of the reading
     carrier = -(6553 << READING_SHIFT)  # about -0.05 Rs
     wrong = carrier + RS_8
+    bin_ = RS_8 // 64  # one M-th power bin at M = 8
+    right = RS_8 - RS_8 // 4
 
     # the wrong line of the customer's case is swapped for the carrier at once
     await bench.until(lambda e: e["start"] and not e["warm"], 100, "cold search start")
@@ -2389,6 +2398,16 @@ async def ctrl_search_reading(dut):
         (carrier + 3 * half + step, carrier, carrier),
         (0, 0, 0),  # a line at zero reads on
         (-RS_8 - half, 0, -RS_8),  # at zero the other candidate is Rs/M below
+        (RS_8 - half + step, 0, RS_8),  # and the reading may name the one above
+        (RS_8 - 6 * step, bin_ // 2, RS_8 + bin_ // 2),  # carrier at Rs/8, the bin-0 alias found
+        (RS_8 - 6 * step, bin_, RS_8 + bin_),  # one bin past the window edge is still taken
+        (RS_8 - 6 * step, bin_ + 1, bin_ + 1),  # and no more
+        ((carrier, carrier + half - step), wrong, carrier),  # halves apart, each near the carrier
+        ((carrier, wrong), wrong, wrong),  # the early half on the found line
+        ((wrong, carrier), wrong, wrong),  # the recent half on it
+        ((carrier, carrier + half + step), wrong, wrong),  # the early half past the bound
+        ((carrier - half, carrier), wrong, carrier),  # the recent half on the far bound
+        ((right, 0), right, right),  # a right line that came on in the recent half only
     ]
     for reading, found, taken in cases:
         await restart_cold(bench)
@@ -2406,8 +2425,9 @@ async def ctrl_search_reading(dut):
 
 @cocotb.test()
 async def ctrl_search_reading_m4(dut):
-    """With M = 4 the other candidate, Rs/4 away, is taken only when it lies inside +-Rs/8, so the
-    reading swaps a line only at the window edge; without a reading nothing is swapped."""
+    """With M = 4 the other candidate, Rs/4 away, is taken only when it lies inside +-Rs/8 and one
+    bin, so the reading swaps a line only at the window edge; without a reading nothing is
+    swapped."""
     bench = Bench(dut, retry_ticks=RETRY_OFF)
     await bench.begin(m_acq_log2=2)
     edge = RS_8 + (40 << READING_SHIFT)
@@ -2415,6 +2435,12 @@ async def ctrl_search_reading_m4(dut):
     assert await read_and_find(bench, edge - 2 * RS_8, edge, 2) == edge - 2 * RS_8
     await restart_cold(bench)
     assert await read_and_find(bench, -edge + 2 * RS_8, -edge, 2) == -edge + 2 * RS_8
+    # carrier at +Rs/8 and the alias at -Rs/8 found with a positive interpolation error
+    bin_ = RS_8 // 32
+    await restart_cold(bench)
+    assert await read_and_find(bench, RS_8, -RS_8 + bin_, 2) == RS_8 + bin_
+    await restart_cold(bench)
+    assert await read_and_find(bench, RS_8, -RS_8 + bin_ + 1, 2) == -RS_8 + bin_ + 1
     # the other candidate of a line at +-Rs/16 lies outside the window
     await restart_cold(bench)
     assert await read_and_find(bench, RS_8 // 2 - 2 * RS_8, RS_8 // 2, 2) == RS_8 // 2

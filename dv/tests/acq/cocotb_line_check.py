@@ -38,7 +38,8 @@ class Bench:
         self.dut = dut
         self.cycle = 0
         self.verdicts = []  # (cycle, theta in phase units, off, valid)
-        self.readings = []  # (cycle, theta in phase units, angle output, valid)
+        self.readings = []  # (cycle, quarter angle, valid, recent, early) of each search quarter
+        self.seen = False  # a valid sample without the blocked tag since reset
 
     async def start(self):
         await start(self.dut, 50_000_000, INPUTS)
@@ -58,11 +59,12 @@ class Bench:
                 self.verdicts.append((cycle, theta, int(dut.off_o.value), int(dut.verdict_valid_o.value)))
             elif int(dut.search_strobe.value):
                 cycle = self.cycle
-                theta = (int(dut.z_q.value) % ANGLE_TURN) / 16.0
-                await RisingEdge(dut.clk_i)
+                angle = int(dut.z_q.value) % ANGLE_TURN
+                for _ in range(2):
+                    await RisingEdge(dut.clk_i)
                 await ReadOnly()
-                self.readings.append((cycle, theta, int(dut.search_angle_o.value),
-                                      int(dut.search_valid_o.value)))
+                self.readings.append((cycle, angle, int(dut.search_valid_o.value),
+                                      int(dut.search_recent_o.value), int(dut.search_early_o.value)))
 
     async def drive(self, steps, integrator=None, m_log2=None):
         """Drive one step per cycle and return the cycle of the first; None keeps an input as it is."""
@@ -79,6 +81,7 @@ class Bench:
             dut.sample_valid_i.value = int(step.valid)
             if step.valid:
                 dut.sample_i.value = pack_sample(step.re, step.im, step.blocked)
+                self.seen = self.seen or not step.blocked
             if step.run != run:
                 run = step.run
                 dut.run_i.value = int(run)
@@ -99,8 +102,8 @@ class Bench:
         await self.drive([Step(False)] * cycles)
 
 
-def expected_blocks(steps, first_cycle):
-    return [model.Block(block.cycle + first_cycle, block.sum, block.theta) for block in model.blocks(steps)]
+def expected_blocks(steps, first_cycle, seen=True):
+    return [model.Block(block.cycle + first_cycle, block.sum, block.theta) for block in model.blocks(steps, seen)]
 
 
 def check_blocks(bench, blocks, integrator, m_log2, verdicts=None, theta_log=None):
@@ -127,9 +130,10 @@ def check_blocks(bench, blocks, integrator, m_log2, verdicts=None, theta_log=Non
 
 async def run_case(bench, steps, integrator, m_log2):
     bench.verdicts.clear()
+    seen = bench.seen
     first = await bench.drive(steps, integrator, m_log2)
     await bench.idle(VERDICT_LATENCY[1] + 2)
-    blocks = expected_blocks(steps, first)
+    blocks = expected_blocks(steps, first, seen)
     return blocks, check_blocks(bench, blocks, integrator, m_log2)
 
 
@@ -278,50 +282,76 @@ async def line_check_clear(dut):
     assert not bench.verdicts, "a block completed on a cleared sample"
 
 
-def check_readings(bench, readings, readings_seen=None):
-    """Each search reading once, at the right time, with theta of the reference on the angle output."""
+def check_readings(bench, quarters, readings_seen=None):
+    """Each search quarter read once, at the right time, with theta of the reference, and the outputs
+    after it as the reference takes them from the quarter angles."""
     seen = bench.readings if readings_seen is None else readings_seen
-    assert len(seen) == len(readings), f"{len(seen)} search readings for {len(readings)} marks"
-    for reading, (cycle, theta, angle, valid) in zip(readings, seen):
-        delay = cycle - reading.cycle
-        assert VERDICT_LATENCY[0] <= delay <= VERDICT_LATENCY[1], f"reading {delay} cycles after its mark"
-        assert valid == 1
-        assert angle / 16.0 == theta
-        error = model.wrap_phase(theta - reading.theta)
-        assert abs(error) <= THETA_TOLERANCE, f"reading {theta:.2f} against {reading.theta:.2f}"
+    assert len(seen) == len(quarters), f"{len(seen)} search readings for {len(quarters)} quarters"
+    outputs = model.search_outputs([angle for _, angle, _, _, _ in seen])
+    for quarter, (cycle, angle, valid, recent, early), expected in zip(quarters, seen, outputs):
+        delay = cycle - quarter.cycle
+        assert VERDICT_LATENCY[0] <= delay <= VERDICT_LATENCY[1], f"reading {delay} cycles after its quarter"
+        error = model.wrap_phase(angle / 16.0 - quarter.theta)
+        assert abs(error) <= THETA_TOLERANCE, f"quarter {angle / 16.0:.2f} against {quarter.theta:.2f}"
+        assert valid == expected[0]
+        if valid:
+            assert (recent, early) == expected[1:], f"halves {recent}, {early} against {expected[1:]}"
+
+
+def search_steps(rng, quarters, bits, esn0_db, offset_rs, rolloff=0.20):
+    steps = [clear_step()] + signal_steps(rng, 1 + quarters // 8, bits, esn0_db, offset_rs, rolloff)
+    steps = steps[:1 + SKIP_SAMPLES + quarters * model.QUARTER_SAMPLES]
+    for step in steps:
+        step.search = True
+    return steps
 
 
 async def search_case(bench, steps):
     bench.verdicts.clear()
     bench.readings.clear()
+    seen = bench.seen
     first = await bench.drive(steps)
-    await bench.idle(VERDICT_LATENCY[1] + 2)
-    readings = [model.Block(r.cycle + first, r.sum, r.theta, True, r.samples) for r in model.search_readings(steps)]
-    check_readings(bench, readings)
-    return readings
+    await bench.idle(VERDICT_LATENCY[1] + 3)
+    quarters = [model.Block(q.cycle + first, q.sum, q.theta, True, q.samples)
+                for q in model.search_quarters(steps, seen)]
+    check_readings(bench, quarters)
+    return quarters
+
+
+def half_rs(angle):
+    """A search angle (2*pi = 2**20) as an offset in Rs."""
+    return model.signed_angle(angle) / model.ANGLE_TURN * 8.0
 
 
 @cocotb.test()
 async def line_check_search(dut):
-    """A cold search is read at 3,072, 3,584 and 4,096 samples and then stops counting; it gives no
-    verdict, and the reading tells the carrier's offset from an alias Rs/M away."""
+    """A cold search is read every 512 samples for as long as it runs, with no verdict; both halves
+    tell the carrier's offset from an alias Rs/M away, and they follow the end of a long search."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(17)
     for bits, offset_rs, m_log2 in ((3, 0.075, 3), (3, -0.05, 3), (2, 0.11, 2), (1, -0.02, 1)):
-        steps = [clear_step()] + signal_steps(rng, 2, bits, 14.0, offset_rs, rolloff=0.20)
-        for step in steps:
-            step.search = True
-        readings = await search_case(bench, steps)
-        assert [r.samples for r in readings] == [3072, 3584, 4096]
+        steps = search_steps(rng, 12, bits, 14.0, offset_rs)
+        quarters = await search_case(bench, steps)
+        assert len(quarters) == 12
         assert not bench.verdicts and int(dut.verdict_valid_o.value) == 0
         assert int(dut.search_valid_o.value) == 1
-        # the whole block reads the offset, and the alias Rs/M nearer the centre reads off
         found = model.fcw_of(offset_rs)
         alias = found - (1 if offset_rs >= 0 else -1) * model.fcw_of(1.0 / (1 << m_log2))
-        assert not model.verdict(readings[-1].theta, found, m_log2)
-        assert model.verdict(readings[-1].theta, alias, m_log2)
-        assert int(dut.block_count_q.value) == 0 and int(dut.search_full_q.value) == 1
+        for half in (int(dut.search_recent_o.value), int(dut.search_early_o.value)):
+            theta = model.signed_angle(half) / 16.0
+            assert not model.verdict(theta, found, m_log2)
+            assert model.verdict(theta, alias, m_log2)
+
+    # the carrier moves 0.1 Rs after eight quarters: the early half straddles it, the recent one
+    # reads only the new offset
+    steps = search_steps(rng, 8, 3, 22.0, -0.04)
+    steps += search_steps(rng, 8, 3, 22.0, 0.06)[1:]
+    steps = steps[:1 + SKIP_SAMPLES + 14 * model.QUARTER_SAMPLES]
+    await search_case(bench, steps)
+    recent = half_rs(int(dut.search_recent_o.value))
+    early = half_rs(int(dut.search_early_o.value))
+    assert abs(recent - 0.06) < 0.02 and abs(early - 0.06) > 0.03, f"halves {recent:.4f}, {early:.4f}"
 
     # a clear drops the reading, and blocks after it outside a search get verdicts again
     steps = [clear_step()] + signal_steps(rng, 1, 2, 22.0, 0.0)
@@ -333,19 +363,17 @@ async def line_check_search(dut):
 
 @cocotb.test()
 async def line_check_search_short(dut):
-    """A search shorter than 3,072 counted samples leaves no reading; blocked samples and run gaps
-    inside a search are not counted, and a clear during a reading drops it."""
+    """A search of fewer than five quarters leaves no reading; blocked samples and run gaps inside a
+    search are not counted, and a clear during a reading drops it."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(19)
-    steps = [clear_step()] + signal_steps(rng, 1, 3, 14.0, 0.06)[:SKIP_SAMPLES + 3071]
-    for step in steps:
-        step.search = True
+    steps = search_steps(rng, 5, 3, 14.0, 0.06)[:-1]
     await search_case(bench, steps)
-    assert not bench.readings and int(dut.search_valid_o.value) == 0
+    assert len(bench.readings) == 4 and int(dut.search_valid_o.value) == 0
 
     # blocked stretches and run gaps move the marks, thinned valids do not
-    steps = [clear_step()] + signal_steps(rng, 2, 3, 14.0, -0.09)
+    steps = search_steps(rng, 16, 3, 14.0, -0.09)
     for first, length in ((300, 200), (2000, 150)):
         for step in steps[first:first + length]:
             step.blocked = True
@@ -354,22 +382,36 @@ async def line_check_search_short(dut):
             step.run = False
     thinned = []
     for step in steps:
-        step.search = True
         thinned.append(step)
         if rng.random() < 0.2:
             thinned.extend([Step(False, run=step.run, search=True)] * int(rng.integers(1, 3)))
-    readings = await search_case(bench, thinned)
-    assert [r.samples for r in readings] == [3072, 3584, 4096]
+    quarters = await search_case(bench, thinned)
+    assert len(quarters) == 15
 
-    # a clear 10 cycles after a mark drops the reading being computed and the one before it
-    steps = [clear_step()] + signal_steps(rng, 1, 3, 14.0, 0.02)[:SKIP_SAMPLES + 3584]
-    for step in steps:
-        step.search = True
+    # a clear 10 cycles after a mark drops the reading being computed and the ones before it
+    steps = search_steps(rng, 6, 3, 14.0, 0.02)
     bench.readings.clear()
     await bench.drive(steps + [Step(False, search=True)] * 10 + [clear_step()])
     await bench.idle(100)
-    assert len(bench.readings) == 1, "only the reading at 3,072 samples comes before the clear"
+    assert len(bench.readings) == 5, "only the first five quarters are read before the clear"
     assert int(dut.search_valid_o.value) == 0
+
+
+@cocotb.test()
+async def line_check_search_startup(dut):
+    """Samples tagged blocked from reset until the first clear one count, as ingest's start-up tag
+    carries the signal; a blocked sample after that does not."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(23)
+    steps = search_steps(rng, 6, 3, 14.0, 0.08)
+    for step in steps[1:516]:
+        step.blocked = True
+    for step in steps[1500:1600]:
+        step.blocked = True
+    quarters = await search_case(bench, steps)
+    assert len(quarters) == 5
+    assert int(dut.search_valid_o.value) == 1
 
 
 async def rate_case(dut, bits, esn0_db, offset_rs, integrator, m_log2, blocks, seed, rolloff=0.20):

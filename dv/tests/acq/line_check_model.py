@@ -10,8 +10,10 @@ from model.bglmodel.channel import rrc_taps
 
 BLOCK_SAMPLES = 4096
 SKIP_SAMPLES = 128
-SEARCH_MIN_SAMPLES = 3072  # first reading of a cold search
-SEARCH_STEP_SAMPLES = 512  # then one every 512 samples up to the whole block
+QUARTER_SAMPLES = 512  # a cold search is read in quarters
+HALF_QUARTERS = 4
+SEARCH_MIN_QUARTERS = 5  # first reading of a cold search
+ANGLE_TURN = 1 << 20  # search angles, 2*pi = 2**20
 PHASE_TURN = 1 << 16  # 2*pi in phase units
 FCW_PER_PHASE = 1 << 17  # integrator units per phase unit
 SAMPLE_MAX = (1 << 15) - 1
@@ -36,34 +38,34 @@ class Block:
     cycle: int  # cycle of the block's last counted sample
     sum: complex  # exact integer sum of y[n] conj(y[n-1])
     theta: float  # angle in phase units, 2*pi = 2**16
-    search: bool = False  # a reading of a cold search, whole block or not
+    search: bool = False  # a quarter of a cold search
     samples: int = BLOCK_SAMPLES  # counted samples in it
 
 
-def scan(steps):
-    """Every whole block and every search reading from a cycle list, with the blocks cut short by a
-    clear dropped.
+def scan(steps, seen=True):
+    """Every whole block and every quarter of a cold search from a cycle list, with the blocks cut
+    short by a clear dropped.
 
     A sample counts while run is high, it is not blocked and the first 128
-    samples with run high after a clear (or reset) have passed. A product needs
-    the sample before it to have counted as well. Both factors are the samples
-    over 64, rounded half to even. A sample counted with search high adds a
-    reading of the block so far at 3,072 samples and every 512 after, and the
-    count stops at the whole block until a clear.
+    samples with run high after a clear (or reset) have passed. The blocked tag
+    counts only once a valid sample has come without it since reset (seen). A
+    product needs the sample before it to have counted as well. Both factors
+    are the samples over 64, rounded half to even. A sample counted with search
+    high that ends a quarter of 512 counted samples adds that quarter's sum.
     """
     found = []
     skip = 0
     count = 0
     total = 0
-    full = False
     previous = None  # the last valid sample, if it counted
     for cycle, step in enumerate(steps):
         if step.clear:
-            skip, count, total, full, previous = 0, 0, 0, False, None
+            skip, count, total, previous = 0, 0, 0, None
             continue
         if not step.valid:
             continue
-        counted = step.run and not step.blocked and skip == SKIP_SAMPLES and not full
+        seen = seen or not step.blocked
+        counted = step.run and not (step.blocked and seen) and skip == SKIP_SAMPLES
         if step.run and skip < SKIP_SAMPLES:
             skip += 1
         sample = complex(operand(step.re), operand(step.im))
@@ -73,23 +75,47 @@ def scan(steps):
         previous = sample if counted else None
         if counted:
             count += 1
-            if step.search and count >= SEARCH_MIN_SAMPLES and count % SEARCH_STEP_SAMPLES == 0:
-                found.append(Block(cycle, total, phase_of(total), True, count))
-            if count == BLOCK_SAMPLES:
-                if not step.search:
-                    found.append(Block(cycle, total, phase_of(total)))
-                full = step.search
-                count, total = 0, 0
+            if step.search and count % QUARTER_SAMPLES == 0:
+                found.append(Block(cycle, total, phase_of(total), True, QUARTER_SAMPLES))
+                total = 0
+            elif count == BLOCK_SAMPLES:
+                found.append(Block(cycle, total, phase_of(total)))
+                total = 0
+            count %= BLOCK_SAMPLES
     return found
 
 
-def blocks(steps):
+def blocks(steps, seen=True):
     """Every whole block outside a cold search, each of which gets a verdict."""
-    return [block for block in scan(steps) if not block.search]
+    return [block for block in scan(steps, seen) if not block.search]
 
 
-def search_readings(steps):
-    return [block for block in scan(steps) if block.search]
+def search_quarters(steps, seen=True):
+    return [block for block in scan(steps, seen) if block.search]
+
+
+def signed_angle(angle):
+    """A search angle (2*pi = 2**20) as a signed value."""
+    angle %= ANGLE_TURN
+    return angle - ANGLE_TURN if angle >= ANGLE_TURN // 2 else angle
+
+
+def search_outputs(angles):
+    """The reading after each quarter of a search, from the quarter angles so far: (valid, recent,
+    early) with the halves as the mean of four quarter angles rounded down. The recent half is the
+    last four quarters; the early half is the four before them, or the first four while fewer than
+    eight quarters have been read."""
+    outputs = []
+    early = 0
+    for taken in range(1, len(angles) + 1):
+        history = [signed_angle(a) for a in angles[:taken]]
+        recent = sum(history[-HALF_QUARTERS:]) // HALF_QUARTERS
+        if taken >= 2 * HALF_QUARTERS:
+            early = sum(history[-2 * HALF_QUARTERS:-HALF_QUARTERS]) // HALF_QUARTERS
+        elif taken == HALF_QUARTERS:
+            early = recent
+        outputs.append((taken >= SEARCH_MIN_QUARTERS, recent % ANGLE_TURN, early % ANGLE_TURN))
+    return outputs
 
 
 def operand(value):

@@ -59,7 +59,8 @@ def test_ctrl(testcase):
 
 
 LINE_CHECK_TESTS = ["line_check_carrier", "line_check_alias", "line_check_threshold", "line_check_levels",
-                    "line_check_gaps", "line_check_clear", "line_check_search", "line_check_search_short"]
+                    "line_check_gaps", "line_check_clear", "line_check_search", "line_check_search_short",
+                    "line_check_search_startup"]
 # verdict rates over a few blocks in CI and over 300 blocks in make regress
 LINE_CHECK_RATES = [f"rate_{name}_{esn0}db" for name in ("bpsk_carrier", "qpsk_carrier", "qpsk_carrier_m8",
                                                         "8psk_carrier", "8psk_alias", "qpsk_alias_m8", "qpsk_alias")

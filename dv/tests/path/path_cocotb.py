@@ -380,6 +380,89 @@ async def cold_wrong_line_8psk(dut):
     assert not misses, f"(seed, symbol on the carrier, samples where the line was left): {misses}"
 
 
+# SIGNAL ONSET DURING A COLD SEARCH
+# 8PSK at 14 dB with M_acq = 8 and the carrier 0.09 Rs from base_fcw, so that its line lies more than
+# Rs/16 from base_fcw and the other candidate (0.035 Rs on the other side) lies within Rs/16 of 0, where
+# noise reads. Noise alone comes first, so the blockage detector learns its reference on noise and the
+# onset is not tagged. The search must keep the carrier's line when it finds it, and both locks must come
+# on the carrier by the limit. The long search finds the carrier's line at -0.09 Rs on seeds 4 and 5 and
+# the other line on seed 1. The searches of the late onsets (seed 3) take the other line or nothing.
+ONSET_LATE_SEED = 3
+ONSET_LONG_SEEDS = (1, 4, 5)
+SEARCH_FIELD = 0x3F
+
+
+def onset_case(carrier, onset_symbol, symbols, seed):
+    case = Case("onset", PSK8, carrier, 21.0, esn0_db=14.0, m_acq_log2=3, seed=seed,
+                code=CODE_2040, symbols=symbols)
+
+    def noise_first(channel, schedule):
+        channel.add_blockage(0, channel.sample_count(onset_symbol))
+
+    return case, edited_stimulus(case, noise_first)
+
+
+async def onset_run(dut, bench, carrier, onset_symbol, limit_symbol, symbols):
+    carrier_fcw = carrier * FCW_PER_RS
+    on_carrier = None
+    taken = []  # (symbol, found line, FCW taken) of every cold line
+
+    def watch():
+        nonlocal on_carrier
+        if int(dut.acq_crec_reseed.value) and bench.observed.search:
+            sample, found, total = bench.observed.search[-1]
+            if found and sample >= bench.position - 16:
+                taken.append((bench.position / 4, total, dut.acq_derot_fcw.value.to_signed()))
+        locked = int(dut.timing_acq_lock.value) and int(dut.crec_acq_lock.value)
+        if on_carrier is None and locked and abs(total_frequency(dut) - carrier_fcw) < FCW_PER_RS / 16:
+            on_carrier = bench.position / 4
+        return bench.position >= symbols * 4
+
+    await bench.run(symbols * 4 + 4000, stop=watch)
+    for symbol, found, fcw in taken:
+        dut._log.info("line found at %+.4f Rs, %+.4f Rs taken at symbol %.0f", found / FCW_PER_RS,
+                      fcw / FCW_PER_RS, symbol)
+    dut._log.info("signal from symbol %d, both locks on the carrier at %s", onset_symbol,
+                  "none" if on_carrier is None else f"{on_carrier:.0f}")
+    swapped = [(symbol, found / FCW_PER_RS) for symbol, found, fcw in taken
+               if abs(found - carrier_fcw) < FCW_PER_RS / 16 and fcw != found]
+    assert not swapped, f"the carrier's line was swapped for its alias at (symbol, line): {swapped}"
+    assert on_carrier is not None and on_carrier <= limit_symbol, f"on the carrier at {on_carrier}"
+
+
+@cocotb.test()
+async def cold_onset_late_8psk(dut):
+    """The signal comes on in the last third of the reset 16-frame search (at symbol 950 and 1,150 of
+    about 1,376)."""
+    bench = None
+    for onset_symbol in (950, 1150):
+        symbols = onset_symbol + TARGET_SYMBOLS + 100
+        case, stimulus = onset_case(0.09, onset_symbol, symbols, ONSET_LATE_SEED)
+        if bench is None:
+            bench = PathBench(dut, stimulus, config(case), seed=case.seed)
+            await bench.start()
+        else:
+            await bench.reset(stimulus)
+        await onset_run(dut, bench, 0.09, onset_symbol, onset_symbol + TARGET_SYMBOLS, symbols)
+
+
+@cocotb.test()
+async def cold_onset_long_search_8psk(dut):
+    """SEARCH at 63 frames, so that the search ends about 4,350 symbols after reset, and the signal from
+    symbol 2,000, after the first 4,096 samples of the search."""
+    onset_symbol, symbols = 2000, 5000
+    search = (pkg_layout.register_resets()["SEARCH"] & ~SEARCH_FIELD) | 63
+    bench = None
+    for seed in ONSET_LONG_SEEDS:
+        case, stimulus = onset_case(-0.09, onset_symbol, symbols, seed)
+        if bench is None:
+            bench = PathBench(dut, stimulus, config(case, SEARCH=search), seed=case.seed)
+            await bench.start()
+        else:
+            await bench.reset(stimulus)
+        await onset_run(dut, bench, -0.09, onset_symbol, 4800, symbols)
+
+
 # RETURNS FROM BLOCKAGE
 TICK_SYMBOLS = 16  # the bench ticks every 64 cycles, 16 symbols at one sample per cycle
 

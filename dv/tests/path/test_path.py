@@ -13,7 +13,8 @@ SOURCES = (file_list("common.f") + [s for name in UNITS for s in file_list(name)
            + [s for name in UNITS for s in file_list(f"dv/sva/{name}")])
 
 TESTS = ["cold_bpsk", "cold_qpsk", "cold_8psk", "cold_mixed_sparse", "mixed_20db", "weak_return_trial",
-         "warm_step_tracking", "short_gap_settling", "cold_wrong_line_8psk"]
+         "warm_step_tracking", "short_gap_settling", "cold_wrong_line_8psk",
+         "cold_onset_late_8psk", "cold_onset_long_search_8psk"]
 TARGETS = ["acquisition_bpsk_6db", "acquisition_qpsk_6db", "acquisition_8psk_6db"]
 
 

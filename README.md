@@ -182,6 +182,7 @@ measured on in that file.
 | `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
 | `top::cold_line_8psk_10db_*` (10 of 12) and their diversity cases (11 of 12) | 8PSK at 10 dB with M_acq = 8 and the reset search: the 16-frame search often ends with no line (every run of 2,040-byte bursts on path 0), and right lines with both locks are left for the other line before their next UW, once with both lock bits read set without a break and before the first verdict; the 10 dB of the acquisition notes was measured on bursts that are 60 % BPSK (`c939444`) |
 | `diversity/top::right_line_bpsk_6db_uw_3676_s3` | BPSK at 6 dB: path 1 locks 4.1e-3 Rs off the carrier while pulling in and its line is left at W for a cold search with both lock bits set, before the first verdict, so both locks are on the carrier at 3,208 symbols (`4a236d7`, the same on `c939444`) |
+| `diversity/top::right_line_bpsk_6db_uw_2676_s3` | the same carrier and path 1 with the first UW at 2,676 symbols: the line taken at 1,398 symbols has both locks from 1,593 and is left for a cold search at 1,943, before the first verdict (the same on `564dc2d` and with the search read in halves) |
 
 Other missed targets and open weaknesses:
 
@@ -192,7 +193,7 @@ Other missed targets and open weaknesses:
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
 | warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is kept until its lock falls or its first line-check verdict (about 1,056 symbols) |
 | line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; a frame lock gained on the held loop during the first cold search after reset, a cold search after a failed warm search or a trial is still dropped by that search's result, with the burst it was reading; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs); a carrier that comes back outside the re-seed's pull-in is found by the cold search after one missed re-seed, 1,084 to 1,272 symbols after the return with two-frame searches, but 2,096 to 2,415 with the reset 16-frame search (a run outside the suite); if the timing lock keeps dropping after such a return, the re-seeds never count as missed and the line stays until RETRY, or for good with RETRY = 0 |
-| cold budget with the line check | a search that counts 3,072 samples or more is judged at its result by the line check's reading of the search, which swaps a wrong eighth-power line for the carrier there; the reading also swaps a right line for its alias in at most 3 of 2,000 searches of 8PSK at 10 and 14 dB, and in up to 33 of 2,000 for QPSK at 6 dB searched with M = 8 near the window edge (NumPy model), after which the alias is left for a cold search past the budget; noise pulls the reading towards 0, so with M = 8 a search that straddles the return from an untagged fade can swap a right line more than Rs/16 from the base FCW (reasoned, not run); a shorter search is judged by the first verdict, about 1,056 symbols after its line is taken; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
+| cold budget with the line check | a search that counts 2,560 samples or more (from about 6 frames, the start-up tag after reset counted) is judged at its result by the line check's reading of its last 4,096 samples in two halves, and a wrong eighth-power line is swapped for the carrier there only when both halves place the carrier within Rs/(2M) of the candidate; in a NumPy model of 8PSK at 10 and 14 dB the reading swapped a wrong line Rs/8 off for the carrier in 1,961 to 1,987 of 2,000 searches per offset, and a right line for its alias in at most 7 of 2,000 with the shortest reading (5 quarters) and at most 1 of 2,000 from 8 quarters on; QPSK at 6 dB searched with M = 8 was swapped in up to 37 of 2,000 near the window edge with 5 quarters and up to 3 of 2,000 with 10; either miss leaves a line for its first verdict, past the budget; when the signal comes on late in a search without a blockage tag, a half that holds noise reads nearer 0, and a right line more than Rs/16 from the base FCW that the search finds is still swapped when the signal fills less than about a third of the recent half (model: 16 to 34 of 500 with the signal over the last 1,536 samples of a 16-frame search, 242 to 433 over the last 512); a shorter search is judged by the first verdict, about 1,056 symbols after its line is taken; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (2^shift - 4 samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
 | DC decision steps | they run while the carrier is locked, at any carrier frequency, and the gear drops back to 10 only at the first step after reset, so a mean learned while the carrier is unlocked later (an untagged fade or a cold search with the carrier at DC or on a burst-rate line) is taken out at the register's shift once the lock returns; a chance lock off the carrier takes steps with decisions that are noise, at that shift; the DC estimate also enters the blockage detector's energies, so it moves the detector's exits by a few samples and with them the warm search's level block and frames, which decided `diversity/top::qpsk_r020_1m_s1`; the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on; the saturation bench does not force the decision step's rounding |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded; a first reference taken from one window can also be about 20 % high at low Es/N0 and tag noise dips as blockages for thousands of symbols (`top::bpsk_r020_1m_s1`) |
