@@ -63,8 +63,8 @@ M-th power
 
 The input is first normalized by a power of two. The mean of ``|re| + |im|``
 over a block of 256 samples gives an exponent ``e = floor(log2(sum)) - 8``,
-clamped to 0..15, and the sample is scaled by ``2^(10 - e)`` so that its mean
-``|re| + |im|`` lands between 2^10 and 2^11. Every search start begins a new
+clamped to 0..15, and the sample is scaled by ``2^(11 - e)`` so that its mean
+``|re| + |im|`` lands between 2^11 and 2^12. Every search start begins a new
 block and the search takes its gain when that block completes, so a sample
 from before a return or an FCW move never sets it. The block also covers the
 derotator and filter flush after an FCW move (96 samples). The search then lets
@@ -104,6 +104,29 @@ model of this chain (16 trials per case, levels spread over the normalizer's
 octave, recorded in commit ``710b022``) the scaling in the squares left the
 median peak-to-mean ratio within 0.02 of fixed shifts for BPSK and QPSK at
 6 dB with M = 4 and for 8PSK at 10, 15 and 20 dB with M = 8.
+
+The level is set an octave above what the limiter alone would need. A
+power-of-two gain leaves the level anywhere within an octave, so the M-th
+power moves by a factor of 2^M against the fixed limit. With the mean
+``|re| + |im|`` between 2^10 and 2^11, about 20 % of the M-th power samples
+were clipped at the bottom of the octave and 73 to 86 % at the top, for BPSK
+with M = 2, QPSK with M = 4 and 8PSK with M = 8. One octave higher, the
+clipped share lies between 73 and 97 %. The two warm frames of the recorded
+QPSK return of ``search_level_step`` (Verification) read their line at 1.94
+times the mean in the RTL at the bottom of the old octave. A NumPy model of
+the normalizer, squares and limiter, whose M-th power matched the RTL's on
+every recorded sample, with a float FFT, gives 1.94 there, 3.31 at the top of
+the old octave, and 3.31 and 3.80 at the two ends of the new one.
+
+On the same model with synthetic signals (40 trials per level at four points
+of the octave, roll-off 0.05, 0.20 and 0.35) the higher level lifted the
+bottom of the octave where it lost most, 8PSK at 14 dB with M = 8 and eight
+frames from a median of 2.5 to 4.5 at roll-off 0.20. It cost up to 14 % of
+the median where the old level was best, for example QPSK at 6 dB with M = 4
+and 16 frames reading 3.6 to 4.0 against 3.9 to 4.2 at roll-off 0.20. Where
+the line sits near the threshold it was found less often: 8PSK at 10 dB with
+M = 8 and 16 frames in 0 to 3 % of the trials against 3 to 12 %, and QPSK at
+6 dB in a single frame at roll-off 0.35 in 30 to 40 % against 38 to 47 %.
 
 No search point saturates on a normal signal, so a flag from the search means
 an abnormal input, such as a level far above the one the gain was taken from.
@@ -2009,6 +2032,14 @@ Verification
   8PSK at RMS levels of 5,800, 8,192 and 11,600 and must see no saturation
   flag at all, and ``search_after_gap`` starts searches just as the signal
   comes back from a quiet gap, which must find the line with no flag.
+- Search level: ``search_level_step`` (``cocotb_search_level.py``) replays a
+  recorded warm return, the matched-filter output of path 0 after the 0.1 s
+  gap of ``reacq_div-qpsk_r020_1m_s1`` (``dv/tests/cases``), into a warm
+  search with M = 4 and one configured frame. It runs once as recorded, with
+  a gain block summing to 2,099,777, and once scaled by 0.99, so that the two
+  gains differ by one shift. The bench aligns the FFT frame grid so that both
+  searches mark the recorded frames, and each must find the line within 0.75
+  bin of the prediction.
 - Controller: a behavioural stand-in drives the search results, lock
   detectors, frame lock, blocked tag, integrator, sample valids (60 %) and
   ticks through cold acquisition, blockages of each length, failed warm
@@ -2441,9 +2472,10 @@ Not built and known weaknesses
 - The M = 8 retry tries one other line. At exactly +-Rs/8 three lines fall in
   the window and the retry may take the wrong one, after which a cold search
   follows.
-- Level normalization is by powers of two, so the limiter clips between about
-  one and a sixty-fourth of the typical M-th power size depending on level and
-  modulation. The model showed no loss across that range.
+- Level normalization is by powers of two, so the share of M-th power samples
+  that the limiter clips still moves with the level within the octave, between
+  about 73 and 97 % (M-th power). A finer gain would hold it in a narrower
+  band at the cost of a multiplier in the normalizer.
 
 Store learning and warm returns
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

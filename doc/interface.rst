@@ -930,7 +930,7 @@ their unit benches force them.
    * - 12
      - frequency search
      - power-of-two normalizer, both rails
-     - yes, when a sample lies more than about 16 times above the mean level
+     - yes, when a sample lies more than about 8 times above the mean level
        of the block that set the gain, for example a level step during a
        search.
    * - 13

@@ -19,8 +19,11 @@ module bgl_freq_power
   localparam int unsigned ABS_WIDTH = SAMPLE_WIDTH + 1;
   localparam int unsigned LEVEL_WIDTH = ABS_WIDTH + 1 + LEVEL_BLOCK_LOG2;
   localparam int unsigned EXP_WIDTH = 4;
-  localparam int unsigned TARGET_LOG2 = 10;  // mean |re|+|im| after normalizing
-  localparam int unsigned NORM_SHIFT = 5;
+  // The target is an octave above the limiter's typical size, so that a level at the bottom of the
+  // gain's octave still clips most M-th power samples. Lower, the line read at the two ends of the
+  // octave differed by up to a factor of two, enough to flip a two-frame warm search.
+  localparam int unsigned TARGET_LOG2 = 11;  // mean |re|+|im| after normalizing
+  localparam int unsigned NORM_SHIFT = 4;
   localparam int unsigned NORM_WIDTH = SAMPLE_WIDTH + 15;
   localparam int unsigned SQUARE1_SHIFT = 12;
   localparam int unsigned SQUARE_SHIFT = 8;

@@ -34,6 +34,10 @@ def test_search(testcase):
     run("acq_search", "bgl_freq_search", sources(), HERE / "cocotb_search.py", testcase)
 
 
+def test_search_level():
+    run("acq_search", "bgl_freq_search", sources(), HERE / "cocotb_search_level.py", "search_level_step")
+
+
 def test_seq_sqrt():
     run("acq_sqrt", "bgl_seq_sqrt", sources(), HERE / "cocotb_sqrt.py", "sqrt_values")
 

@@ -169,6 +169,7 @@ measured on in that file.
 | test | reason |
 |---|---|
 | `acq_search::search_8psk_6db` | the eighth-power line of 8PSK at 6 dB is below the detection limit (design review R1) |
+| `acq_search::search_alternate_wide` | with a window of Rs/8 the 8PSK line at +0.075 Rs and its eighth-power alias at -0.05 Rs both lie inside the clamped window, the alias is the larger bin in about two draws of three (26 of 40 before the higher normalization target, 24 of 40 after it), and the case accepts only the line; its own draw now takes the alias |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
 | `top::warm_return_8psk_s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 273.75 symbols, `e4433e8`); seed 6, listed for the same cause before, passes on `a142f42` |
 | `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
@@ -178,7 +179,6 @@ measured on in that file.
 | `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the acquisition gear's own noise at 8.5 dB (1.7e-4 Rs rms) leaves the loop 4.0e-4 Rs off when the tracking gear is taken, 73 symbols before the first UW, and it is 2.84e-4 and 2.27e-4 Rs off at that UW against the test's 2e-4; the first whole burst is verified; a take after two settled windows passes them but raises the slips after the take (12.8 % to 28 % from 4e-3 Rs, BPSK at 6 dB with M = 4, a scratch test on the carrier bench), so it was not merged |
 | `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced on `8c3bd62`, and the same on `44574e5` |
 | `top::psk8_return_after_8psk_header` and its diversity case | a warm return into 8PSK with the prediction 2.34e-2 Rs off: the loop held at the prediction passes a lock window by chance and both locks hold 256 symbols 2.30e-2 Rs off the carrier; the RTL with the DC steps gated near DC passes this seed, and the runs differ only in the DC estimate (about 1.4 % of the RMS), but over 32 seeds of the case that RTL takes such a lock in 10 and the present one in 13, so the test's seed falls on a chance lock |
-| `diversity/top::qpsk_r020_1m_s1` | reacquisition target: at the 0.1 s return path 0's warm search reads 496 against 512 and goes cold (656.75 symbols); the DC estimate moved the blockage detector's exit by 7 samples, so the search's level block read just over 2^21 and took the lower normalization shift, at which its two frames read 496 (with the shift forced one higher they lock the return in 195.75 symbols) |
 | `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
 | `top::cold_line_8psk_10db_*` (10 of 12) and their diversity cases (11 of 12) | 8PSK at 10 dB with M_acq = 8 and the reset search: the 16-frame search often ends with no line (every run of 2,040-byte bursts on path 0), and right lines with both locks are left for the other line before their next UW, once with both lock bits read set without a break and before the first verdict; the 10 dB of the acquisition notes was measured on bursts that are 60 % BPSK (`c939444`) |
 | `diversity/top::right_line_bpsk_6db_uw_3676_s3` | BPSK at 6 dB: path 1 locks 4.1e-3 Rs off the carrier while pulling in and its line is left at W for a cold search with both lock bits set, before the first verdict, so both locks are on the carrier at 3,208 symbols (`4a236d7`, the same on `c939444`) |
@@ -194,7 +194,7 @@ Other missed targets and open weaknesses:
 | line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; a frame lock gained on the held loop during the first cold search after reset, a cold search after a failed warm search or a trial is still dropped by that search's result, with the burst it was reading; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs); a carrier that comes back outside the re-seed's pull-in is found by the cold search after one missed re-seed, 1,084 to 1,272 symbols after the return with two-frame searches, but 2,096 to 2,415 with the reset 16-frame search (a run outside the suite); if the timing lock keeps dropping after such a return, the re-seeds never count as missed and the line stays until RETRY, or for good with RETRY = 0 |
 | cold budget with the line check | a search that counts 3,072 samples or more is judged at its result by the line check's reading of the search, which swaps a wrong eighth-power line for the carrier there; the reading also swaps a right line for its alias in at most 3 of 2,000 searches of 8PSK at 10 and 14 dB, and in up to 33 of 2,000 for QPSK at 6 dB searched with M = 8 near the window edge (NumPy model), after which the alias is left for a cold search past the budget; noise pulls the reading towards 0, so with M = 8 a search that straddles the return from an untagged fade can swap a right line more than Rs/16 from the base FCW (reasoned, not run); a shorter search is judged by the first verdict, about 1,056 symbols after its line is taken; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (2^shift - 4 samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
-| DC decision steps | they run while the carrier is locked, at any carrier frequency, and the gear drops back to 10 only at the first step after reset, so a mean learned while the carrier is unlocked later (an untagged fade or a cold search with the carrier at DC or on a burst-rate line) is taken out at the register's shift once the lock returns; a chance lock off the carrier takes steps with decisions that are noise, at that shift; the DC estimate also enters the blockage detector's energies, so it moves the detector's exits by a few samples and with them the warm search's level block and frames, which decided `diversity/top::qpsk_r020_1m_s1`; the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on; the saturation bench does not force the decision step's rounding |
+| DC decision steps | they run while the carrier is locked, at any carrier frequency, and the gear drops back to 10 only at the first step after reset, so a mean learned while the carrier is unlocked later (an untagged fade or a cold search with the carrier at DC or on a burst-rate line) is taken out at the register's shift once the lock returns; a chance lock off the carrier takes steps with decisions that are noise, at that shift; the DC estimate also enters the blockage detector's energies, so it moves the detector's exits by a few samples and with them the warm search's level block and frames; the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on; the saturation bench does not force the decision step's rounding |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded; a first reference taken from one window can also be about 20 % high at low Es/N0 and tag noise dips as blockages for thousands of symbols (`top::bpsk_r020_1m_s1`) |
 | line check | a right line reads off the carrier in about 1 block of 1,000 at M = 8 and roll-off 0.05 (NumPy model), which leaves it only at its first verdict or on two off verdicts in a row; the method assumes the configured roll-off is the transmitter's, and a mismatch was not measured |
 | tracking gear | while BPSK hunts with M_acq = 4 before its first header, a settled verdict comes in only about half the windows and 12.8 % of loops pulling in from 4e-3 Rs slip after the take in a scratch test on the carrier bench (500 loops, not in the suite; about 8 % in the review's model, design review G2); after a gap that resumes in the tracking gear, the gear is given back in 36 to 46 % of the returns, which withdraws the offset store's trust until the next accepted UW and holds the gap limits' reference before the gap until the gear is taken again (G3) |
