@@ -341,6 +341,14 @@ async def search_alternate_wide(dut):
 
 
 @cocotb.test()
+async def search_alternate_wide_qpsk(dut):
+    """The QPSK line near the M = 4 clamp edge of a window of Rs/8 is found, on a draw of its own."""
+    search, _ = await setup(dut, 46, frames=1, warm_window=int(fcw_of(0.125)), watchdog=200_000)
+    failures = await alternate_case(dut, search, 2, 8.5, -0.07, 1, 2)
+    assert not failures, f"(bits, offset, found, M, bin error): {failures}"
+
+
+@cocotb.test()
 async def search_alternate_sparse(dut):
     """Alternating warm search at 40 % of the full sample rate, so the M of a frame is held through input gaps."""
     search, _ = await setup(dut, 44, frames=1, warm_window=RESET_WINDOW, density=0.4, watchdog=300_000)

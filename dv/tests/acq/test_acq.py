@@ -25,13 +25,17 @@ def test_fft(testcase):
 SEARCH_TESTS = ["search_bpsk", "search_qpsk", "search_bpsk_m2", "search_8psk_6db", "search_8psk_15db",
                 "search_sparse", "search_noise", "search_warm", "search_restart", "search_in_range",
                 "search_after_gap", "search_alternate_8psk", "search_alternate_qpsk", "search_alternate_outside",
-                "search_alternate_wide", "search_alternate_sparse", "search_not_alternating",
+                "search_alternate_wide", "search_alternate_wide_qpsk", "search_alternate_sparse", "search_not_alternating",
                 "search_warm_second_frame"]
 
 
 @pytest.mark.parametrize("testcase", SEARCH_TESTS)
 def test_search(testcase):
     run("acq_search", "bgl_freq_search", sources(), HERE / "cocotb_search.py", testcase)
+
+
+def test_search_level():
+    run("acq_search", "bgl_freq_search", sources(), HERE / "cocotb_search_level.py", "search_level_step")
 
 
 def test_seq_sqrt():
