@@ -630,8 +630,9 @@ Review of the search reading
 ----------------------------
 
 The line check's reading of the cold search and the swap at the cold result
-were reviewed after they were built, from the requirements, the notes and
-the RTL, with a NumPy model of the reading. A verifier's top-level runs of
+were reviewed after they were built, from the requirements and the notes
+alone, with a NumPy model of the reading. The review read no RTL and ran no
+simulation. A verifier's top-level runs of
 cold 8PSK acquisition gave S4. The reading now covers the end of the search
 in two halves, counts through the start-up tag, names its candidate on
 either side and allows one bin at the window edge (acquisition notes, Search
