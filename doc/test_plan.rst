@@ -1255,6 +1255,14 @@ Test file (``dv/tests/top/``)   What it checks
                                 and right lines at the lowest Es/N0 of each
                                 modulation whose first UW comes past W, past
                                 the first verdict or past the second verdict
+``test_dc_line.py``             the DC loop with the carrier on a line of the
+                                burst rate (k over the UW spacing), QPSK, BPSK
+                                and 8PSK bursts of several spacings at
+                                DEMAP = 185: every codeword after the lock
+                                decoded and its erasures within the model's
+                                count on the same samples, with controls at
+                                DC, near DC, between two lines and with the
+                                DC estimate held
 ``test_acquisition.py``         a DC offset of 0.5 to 1.5 times the RMS from
                                 the first sample, and a disabled path (no
                                 burst, report or counter move, lock bits at
@@ -1321,6 +1329,18 @@ those tests ``regress``.
        symbols with the carrier and clock drawn per seed
      - ``top::test_flywheel_long_gap[1]`` and
        ``test_flywheel_long_gap_diversity[1]``, the same stimulus on seed 1
+   * - ``top::test_cold_line`` and ``test_cold_line_diversity``, the other
+       seeds and forms of the 8PSK cold starts at 14 and 10 dB and of the
+       right lines at the lowest Es/N0
+     - the case of the same kind in ``make ci`` named in
+       ``dv/tests/conftest.py`` (the customer's case on both builds, one
+       short 14 dB and one 10 dB start, one BPSK and one 8PSK right line)
+   * - ``top::test_dc_line`` on the other lines, spacings and controls, and
+       the +1/352 Rs case on the diversity build
+     - ``top::test_dc_line[line_qpsk_p1_s11]`` for the QPSK lines,
+       ``test_dc_line_diversity[line_qpsk_m1_s12]`` for the diversity build,
+       and ``[control_qpsk_dc_s21]`` and ``[control_qpsk_between_s23]`` for
+       the controls
 
 The test order comes from ``dv/tests/durations.json``, which holds the CPU
 seconds of each build and test. ``make test`` writes the times of its run to
