@@ -1337,7 +1337,7 @@ those tests ``regress``.
        short 14 dB and one 10 dB start, one BPSK and one 8PSK right line)
    * - ``top::test_dc_line`` on the other lines, spacings and controls, and
        the +1/352 Rs case on the diversity build
-     - ``top::test_dc_line[line_qpsk_p1_s11]`` for the QPSK lines,
+     - ``top::test_dc_line[line_qpsk_p1_s11]`` for the QPSK and BPSK lines,
        ``test_dc_line_diversity[line_qpsk_m1_s12]`` for the diversity build,
        and ``[control_qpsk_dc_s21]`` and ``[control_qpsk_between_s23]`` for
        the controls
