@@ -172,13 +172,12 @@ measured on in that file.
 | `acq_search::search_alternate_wide` | with a window of Rs/8 the 8PSK line at +0.075 Rs and its eighth-power alias at -0.05 Rs both lie inside the clamped window, the alias is the larger bin in about two draws of three (26 of 40 before the higher normalization target, 24 of 40 after it), and the case accepts only the line; its own draw now takes the alias |
 | `top::cold_8psk`, `path::acquisition_8psk_6db` | that line is too weak for a cold lock within 2,048 symbols (R1) |
 | `top::warm_return_8psk_s13` | the test writes predictions up to 1e-3 Rs off, 28 times the error bound of a fresh entry, and the clamped warm seed leaves that error to the loop (locks after 273.75 symbols, `e4433e8`); seed 6, listed for the same cause before, passes on `a142f42` |
-| `top::cold_after_warm_fail`, `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
+| `diversity/top::cold_after_warm_fail_staggered` | a loop held at a prediction 0.05 Rs off the carrier passes one lock window by chance (about one window in 45), and both locks hold until the warm search fails; listed after two attempts at the lock entry (two windows, settled windows), neither merged |
 | `top::false_lock_inside_window` and its diversity case | an 8PSK loop slipping through pi/4 inside the window passes the lock detector, whose cos(8e) cannot see the slip; listed after the same two attempts |
 | `diversity/top::gap_between_phase_gap_and_gap_staggered` | the lenient burst that holds the gap (frame 6) leaves the decoder unflagged with wrong data: from the blockage on its bytes are the sent ones taken one QPSK symbol later, so the resume's timing restart after the test's half-symbol step dropped a symbol, and with 30 bytes erased its two parity bytes left decoded the shifted word to another codeword (`641c8b0`, traced, not mended) |
 | `top::qpsk_return_after_8psk_header` and its diversity case | a QPSK return after an 8PSK header and a failed warm search takes the 16-frame cold search with M = 8 first, and both locks come 2,536 symbols after the first cold search starts (`b2342d1`) |
 | `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the acquisition gear's own noise at 8.5 dB (1.7e-4 Rs rms) leaves the loop 4.0e-4 Rs off when the tracking gear is taken, 73 symbols before the first UW, and it is 2.84e-4 and 2.27e-4 Rs off at that UW against the test's 2e-4; the first whole burst is verified; a take after two settled windows passes them but raises the slips after the take (12.8 % to 28 % from 4e-3 Rs, BPSK at 6 dB with M = 4, a scratch test on the carrier bench), so it was not merged |
 | `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced on `8c3bd62`, and the same on `44574e5` |
-| `top::psk8_return_after_8psk_header` and its diversity case | a warm return into 8PSK with the prediction 2.34e-2 Rs off: the loop held at the prediction passes a lock window by chance and both locks hold 256 symbols 2.30e-2 Rs off the carrier; the RTL with the DC steps gated near DC passes this seed, and the runs differ only in the DC estimate (about 1.4 % of the RMS), but over 32 seeds of the case that RTL takes such a lock in 10 and the present one in 13, so the test's seed falls on a chance lock |
 | `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
 | `top::cold_line_8psk_10db_*` (10 of 12) and their diversity cases (11 of 12) | 8PSK at 10 dB with M_acq = 8 and the reset search: the 16-frame search often ends with no line (every run of 2,040-byte bursts on path 0), and right lines with both locks are left for the other line before their next UW, once with both lock bits read set without a break and before the first verdict; the 10 dB of the acquisition notes was measured on bursts that are 60 % BPSK (`c939444`) |
 | `diversity/top::right_line_bpsk_6db_uw_3676_s3` | BPSK at 6 dB: path 1 locks 4.1e-3 Rs off the carrier while pulling in and its line is left at W for a cold search with both lock bits set, before the first verdict, so both locks are on the carrier at 3,208 symbols (`4a236d7`, the same on `c939444`) |
