@@ -190,7 +190,7 @@ Other missed targets and open weaknesses:
 | carrier lock detector | with enter 1 a single window above the threshold locks a loop that is still pulling in or slipping; the line check, not the detector, rejects the wrong eighth-power line |
 | software-written entries | STORE_ERROR's 16-bit frequency error cannot give the bound of an entry written more than about 6e-5 Rs off, and the clamped warm seed trusts the bound |
 | alternating warm search | its result comes 975 to 1,040 symbols after the start, and with the carrier outside the window it takes a noise bin in 26.9 % of 8PSK and 19.4 % of QPSK returns (an uncommitted NumPy model of the search) |
-| warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is kept until its lock falls or its first line-check verdict (about 1,056 symbols) |
+| warm lock wait | a chance lock within 256 symbols of a warm noise bin takes tracking and is kept until its lock falls or its first line-check verdict (about 1,056 symbols); over 32 seeds of the case of `top::psk8_return_after_8psk_header` (prediction 2.34e-2 Rs off) such a lock held 256 symbols in 10 runs before the DC steps ran at every frequency and in 13 after (`4efc518`, before the search's level change), so that test and `top::cold_after_warm_fail` pass or fail by their seed |
 | line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; a frame lock gained on the held loop during the first cold search after reset, a cold search after a failed warm search or a trial is still dropped by that search's result, with the burst it was reading; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs); a carrier that comes back outside the re-seed's pull-in is found by the cold search after one missed re-seed, 1,084 to 1,272 symbols after the return with two-frame searches, but 2,096 to 2,415 with the reset 16-frame search (a run outside the suite); if the timing lock keeps dropping after such a return, the re-seeds never count as missed and the line stays until RETRY, or for good with RETRY = 0 |
 | cold budget with the line check | a search that counts 2,560 samples or more (from about 6 frames, the start-up tag after reset counted) is judged at its result by the line check's reading of its last 4,096 samples in two halves, and a wrong eighth-power line is swapped for the carrier there only when both halves place the carrier within Rs/(2M) of the candidate; in a NumPy model of 8PSK at 10 and 14 dB the reading swapped a wrong line Rs/8 off for the carrier in 1,961 to 1,987 of 2,000 searches per offset, and a right line for its alias in at most 7 of 2,000 with the shortest reading (5 quarters) and at most 1 of 2,000 from 8 quarters on; QPSK at 6 dB searched with M = 8 was swapped in up to 37 of 2,000 near the window edge with 5 quarters and up to 3 of 2,000 with 10; either miss leaves a line for its first verdict, past the budget; when the signal comes on late in a search without a blockage tag, a half that holds noise reads nearer 0, and a right line more than Rs/16 from the base FCW that the search finds is still swapped when the signal fills less than about a third of the recent half (model: 16 to 34 of 500 with the signal over the last 1,536 samples of a 16-frame search, 242 to 433 over the last 512); a shorter search is judged by the first verdict, about 1,056 symbols after its line is taken; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (2^shift - 4 samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
