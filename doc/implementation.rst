@@ -529,15 +529,15 @@ its reduced top (``BYTE_DEPTH=128``).
 ========================  ===========  =============  =================================
 Unit                      Clone        ``NUM_CORES``  Run (s)
 ========================  ===========  =============  =================================
-``bgl_acq_ctrl``          ``1f18fcb``  2              858
+``bgl_acq_ctrl``          ``78eb7f8``  3              892
 ``bgl_deinterleaver``     ``b6ea9b4``  2              2,584
 ``bgl_regs``              ``81973ed``  2              1,544
-``bgl_derotator``         ``a4eebfb``  2              1,684
+``bgl_derotator``         ``4efc518``  2              1,562
 ``bgl_interpolator``      ``9cb5a51``  3              2,326
 ``bgl_demapper``          ``9cb5a51``  3              2,826
 ``bgl_timing_est``        ``e7920f5``  2              1,770
 ``bgl_offset_store``      ``c54fbef``  3              3,130
-``bgl_freq_power``        ``acc051f``  2              3,471
+``bgl_freq_power``        ``4607a19``  2              2,321
 ``bgl_report``            ``81973ed``  2              1,025
 ``bgl_rs_decoder``        ``59148be``  4              4,817
 ``bgl_fft256``            ``5b61c70``  3              2,574
@@ -546,8 +546,8 @@ Unit                      Clone        ``NUM_CORES``  Run (s)
 ``bgl_frame_sync``        ``8c3bd62``  2              2,625
 ``bgl_carrier_rec``       ``f4e0640``  3              2,624
 ``bgl_div_select``        ``a00b0dc``  3              3,377
-``bgl_acq_line_check``    ``d73df36``  2              709
-``bgl_ingest``            ``74b2a46``  3              4,960
+``bgl_acq_line_check``    ``78eb7f8``  3              736
+``bgl_ingest``            ``4efc518``  4              4,211
 ``bgl_fir_rail``          ``ba8e6c8``  3              2,409
 ========================  ===========  =============  =================================
 
@@ -563,35 +563,33 @@ without tap and filler cells.
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 Unit                      Cells   Area    Util.  WC setup  WC hold  BC setup  BC hold  Nets    Unrouted  DRC  Macros
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
-``bgl_acq_ctrl``          7,223   869     51 %   +413.6    +35.3    +1,288.7  +7.6     7,527   0         0    0
+``bgl_acq_ctrl``          9,635   1,167   50 %   +452.6    +52.4    +1,321.1  +12.2    9,967   0         0    0
 ``bgl_deinterleaver``     7,833   28,241  30 %   +854.9    +78.1    +1,515.1  +2.8     8,130   0         0    8
 ``bgl_regs``              9,587   1,147   47 %   +1,084.2  +67.2    +1,316.8  +16.7    9,854   0         0    0
-``bgl_derotator``         14,357  1,841   42 %   +756.8    +57.4    +1,446.2  +22.6    14,406  0         0    0
+``bgl_derotator``         14,590  1,857   42 %   +678.4    +61.0    +1,410.1  +25.2    14,606  0         0    0
 ``bgl_interpolator``      21,342  2,891   41 %   +756.0    +61.9    +1,447.2  +27.0    21,302  0         0    0
 ``bgl_demapper``          22,973  2,901   41 %   +420.0    +61.6    +1,289.5  +26.2    22,953  0         0    0
 ``bgl_timing_est``        19,887  2,618   42 %   +415.6    +60.9    +1,296.3  +22.4    19,893  0         0    0
 ``bgl_offset_store``      32,641  4,010   44 %   +659.6    +73.3    +1,363.6  +27.1    32,715  0         0    0
-``bgl_freq_power``        22,567  2,799   41 %   +771.3    +76.5    +1,482.0  +34.3    22,546  0         0    0
+``bgl_freq_power``        22,497  2,780   41 %   +753.9    +68.5    +1,549.7  +30.8    22,482  0         0    0
 ``bgl_report``            6,200   894     44 %   +1,416.4  +60.1    +1,749.9  +17.7    6,239   0         0    0
 ``bgl_freq_accumulator``  32,082  4,606   42 %   +547.3    +88.4    +1,360.7  +39.3    31,968  0         0    0
 ``bgl_search_ctrl``       963     108     50 %   +1,046.5  +9.6     +1,294.3  +0.2     1,058   0         0    0
 ``bgl_frame_sync``        24,042  3,305   43 %   +663.8    +70.9    +1,407.3  +32.0    24,060  0         0    0
 ``bgl_carrier_rec``       30,135  3,819   42 %   +522.3    +69.6    +1,344.5  +31.3    30,212  0         0    0
 ``bgl_div_select``        37,713  5,294   42 %   +681.7    +92.6    +1,528.2  +42.0    37,510  0         0    0
-``bgl_acq_line_check``    7,810   987     42 %   +599.2    +59.5    +1,376.0  +15.8    7,851   0         0    0
-``bgl_ingest``            56,592  7,444   42 %   +25.4     +81.8    +1,127.2  +36.6    56,407  0         0    0
+``bgl_acq_line_check``    9,413   1,217   42 %   +404.8    +62.0    +1,290.5  +20.4    9,445   0         0    0
+``bgl_ingest``            56,320  7,404   42 %   +83.5     +83.1    +1,164.1  +37.2    56,131  0         0    0
 ``bgl_fir_rail``          37,698  4,886   42 %   +836.3    +68.2    +1,484.0  +28.5    37,920  0         0    0
 ``bgl_fft256``            36,641  5,668   41 %   +948.4    +75.6    +1,695.4  +13.6    36,439  0         0    1
 ``bgl_rs_decoder``        33,925  5,703   36 %   +918.3    +78.1    +1,541.5  +21.7    33,949  0         0    3
 ========================  ======  ======  =====  ========  =======  ========  =======  ======  ========  ===  ======
 
 ``bgl_acq_ctrl`` (with ``bgl_acq_timers``, ``bgl_acq_line_timer`` and
-``bgl_acq_stale_flag``) passes: every net is routed, the router left no DRC
-violation, and no setup or hold slack is negative at either corner. Its worst
-setup path at both corners runs from the ``carrier_lock_i`` port into
-``u_step.step_o``. Its worst hold path at the slow corner runs from the
-``search_m_log2_i`` port into ``found_m_log2_q``, and at the fast corner from
-the ``search_offset_i`` port into ``search_offset_q``. With a
+``bgl_acq_stale_flag``) passes with the swap at the cold result: every net is
+routed, the router left no DRC violation, and no setup or hold slack is
+negative at either corner. Its worst paths were not recorded before its run
+folder was removed, only the figures of the table. With a
 minimum input delay of 0 against a fast-corner insertion delay of about
 66 ps, every registered input needs a hold buffer, and the controller has
 over 500 of them. Hold repair inserted 1,343 buffers in clock-tree synthesis,
@@ -624,9 +622,9 @@ It is larger than the size table gives (19,932 cells before layout), because
 its error bound, order sets and stale-age divider were added after that
 synthesis run.
 
-``bgl_freq_power`` passes. Its worst slow-corner setup path runs inside the squarer, from
-``u_square2.out_o`` into ``u_square4.im_im_q``, and its worst hold path at
-both corners from ``level_done_q`` into ``level_seen_q``.
+``bgl_freq_power`` passes with the input normalized to a mean ``|re| + |im|``
+between 2^11 and 2^12. Its worst paths were not recorded before its run
+folder was removed.
 
 ``bgl_report`` passes. Its worst paths were not recorded before its run
 folder was removed, only the slack figures of the table.
@@ -651,15 +649,10 @@ output, the decisions sent to ingest and the frame-sync hold after a reseed. Its
 runs from the ``acq_crec_gear_i`` port into ``stage1_q``, and its worst hold
 path at both corners from the CORDIC's saturation flag into ``saturate_o``.
 
-``bgl_ingest`` passed with the decision steps of the DC loop gated near DC,
-at 56,592 cells. Its worst setup path at the slow corner ran from the
-``acq_ingest_trial_i`` port into the DC estimate ``dc_q`` with +25.4 ps,
-which is thin, and its worst hold path was a local loop in the blockage
-detector. Its router needed about 15 GB, so it ran alone. A layout of the
-decision steps at any carrier frequency with a gear drop after each pause of
-4,096 samples (``978f584``, 57,098 cells, +88.9 ps) also passed. The present
-RTL takes the steps at any carrier frequency with one gear drop after reset
-and has not been laid out.
+``bgl_ingest`` passes with the decision steps at any carrier frequency and
+the gear dropped only at the first step after reset. Its router needed
+16.4 GB, so it ran beside one small layout only. Its worst paths were not
+recorded before its run folder was removed.
 
 The reduced ``bgl_fir_rail`` (``SAMPLE_WIDTH=10``, ``COEFF_WIDTH=10``) passes
 on its first finished layout. Its worst setup path at both corners runs from
@@ -672,9 +665,9 @@ path is a twiddle multiply of stage 1, and its worst hold path at both corners
 the write address of the first stage's delay-line macro (+13.6 ps at the fast
 corner).
 
-``bgl_acq_line_check`` passes. Its worst setup path at both corners runs from
-the ``clear_i`` port into the CORDIC's ``y_q``, and its worst hold path from
-``clear_i`` into ``verdict_valid_o``.
+``bgl_acq_line_check`` passes with the search reading in quarters and
+halves. Its worst paths were not recorded before its run folder was
+removed.
 
 The reduced ``bgl_div_select`` passes. Its worst slow-corner setup path runs
 from a control FIFO's read pointer into the report output register, and its
@@ -687,13 +680,9 @@ a ``path_status_i`` port into the read data at the slow corner and from the
 ``path_events_i`` port into a path counter of ``bgl_stats`` at the fast
 corner (+16.7 ps).
 
-``bgl_derotator`` passed with the phase of each decided symbol's centre
-sample and the flag of a carrier near DC sent to ingest. Its worst setup path
-at both corners ran from the ``fcw_i`` port into the registered top bits of
-the total frequency (``total_top_q``), and its worst hold path at both
-corners lay in the pipeline of that phase (``lead_phase_l1`` into
-``lead_phase_l2``). The present RTL no longer forms the flag or the total
-frequency and has not been laid out.
+``bgl_derotator`` passes with the phase of each decided symbol's centre
+sample sent to ingest. Its worst paths were not recorded before its run
+folder was removed.
 
 The reduced RS decoder (``PARITY_CAPACITY=14``, three ``fakeregfile_128x64``)
 passes. Its worst setup path at both corners runs from the ``cw_i`` port into
