@@ -40,11 +40,11 @@ plan and the implementation notes are in `doc/` as well.
 
 - Ingest with DC removal that starts in fast gears after reset and, while the carrier loop is locked, takes back each decided symbol's own share of the input mean at any carrier frequency, an AGC and a blockage detector that tags blocked samples.
 - 32-bit NCO derotator and RRC matched filter with four run-time roll-offs.
-- Cold frequency search with a 256-point FFT on the M-th power.
+- Cold frequency search with a 256-point FFT on the M-th power, its input normalized so that the limiter clips hard at every input level.
 - 16-carrier offset store, learned from a trusted lock, with the set of modulation orders each carrier carried and an error bound with every prediction.
 - Warm search around the prediction, alternating M = 4 and M = 8 on an entry that carried 8PSK, and a carrier seed whose rate is clamped to the prediction's error bound.
 - A cold fallback when a warm line gives no lock within 256 symbols, and cold searches after an 8PSK header that begin with M = 8.
-- A line check that compares the spectral centre of the matched-filter output with the carrier loop's frequency, so a loop locked on an alias of the M-th power line is left.
+- A line check that compares the spectral centre of the matched-filter output with the carrier loop's frequency, so a loop locked on an alias of the M-th power line is left, and that also reads the cold search itself, so that the search's result takes the carrier instead of an alias Rs/M away when the last two half-blocks of the search agree.
 - A line timer that holds a line with both loops locked, a steady carrier lock and the line check on the carrier until the longest legal burst has passed without frame lock, leaves any other line without frame lock after 512 symbols (longer after each fruitless cold search), never leaves while a header is read, and returns to the line it left, or held before COMMAND[0] or a disable, when frame lock comes during the cold search that follows; a resume past PHASE_GAP gives a locked line W from the return; a line with frame lock that loses its carrier lock is seeded again on its last steady total frequency every 512 symbols until the lock is back, and left for a cold search after a re-seed that found no lock with the timing lock held.
 - A first cold search at the first sample, with the registers written before it, and a disabled path that holds frame sync and accepts no burst.
 - Gap limits counted from the last lock in the tracking gears, and a stale limit where the prediction's error bound reaches half the warm window.
