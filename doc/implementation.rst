@@ -257,37 +257,34 @@ assumed 500 ps input delay.
 Whole builds
 ------------
 
-The single-path build (``syn/synth.sh bgl_bdm``) was synthesized on clones of
-``6985a02`` and ``59148be``, and the diversity build (``syn/synth.sh bgl_bdm
-NUM_PATHS=2``) on a clone of ``8d642bb``, which has the offset store, the
-split register file and the selector. A run of the diversity build on
-``6985a02`` was stopped in abc after two and a half hours. The diversity build
-was not run on the RTL merged after ``8d642bb``, and neither build on the RTL
-merged after ``59148be``.
+Both builds were synthesized on a clone of ``4607a19``, the present RTL
+(``syn/synth.sh bgl_bdm`` and ``syn/synth.sh bgl_bdm NUM_PATHS=2``, run side
+by side beside two layouts and a ``make ci`` run). The earlier runs are kept
+for comparison.
 
-================================  ====================  ====================  ====================
-Whole build                       Single-path           Single-path           Diversity
-================================  ====================  ====================  ====================
-RTL                               ``6985a02``           ``59148be``           ``8d642bb``
-Cells                             481,766               503,248               880,427
-Flops                             not recorded          51,572                92,402
-Area (um2, with macros)           92,341                95,006                145,936
-Macros                            8 fakeram, 4 regfile  8 fakeram, 4 regfile  8 fakeram, 5 regfile
-Worst setup slack (ps)            +575.9                +523.7                +688.6
-Worst input-to-register (ps)      not recorded          +523.7                +967.7
-Run (s)                           not recorded          3,149                 11,212
-================================  ====================  ====================  ====================
+================================  ==============  ==============  ==============  ==============
+Whole build                       Single-path     Single-path     Diversity       Diversity
+================================  ==============  ==============  ==============  ==============
+RTL                               ``59148be``     ``4607a19``     ``8d642bb``     ``4607a19``
+Cells                             503,248         506,189         880,427         972,805
+Flops                             51,572          52,129          92,402          103,984
+Area (um2, with macros)           95,006          95,444          145,936         158,312
+Macros                            8 fakeram,      8 fakeram,      8 fakeram,      8 fakeram,
+                                  4 regfile       4 regfile       5 regfile       5 regfile
+Worst setup slack (ps)            +523.7          +589.9          +688.6          +516.9
+Worst input-to-register (ps)      +523.7          +623.6          +967.7          +516.9
+Run (s)                           3,149           2,544           11,212          4,858
+Peak memory (GB)                  not recorded    2.4             not recorded    4.2
+================================  ==============  ==============  ==============  ==============
 
-The three runs have no latch, no memory over 4,096 bits and no check problem,
-so they pass. The worst path of the single-path run on ``6985a02`` was not
-recorded. On ``59148be`` it is an input path, from ``s_axis_sample_tvalid``
-(500 ps of input delay) into the DC estimate of the ingest
-(``u_ingest.dc_q``). In the diversity build the worst path is two CORDIC micro-rotations
-of the carrier recovery in path 1 (``u_carrier_rec.u_cordic.vector_q``), and
-no endpoint in the selector is among the 50 worst register-to-register
-endpoints. Its worst input path is the block's tick input into the 32-bit
-tick counter. The diversity build adds a second path, the selector and the
-wider register file, so it is about 1.9 times the single-path build in cells.
+The runs have no latch, no memory over 4,096 bits and no check problem, so
+they pass. On ``4607a19`` the worst path of the single-path build is inside
+the timing tracker (``u_tracker.term_difference_q`` into ``slope_sum_q``),
+and its worst input path runs from ``s_axis_sample_tvalid`` (500 ps of input
+delay) into the DC estimate of the ingest. In the diversity build that input
+path into path 0's DC estimate (``u_ingest.dc_q``) is the worst path of all.
+The diversity build adds a second path, the selector and the wider register
+file, so it is about 1.9 times the single-path build in cells.
 
 ``make synth`` has not been timed as one run. Its longest top is the whole
 diversity build, and abc alone took more than 65 CPU-minutes for the
@@ -881,7 +878,16 @@ Target                 Netlist      Result                                      
                                     reset cycle for 512 cycles                              recorded
 ``make gate-sim``      ``59148be``  ``stream_dense`` passes, the 750 output     17.5 min    not
                                     beats of the netlist equal to the RTL's                 recorded
+``make gate-reset``    ``4607a19``  passes, every output known from the last    about 3     not
+                                    reset cycle for 512 cycles                  min         recorded
+``make gate-sim``      ``4607a19``  ``stream_dense`` passes, the 750 output     about 15    not
+                                    beats of the netlist equal to the RTL's     min         recorded
 =====================  ===========  ==========================================  ==========  ========
+
+On ``4607a19``, the present RTL, both targets ran through make on the clone
+that ``make synth`` ran in, with its own netlist, benches and tests, beside a
+``make reacquisition`` run and a layout. The test stage of ``make gate-sim``
+took 776 s, and the netlist gave the same 750 output beats as the RTL.
 
 On ``59148be`` both targets ran through make on a clone of that commit, with
 its own netlist, benches and tests, while two layouts and several
@@ -919,5 +925,6 @@ Not run
 - Hold, the fast corner, recovery and removal are checked in layout only.
 - The run of ``make gate-sim`` that passed on ``c6fd274`` was made outside
   make (see Gate-level checks).
-- The RTL merged after ``59148be`` has no netlist run and no whole-build
-  synthesis, and the diversity build none after ``8d642bb``.
+- ``make gate-reset`` and ``make gate-sim`` run on the single-path netlist
+  only. The diversity netlist of ``4607a19`` was synthesized and timed but not
+  simulated.
