@@ -81,18 +81,13 @@ builds to ASAP7, `make pnr` lays out the units, and `make gate-sim` and
 ## Measured results
 
 The unit notes give the conditions of each figure. "Not recorded" marks a
-figure that was recorded without its commit. The RTL changed after
-`59148be` in the acquisition controller and its line timer (the line kept
-through the search after COMMAND[0] or a disable, the resume of an unjudged
-line, the re-seed of a framed line that lost its carrier lock and its exit),
-carrier recovery (the frame-sync hold after a reseed), the derotator and the
-ingest (the decision steps at any carrier frequency, with one gear drop after
-reset). The formal and mutant rows are of the present RTL or of a unit's RTL
-that has not changed since. The layout, coverage and CI rows are of the RTL
-before the last change of the ingest and the derotator. The untagged-fade
-figures come from the commits named, and their tests, which check the
-2,048-symbol limit, passed in the CI run of `b53244f`. The other rows were
-not run again on the present RTL, unless the row says so.
+figure that was recorded without its commit. The rows of synthesis, the
+netlist checks, EVM, implementation loss, coverage, formal, mutants and CI
+time, and the layouts of the units changed last, are of the present RTL
+(`4607a19`; the commits after it change documents and the duration table
+only). The other rows come from the commits they name. Their tests that run
+in `make ci` passed on the present RTL, and the other target measurements
+were not run again on it, unless the row says so.
 
 | figure | target | result | make target | commit |
 |---|---|---|---|---|
@@ -103,22 +98,24 @@ not run again on the present RTL, unless the row says so.
 | both locks on the carrier after a 3,000-symbol untagged fade whose carrier comes back 0.02 Rs from the last lock, two-frame searches, reset RETRY and RETRY = 0 (three seeds each) | 2,048 symbols | 1,084 to 1,272 symbols after the return | `make test` (`top::long_fade_return_off*`) | `b6c00df` |
 | first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return (data right) from a false blockage, and four of its frames were not delivered (known issues) | `make reacquisition` | `ba8e6c8` |
 | wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
+| wrong eighth-power line taken by the reset 16-frame search, 8PSK at 14 dB, M_acq = 8, carrier -0.04995 Rs, +42.8 ppm, 2,040-byte payloads | both locks on the carrier within 2,048 symbols | met: the search's result takes the carrier at symbol 1,390 and both locks come at 1,559 (1,547 and 1,528 on the two paths of the diversity build); the three cases listed before (`long_low_8psk_14db_s41`, `s46`, diversity `s44`) lock on the carrier at 1,482 to 1,485 | `make test`, `make regress` (`top::test_cold_line`) | `78eb7f8` |
+| DC loop with the carrier on a line of the burst rate (k / UW spacing), QPSK at 20 dB, DEMAP = 185 | no codeword failed, erasures within the model's count on the same samples | met on nine line cases and four controls of `top::test_dc_line` (total erasures 1.1 to 1.4 times the model's) and `top::dc_burst_line_qpsk_s5` | `make test`, `make regress` (`top::test_dc_line`) | `4efc518` |
 | DC offset of 0.5 to 1.5 times the RMS from the first sample, QPSK at 20 dB | both locks on the carrier within 2,048 symbols | met in 8 of 8 CI cases (`8c3bd62`, and again on the present RTL) and in 36 of 36 scan cases (`1263208`, before the decision steps) | `make test` (`top::dc*`) | `8c3bd62`, `1263208` |
 | return outside the stored window | cold lock within 2,048 symbols | 1,340.5 symbols after the cold search starts | `make test` (`top::return_outside_window`) | not recorded |
 | 8PSK warm returns at 14 dB, predictions written up to 1e-3 Rs off | 256 symbols | missed at 2 of 96 returns (seeds 6 and 13, 528.75 and 273.75), 22 of 24 seeds pass | `make targets` (`top::warm_return_8psk_s1` to `s24`) | `8fb2d6e` (s6 and s13 again on `e4433e8`, same figures; s6 passes on `a142f42`) |
-| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -65.52 dB, worst 1,000-symbol block -59.22 dB, with the carrier at the window edge; -64.82 dB, worst block -58.93 dB, with the carrier at -3e-5 Rs, the DC decision steps running in both | `make evm` | the commit that drops the DC gear only at the first step after reset |
-| implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.078 dB and 0.205 dB | `make implementation-loss` | `8c3bd62` |
+| EVM against the floating-point receiver, QPSK at 30 dB | -40 dB | -65.52 dB, worst 1,000-symbol block -59.22 dB, with the carrier at the window edge; -64.82 dB, worst block -58.93 dB, with the carrier at -3e-5 Rs, the DC decision steps running in both | `make evm` | `4607a19` |
+| implementation loss at SER 1e-2, QPSK and 8PSK | 0.5 dB | 0.086 dB and 0.207 dB | `make implementation-loss` | `4607a19` |
 | carrier and timing loop bandwidths | within 10 % | -1.1 % to +0.2 % | `make targets` | not recorded |
 | derotator worst spur | -80 dBc | -100.2 dBc | `make targets` | not recorded |
 | RS decoder throughput | 1 byte per cycle | 1.000 | `make test` | not recorded |
 | diversity selection gain, eight Es/N0 pairs | fewer errors than the better path | met in every pair and seed | `make diversity-gain` | `b8496c1` |
 | blocked-UW bursts with a loop slip passed unverified, lowest Es/N0 of each modulation | slipped ones refused | 0 of 200 slipped bursts passed, 199 or 200 of 200 clean ones passed | `make verdict-threshold` | `f680073` |
-| setup slack at 2,500 ps before layout | no negative slack | single-path +523.7 ps (503,248 cells), diversity +688.6 ps | `make synth` (`syn/synth.sh bgl_bdm`, `bgl_bdm NUM_PATHS=2`) | `59148be`, `8d642bb` |
-| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by all 20 units, 18 on their present RTL and the ingest (setup +25.4 ps at the slow corner) and the derotator on their RTL with the decision steps gated near DC, not laid out since: the controller, carrier recovery, the derotator, the ingest and the reduced RS decoder (second attempt, with a 20 ps hold margin) laid out on it; the line check, frame sync, the deinterleaver and the reduced selector, filter rail and FFT on the RTL before, their sources unchanged; the timing estimator, the registers, the report unit, the offset store, the search control, the search's power stage and accumulator, the interpolator and the demapper from earlier runs at 0 ps, their sources unchanged | `make pnr` | per unit (implementation notes) |
-| single-path netlist | known outputs from reset, one test passes | both pass; `stream_dense` gives the same 750 output beats on the netlist as on the RTL | `make gate-reset`, `make gate-sim` | `59148be` |
-| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.7 %, every unit above 90 %, 116 of 116 points | `make ci` | `b53244f` |
-| formal proofs and mutants | every proof, no open survivor | 11 of 11 (six bounded); 61 rows in CI with none open (rows whose lines are gone left the table, M68 the last); the survivors M16, M64 and M69 rest on the eqy proofs recorded in `dv/mutants/proved.tsv` and M24 on its waiver; `make prove` not run again; the files of those three rows have not changed since `59148be` | `make formal`, `make mutants`, `make prove` | `b53244f` |
-| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 16.4 minutes, 125.9 CPU-minutes, 727 tests passed and 12 listed failures; the whole `.ci/run` 16.7 minutes and 126.2 CPU-minutes, with 7.4 GB of disk in `build/` | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `b53244f` |
+| setup slack at 2,500 ps before layout | no negative slack | single-path +589.9 ps (506,189 cells), diversity +516.9 ps (972,805 cells) | `make synth` (`syn/synth.sh bgl_bdm`, `bgl_bdm NUM_PATHS=2`) | `4607a19` |
+| layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by all 20 units on their present RTL: the ingest (+83.5 ps setup at the slow corner), the derotator, the controller, the line check and the search's power stage laid out on it; carrier recovery (`f4e0640`) and the reduced RS decoder (`59148be`, second attempt, with a 20 ps hold margin), their sources unchanged since; the other units from earlier runs at 0 ps, their sources unchanged | `make pnr` | per unit (implementation notes) |
+| single-path netlist | known outputs from reset, one test passes | both pass; `stream_dense` gives the same 750 output beats on the netlist as on the RTL | `make gate-reset`, `make gate-sim` | `4607a19` |
+| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.8 %, every unit above 90 %, 119 of 119 points | `make ci` | `4607a19` |
+| formal proofs and mutants | every proof, no open survivor | 11 of 11 (six bounded); 61 rows in CI with none open (rows whose lines are gone left the table); the survivors M16, M64 and M69 rest on the eqy proofs recorded in `dv/mutants/proved.tsv` and M24 on its waiver; M16's file changed in this work and its proof was run again (below); the files of M64 and M69 have not changed since `59148be`, where their proofs ran | `make formal`, `make mutants`, `make prove` | `4607a19` |
+| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 35.4 minutes and 154.6 CPU-minutes beside two syntheses and a layout (757 tests passed and 7 listed failures); the whole `.ci/run` 35.8 minutes | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `4607a19` |
 
 ### Reacquisition table
 
