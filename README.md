@@ -93,10 +93,10 @@ were not run again on it, unless the row says so.
 |---|---|---|---|---|
 | cold acquisition, BPSK and QPSK at 6 dB, five offsets | 2,048 symbols | 1,457 to 1,550 symbols (path bench 1,459 to 1,555) | `make targets` (`top::cold_bpsk`, `cold_qpsk`), `make acquisition` | `710b022` |
 | cold acquisition, 8PSK at 6 dB, M_acq = 8 | 2,048 symbols | missed, 2,833 at one offset, false locks after 3,185 to 4,435 at three, none at one | `make targets` (`top::cold_8psk`) | `fb54947` |
-| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below); on the present RTL the single-path 1 Msym/s QPSK runs of seed 1 at roll-offs 0.05, 0.20 and 0.35 pass (worst 200.75 symbols), and the diversity run at 0.20 misses at its 0.1 s return (656.75 symbols on path 0, listed); the other runs were not repeated | `make reacquisition` | `ba8e6c8`, the commit that drops the DC gear only at the first step after reset |
+| reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below) | `make reacquisition` | `4607a19` |
 | both locks on the carrier after a 3,000-symbol untagged fade, QPSK at 20 dB (four seeds) and at 8.5 dB with 4,256-symbol bursts (two seeds) | 2,048 symbols | 90 to 315 symbols after the return | `make test` (`top::long_fade_*`) | `41d3379` |
 | both locks on the carrier after a 3,000-symbol untagged fade whose carrier comes back 0.02 Rs from the last lock, two-frame searches, reset RETRY and RETRY = 0 (three seeds each) | 2,048 symbols | 1,084 to 1,272 symbols after the return | `make test` (`top::long_fade_return_off*`) | `b6c00df` |
-| first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return (data right) from a false blockage, and four of its frames were not delivered (known issues) | `make reacquisition` | `ba8e6c8` |
+| first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return from a false blockage, and frames were not delivered (known issues) | `make reacquisition` | `4607a19` |
 | wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
 | wrong eighth-power line taken by the reset 16-frame search, 8PSK at 14 dB, M_acq = 8, carrier -0.04995 Rs, +42.8 ppm, 2,040-byte payloads | both locks on the carrier within 2,048 symbols | met: the search's result takes the carrier at symbol 1,390 and both locks come at 1,559 (1,547 and 1,528 on the two paths of the diversity build); the three cases listed before (`long_low_8psk_14db_s41`, `s46`, diversity `s44`) lock on the carrier at 1,482 to 1,485 | `make test`, `make regress` (`top::test_cold_line`) | `78eb7f8` |
 | DC loop with the carrier on a line of the burst rate (k / UW spacing), QPSK at 20 dB, DEMAP = 185 | no codeword failed, erasures within the model's count on the same samples | met on nine line cases and four controls of `top::test_dc_line` (total erasures 1.1 to 1.4 times the model's) and `top::dc_burst_line_qpsk_s5` | `make test`, `make regress` (`top::test_dc_line`) | `4efc518` |
@@ -119,11 +119,11 @@ were not run again on it, unless the row says so.
 
 ### Reacquisition table
 
-`make reacquisition` on `ba8e6c8` (RTL of `8c3bd62`), about 70 minutes on five
-workers: the worst number of symbols from a return to both locks over the four
-returns (10 ms, 100 ms, 1 s and 2 s) of each run, on every path of the build.
-Every return was warm and its first whole burst decoded clean, except where
-noted.
+`make reacquisition` on `4607a19`, 69 minutes on five workers beside a
+synthesis and the netlist checks: the worst number of symbols from a return
+to both locks over the four returns (10 ms, 100 ms, 1 s and 2 s) of each run,
+on every path of the build. Every return was warm and its first whole burst
+decoded clean, except where noted.
 
 | build | modulation, roll-off, rate | gap | seed 1 | seed 2 |
 |---|---|---|---|---|
@@ -132,8 +132,8 @@ noted.
 | single | 8PSK 0.20, 1 Msym/s | dead | 194.75 | n/a |
 | single | BPSK 0.20, 100 Msym/s | noise | 215.5 | 212.75 |
 | single | BPSK 0.20, 1 Msym/s | noise | 215.5 (first burst after the 0.1 s return with one erasure, false blockages) | 198.5 |
-| single | QPSK 0.05, 100 Msym/s | noise | 211 | 211.75 |
-| single | QPSK 0.05, 1 Msym/s | noise | 200.75 | 200.75 |
+| single | QPSK 0.05, 100 Msym/s | noise | 211 | 233.25 |
+| single | QPSK 0.05, 1 Msym/s | noise | 200.75 | 199.75 |
 | single | QPSK 0.10, 100 Msym/s | noise | 211 | 211.75 |
 | single | QPSK 0.10, 1 Msym/s | noise | 200.75 | 199.75 |
 | single | QPSK 0.20, 100 Msym/s | noise | 211 | 211.75 |
@@ -142,13 +142,13 @@ noted.
 | single | QPSK 0.20, 1 Msym/s | noise, stress drift | 198.75 | n/a |
 | single | QPSK 0.35, 100 Msym/s | noise | 211 | 211.75 |
 | single | QPSK 0.35, 1 Msym/s | noise | 200.75 | 200.75 |
-| diversity | 8PSK 0.20, 100 Msym/s | noise | 240.75 | 210.75 |
-| diversity | 8PSK 0.20, 1 Msym/s | noise | 198.75 | 197.75 |
+| diversity | 8PSK 0.20, 100 Msym/s | noise | 242.75 | 210.75 |
+| diversity | 8PSK 0.20, 1 Msym/s | noise | 228.75 | 197.75 |
 | diversity | 8PSK 0.20, 1 Msym/s | dead | 196.75 | n/a |
 | diversity | BPSK 0.20, 100 Msym/s | noise | 214.75 | 219.75 |
 | diversity | BPSK 0.20, 1 Msym/s | noise | 206.75 | 202.75 |
 | diversity | QPSK 0.05, 100 Msym/s | noise | 213.75 | 235 |
-| diversity | QPSK 0.05, 1 Msym/s | noise | 255.75 | 225 |
+| diversity | QPSK 0.05, 1 Msym/s | noise | 255.75 | 199.75 |
 | diversity | QPSK 0.10, 100 Msym/s | noise | 213.75 | 235 |
 | diversity | QPSK 0.10, 1 Msym/s | noise | 207.75 | 199.75 |
 | diversity | QPSK 0.20, 100 Msym/s | noise | 213.75 | 214.75 |
