@@ -96,7 +96,7 @@ were not run again on it, unless the row says so.
 | reacquisition after 10 ms to 2 s gaps, both locks | 256 symbols | met in all 56 runs at every return, worst 255.75 symbols (table below) | `make reacquisition` | `4607a19` |
 | both locks on the carrier after a 3,000-symbol untagged fade, QPSK at 20 dB (four seeds) and at 8.5 dB with 4,256-symbol bursts (two seeds) | 2,048 symbols | 90 to 315 symbols after the return | `make test` (`top::long_fade_*`) | `41d3379` |
 | both locks on the carrier after a 3,000-symbol untagged fade whose carrier comes back 0.02 Rs from the last lock, two-frame searches, reset RETRY and RETRY = 0 (three seeds each) | 2,048 symbols | 1,084 to 1,272 symbols after the return | `make test` (`top::long_fade_return_off*`) | `b6c00df` |
-| first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return from a false blockage, and frames were not delivered (known issues) | `make reacquisition` | `4607a19` |
+| first whole burst after each return decoded clean | every burst | 223 of 224 returns; single-path BPSK 1 Msym/s seed 1 has one erasure in the first codeword after its 0.1 s return from a false blockage, and four of its frames (9, 14, 15 and 16) were not delivered (known issues) | `make reacquisition` | `4607a19` |
 | wrong eighth-power line, 8PSK at 22 dB, M_acq = 8, two-frame searches, five offsets | both locks on the carrier within 2,048 symbols | met at all five; at +0.0880 Rs the wrong line is taken at symbol 490, left at its first line-check verdict at 1,559 and both locks are on the carrier at 1,653 | `make test` (`top::wrong_line_*`) | `641c8b0` |
 | wrong eighth-power line taken by the reset 16-frame search, 8PSK at 14 dB, M_acq = 8, carrier -0.04995 Rs, +42.8 ppm, 2,040-byte payloads | both locks on the carrier within 2,048 symbols | met: the search's result takes the carrier at symbol 1,390 and both locks come at 1,559 (1,547 and 1,528 on the two paths of the diversity build); the three cases listed before (`long_low_8psk_14db_s41`, `s46`, diversity `s44`) lock on the carrier at 1,482 to 1,485 | `make test`, `make regress` (`top::test_cold_line`) | `78eb7f8` |
 | DC loop with the carrier on a line of the burst rate (k / UW spacing), QPSK at 20 dB, DEMAP = 185 | no codeword failed, erasures within the model's count on the same samples | met on nine line cases and four controls of `top::test_dc_line` (total erasures 1.1 to 1.4 times the model's) and `top::dc_burst_line_qpsk_s5` | `make test`, `make regress` (`top::test_dc_line`) | `4efc518` |
