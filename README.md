@@ -176,8 +176,8 @@ measured on in that file.
 | `top::warm_dead_gap_8db5_s6`, `s11` | target seeds of the 8.5 dB warm return: the acquisition gear's own noise at 8.5 dB (1.7e-4 Rs rms) leaves the loop 4.0e-4 Rs off when the tracking gear is taken, 73 symbols before the first UW, and it is 2.84e-4 and 2.27e-4 Rs off at that UW against the test's 2e-4; the first whole burst is verified; a take after two settled windows passes them but raises the slips after the take (12.8 % to 28 % from 4e-3 Rs, BPSK at 6 dB with M = 4, a scratch test on the carrier bench), so it was not merged |
 | `top::bpsk_r020_1m_s1` | reacquisition target, single path, BPSK 6 dB at 1 Msym/s: the blockage detector's first reference, from one window, reads 1.185 times the open level and tracks down at 1/1024 per window, so noise dips are tagged as blockages (nine against four gaps); a header and a UW are lost, the flywheel then misses three frames of other lengths, and four frames are not delivered; traced on `8c3bd62`, and the same on `44574e5` |
 | `top::fade_bpsk_framed_s53` and its diversity case | after an untagged fade before 16,480-symbol BPSK bursts the loop is back on the carrier, but the next two UWs are missed and frame 5 is never reported; not traced (`59148be`) |
-| `top::cold_line_8psk_10db_*` (10 of 12) and their diversity cases (11 of 12) | 8PSK at 10 dB with M_acq = 8 and the reset search: the 16-frame search often ends with no line (every run of 2,040-byte bursts on path 0), and right lines with both locks are left for the other line before their next UW, once with both lock bits read set without a break and before the first verdict; the 10 dB of the acquisition notes was measured on bursts that are 60 % BPSK (`c939444`) |
-| `diversity/top::right_line_bpsk_6db_uw_3676_s3` | BPSK at 6 dB: path 1 locks 4.1e-3 Rs off the carrier while pulling in and its line is left at W for a cold search with both lock bits set, before the first verdict, so both locks are on the carrier at 3,208 symbols (`4a236d7`, the same on `c939444`) |
+| `top::cold_line_8psk_10db_*` (10 of 12) and their diversity cases (11 of 12) | 8PSK at 10 dB with M_acq = 8 and the reset search: the 16-frame search often ends with no line (every run of 2,040-byte bursts on path 0), and right lines with both locks are left for the other line before their next UW, because at 10 dB with M = 8 a window on the carrier passes the reset CARRIER_LOCK threshold only about a third of the time, so the carrier lock falls after its leave count and never becomes steady (traced, the exit comes one cycle after the fall); the 10 dB of the acquisition notes was measured on bursts that are 60 % BPSK (`c939444`, `9eb75b9`) |
+| `diversity/top::right_line_bpsk_6db_uw_3676_s3` | BPSK at 6 dB: path 1 locks by chance on one window 4.9e-3 Rs off the carrier, the loop having walked off in the acquisition gear from a seed 2.8e-4 Rs off, and the lock falls eight windows later, past W and before the first verdict, so the line is left for a cold search (traced), so both locks are on the carrier at 3,208 symbols (`4a236d7`, the same on `c939444`) |
 | `diversity/top::right_line_bpsk_6db_uw_2676_s3` | the same carrier and path 1 with the first UW at 2,676 symbols: the line taken at 1,398 symbols has both locks from 1,593 and is left for a cold search at 1,943, before the first verdict (the same on `564dc2d` and with the search read in halves) |
 
 Other missed targets and open weaknesses:
