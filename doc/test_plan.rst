@@ -1372,11 +1372,10 @@ A whole-block bench that reads another internal signal adds it there.
 Measured make ci
 ----------------
 
-We ran ``.ci/run`` on a clean clone of ``b53244f`` with an empty HOME on an
-eight-core machine that also ran a two-worker reacquisition run for part of
-the time. The test stage ran 739 tests on instrumented builds: 727 passed and
-the twelve listed known failures among them failed as listed. ``make
-coverage`` merged 621 data files.
+We ran ``.ci/run`` on a clean clone of ``42a6f36`` with an empty HOME on an
+eight-core machine with no other load. The test stage ran 764 tests on
+instrumented builds: 757 passed, and the seven listed known failures among
+them failed as listed.
 
 .. list-table:: Coverage of the ``make ci`` test stage (``make coverage``)
    :header-rows: 1
@@ -1385,11 +1384,11 @@ coverage`` merged 621 data files.
      - Lines
      - Branches
    * - ingest
-     - 98.6 % (361 of 366)
-     - 100.0 % (110 of 110)
+     - 98.6 % (364 of 369)
+     - 100.0 % (112 of 112)
    * - derotator
-     - 100.0 % (361 of 361)
-     - 100.0 % (42 of 42)
+     - 100.0 % (354 of 354)
+     - 100.0 % (40 of 40)
    * - matched_filter
      - 99.1 % (221 of 223)
      - 100.0 % (44 of 44)
@@ -1397,8 +1396,8 @@ coverage`` merged 621 data files.
      - 99.3 % (576 of 580)
      - 99.0 % (283 of 286)
    * - acquisition_control
-     - 99.1 % (734 of 741)
-     - 96.7 % (203 of 210)
+     - 99.2 % (818 of 825)
+     - 96.9 % (219 of 226)
    * - offset_store
      - 100.0 % (296 of 296)
      - 100.0 % (76 of 76)
@@ -1436,10 +1435,10 @@ coverage`` merged 621 data files.
      - 99.7 % (344 of 345)
      - 97.4 % (37 of 38)
    * - whole block
-     - 99.2 % (7,300 of 7,358)
-     - 98.7 % (2,042 of 2,068)
+     - 99.2 % (7,380 of 7,438)
+     - 98.8 % (2,058 of 2,084)
 
-Every unit is above 90 % of lines and branches, and all 116 cover points of the
+Every unit is above 90 % of lines and branches, and all 119 cover points of the
 plan were hit. Three constant functions that only build ROM localparams are
 excluded (``dv/coverage_exclusions.txt``).
 
@@ -1450,31 +1449,31 @@ excluded (``dv/coverage_exclusions.txt``).
      - Wall (s)
      - CPU (s)
    * - lint
-     - 22
-     - 21
+     - 23
+     - 23
    * - elab
-     - 29
-     - 30
+     - 45
+     - 46
    * - formal
-     - 63
-     - 105
+     - 83
+     - 140
    * - mutants (61 rows)
-     - 543
-     - 1,787
-   * - test (739 tests, instrumented)
-     - 964
-     - 5,589
+     - 613
+     - 2,096
+   * - test (764 tests, instrumented)
+     - 1,285
+     - 7,785
    * - coverage
-     - 22
-     - 22
+     - 33
+     - 33
    * - all
-     - 986
-     - 7,554 (125.9 CPU-minutes)
+     - 1,318
+     - 10,123 (168.7 CPU-minutes)
 
 The test stage starts first and runs beside lint, elab, formal and the
 mutants, so the wall of the whole is about that of the test stage. The whole
-``.ci/run``, with the package installs, took 16.7 minutes and 126.2
-CPU-minutes. On a two-core machine the same work would take at least 63
+``.ci/run``, with the package installs, took 22.4 minutes and 169.1
+CPU-minutes. On a two-core machine the same work would take at least 85
 minutes. The run used 7.4 GB of disk in ``build/``, because the mutant stage
 keeps only the log of each row.
 

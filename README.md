@@ -113,9 +113,9 @@ were not run again on it, unless the row says so.
 | setup slack at 2,500 ps before layout | no negative slack | single-path +589.9 ps (506,189 cells), diversity +516.9 ps (972,805 cells) | `make synth` (`syn/synth.sh bgl_bdm`, `bgl_bdm NUM_PATHS=2`) | `4607a19` |
 | layout at the slow and fast corner, every port with a minimum delay of 0 ps | no negative slack or DRC, every net routed | met by all 20 units on their present RTL: the ingest (+83.5 ps setup at the slow corner), the derotator, the controller, the line check and the search's power stage laid out on it; carrier recovery (`f4e0640`) and the reduced RS decoder (`59148be`, second attempt, with a 20 ps hold margin), their sources unchanged since; the other units from earlier runs at 0 ps, their sources unchanged except that `bgl_pkg` gained the line check's angle type | `make pnr` | per unit (implementation notes) |
 | single-path netlist | known outputs from reset, one test passes | both pass; `stream_dense` gives the same 750 output beats on the netlist as on the RTL | `make gate-reset`, `make gate-sim` | `4607a19` |
-| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.8 %, every unit above 90 %, 119 of 119 points | `make ci` | `4607a19` |
+| line and branch coverage, cover points | 90 % per unit, every point | 99.2 % and 98.8 %, every unit above 90 %, 119 of 119 points | `make ci` | `42a6f36` |
 | formal proofs and mutants | every proof, no open survivor | 11 of 11 (six bounded); 61 rows in CI with none open (rows whose lines are gone left the table); the survivors M16, M64 and M69 rest on the eqy proofs recorded in `dv/mutants/proved.tsv` and M24 on its waiver; M16's file changed and its proof (`dv/mutants/prove_equivalent.py M16`) passed again on `4607a19`; the files of M64 and M69 have not changed since `59148be`, where their proofs ran | `make formal`, `make mutants`, `make prove` | `4607a19` |
-| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 35.4 minutes and 154.6 CPU-minutes beside two syntheses and a layout (757 tests passed and 7 listed failures); the whole `.ci/run` 35.8 minutes | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `4607a19` |
+| time of `make ci` on eight cores | 30 minutes, 200 CPU-minutes | 22.0 minutes and 168.7 CPU-minutes, 757 tests passed and 7 listed failures; the whole `.ci/run` 22.4 minutes and 169.1 CPU-minutes, with 7.4 GB of disk in `build/` | `make ci` (`.ci/run` on a clean clone with an empty HOME) | `42a6f36` |
 
 ### Reacquisition table
 
