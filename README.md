@@ -84,7 +84,7 @@ The unit notes give the conditions of each figure. "Not recorded" marks a
 figure that was recorded without its commit. The rows of synthesis, the
 netlist checks, EVM, implementation loss, coverage, formal, mutants and CI
 time, and the layouts of the units changed last, are of the present RTL
-(`4607a19`; the commits after it change documents and the duration table
+(`4607a19`; the commits after it change documents, the list of known failures and the duration table
 only). The other rows come from the commits they name. Their tests that run
 in `make ci` passed on the present RTL, and the other target measurements
 were not run again on it, unless the row says so.
