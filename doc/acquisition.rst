@@ -2575,6 +2575,8 @@ run is in the tree, and its commit was not recorded. The sweep of ``make
 acquisition`` (``path::acquisition_8psk_sweep``) gives 10 dB as the lowest
 Es/N0 at which 8PSK with M_acq = 8 acquires cold within 2,048 symbols at all
 five offsets. At 9 dB one offset misses. Its commit was not recorded either.
+On ``42a6f36`` the sweep gave 10 dB again, with both locks at 1,475 to
+1,795 symbols at the five offsets.
 That sweep runs the path bench's short bursts, of which about 60 % of the
 symbols are the BPSK UW and header. On the top-level bursts of mostly 8PSK
 traffic (``top::cold_line_8psk_10db_*``, ``make regress``) 10 dB misses the

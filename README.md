@@ -191,7 +191,7 @@ Other missed targets and open weaknesses:
 | line timer | missed UWs in lock lengthen the measured spacing, and so W, up to 65,536 symbols; the cap of the backoff is checked by an assertion, not by a directed test; the held state is not visible in the registers, so the top-level tests bound it only through PATH_STATE and PATH_FCW; a frame lock gained on the held loop during the first cold search after reset, a cold search after a failed warm search or a trial is still dropped by that search's result, with the burst it was reading; RETRY does not count while frame lock is set; a line that loses its carrier lock under frame lock for 512 symbols is seeded again with frame sync restarted, which aborts a burst that might have decoded in part, and a lock slightly off the carrier after such a re-seed would not be caught by the line check (not seen in the runs); a carrier that comes back outside the re-seed's pull-in is found by the cold search after one missed re-seed, 1,084 to 1,272 symbols after the return with two-frame searches, but 2,096 to 2,415 with the reset 16-frame search (a run outside the suite); if the timing lock keeps dropping after such a return, the re-seeds never count as missed and the line stays until RETRY, or for good with RETRY = 0 |
 | cold budget with the line check | a search that counts 2,560 samples or more (from about 6 frames, the start-up tag after reset counted) is judged at its result by the line check's reading of its last 4,096 samples in two halves, and a wrong eighth-power line is swapped for the carrier there only when both halves place the carrier within Rs/(2M) of the candidate; in a NumPy model of 8PSK at 10 and 14 dB the reading swapped a wrong line Rs/8 off for the carrier in 1,961 to 1,987 of 2,000 searches per offset, and a right line for its alias in at most 7 of 2,000 with the shortest reading (5 quarters) and at most 1 of 2,000 from 8 quarters on; QPSK at 6 dB searched with M = 8 was swapped in up to 37 of 2,000 near the window edge with 5 quarters and up to 3 of 2,000 with 10; either miss leaves a line for its first verdict, past the budget; when the signal comes on late in a search without a blockage tag, a half that holds noise reads nearer 0, and a right line more than Rs/16 from the base FCW that the search finds is still swapped when the signal fills less than about a third of the recent half (model: 16 to 34 of 500 with the signal over the last 1,536 samples of a 16-frame search, 242 to 433 over the last 512); a shorter search is judged by the first verdict, about 1,056 symbols after its line is taken; a wrong line that reads on the carrier at its first verdict (at most 1 block in 4,000 at 22 dB, 38 to 89 in 4,000 at 6 dB in a NumPy model) needs two more verdicts to be left |
 | DC start-up gears | they run from reset only, so an offset that appears later is removed at the register's rate; until they reach the register's shift (2^shift - 4 samples) the DC estimate picks up signal near DC and costs up to about 2 dB of Es/N0 at 20 dB over the first 4,000 symbols |
-| search level | the search's input lands with its mean \|re\| + \|im\| between 2^11 and 2^12, so the limiter clips 73 to 97 % of the M-th power samples over that octave; in a NumPy model of the power stage this costs up to 14 % of the median peak-to-mean ratio where the old level was best, and near the threshold lines are found less often (8PSK at 10 dB with M = 8 and 16 frames in 0 to 3 % of trials against 3 to 12 %, QPSK at 6 dB in one frame at roll-off 0.35 in 30 to 40 % against 38 to 47 %); `make acquisition` was not run on it; the normalizer now saturates on a sample about 8 times the level block's mean, against 16 before |
+| search level | the search's input lands with its mean \|re\| + \|im\| between 2^11 and 2^12, so the limiter clips 73 to 97 % of the M-th power samples over that octave; in a NumPy model of the power stage this costs up to 14 % of the median peak-to-mean ratio where the old level was best, and near the threshold lines are found less often (8PSK at 10 dB with M = 8 and 16 frames in 0 to 3 % of trials against 3 to 12 %, QPSK at 6 dB in one frame at roll-off 0.35 in 30 to 40 % against 38 to 47 %); on `42a6f36` `make acquisition` passed its BPSK and QPSK cases at 6 dB and its sweep still gave 10 dB as the lowest Es/N0 of cold 8PSK with M_acq = 8; the normalizer now saturates on a sample about 8 times the level block's mean, against 16 before |
 | DC decision steps | they run while the carrier is locked, at any carrier frequency, and the gear drops back to 10 only at the first step after reset, so a mean learned while the carrier is unlocked later (an untagged fade or a cold search with the carrier at DC or on a burst-rate line) is taken out at the register's shift once the lock returns; a chance lock off the carrier takes steps with decisions that are noise, at that shift; the DC estimate also enters the blockage detector's energies, so it moves the detector's exits by a few samples and with them the warm search's level block and frames; the floating-point receiver has the gears and the decision steps only as options, which the EVM bench turns on; the saturation bench does not force the decision step's rounding |
 | blockage reference at start-up | the first reference comes from samples 448 to 511 after reset, so a path that starts with a dead or weak input there takes that level as unblocked and misses blockage entries until the reference tracks up or is reloaded; a first reference taken from one window can also be about 20 % high at low Es/N0 and tag noise dips as blockages for thousands of symbols (`top::bpsk_r020_1m_s1`) |
 | line check | a right line reads off the carrier in about 1 block of 1,000 at M = 8 and roll-off 0.05 (NumPy model), which leaves it only at its first verdict or on two off verdicts in a row; the method assumes the configured roll-off is the transmitter's, and a mismatch was not measured |
